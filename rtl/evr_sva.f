@@ -1,0 +1,1 @@
+rtl/sva/evr_tmr_reg_chk.sv

@@ -1,0 +1,497 @@
+module evr_top #(
+    parameter integer EVR_PHASES = 8,
+    parameter integer EVR_HAS_RPR = 1,
+    parameter integer EVR_HAS_TRE = 1
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    presetn,
+
+    // apb3 slave
+    input  wire                    psel,
+    input  wire                    penable,
+    input  wire                    pwrite,
+    input  wire [11:0]             paddr,
+    input  wire [31:0]             pwdata,
+    output wire [31:0]             prdata,
+    output wire                    pready,
+    output wire                    pslverr,
+
+    input  wire                    en_pin_i,
+
+    // error adc
+    output wire                    adc_err_start_o,
+    input  wire [8:0]              adc_err_code_i,
+    input  wire                    adc_err_valid_i,
+
+    // vout adc
+    output wire                    adc_vout_start_o,
+    input  wire [11:0]             adc_vout_code_i,
+    input  wire                    adc_vout_valid_i,
+
+    // vin adc
+    output wire                    adc_vin_start_o,
+    input  wire [9:0]              adc_vin_code_i,
+    input  wire                    adc_vin_valid_i,
+
+    // phase-current adc
+    output wire                    adc_iph_start_o,
+    output wire [2:0]              adc_iph_sel_o,
+    input  wire [9:0]              adc_iph_code_i,
+    input  wire [2:0]              adc_iph_tag_i,
+    input  wire                    adc_iph_valid_i,
+
+    // temperature adc
+    output wire                    adc_temp_start_o,
+    input  wire [9:0]              adc_temp_code_i,
+    input  wire                    adc_temp_valid_i,
+
+    output wire [11:0]             dac_code_o,
+
+    // power stages and delay cells
+    output wire [EVR_PHASES-1:0]   pwm_o,
+    output wire [EVR_PHASES-1:0]   pwm_en_o,
+    output wire [5*EVR_PHASES-1:0] fine_o,
+
+    output wire                    pgood_o,
+    output wire                    irq_o,
+    output wire                    fault_n_o
+);
+
+  `include "evr_formats.vh"
+  `include "evr_states.vh"
+  `include "evr_regmap.vh"
+
+  localparam integer N = EVR_PHASES;
+
+  // resets and enable pin
+  wire rst_core_n;
+  wire bus_rst_n;
+  wire en_pin_sync;
+
+  evr_rst_sync u_rst_core (
+      .clk(clk),
+      .rst_async_n_i(rst_n),
+      .rst_sync_n_o(rst_core_n)
+  );
+
+  // both edges of presetn are synchronized, so its assertion never races a core register write
+  evr_sync2 #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_bus_rst_sync (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .d_i(presetn),
+      .q_o(bus_rst_n)
+  );
+
+  evr_sync2 #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_en_sync (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .d_i(en_pin_i),
+      .q_o(en_pin_sync)
+  );
+
+  // applied configuration
+  wire [EVR_DAC_W-1:0] cfg_vid;
+  wire [EVR_SLEW_W-1:0] cfg_dvid_slew;
+  wire [EVR_SLEW_W-1:0] cfg_ss_slew;
+  wire [EVR_SLEW_W-1:0] cfg_sd_slew;
+  wire [EVR_LL_W-1:0] cfg_loadline;
+  wire [EVR_COARSE_W-1:0] cfg_period;
+  wire [EVR_MINTIME_W-1:0] cfg_min_on;
+  wire [EVR_MINTIME_W-1:0] cfg_min_off;
+  wire [EVR_DUTY_W-1:0] cfg_dmin;
+  wire [EVR_DUTY_W-1:0] cfg_dmax;
+  wire [EVR_VIN_W-1:0] cfg_vin_nom;
+  wire cfg_ff_en;
+  wire [EVR_VOUT_W-1:0] cfg_ov_limit;
+  wire [EVR_COUNT_W-1:0] cfg_ov_count;
+  wire [EVR_VOUT_W-1:0] cfg_ov_end;
+  wire [EVR_VOUT_W-1:0] cfg_uv_limit;
+  wire [EVR_COUNT_W-1:0] cfg_uv_count;
+  wire [EVR_ITOT_W-1:0] cfg_ocp_limit;
+  wire [EVR_COUNT_W-1:0] cfg_ocp_count;
+  wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit;
+  wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count;
+  wire [EVR_IPH_W-1:0] cfg_ocp_neg;
+  wire [EVR_TEMP_W-1:0] cfg_ot_limit;
+  wire [EVR_TEMP_W-1:0] cfg_ot_warn;
+  wire [EVR_COUNT_W-1:0] cfg_ot_count;
+  wire [EVR_VIN_W-1:0] cfg_uvlo_off;
+  wire [EVR_VIN_W-1:0] cfg_uvlo_on;
+  wire [EVR_COUNT_W-1:0] cfg_uvlo_count;
+  wire [EVR_PGOOD_WINDOW_W-1:0] cfg_pg_window;
+  wire [EVR_PGOOD_DELAY_W-1:0] cfg_pg_delay;
+  wire [EVR_TIMEOUT_W-1:0] cfg_adc_timeout;
+  wire [EVR_COUNT_W-1:0] cfg_tag_limit;
+  wire [EVR_ADC_CFG_XCHK_TOL_W-1:0] cfg_xchk_tol;
+  wire [EVR_COUNT_W-1:0] cfg_xchk_count;
+  wire [EVR_ADC_REPEAT_W-1:0] cfg_adc_repeat;
+  wire [EVR_LIMIT_W-1:0] cfg_integ_start;
+  wire [N-1:0] cfg_installed;
+  wire [EVR_COEF_W-1:0] cfg_kp;
+  wire [EVR_COEF_W-1:0] cfg_ki;
+  wire [EVR_COEF_W-1:0] cfg_kd;
+  wire [EVR_COEF_W-1:0] cfg_alpha;
+  wire [EVR_COEF_W-1:0] cfg_kaw;
+  wire [EVR_LIMIT_W-1:0] cfg_imax;
+  wire [EVR_LIMIT_W-1:0] cfg_imin;
+  wire [EVR_CMD_W-1:0] cfg_umax;
+  wire [EVR_CMD_W-1:0] cfg_umin;
+
+  // unit outputs
+  wire adc_upd;
+  wire adc_upd_s0;
+  wire [EVR_ERR_W-1:0] adc_err_s0;
+  wire [EVR_VOUT_W-1:0] adc_vout;
+  wire adc_vout_vld;
+  wire [EVR_VIN_W-1:0] adc_vin;
+  wire adc_vin_vld;
+  wire [EVR_TEMP_W-1:0] adc_temp;
+  wire adc_temp_vld;
+  wire [N*EVR_IPH_W-1:0] adc_iph;
+  wire adc_iph_vld;
+  wire [EVR_TAG_W-1:0] adc_iph_tag;
+  wire [EVR_ITOT_W-1:0] adc_itot;
+  wire [EVR_ADC_CAUSE_W-1:0] adc_cause;
+  wire [7:0] adc_warn;
+
+  wire [EVR_DAC_W-1:0] ref_dac;
+  wire [EVR_REF_W-1:0] ref_value;
+  wire ref_at_target;
+  wire ref_at_zero;
+
+  wire [EVR_DUTY_W-1:0] pid_duty_s5;
+  wire pid_vld_s5;
+  wire [EVR_INTEG_W-1:0] pid_integ;
+
+  wire dpwm_load;
+
+  wire regs_en;
+  wire [EVR_FAULT_W-1:0] regs_fault_clr;
+  wire [N-1:0] regs_phase_fault_clr;
+  wire regs_commit;
+
+  wire [EVR_RUN_W-1:0] prot_run;
+  wire [EVR_RAMP_W-1:0] prot_ramp;
+  wire prot_loop_run;
+  wire prot_regulate;
+  wire prot_switch;
+  wire prot_kill;
+  wire [N-1:0] prot_lowside;
+  wire prot_pgood;
+  wire prot_enable;
+  wire prot_uvlo;
+  wire prot_discharge;
+  wire [EVR_FAULT_W-1:0] prot_fault;
+  wire [N-1:0] prot_phase_fault;
+  wire [1:0] prot_warn;
+  wire prot_tmr_err;
+
+  wire [N-1:0] phmgr_mask;
+  wire [3:0] phmgr_count;
+  wire [N*EVR_COARSE_W-1:0] phmgr_offset;
+  wire phmgr_tmr_err;
+
+  // main command to the pwm, one word per phase
+  wire [N*EVR_DUTY_W-1:0] cmd_duty;
+  wire cmd_vld;
+
+  assign cmd_duty = {N{pid_duty_s5}};
+  assign cmd_vld = pid_vld_s5;
+
+  evr_regs #(
+      .PHASES(N),
+      .HAS_RPR(EVR_HAS_RPR),
+      .HAS_TRE(EVR_HAS_TRE)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .bus_rst_n(bus_rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .adc_upd_i(adc_upd),
+      .bank_count_i(phmgr_count),
+      .prot_run_i(prot_run),
+      .prot_pgood_i(prot_pgood),
+      .prot_enable_i(prot_enable),
+      .prot_uvlo_i(prot_uvlo),
+      .prot_discharge_i(prot_discharge),
+      .prot_fault_i(prot_fault),
+      .prot_phase_fault_i(prot_phase_fault),
+      .prot_warn_i(prot_warn),
+      .prot_tmr_err_i(prot_tmr_err),
+      .phmgr_tmr_err_i(phmgr_tmr_err),
+      .phmgr_count_i(phmgr_count),
+      .phmgr_mask_i(phmgr_mask),
+      .adc_cause_i(adc_cause),
+      .adc_warn_i(adc_warn),
+      .adc_err_i(adc_err_s0),
+      .adc_vout_i(adc_vout),
+      .adc_vin_i(adc_vin),
+      .adc_itot_i(adc_itot),
+      .adc_temp_i(adc_temp),
+      .adc_iph_i(adc_iph),
+      .ref_dac_i(ref_dac),
+      .ref_value_i(ref_value),
+      .pid_duty_i(pid_duty_s5),
+      .pid_vld_i(pid_vld_s5),
+      .regs_en_o(regs_en),
+      .regs_fault_clr_o(regs_fault_clr),
+      .regs_phase_fault_clr_o(regs_phase_fault_clr),
+      .regs_commit_o(regs_commit),
+      .irq_o(irq_o),
+      .cfg_vid_o(cfg_vid),
+      .cfg_dvid_slew_o(cfg_dvid_slew),
+      .cfg_ss_slew_o(cfg_ss_slew),
+      .cfg_sd_slew_o(cfg_sd_slew),
+      .cfg_loadline_o(cfg_loadline),
+      .cfg_period_o(cfg_period),
+      .cfg_min_on_o(cfg_min_on),
+      .cfg_min_off_o(cfg_min_off),
+      .cfg_dmin_o(cfg_dmin),
+      .cfg_dmax_o(cfg_dmax),
+      .cfg_vin_nom_o(cfg_vin_nom),
+      .cfg_ff_en_o(cfg_ff_en),
+      .cfg_ov_limit_o(cfg_ov_limit),
+      .cfg_ov_count_o(cfg_ov_count),
+      .cfg_ov_end_o(cfg_ov_end),
+      .cfg_uv_limit_o(cfg_uv_limit),
+      .cfg_uv_count_o(cfg_uv_count),
+      .cfg_ocp_limit_o(cfg_ocp_limit),
+      .cfg_ocp_count_o(cfg_ocp_count),
+      .cfg_ocp_phase_limit_o(cfg_ocp_phase_limit),
+      .cfg_ocp_phase_count_o(cfg_ocp_phase_count),
+      .cfg_ocp_neg_o(cfg_ocp_neg),
+      .cfg_ot_limit_o(cfg_ot_limit),
+      .cfg_ot_warn_o(cfg_ot_warn),
+      .cfg_ot_count_o(cfg_ot_count),
+      .cfg_uvlo_off_o(cfg_uvlo_off),
+      .cfg_uvlo_on_o(cfg_uvlo_on),
+      .cfg_uvlo_count_o(cfg_uvlo_count),
+      .cfg_pg_window_o(cfg_pg_window),
+      .cfg_pg_delay_o(cfg_pg_delay),
+      .cfg_adc_timeout_o(cfg_adc_timeout),
+      .cfg_tag_limit_o(cfg_tag_limit),
+      .cfg_xchk_tol_o(cfg_xchk_tol),
+      .cfg_xchk_count_o(cfg_xchk_count),
+      .cfg_adc_repeat_o(cfg_adc_repeat),
+      .cfg_integ_start_o(cfg_integ_start),
+      .cfg_installed_o(cfg_installed),
+      .cfg_kp_o(cfg_kp),
+      .cfg_ki_o(cfg_ki),
+      .cfg_kd_o(cfg_kd),
+      .cfg_alpha_o(cfg_alpha),
+      .cfg_kaw_o(cfg_kaw),
+      .cfg_imax_o(cfg_imax),
+      .cfg_imin_o(cfg_imin),
+      .cfg_umax_o(cfg_umax),
+      .cfg_umin_o(cfg_umin)
+  );
+
+  evr_adc_if #(
+      .PHASES(N)
+  ) u_adc_if (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .adc_err_start_o(adc_err_start_o),
+      .adc_err_code_i(adc_err_code_i),
+      .adc_err_valid_i(adc_err_valid_i),
+      .adc_vout_start_o(adc_vout_start_o),
+      .adc_vout_code_i(adc_vout_code_i),
+      .adc_vout_valid_i(adc_vout_valid_i),
+      .adc_vin_start_o(adc_vin_start_o),
+      .adc_vin_code_i(adc_vin_code_i),
+      .adc_vin_valid_i(adc_vin_valid_i),
+      .adc_iph_start_o(adc_iph_start_o),
+      .adc_iph_sel_o(adc_iph_sel_o),
+      .adc_iph_code_i(adc_iph_code_i),
+      .adc_iph_tag_i(adc_iph_tag_i),
+      .adc_iph_valid_i(adc_iph_valid_i),
+      .adc_temp_start_o(adc_temp_start_o),
+      .adc_temp_code_i(adc_temp_code_i),
+      .adc_temp_valid_i(adc_temp_valid_i),
+      .dac_code_i(ref_dac),
+      .phase_mask_i(phmgr_mask),
+      .regulate_i(prot_regulate),
+      .cfg_timeout_i(cfg_adc_timeout),
+      .cfg_tag_limit_i(cfg_tag_limit),
+      .cfg_xchk_tol_i(cfg_xchk_tol),
+      .cfg_xchk_count_i(cfg_xchk_count),
+      .cfg_repeat_i(cfg_adc_repeat),
+      .adc_upd_o(adc_upd),
+      .adc_upd_s0_o(adc_upd_s0),
+      .adc_err_s0_o(adc_err_s0),
+      .adc_vout_o(adc_vout),
+      .adc_vout_vld_o(adc_vout_vld),
+      .adc_vin_o(adc_vin),
+      .adc_vin_vld_o(adc_vin_vld),
+      .adc_temp_o(adc_temp),
+      .adc_temp_vld_o(adc_temp_vld),
+      .adc_iph_o(adc_iph),
+      .adc_iph_vld_o(adc_iph_vld),
+      .adc_iph_tag_o(adc_iph_tag),
+      .adc_itot_o(adc_itot),
+      .adc_cause_o(adc_cause),
+      .adc_warn_o(adc_warn)
+  );
+
+  evr_ref u_ref (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .ramp_i(prot_ramp),
+      .cfg_vid_i(cfg_vid),
+      .cfg_dvid_slew_i(cfg_dvid_slew),
+      .cfg_ss_slew_i(cfg_ss_slew),
+      .cfg_sd_slew_i(cfg_sd_slew),
+      .cfg_loadline_i(cfg_loadline),
+      .itot_i(adc_itot),
+      .ref_dac_o(ref_dac),
+      .ref_value_o(ref_value),
+      .ref_at_target_o(ref_at_target),
+      .ref_at_zero_o(ref_at_zero)
+  );
+
+  assign dac_code_o = ref_dac;
+
+  evr_pid u_pid (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .upd_s0_i(adc_upd_s0),
+      .err_s0_i(adc_err_s0),
+      .run_i(prot_loop_run),
+      .vin_i(adc_vin),
+      .cfg_kp_i(cfg_kp),
+      .cfg_ki_i(cfg_ki),
+      .cfg_kd_i(cfg_kd),
+      .cfg_alpha_i(cfg_alpha),
+      .cfg_kaw_i(cfg_kaw),
+      .cfg_imax_i(cfg_imax),
+      .cfg_imin_i(cfg_imin),
+      .cfg_umax_i(cfg_umax),
+      .cfg_umin_i(cfg_umin),
+      .cfg_integ_start_i(cfg_integ_start),
+      .cfg_vin_nom_i(cfg_vin_nom),
+      .cfg_ff_en_i(cfg_ff_en),
+      .cfg_dmin_i(cfg_dmin),
+      .cfg_dmax_i(cfg_dmax),
+      .pid_duty_s5_o(pid_duty_s5),
+      .pid_vld_s5_o(pid_vld_s5),
+      .pid_integ_o(pid_integ)
+  );
+
+  evr_phmgr #(
+      .PHASES(N)
+  ) u_phmgr (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .cfg_installed_i(cfg_installed),
+      .cfg_period_i(cfg_period),
+      .phase_fault_i(prot_phase_fault),
+      .phmgr_mask_o(phmgr_mask),
+      .phmgr_count_o(phmgr_count),
+      .phmgr_offset_o(phmgr_offset),
+      .phmgr_tmr_err_o(phmgr_tmr_err)
+  );
+
+  evr_prot #(
+      .PHASES(N)
+  ) u_prot (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .en_pin_i(en_pin_sync),
+      .sw_en_i(regs_en),
+      .upd_i(adc_upd),
+      .vout_i(adc_vout),
+      .vout_vld_i(adc_vout_vld),
+      .vin_i(adc_vin),
+      .vin_vld_i(adc_vin_vld),
+      .temp_i(adc_temp),
+      .temp_vld_i(adc_temp_vld),
+      .iph_i(adc_iph),
+      .iph_vld_i(adc_iph_vld),
+      .iph_tag_i(adc_iph_tag),
+      .itot_i(adc_itot),
+      .adc_cause_i(adc_cause),
+      .dac_i(ref_dac),
+      .ref_at_target_i(ref_at_target),
+      .ref_at_zero_i(ref_at_zero),
+      .phase_mask_i(phmgr_mask),
+      .fault_clr_i(regs_fault_clr),
+      .phase_fault_clr_i(regs_phase_fault_clr),
+      .cfg_ov_limit_i(cfg_ov_limit),
+      .cfg_ov_count_i(cfg_ov_count),
+      .cfg_ov_end_i(cfg_ov_end),
+      .cfg_uv_limit_i(cfg_uv_limit),
+      .cfg_uv_count_i(cfg_uv_count),
+      .cfg_ocp_limit_i(cfg_ocp_limit),
+      .cfg_ocp_count_i(cfg_ocp_count),
+      .cfg_ocp_phase_limit_i(cfg_ocp_phase_limit),
+      .cfg_ocp_phase_count_i(cfg_ocp_phase_count),
+      .cfg_ocp_neg_i(cfg_ocp_neg),
+      .cfg_ot_limit_i(cfg_ot_limit),
+      .cfg_ot_warn_i(cfg_ot_warn),
+      .cfg_ot_count_i(cfg_ot_count),
+      .cfg_uvlo_off_i(cfg_uvlo_off),
+      .cfg_uvlo_on_i(cfg_uvlo_on),
+      .cfg_uvlo_count_i(cfg_uvlo_count),
+      .cfg_pg_window_i(cfg_pg_window),
+      .cfg_pg_delay_i(cfg_pg_delay),
+      .prot_run_o(prot_run),
+      .prot_ramp_o(prot_ramp),
+      .prot_loop_run_o(prot_loop_run),
+      .prot_regulate_o(prot_regulate),
+      .prot_switch_o(prot_switch),
+      .prot_kill_o(prot_kill),
+      .prot_lowside_o(prot_lowside),
+      .prot_pgood_o(prot_pgood),
+      .prot_enable_o(prot_enable),
+      .prot_uvlo_o(prot_uvlo),
+      .prot_discharge_o(prot_discharge),
+      .prot_fault_o(prot_fault),
+      .prot_phase_fault_o(prot_phase_fault),
+      .prot_warn_o(prot_warn),
+      .prot_tmr_err_o(prot_tmr_err)
+  );
+
+  evr_dpwm #(
+      .PHASES(N)
+  ) u_dpwm (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .cmd_duty_i(cmd_duty),
+      .cmd_vld_i(cmd_vld),
+      .cfg_period_i(cfg_period),
+      .cfg_min_on_i(cfg_min_on),
+      .cfg_min_off_i(cfg_min_off),
+      .cfg_installed_i(cfg_installed),
+      .phase_mask_i(phmgr_mask),
+      .phase_offset_i(phmgr_offset),
+      .switch_i(prot_switch),
+      .kill_i(prot_kill),
+      .lowside_i(prot_lowside),
+      .phase_fault_i(prot_phase_fault),
+      .pwm_o(pwm_o),
+      .pwm_en_o(pwm_en_o),
+      .fine_o(fine_o),
+      .dpwm_load_o(dpwm_load)
+  );
+
+  assign pgood_o = prot_pgood;
+  assign fault_n_o = ~(|prot_fault);
+
+endmodule
