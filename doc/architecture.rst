@@ -1,0 +1,156 @@
+=========================
+Estuary-VR architecture
+=========================
+
+Estuary-VR regulates one core rail through up to eight interleaved buck
+phases. Every 16 clocks the error ADC delivers one sample, and within ten
+clocks of that sample the main compensator has produced a duty command that
+sits in the PWM registers. The supervisory state of the protection unit and
+the phase manager is triplicated and voted per bit. The configuration is held
+as a shadow set for software and an active set for the loop, and the loop
+reads only applied registers that reload from the active set once per update.
+
+.. code-block:: text
+
+                 +---------+   applied cfg   +----------------------------+
+   APB  <------> | evr_regs|---------------->| all units                  |
+                 +---------+                 +----------------------------+
+                      ^ status                     |
+   ADC pins --> evr_adc_if --e--> evr_pid --duty--> evr_dpwm --> pwm, en, fine
+                 |  |  |             ^                 ^  ^
+                 |  |  +--Itot--> evr_ref --> DAC      |  |
+                 |  +--Vout, Vin, T, I --> evr_prot ---+  |  kill, low side
+                 +--------------------------> evr_phmgr---+  mask, offsets
+
+The shadow compensator (evr_rpr) sits between evr_pid and the PWM, the
+current-balance stage (evr_bal) in front of evr_dpwm, the transient engine
+(evr_tre) beside evr_pid, and telemetry (evr_tlm) beside evr_regs.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Main state
+   * - evr_regs
+     - APB3 slave, shadow, active and applied configuration, commit, status,
+       interrupt
+     - shadow set, active set, applied registers, sticky status
+   * - evr_adc_if
+     - frame timer, conversion starts, capture, timeout, tag, cross-check,
+       repetition and range checks, total current
+     - latest samples, outstanding conversions, counters
+   * - evr_ref
+     - reference ramps, DVID slew, load line, DAC code
+     - reference with 16 fraction bits
+   * - evr_pid
+     - main compensator, anti-windup, clamps, Vin feed-forward
+     - 36-bit integrator, derivative state, previous error, saturation error
+   * - evr_phmgr
+     - active mask, count, slot offsets from the 1/N table
+     - triplicated mask, count and offsets
+   * - evr_prot
+     - run-state sequencer, fault detection and latches, OVP discharge,
+       power good
+     - triplicated state, latches, counters
+   * - evr_dpwm
+     - period counter, eight trailing-edge channels with fine code and
+       dither, minimum times, overrides
+     - counter, per-channel duty, timing and accumulator
+   * - evr_top
+     - instances, reset synchronizers, build options
+     - none of its own
+
+Shared cells sit behind wrappers in their own files: ``evr_rst_sync`` for the
+core reset, ``evr_sync2`` for the enable pin and for ``presetn``, and
+``evr_tmr_reg``, which holds three copies (each its own ``evr_tmr_copy``
+instance, so synthesis cannot merge them), votes them per bit, rewrites every
+copy with the voted value each clock and flags a mismatch. No SRAM macro is
+used. The configuration is kept in flops because it is read at every update.
+
+Pipeline
+========
+
+The main path is one pipeline, counted in clock edges from edge 0, the edge
+at which the error code is captured with its valid strobe. The applied
+registers and the feed-forward factor load at the same edge, so every stage of
+one update sees one configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Work
+     - Unit
+   * - 0
+     - capture error code; load applied registers and feed-forward factor;
+       step the reference
+     - evr_adc_if, evr_regs, evr_pid, evr_ref
+   * - 1
+     - Kp·e, Ki·e, Kd·Δe
+     - evr_pid
+   * - 2
+     - integrator add with anti-windup and clamp; derivative add; DAC code
+     - evr_pid, evr_ref
+   * - 3
+     - P + I + D with the output clamp
+     - evr_pid
+   * - 4
+     - feed-forward multiply
+     - evr_pid
+   * - 5
+     - duty clamp, saturation error
+     - evr_pid
+   * - 6
+     - PWM registers loaded
+     - evr_dpwm
+
+A stage holds at most one multiply of about 18 by 18 bits, or one
+carry-propagate add of up to 38 bits with a small mux. The recursive terms
+(alpha·D and Kaw·s) depend only on the previous update, which ended at least
+ten clocks before the next sample, so they are formed ahead of time. The
+clamps compare the operands of the add they limit in parallel rather than its
+result. The reciprocal of Vin comes from a 61-entry constant table with
+linear interpolation, recomputed once per frame off the update path. No
+divide operator is used. The slot offsets use a constant table of 1/N.
+
+When the shadow voter and the balance stage are added they take edges 6 and
+7, and the PWM load moves to edge 8, still two clocks inside the limit of ten.
+
+Configuration path
+==================
+
+Software writes the shadow set and then ``COMMIT``. The commit lands at the
+next edge 0, when the active set loads the whole shadow set in one clock. At
+every edge 0 the applied registers load from the active set as it stood before
+that edge, taking the global words and the nine words of the bank that the
+phase count selects. A commit therefore reaches every consumer exactly one
+update after it lands, and no 8:1 bank multiplexer sits in front of a
+multiplier. While no software write awaits a commit, the shadow set is
+refreshed from the active set every clock, so an upset in it cannot be
+committed later.
+
+Protection
+==========
+
+evr_prot counts consecutive out-of-limit samples for each fault and latches
+the fault in triplicated registers. A latched shutdown fault drives the kill
+input of the PWM combinationally from the voted latches, so the PWM goes low
+at the next edge. UVP, over-temperature and UVLO need at least two samples,
+so an upset in an applied limit register, which lasts one update, cannot trip
+them. During an OVP discharge the low sides stay on, each phase is
+tri-stated while its current is below the negative limit, and the discharge
+ends at ``OV_END``.
+
+Reset and clocking
+==================
+
+``rst_n`` resets the core asynchronously and is released through a two-flop
+synchronizer. ``presetn`` is synchronized on both edges and only gates the bus
+side of the APB slave, so its assertion cannot race a configuration write.
+While the core is in reset the slave answers every transfer with an error.
+The enable pin is synchronized by two flops before it is ANDed with the
+software enable.
