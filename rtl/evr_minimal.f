@@ -4,11 +4,15 @@ rtl/evr_sync2.v
 rtl/evr_tmr_copy.v
 rtl/evr_tmr_reg.v
 rtl/evr_regs.v
+rtl/evr_adc_if_track.v
+rtl/evr_adc_if_repeat.v
+rtl/evr_adc_if_xchk.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid.v
 rtl/evr_phmgr.v
 rtl/evr_prot.v
+rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v
 rtl/evr_top.v
