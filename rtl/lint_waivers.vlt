@@ -5,3 +5,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
 // the synchronizer's output flop drives the asynchronous reset of the core, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*rtl/evr_rst_sync.v" -match "*"
+
+// observation nets that the testbench reads by name (main integrator, pwm load strobe)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_integ'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
+
+// the commit strobe has no consumer until the bank-switch recompute is built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
