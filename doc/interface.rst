@@ -254,12 +254,14 @@ and returns the code with a one-clock valid strobe L clocks later, where
 valid strobe. A valid strobe with no conversion of that ADC outstanding is
 ignored.
 
-The frame is 16 clocks. The frame counter runs freely from reset release. At
-frame count 0 the block pulses the starts of the error, Vout, Vin and
-temperature ADCs. The current ADC is pipelined and gets a start at every even
+The frame is 16 clocks. The frame counter runs freely from reset release,
+and the first frame begins at the first clock edge after release. At frame
+count 0 the block pulses the starts of the error, Vout, Vin and temperature
+ADCs. The current ADC is pipelined and gets a start at every even
 frame count (eight per frame), round-robin over the active phases in index
 order, with ``adc_iph_sel_o`` naming the phase. No current start is issued
-while no phase is active. Current codes return in the order of their starts,
+while no phase is active. After reset the first phase served is the lowest
+active one. Current codes return in the order of their starts,
 each with the tag of its phase.
 
 The converters are modelled in the testbench with these transfer functions,
@@ -527,9 +529,13 @@ The reference R moves at edge 0 of every update according to the run state.
      - toward 0 by ``SD_SLEW`` per update, landing exactly on 0
 
 SOFT_START ends when R equals the target, and SOFT_STOP ends when R is zero.
-At edge 2 of each update the DAC code loads
-clamp(R[27:16] - ((Itot x LOADLINE) >>> 12), 0, 4095), with the total current
-Itot as held after edge 1.
+If R is above the target at the start of SOFT_START it moves down by the same
+step. The droop (Itot x LOADLINE) >>> 12 is registered at edge 1, with Itot as
+loaded at edge 0, and at edge 2 the DAC code loads
+clamp(R[27:16] - droop, 0, 4095). In OFF, HICCUP and FAULT the DAC code is 0.
+The reference, the droop and the DAC code are held in triplicated registers,
+because an upset in them would move the rail in a way that the error, the
+shadow channels and the ADC cross-check would all follow.
 
 ADC checks
 ==========
@@ -568,9 +574,22 @@ ADC checks
        -512
      - ``WARN.RANGE``
 
+A check result (a cause or a warning) is raised in the clock after the
+edge that completes it. A timeout is complete at the edge that is
+``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired start is
+dropped, so a late code is ignored. A valid strobe in the same clock as its
+start does not answer it. A discarded current sample still uses up the oldest
+outstanding start. The first sample after reset never counts as a
+repetition, each run of repeats gives one warning, and ``ADC_REPEAT`` = 0
+turns the warning off. The cross-check count is cleared whenever the run
+state is not REGULATE, and a frame whose error or Vout conversion timed out
+is not checked. The tag and cross-check counts restart after their cause is
+raised.
+
 A Vin code below the UVLO level is UVLO, never an ADC fault. The total
-current Itot is the sum of the latest samples of the active phases. It is
-updated once per update and holds that value from edge 1 on.
+current Itot is the sum of the latest samples of the active phases. It loads
+at edge 0 of every update, from the samples held before that edge, over the
+phases active at that edge.
 
 PWM
 ===

@@ -1,0 +1,189 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan and who worked concrete cases through it. A
+second set of cases was later found by reading the plan and the requirements.
+Each row below is a failing case against the plan as it then stood, the fix
+that the architecture now carries, and the test or run that covers it. "Not
+yet written" marks a row whose covering test does not exist yet. Those rows
+are also in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Steady regulation from an ideal source repeats the Vin, temperature and
+       error codes every frame, so stuck-code counters expire and the rail
+       latches off.
+     - high
+     - Repetition only sets a warning. An ADC fault needs a timeout, repeated
+       tag mismatches or a failed error cross-check in REGULATE.
+     - TBD
+   * - DR-02
+     - A Vin brown-out to 0 V pins the Vin code at 0 and the error code at
+       its rail, latches an ADC fault, and UVLO never restarts the rail.
+     - medium
+     - Vin below the UVLO level is UVLO, never an ADC fault. An error code at
+       its rail is saturation.
+     - TBD
+   * - DR-03
+     - A 0 to 150 A step after shedding to one phase clips that phase at
+       about 64 A while phase moves are frozen, and the output reaches UVP.
+       An upward DVID at 40 mV/us has the same problem.
+     - high
+     - A transient apply event or a fast upward DVID brings in every healthy
+       phase at once. All-on outranks shed. The full-count bank lands at
+       hand-back, or on the next update for DVID.
+     - not yet written (phase management and the transient engine are not
+       built)
+   * - DR-04
+     - A commit of a new Kp with an unchanged bank select leaves the main on
+       the old Kp while the shadows take the new one, and the loop locks with
+       no upset. A commit right after an announced bank switch makes the
+       command jump.
+     - high
+     - The loop reads applied registers that reload from the active set at
+       every update, so a commit or a bank change reaches every consumer on
+       one update, and the frame before it is used for the continuity
+       recompute.
+     - TBD
+   * - DR-05
+     - An upset in copy A of the OV limit trips OVP long before the scrubber
+       reaches it, and an upset in a per-update coefficient register is
+       never corrected.
+     - high
+     - Applied registers load each word only where copy A equals copy B and
+       reload every update.
+     - not yet written (copy B and the scrubber are not built)
+   * - DR-06
+     - In saturation the lower shadow channel subtracts a rounded-down
+       command, ends above the main, and the pair is rejected on every later
+       update.
+     - high
+     - Interval arithmetic: each product takes its rounded coefficient by the
+       sign of its own operand, and a subtracted term is taken from the other
+       channel.
+     - not yet written (evr_rpr is not built)
+   * - DR-07
+     - The sign bit of the upper channel's integrator flips. The bounds stay
+       inverted forever because re-anchoring needed the main inside them, so
+       a later main upset passes unchecked.
+     - high
+     - A rejected pair re-anchors both channels from the main on the same
+       update. Persistent rejection raises the RPR fault.
+     - not yet written (evr_rpr is not built)
+   * - DR-08
+     - With one active phase and seven idle, phase OCP removes the active
+       phase, the total current reads zero, no phase is added and the output
+       collapses. A removal on the update of an announced add also switches
+       to a bank the integrator was not recomputed for.
+     - high
+     - A faulted phase is replaced in its slot by an idle healthy phase with
+       the count unchanged. The count drops only when none is idle, through
+       the normal announce. The rail shuts down when none is healthy.
+     - not yet written (phase replacement is not built; at fixed phases a
+       phase fault latches the rail)
+   * - DR-09
+     - In lock a shadow upset makes the pair too wide, so the checker passes
+       the distrusted main. The lock flags are single copies and leaving lock
+       needs enable low.
+     - medium
+     - Voter state is triplicated. In lock a rejected pair holds the last
+       command and repairs the channel farther from it. Persistent rejection
+       in lock shuts down. Lock ends by commit, and the RPR fault clears with
+       enable high.
+     - not yet written (evr_rpr is not built)
+   * - DR-10
+     - One current conversion per frame refreshes a phase only every 384 ns
+       at eight phases, so under all-on a phase rises 43 A between samples
+       and the cycle-by-cycle limit is blind.
+     - high
+     - The current ADC converts one phase every two clocks, round-robin over
+       the active phases, so each is sampled every frame.
+     - TBD
+   * - DR-11
+     - The integrator add and a programmable clamp are two carry chains in
+       one stage, and the derivative multiply and add are another.
+     - medium
+     - The clamp compares run in parallel with the add. The recursive
+       products are formed before the sample arrives.
+     - not yet run (synthesis and timing at 3.0 ns)
+   * - DR-12
+     - Counting the capture edge, the path was ten registers, exactly the
+       limit.
+     - medium
+     - The code is captured with its valid strobe at edge 0. Latency is
+       measured at the top.
+     - TBD
+   * - DR-13
+     - The energy accumulator wraps after 2.35 s at 360 W.
+     - medium
+     - A fractional pre-accumulator and a 48-bit register whose LSB keeps it
+       from wrapping within a year at 360 W.
+     - not yet written (evr_tlm is not built)
+   * - DR-14
+     - A drop from four to three phases lands just after a leading edge and
+       tri-states the phase after 6 ns, below the minimum on-time. Rotation
+       does the same.
+     - medium
+     - Removals by the phase manager take effect at each channel's next
+       period start. Only a fault kill and a faulted-phase removal may end a
+       pulse early.
+     - TBD
+   * - DR-15
+     - Synthesis merges the three TMR copies, which share clock, reset and
+       next value, into one flop and the voter into a wire. RTL upset tests,
+       the formal proof and equivalence checking all still pass.
+     - high
+     - Each copy is its own ``evr_tmr_copy`` instance marked to keep its
+       hierarchy.
+     - not yet run (a count of three flops per TMR bit in the synthesized
+       netlist, and an upset test on that netlist)
+   * - DR-16
+     - An upset in the high bits of the held reference moves the DAC by
+       hundreds of millivolts. The error, both shadow channels and the ADC
+       cross-check all follow the corrupted reference, so nothing detects it.
+     - high
+     - The reference, its ramp state and the DAC code are held in TMR
+       registers.
+     - TBD
+   * - DR-17
+     - An upset in the single-copy shadow set is carried into both active
+       copies and the signature by the next commit, so the scrubber never
+       sees it.
+     - high
+     - While no software write awaits a commit the shadow set is refreshed
+       from the active set every clock. The write flag is triplicated.
+     - TBD
+   * - DR-18
+     - An upset in an applied UV limit register trips UVP on the next sample
+       and latches a healthy rail off. UVLO and over-temperature have the
+       same exposure.
+     - high
+     - UVP, over-temperature and UVLO need at least two consecutive samples,
+       which span two updates, while an applied-register upset lasts one.
+     - TBD
+   * - DR-19
+     - An OVP discharge holds every low side on with no end, the output
+       inductance rings with the capacitance, and the phase current passes
+       the negative limit by far.
+     - medium
+     - During the discharge a phase below the negative limit is tri-stated
+       until its current decays. The discharge ends at ``OV_END``.
+     - TBD
+   * - DR-20
+     - ``presetn`` asserted just before a clock edge during a configuration
+       write changes the write enable inside the setup window of core
+       registers that are still clocked.
+     - medium
+     - Both edges of ``presetn`` are synchronized before it gates the bus
+       side.
+     - TBD
