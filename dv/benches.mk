@@ -41,3 +41,57 @@ adc_if_2ph_PARAMS := PHASES=2
 adc_if_2ph_DEFINES :=
 adc_if_2ph_SEED := 19
 adc_if_2ph_RANDOM_INIT := 1
+
+BENCHES += pid
+pid_TOP := evr_pid
+pid_FILES := +incdir+rtl/include rtl/evr_recip_rom.v rtl/evr_pid.v
+pid_TEST := dv/unit/pid/test_pid.py
+pid_SEED := 23
+pid_RANDOM_INIT := 1
+
+BENCHES += dpwm
+dpwm_TOP := evr_dpwm
+dpwm_FILES := +incdir+rtl/include rtl/evr_dpwm_ch.v rtl/evr_dpwm.v
+dpwm_TEST := dv/unit/dpwm/test_dpwm.py
+dpwm_PARAMS := PHASES=8
+dpwm_SEED := 23
+dpwm_RANDOM_INIT := 1
+
+BENCHES += dpwm_2ph
+dpwm_2ph_TOP := evr_dpwm
+dpwm_2ph_FILES := $(dpwm_FILES)
+dpwm_2ph_TEST := dv/unit/dpwm/test_dpwm.py
+dpwm_2ph_PARAMS := PHASES=2
+dpwm_2ph_SEED := 29
+dpwm_2ph_RANDOM_INIT := 1
+BENCHES += prot
+prot_TOP := evr_prot
+prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot.v
+prot_TEST := dv/unit/prot/test_prot.py
+prot_PARAMS := PHASES=8
+prot_SEED := 21
+prot_RANDOM_INIT := 1
+
+BENCHES += prot_2ph
+prot_2ph_TOP := evr_prot
+prot_2ph_FILES := $(prot_FILES)
+prot_2ph_TEST := dv/unit/prot/test_prot.py
+prot_2ph_PARAMS := PHASES=2
+prot_2ph_SEED := 22
+prot_2ph_RANDOM_INIT := 1
+
+BENCHES += phmgr
+phmgr_TOP := evr_phmgr
+phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr.v
+phmgr_TEST := dv/unit/phmgr/test_phmgr.py
+phmgr_PARAMS := PHASES=8
+phmgr_SEED := 23
+phmgr_RANDOM_INIT := 1
+
+BENCHES += phmgr_2ph
+phmgr_2ph_TOP := evr_phmgr
+phmgr_2ph_FILES := $(phmgr_FILES)
+phmgr_2ph_TEST := dv/unit/phmgr/test_phmgr.py
+phmgr_2ph_PARAMS := PHASES=2
+phmgr_2ph_SEED := 24
+phmgr_2ph_RANDOM_INIT := 1
