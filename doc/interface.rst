@@ -638,7 +638,11 @@ faulted phases, and the count is the number of active phases. The count is
 also the bank select: bank b serves b + 1 phases. Slot s, from 0 to count - 1,
 holds the s-th active phase in index order, and its offset is
 (s x P x R[count]) >> 16 coarse steps, with R[n] = ceil(65536 / n). The count,
-the mask and the offsets change together, at edge 0 of an update.
+the mask and the offsets change together, at edge 0 of an update. A change
+of the installed mask, of the faulted phases or of the period is presented at
+the first edge 0 that comes at least N + 3 clocks after it, once the offsets
+are computed. Phases outside the mask have offset 0. With no phase active the
+count is 0 and the applied registers take bank 0.
 
 With phase management enabled (``PHASE_CFG.MANAGE``), the manager filters the
 total current with a first-order filter of shift ``PH_FILTER``, compares it
@@ -777,6 +781,31 @@ Power good is asserted in REGULATE once abs(Vout - DAC code) <=
 ``PGOOD.WINDOW`` has held for ``PGOOD.DELAY`` consecutive Vout samples. It
 drops in the clock after a Vout sample leaves the window, after REGULATE is
 left, or after any shutdown fault.
+
+Detection timing
+----------------
+
+A sample counts in the clock of its valid strobe. Counters saturate at 15 and
+are held at zero while their fault is not armed. A run of phase OCP samples is
+kept per phase, so samples of other phases in between do not break it. Total
+OCP is judged once per update, at edge 3. A fault latch, the change of run
+state it causes and the kill of the PWM all happen at the same edge, and the
+run-state outputs change together with ``STATUS.RUN``. A clear is judged
+against the enable in the clock of the write. If enable returns during
+SOFT_STOP the ramp still runs to zero, and the sequencer then passes through
+OFF to SOFT_START.
+
+Power good counts only Vout samples taken while the run state is REGULATE
+before and after the sampling edge. A difference equal to the window is
+inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
+the clock of the sample.
+
+The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
+ends when a Vout sample is below ``OV_END``, when OVP is cleared, or when
+another shutdown fault latches, and it does not restart before OVP is cleared
+and trips again. Only phases in the active mask hold their low side on,
+because only they get fresh current samples. The re-enable level of the
+negative limit is floor(-``OCP_NEG``/2).
 
 Hiccup waits ``HICCUP.WAIT`` updates and restarts with soft start, up to
 ``HICCUP.RETRIES`` times, after which the fault latches and ``FAULT.RETRY``
