@@ -1,0 +1,500 @@
+import dataclasses
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+from scipy.signal import lfilter
+
+from pid_model import FF_ONE, PidConfig, PidModel, to_signed
+
+CLOCK_NS = 3
+FRAME = 16
+COEF_W = 18
+COEF_MIN = -(1 << (COEF_W - 1))
+COEF_MAX = (1 << (COEF_W - 1)) - 1
+ERR_MIN = -256
+ERR_MAX = 255
+
+# edges after edge 0 at which each output moves
+INTEG_EDGE = 2
+DUTY_EDGE = 5
+
+# the float check allows this much between the duty and the float64 filter
+FLOAT_TOLERANCE = 2.0
+
+CFG_PORTS = {
+    "kp": ("cfg_kp_i", 18),
+    "ki": ("cfg_ki_i", 18),
+    "kd": ("cfg_kd_i", 18),
+    "alpha": ("cfg_alpha_i", 18),
+    "kaw": ("cfg_kaw_i", 18),
+    "imax": ("cfg_imax_i", 18),
+    "imin": ("cfg_imin_i", 18),
+    "umax": ("cfg_umax_i", 16),
+    "umin": ("cfg_umin_i", 16),
+    "integ_start": ("cfg_integ_start_i", 18),
+    "vin_nom": ("cfg_vin_nom_i", 10),
+    "ff_en": ("cfg_ff_en_i", 1),
+    "dmin": ("cfg_dmin_i", 16),
+    "dmax": ("cfg_dmax_i", 16),
+}
+
+
+def read(handle):
+    value = handle.value
+    assert value.is_resolvable, f"{handle._path} is {value}"
+    return int(value)
+
+
+def field(value, width):
+    return value & ((1 << width) - 1)
+
+
+class Record:
+    """One update as driven, with the model's result and the duty seen."""
+
+    def __init__(self, err, run, vin, cfg, expected):
+        self.err = err
+        self.run = run
+        self.vin = vin
+        self.cfg = cfg
+        self.expected = expected
+        self.duty_seen = None
+
+
+class Bench:
+    """Drives evr_pid on the falling edge and compares duty, strobe and
+    integrator with the model in every clock."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = PidModel()
+        self.edges = 0
+        self.events = {}
+        self.expect_duty = 0
+        self.expect_vld = 0
+        self.expect_integ = 0
+        self.records = []
+        self.pending_duty = {}
+        self.cfg = PidConfig()
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.upd_i.value = 0
+        dut.upd_s0_i.value = 0
+        dut.err_s0_i.value = 0
+        dut.run_i.value = 0
+        dut.vin_i.value = 0
+        self.drive_cfg(self.cfg)
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.check_reset_outputs()
+        dut.rst_n.value = 1
+
+    def drive_cfg(self, cfg):
+        for name, (port, width) in CFG_PORTS.items():
+            getattr(self.dut, port).value = field(getattr(cfg, name), width)
+
+    def check_reset_outputs(self):
+        assert read(self.dut.pid_duty_s5_o) == 0, "duty not zero in reset"
+        assert read(self.dut.pid_vld_s5_o) == 0, "strobe high in reset"
+        assert read(self.dut.pid_integ_o) == 0, "integrator not zero in reset"
+
+    def check_outputs(self):
+        dut = self.dut
+        when = f"after edge {self.edges}"
+        assert read(dut.pid_vld_s5_o) == self.expect_vld, f"pid_vld_s5_o {when}"
+        duty = read(dut.pid_duty_s5_o)
+        assert duty == self.expect_duty, f"duty {duty} != {self.expect_duty} {when}"
+        integ = to_signed(read(dut.pid_integ_o), 36)
+        assert integ == self.expect_integ, f"integrator {integ} != {self.expect_integ} {when}"
+        record = self.pending_duty.pop(self.edges, None)
+        if record is not None:
+            record.duty_seen = duty
+
+    def schedule(self, edge, action):
+        self.events.setdefault(edge, []).append(action)
+
+    async def clock(self, run_noise=True):
+        """Wait for the next falling edge, apply what the last rising edge
+        loaded, check the outputs and leave the free inputs random."""
+        await FallingEdge(self.dut.clk)
+        self.edges += 1
+        for action in self.events.pop(self.edges, []):
+            action()
+        self.check_outputs()
+        self.dut.vin_i.value = self.rng.getrandbits(10)
+        self.dut.upd_i.value = 0
+        self.dut.upd_s0_i.value = 0
+        if run_noise:
+            self.dut.err_s0_i.value = self.rng.getrandbits(9)
+            self.dut.run_i.value = self.rng.getrandbits(1)
+
+    async def update(self, err, run, cfg, gap=FRAME, vin=None):
+        """One update: upd_i in this clock, then gap - 1 more clocks."""
+        assert gap >= FRAME
+        dut = self.dut
+        vin = self.rng.getrandbits(10) if vin is None else vin
+        dut.upd_i.value = 1
+        dut.run_i.value = run
+        dut.vin_i.value = vin
+        edge0 = self.edges + 1
+        expected = self.model.update(err, run, vin, cfg)
+        record = Record(err, run, vin, cfg, expected)
+        self.records.append(record)
+        self.pending_duty[edge0 + DUTY_EDGE] = record
+
+        def load_integ():
+            self.expect_integ = expected.integ
+
+        def load_duty():
+            self.expect_duty = expected.duty
+            self.expect_vld = 1
+
+        def drop_vld():
+            self.expect_vld = 0
+
+        self.schedule(edge0 + INTEG_EDGE, load_integ)
+        self.schedule(edge0 + DUTY_EDGE, load_duty)
+        self.schedule(edge0 + DUTY_EDGE + 1, drop_vld)
+
+        await self.clock()
+        # edge 0 has passed: the error and the applied settings are held
+        dut.upd_s0_i.value = 1
+        dut.err_s0_i.value = field(err, 9)
+        self.drive_cfg(cfg)
+        self.cfg = cfg
+        await self.clock(run_noise=False)
+        for _ in range(gap - 2):
+            await self.clock()
+        return record
+
+    async def reset(self, clocks):
+        """Assert rst_n between clock edges, hold it, release it at a
+        falling edge. The model and every expectation restart."""
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(100, unit="ps")
+        self.check_reset_outputs()
+        self.model.reset()
+        self.events.clear()
+        self.pending_duty.clear()
+        self.expect_duty = 0
+        self.expect_vld = 0
+        self.expect_integ = 0
+        for _ in range(clocks):
+            await self.clock()
+        self.dut.rst_n.value = 1
+
+
+def random_cfg(rng, kind="any"):
+    """Random applied settings. kind 'any' draws every field over its whole
+    range, 'tame' draws a loop that mostly stays out of its clamps."""
+    if kind == "any":
+        return PidConfig(
+            kp=rng.randint(COEF_MIN, COEF_MAX),
+            ki=rng.randint(COEF_MIN, COEF_MAX),
+            kd=rng.randint(COEF_MIN, COEF_MAX),
+            alpha=rng.randint(COEF_MIN, COEF_MAX),
+            kaw=rng.randint(COEF_MIN, COEF_MAX),
+            imax=rng.randint(COEF_MIN, COEF_MAX),
+            imin=rng.randint(COEF_MIN, COEF_MAX),
+            umax=rng.getrandbits(16),
+            umin=rng.getrandbits(16),
+            integ_start=rng.randint(COEF_MIN, COEF_MAX),
+            vin_nom=rng.getrandbits(10),
+            ff_en=rng.getrandbits(1),
+            dmin=rng.getrandbits(16),
+            dmax=rng.getrandbits(16),
+        )
+    imin = rng.randint(-20000, 20000)
+    umin = rng.randint(0, 20000)
+    dmin = rng.randint(0, 20000)
+    return PidConfig(
+        kp=rng.randint(0, 1024),
+        ki=rng.randint(0, 8192),
+        kd=rng.randint(0, 2560),
+        alpha=rng.randint(-(1 << 16), 124518),
+        kaw=rng.randint(0, 16384),
+        imax=rng.randint(imin, 60000),
+        imin=imin,
+        umax=rng.randint(umin, 65535),
+        umin=umin,
+        integ_start=rng.randint(imin, 40000),
+        vin_nom=rng.randint(400, 800),
+        ff_en=rng.getrandbits(1),
+        dmin=dmin,
+        dmax=rng.randint(dmin, 65535),
+    )
+
+
+def err_walk(rng, err, step, limit):
+    err += rng.randint(-step, step)
+    if abs(err) > limit:
+        err -= (limit // 4) * (1 if err > 0 else -1)
+    return max(ERR_MIN, min(ERR_MAX, err))
+
+
+def check_duties(bench):
+    missing = [n for n, record in enumerate(bench.records) if record.duty_seen is None]
+    assert not missing, f"no duty strobe for updates {missing[:10]}"
+
+
+@cocotb.test()
+async def test_reset_state(dut):
+    """Outputs are zero in and after reset and stay zero without updates,
+    whatever the other inputs do."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    for _ in range(3 * FRAME):
+        await bench.clock()
+
+
+@cocotb.test()
+async def test_random_bit_exact(dut):
+    """Random settings over their whole range, random errors, run toggling,
+    feed-forward on and off, crossed limits, random update spacing."""
+    bench = Bench(dut, 2)
+    rng = bench.rng
+    await bench.start()
+    cfg = random_cfg(rng, "tame")
+    err = 0
+    for n in range(1500):
+        if rng.random() < 0.05:
+            cfg = random_cfg(rng, rng.choice(("any", "tame", "tame")))
+            if rng.random() < 0.2:
+                cfg.imin, cfg.imax = max(cfg.imin, cfg.imax), min(cfg.imin, cfg.imax)
+            if rng.random() < 0.2:
+                cfg.umin, cfg.umax = max(cfg.umin, cfg.umax), min(cfg.umin, cfg.umax)
+            if rng.random() < 0.2:
+                cfg.dmin, cfg.dmax = max(cfg.dmin, cfg.dmax), min(cfg.dmin, cfg.dmax)
+        if rng.random() < 0.1:
+            err = rng.randint(ERR_MIN, ERR_MAX)
+        else:
+            err = err_walk(rng, err, 20, 120)
+        run = 0 if rng.random() < 0.04 else 1
+        vin = rng.choice((rng.getrandbits(10), rng.randint(0, 80), rng.randint(500, 700)))
+        await bench.update(err, run, cfg, gap=rng.choice((FRAME, FRAME, FRAME + rng.randint(1, 8))), vin=vin)
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    seen = set().union(*(record.expected.clamps for record in bench.records))
+    dut._log.info("clamps seen: %s", sorted(seen))
+    assert {"integ", "dstate", "start", "u", "duty"} <= seen, f"clamps not reached: {seen}"
+
+
+@cocotb.test()
+async def test_saturation_rails(dut):
+    """Error code held at each rail: first without anti-windup, so the
+    integrator sits on its clamp, then with it, then with crossed limits."""
+    bench = Bench(dut, 3)
+    rng = bench.rng
+    windup = PidConfig(
+        kp=320,
+        ki=16000,
+        kd=1280,
+        alpha=65536,
+        kaw=0,
+        imax=30000,
+        imin=-5000,
+        umax=25000,
+        umin=2000,
+        integ_start=3000,
+        vin_nom=600,
+        ff_en=1,
+        dmin=1000,
+        dmax=50000,
+    )
+    antiwindup = dataclasses.replace(windup, kaw=8192)
+    await bench.start()
+    for cfg in (windup, antiwindup):
+        await bench.update(0, 0, cfg)
+        for rail, count in ((ERR_MAX, 200), (0, 60), (ERR_MIN, 200), (10, 100)):
+            for _ in range(count):
+                err = rail if rail in (ERR_MIN, ERR_MAX) else err_walk(rng, rail, 3, 40)
+                record = await bench.update(err, 1, cfg, vin=rng.randint(560, 640))
+                if rail in (ERR_MIN, ERR_MAX):
+                    held = record
+            if cfg is windup and rail == ERR_MAX:
+                assert held.expected.integ == cfg.imax << 16, "stimulus did not reach IMAX"
+            if cfg is windup and rail == ERR_MIN:
+                assert held.expected.integ == cfg.imin << 16, "stimulus did not reach IMIN"
+            if cfg is antiwindup and rail in (ERR_MIN, ERR_MAX):
+                assert held.expected.saterr != 0, "stimulus did not saturate the output"
+
+    crossed = dataclasses.replace(windup, imin=20000, imax=10000, umin=30000, umax=20000, dmin=30000, dmax=25000)
+    for err in (ERR_MAX, ERR_MIN, 0, 17):
+        record = await bench.update(err, 1, crossed)
+        assert record.expected.integ == crossed.imax << 16
+        assert record.expected.ui == crossed.umax
+        assert record.expected.duty == crossed.dmax
+    record = await bench.update(5, 0, crossed)
+    assert record.expected.integ == crossed.imax << 16
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+
+
+@cocotb.test()
+async def test_feedforward_sweep(dut):
+    """Every Vin code through the reciprocal table: kp = 0 and the run flag
+    low make ui the start value, so the duty is start x f >> 14."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    cfg = PidConfig(imax=COEF_MAX, imin=0, umax=65535, umin=0, integ_start=16383, vin_nom=600, ff_en=1, dmax=65535)
+    # the first update has no Vin sample behind it yet
+    record = await bench.update(0, 0, cfg, vin=0)
+    assert record.expected.factor == FF_ONE
+    # at VIN_NOM 600 the factor saturates below a Vin code of about 150,
+    # at 200 it never does
+    for vin_nom in (600, 200):
+        sweep = dataclasses.replace(cfg, vin_nom=vin_nom)
+        for vin in list(range(1024)) + [1023, 0, 63, 64, 65, 79, 80]:
+            await bench.update(0, 0, sweep, vin=vin)
+    for vin_nom in (0, 1, 600, 1023):
+        step = dataclasses.replace(cfg, vin_nom=vin_nom)
+        for vin in (0, 64, 300, 600, 1023):
+            await bench.update(0, 0, step, vin=vin)
+    off = dataclasses.replace(cfg, ff_en=0)
+    record = await bench.update(0, 0, off, vin=100)
+    assert record.expected.factor == FF_ONE
+    record = await bench.update(0, 0, cfg, vin=100)
+    assert record.expected.factor != FF_ONE
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+
+
+@cocotb.test()
+async def test_reset_mid_update(dut):
+    """Reset asserted at every point of the pipeline, and an update in the
+    first clock after each release."""
+    bench = Bench(dut, 5)
+    rng = bench.rng
+    await bench.start()
+    cfg = random_cfg(rng, "tame")
+    err = 0
+    for point in range(1, FRAME + 2):
+        for _ in range(4):
+            err = err_walk(rng, err, 20, 120)
+            await bench.update(err, 1, cfg)
+        err = err_walk(rng, err, 20, 120)
+        # stop the update after `point` clocks, in the middle of its pipeline
+        dut.upd_i.value = 1
+        dut.run_i.value = 1
+        edge0 = bench.edges + 1
+        expected = bench.model.update(err, 1, 512, cfg)
+        dut.vin_i.value = 512
+        await bench.clock()
+        dut.upd_s0_i.value = 1
+        dut.err_s0_i.value = field(err, 9)
+        if point >= INTEG_EDGE:
+            bench.schedule(edge0 + INTEG_EDGE, lambda e=expected: setattr(bench, "expect_integ", e.integ))
+        if point >= DUTY_EDGE:
+            bench.schedule(edge0 + DUTY_EDGE, lambda e=expected: setattr(bench, "expect_duty", e.duty))
+            bench.schedule(edge0 + DUTY_EDGE, lambda: setattr(bench, "expect_vld", 1))
+            bench.schedule(edge0 + DUTY_EDGE + 1, lambda: setattr(bench, "expect_vld", 0))
+        await bench.clock(run_noise=False)
+        for _ in range(point - 1):
+            await bench.clock()
+        bench.pending_duty.clear()
+        await bench.reset(rng.randint(1, 3))
+        cfg = random_cfg(rng, "tame")
+        err = err_walk(rng, 0, 20, 120)
+        await bench.update(err, rng.getrandbits(1), cfg)
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+
+
+def float_windows(records):
+    """Yield (index, float64 u) for every update whose whole history window
+    is free of clamps.
+
+    The window of update n runs from the latest update m0 <= n with the run
+    flag low (the integrator is set to the start value, D and s to zero) to
+    n. Update n is compared only if no clamp acted at any update of the
+    window (integrator clamp, start-value clamp, derivative saturation,
+    output clamp, duty clamp) and the applied settings stayed the same over
+    it. Over such a window the difference equation is linear, and scipy's
+    lfilter evaluates it in float64 with P = Kp/64 e, the integrator branch
+    Ki/2^14 / (1 - z^-1) started at the start value, and the derivative
+    branch Kd/64 (1 - z^-1) / (1 - alpha/2^17 z^-1) started from zero with
+    e[m0] as its previous input."""
+    start = None
+    for n, record in enumerate(records):
+        if not record.run:
+            start = n
+        if start is None:
+            continue
+        window = records[start : n + 1]
+        if any(r.expected.clamps for r in window) or any(r.cfg is not record.cfg for r in window):
+            continue
+        cfg = record.cfg
+        kp = cfg.signed("kp") / 64.0
+        ki = cfg.signed("ki") / 2.0**14
+        kd = cfg.signed("kd") / 64.0
+        alpha = cfg.signed("alpha") / 2.0**17
+        integ0 = float(cfg.signed("integ_start"))
+        errs = np.array([r.err for r in records[start + 1 : n + 1]], dtype=np.float64)
+        u = kp * record.err + integ0
+        if len(errs):
+            integ_branch, _ = lfilter([ki], [1.0, -1.0], errs, zi=[integ0])
+            deriv_branch, _ = lfilter([kd, -kd], [1.0, -alpha], errs, zi=[-kd * records[start].err])
+            u = kp * record.err + integ_branch[-1] + deriv_branch[-1]
+        yield n, u
+
+
+async def run_float_check(dut, seed, vin_low, vin_high, ff_en):
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    await bench.start()
+    compared = 0
+    worst = 0.0
+    failures = []
+    for case in range(6):
+        cfg = random_cfg(rng, "tame")
+        cfg.imin, cfg.imax = -(1 << 17), (1 << 17) - 1
+        cfg.umin, cfg.umax = 0, 65535
+        cfg.dmin, cfg.dmax = 0, 65535
+        cfg.integ_start = rng.randint(8000, 40000)
+        cfg.vin_nom = 600
+        cfg.ff_en = ff_en
+        bench.records.clear()
+        err = 0
+        for n in range(400):
+            run = 0 if n % 100 == 0 else 1
+            err = err_walk(rng, err, 6, 60)
+            await bench.update(err, run, cfg, vin=rng.randint(vin_low, vin_high))
+        for _ in range(FRAME):
+            await bench.clock()
+        check_duties(bench)
+        for n, u in float_windows(bench.records):
+            record = bench.records[n]
+            duty_float = u * record.expected.factor / FF_ONE
+            error = abs(record.duty_seen - duty_float)
+            worst = max(worst, error)
+            compared += 1
+            if error > FLOAT_TOLERANCE:
+                failures.append(f"case {case} update {n}: duty {record.duty_seen}, float {duty_float:.3f}")
+    dut._log.info("float check: %d updates compared, largest difference %.3f LSB", compared, worst)
+    assert compared >= 1000, f"only {compared} updates were free of clamps"
+    assert not failures, f"{len(failures)} duties off the float64 filter by more than 2 LSB: {failures[:5]}"
+
+
+@cocotb.test()
+async def test_float_ff_off(dut):
+    """Duty within 2 LSB of a float64 lfilter of the difference equation,
+    feed-forward off."""
+    await run_float_check(dut, 6, 0, 1023, ff_en=0)
+
+
+@cocotb.test()
+async def test_float_ff_on(dut):
+    """The same with feed-forward on and Vin within 10% of VIN_NOM."""
+    await run_float_check(dut, 7, 540, 660, ff_en=1)
