@@ -477,9 +477,11 @@ signed range.
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = min(max(u[n], UMIN << 16), UMAX << 16)
    s[n]  = sat18((uc[n] - u[n]) >>> 16)
-   ui[n] = uc[n] >>> 16
-   duty[n] = min(max((ui[n] * f) >> 14, DMIN), DMAX)
+   uf[n] = uc[n] >>> 14
+   duty[n] = min(max((uf[n] * f) >> 16, DMIN), DMAX)
 
+Two fraction bits of the clamped sum reach the feed-forward multiply, so the
+rounding error of the duty stays below 2 LSB for every factor up to 4.0.
 e[n-1] is updated on every update and resets to 0. If UMIN exceeds UMAX the
 output clamp gives UMAX, and likewise for DMIN and DMAX and for the
 integrator limits. While the run state is not SOFT_START, REGULATE or
@@ -504,9 +506,17 @@ interpolation:
    T[j] = floor(2^24 / (64 + 16 j) + 1/2)      j = 0 .. 60
    r = T[j] - (((T[j] - T[j+1]) * t) >> 4)
 
-The factor register loads at edge 0 of every update from the Vin code that
-was held at edge 0 of the previous update. It is 16384 after reset until its
-first load.
+The interpolated reciprocal r loads at edge 0 of every update, computed from
+the Vin code that was held at edge 0 of the previous update. The factor f is
+then formed with the ``FF`` settings applied for the present update. f is
+16384 for the first update after reset, when no Vin code has been taken yet.
+Table indexes 60 to 63 are never addressed.
+
+The integrator and the derivative state load at edge 2, the previous error
+at edge 1 and the saturation error at edge 5, so ``pid_integ`` changes at
+edge 2. The run state and the Vin code are sampled at edge 0. The command
+``pid_duty_s5`` loads at edge 5 and ``pid_vld_s5`` is high in the clock after
+it. The command is 0 from reset until the first update reaches edge 5.
 
 Reference
 =========
