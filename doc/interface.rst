@@ -713,7 +713,10 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
      - no shutdown fault latched any longer
 
 The loop runs (the integrator accumulates) and the phases switch in
-SOFT_START, REGULATE and SOFT_STOP.
+SOFT_START, REGULATE and SOFT_STOP. ``STATUS.RUN`` encodes the states as OFF
+0, SOFT_START 1, REGULATE 2, SOFT_STOP 3, HICCUP 4 and FAULT 5. HICCUP and the
+unused codes 6 and 7 leave to OFF on the next clock, or to FAULT if a
+shutdown fault is latched.
 
 Every count below is of consecutive samples of the ADC concerned. A count
 field below its minimum acts as the minimum.
@@ -742,8 +745,9 @@ field below its minimum acts as the minimum.
      - a phase's sample > ``OCP_PHASE.LIMIT`` for ``OCP_PHASE.COUNT`` of its
        samples (min 1)
      - running states
-     - the phase is removed; ``PHASE_FAULT`` bit; rail fault if no healthy
-       phase is left to take its slot
+     - the phase is removed and its ``PHASE_FAULT`` bit set; with phase
+       management off (fixed phases) this also latches ``FAULT.PHASE_OCP``;
+       with it on, a rail fault only if no healthy phase is left
    * - over-temperature
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
        ``WARN.OT`` above ``OT.WARN``
