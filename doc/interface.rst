@@ -714,7 +714,7 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
 
 The loop runs (the integrator accumulates) and the phases switch in
 SOFT_START, REGULATE and SOFT_STOP. ``STATUS.RUN`` encodes the states as OFF
-0, SOFT_START 1, REGULATE 2, SOFT_STOP 3, HICCUP 4 and FAULT 5. HICCUP and the
+0, SOFT_START 1, REGULATE 2, SOFT_STOP 3, HICCUP 4 and FAULT 5. The
 unused codes 6 and 7 leave to OFF on the next clock, or to FAULT if a
 shutdown fault is latched.
 
