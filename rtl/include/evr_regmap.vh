@@ -127,7 +127,7 @@ localparam [EVR_ADDR_W-1:0] EVR_VIOLATIONS_ADDR = 12'h0BC;
 localparam [EVR_ADDR_W-1:0] EVR_REJECTIONS_ADDR = 12'h0C0;
 localparam [EVR_ADDR_W-1:0] EVR_ROLLBACKS_ADDR = 12'h0C4;
 localparam [EVR_ADDR_W-1:0] EVR_LOCKS_ADDR = 12'h0C8;
-localparam [EVR_ADDR_W-1:0] EVR_LOG_BASE_ADDR = 12'h800;
+localparam [EVR_ADDR_W-1:0] EVR_LOG_BASE_ADDR = 12'hC00;
 localparam integer EVR_LOG_ENTRIES = 16;
 localparam integer EVR_LOG_STRIDE = 8;
 

@@ -1,0 +1,527 @@
+"""Cycle model of the register block, written from the register map include
+and the specification's configuration and register-map sections.
+
+The model is stepped once per clock with the inputs that the block samples at
+the rising edge.  Between steps it answers what the block shows during the
+clock: the access-phase response and every registered output.
+"""
+
+from regmap import FORMATS_INCLUDE, REGMAP_INCLUDE, STATES_INCLUDE, parse_localparams
+
+WORD = 0xFFFF_FFFF
+
+# field layout of every committed global word: (lsb, width), where a string
+# names an include constant
+GLOBAL_FIELDS = {
+    "VID": [(0, "DAC_W")],
+    "DVID_SLEW": [(0, "SLEW_W")],
+    "SS_SLEW": [(0, "SLEW_W")],
+    "SD_SLEW": [(0, "SLEW_W")],
+    "LOADLINE": [(0, "LL_W")],
+    "PWM_PERIOD": [(0, "COARSE_W")],
+    "PWM_MIN": [("PWM_MIN_ON_LSB", "MINTIME_W"), ("PWM_MIN_OFF_LSB", "MINTIME_W")],
+    "DUTY_LIMIT": [("DUTY_LIMIT_MIN_LSB", "DUTY_W"), ("DUTY_LIMIT_MAX_LSB", "DUTY_W")],
+    "FF": [("FF_VIN_NOM_LSB", "VIN_W"), ("FF_EN_LSB", 1)],
+    "OV": [("OV_LIMIT_LSB", "VOUT_W"), ("OV_COUNT_LSB", "COUNT_W")],
+    "OV_END": [(0, "VOUT_W")],
+    "UV": [("UV_LIMIT_LSB", "VOUT_W"), ("UV_COUNT_LSB", "COUNT_W")],
+    "OCP": [("OCP_LIMIT_LSB", "ITOT_W"), ("OCP_COUNT_LSB", "COUNT_W")],
+    "OCP_PHASE": [("OCP_PHASE_LIMIT_LSB", "IPH_W"), ("OCP_PHASE_COUNT_LSB", "COUNT_W")],
+    "OCP_NEG": [(0, "IPH_W")],
+    "OT": [("OT_LIMIT_LSB", "TEMP_W"), ("OT_WARN_LSB", "TEMP_W"), ("OT_COUNT_LSB", "COUNT_W")],
+    "UVLO": [("UVLO_OFF_LSB", "VIN_W"), ("UVLO_ON_LSB", "VIN_W"), ("UVLO_COUNT_LSB", "COUNT_W")],
+    "PGOOD": [("PGOOD_WINDOW_LSB", "PGOOD_WINDOW_W"), ("PGOOD_DELAY_LSB", "PGOOD_DELAY_W")],
+    "ADC_CFG": [
+        ("ADC_CFG_TIMEOUT_LSB", "TIMEOUT_W"),
+        ("ADC_CFG_TAG_LIMIT_LSB", "COUNT_W"),
+        ("ADC_CFG_XCHK_TOL_LSB", "ADC_CFG_XCHK_TOL_W"),
+        ("ADC_CFG_XCHK_COUNT_LSB", "COUNT_W"),
+    ],
+    "ADC_REPEAT": [(0, "ADC_REPEAT_W")],
+    "FAULT_MODE": [("FAULT_OVP_LSB", 1), ("FAULT_UVP_LSB", 1), ("FAULT_OCP_LSB", 1), ("FAULT_OT_LSB", 1)],
+    "HICCUP": [("HICCUP_WAIT_LSB", "HICCUP_WAIT_W"), ("HICCUP_RETRIES_LSB", 4)],
+    "INTEG_START": [(0, "LIMIT_W")],
+    "PHASE_CFG": [
+        ("PHASE_CFG_INSTALLED_LSB", 8),
+        ("PHASE_CFG_MANAGE_LSB", 1),
+        ("PHASE_CFG_ROTATE_LSB", 1),
+        ("PHASE_CFG_BALANCE_LSB", 1),
+        ("PHASE_CFG_DIODE_LSB", 1),
+    ],
+    "PH_TIMING": [("PH_TIMING_DWELL_LSB", 16), ("PH_TIMING_ROTATE_LSB", 16)],
+    "PH_FILTER": [(0, 4)],
+    "DVID_FAST": [(0, "SLEW_W")],
+    "BAL": [("BAL_LIMIT_LSB", "BAL_LIMIT_W"), ("BAL_GAIN_LSB", 4)],
+    "DE": [(0, 10)],
+    "TRE_APPLY": [("TRE_LEVEL_LSB", 9), ("TRE_SLOPE_LSB", 9)],
+    "TRE_RELEASE": [("TRE_LEVEL_LSB", 9), ("TRE_SLOPE_LSB", 9)],
+    "TRE_EXIT": [("TRE_EXIT_APPLY_LSB", 9), ("TRE_EXIT_RELEASE_LSB", 9)],
+    "TRE_TIME": [("TRE_TIME_APPLY_LSB", 12), ("TRE_TIME_RELEASE_LSB", 12)],
+    "TRE_CFG": [("TRE_CFG_BLANK_LSB", 12), ("TRE_CFG_EN_LSB", 1)],
+    "RPR_GUARD": [("RPR_GUARD_GUARD_LSB", 16), ("RPR_GUARD_WIDTH_LSB", 16)],
+    "RPR_CFG": [
+        ("RPR_CFG_FINE_LSB", 8),
+        ("RPR_CFG_REJECT_LSB", 8),
+        ("RPR_CFG_RELOCK_LSB", 12),
+        ("RPR_CFG_EN_LSB", 1),
+    ],
+}
+TRE_REGISTERS = ("TRE_APPLY", "TRE_RELEASE", "TRE_EXIT", "TRE_TIME", "TRE_CFG")
+RPR_REGISTERS = ("RPR_GUARD", "RPR_CFG")
+PH_THRESH_FIELD_W = 13
+
+BANK_FIELDS = {
+    "KP": "COEF_W",
+    "KI": "COEF_W",
+    "KD": "COEF_W",
+    "ALPHA": "COEF_W",
+    "KAW": "COEF_W",
+    "IMAX": "LIMIT_W",
+    "IMIN": "LIMIT_W",
+    "UMAX": "CMD_W",
+    "UMIN": "CMD_W",
+}
+
+SHADOW_COEF_STRIDE = 0x20
+SHADOW_COEF_WORDS = ("KP", "KI", "KD", "ALPHA", "KAW")
+SHADOW_COEF_UPPER_LSB = 16
+
+# applied outputs: port name -> (register, lsb, width)
+CFG_OUTPUTS = {
+    "cfg_vid_o": ("VID", 0, "DAC_W"),
+    "cfg_dvid_slew_o": ("DVID_SLEW", 0, "SLEW_W"),
+    "cfg_ss_slew_o": ("SS_SLEW", 0, "SLEW_W"),
+    "cfg_sd_slew_o": ("SD_SLEW", 0, "SLEW_W"),
+    "cfg_loadline_o": ("LOADLINE", 0, "LL_W"),
+    "cfg_period_o": ("PWM_PERIOD", 0, "COARSE_W"),
+    "cfg_min_on_o": ("PWM_MIN", "PWM_MIN_ON_LSB", "MINTIME_W"),
+    "cfg_min_off_o": ("PWM_MIN", "PWM_MIN_OFF_LSB", "MINTIME_W"),
+    "cfg_dmin_o": ("DUTY_LIMIT", "DUTY_LIMIT_MIN_LSB", "DUTY_W"),
+    "cfg_dmax_o": ("DUTY_LIMIT", "DUTY_LIMIT_MAX_LSB", "DUTY_W"),
+    "cfg_vin_nom_o": ("FF", "FF_VIN_NOM_LSB", "VIN_W"),
+    "cfg_ff_en_o": ("FF", "FF_EN_LSB", 1),
+    "cfg_ov_limit_o": ("OV", "OV_LIMIT_LSB", "VOUT_W"),
+    "cfg_ov_count_o": ("OV", "OV_COUNT_LSB", "COUNT_W"),
+    "cfg_ov_end_o": ("OV_END", 0, "VOUT_W"),
+    "cfg_uv_limit_o": ("UV", "UV_LIMIT_LSB", "VOUT_W"),
+    "cfg_uv_count_o": ("UV", "UV_COUNT_LSB", "COUNT_W"),
+    "cfg_ocp_limit_o": ("OCP", "OCP_LIMIT_LSB", "ITOT_W"),
+    "cfg_ocp_count_o": ("OCP", "OCP_COUNT_LSB", "COUNT_W"),
+    "cfg_ocp_phase_limit_o": ("OCP_PHASE", "OCP_PHASE_LIMIT_LSB", "IPH_W"),
+    "cfg_ocp_phase_count_o": ("OCP_PHASE", "OCP_PHASE_COUNT_LSB", "COUNT_W"),
+    "cfg_ocp_neg_o": ("OCP_NEG", 0, "IPH_W"),
+    "cfg_ot_limit_o": ("OT", "OT_LIMIT_LSB", "TEMP_W"),
+    "cfg_ot_warn_o": ("OT", "OT_WARN_LSB", "TEMP_W"),
+    "cfg_ot_count_o": ("OT", "OT_COUNT_LSB", "COUNT_W"),
+    "cfg_uvlo_off_o": ("UVLO", "UVLO_OFF_LSB", "VIN_W"),
+    "cfg_uvlo_on_o": ("UVLO", "UVLO_ON_LSB", "VIN_W"),
+    "cfg_uvlo_count_o": ("UVLO", "UVLO_COUNT_LSB", "COUNT_W"),
+    "cfg_pg_window_o": ("PGOOD", "PGOOD_WINDOW_LSB", "PGOOD_WINDOW_W"),
+    "cfg_pg_delay_o": ("PGOOD", "PGOOD_DELAY_LSB", "PGOOD_DELAY_W"),
+    "cfg_adc_timeout_o": ("ADC_CFG", "ADC_CFG_TIMEOUT_LSB", "TIMEOUT_W"),
+    "cfg_tag_limit_o": ("ADC_CFG", "ADC_CFG_TAG_LIMIT_LSB", "COUNT_W"),
+    "cfg_xchk_tol_o": ("ADC_CFG", "ADC_CFG_XCHK_TOL_LSB", "ADC_CFG_XCHK_TOL_W"),
+    "cfg_xchk_count_o": ("ADC_CFG", "ADC_CFG_XCHK_COUNT_LSB", "COUNT_W"),
+    "cfg_adc_repeat_o": ("ADC_REPEAT", 0, "ADC_REPEAT_W"),
+    "cfg_integ_start_o": ("INTEG_START", 0, "LIMIT_W"),
+    "cfg_installed_o": ("PHASE_CFG", "PHASE_CFG_INSTALLED_LSB", "PHASES"),
+}
+BANK_OUTPUTS = {
+    "cfg_kp_o": "KP",
+    "cfg_ki_o": "KI",
+    "cfg_kd_o": "KD",
+    "cfg_alpha_o": "ALPHA",
+    "cfg_kaw_o": "KAW",
+    "cfg_imax_o": "IMAX",
+    "cfg_imin_o": "IMIN",
+    "cfg_umax_o": "UMAX",
+    "cfg_umin_o": "UMIN",
+}
+
+# registered control outputs checked every clock besides the cfg ports
+CONTROL_OUTPUTS = ("regs_en_o", "regs_fault_clr_o", "regs_phase_fault_clr_o", "regs_commit_o", "irq_o")
+
+INPUTS = (
+    "rst_n",
+    "bus_rst_n",
+    "psel",
+    "penable",
+    "pwrite",
+    "paddr",
+    "pwdata",
+    "adc_upd_i",
+    "bank_count_i",
+    "prot_run_i",
+    "prot_pgood_i",
+    "prot_enable_i",
+    "prot_uvlo_i",
+    "prot_discharge_i",
+    "prot_fault_i",
+    "prot_phase_fault_i",
+    "prot_warn_i",
+    "prot_tmr_err_i",
+    "phmgr_tmr_err_i",
+    "phmgr_count_i",
+    "phmgr_mask_i",
+    "adc_cause_i",
+    "adc_warn_i",
+    "adc_err_i",
+    "adc_vout_i",
+    "adc_vin_i",
+    "adc_itot_i",
+    "adc_temp_i",
+    "adc_iph_i",
+    "ref_dac_i",
+    "ref_value_i",
+    "pid_duty_i",
+    "pid_vld_i",
+)
+
+
+def ones(width):
+    return (1 << width) - 1
+
+
+def sign_extend(value, width):
+    value &= ones(width)
+    if value >> (width - 1):
+        value -= 1 << width
+    return value & WORD
+
+
+def signed(value, width):
+    value &= ones(width)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def shadow_coefficients(main, main_width, shadow_width):
+    """Lower and upper shadow coefficients: the main one without its low bits,
+    rounded down and up, as a 10-bit pair word."""
+    value = signed(main, main_width)
+    scale = 1 << (main_width - shadow_width)
+    lower = value // scale
+    upper = -((-value) // scale)
+    upper = min(upper, (1 << (shadow_width - 1)) - 1)
+    return (lower & ones(shadow_width)) | ((upper & ones(shadow_width)) << SHADOW_COEF_UPPER_LSB)
+
+
+class RegsModel:
+    def __init__(self, phases=8, has_rpr=True, has_tre=True):
+        self.c = parse_localparams(FORMATS_INCLUDE, STATES_INCLUDE, REGMAP_INCLUDE)
+        self.phases = phases
+        self.has_rpr = bool(has_rpr)
+        self.has_tre = bool(has_tre)
+        self._build_map()
+        self.reset()
+
+    # constants
+
+    def k(self, name):
+        if isinstance(name, int):
+            return name
+        if name == "PHASES":
+            return self.phases
+        return self.c[f"EVR_{name}"]
+
+    def addr(self, name):
+        return self.k(f"{name}_ADDR")
+
+    def _mask(self, fields):
+        mask = 0
+        for lsb, width in fields:
+            mask |= ones(self.k(width)) << self.k(lsb)
+        return mask
+
+    def _build_map(self):
+        # committed global words: address -> (name, mask, reset)
+        self.global_words = {}
+        for name, fields in GLOBAL_FIELDS.items():
+            mask = self._mask(fields)
+            if name in TRE_REGISTERS and not self.has_tre:
+                mask = 0
+            if name in RPR_REGISTERS and not self.has_rpr:
+                mask = 0
+            reset = self.k(f"{name}_RESET")
+            self.global_words[self.addr(name)] = (name, mask, reset & mask)
+        thresh_mask = (ones(PH_THRESH_FIELD_W) << self.k("PH_THRESH_ADD_LSB")) | (
+            ones(PH_THRESH_FIELD_W) << self.k("PH_THRESH_DROP_LSB")
+        )
+        step = self.k("PH_THRESH_ADD_STEP")
+        hyst = self.k("PH_THRESH_HYST")
+        for n in range(1, self.k("PH_THRESH_WORDS") + 1):
+            add = step * n
+            drop = max(0, step * (n - 1) - hyst)
+            reset = (add << self.k("PH_THRESH_ADD_LSB")) | (drop << self.k("PH_THRESH_DROP_LSB"))
+            self.global_words[self.addr("PH_THRESH") + 4 * (n - 1)] = (f"PH_THRESH{n}", thresh_mask, reset & thresh_mask)
+
+        # bank words: address -> (set, word name, mask, reset)
+        self.bank_words = {}
+        for bank in range(self.k("BANK_SETS")):
+            for word, width in BANK_FIELDS.items():
+                address = self.addr("BANK_BASE") + self.k("BANK_STRIDE") * bank + self.k(f"BANK_{word}_OFS")
+                mask = ones(self.k(width))
+                self.bank_words[address] = (bank, word, mask, self.k(f"BANK_{word}_RESET") & mask)
+
+        self.committed = dict(self.global_words)
+        for address, (_, _, mask, reset) in self.bank_words.items():
+            self.committed[address] = (None, mask, reset)
+
+        # read-only addresses that read 0 for now
+        self.zero_words = {self.addr("HICCUP_COUNT")}
+        for address in range(self.addr("TLM_CTRL") + 4, self.addr("LOCKS") + 4, 4):
+            self.zero_words.add(address)
+        log_span = self.k("LOG_ENTRIES") * self.k("LOG_STRIDE")
+        for address in range(self.addr("LOG_BASE"), self.addr("LOG_BASE") + log_span, 4):
+            self.zero_words.add(address)
+        # derived shadow coefficients: address -> bank word address; the derated set's words
+        # fall in the log window, which keeps them
+        self.derived_words = {}
+        for bank in range(self.k("BANK_SETS")):
+            for index, word in enumerate(SHADOW_COEF_WORDS):
+                address = self.addr("SHADOW_COEF") + SHADOW_COEF_STRIDE * bank + 4 * index
+                if address in self.zero_words:
+                    continue
+                main = self.addr("BANK_BASE") + self.k("BANK_STRIDE") * bank + self.k(f"BANK_{word}_OFS")
+                self.derived_words[address] = main
+
+        self.iph_words = {self.addr("IPH") + 4 * k: k for k in range(self.phases)}
+        live_names = (
+            "ID", "BUILD", "CTRL", "COMMIT", "STATUS", "FAULT", "WARN", "IRQ_FAULT_EN", "IRQ_WARN_EN",
+            "PHASE_FAULT", "ADC_CAUSE", "ERR", "VOUT", "VIN", "IOUT", "TEMP", "DAC", "DUTY", "REF", "TLM_CTRL",
+        )
+        self.live_words = {self.addr(name): name for name in live_names}
+        self.mapped = (
+            set(self.committed) | self.zero_words | set(self.iph_words) | set(self.live_words) | set(self.derived_words)
+        )
+        self.cfg_first = self.addr("CFG_BASE")
+        self.cfg_last = self.addr("CFG_LAST")
+
+        self.warn_mask = ones(self.k("WARN_W"))
+        self.fault_mask = ones(self.k("FAULT_W"))
+        self.tlm_window_mask = ones(self.k("TLM_CTRL_WINDOW_W")) << self.k("TLM_CTRL_WINDOW_LSB")
+
+    # state
+
+    def reset(self):
+        self.shadow = {a: reset for a, (_, _, reset) in self.committed.items()}
+        self.active = dict(self.shadow)
+        self.derived = {a: self.derive(self.active[main]) for a, main in self.derived_words.items()}
+        self.applied_global = {a: self.global_words[a][2] for a in self.global_words}
+        self.applied_bank = {word: self.k(f"BANK_{word}_RESET") & ones(self.k(w)) for word, w in BANK_FIELDS.items()}
+        self.pending = 0
+        self.dirty = 0
+        self.en = (self.k("CTRL_RESET") >> self.k("CTRL_EN_LSB")) & 1
+        self.irq_fault_en = 0
+        self.irq_warn_en = 0
+        self.warn = 0
+        self.adc_cause = 0
+        self.adc_fault_before = 0
+        self.duty = 0
+        self.tlm_ctrl = self.k("TLM_CTRL_RESET") & self.tlm_window_mask
+        self.fault_clr = 0
+        self.phase_fault_clr = 0
+        self.commit_pulse = 0
+        self.irq = 0
+
+    # decode
+
+    def is_mapped(self, address):
+        return address & 3 == 0 and address in self.mapped
+
+    def in_cfg_space(self, address):
+        return self.cfg_first <= (address & ~3) <= self.cfg_last
+
+    def refused(self, inputs):
+        address = inputs["paddr"]
+        if address & 3 or address not in self.mapped:
+            return True
+        return bool(inputs["pwrite"] and self.in_cfg_space(address) and self.pending)
+
+    def response(self, inputs):
+        """(pready, pslverr, prdata) during the clock with these inputs."""
+        access = inputs["psel"] and inputs["penable"] and inputs["bus_rst_n"]
+        if not access:
+            return 1, 0, 0
+        if not inputs["rst_n"]:
+            return 1, 1, 0
+        if self.refused(inputs):
+            return 1, 1, 0
+        if inputs["pwrite"]:
+            return 1, 0, 0
+        return 1, 0, self.read(inputs["paddr"], inputs)
+
+    def read(self, address, inputs):
+        c = self.k
+        if address in self.committed:
+            return self.shadow[address]
+        if address in self.zero_words:
+            return 0
+        if address in self.derived_words:
+            return self.derived[address] if self.has_rpr else 0
+        if address in self.iph_words:
+            k = self.iph_words[address]
+            return sign_extend(inputs["adc_iph_i"] >> (c("IPH_W") * k), c("IPH_W"))
+        name = self.live_words[address]
+        if name == "ID":
+            return c("ID_VALUE")
+        if name == "BUILD":
+            return (
+                (self.phases << c("BUILD_PHASES_LSB"))
+                | (int(self.has_rpr) << c("BUILD_HAS_RPR_LSB"))
+                | (int(self.has_tre) << c("BUILD_HAS_TRE_LSB"))
+            )
+        if name == "CTRL":
+            return self.en << c("CTRL_EN_LSB")
+        if name == "COMMIT":
+            return self.pending << c("COMMIT_PENDING_LSB")
+        if name == "STATUS":
+            return (
+                (inputs["prot_run_i"] << c("STATUS_RUN_LSB"))
+                | (inputs["prot_pgood_i"] << c("STATUS_PGOOD_LSB"))
+                | (inputs["prot_enable_i"] << c("STATUS_ENABLE_LSB"))
+                | (inputs["prot_uvlo_i"] << c("STATUS_UVLO_LSB"))
+                | (self.pending << c("STATUS_PENDING_LSB"))
+                | (inputs["prot_discharge_i"] << c("STATUS_DISCHARGE_LSB"))
+                | (inputs["phmgr_count_i"] << c("STATUS_COUNT_LSB"))
+                | (inputs["phmgr_mask_i"] << c("STATUS_MASK_LSB"))
+            )
+        if name == "FAULT":
+            return inputs["prot_fault_i"]
+        if name == "WARN":
+            return self.warn
+        if name == "IRQ_FAULT_EN":
+            return self.irq_fault_en
+        if name == "IRQ_WARN_EN":
+            return self.irq_warn_en
+        if name == "PHASE_FAULT":
+            return inputs["prot_phase_fault_i"]
+        if name == "ADC_CAUSE":
+            return self.adc_cause
+        if name == "ERR":
+            return sign_extend(inputs["adc_err_i"], c("ERR_W"))
+        if name == "VOUT":
+            return inputs["adc_vout_i"]
+        if name == "VIN":
+            return inputs["adc_vin_i"]
+        if name == "IOUT":
+            return sign_extend(inputs["adc_itot_i"], c("ITOT_W"))
+        if name == "TEMP":
+            return inputs["adc_temp_i"]
+        if name == "DAC":
+            return inputs["ref_dac_i"]
+        if name == "DUTY":
+            return self.duty
+        if name == "REF":
+            return inputs["ref_value_i"]
+        if name == "TLM_CTRL":
+            return self.tlm_ctrl
+        raise KeyError(hex(address))
+
+    def derive(self, main):
+        return shadow_coefficients(main, self.k("COEF_W"), self.k("SCOEF_W"))
+
+    # outputs
+
+    def bank_select(self, count):
+        if count == 0:
+            return 0
+        return min(count, self.k("BANKS")) - 1
+
+    def outputs(self):
+        values = {
+            "regs_en_o": self.en,
+            "regs_fault_clr_o": self.fault_clr,
+            "regs_phase_fault_clr_o": self.phase_fault_clr,
+            "regs_commit_o": self.commit_pulse,
+            "irq_o": self.irq,
+        }
+        for port, (register, lsb, width) in CFG_OUTPUTS.items():
+            word = self.applied_global[self.addr(register)]
+            values[port] = (word >> self.k(lsb)) & ones(self.k(width))
+        for port, word in BANK_OUTPUTS.items():
+            values[port] = self.applied_bank[word]
+        return values
+
+    # one rising edge
+
+    def step(self, inputs, tmr_upset=False):
+        if not inputs["rst_n"]:
+            self.reset()
+            return
+        c = self.k
+        access = inputs["psel"] and inputs["penable"] and inputs["bus_rst_n"]
+        write = access and inputs["pwrite"] and not self.refused(inputs)
+        address = inputs["paddr"]
+        data = inputs["pwdata"]
+        landing = inputs["adc_upd_i"] and self.pending
+        shadow_write = write and address in self.committed and self.committed[address][1] != 0
+
+        # applied registers take the active set as it stood before this edge
+        if inputs["adc_upd_i"]:
+            for a in self.applied_global:
+                self.applied_global[a] = self.active[a]
+            bank = self.bank_select(inputs["bank_count_i"])
+            for a, (s, word, _, _) in self.bank_words.items():
+                if s == bank:
+                    self.applied_bank[word] = self.active[a]
+
+        old_active = dict(self.active)
+        if landing:
+            self.active = dict(self.shadow)
+            self.derived = {a: self.derive(self.shadow[main]) for a, main in self.derived_words.items()}
+        if not self.dirty and not self.pending:
+            self.shadow = old_active
+        if shadow_write:
+            self.shadow[address] = data & self.committed[address][1]
+
+        commit_request = write and address == self.addr("COMMIT") and (data >> c("COMMIT_GO_LSB")) & 1
+        if commit_request and not self.pending:
+            self.pending = 1
+        elif landing:
+            self.pending = 0
+        if shadow_write:
+            self.dirty = 1
+        elif landing:
+            self.dirty = 0
+        self.commit_pulse = int(bool(landing))
+
+        if write and address == self.addr("CTRL"):
+            self.en = (data >> c("CTRL_EN_LSB")) & 1
+        self.fault_clr = data & self.fault_mask if write and address == self.addr("FAULT") else 0
+        self.phase_fault_clr = data & ones(self.phases) if write and address == self.addr("PHASE_FAULT") else 0
+
+        # interrupt from the status before this edge
+        self.irq = int(
+            bool(inputs["prot_fault_i"] & self.irq_fault_en) or bool(self.warn & self.irq_warn_en)
+        )
+        if write and address == self.addr("IRQ_FAULT_EN"):
+            self.irq_fault_en = data & self.fault_mask
+        if write and address == self.addr("IRQ_WARN_EN"):
+            self.irq_warn_en = data & self.warn_mask
+
+        event = inputs["adc_warn_i"] << c("WARN_ERR_REPEAT_LSB")
+        event |= (inputs["prot_warn_i"] & 1) << c("WARN_OT_LSB")
+        event |= ((inputs["prot_warn_i"] >> 1) & 1) << c("WARN_UVLO_LSB")
+        if inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or tmr_upset:
+            event |= 1 << c("WARN_TMR_LSB")
+        clear = data & self.warn_mask if write and address == self.addr("WARN") else 0
+        self.warn = (self.warn & ~clear) | event
+
+        adc_fault = (inputs["prot_fault_i"] >> c("FAULT_ADC_LSB")) & 1
+        if self.adc_fault_before and not adc_fault:
+            self.adc_cause = 0
+        self.adc_cause |= inputs["adc_cause_i"]
+        self.adc_fault_before = adc_fault
+
+        if inputs["pid_vld_i"]:
+            self.duty = inputs["pid_duty_i"]
+        if write and address == self.addr("TLM_CTRL"):
+            self.tlm_ctrl = data & self.tlm_window_mask
+
+    # test helpers
+
+    def upset_shadow(self, address, value):
+        self.shadow[address] = value
+
+    def readable_addresses(self):
+        return sorted(self.mapped)

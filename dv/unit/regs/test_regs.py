@@ -1,0 +1,786 @@
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+from regs_model import (
+    BANK_OUTPUTS,
+    CFG_OUTPUTS,
+    CONTROL_OUTPUTS,
+    INPUTS,
+    SHADOW_COEF_STRIDE,
+    SHADOW_COEF_WORDS,
+    RegsModel,
+    ones,
+    shadow_coefficients,
+)
+
+CLOCK_NS = 3
+
+
+def bench_parameters():
+    values = {"PHASES": 8, "HAS_RPR": 1, "HAS_TRE": 1}
+    for item in os.environ.get("EVR_BENCH_PARAMS", "").split():
+        name, value = item.split("=", 1)
+        values[name] = int(value, 0)
+    return values
+
+
+PARAMS = bench_parameters()
+OUTPUTS = CONTROL_OUTPUTS + tuple(CFG_OUTPUTS) + tuple(BANK_OUTPUTS)
+
+
+class Bench:
+    """Clock, reset, idle inputs and a model that is checked every clock.
+
+    At each falling edge the monitor samples the inputs that the next rising
+    edge will see, compares the access-phase response and every registered
+    output against the model, then steps the model over that edge.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = RegsModel(PARAMS["PHASES"], PARAMS["HAS_RPR"], PARAMS["HAS_TRE"])
+        self.inputs = {name: getattr(dut, name) for name in INPUTS}
+        self.outputs = {name: getattr(dut, name) for name in OUTPUTS}
+        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.cycle = 0
+        self.reads_checked = 0
+        self.tmr_upset = False
+        self.widths = {name: len(handle) for name, handle in self.inputs.items()}
+
+    async def start(self):
+        dut = self.dut
+        for name, handle in self.inputs.items():
+            handle.value = 0
+        dut.bus_rst_n.value = 1
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self.monitor())
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def read_inputs(self):
+        values = {}
+        for name, handle in self.inputs.items():
+            value = handle.value
+            assert value.is_resolvable, f"input {name} is {value} at cycle {self.cycle}"
+            values[name] = int(value)
+        return values
+
+    async def monitor(self):
+        model = self.model
+        while True:
+            await FallingEdge(self.dut.clk)
+            inputs = self.read_inputs()
+            if not inputs["rst_n"]:
+                model.reset()
+            expected = dict(zip(("pready", "pslverr", "prdata"), model.response(inputs)))
+            expected.update(model.outputs())
+            for name in ("pready", "pslverr", "prdata"):
+                self.check(name, getattr(self.dut, name), expected[name], inputs)
+            for name, handle in self.outputs.items():
+                self.check(name, handle, expected[name], inputs)
+            if inputs["psel"] and inputs["penable"] and not inputs["pwrite"]:
+                self.reads_checked += 1
+            model.step(inputs, tmr_upset=self.tmr_upset)
+            self.tmr_upset = False
+            self.cycle += 1
+
+    def check(self, name, handle, expected, inputs):
+        value = handle.value
+        seen = int(value) if value.is_resolvable else str(value)
+        if seen != expected:
+            transfer = {k: hex(inputs[k]) for k in ("psel", "penable", "pwrite", "paddr", "pwdata")}
+            raise AssertionError(
+                f"cycle {self.cycle}: {name} is {seen if isinstance(seen, str) else hex(seen)}, "
+                f"model {hex(expected)}; bus {transfer}"
+            )
+
+    async def clocks(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def settle(self):
+        """Wait until the model has stepped over every edge seen so far."""
+        await FallingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+
+    def pulse_after_edge(self, name, value):
+        """Drive an input for exactly the next clock."""
+
+        async def run():
+            self.inputs[name].value = value
+            await RisingEdge(self.dut.clk)
+            self.inputs[name].value = 0
+
+        return cocotb.start_soon(run())
+
+    async def access(self, address, write=False, data=0, during_access=None):
+        """One transfer that starts at the current clock; returns (prdata, pslverr).
+
+        during_access is called when the access phase begins, to line other
+        inputs up with the edge that completes the transfer."""
+        dut = self.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.paddr.value = address
+        dut.pwrite.value = int(write)
+        dut.pwdata.value = data
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        if during_access is not None:
+            during_access()
+        await FallingEdge(dut.clk)
+        prdata = int(dut.prdata.value)
+        error = int(dut.pslverr.value)
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        return prdata, error
+
+    async def write(self, address, data, expect_error=False, during_access=None):
+        _, error = await self.access(address, True, data, during_access)
+        assert error == int(expect_error), f"write {address:#05x}: pslverr {error}, expected {int(expect_error)}"
+
+    async def read(self, address, expect_error=False):
+        data, error = await self.access(address)
+        assert error == int(expect_error), f"read {address:#05x}: pslverr {error}, expected {int(expect_error)}"
+        return data
+
+    async def update(self):
+        """One update boundary: adc_upd_i high for the next clock."""
+        self.dut.adc_upd_i.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.adc_upd_i.value = 0
+
+    def out(self, name):
+        return int(self.outputs[name].value)
+
+
+def apb_master(dut):
+    master = ApbMaster(ApbBus.from_entity(dut), dut.clk)
+    master.return_int = True
+    master.log.setLevel(logging.WARNING)
+    return master
+
+
+def unmapped_addresses(model, rng, count=60):
+    """Holes of the map, the ends of each region, and random unmapped words."""
+    candidates = [
+        0x02C,
+        model.addr("IPH") + 4 * model.phases,
+        model.addr("HICCUP_COUNT") + 4,
+        model.addr("LOCKS") + 4,
+        0x0FC,
+        model.addr("PH_THRESH") + 4 * 8,
+        0x3FC,
+        model.addr("BANK_BASE") + 0x24,
+        model.addr("BANK_BASE") + 0x3C,
+        model.addr("BANK_BASE") + 9 * 0x40,
+        0x6FC,
+        model.addr("SHADOW_COEF") + 0x14,
+        model.addr("SHADOW_COEF") + 0x1C,
+        model.addr("LOG_BASE") + 16 * 8,
+        0xFFC,
+    ]
+    # the word after the last phase is HICCUP_COUNT in an eight-phase build
+    candidates = [address for address in candidates if not model.is_mapped(address)]
+    while len(candidates) < count:
+        address = rng.randrange(0, 0x1000, 4)
+        if not model.is_mapped(address):
+            candidates.append(address)
+    return candidates
+
+
+def write_value(model, address, rng):
+    value = rng.getrandbits(32)
+    if address == model.addr("COMMIT"):
+        value &= ~1
+    return value
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every mapped register reads its reset value after reset."""
+    bench = Bench(dut)
+    await bench.start()
+    master = apb_master(dut)
+    model = bench.model
+    idle = {name: 0 for name in INPUTS}
+    idle.update(rst_n=1, bus_rst_n=1)
+    for address in model.readable_addresses():
+        value = await master.read(address)
+        assert value == model.read(address, idle), f"{address:#05x} reads {value:#x}"
+    for address, (_, _, reset) in model.global_words.items():
+        assert (await master.read(address)) == reset
+    for name, handle in bench.outputs.items():
+        assert int(handle.value) == model.outputs()[name], name
+    assert int(dut.cfg_vid_o.value) == model.k("VID_RESET")
+    assert int(dut.cfg_kp_o.value) == model.k("BANK_KP_RESET")
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    """Random writes to every mapped register read back through its field mask."""
+    bench = Bench(dut)
+    await bench.start()
+    master = apb_master(dut)
+    model = bench.model
+    rng = bench.rng
+    k = model.k
+    idle = {name: 0 for name in INPUTS}
+    addresses = model.readable_addresses()
+    rw_masks = {
+        model.addr("CTRL"): 1 << k("CTRL_EN_LSB"),
+        model.addr("IRQ_FAULT_EN"): ones(k("FAULT_W")),
+        model.addr("IRQ_WARN_EN"): ones(k("WARN_W")),
+        model.addr("TLM_CTRL"): ones(k("TLM_CTRL_WINDOW_W")) << k("TLM_CTRL_WINDOW_LSB"),
+    }
+    for _ in range(2):
+        rng.shuffle(addresses)
+        for address in addresses:
+            data = write_value(model, address, rng)
+            await master.write(address, data)
+            await bench.settle()
+            value = await master.read(address)
+            if address in model.committed:
+                mask = model.committed[address][1]
+                assert value == data & mask, f"{address:#05x}: wrote {data:#x}, read {value:#x}, mask {mask:#x}"
+            elif address in rw_masks:
+                assert value == data & rw_masks[address], f"{address:#05x}: wrote {data:#x}, read {value:#x}"
+            else:
+                assert value == model.read(address, idle), f"{address:#05x} changed to {value:#x}"
+    # the enable bit is the only stored bit of CTRL
+    await master.write(model.addr("CTRL"), 0xFFFF_FFFF)
+    assert (await master.read(model.addr("CTRL"))) == 1 << model.k("CTRL_EN_LSB")
+    assert int(dut.regs_en_o.value) == 1
+    await master.write(model.addr("CTRL"), 0)
+    assert (await master.read(model.addr("CTRL"))) == 0
+    await bench.settle()
+    assert bench.reads_checked > 2 * len(addresses)
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """Unmapped and misaligned addresses answer with pslverr, read 0 and change nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    master = apb_master(dut)
+    model = bench.model
+    rng = bench.rng
+    for address in unmapped_addresses(model, rng):
+        assert (await master.read(address, error_expected=True)) == 0
+        await master.write(address, rng.getrandbits(32), error_expected=True)
+    for address in rng.sample(model.readable_addresses(), 40) + [model.addr("CTRL"), model.addr("VID")]:
+        offset = rng.randrange(1, 4)
+        assert (await master.read(address + offset, error_expected=True)) == 0
+        await master.write(address + offset, 0xFFFF_FFFF, error_expected=True)
+    await bench.settle()
+    assert int(dut.regs_en_o.value) == 0
+    assert (await master.read(model.addr("VID"))) == model.k("VID_RESET")
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_commit(dut):
+    """Pending, refusal, landing at the update strobe, applied one update later."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    vid = model.addr("VID")
+    kp0 = model.addr("BANK_BASE") + model.k("BANK_KP_OFS")
+    status_pending = 1 << model.k("STATUS_PENDING_LSB")
+    old_vid = model.k("VID_RESET")
+
+    await bench.write(vid, 1234)
+    await bench.write(kp0, 0x2_1234)
+    assert await bench.read(vid) == 1234
+    await bench.update()
+    await bench.clocks(2)
+    assert bench.out("cfg_vid_o") == old_vid, "a shadow write reached the loop without a commit"
+
+    await bench.write(model.addr("COMMIT"), 1)
+    assert await bench.read(model.addr("COMMIT")) == 1
+    assert await bench.read(model.addr("STATUS")) & status_pending
+
+    # refused while pending, reads of the shadow still work
+    await bench.write(vid, 999, expect_error=True)
+    await bench.write(model.addr("BANK_BASE") + 0x40 * 8, 5, expect_error=True)
+    await bench.write(model.addr("COMMIT"), 1)
+    assert await bench.read(vid) == 1234
+    await bench.clocks(5)
+    assert bench.out("regs_commit_o") == 0
+
+    # a shadow write whose access phase meets the landing edge is refused too
+    await bench.write(vid, 777, expect_error=True, during_access=lambda: bench.pulse_after_edge("adc_upd_i", 1))
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_commit_o") == 1
+    assert bench.out("cfg_vid_o") == old_vid, "applied registers must take the old active set at the landing edge"
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_commit_o") == 0
+    await RisingEdge(dut.clk)
+    assert await bench.read(model.addr("COMMIT")) == 0
+    assert not await bench.read(model.addr("STATUS")) & status_pending
+    assert await bench.read(vid) == 1234
+
+    await bench.clocks(3)
+    assert bench.out("cfg_vid_o") == old_vid
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("cfg_vid_o") == 1234
+    assert bench.out("cfg_kp_o") == 0x2_1234
+
+    # a commit requested in the clock of an update lands at the next one
+    await RisingEdge(dut.clk)
+    await bench.write(vid, 100)
+    await bench.write(model.addr("COMMIT"), 1, during_access=lambda: bench.pulse_after_edge("adc_upd_i", 1))
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_commit_o") == 0
+    await RisingEdge(dut.clk)
+    assert await bench.read(model.addr("COMMIT")) == 1
+    await bench.update()
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("cfg_vid_o") == 100
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_shadow_coefficients(dut):
+    """The derived shadow coefficients change at the landing edge, from the committed words."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    coef_w = model.k("COEF_W")
+    edges = [0, 1, 0xFF, 0x100, 0x1FF00, 0x1FF01, 0x1FFFF, 0x20000, 0x20001, 0x3FFFF, 0x3FF00]
+    derated = model.k("DERATED_SET")
+    expected_before = {}
+    expected_after = {}
+    for bank in range(model.k("BANK_SETS")):
+        for index, word in enumerate(SHADOW_COEF_WORDS):
+            value = edges.pop() if edges else rng.getrandbits(coef_w)
+            main = model.addr("BANK_BASE") + model.k("BANK_STRIDE") * bank + model.k(f"BANK_{word}_OFS")
+            await bench.write(main, value)
+            # the derated set's words share their addresses with the fault log
+            if bank == derated:
+                continue
+            address = model.addr("SHADOW_COEF") + SHADOW_COEF_STRIDE * bank + 4 * index
+            reset = model.k(f"BANK_{word}_RESET")
+            expected_before[address] = shadow_coefficients(reset, coef_w, model.k("SCOEF_W"))
+            expected_after[address] = shadow_coefficients(value, coef_w, model.k("SCOEF_W"))
+            if not PARAMS["HAS_RPR"]:
+                expected_before[address] = expected_after[address] = 0
+    await bench.write(model.addr("COMMIT"), 1)
+    for address, pair in expected_before.items():
+        assert await bench.read(address) == pair, f"{address:#05x} before the landing"
+    await bench.update()
+    for address, pair in expected_after.items():
+        assert await bench.read(address) == pair, f"{address:#05x}"
+    # a write to a derived word is ignored
+    address = model.addr("SHADOW_COEF")
+    await bench.write(address, 0)
+    assert await bench.read(address) == expected_after[address]
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_bank_select(dut):
+    """The applied bank follows bank_count_i at each update."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    values = {}
+    for bank in range(model.k("BANK_SETS")):
+        values[bank] = 1000 * (bank + 1) + 7
+        await bench.write(base + stride * bank + model.k("BANK_KP_OFS"), values[bank])
+        await bench.write(base + stride * bank + model.k("BANK_UMAX_OFS"), 0xFFFF - bank)
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.update()
+    for count in [1, 2, 3, 4, 5, 6, 7, 8, 0, 9, 15, 3, 8]:
+        dut.bank_count_i.value = count
+        await bench.update()
+        await FallingEdge(dut.clk)
+        bank = 0 if count == 0 else min(count, model.k("BANKS")) - 1
+        assert bench.out("cfg_kp_o") == values[bank], f"count {count}"
+        assert bench.out("cfg_umax_o") == 0xFFFF - bank
+        await RisingEdge(dut.clk)
+        # a change of the count alone does nothing until the next update
+        dut.bank_count_i.value = (count + 1) % 16
+        await bench.clocks(3)
+        assert bench.out("cfg_kp_o") == values[bank]
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_status_bits(dut):
+    """Write-one-to-clear against same-clock events, clear pulses, ADC causes, interrupt."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    warn = model.addr("WARN")
+    tag = 1 << model.k("WARN_TAG_LSB")
+    ot = 1 << model.k("WARN_OT_LSB")
+    tmr = 1 << model.k("WARN_TMR_LSB")
+
+    bench.pulse_after_edge("adc_warn_i", tag >> model.k("WARN_ERR_REPEAT_LSB"))
+    await RisingEdge(dut.clk)
+    bench.pulse_after_edge("prot_warn_i", 1)
+    await RisingEdge(dut.clk)
+    bench.pulse_after_edge("phmgr_tmr_err_i", 1)
+    await bench.clocks(2)
+    assert await bench.read(warn) == tag | ot | tmr
+
+    # clear with a new tag event in the same clock: the tag bit stays
+    await bench.write(warn, tag | ot, during_access=lambda: bench.pulse_after_edge("adc_warn_i", tag))
+    assert await bench.read(warn) == tag | tmr
+    await bench.write(warn, 0xFFFF_FFFF)
+    assert await bench.read(warn) == 0
+
+    # fault clears are one-clock pulses of the written ones
+    fault_bits = ones(model.k("FAULT_W"))
+    await bench.write(model.addr("FAULT"), 0x5A5 & fault_bits)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_fault_clr_o") == 0x5A5 & fault_bits
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_fault_clr_o") == 0
+    await RisingEdge(dut.clk)
+    await bench.write(model.addr("PHASE_FAULT"), 0xFFFF_FFFF)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_phase_fault_clr_o") == ones(model.phases)
+    await RisingEdge(dut.clk)
+
+    # adc causes stay until the adc fault goes away
+    adc_fault = 1 << model.k("FAULT_ADC_LSB")
+    dut.prot_fault_i.value = adc_fault
+    bench.pulse_after_edge("adc_cause_i", 0x21)
+    await bench.clocks(3)
+    assert await bench.read(model.addr("ADC_CAUSE")) == 0x21
+    assert await bench.read(model.addr("FAULT")) == adc_fault
+    dut.prot_fault_i.value = 0
+    await RisingEdge(dut.clk)
+    assert await bench.read(model.addr("ADC_CAUSE")) == 0
+    dut.prot_fault_i.value = adc_fault
+    bench.pulse_after_edge("adc_cause_i", 0x04)
+    await bench.clocks(2)
+    # a cause in the clearing clock is kept
+    dut.prot_fault_i.value = 0
+    bench.pulse_after_edge("adc_cause_i", 0x40)
+    await bench.clocks(2)
+    assert await bench.read(model.addr("ADC_CAUSE")) == 0x40
+
+    # interrupt, registered one clock behind the status
+    await bench.write(model.addr("IRQ_WARN_EN"), tag)
+    await bench.write(model.addr("IRQ_FAULT_EN"), 1 << model.k("FAULT_OT_LSB"))
+    assert bench.out("irq_o") == 0
+    bench.pulse_after_edge("adc_warn_i", tag)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 0
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 1
+    await RisingEdge(dut.clk)
+    await bench.write(warn, tag)
+    await bench.clocks(1)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 0
+    await RisingEdge(dut.clk)
+    dut.prot_fault_i.value = 1 << model.k("FAULT_OT_LSB")
+    await bench.clocks(2)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 1
+    await RisingEdge(dut.clk)
+    dut.prot_fault_i.value = 1 << model.k("FAULT_OVP_LSB")
+    await bench.clocks(2)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 0
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_live_values(dut):
+    """Live samples, sign extension and the latest duty word."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    for _ in range(40):
+        for name in ("adc_err_i", "adc_vout_i", "adc_vin_i", "adc_itot_i", "adc_temp_i", "adc_iph_i",
+                     "ref_dac_i", "ref_value_i", "prot_run_i", "prot_pgood_i", "prot_enable_i",
+                     "prot_uvlo_i", "prot_discharge_i", "phmgr_count_i", "phmgr_mask_i",
+                     "prot_fault_i", "prot_phase_fault_i"):
+            bench.inputs[name].value = rng.getrandbits(bench.widths[name])
+        duty = rng.getrandbits(16)
+        dut.pid_duty_i.value = duty
+        dut.pid_vld_i.value = int(rng.random() < 0.5)
+        await RisingEdge(dut.clk)
+        dut.pid_vld_i.value = 0
+        dut.pid_duty_i.value = rng.getrandbits(16)
+        for name in ("ERR", "IOUT", "STATUS", "DUTY", "REF", "FAULT", "PHASE_FAULT"):
+            await bench.read(model.addr(name))
+        await bench.read(model.addr("IPH") + 4 * rng.randrange(model.phases))
+    err = model.addr("ERR")
+    dut.adc_err_i.value = 0x100
+    await RisingEdge(dut.clk)
+    assert await bench.read(err) == 0xFFFF_FF00
+    dut.adc_itot_i.value = 0x1001
+    assert await bench.read(model.addr("IOUT")) == 0xFFFF_F001
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_bus_reset(dut):
+    """presetn in mid-transfer drops it; the first access after the reset is served."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    ctrl = model.addr("CTRL")
+    vid = model.addr("VID")
+
+    # bus reset meets the access phase of a write
+    def enter_reset():
+        dut.bus_rst_n.value = 0
+
+    data, error = await bench.access(ctrl, True, 1, during_access=enter_reset)
+    assert (data, error) == (0, 0)
+    data, error = await bench.access(vid, True, 5)
+    assert (data, error) == (0, 0)
+    data, error = await bench.access(model.addr("ID"))
+    assert (data, error) == (0, 0)
+    data, error = await bench.access(0x3FC)
+    assert (data, error) == (0, 0), "no error answer while the bus side is in reset"
+    assert bench.out("regs_en_o") == 0
+
+    # setup in reset, access phase in the first clock after it
+    dut.psel.value = 1
+    dut.paddr.value = ctrl
+    dut.pwrite.value = 1
+    dut.pwdata.value = 1
+    await RisingEdge(dut.clk)
+    dut.bus_rst_n.value = 1
+    dut.penable.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.pslverr.value) == 0
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_en_o") == 1
+    await RisingEdge(dut.clk)
+    assert await bench.read(vid) == model.k("VID_RESET")
+    assert await bench.read(ctrl) == 1
+
+    # a read dropped in mid-transfer, then a transfer whose setup is the first clock after reset
+    data, error = await bench.access(model.addr("ID"), during_access=enter_reset)
+    assert (data, error) == (0, 0)
+    await bench.clocks(3)
+    dut.bus_rst_n.value = 1
+    assert await bench.read(model.addr("ID")) == model.k("ID_VALUE")
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_core_reset(dut):
+    """Core reset in mid-traffic answers with pslverr; the first access after it is served."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    ctrl = model.addr("CTRL")
+    vid = model.addr("VID")
+    await bench.write(ctrl, 1)
+    await bench.write(vid, 42)
+    await bench.write(model.addr("COMMIT"), 1)
+
+    # reset asserted in the access phase of a write
+    def enter_reset():
+        dut.rst_n.value = 0
+
+    data, error = await bench.access(vid, True, 7, during_access=enter_reset)
+    assert (data, error) == (0, 1)
+    for address, write in ((ctrl, True), (model.addr("ID"), False), (vid, False), (0x3FC, False)):
+        data, error = await bench.access(address, write, 1)
+        assert (data, error) == (0, 1), f"{address:#05x} during core reset"
+    assert bench.out("regs_en_o") == 0
+
+    # setup in reset, access phase in the first clock after release
+    dut.psel.value = 1
+    dut.paddr.value = ctrl
+    dut.pwrite.value = 1
+    dut.pwdata.value = 1
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.pslverr.value) == 0
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    assert await bench.read(ctrl) == 1
+    assert await bench.read(vid) == model.k("VID_RESET")
+    assert await bench.read(model.addr("COMMIT")) == 0
+
+    # reset asserted between clock edges in mid-traffic, then a setup in the first clock after it
+    traffic = cocotb.start_soon(random_traffic(bench, 200))
+    await bench.clocks(37)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await bench.clocks(9)
+    dut.rst_n.value = 1
+    await traffic
+    dut.rst_n.value = 0
+    await bench.clocks(2)
+    dut.rst_n.value = 1
+    assert await bench.read(model.addr("ID")) == model.k("ID_VALUE")
+    await bench.settle()
+
+
+async def random_traffic(bench, transfers, commit_weight=1):
+    """Transfers of every kind, back to back or with idle clocks between them."""
+    model = bench.model
+    rng = bench.rng
+    committed = sorted(model.committed)
+    live_rw = [model.addr(n) for n in ("CTRL", "IRQ_FAULT_EN", "IRQ_WARN_EN", "TLM_CTRL")]
+    w1c = [model.addr(n) for n in ("WARN", "FAULT", "PHASE_FAULT")]
+    readable = model.readable_addresses()
+    unmapped = unmapped_addresses(model, rng, 30)
+    for _ in range(transfers):
+        kind = rng.choices(
+            ("committed", "live_rw", "w1c", "commit", "read", "unmapped", "misaligned"),
+            (8, 2, 2, commit_weight, 6, 1, 1),
+        )[0]
+        write = rng.random() < 0.5
+        data = rng.getrandbits(32)
+        if kind == "committed":
+            address = rng.choice(committed)
+        elif kind == "live_rw":
+            address = rng.choice(live_rw)
+        elif kind == "w1c":
+            address = rng.choice(w1c)
+        elif kind == "commit":
+            address, write, data = model.addr("COMMIT"), True, 1
+        elif kind == "read":
+            address, write = rng.choice(readable), False
+        elif kind == "unmapped":
+            address = rng.choice(unmapped)
+        else:
+            address = rng.choice(readable) + rng.randrange(1, 4)
+        await bench.access(address, write, data)
+        for _ in range(rng.choice((0, 0, 0, 1, 2))):
+            await RisingEdge(bench.dut.clk)
+
+
+async def random_status(bench, stop):
+    """Status inputs, update strobes and bank counts that change under the traffic."""
+    dut = bench.dut
+    rng = bench.rng
+    events = ("adc_cause_i", "adc_warn_i", "prot_warn_i", "prot_tmr_err_i", "phmgr_tmr_err_i")
+    levels = ("prot_run_i", "prot_pgood_i", "prot_enable_i", "prot_uvlo_i", "prot_discharge_i",
+              "phmgr_count_i", "phmgr_mask_i", "prot_phase_fault_i", "adc_err_i", "adc_vout_i",
+              "adc_vin_i", "adc_itot_i", "adc_temp_i", "adc_iph_i", "ref_dac_i", "ref_value_i")
+    frame = rng.randrange(16)
+    cycle = 0
+    while not stop():
+        await RisingEdge(dut.clk)
+        cycle += 1
+        dut.adc_upd_i.value = int((cycle + frame) % 16 == 0)
+        for name in events:
+            value = 0
+            if rng.random() < 0.03:
+                value = 1 << rng.randrange(bench.widths[name])
+            bench.inputs[name].value = value
+        if rng.random() < 0.1:
+            name = rng.choice(levels)
+            bench.inputs[name].value = rng.getrandbits(bench.widths[name])
+        if rng.random() < 0.02:
+            dut.prot_fault_i.value = rng.getrandbits(bench.widths["prot_fault_i"]) & rng.getrandbits(11)
+        if rng.random() < 0.02:
+            dut.bank_count_i.value = rng.randrange(16)
+        dut.pid_vld_i.value = int(rng.random() < 0.06)
+        dut.pid_duty_i.value = rng.getrandbits(16)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random transfers against random status, update strobes and resets, checked by the model."""
+    bench = Bench(dut)
+    await bench.start()
+    done = False
+    status = cocotb.start_soon(random_status(bench, lambda: done))
+    for round_index in range(4):
+        await random_traffic(bench, 500, commit_weight=2)
+        await bench.write(bench.model.addr("IRQ_WARN_EN"), 0x3FFFF)
+        await bench.write(bench.model.addr("IRQ_FAULT_EN"), 0x7FF)
+        if round_index == 1:
+            dut.bus_rst_n.value = 0
+            await random_traffic(bench, 20)
+            dut.bus_rst_n.value = 1
+        if round_index == 2:
+            dut.rst_n.value = 0
+            await random_traffic(bench, 20)
+            dut.rst_n.value = 1
+    done = True
+    await status
+    await bench.settle()
+    assert bench.reads_checked > 500
+
+
+@cocotb.test()
+async def test_upsets(dut):
+    """A shadow upset is kept while the set is dirty; a single TMR copy upset is
+    outvoted and flagged in WARN.TMR.
+
+    An upset in a clean shadow set is not deposited here: the bound checker
+    requires every clean shadow word to equal the active word of the clock
+    before, so it flags such an upset in the clock it is made."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    vid = model.addr("VID")
+    uv = model.addr("UV")
+    uv_index = (uv - model.addr("CFG_BASE")) // 4
+
+    # dirty: an upset in another word stays and is committed
+    await bench.write(vid, 321)
+    flipped = model.k("UV_RESET") ^ 0x4
+    dut.g_global[uv_index].shadow_q.value = flipped
+    model.upset_shadow(uv, flipped)
+    await bench.clocks(4)
+    assert await bench.read(uv) == flipped
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.update()
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("cfg_uv_limit_o") == flipped & ones(model.k("VOUT_W"))
+    await RisingEdge(dut.clk)
+
+    # one copy of the enable flag flips: the vote holds and WARN.TMR sets
+    for copy in ("u_copy0", "u_copy1", "u_copy2"):
+        getattr(dut.u_en, copy).q.value = 1
+        bench.tmr_upset = True
+        await RisingEdge(dut.clk)
+        assert bench.out("regs_en_o") == 0
+        assert await bench.read(model.addr("WARN")) == 1 << model.k("WARN_TMR_LSB")
+        await bench.write(model.addr("WARN"), 0xFFFF_FFFF)
+
+    # one copy of the pending flag flips: no commit starts
+    dut.u_pending.u_copy1.q.value = 1
+    bench.tmr_upset = True
+    await RisingEdge(dut.clk)
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_commit_o") == 0
+    await bench.settle()

@@ -1,0 +1,994 @@
+module evr_regs #(
+    parameter integer PHASES  = 8,
+    parameter integer HAS_RPR = 1,
+    parameter integer HAS_TRE = 1
+) (
+    clk,
+    rst_n,
+    bus_rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    adc_upd_i,
+    bank_count_i,
+    prot_run_i,
+    prot_pgood_i,
+    prot_enable_i,
+    prot_uvlo_i,
+    prot_discharge_i,
+    prot_fault_i,
+    prot_phase_fault_i,
+    prot_warn_i,
+    prot_tmr_err_i,
+    phmgr_tmr_err_i,
+    phmgr_count_i,
+    phmgr_mask_i,
+    adc_cause_i,
+    adc_warn_i,
+    adc_err_i,
+    adc_vout_i,
+    adc_vin_i,
+    adc_itot_i,
+    adc_temp_i,
+    adc_iph_i,
+    ref_dac_i,
+    ref_value_i,
+    pid_duty_i,
+    pid_vld_i,
+    regs_en_o,
+    regs_fault_clr_o,
+    regs_phase_fault_clr_o,
+    regs_commit_o,
+    irq_o,
+    cfg_vid_o,
+    cfg_dvid_slew_o,
+    cfg_ss_slew_o,
+    cfg_sd_slew_o,
+    cfg_loadline_o,
+    cfg_period_o,
+    cfg_min_on_o,
+    cfg_min_off_o,
+    cfg_dmin_o,
+    cfg_dmax_o,
+    cfg_vin_nom_o,
+    cfg_ff_en_o,
+    cfg_ov_limit_o,
+    cfg_ov_count_o,
+    cfg_ov_end_o,
+    cfg_uv_limit_o,
+    cfg_uv_count_o,
+    cfg_ocp_limit_o,
+    cfg_ocp_count_o,
+    cfg_ocp_phase_limit_o,
+    cfg_ocp_phase_count_o,
+    cfg_ocp_neg_o,
+    cfg_ot_limit_o,
+    cfg_ot_warn_o,
+    cfg_ot_count_o,
+    cfg_uvlo_off_o,
+    cfg_uvlo_on_o,
+    cfg_uvlo_count_o,
+    cfg_pg_window_o,
+    cfg_pg_delay_o,
+    cfg_adc_timeout_o,
+    cfg_tag_limit_o,
+    cfg_xchk_tol_o,
+    cfg_xchk_count_o,
+    cfg_adc_repeat_o,
+    cfg_integ_start_o,
+    cfg_installed_o,
+    cfg_kp_o,
+    cfg_ki_o,
+    cfg_kd_o,
+    cfg_alpha_o,
+    cfg_kaw_o,
+    cfg_imax_o,
+    cfg_imin_o,
+    cfg_umax_o,
+    cfg_umin_o
+);
+
+  `include "evr_formats.vh"
+  `include "evr_states.vh"
+  `include "evr_regmap.vh"
+
+  // clock, resets and apb3
+  input wire clk;
+  input wire rst_n;
+  input wire bus_rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [EVR_ADDR_W-1:0] paddr;
+  input wire [EVR_DATA_W-1:0] pwdata;
+  output reg [EVR_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // status sources
+  input wire adc_upd_i;
+  input wire [EVR_STATUS_COUNT_W-1:0] bank_count_i;
+  input wire [EVR_RUN_W-1:0] prot_run_i;
+  input wire prot_pgood_i;
+  input wire prot_enable_i;
+  input wire prot_uvlo_i;
+  input wire prot_discharge_i;
+  input wire [EVR_FAULT_W-1:0] prot_fault_i;
+  input wire [PHASES-1:0] prot_phase_fault_i;
+  input wire [1:0] prot_warn_i;
+  input wire prot_tmr_err_i;
+  input wire phmgr_tmr_err_i;
+  input wire [EVR_STATUS_COUNT_W-1:0] phmgr_count_i;
+  input wire [PHASES-1:0] phmgr_mask_i;
+  input wire [EVR_ADC_CAUSE_W-1:0] adc_cause_i;
+  input wire [7:0] adc_warn_i;
+
+  // live samples
+  input wire [EVR_ERR_W-1:0] adc_err_i;
+  input wire [EVR_VOUT_W-1:0] adc_vout_i;
+  input wire [EVR_VIN_W-1:0] adc_vin_i;
+  input wire [EVR_ITOT_W-1:0] adc_itot_i;
+  input wire [EVR_TEMP_W-1:0] adc_temp_i;
+  input wire [PHASES*EVR_IPH_W-1:0] adc_iph_i;
+  input wire [EVR_DAC_W-1:0] ref_dac_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DUTY_W-1:0] pid_duty_i;
+  input wire pid_vld_i;
+
+  // control outputs
+  output wire regs_en_o;
+  output reg [EVR_FAULT_W-1:0] regs_fault_clr_o;
+  output reg [PHASES-1:0] regs_phase_fault_clr_o;
+  output reg regs_commit_o;
+  output reg irq_o;
+
+  // applied global configuration
+  output wire [EVR_DAC_W-1:0] cfg_vid_o;
+  output wire [EVR_SLEW_W-1:0] cfg_dvid_slew_o;
+  output wire [EVR_SLEW_W-1:0] cfg_ss_slew_o;
+  output wire [EVR_SLEW_W-1:0] cfg_sd_slew_o;
+  output wire [EVR_LL_W-1:0] cfg_loadline_o;
+  output wire [EVR_COARSE_W-1:0] cfg_period_o;
+  output wire [EVR_MINTIME_W-1:0] cfg_min_on_o;
+  output wire [EVR_MINTIME_W-1:0] cfg_min_off_o;
+  output wire [EVR_DUTY_W-1:0] cfg_dmin_o;
+  output wire [EVR_DUTY_W-1:0] cfg_dmax_o;
+  output wire [EVR_VIN_W-1:0] cfg_vin_nom_o;
+  output wire cfg_ff_en_o;
+  output wire [EVR_VOUT_W-1:0] cfg_ov_limit_o;
+  output wire [EVR_COUNT_W-1:0] cfg_ov_count_o;
+  output wire [EVR_VOUT_W-1:0] cfg_ov_end_o;
+  output wire [EVR_VOUT_W-1:0] cfg_uv_limit_o;
+  output wire [EVR_COUNT_W-1:0] cfg_uv_count_o;
+  output wire [EVR_ITOT_W-1:0] cfg_ocp_limit_o;
+  output wire [EVR_COUNT_W-1:0] cfg_ocp_count_o;
+  output wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_o;
+  output wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count_o;
+  output wire [EVR_IPH_W-1:0] cfg_ocp_neg_o;
+  output wire [EVR_TEMP_W-1:0] cfg_ot_limit_o;
+  output wire [EVR_TEMP_W-1:0] cfg_ot_warn_o;
+  output wire [EVR_COUNT_W-1:0] cfg_ot_count_o;
+  output wire [EVR_VIN_W-1:0] cfg_uvlo_off_o;
+  output wire [EVR_VIN_W-1:0] cfg_uvlo_on_o;
+  output wire [EVR_COUNT_W-1:0] cfg_uvlo_count_o;
+  output wire [EVR_PGOOD_WINDOW_W-1:0] cfg_pg_window_o;
+  output wire [EVR_PGOOD_DELAY_W-1:0] cfg_pg_delay_o;
+  output wire [EVR_TIMEOUT_W-1:0] cfg_adc_timeout_o;
+  output wire [EVR_COUNT_W-1:0] cfg_tag_limit_o;
+  output wire [EVR_ADC_CFG_XCHK_TOL_W-1:0] cfg_xchk_tol_o;
+  output wire [EVR_COUNT_W-1:0] cfg_xchk_count_o;
+  output wire [EVR_ADC_REPEAT_W-1:0] cfg_adc_repeat_o;
+  output wire [EVR_LIMIT_W-1:0] cfg_integ_start_o;
+  output wire [PHASES-1:0] cfg_installed_o;
+
+  // applied bank
+  output wire [EVR_COEF_W-1:0] cfg_kp_o;
+  output wire [EVR_COEF_W-1:0] cfg_ki_o;
+  output wire [EVR_COEF_W-1:0] cfg_kd_o;
+  output wire [EVR_COEF_W-1:0] cfg_alpha_o;
+  output wire [EVR_COEF_W-1:0] cfg_kaw_o;
+  output wire [EVR_LIMIT_W-1:0] cfg_imax_o;
+  output wire [EVR_LIMIT_W-1:0] cfg_imin_o;
+  output wire [EVR_CMD_W-1:0] cfg_umax_o;
+  output wire [EVR_CMD_W-1:0] cfg_umin_o;
+
+  // field widths that the include does not name
+  localparam integer INSTALLED_W = EVR_PHASE_CFG_MANAGE_LSB - EVR_PHASE_CFG_INSTALLED_LSB;
+  localparam integer HICCUP_RETRIES_W = 4;
+  localparam integer PH_TIMING_W = 16;
+  localparam integer PH_FILTER_W = 4;
+  localparam integer BAL_GAIN_W = 4;
+  localparam integer DE_W = EVR_IPH_W;
+  localparam integer TRE_LEVEL_W = EVR_ERR_W;
+  localparam integer TRE_TIME_W = 12;
+  localparam integer TRE_BLANK_W = 12;
+  localparam integer RPR_GUARD_W = 16;
+  localparam integer RPR_FINE_W = 8;
+  localparam integer RPR_REJECT_W = 8;
+  localparam integer RPR_RELOCK_W = 12;
+  localparam integer PH_THRESH_W = EVR_ITOT_W;
+  localparam integer SHADOW_COEF_STRIDE = 32;
+  localparam integer SHADOW_COEF_WORDS = 5;
+  localparam integer SHADOW_COEF_LOWER_LSB = 0;
+  localparam integer SHADOW_COEF_UPPER_LSB = 16;
+
+  // address space
+  localparam integer WORD_BYTES = EVR_DATA_W / 8;
+  localparam integer WORD_SHIFT = $clog2(WORD_BYTES);
+  localparam integer INDEX_W = EVR_ADDR_W - WORD_SHIFT;
+  localparam integer GLOBAL_WORDS = byte_offset(
+      EVR_CFG_BASE_ADDR, EVR_PH_THRESH_ADDR
+  ) / WORD_BYTES + EVR_PH_THRESH_WORDS;
+  localparam integer GLOBAL_INDEX_W = $clog2(GLOBAL_WORDS);
+  localparam integer BANK_BITS = EVR_BANK_WORDS * EVR_DATA_W;
+  localparam integer BANK_SET_W = $clog2(EVR_BANK_SETS);
+  localparam integer BANK_SELECT_W = $clog2(EVR_BANKS);
+  localparam integer BANK_WORD_W = $clog2(EVR_BANK_STRIDE / WORD_BYTES);
+  localparam integer BANK_INDEX_W = $clog2(EVR_BANK_SETS * EVR_BANK_WORDS);
+  localparam integer BANK_SPAN = EVR_BANK_SETS * EVR_BANK_STRIDE / WORD_BYTES;
+  localparam integer LOG_SPAN = EVR_LOG_ENTRIES * EVR_LOG_STRIDE / WORD_BYTES;
+  localparam integer SHADOW_COEF_SPAN = EVR_BANK_SETS * SHADOW_COEF_STRIDE / WORD_BYTES;
+  localparam integer SHADOW_COEF_WORD_W = $clog2(SHADOW_COEF_STRIDE / WORD_BYTES);
+  localparam integer TLM_SPAN = byte_offset(EVR_TLM_CTRL_ADDR, EVR_LOCKS_ADDR) / WORD_BYTES + 1;
+  localparam integer CFG_SPAN = byte_offset(EVR_CFG_BASE_ADDR, EVR_CFG_LAST_ADDR) / WORD_BYTES + 1;
+  localparam integer IPH_INDEX_W = (PHASES > 1) ? $clog2(PHASES) : 1;
+  localparam integer DERIVED_WORDS = EVR_BANK_SETS * SHADOW_COEF_WORDS;
+  localparam integer DERIVED_INDEX_W = $clog2(DERIVED_WORDS);
+  localparam [EVR_SCOEF_W-1:0] SCOEF_MAX = {1'b0, {(EVR_SCOEF_W - 1) {1'b1}}};
+
+  function integer byte_offset;
+    input [EVR_ADDR_W-1:0] base;
+    input [EVR_ADDR_W-1:0] addr;
+    reg [EVR_ADDR_W-1:0] distance;
+    begin
+      distance = addr - base;
+      byte_offset = 0;
+      byte_offset[EVR_ADDR_W-1:0] = distance;
+    end
+  endfunction
+
+  function [EVR_ADDR_W-1:0] address_of;
+    input [EVR_ADDR_W-1:0] base;
+    input [EVR_ADDR_W-1:0] offset;
+    begin
+      address_of = base + offset;
+    end
+  endfunction
+
+  function [EVR_DATA_W-1:0] field;
+    input integer lsb;
+    input integer width;
+    begin
+      field = ({EVR_DATA_W{1'b1}} >> (EVR_DATA_W - width)) << lsb;
+    end
+  endfunction
+
+  // stored bits of each global word
+  function [EVR_DATA_W-1:0] global_mask;
+    input [EVR_ADDR_W-1:0] addr;
+    begin
+      if (addr >= EVR_PH_THRESH_ADDR) begin
+        global_mask = field(EVR_PH_THRESH_ADD_LSB, PH_THRESH_W) |
+            field(EVR_PH_THRESH_DROP_LSB, PH_THRESH_W);
+      end else begin
+        case (addr)
+          EVR_VID_ADDR: global_mask = field(0, EVR_DAC_W);
+          EVR_DVID_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
+          EVR_SS_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
+          EVR_SD_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
+          EVR_LOADLINE_ADDR: global_mask = field(0, EVR_LL_W);
+          EVR_PWM_PERIOD_ADDR: global_mask = field(0, EVR_COARSE_W);
+          EVR_PWM_MIN_ADDR:
+          global_mask = field(EVR_PWM_MIN_ON_LSB, EVR_MINTIME_W) |
+              field(EVR_PWM_MIN_OFF_LSB, EVR_MINTIME_W);
+          EVR_DUTY_LIMIT_ADDR:
+          global_mask = field(EVR_DUTY_LIMIT_MIN_LSB, EVR_DUTY_W) |
+              field(EVR_DUTY_LIMIT_MAX_LSB, EVR_DUTY_W);
+          EVR_FF_ADDR: global_mask = field(EVR_FF_VIN_NOM_LSB, EVR_VIN_W) | field(EVR_FF_EN_LSB, 1);
+          EVR_OV_ADDR:
+          global_mask = field(EVR_OV_LIMIT_LSB, EVR_VOUT_W) | field(EVR_OV_COUNT_LSB, EVR_COUNT_W);
+          EVR_OV_END_ADDR: global_mask = field(0, EVR_VOUT_W);
+          EVR_UV_ADDR:
+          global_mask = field(EVR_UV_LIMIT_LSB, EVR_VOUT_W) | field(EVR_UV_COUNT_LSB, EVR_COUNT_W);
+          EVR_OCP_ADDR:
+          global_mask = field(EVR_OCP_LIMIT_LSB, EVR_ITOT_W) |
+              field(EVR_OCP_COUNT_LSB, EVR_COUNT_W);
+          EVR_OCP_PHASE_ADDR:
+          global_mask = field(EVR_OCP_PHASE_LIMIT_LSB, EVR_IPH_W) |
+              field(EVR_OCP_PHASE_COUNT_LSB, EVR_COUNT_W);
+          EVR_OCP_NEG_ADDR: global_mask = field(0, EVR_IPH_W);
+          EVR_OT_ADDR:
+          global_mask = field(EVR_OT_LIMIT_LSB, EVR_TEMP_W) | field(EVR_OT_WARN_LSB, EVR_TEMP_W) |
+              field(EVR_OT_COUNT_LSB, EVR_COUNT_W);
+          EVR_UVLO_ADDR:
+          global_mask = field(EVR_UVLO_OFF_LSB, EVR_VIN_W) | field(EVR_UVLO_ON_LSB, EVR_VIN_W) |
+              field(EVR_UVLO_COUNT_LSB, EVR_COUNT_W);
+          EVR_PGOOD_ADDR:
+          global_mask = field(EVR_PGOOD_WINDOW_LSB, EVR_PGOOD_WINDOW_W) |
+              field(EVR_PGOOD_DELAY_LSB, EVR_PGOOD_DELAY_W);
+          EVR_ADC_CFG_ADDR:
+          global_mask = field(EVR_ADC_CFG_TIMEOUT_LSB, EVR_TIMEOUT_W) |
+              field(EVR_ADC_CFG_TAG_LIMIT_LSB, EVR_COUNT_W) |
+              field(EVR_ADC_CFG_XCHK_TOL_LSB, EVR_ADC_CFG_XCHK_TOL_W) |
+              field(EVR_ADC_CFG_XCHK_COUNT_LSB, EVR_COUNT_W);
+          EVR_ADC_REPEAT_ADDR: global_mask = field(0, EVR_ADC_REPEAT_W);
+          EVR_FAULT_MODE_ADDR:
+          global_mask = field(EVR_FAULT_OVP_LSB, 1) | field(EVR_FAULT_UVP_LSB, 1) |
+              field(EVR_FAULT_OCP_LSB, 1) | field(EVR_FAULT_OT_LSB, 1);
+          EVR_HICCUP_ADDR:
+          global_mask = field(EVR_HICCUP_WAIT_LSB, EVR_HICCUP_WAIT_W) |
+              field(EVR_HICCUP_RETRIES_LSB, HICCUP_RETRIES_W);
+          EVR_INTEG_START_ADDR: global_mask = field(0, EVR_LIMIT_W);
+          EVR_PHASE_CFG_ADDR:
+          global_mask = field(EVR_PHASE_CFG_INSTALLED_LSB, INSTALLED_W) |
+              field(EVR_PHASE_CFG_MANAGE_LSB, 1) | field(EVR_PHASE_CFG_ROTATE_LSB, 1) |
+              field(EVR_PHASE_CFG_BALANCE_LSB, 1) | field(EVR_PHASE_CFG_DIODE_LSB, 1);
+          EVR_PH_TIMING_ADDR:
+          global_mask = field(EVR_PH_TIMING_DWELL_LSB, PH_TIMING_W) |
+              field(EVR_PH_TIMING_ROTATE_LSB, PH_TIMING_W);
+          EVR_PH_FILTER_ADDR: global_mask = field(0, PH_FILTER_W);
+          EVR_DVID_FAST_ADDR: global_mask = field(0, EVR_SLEW_W);
+          EVR_BAL_ADDR:
+          global_mask = field(EVR_BAL_LIMIT_LSB, EVR_BAL_LIMIT_W) |
+              field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
+          EVR_DE_ADDR: global_mask = field(0, DE_W);
+          EVR_TRE_APPLY_ADDR, EVR_TRE_RELEASE_ADDR:
+          global_mask = (HAS_TRE != 0) ?
+              (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) | field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
+          EVR_TRE_EXIT_ADDR:
+          global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_EXIT_APPLY_LSB, TRE_LEVEL_W) |
+                                          field(EVR_TRE_EXIT_RELEASE_LSB, TRE_LEVEL_W)) : 0;
+          EVR_TRE_TIME_ADDR:
+          global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_TIME_APPLY_LSB, TRE_TIME_W) |
+                                          field(EVR_TRE_TIME_RELEASE_LSB, TRE_TIME_W)) : 0;
+          EVR_TRE_CFG_ADDR:
+          global_mask = (HAS_TRE != 0) ?
+              (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1)) : 0;
+          EVR_RPR_GUARD_ADDR:
+          global_mask = (HAS_RPR != 0) ? (field(EVR_RPR_GUARD_GUARD_LSB, RPR_GUARD_W) |
+                                          field(EVR_RPR_GUARD_WIDTH_LSB, RPR_GUARD_W)) : 0;
+          EVR_RPR_CFG_ADDR:
+          global_mask = (HAS_RPR != 0) ?
+              (field(EVR_RPR_CFG_FINE_LSB, RPR_FINE_W) | field(EVR_RPR_CFG_REJECT_LSB, RPR_REJECT_W)
+               | field(EVR_RPR_CFG_RELOCK_LSB, RPR_RELOCK_W) | field(EVR_RPR_CFG_EN_LSB, 1)) : 0;
+          default: global_mask = 0;
+        endcase
+      end
+    end
+  endfunction
+
+  function [EVR_DATA_W-1:0] global_reset;
+    input [EVR_ADDR_W-1:0] addr;
+    integer count;
+    integer drop;
+    begin
+      if (addr >= EVR_PH_THRESH_ADDR) begin
+        count = (byte_offset(EVR_PH_THRESH_ADDR, addr) >> WORD_SHIFT) + 1;
+        drop  = EVR_PH_THRESH_ADD_STEP * (count - 1) - EVR_PH_THRESH_HYST;
+        if (drop < 0) begin
+          drop = 0;
+        end
+        global_reset = (field(EVR_PH_THRESH_ADD_LSB, PH_THRESH_W) &
+                        ((EVR_PH_THRESH_ADD_STEP * count) << EVR_PH_THRESH_ADD_LSB)) |
+            (field(EVR_PH_THRESH_DROP_LSB, PH_THRESH_W) & (drop << EVR_PH_THRESH_DROP_LSB));
+      end else begin
+        case (addr)
+          EVR_VID_ADDR: global_reset = EVR_VID_RESET;
+          EVR_DVID_SLEW_ADDR: global_reset = EVR_DVID_SLEW_RESET;
+          EVR_SS_SLEW_ADDR: global_reset = EVR_SS_SLEW_RESET;
+          EVR_SD_SLEW_ADDR: global_reset = EVR_SD_SLEW_RESET;
+          EVR_LOADLINE_ADDR: global_reset = EVR_LOADLINE_RESET;
+          EVR_PWM_PERIOD_ADDR: global_reset = EVR_PWM_PERIOD_RESET;
+          EVR_PWM_MIN_ADDR: global_reset = EVR_PWM_MIN_RESET;
+          EVR_DUTY_LIMIT_ADDR: global_reset = EVR_DUTY_LIMIT_RESET;
+          EVR_FF_ADDR: global_reset = EVR_FF_RESET;
+          EVR_OV_ADDR: global_reset = EVR_OV_RESET;
+          EVR_OV_END_ADDR: global_reset = EVR_OV_END_RESET;
+          EVR_UV_ADDR: global_reset = EVR_UV_RESET;
+          EVR_OCP_ADDR: global_reset = EVR_OCP_RESET;
+          EVR_OCP_PHASE_ADDR: global_reset = EVR_OCP_PHASE_RESET;
+          EVR_OCP_NEG_ADDR: global_reset = EVR_OCP_NEG_RESET;
+          EVR_OT_ADDR: global_reset = EVR_OT_RESET;
+          EVR_UVLO_ADDR: global_reset = EVR_UVLO_RESET;
+          EVR_PGOOD_ADDR: global_reset = EVR_PGOOD_RESET;
+          EVR_ADC_CFG_ADDR: global_reset = EVR_ADC_CFG_RESET;
+          EVR_ADC_REPEAT_ADDR: global_reset = EVR_ADC_REPEAT_RESET;
+          EVR_FAULT_MODE_ADDR: global_reset = EVR_FAULT_MODE_RESET;
+          EVR_HICCUP_ADDR: global_reset = EVR_HICCUP_RESET;
+          EVR_INTEG_START_ADDR: global_reset = EVR_INTEG_START_RESET;
+          EVR_PHASE_CFG_ADDR: global_reset = EVR_PHASE_CFG_RESET;
+          EVR_PH_TIMING_ADDR: global_reset = EVR_PH_TIMING_RESET;
+          EVR_PH_FILTER_ADDR: global_reset = EVR_PH_FILTER_RESET;
+          EVR_DVID_FAST_ADDR: global_reset = EVR_DVID_FAST_RESET;
+          EVR_BAL_ADDR: global_reset = EVR_BAL_RESET;
+          EVR_DE_ADDR: global_reset = EVR_DE_RESET;
+          EVR_TRE_APPLY_ADDR: global_reset = EVR_TRE_APPLY_RESET;
+          EVR_TRE_RELEASE_ADDR: global_reset = EVR_TRE_RELEASE_RESET;
+          EVR_TRE_EXIT_ADDR: global_reset = EVR_TRE_EXIT_RESET;
+          EVR_TRE_TIME_ADDR: global_reset = EVR_TRE_TIME_RESET;
+          EVR_TRE_CFG_ADDR: global_reset = EVR_TRE_CFG_RESET;
+          EVR_RPR_GUARD_ADDR: global_reset = EVR_RPR_GUARD_RESET;
+          EVR_RPR_CFG_ADDR: global_reset = EVR_RPR_CFG_RESET;
+          default: global_reset = 0;
+        endcase
+      end
+    end
+  endfunction
+
+  // stored bits and reset value of each bank word
+  function [EVR_DATA_W-1:0] bank_mask;
+    input integer offset;
+    begin
+      if (offset == EVR_BANK_UMAX_OFS || offset == EVR_BANK_UMIN_OFS) begin
+        bank_mask = field(0, EVR_CMD_W);
+      end else if (offset == EVR_BANK_IMAX_OFS || offset == EVR_BANK_IMIN_OFS) begin
+        bank_mask = field(0, EVR_LIMIT_W);
+      end else begin
+        bank_mask = field(0, EVR_COEF_W);
+      end
+    end
+  endfunction
+
+  function [EVR_DATA_W-1:0] bank_reset;
+    input integer offset;
+    begin
+      case (offset)
+        EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESET;
+        EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESET;
+        EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESET;
+        EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESET;
+        EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESET;
+        EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESET;
+        EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESET;
+        EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESET;
+        default: bank_reset = EVR_BANK_UMIN_RESET;
+      endcase
+    end
+  endfunction
+
+  // shadow-channel pair of a main coefficient: the lower channel rounds down, the upper rounds
+  // up and saturates at the largest code
+  function [EVR_DATA_W-1:0] shadow_coef_word;
+    input [EVR_COEF_W-1:0] main;
+    reg [EVR_SCOEF_W-1:0] lower;
+    reg [EVR_SCOEF_W-1:0] upper;
+    begin
+      lower = main[EVR_COEF_W-1-:EVR_SCOEF_W];
+      upper = lower;
+      if (|main[EVR_COEF_W-EVR_SCOEF_W-1:0] && lower != SCOEF_MAX) begin
+        upper = lower + 1'b1;
+      end
+      shadow_coef_word = 0;
+      shadow_coef_word[SHADOW_COEF_LOWER_LSB+:EVR_SCOEF_W] = lower;
+      shadow_coef_word[SHADOW_COEF_UPPER_LSB+:EVR_SCOEF_W] = upper;
+    end
+  endfunction
+
+  // bit position of a global word in the flat sets
+  function integer global_bit;
+    input [EVR_ADDR_W-1:0] addr;
+    begin
+      global_bit = byte_offset(EVR_CFG_BASE_ADDR, addr) * 8;
+    end
+  endfunction
+
+  // address decode
+  wire [INDEX_W-1:0] word_index = paddr[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [EVR_ADDR_W-1:0] word_addr = {word_index, {WORD_SHIFT{1'b0}}};
+  wire [INDEX_W-1:0] global_offset = word_index - EVR_CFG_BASE_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [INDEX_W-1:0] bank_offset = word_index - EVR_BANK_BASE_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [INDEX_W-1:0] iph_offset = word_index - EVR_IPH_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [INDEX_W-1:0] tlm_offset = word_index - EVR_TLM_CTRL_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [INDEX_W-1:0] log_offset = word_index - EVR_LOG_BASE_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [INDEX_W-1:0] shadow_coef_offset =
+      word_index - EVR_SHADOW_COEF_ADDR[EVR_ADDR_W-1:WORD_SHIFT];
+  wire [GLOBAL_INDEX_W-1:0] global_index = global_offset[GLOBAL_INDEX_W-1:0];
+  wire [BANK_SET_W-1:0] bank_set = bank_offset[BANK_WORD_W+:BANK_SET_W];
+  wire [BANK_WORD_W-1:0] bank_word = bank_offset[BANK_WORD_W-1:0];
+  wire [IPH_INDEX_W-1:0] iph_index = iph_offset[IPH_INDEX_W-1:0];
+  wire [BANK_SET_W-1:0] derived_set = shadow_coef_offset[SHADOW_COEF_WORD_W+:BANK_SET_W];
+  wire [SHADOW_COEF_WORD_W-1:0] derived_word = shadow_coef_offset[SHADOW_COEF_WORD_W-1:0];
+  wire [DERIVED_INDEX_W-1:0] derived_index =
+      derived_set * SHADOW_COEF_WORDS[DERIVED_INDEX_W-1:0] +
+      {{(DERIVED_INDEX_W - SHADOW_COEF_WORD_W) {1'b0}}, derived_word};
+  wire [BANK_INDEX_W-1:0] bank_index =
+      bank_set * EVR_BANK_WORDS[BANK_INDEX_W-1:0] + {{(BANK_INDEX_W - BANK_WORD_W) {1'b0}}, bank_word};
+
+  wire misaligned = |paddr[WORD_SHIFT-1:0];
+  wire global_hit = global_offset < GLOBAL_WORDS[INDEX_W-1:0];
+  wire bank_hit = bank_offset < BANK_SPAN[INDEX_W-1:0] &&
+      bank_word < EVR_BANK_WORDS[BANK_WORD_W-1:0];
+  wire iph_hit = iph_offset < PHASES[INDEX_W-1:0];
+  wire tlm_hit = tlm_offset < TLM_SPAN[INDEX_W-1:0];
+  wire log_hit = log_offset < LOG_SPAN[INDEX_W-1:0];
+  wire shadow_coef_hit = shadow_coef_offset < SHADOW_COEF_SPAN[INDEX_W-1:0] &&
+      derived_word < SHADOW_COEF_WORDS[SHADOW_COEF_WORD_W-1:0];
+  wire cfg_space = global_offset < CFG_SPAN[INDEX_W-1:0];
+  reg live_hit;
+
+  always @(*) begin
+    case (word_addr)
+      EVR_ID_ADDR, EVR_BUILD_ADDR, EVR_CTRL_ADDR, EVR_COMMIT_ADDR, EVR_STATUS_ADDR,
+      EVR_FAULT_ADDR, EVR_WARN_ADDR, EVR_IRQ_FAULT_EN_ADDR, EVR_IRQ_WARN_EN_ADDR,
+      EVR_PHASE_FAULT_ADDR, EVR_ADC_CAUSE_ADDR, EVR_ERR_ADDR, EVR_VOUT_ADDR, EVR_VIN_ADDR,
+      EVR_IOUT_ADDR, EVR_TEMP_ADDR, EVR_DAC_ADDR, EVR_DUTY_ADDR, EVR_REF_ADDR,
+      EVR_HICCUP_COUNT_ADDR:
+      live_hit = 1'b1;
+      default: live_hit = 1'b0;
+    endcase
+  end
+
+  wire mapped = live_hit || iph_hit || tlm_hit || log_hit || shadow_coef_hit || global_hit ||
+      bank_hit;
+
+  // transfer checks
+  wire pending;
+  wire access = psel && penable && bus_rst_n;
+  wire refused = misaligned || !mapped || (pwrite && cfg_space && pending);
+  wire write_ok = access && pwrite && rst_n && !refused;
+  wire read_ok = access && !pwrite && rst_n && !refused;
+
+  assign pready  = 1'b1;
+  assign pslverr = access && (!rst_n || refused);
+
+  wire ctrl_write = write_ok && word_addr == EVR_CTRL_ADDR;
+  wire commit_write = write_ok && word_addr == EVR_COMMIT_ADDR;
+  wire fault_write = write_ok && word_addr == EVR_FAULT_ADDR;
+  wire warn_write = write_ok && word_addr == EVR_WARN_ADDR;
+  wire irq_fault_en_write = write_ok && word_addr == EVR_IRQ_FAULT_EN_ADDR;
+  wire irq_warn_en_write = write_ok && word_addr == EVR_IRQ_WARN_EN_ADDR;
+  wire phase_fault_write = write_ok && word_addr == EVR_PHASE_FAULT_ADDR;
+  wire tlm_ctrl_write = write_ok && word_addr == EVR_TLM_CTRL_ADDR;
+
+  // commit control
+  wire dirty;
+  wire commit_set = commit_write && pwdata[EVR_COMMIT_GO_LSB] && !pending;
+  wire commit_land = adc_upd_i && pending;
+  wire refresh = !dirty && !pending;
+  wire [GLOBAL_WORDS-1:0] global_writable;
+  wire shadow_write = write_ok && (|global_writable || bank_hit);
+  wire pending_mismatch;
+  wire dirty_mismatch;
+  wire en_mismatch;
+
+  evr_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(commit_set || commit_land),
+      .d_i(commit_set),
+      .q_o(pending),
+      .mismatch_o(pending_mismatch)
+  );
+
+  evr_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_dirty (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(shadow_write || commit_land),
+      .d_i(shadow_write),
+      .q_o(dirty),
+      .mismatch_o(dirty_mismatch)
+  );
+
+  evr_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(EVR_CTRL_RESET[EVR_CTRL_EN_LSB])
+  ) u_en (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(ctrl_write),
+      .d_i(pwdata[EVR_CTRL_EN_LSB]),
+      .q_o(regs_en_o),
+      .mismatch_o(en_mismatch)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_commit_o <= 1'b0;
+    end else begin
+      regs_commit_o <= commit_land;
+    end
+  end
+
+  // bank of the applied registers
+  reg [BANK_SELECT_W-1:0] bank_select;
+
+  // a count of eight wraps to bank seven, and larger counts are held there
+  always @(*) begin
+    if (bank_count_i == 0) begin
+      bank_select = 0;
+    end else if (bank_count_i > EVR_BANKS[EVR_STATUS_COUNT_W-1:0]) begin
+      bank_select = EVR_BANKS[BANK_SELECT_W-1:0] - 1'b1;
+    end else begin
+      bank_select = bank_count_i[BANK_SELECT_W-1:0] - 1'b1;
+    end
+  end
+
+  // global set: shadow, active and applied words
+  // the flat active set is read by the bound checker only, and applied words whose units are
+  // not built yet have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] active_global;
+  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global;
+  wire [BANK_BITS-1:0] applied_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] shadow_global;
+
+  genvar g;
+  generate
+    for (g = 0; g < GLOBAL_WORDS; g = g + 1) begin : g_global
+      localparam integer OFFSET = g * WORD_BYTES;
+      localparam [EVR_ADDR_W-1:0] ADDR = address_of(EVR_CFG_BASE_ADDR, OFFSET[EVR_ADDR_W-1:0]);
+      localparam [EVR_DATA_W-1:0] MASK = global_mask(ADDR);
+      localparam [EVR_DATA_W-1:0] RESET = global_reset(ADDR) & MASK;
+
+      reg [EVR_DATA_W-1:0] shadow_q;
+      reg [EVR_DATA_W-1:0] active_q;
+      reg [EVR_DATA_W-1:0] applied_q;
+      wire write_word = write_ok && global_writable[g];
+
+      // every reader takes the masked words, so the flops of undefined bits have no load
+      wire [EVR_DATA_W-1:0] shadow_word = shadow_q & MASK;
+      wire [EVR_DATA_W-1:0] active_word = active_q & MASK;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_q <= RESET;
+        end else if (write_word) begin
+          shadow_q <= pwdata & MASK;
+        end else if (refresh) begin
+          shadow_q <= active_word;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          active_q <= RESET;
+        end else if (commit_land) begin
+          active_q <= shadow_word;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          applied_q <= RESET;
+        end else if (adc_upd_i) begin
+          applied_q <= active_word;
+        end
+      end
+
+      assign global_writable[g] = global_hit && global_index == g && |MASK;
+      assign shadow_global[g*EVR_DATA_W+:EVR_DATA_W] = shadow_word;
+      assign active_global[g*EVR_DATA_W+:EVR_DATA_W] = active_word;
+      assign applied_global[g*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
+    end
+  endgenerate
+
+  // bank sets: shadow and active words, one applied bank
+  wire [EVR_BANK_SETS*BANK_BITS-1:0] shadow_bank;
+  wire [EVR_BANK_SETS*BANK_BITS-1:0] active_bank;
+  wire [DERIVED_WORDS*EVR_DATA_W-1:0] derived_coef;
+  wire [BANK_BITS-1:0] active_selected = active_bank[bank_select*BANK_BITS+:BANK_BITS];
+
+  genvar s;
+  genvar w;
+  generate
+    for (s = 0; s < EVR_BANK_SETS; s = s + 1) begin : g_set
+      for (w = 0; w < EVR_BANK_WORDS; w = w + 1) begin : g_word
+        localparam [EVR_DATA_W-1:0] MASK = bank_mask(w * WORD_BYTES);
+        localparam [EVR_DATA_W-1:0] RESET = bank_reset(w * WORD_BYTES) & MASK;
+
+        reg [EVR_DATA_W-1:0] shadow_q;
+        reg [EVR_DATA_W-1:0] active_q;
+        wire write_word = write_ok && bank_hit && bank_set == s && bank_word == w;
+        wire [EVR_DATA_W-1:0] shadow_word = shadow_q & MASK;
+        wire [EVR_DATA_W-1:0] active_word = active_q & MASK;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            shadow_q <= RESET;
+          end else if (write_word) begin
+            shadow_q <= pwdata & MASK;
+          end else if (refresh) begin
+            shadow_q <= active_word;
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            active_q <= RESET;
+          end else if (commit_land) begin
+            active_q <= shadow_word;
+          end
+        end
+
+        assign shadow_bank[(s*EVR_BANK_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = shadow_word;
+        assign active_bank[(s*EVR_BANK_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = active_word;
+
+        // the first bank words are KP, KI, KD, ALPHA and KAW, in the order of the shadow words
+        if (w < SHADOW_COEF_WORDS && HAS_RPR != 0) begin : g_derived
+          localparam [EVR_DATA_W-1:0] DERIVED_RESET = shadow_coef_word(RESET[EVR_COEF_W-1:0]);
+
+          reg [EVR_DATA_W-1:0] derived_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              derived_q <= DERIVED_RESET;
+            end else if (commit_land) begin
+              derived_q <= shadow_coef_word(shadow_word[EVR_COEF_W-1:0]);
+            end
+          end
+
+          assign derived_coef[(s*SHADOW_COEF_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = derived_q;
+        end else if (w < SHADOW_COEF_WORDS) begin : g_no_derived
+          assign derived_coef[(s*SHADOW_COEF_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = 0;
+        end
+      end
+    end
+
+    for (w = 0; w < EVR_BANK_WORDS; w = w + 1) begin : g_applied
+      localparam [EVR_DATA_W-1:0] MASK = bank_mask(w * WORD_BYTES);
+      localparam [EVR_DATA_W-1:0] RESET = bank_reset(w * WORD_BYTES) & MASK;
+
+      reg [EVR_DATA_W-1:0] applied_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          applied_q <= RESET;
+        end else if (adc_upd_i) begin
+          applied_q <= active_selected[w*EVR_DATA_W+:EVR_DATA_W];
+        end
+      end
+
+      assign applied_bank[w*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
+    end
+  endgenerate
+
+  // live control registers
+  reg [EVR_FAULT_W-1:0] irq_fault_en_q;
+  reg [EVR_WARN_W-1:0] irq_warn_en_q;
+  reg [EVR_WARN_W-1:0] warn_q;
+  reg [EVR_ADC_CAUSE_W-1:0] adc_cause_q;
+  reg adc_fault_q;
+  reg [EVR_DUTY_W-1:0] duty_q;
+  reg [EVR_TLM_CTRL_WINDOW_W-1:0] tlm_window_q;
+  reg [EVR_WARN_W-1:0] warn_event;
+
+  always @(*) begin
+    warn_event = 0;
+    warn_event[EVR_WARN_ERR_REPEAT_LSB+:8] = adc_warn_i;
+    warn_event[EVR_WARN_OT_LSB] = prot_warn_i[0];
+    warn_event[EVR_WARN_UVLO_LSB] = prot_warn_i[1];
+    warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || pending_mismatch ||
+        dirty_mismatch || en_mismatch;
+  end
+
+  wire adc_fault_end = adc_fault_q && !prot_fault_i[EVR_FAULT_ADC_LSB];
+  wire [EVR_WARN_W-1:0] warn_clear = warn_write ? pwdata[EVR_WARN_W-1:0] : {EVR_WARN_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_fault_en_q <= 0;
+      irq_warn_en_q <= 0;
+      warn_q <= 0;
+      adc_cause_q <= 0;
+      adc_fault_q <= 1'b0;
+      duty_q <= 0;
+      tlm_window_q <= EVR_TLM_CTRL_RESET[EVR_TLM_CTRL_WINDOW_LSB+:EVR_TLM_CTRL_WINDOW_W];
+      regs_fault_clr_o <= 0;
+      regs_phase_fault_clr_o <= 0;
+      irq_o <= 1'b0;
+    end else begin
+      if (irq_fault_en_write) begin
+        irq_fault_en_q <= pwdata[EVR_FAULT_W-1:0];
+      end
+      if (irq_warn_en_write) begin
+        irq_warn_en_q <= pwdata[EVR_WARN_W-1:0];
+      end
+      warn_q <= (warn_q & ~warn_clear) | warn_event;
+      adc_cause_q <= (adc_fault_end ? {EVR_ADC_CAUSE_W{1'b0}} : adc_cause_q) | adc_cause_i;
+      adc_fault_q <= prot_fault_i[EVR_FAULT_ADC_LSB];
+      if (pid_vld_i) begin
+        duty_q <= pid_duty_i;
+      end
+      if (tlm_ctrl_write) begin
+        tlm_window_q <= pwdata[EVR_TLM_CTRL_WINDOW_LSB+:EVR_TLM_CTRL_WINDOW_W];
+      end
+      regs_fault_clr_o <= fault_write ? pwdata[EVR_FAULT_W-1:0] : {EVR_FAULT_W{1'b0}};
+      regs_phase_fault_clr_o <= phase_fault_write ? pwdata[PHASES-1:0] : {PHASES{1'b0}};
+      irq_o <= |(prot_fault_i & irq_fault_en_q) || |(warn_q & irq_warn_en_q);
+    end
+  end
+
+  // read data
+  reg [EVR_DATA_W-1:0] live_value;
+
+  always @(*) begin
+    live_value = 0;
+    case (word_addr)
+      EVR_ID_ADDR: live_value = EVR_ID_VALUE;
+      EVR_BUILD_ADDR: begin
+        live_value[EVR_BUILD_PHASES_LSB+:EVR_BUILD_PHASES_W] = PHASES[EVR_BUILD_PHASES_W-1:0];
+        live_value[EVR_BUILD_HAS_RPR_LSB] = HAS_RPR != 0;
+        live_value[EVR_BUILD_HAS_TRE_LSB] = HAS_TRE != 0;
+      end
+      EVR_CTRL_ADDR: live_value[EVR_CTRL_EN_LSB] = regs_en_o;
+      EVR_COMMIT_ADDR: live_value[EVR_COMMIT_PENDING_LSB] = pending;
+      EVR_STATUS_ADDR: begin
+        live_value[EVR_STATUS_RUN_LSB+:EVR_STATUS_RUN_W] = prot_run_i;
+        live_value[EVR_STATUS_PGOOD_LSB] = prot_pgood_i;
+        live_value[EVR_STATUS_ENABLE_LSB] = prot_enable_i;
+        live_value[EVR_STATUS_UVLO_LSB] = prot_uvlo_i;
+        live_value[EVR_STATUS_PENDING_LSB] = pending;
+        live_value[EVR_STATUS_DISCHARGE_LSB] = prot_discharge_i;
+        live_value[EVR_STATUS_COUNT_LSB+:EVR_STATUS_COUNT_W] = phmgr_count_i;
+        live_value[EVR_STATUS_MASK_LSB+:PHASES] = phmgr_mask_i;
+      end
+      EVR_FAULT_ADDR: live_value[EVR_FAULT_W-1:0] = prot_fault_i;
+      EVR_WARN_ADDR: live_value[EVR_WARN_W-1:0] = warn_q;
+      EVR_IRQ_FAULT_EN_ADDR: live_value[EVR_FAULT_W-1:0] = irq_fault_en_q;
+      EVR_IRQ_WARN_EN_ADDR: live_value[EVR_WARN_W-1:0] = irq_warn_en_q;
+      EVR_PHASE_FAULT_ADDR: live_value[PHASES-1:0] = prot_phase_fault_i;
+      EVR_ADC_CAUSE_ADDR: live_value[EVR_ADC_CAUSE_W-1:0] = adc_cause_q;
+      EVR_ERR_ADDR: live_value = {{(EVR_DATA_W - EVR_ERR_W) {adc_err_i[EVR_ERR_W-1]}}, adc_err_i};
+      EVR_VOUT_ADDR: live_value[EVR_VOUT_W-1:0] = adc_vout_i;
+      EVR_VIN_ADDR: live_value[EVR_VIN_W-1:0] = adc_vin_i;
+      EVR_IOUT_ADDR:
+      live_value = {{(EVR_DATA_W - EVR_ITOT_W) {adc_itot_i[EVR_ITOT_W-1]}}, adc_itot_i};
+      EVR_TEMP_ADDR: live_value[EVR_TEMP_W-1:0] = adc_temp_i;
+      EVR_DAC_ADDR: live_value[EVR_DAC_W-1:0] = ref_dac_i;
+      EVR_DUTY_ADDR: live_value[EVR_DUTY_W-1:0] = duty_q;
+      EVR_REF_ADDR: live_value[EVR_REF_W-1:0] = ref_value_i;
+      EVR_TLM_CTRL_ADDR: live_value[EVR_TLM_CTRL_WINDOW_LSB+:EVR_TLM_CTRL_WINDOW_W] = tlm_window_q;
+      default: live_value = 0;
+    endcase
+  end
+
+  reg [EVR_DATA_W-1:0] global_value;
+  reg [EVR_DATA_W-1:0] bank_value;
+  reg [EVR_IPH_W-1:0] iph_value;
+  reg [EVR_DATA_W-1:0] derived_value;
+  integer index;
+
+  // index muxes without reads past the end of a set
+  always @(*) begin
+    global_value = 0;
+    for (index = 0; index < GLOBAL_WORDS; index = index + 1) begin
+      if (global_index == index[GLOBAL_INDEX_W-1:0]) begin
+        global_value = shadow_global[index*EVR_DATA_W+:EVR_DATA_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    bank_value = 0;
+    for (index = 0; index < EVR_BANK_SETS * EVR_BANK_WORDS; index = index + 1) begin
+      if (bank_index == index[BANK_INDEX_W-1:0]) begin
+        bank_value = shadow_bank[index*EVR_DATA_W+:EVR_DATA_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    derived_value = 0;
+    for (index = 0; index < DERIVED_WORDS; index = index + 1) begin
+      if (derived_index == index[DERIVED_INDEX_W-1:0]) begin
+        derived_value = derived_coef[index*EVR_DATA_W+:EVR_DATA_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    iph_value = 0;
+    for (index = 0; index < PHASES; index = index + 1) begin
+      if (iph_index == index[IPH_INDEX_W-1:0]) begin
+        iph_value = adc_iph_i[index*EVR_IPH_W+:EVR_IPH_W];
+      end
+    end
+  end
+
+  // the derated set's shadow words share their addresses with the fault log, which keeps them
+  always @(*) begin
+    if (!read_ok) begin
+      prdata = 0;
+    end else if (global_hit) begin
+      prdata = global_value;
+    end else if (bank_hit) begin
+      prdata = bank_value;
+    end else if (iph_hit) begin
+      prdata = {{(EVR_DATA_W - EVR_IPH_W) {iph_value[EVR_IPH_W-1]}}, iph_value};
+    end else if (shadow_coef_hit && !log_hit) begin
+      prdata = derived_value;
+    end else begin
+      prdata = live_value;
+    end
+  end
+
+  // applied configuration outputs
+  assign cfg_vid_o = applied_global[global_bit(EVR_VID_ADDR)+:EVR_DAC_W];
+  assign cfg_dvid_slew_o = applied_global[global_bit(EVR_DVID_SLEW_ADDR)+:EVR_SLEW_W];
+  assign cfg_ss_slew_o = applied_global[global_bit(EVR_SS_SLEW_ADDR)+:EVR_SLEW_W];
+  assign cfg_sd_slew_o = applied_global[global_bit(EVR_SD_SLEW_ADDR)+:EVR_SLEW_W];
+  assign cfg_loadline_o = applied_global[global_bit(EVR_LOADLINE_ADDR)+:EVR_LL_W];
+  assign cfg_period_o = applied_global[global_bit(EVR_PWM_PERIOD_ADDR)+:EVR_COARSE_W];
+  assign cfg_min_on_o = applied_global[global_bit(
+      EVR_PWM_MIN_ADDR
+  )+EVR_PWM_MIN_ON_LSB+:EVR_MINTIME_W];
+  assign cfg_min_off_o = applied_global[global_bit(
+      EVR_PWM_MIN_ADDR
+  )+EVR_PWM_MIN_OFF_LSB+:EVR_MINTIME_W];
+  assign cfg_dmin_o = applied_global[global_bit(
+      EVR_DUTY_LIMIT_ADDR
+  )+EVR_DUTY_LIMIT_MIN_LSB+:EVR_DUTY_W];
+  assign cfg_dmax_o = applied_global[global_bit(
+      EVR_DUTY_LIMIT_ADDR
+  )+EVR_DUTY_LIMIT_MAX_LSB+:EVR_DUTY_W];
+  assign cfg_vin_nom_o = applied_global[global_bit(EVR_FF_ADDR)+EVR_FF_VIN_NOM_LSB+:EVR_VIN_W];
+  assign cfg_ff_en_o = applied_global[global_bit(EVR_FF_ADDR)+EVR_FF_EN_LSB];
+  assign cfg_ov_limit_o = applied_global[global_bit(EVR_OV_ADDR)+EVR_OV_LIMIT_LSB+:EVR_VOUT_W];
+  assign cfg_ov_count_o = applied_global[global_bit(EVR_OV_ADDR)+EVR_OV_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ov_end_o = applied_global[global_bit(EVR_OV_END_ADDR)+:EVR_VOUT_W];
+  assign cfg_uv_limit_o = applied_global[global_bit(EVR_UV_ADDR)+EVR_UV_LIMIT_LSB+:EVR_VOUT_W];
+  assign cfg_uv_count_o = applied_global[global_bit(EVR_UV_ADDR)+EVR_UV_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ocp_limit_o = applied_global[global_bit(EVR_OCP_ADDR)+EVR_OCP_LIMIT_LSB+:EVR_ITOT_W];
+  assign cfg_ocp_count_o = applied_global[global_bit(EVR_OCP_ADDR)+EVR_OCP_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ocp_phase_limit_o = applied_global[global_bit(
+      EVR_OCP_PHASE_ADDR
+  )+EVR_OCP_PHASE_LIMIT_LSB+:EVR_IPH_W];
+  assign cfg_ocp_phase_count_o = applied_global[global_bit(
+      EVR_OCP_PHASE_ADDR
+  )+EVR_OCP_PHASE_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ocp_neg_o = applied_global[global_bit(EVR_OCP_NEG_ADDR)+:EVR_IPH_W];
+  assign cfg_ot_limit_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_LIMIT_LSB+:EVR_TEMP_W];
+  assign cfg_ot_warn_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_WARN_LSB+:EVR_TEMP_W];
+  assign cfg_ot_count_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_uvlo_off_o = applied_global[global_bit(EVR_UVLO_ADDR)+EVR_UVLO_OFF_LSB+:EVR_VIN_W];
+  assign cfg_uvlo_on_o = applied_global[global_bit(EVR_UVLO_ADDR)+EVR_UVLO_ON_LSB+:EVR_VIN_W];
+  assign cfg_uvlo_count_o = applied_global[global_bit(
+      EVR_UVLO_ADDR
+  )+EVR_UVLO_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_pg_window_o = applied_global[global_bit(
+      EVR_PGOOD_ADDR
+  )+EVR_PGOOD_WINDOW_LSB+:EVR_PGOOD_WINDOW_W];
+  assign cfg_pg_delay_o = applied_global[global_bit(
+      EVR_PGOOD_ADDR
+  )+EVR_PGOOD_DELAY_LSB+:EVR_PGOOD_DELAY_W];
+  assign cfg_adc_timeout_o = applied_global[global_bit(
+      EVR_ADC_CFG_ADDR
+  )+EVR_ADC_CFG_TIMEOUT_LSB+:EVR_TIMEOUT_W];
+  assign cfg_tag_limit_o = applied_global[global_bit(
+      EVR_ADC_CFG_ADDR
+  )+EVR_ADC_CFG_TAG_LIMIT_LSB+:EVR_COUNT_W];
+  assign cfg_xchk_tol_o = applied_global[global_bit(
+      EVR_ADC_CFG_ADDR
+  )+EVR_ADC_CFG_XCHK_TOL_LSB+:EVR_ADC_CFG_XCHK_TOL_W];
+  assign cfg_xchk_count_o = applied_global[global_bit(
+      EVR_ADC_CFG_ADDR
+  )+EVR_ADC_CFG_XCHK_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_adc_repeat_o = applied_global[global_bit(EVR_ADC_REPEAT_ADDR)+:EVR_ADC_REPEAT_W];
+  assign cfg_integ_start_o = applied_global[global_bit(EVR_INTEG_START_ADDR)+:EVR_LIMIT_W];
+  assign cfg_installed_o = applied_global[global_bit(
+      EVR_PHASE_CFG_ADDR
+  )+EVR_PHASE_CFG_INSTALLED_LSB+:PHASES];
+
+  assign cfg_kp_o = applied_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];
+  assign cfg_ki_o = applied_bank[EVR_BANK_KI_OFS*8+:EVR_COEF_W];
+  assign cfg_kd_o = applied_bank[EVR_BANK_KD_OFS*8+:EVR_COEF_W];
+  assign cfg_alpha_o = applied_bank[EVR_BANK_ALPHA_OFS*8+:EVR_COEF_W];
+  assign cfg_kaw_o = applied_bank[EVR_BANK_KAW_OFS*8+:EVR_COEF_W];
+  assign cfg_imax_o = applied_bank[EVR_BANK_IMAX_OFS*8+:EVR_LIMIT_W];
+  assign cfg_imin_o = applied_bank[EVR_BANK_IMIN_OFS*8+:EVR_LIMIT_W];
+  assign cfg_umax_o = applied_bank[EVR_BANK_UMAX_OFS*8+:EVR_CMD_W];
+  assign cfg_umin_o = applied_bank[EVR_BANK_UMIN_OFS*8+:EVR_CMD_W];
+
+endmodule
