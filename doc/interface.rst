@@ -855,7 +855,18 @@ shadow set is rewritten every clock from copy A, so an upset in the
 single-copy shadow set is not carried into a later commit. The flag that
 records a waiting write is triplicated.
 
-Reads of committed addresses return the shadow set.
+Reads of committed addresses return the shadow set. While a commit is
+pending every write in 0x100 to 0x7FC is refused, whether or not the address
+is mapped. A ``COMMIT`` written in the clock of an update boundary lands at
+the next boundary. A count above 8 selects bank 7, and the derated set is
+never selected by the count. The commit-pending flag, ``CTRL.EN`` and the
+flag of a waiting shadow write are triplicated, and a mismatch in any of them
+sets ``WARN.TMR``.
+
+``pslverr`` and ``prdata`` are decoded in the access phase, and ``prdata`` is
+0 outside the access phase of a read. A write to ``FAULT`` or
+``PHASE_FAULT`` reaches the protection unit in the clock after the access
+edge, where it is judged against the enable.
 
 Register map
 ============
@@ -1099,12 +1110,12 @@ Telemetry
      - RO
      - 0
      - entries into lock
-   * - 0x800 + 8i
+   * - 0xC00 + 8i
      - LOG_TIME[i]
      - RO
      - 0
      - timestamp of log entry i, i < 16
-   * - 0x804 + 8i
+   * - 0xC04 + 8i
      - LOG_CAUSE[i]
      - RO
      - 0
@@ -1338,7 +1349,10 @@ Reads of the signed fields return the 18 stored bits, not sign-extended.
 
 The shadow-channel coefficients derived at commit are read-only at
 0x700 + 0x20 s + 4w for set s and word w (KP, KI, KD, ALPHA, KAW), lower
-channel in [9:0] and upper channel in [25:16].
+channel in [9:0] and upper channel in [25:16]. The lower word is the top 10
+bits of the 18-bit coefficient (rounded down). The upper word is that value
+plus one where any of the 8 dropped bits is set, held at 511. They read 0 in
+the minimal build.
 
 Concurrent requests
 ===================
