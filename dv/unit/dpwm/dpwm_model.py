@@ -1,0 +1,221 @@
+"""Cycle model of evr_dpwm: one period counter and N trailing-edge channels.
+
+The model is stepped once per clock.  step() takes the inputs as they are
+during the current clock (sampled at the coming rising edge) and moves to the
+next clock, whose outputs pwm(), enable() and fine() then give.  Times are
+clock indices counted from the clock in which rst_n is released (clock 0).
+"""
+
+from dataclasses import dataclass
+
+DUTY_BITS = 16
+FINE_BITS = 5
+DITHER_BITS = 2
+COARSE_BITS = 9
+FINE_STEPS = 1 << FINE_BITS
+DITHER_STEPS = 1 << DITHER_BITS
+UNITS_PER_CLOCK = FINE_STEPS * DITHER_STEPS
+PERIOD_MIN = 32
+RESET_PERIOD = 416
+
+
+@dataclass
+class Inputs:
+    duty: list
+    load: bool
+    period: int
+    min_on: int
+    min_off: int
+    installed: list
+    mask: list
+    offset: list
+    switch: bool
+    kill: bool
+    lowside: list
+    fault: list
+
+
+@dataclass
+class Channel:
+    index: int
+    offset: int = 0
+    active: bool = False
+    waiting: bool = False
+    high: bool = False
+    last: bool = False
+    enable: bool = False
+    fine: int = 0
+    acc: int = 0
+    carry: int = 0
+    rise_time: int = 0
+    fall_time: int = None
+    rise_duty: int = 0
+
+
+class DpwmModel:
+    def __init__(self, phases):
+        self.phases = phases
+        self.events = {}
+        self.reset()
+
+    def reset(self):
+        self.time = 0
+        self.counting = False
+        self.count = 0
+        self.period = RESET_PERIOD
+        self.duty = [0] * self.phases
+        self.load = False
+        self.channels = [Channel(k) for k in range(self.phases)]
+
+    def note(self, name):
+        self.events[name] = self.events.get(name, 0) + 1
+
+    # outputs during the current clock
+    def pwm(self, k):
+        return int(self.channels[k].high)
+
+    def enable(self, k):
+        return int(self.channels[k].enable)
+
+    def fine(self, k):
+        return self.channels[k].fine
+
+    def last_high(self, k):
+        return self.channels[k].high and self.channels[k].last
+
+    def step(self, inputs):
+        min_on = max(inputs.min_on, 1)
+        min_off = max(inputs.min_off, 1)
+        for channel in self.channels:
+            self.step_channel(channel, inputs, min_on, min_off)
+
+        # duty registers and their strobe
+        if inputs.load:
+            self.duty = list(inputs.duty)
+        self.load = inputs.load
+
+        # period counter
+        next_period = max(inputs.period, PERIOD_MIN)
+        if not self.counting:
+            self.counting = True
+            self.period = next_period
+        elif self.count == self.period - 1:
+            self.count = 0
+            self.period = next_period
+        else:
+            self.count += 1
+        self.time += 1
+
+    def live_offset(self, offset):
+        return 0 if offset >= self.period else offset
+
+    def on_target(self, duty, carry, allowed, min_on, switch):
+        """Target on-time of a pulse in fine steps."""
+        if not switch:
+            return min_on * FINE_STEPS
+        wanted = (duty >> DITHER_BITS) + carry
+        return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
+
+    def plan_end(self, ch, duty, carry, clocks_next, distance, min_on, min_off, switch):
+        """Decide whether the clock after this one is the pulse's last high clock.
+
+        clocks_next counts the high clocks up to and including the next clock.
+        The pulse may stay high up to the clock min_off before the next period
+        start, which is distance clocks after this one.
+        """
+        latest_last = self.time + distance - min_off
+        allowed = latest_last - ch.rise_time + 1
+        target = self.on_target(duty, carry, allowed, min_on, switch)
+        target_clocks = target // FINE_STEPS
+        if clocks_next < target_clocks:
+            return
+        ch.last = True
+        ch.fine = target % FINE_STEPS if clocks_next == target_clocks else 0
+        if (duty >> DITHER_BITS) > (ch.rise_duty >> DITHER_BITS):
+            self.note("moved_later")
+        elif (duty >> DITHER_BITS) < (ch.rise_duty >> DITHER_BITS):
+            self.note("moved_earlier")
+        if not switch:
+            self.note("stop_end")
+        elif target < (duty >> DITHER_BITS) + carry:
+            self.note("limit_end")
+        elif clocks_next > target_clocks:
+            self.note("late_end")
+        elif target == min_on * FINE_STEPS and (duty >> DITHER_BITS) + carry < target:
+            self.note("min_on_end")
+        else:
+            self.note("duty_end")
+
+    def step_channel(self, ch, inputs, min_on, min_off):
+        k = ch.index
+        t = self.time
+        duty = self.duty[k]
+        hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
+        run = inputs.switch and inputs.mask[k] and not hard
+        start = self.counting and self.count == self.live_offset(ch.offset)
+
+        # next period start, counted in clocks from this one
+        if start:
+            target = self.live_offset(inputs.offset[k])
+        else:
+            target = self.live_offset(ch.offset)
+        distance = (target - self.count) % self.period or self.period
+
+        carry = ch.carry
+        if start:
+            total = ch.acc + (duty & (DITHER_STEPS - 1))
+            carry = total >> DITHER_BITS
+            ch.acc = total & (DITHER_STEPS - 1)
+            ch.carry = carry
+            ch.offset = inputs.offset[k]
+
+        was_high = ch.high
+        if hard:
+            if ch.high:
+                ch.fall_time = t + 1
+                self.note("kill_end" if inputs.kill else "fault_end")
+            ch.high = False
+            ch.last = False
+            ch.waiting = False
+            ch.active = False
+            ch.enable = bool(inputs.kill and inputs.lowside[k])
+            return
+
+        request = run if start else (ch.waiting and inputs.switch)
+        ch.active = run if start else (ch.active and inputs.switch)
+
+        if ch.high:
+            if ch.last:
+                ch.high = False
+                ch.last = False
+                ch.fall_time = t + 1
+            else:
+                clocks_next = t + 1 - ch.rise_time + 1
+                self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, inputs.switch)
+            # the rise of a period that starts during the pulse waits for the minimum off-time
+            ch.waiting = request and distance - min_off >= min_on
+            if start and request:
+                self.note("start_while_high")
+        else:
+            low_clocks = None if ch.fall_time is None else t - ch.fall_time + 1
+            low_ok = low_clocks is None or low_clocks >= min_off
+            window = distance - min_off
+            ch.waiting = False
+            if request and window >= min_on:
+                if not low_ok:
+                    ch.waiting = True
+                    self.note("rise_waits")
+                elif duty < min_on * UNITS_PER_CLOCK:
+                    self.note("skip_duty")
+                else:
+                    ch.high = True
+                    ch.last = False
+                    ch.rise_time = t + 1
+                    ch.rise_duty = duty
+                    if not start:
+                        self.note("late_rise")
+                    self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, inputs.switch)
+            elif request:
+                self.note("skip_window")
+
+        ch.enable = ch.active or ch.high or was_high

@@ -1,0 +1,183 @@
+module evr_dpwm_ch (
+    clk,
+    rst_n,
+    counting_i,
+    count_i,
+    period_i,
+    min_on_i,
+    min_off_i,
+    window_min_i,
+    end_margin_i,
+    duty_i,
+    offset_i,
+    mask_i,
+    installed_i,
+    fault_i,
+    switch_i,
+    kill_i,
+    lowside_i,
+    pwm_o,
+    pwm_en_o,
+    fine_o
+);
+
+  `include "evr_formats.vh"
+
+  // on-time in fine steps, one bit wider for the dither carry
+  localparam integer ON_W = EVR_COARSE_W + EVR_FINE_W + 1;
+  localparam integer HIGH_W = EVR_COARSE_W + 1;
+  localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
+  localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
+  localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire counting_i;
+  input wire [EVR_COARSE_W-1:0] count_i;
+  input wire [EVR_COARSE_W-1:0] period_i;
+  input wire [EVR_MINTIME_W-1:0] min_on_i;
+  input wire [EVR_MINTIME_W-1:0] min_off_i;
+  input wire [EVR_COARSE_W-1:0] window_min_i;
+  input wire [EVR_COARSE_W-1:0] end_margin_i;
+  input wire [EVR_DUTY_W-1:0] duty_i;
+  input wire [EVR_COARSE_W-1:0] offset_i;
+  input wire mask_i;
+  input wire installed_i;
+  input wire fault_i;
+  input wire switch_i;
+  input wire kill_i;
+  input wire lowside_i;
+  output wire pwm_o;
+  output wire pwm_en_o;
+  output wire [EVR_FINE_W-1:0] fine_o;
+
+  reg [EVR_COARSE_W-1:0] offset_q;
+  reg active_q;
+  reg pending_q;
+  reg pwm_q;
+  reg last_q;
+  reg enable_q;
+  reg [HIGH_W-1:0] high_count_q;
+  reg [EVR_MINTIME_W-1:0] low_count_q;
+  reg [EVR_FINE_W-1:0] fine_q;
+  reg [EVR_DITHER_W-1:0] dither_acc_q;
+  reg dither_carry_q;
+
+  wire [EVR_COARSE_W-1:0] offset_held;
+  wire [EVR_COARSE_W-1:0] offset_new;
+  wire start;
+  wire [EVR_COARSE_W-1:0] next_offset;
+  wire next_ahead;
+  wire [EVR_COARSE_W-1:0] distance;
+  wire window_ok;
+  wire at_limit;
+  wire [EVR_DITHER_W:0] dither_sum;
+  wire carry;
+  wire [ON_W-1:0] on_time;
+  wire [HIGH_W-1:0] coarse_on;
+  wire [EVR_FINE_W-1:0] fine_on;
+  wire duty_ok;
+  wire [HIGH_W-1:0] high_next;
+  wire min_on_met;
+  wire end_request;
+  wire end_exact;
+  wire last_next;
+  wire [EVR_FINE_W-1:0] end_fine;
+  wire stop_hard;
+  wire run;
+  wire rise_request;
+  wire low_ready;
+  wire rise;
+  wire pwm_next;
+  wire pending_next;
+  wire active_next;
+  wire enable_next;
+  wire [EVR_MINTIME_W-1:0] low_count_next;
+
+  // period start and distance to the next one
+  // an offset at or above the period acts as zero, so the channel keeps starting after the
+  // period shrinks below its held offset
+  assign offset_held = (offset_q >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_q;
+  assign offset_new = (offset_i >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_i;
+  assign start = counting_i & (count_i == offset_held);
+  assign next_offset = start ? offset_new : offset_held;
+  assign next_ahead = next_offset > count_i;
+  assign distance = next_offset - count_i + (next_ahead ? {EVR_COARSE_W{1'b0}} : period_i);
+  assign window_ok = distance >= window_min_i;
+  assign at_limit = distance <= end_margin_i;
+
+  // dither and on-time
+  assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
+  assign carry = start ? dither_sum[EVR_DITHER_W] : dither_carry_q;
+  assign on_time = {1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} + {{(ON_W - 1) {1'b0}}, carry};
+  assign coarse_on = on_time[ON_W-1:EVR_FINE_W];
+  assign fine_on = on_time[EVR_FINE_W-1:0];
+  assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
+
+  // trailing edge, decided one clock ahead so that fine_o is ready in the last high clock
+  assign high_next = high_count_q + 1'b1;
+  assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
+  assign end_request = (high_next >= coarse_on) | at_limit | ~switch_i;
+  assign end_exact = (high_next == coarse_on) & ~at_limit & switch_i;
+  assign last_next = min_on_met & end_request;
+  assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
+
+  // leading edge
+  assign stop_hard = kill_i | fault_i | ~installed_i;
+  assign run = switch_i & mask_i & ~stop_hard;
+  assign rise_request = start ? run : (pending_q & switch_i);
+  assign low_ready = low_count_q >= min_off_i;
+  assign rise = rise_request & window_ok & low_ready & duty_ok;
+
+  // next state
+  assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : rise);
+  // the low count is zero during a pulse, so a period that starts under it waits as well
+  assign pending_next = ~stop_hard & rise_request & window_ok & ~low_ready;
+  assign active_next = ~stop_hard & (start ? run : (active_q & switch_i));
+  assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q));
+  assign low_count_next = pwm_next ? {EVR_MINTIME_W{1'b0}} :
+      pwm_q ? {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1} :
+      (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_q <= 1'b0;
+      last_q <= 1'b0;
+      high_count_q <= {HIGH_W{1'b0}};
+      low_count_q <= LOW_MAX;
+      fine_q <= {EVR_FINE_W{1'b0}};
+      pending_q <= 1'b0;
+      active_q <= 1'b0;
+      enable_q <= 1'b0;
+    end else begin
+      pwm_q <= pwm_next;
+      last_q <= pwm_next & last_next;
+      high_count_q <= pwm_next ? high_next : {HIGH_W{1'b0}};
+      low_count_q <= low_count_next;
+      if (pwm_next & last_next) begin
+        fine_q <= end_fine;
+      end
+      pending_q <= pending_next;
+      active_q  <= active_next;
+      enable_q  <= enable_next;
+    end
+  end
+
+  // per-period state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= {EVR_COARSE_W{1'b0}};
+      dither_acc_q <= {EVR_DITHER_W{1'b0}};
+      dither_carry_q <= 1'b0;
+    end else if (start) begin
+      offset_q <= offset_i;
+      dither_acc_q <= dither_sum[EVR_DITHER_W-1:0];
+      dither_carry_q <= dither_sum[EVR_DITHER_W];
+    end
+  end
+
+  assign pwm_o = pwm_q;
+  assign pwm_en_o = enable_q;
+  assign fine_o = fine_q;
+
+endmodule

@@ -1,0 +1,102 @@
+module evr_dpwm_ch_chk #(
+    parameter integer MINTIME_W = 8
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 start,
+    input wire                 pwm_o,
+    input wire                 pwm_en_o,
+    input wire                 kill_i,
+    input wire                 lowside_i,
+    input wire                 fault_i,
+    input wire                 installed_i,
+    input wire [MINTIME_W-1:0] min_on_i,
+    input wire [MINTIME_W-1:0] min_off_i
+);
+
+  localparam integer HIGH_W = MINTIME_W + 2;
+  localparam integer LOW_W = MINTIME_W + 1;
+  localparam logic [LOW_W-1:0] LOW_MAX = '1;
+
+  logic [HIGH_W-1:0] high_run_q;
+  logic [ LOW_W-1:0] low_run_q;
+  logic              pwm_prev_q;
+  logic              rise_seen_q;
+  logic              stop_prev_q;
+  logic [HIGH_W-1:0] min_on_prev_q;
+  logic [HIGH_W-1:0] min_on_prev2_q;
+  logic [ LOW_W-1:0] min_off_prev_q;
+  logic              rose;
+  logic              fell_normally;
+  logic              phase_off;
+
+  // own run lengths up to the previous clock, and the limits that were applied
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_run_q     <= '0;
+      low_run_q      <= LOW_MAX;
+      pwm_prev_q     <= 1'b0;
+      rise_seen_q    <= 1'b0;
+      stop_prev_q    <= 1'b0;
+      min_on_prev_q  <= '0;
+      min_on_prev2_q <= '0;
+      min_off_prev_q <= '0;
+    end else begin
+      high_run_q     <= pwm_o ? high_run_q + 1'b1 : '0;
+      low_run_q      <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
+      pwm_prev_q     <= pwm_o;
+      rise_seen_q    <= start ? 1'b0 : (rise_seen_q | rose);
+      stop_prev_q    <= kill_i | fault_i | ~installed_i;
+      min_on_prev_q  <= HIGH_W'(min_on_i);
+      min_on_prev2_q <= min_on_prev_q;
+      min_off_prev_q <= LOW_W'(min_off_i);
+    end
+  end
+
+  assign rose = pwm_o & ~pwm_prev_q;
+  assign fell_normally = ~pwm_o & pwm_prev_q & ~stop_prev_q;
+  assign phase_off = (fault_i | ~installed_i) & ~kill_i;
+
+  // minimum on-time unless a kill or a phase fault ended the pulse
+  a_min_on :
+  assert property (@(posedge clk) disable iff (!rst_n) fell_normally |-> high_run_q >= min_on_prev2_q);
+
+  // minimum off-time before every rising edge
+  a_min_off :
+  assert property (@(posedge clk) disable iff (!rst_n) rose |-> low_run_q >= min_off_prev_q);
+
+  // one rising edge per channel period
+  a_one_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) rose |-> !rise_seen_q);
+
+  // no high side without the power stage enabled
+  a_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) pwm_o |-> pwm_en_o);
+
+  // fault kill
+  a_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> !pwm_o);
+  a_kill_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(lowside_i));
+
+  // faulted or missing phase
+  a_phase_off :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_off |=> !pwm_o && !pwm_en_o);
+
+endmodule
+
+bind evr_dpwm_ch evr_dpwm_ch_chk #(
+    .MINTIME_W(EVR_MINTIME_W)
+) u_ch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .pwm_o(pwm_o),
+    .pwm_en_o(pwm_en_o),
+    .kill_i(kill_i),
+    .lowside_i(lowside_i),
+    .fault_i(fault_i),
+    .installed_i(installed_i),
+    .min_on_i(min_on_i),
+    .min_off_i(min_off_i)
+);

@@ -1,0 +1,70 @@
+module evr_dpwm_chk #(
+    parameter integer PHASES   = 8,
+    parameter integer DUTY_W   = 16,
+    parameter integer COARSE_W = 9
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     cmd_vld_i,
+    input wire [PHASES*DUTY_W-1:0] cmd_duty_i,
+    input wire                     dpwm_load_o,
+    input wire [PHASES*DUTY_W-1:0] duty_q,
+    input wire                     counting_q,
+    input wire [     COARSE_W-1:0] count_q,
+    input wire [     COARSE_W-1:0] period_q
+);
+
+  localparam logic [COARSE_W-1:0] PERIOD_MIN = COARSE_W'(32);
+
+  logic                at_end;
+  logic                stepped;
+  logic [COARSE_W-1:0] count_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_prev_q <= '0;
+    end else begin
+      count_prev_q <= count_q;
+    end
+  end
+
+  assign at_end  = count_q == period_q - 1'b1;
+  assign stepped = count_q == count_prev_q + 1'b1;
+
+  // duty load and its strobe
+  a_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_vld_i |=> dpwm_load_o);
+  a_load_data :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_vld_i |=> duty_q == $past(cmd_duty_i));
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_vld_i |=> !dpwm_load_o);
+  a_hold_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_vld_i |=> $stable(duty_q));
+
+  // period counter
+  a_period_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q |-> period_q >= PERIOD_MIN);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q < period_q);
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q && !at_end |=> stepped);
+  a_count_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q && at_end |=> count_q == '0);
+
+endmodule
+
+bind evr_dpwm evr_dpwm_chk #(
+    .PHASES  (PHASES),
+    .DUTY_W  (EVR_DUTY_W),
+    .COARSE_W(EVR_COARSE_W)
+) u_dpwm_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_vld_i(cmd_vld_i),
+    .cmd_duty_i(cmd_duty_i),
+    .dpwm_load_o(dpwm_load_o),
+    .duty_q(duty_q),
+    .counting_q(counting_q),
+    .count_q(count_q),
+    .period_q(period_q)
+);
