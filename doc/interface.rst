@@ -640,6 +640,44 @@ Only a fault kill and the removal of a faulted phase may end a pulse before
 MIN_ON. When the run state stops switching (soft-stop end, UVLO) a pulse in
 progress runs to at least MIN_ON and the phase is then tri-stated.
 
+PWM timing
+----------
+
+A channel's period starts in the clock in which the counter equals its held
+offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
+An active channel takes a new offset only at its period start. A channel that
+is not active and has no pulse in progress tracks the offset every clock, so
+its first period after activation starts at its own offset. An offset at or
+above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
+the first clock loads P and the counter starts at 0 in the next one.
+
+A duty word loaded at edge L governs the channel from the following clock.
+The dither accumulator steps at every period start, active or not, and its
+carry holds for the whole period. The skip decision is made at the rising
+edge on the 16-bit word without the dither carry. The last high clock of a
+pulse is decided one clock ahead, so a duty change that arrives during the
+last high clock no longer extends the pulse.
+
+``fine_o`` changes only at the edge that starts a pulse's last high clock. It
+carries the fine code with the dither carry when the pulse ends at its duty
+count, and 0 when the pulse was shortened by the period end, held out to
+MIN_ON, or ended by an override. The last high clock is at least MIN_OFF
+clocks before the next period start, so the longest pulse is P - MIN_OFF
+clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
+waiting rise is kept only while at least MIN_ON clocks would remain before
+the period end less MIN_OFF. Otherwise the period is skipped. MIN_OFF applies
+to every low time of ``pwm_o``, across tri-state, kill and fault too.
+
+``pwm_en_o`` is high while the channel is active for its period, while
+``pwm_o`` is high, and for one clock after ``pwm_o`` falls, so the delay-cell
+extension is driven. When switching stops, or a balance-stage tri-state
+arrives, the channel becomes inactive at once, a pulse in progress ends at
+the later of the next clock and MIN_ON clocks high with fine code 0, and
+``pwm_en_o`` falls one clock after ``pwm_o``. The channel stays inactive until
+its next period start. A kill or a phase fault leaves the channel inactive
+for the rest of its period. ``dpwm_load`` is the command strobe delayed by
+one clock.
+
 Phase manager
 =============
 
