@@ -542,7 +542,11 @@ SOFT_START ends when R equals the target, and SOFT_STOP ends when R is zero.
 If R is above the target at the start of SOFT_START it moves down by the same
 step. The droop (Itot x LOADLINE) >>> 12 is registered at edge 1, with Itot as
 loaded at edge 0, and at edge 2 the DAC code loads
-clamp(R[27:16] - droop, 0, 4095). In OFF, HICCUP and FAULT the DAC code is 0.
+clamp(R[27:16] - droop, 0, 4095). An update taken in OFF, HICCUP or FAULT loads DAC code 0 at its edge 2,
+whatever the droop. In SOFT_STOP with R at zero the droop still applies. A
+``DVID_SLEW`` of 0 holds R, while an ``SS_SLEW`` or ``SD_SLEW`` of 0 acts as 1
+so that the ramp always ends. ``LOADLINE`` values above 256 are used as
+written. ``WARN.TMR`` also records a mismatch in these registers.
 The reference, the droop and the DAC code are held in triplicated registers,
 because an upset in them would move the rail in a way that the error, the
 shadow channels and the ADC cross-check would all follow.

@@ -12,7 +12,8 @@ module evr_ref (
     ref_dac_o,
     ref_value_o,
     ref_at_target_o,
-    ref_at_zero_o
+    ref_at_zero_o,
+    ref_tmr_err_o
 );
 
   `include "evr_formats.vh"
@@ -23,6 +24,20 @@ module evr_ref (
   localparam integer PRODUCT_W = EVR_ITOT_W + EVR_LL_W + 1;
   localparam integer DROOP_W = PRODUCT_W - EVR_LL_SHIFT;
   localparam integer CODE_W = EVR_DAC_W + 2;
+
+  // update strobes and the zero-mode flag carried to edge 2
+  localparam integer STAGE_W = 4;
+  localparam integer STAGE_UPD_S0 = 0;
+  localparam integer STAGE_ZERO_S0 = 1;
+  localparam integer STAGE_UPD_S1 = 2;
+  localparam integer STAGE_ZERO_S1 = 3;
+
+  // triplicated registers
+  localparam integer TMR_NUM = 4;
+  localparam integer TMR_REF = 0;
+  localparam integer TMR_DROOP = 1;
+  localparam integer TMR_DAC = 2;
+  localparam integer TMR_STAGE = 3;
 
   input wire clk;
   input wire rst_n;
@@ -38,13 +53,25 @@ module evr_ref (
   output wire [EVR_REF_W-1:0] ref_value_o;
   output wire ref_at_target_o;
   output wire ref_at_zero_o;
+  output reg ref_tmr_err_o;
 
-  reg [EVR_REF_W-1:0] ref_q;
-  reg upd_s0_q;
-  reg upd_s1_q;
-  reg signed [DROOP_W-1:0] droop_s1_q;
-  reg [EVR_DAC_W-1:0] dac_s2_q;
+  wire [EVR_REF_W-1:0] ref_s0;
+  wire signed [DROOP_W-1:0] droop_s1;
+  wire [EVR_DAC_W-1:0] dac_s2;
+  wire [STAGE_W-1:0] stage_q;
+  wire [STAGE_W-1:0] stage_d;
 
+  wire [TMR_NUM-1:0] mismatch;
+
+  wire upd_s0;
+  wire upd_s1;
+  wire zero_s1;
+
+  assign upd_s0  = stage_q[STAGE_UPD_S0];
+  assign upd_s1  = stage_q[STAGE_UPD_S1];
+  assign zero_s1 = stage_q[STAGE_ZERO_S1];
+
+  // ramp step
   wire [EVR_REF_W-1:0] target;
   reg [EVR_SLEW_W-1:0] slew;
   wire signed [STEP_W-1:0] ref_wide;
@@ -66,18 +93,23 @@ module evr_ref (
       EVR_RAMP_TRACK: slew = cfg_dvid_slew_i;
       default:        slew = cfg_sd_slew_i;
     endcase
+
+    // a zero ramp slew would never end soft start or soft stop
+    if (ramp_i != EVR_RAMP_TRACK && slew == {EVR_SLEW_W{1'b0}}) begin
+      slew = {{(EVR_SLEW_W - 1) {1'b0}}, 1'b1};
+    end
   end
 
   // the landing compares are formed beside the step adds, not after them
-  assign ref_wide = $signed({2'b00, ref_q});
+  assign ref_wide = $signed({2'b00, ref_s0});
   assign target_wide = $signed({2'b00, target});
   assign slew_wide = $signed({{(STEP_W - EVR_SLEW_W) {1'b0}}, slew});
-  assign step_up = ref_q + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
-  assign step_down = ref_q - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
+  assign step_up = ref_s0 + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
+  assign step_down = ref_s0 - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
   assign up_past = target_wide - ref_wide - slew_wide;
   assign down_past = ref_wide - slew_wide - target_wide;
   assign zero_past = slew_wide - ref_wide;
-  assign below = (ref_q < target);
+  assign below = (ref_s0 < target);
 
   always @(*) begin
     case (ramp_i)
@@ -99,18 +131,40 @@ module evr_ref (
     endcase
   end
 
-  // reference steps at edge 0
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_q <= {EVR_REF_W{1'b0}};
-    end else if (upd_i) begin
-      ref_q <= ref_next;
-    end
-  end
+  // reference at edge 0
+  evr_tmr_reg #(
+      .WIDTH(EVR_REF_W),
+      .RESET_VALUE({EVR_REF_W{1'b0}})
+  ) u_reference (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(upd_i),
+      .d_i(ref_next),
+      .q_o(ref_s0),
+      .mismatch_o(mismatch[TMR_REF])
+  );
 
-  assign ref_value_o = ref_q;
-  assign ref_at_target_o = (ref_q == target);
-  assign ref_at_zero_o = (ref_q == {EVR_REF_W{1'b0}});
+  assign ref_value_o = ref_s0;
+  assign ref_at_target_o = (ref_s0 == target);
+  assign ref_at_zero_o = (ref_s0 == {EVR_REF_W{1'b0}});
+
+  // update strobes
+  assign stage_d[STAGE_UPD_S0] = upd_i;
+  assign stage_d[STAGE_ZERO_S0] = upd_i & (ramp_i == EVR_RAMP_ZERO);
+  assign stage_d[STAGE_UPD_S1] = upd_s0;
+  assign stage_d[STAGE_ZERO_S1] = stage_q[STAGE_ZERO_S0];
+
+  evr_tmr_reg #(
+      .WIDTH(STAGE_W),
+      .RESET_VALUE({STAGE_W{1'b0}})
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(stage_d),
+      .q_o(stage_q),
+      .mismatch_o(mismatch[TMR_STAGE])
+  );
 
   // load line droop at edge 1
   // the low product bits are the fraction that the floor drops
@@ -120,43 +174,60 @@ module evr_ref (
 
   assign droop_product = $signed(itot_i) * $signed({1'b0, cfg_loadline_i});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_s0_q   <= 1'b0;
-      upd_s1_q   <= 1'b0;
-      droop_s1_q <= {DROOP_W{1'b0}};
-    end else begin
-      upd_s0_q <= upd_i;
-      upd_s1_q <= upd_s0_q;
-      if (upd_s0_q) begin
-        droop_s1_q <= droop_product[PRODUCT_W-1:EVR_LL_SHIFT];
-      end
-    end
-  end
+  evr_tmr_reg #(
+      .WIDTH(DROOP_W),
+      .RESET_VALUE({DROOP_W{1'b0}})
+  ) u_droop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(upd_s0),
+      .d_i(droop_product[PRODUCT_W-1:EVR_LL_SHIFT]),
+      .q_o(droop_s1),
+      .mismatch_o(mismatch[TMR_DROOP])
+  );
 
   // dac code at edge 2, clamped to the converter range
   wire signed [CODE_W-1:0] code_wide;
+  reg [EVR_DAC_W-1:0] dac_next;
 
   assign code_wide = $signed(
-      {2'b00, ref_q[EVR_REF_W-1:EVR_REF_FRAC_W]}
+      {2'b00, ref_s0[EVR_REF_W-1:EVR_REF_FRAC_W]}
   ) - $signed(
-      {{(CODE_W - DROOP_W) {droop_s1_q[DROOP_W-1]}}, droop_s1_q}
+      {{(CODE_W - DROOP_W) {droop_s1[DROOP_W-1]}}, droop_s1}
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dac_s2_q <= {EVR_DAC_W{1'b0}};
-    end else if (upd_s1_q) begin
-      if (code_wide[CODE_W-1]) begin
-        dac_s2_q <= {EVR_DAC_W{1'b0}};
-      end else if (code_wide[CODE_W-2]) begin
-        dac_s2_q <= {EVR_DAC_W{1'b1}};
-      end else begin
-        dac_s2_q <= code_wide[EVR_DAC_W-1:0];
-      end
+  // an update taken with the rail off drives code 0, whatever the droop
+  always @(*) begin
+    if (zero_s1 || code_wide[CODE_W-1]) begin
+      dac_next = {EVR_DAC_W{1'b0}};
+    end else if (code_wide[CODE_W-2]) begin
+      dac_next = {EVR_DAC_W{1'b1}};
+    end else begin
+      dac_next = code_wide[EVR_DAC_W-1:0];
     end
   end
 
-  assign ref_dac_o = dac_s2_q;
+  evr_tmr_reg #(
+      .WIDTH(EVR_DAC_W),
+      .RESET_VALUE({EVR_DAC_W{1'b0}})
+  ) u_dac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(upd_s1),
+      .d_i(dac_next),
+      .q_o(dac_s2),
+      .mismatch_o(mismatch[TMR_DAC])
+  );
+
+  assign ref_dac_o = dac_s2;
+
+  // upset status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tmr_err_o <= 1'b0;
+    end else begin
+      ref_tmr_err_o <= |mismatch;
+    end
+  end
 
 endmodule

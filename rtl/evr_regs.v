@@ -26,6 +26,7 @@ module evr_regs #(
     prot_warn_i,
     prot_tmr_err_i,
     phmgr_tmr_err_i,
+    ref_tmr_err_i,
     phmgr_count_i,
     phmgr_mask_i,
     adc_cause_i,
@@ -82,6 +83,11 @@ module evr_regs #(
     cfg_adc_repeat_o,
     cfg_integ_start_o,
     cfg_installed_o,
+    cfg_balance_o,
+    cfg_diode_o,
+    cfg_bal_limit_o,
+    cfg_bal_gain_o,
+    cfg_de_o,
     cfg_kp_o,
     cfg_ki_o,
     cfg_kd_o,
@@ -123,6 +129,7 @@ module evr_regs #(
   input wire [1:0] prot_warn_i;
   input wire prot_tmr_err_i;
   input wire phmgr_tmr_err_i;
+  input wire ref_tmr_err_i;
   input wire [EVR_STATUS_COUNT_W-1:0] phmgr_count_i;
   input wire [PHASES-1:0] phmgr_mask_i;
   input wire [EVR_ADC_CAUSE_W-1:0] adc_cause_i;
@@ -185,6 +192,11 @@ module evr_regs #(
   output wire [EVR_ADC_REPEAT_W-1:0] cfg_adc_repeat_o;
   output wire [EVR_LIMIT_W-1:0] cfg_integ_start_o;
   output wire [PHASES-1:0] cfg_installed_o;
+  output wire cfg_balance_o;
+  output wire cfg_diode_o;
+  output wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_o;
+  output wire [EVR_COUNT_W-1:0] cfg_bal_gain_o;
+  output wire [EVR_IPH_W-1:0] cfg_de_o;
 
   // applied bank
   output wire [EVR_COEF_W-1:0] cfg_kp_o;
@@ -769,7 +781,7 @@ module evr_regs #(
     warn_event[EVR_WARN_ERR_REPEAT_LSB+:8] = adc_warn_i;
     warn_event[EVR_WARN_OT_LSB] = prot_warn_i[0];
     warn_event[EVR_WARN_UVLO_LSB] = prot_warn_i[1];
-    warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || pending_mismatch ||
+    warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i || pending_mismatch ||
         dirty_mismatch || en_mismatch;
   end
 
@@ -980,6 +992,11 @@ module evr_regs #(
   assign cfg_installed_o = applied_global[global_bit(
       EVR_PHASE_CFG_ADDR
   )+EVR_PHASE_CFG_INSTALLED_LSB+:PHASES];
+  assign cfg_balance_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_BALANCE_LSB];
+  assign cfg_diode_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_DIODE_LSB];
+  assign cfg_bal_limit_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
+  assign cfg_bal_gain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_GAIN_LSB+:EVR_COUNT_W];
+  assign cfg_de_o = applied_global[global_bit(EVR_DE_ADDR)+:EVR_IPH_W];
 
   assign cfg_kp_o = applied_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];
   assign cfg_ki_o = applied_bank[EVR_BANK_KI_OFS*8+:EVR_COEF_W];

@@ -165,6 +165,7 @@ module evr_top #(
   wire [EVR_REF_W-1:0] ref_value;
   wire ref_at_target;
   wire ref_at_zero;
+  wire ref_tmr_err;
 
   wire [EVR_DUTY_W-1:0] pid_duty_s5;
   wire pid_vld_s5;
@@ -233,6 +234,7 @@ module evr_top #(
       .prot_warn_i(prot_warn),
       .prot_tmr_err_i(prot_tmr_err),
       .phmgr_tmr_err_i(phmgr_tmr_err),
+      .ref_tmr_err_i(ref_tmr_err),
       .phmgr_count_i(phmgr_count),
       .phmgr_mask_i(phmgr_mask),
       .adc_cause_i(adc_cause),
@@ -361,7 +363,8 @@ module evr_top #(
       .ref_dac_o(ref_dac),
       .ref_value_o(ref_value),
       .ref_at_target_o(ref_at_target),
-      .ref_at_zero_o(ref_at_zero)
+      .ref_at_zero_o(ref_at_zero),
+      .ref_tmr_err_o(ref_tmr_err)
   );
 
   assign dac_code_o = ref_dac;

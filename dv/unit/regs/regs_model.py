@@ -161,6 +161,7 @@ INPUTS = (
     "prot_warn_i",
     "prot_tmr_err_i",
     "phmgr_tmr_err_i",
+    "ref_tmr_err_i",
     "phmgr_count_i",
     "phmgr_mask_i",
     "adc_cause_i",
@@ -502,7 +503,7 @@ class RegsModel:
         event = inputs["adc_warn_i"] << c("WARN_ERR_REPEAT_LSB")
         event |= (inputs["prot_warn_i"] & 1) << c("WARN_OT_LSB")
         event |= ((inputs["prot_warn_i"] >> 1) & 1) << c("WARN_UVLO_LSB")
-        if inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or tmr_upset:
+        if inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or inputs["ref_tmr_err_i"] or tmr_upset:
             event |= 1 << c("WARN_TMR_LSB")
         clear = data & self.warn_mask if write and address == self.addr("WARN") else 0
         self.warn = (self.warn & ~clear) | event

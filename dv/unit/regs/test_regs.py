@@ -687,7 +687,8 @@ async def random_status(bench, stop):
     """Status inputs, update strobes and bank counts that change under the traffic."""
     dut = bench.dut
     rng = bench.rng
-    events = ("adc_cause_i", "adc_warn_i", "prot_warn_i", "prot_tmr_err_i", "phmgr_tmr_err_i")
+    events = ("adc_cause_i", "adc_warn_i", "prot_warn_i", "prot_tmr_err_i", "phmgr_tmr_err_i",
+              "ref_tmr_err_i")
     levels = ("prot_run_i", "prot_pgood_i", "prot_enable_i", "prot_uvlo_i", "prot_discharge_i",
               "phmgr_count_i", "phmgr_mask_i", "prot_phase_fault_i", "adc_err_i", "adc_vout_i",
               "adc_vin_i", "adc_itot_i", "adc_temp_i", "adc_iph_i", "ref_dac_i", "ref_value_i")
