@@ -1,0 +1,530 @@
+import os
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, ReadOnly
+
+import evr_model
+import regmap
+from apb import ApbMaster
+
+CLOCK_NS = 3
+
+
+def bench_parameters():
+    values = {}
+    for item in os.environ.get("EVR_BENCH_PARAMS", "").split():
+        name, value = item.split("=", 1)
+        values[name] = int(value, 0)
+    return values
+
+
+def read_int(handle):
+    value = handle.value
+    if not value.is_resolvable:
+        return None
+    return int(value)
+
+
+def read_signed(handle, width):
+    value = read_int(handle)
+    if value is None:
+        return None
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class ScriptedAdc:
+    """One converter answering each start with a code chosen at the start.
+
+    A start seen high in clock c is sampled at edge c + 1, and the valid
+    strobe is driven in clock c + latency, so it is sampled at edge
+    c + 1 + latency."""
+
+    def __init__(self, name, latency, width, code_handle, valid_handle, tag_handle=None):
+        self.name = name
+        self.latency = latency
+        self.width = width
+        self.code_handle = code_handle
+        self.valid_handle = valid_handle
+        self.tag_handle = tag_handle
+        self.pending = deque()
+        self.valid_high = False
+        self.drop = False
+        self.drop_next = 0
+        self.tag_xor = 0
+        self.tag_errors = 0
+        self.starts = []
+        self.valids = []
+        code_handle.value = 0
+        valid_handle.value = 0
+        if tag_handle is not None:
+            tag_handle.value = 0
+
+    def start(self, clock, code, tag=0):
+        self.starts.append((clock + 1, tag))
+        if self.drop or self.drop_next:
+            self.drop_next = max(0, self.drop_next - 1)
+            return None
+        returned_tag = tag ^ self.tag_xor
+        if self.tag_errors:
+            self.tag_errors -= 1
+            returned_tag ^= 1
+        self.pending.append((clock + self.latency, code, returned_tag, tag))
+        return clock + 1 + self.latency
+
+    def inject(self, clock, code, tag=0):
+        """A valid strobe in the given clock with no start behind it."""
+        self.pending.append((clock, code, tag, None))
+        self.pending = deque(sorted(self.pending, key=lambda entry: entry[0]))
+
+    def drive(self, clock):
+        while self.pending and self.pending[0][0] < clock:
+            self.pending.popleft()
+        if self.pending and self.pending[0][0] == clock:
+            _, code, tag, asked = self.pending.popleft()
+            self.code_handle.value = code & ((1 << self.width) - 1)
+            if self.tag_handle is not None:
+                self.tag_handle.value = tag
+            self.valid_handle.value = 1
+            self.valid_high = True
+            self.valids.append((clock + 1, code, tag, asked))
+        elif self.valid_high:
+            self.valid_handle.value = 0
+            self.valid_high = False
+
+
+class Env:
+    """Clock, resets, APB and scripted ADCs around evr_top, with a record of
+    what the testbench may observe, one pass per clock at the falling edge."""
+
+    def __init__(self, dut, phases=8, latencies=None):
+        self.dut = dut
+        self.phases = phases
+        self.map = regmap.RegMap(phases)
+        latencies = latencies or {}
+        self.clock = 0
+        self.apb = ApbMaster(dut)
+        self.err = ScriptedAdc("ERR", latencies.get("ERR", 4), 9, dut.adc_err_code_i, dut.adc_err_valid_i)
+        self.vout = ScriptedAdc("VOUT", latencies.get("VOUT", 3), 12, dut.adc_vout_code_i, dut.adc_vout_valid_i)
+        self.vin = ScriptedAdc("VIN", latencies.get("VIN", 2), 10, dut.adc_vin_code_i, dut.adc_vin_valid_i)
+        self.iph = ScriptedAdc("IPH", latencies.get("IPH", 2), 10, dut.adc_iph_code_i, dut.adc_iph_valid_i,
+                               dut.adc_iph_tag_i)
+        self.temp = ScriptedAdc("TEMP", latencies.get("TEMP", 5), 10, dut.adc_temp_code_i, dut.adc_temp_valid_i)
+        self.adcs = [self.err, self.vout, self.vin, self.iph, self.temp]
+
+        # stimulus: scripted error codes first, then the default source
+        self.err_script = deque()
+        self.vout_script = deque()
+        self.err_default = lambda env: 0
+        self.vout_source = lambda env: env.dac_code - ((5 * env.frame_error) // 2)
+        self.vin_code = 600
+        self.temp_code = 260
+        self.iph_codes = [40] * phases
+        self.frame_error = 0
+
+        # observed outputs of the current clock
+        self.dac_code = 0
+        self.pwm = 0
+        self.pwm_en = 0
+        self.fault_n = 1
+        self.irq = 0
+        self.pgood = 0
+        self.run_state = 0
+
+        # records
+        self.updates = []
+        self.commands = []
+        self.errors_fed = []
+        self.loads = []
+        self.run_trace = []
+        self.pin_trace = []
+        self.hooks = []
+        self.observe_internal = True
+        self.unknown = []
+        self.pin_writes = []
+        self.pin_history = {"rst_n": [(0, 0)], "presetn": [(0, 0)], "en_pin_i": [(0, 0)]}
+        self.actions = {}
+        self._tick = Event()
+        self._task = None
+
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
+        dut.en_pin_i.value = 0
+
+    async def start(self):
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
+        self._task = cocotb.start_soon(self._run())
+        await self.clocks(4)
+
+    async def clocks(self, count):
+        """Waits for count more passes of the clock loop. The caller resumes
+        after the outputs of the last clock were sampled, so pins are changed
+        through set() and take effect at the next falling edge."""
+        target = self.clock + count
+        while self.clock < target:
+            await self._tick.wait()
+
+    async def until(self, predicate, limit, what):
+        for _ in range(limit):
+            await self.clocks(1)
+            if predicate():
+                return
+        raise AssertionError(f"no {what} within {limit} clocks")
+
+    async def until_clock(self, clock):
+        if clock > self.clock:
+            await self.clocks(clock - self.clock)
+
+    def set(self, name, value):
+        """Drives a top-level input from the next clock on."""
+        self.pin_writes.append((name, value))
+
+    def at(self, clock, action):
+        """Runs action(env) in the drive phase of the given clock."""
+        if clock <= self.clock:
+            raise RuntimeError(f"clock {clock} has passed ({self.clock})")
+        self.actions.setdefault(clock, []).append(action)
+
+    def set_at(self, clock, name, value):
+        """Drives a top-level input from the given clock on."""
+        def action(env):
+            getattr(env.dut, name).value = value
+            env.pin_history.setdefault(name, []).append((env.clock, value))
+        self.at(clock, action)
+
+    async def release_resets(self):
+        self.set("rst_n", 1)
+        self.set("presetn", 1)
+        await self.clocks(4)
+
+    def flush_adcs(self):
+        for adc in self.adcs:
+            adc.pending.clear()
+
+    async def core_reset(self, clocks=3):
+        """Asserts rst_n from the next clock on for the given number of clocks
+        and releases it. Returns the clock in which rst_n went high again."""
+        self.set("rst_n", 0)
+        await self.clocks(1)
+        asserted = self.clock
+        self.flush_adcs()
+        await self.clocks(clocks - 1)
+        self.set("rst_n", 1)
+        await self.clocks(1)
+        self.flush_adcs()
+        return asserted, self.clock
+
+    async def _run(self):
+        dut = self.dut
+        falling = FallingEdge(dut.clk)
+        read_only = ReadOnly()
+        while True:
+            await falling
+            self.clock += 1
+            clock = self.clock
+            for name, value in self.pin_writes:
+                getattr(dut, name).value = value
+                self.pin_history.setdefault(name, []).append((clock, value))
+            self.pin_writes = []
+            for action in self.actions.pop(clock, ()):
+                action(self)
+            for adc in self.adcs:
+                adc.drive(clock)
+            self.apb.drive(clock)
+            await read_only
+            self.apb.sample(clock)
+            self._sample(clock)
+            for hook in self.hooks:
+                hook(self, clock)
+            tick = self._tick
+            self._tick = Event()
+            tick.set()
+
+    def _sample(self, clock):
+        dut = self.dut
+        dac = read_int(dut.dac_code_o)
+        self.dac_code = dac if dac is not None else 0
+
+        if read_int(dut.adc_err_start_o) == 1:
+            if self.err_script:
+                code = self.err_script.popleft()
+            else:
+                code = self.err_default(self)
+            self.frame_error = code
+            due = self.err.start(clock, code)
+            self.errors_fed.append((clock + 1, code, due))
+        if read_int(dut.adc_vout_start_o) == 1:
+            code = self.vout_script.popleft() if self.vout_script else self.vout_source(self)
+            code = max(0, min(4095, int(code)))
+            self.vout.start(clock, code)
+        if read_int(dut.adc_vin_start_o) == 1:
+            code = self.vin_code(self) if callable(self.vin_code) else self.vin_code
+            self.vin.start(clock, code)
+        if read_int(dut.adc_temp_start_o) == 1:
+            code = self.temp_code(self) if callable(self.temp_code) else self.temp_code
+            self.temp.start(clock, code)
+        if read_int(dut.adc_iph_start_o) == 1:
+            phase = read_int(dut.adc_iph_sel_o)
+            code = self.iph_codes[phase] if phase is not None and phase < self.phases else 0
+            self.iph.start(clock, code, phase if phase is not None else 0)
+
+        pwm = read_int(dut.pwm_o)
+        pwm_en = read_int(dut.pwm_en_o)
+        fault_n = read_int(dut.fault_n_o)
+        irq = read_int(dut.irq_o)
+        pgood = read_int(dut.pgood_o)
+        pins = (pwm, pwm_en, fault_n, irq, pgood)
+        if (None in pins or dac is None) and len(self.unknown) < 100:
+            names = [name for name, value in zip(("pwm_o", "pwm_en_o", "fault_n_o", "irq_o", "pgood_o", "dac_code_o"),
+                                                 pins + (dac,)) if value is None]
+            self.unknown.append((clock, names))
+        if pins != (self.pwm, self.pwm_en, self.fault_n, self.irq, self.pgood) or not self.pin_trace:
+            self.pin_trace.append((clock,) + pins)
+        self.pwm, self.pwm_en, self.fault_n, self.irq, self.pgood = pins
+
+        if self.observe_internal:
+            if read_int(dut.adc_upd) == 1:
+                self.updates.append(clock + 1)
+            if read_int(dut.pid_vld_s5) == 1:
+                integ = read_signed(dut.pid_integ, 36)
+                self.commands.append((clock, read_int(dut.pid_duty_s5), integ))
+            if read_int(dut.dpwm_load) == 1:
+                self.loads.append(clock)
+            run = read_int(dut.prot_run)
+            if run != self.run_state or not self.run_trace:
+                self.run_trace.append((clock, run))
+                self.run_state = run
+
+    def run_at(self, clock):
+        """prot_run as held in the given clock."""
+        state = None
+        for when, value in self.run_trace:
+            if when > clock:
+                break
+            state = value
+        return state
+
+    def input_at(self, name, clock):
+        """Value of a top-level input driven by the testbench during a clock."""
+        value = None
+        for when, item in self.pin_history[name]:
+            if when > clock:
+                break
+            value = item
+        return value
+
+    def core_in_reset(self, clock):
+        """True while rst_n is low or its synchronizer has not released the
+        core: released at the second rising edge after rst_n goes high."""
+        return any(self.input_at("rst_n", clock - back) == 0 for back in range(3))
+
+    def bus_in_reset(self, clock):
+        """The bus side follows presetn two clocks later, both edges."""
+        return self.input_at("presetn", clock - 2) == 0
+
+    def pins_at(self, clock):
+        state = None
+        for entry in self.pin_trace:
+            if entry[0] > clock:
+                break
+            state = entry
+        return state
+
+    # register access
+
+    async def read(self, address):
+        transfer = await self.apb.read(address)
+        return transfer
+
+    async def write(self, address, data):
+        return await self.apb.write(address, data)
+
+    async def write_ok(self, address, data):
+        transfer = await self.apb.write(address, data)
+        assert transfer.pslverr == 0, f"{transfer} answered with pslverr"
+        return transfer
+
+    async def read_ok(self, address):
+        transfer = await self.apb.read(address)
+        assert transfer.pslverr == 0, f"{transfer} answered with pslverr"
+        return transfer.prdata
+
+
+class LoopCheck:
+    """Replays the recorded stimulus into the model in edge order and compares
+    every main command (pid_duty_s5 on pid_vld_s5) with it.
+
+    The run state is taken from prot_run as held before edge 0, where the
+    compensator samples it, so this check covers the loop and the
+    configuration path, not the sequencer. The specification gives no
+    equation for the integrator recompute at a commit or bank switch, so on
+    the two updates after a commit lands and on the two after the applied bank
+    changes, the model takes the integrator from pid_integ and checks the
+    rest of the command against it."""
+
+    LATENCY = 5
+
+    def __init__(self, env, model, since_edge=0):
+        self.env = env
+        self.model = model
+        self.since_edge = since_edge
+        self.results = []
+        self.mismatches = []
+        self.overrides = []
+        self.recompute_edges = []
+        self.apb_mismatches = []
+
+    def _events(self, until_edge):
+        env = self.env
+        events = []
+        # at one edge: a transfer sees the state before the edge, edge 0 takes
+        # the samples held before it, and codes captured at the edge count
+        # from the next one
+        for transfer in env.apb.log:
+            if self.since_edge <= transfer.edge <= until_edge:
+                events.append((transfer.edge, 0, "apb", transfer))
+        for edge, code, due in env.errors_fed:
+            if due is not None and self.since_edge <= due <= until_edge:
+                events.append((due, 1, "edge0", code))
+        for adc in env.adcs:
+            for edge, code, tag, asked in adc.valids:
+                if self.since_edge <= edge <= until_edge and asked is not None:
+                    events.append((edge, 2, adc.name, (code, tag, asked)))
+        events.sort(key=lambda item: (item[0], item[1]))
+        return events
+
+    # registers whose value the loop check predicts from the stimulus alone
+    CHECKED_READS = ("ID", "BUILD", "CTRL", "COMMIT", "IRQ_FAULT_EN", "IRQ_WARN_EN", "ERR", "VOUT", "VIN",
+                     "TEMP", "DUTY", "REF", "DAC", "IOUT")
+
+    def _checked(self, address):
+        regs = self.model.regs
+        if address & 3 or address not in regs.registers:
+            return True
+        register = regs.registers[address]
+        return regs.is_shadow(address) or register.name in self.CHECKED_READS or register.name.startswith("IPH")
+
+    def run(self, until_edge=None):
+        env = self.env
+        model = self.model
+        if until_edge is None:
+            until_edge = env.clock - self.LATENCY - 2
+        commands = {clock: (duty, integ) for clock, duty, integ in env.commands}
+        landed_at = None
+        switched_at = None
+        update_index = 0
+        current_edge = None
+        release = self._release_edge()
+        if release is not None:
+            model.release(release)
+        for edge, _, kind, payload in self._events(until_edge):
+            if current_edge is not None and edge != current_edge:
+                model.end_edge()
+            current_edge = edge
+            if kind == "apb":
+                self._transfer(payload, edge)
+            elif kind == "VIN":
+                model.vin_sample(payload[0], edge)
+            elif kind == "IPH":
+                code, tag, asked = payload
+                if tag == asked:
+                    model.sample(f"IPH{tag}", code - 1024 if code >= 512 else code, edge)
+            elif kind in ("VOUT", "TEMP"):
+                model.sample(kind, payload[0], edge)
+            elif kind == "edge0":
+                e = payload
+                run = env.run_at(edge - 1)
+                observed = commands.get(edge + self.LATENCY)
+                override = None
+                if evr_model.phases_to_bank(model.phmgr.count) != model.regs.bank_select:
+                    switched_at = update_index
+                recompute = (landed_at is not None and update_index - landed_at <= 1) or \
+                    (switched_at is not None and update_index - switched_at <= 1)
+                if recompute and observed is not None and observed[1] is not None:
+                    override = observed[1]
+                    self.overrides.append((edge, "recompute"))
+                    self.recompute_edges.append(edge)
+                pending_before = model.regs.pending
+                duty = model.update(e, run, run, integ_override=override, edge=edge)
+                if pending_before and not model.regs.pending:
+                    landed_at = update_index
+                self.results.append(((edge, e, duty, model.pid.integ), observed))
+                if observed is None:
+                    self.mismatches.append((edge, e, duty, None, "no command strobe five edges after edge 0"))
+                elif observed[0] != duty or (override is None and observed[1] != model.pid.integ):
+                    self.mismatches.append((edge, e, duty, observed, f"integ expected {model.pid.integ}"))
+                update_index += 1
+        if current_edge is not None:
+            model.end_edge()
+        for clock, names in env.unknown[:1]:
+            self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
+        return self.mismatches
+
+    def _release_edge(self):
+        """The edge at which the core left the reset that the check starts after."""
+        env = self.env
+        rises = [clock for clock, value in env.pin_history["rst_n"] if value == 1 and clock + 2 <= self.since_edge + 2]
+        if not rises:
+            return None
+        return rises[-1] + 2
+
+    def _transfer(self, transfer, edge):
+        model = self.model
+        address = transfer.address
+        access = edge - 1
+        if self.env.core_in_reset(access):
+            if transfer.pslverr != 1 or transfer.prdata != 0:
+                self.apb_mismatches.append((transfer, 0, True))
+            return
+        if self.env.bus_in_reset(access):
+            if transfer.pslverr != 0 or transfer.prdata != 0:
+                self.apb_mismatches.append((transfer, 0, False))
+            return
+        checked = self._checked(address)
+        expected, error = model.apb(transfer.write, address, transfer.data, edge)
+        if bool(transfer.pslverr) != error:
+            self.apb_mismatches.append((transfer, expected, error))
+            return
+        if transfer.write or error or not checked or expected is None:
+            return
+        register = model.regs.registers[address]
+        if model.live_ambiguous(register.name, edge):
+            return
+        if transfer.prdata != expected:
+            self.apb_mismatches.append((transfer, expected, error))
+
+    def report(self, limit=8):
+        lines = []
+        for edge, e, duty, observed, note in self.mismatches[:limit]:
+            if e is None:
+                lines.append(note)
+            else:
+                lines.append(f"update at edge {edge}: e={e} expected duty {duty}, seen {observed} ({note})")
+        for transfer, expected, error in self.apb_mismatches[:limit]:
+            lines.append(f"{transfer}: expected prdata {expected} pslverr {int(error)}")
+        return "\n".join(lines)
+
+
+MAX_SLEW = (1 << 18) - 1
+
+
+async def commit(env, writes, limit=200):
+    """Writes the shadow set, requests a commit and waits until it has landed."""
+    for address, value in writes:
+        await env.write_ok(address, value)
+    await env.write_ok(env.map.addr("COMMIT"), 1)
+    for _ in range(limit):
+        if await env.read_ok(env.map.addr("COMMIT")) == 0:
+            return
+    raise AssertionError(f"commit still pending after {limit} reads")
+
+
+async def bring_up(env, writes=(), limit=40000):
+    """Commits a fast soft start with the given writes, enables the rail and
+    waits for REGULATE."""
+    m = env.map
+    await commit(env, [(m.addr("SS_SLEW"), MAX_SLEW)] + list(writes))
+    await env.write_ok(m.addr("CTRL"), 1)
+    env.set("en_pin_i", 1)
+    await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, limit, "REGULATE")

@@ -1,0 +1,952 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+
+import regmap  # noqa: E402
+
+MAP = regmap.RegMap()
+
+RUN_OFF = MAP.const("RUN_OFF")
+RUN_SOFT_START = MAP.const("RUN_SOFT_START")
+RUN_REGULATE = MAP.const("RUN_REGULATE")
+RUN_SOFT_STOP = MAP.const("RUN_SOFT_STOP")
+RUN_HICCUP = MAP.const("RUN_HICCUP")
+RUN_FAULT = MAP.const("RUN_FAULT")
+RUNNING = (RUN_SOFT_START, RUN_REGULATE, RUN_SOFT_STOP)
+
+ERR_MAX = MAP.const("ERR_MAX")
+ERR_MIN = MAP.const("ERR_MIN")
+FF_ONE = MAP.const("FF_ONE")
+FRAME = MAP.const("FRAME_LEN")
+# the command strobe is high in the clock after edge 5 and is registered at edge 6
+DUTY_REGISTER_EDGE = 6
+
+FAULT_BITS = {item.name: item.lsb for item in MAP.by_name["FAULT"].fields}
+WARN_BITS = {item.name: item.lsb for item in MAP.by_name["WARN"].fields}
+CAUSE_BITS = {item.name: item.lsb for item in MAP.by_name["ADC_CAUSE"].fields}
+SHUTDOWN_FAULTS = ("OVP", "UVP", "OCP", "PHASE_OCP", "OT", "ADC", "CFG", "RPR_STOP", "NO_PHASE", "RETRY")
+SHUTDOWN_MASK = sum(1 << FAULT_BITS[name] for name in SHUTDOWN_FAULTS)
+# faults that stop the rail; a phase OCP stops it only with fixed phases
+KILL_FAULTS = ("OVP", "UVP", "OCP", "OT", "ADC", "CFG", "RPR_STOP", "NO_PHASE", "RETRY")
+KILL_MASK = sum(1 << FAULT_BITS[name] for name in KILL_FAULTS)
+HICCUP_MODE_BITS = {"OVP": 0, "UVP": 1, "OCP": 2, "OT": 4}
+
+
+# integer helpers
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def saturate(value, width):
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    return max(low, min(high, value))
+
+
+def clamp(value, low, high):
+    """min(max(value, low), high): gives high when the limits cross."""
+    return min(max(value, low), high)
+
+
+def toward(value, target, step):
+    if value < target:
+        return min(value + step, target)
+    if value > target:
+        return max(value - step, target)
+    return value
+
+
+def field(word, register, name):
+    return MAP.get(register, name, word)
+
+
+# feed-forward
+
+RECIP_VMIN = MAP.const("RECIP_VMIN")
+RECIP_ENTRIES = 61
+
+
+def recip_entry(j):
+    divisor = RECIP_VMIN + 16 * j
+    return (2 * (1 << 24) + divisor) // (2 * divisor)
+
+
+RECIP_TABLE = [recip_entry(j) for j in range(RECIP_ENTRIES)]
+
+
+def reciprocal(vin_code):
+    v = max(vin_code, RECIP_VMIN)
+    j = (v - RECIP_VMIN) >> 4
+    t = (v - RECIP_VMIN) & 15
+    return RECIP_TABLE[j] - (((RECIP_TABLE[j] - RECIP_TABLE[j + 1]) * t) >> 4)
+
+
+def ff_factor(vin_code, vin_nom, enabled):
+    if not enabled:
+        return FF_ONE
+    return min((vin_nom * reciprocal(vin_code)) >> 10, 65535)
+
+
+# configuration views
+
+class Coefficients:
+    """One bank as the compensator sees it, fields decoded."""
+
+    def __init__(self, words):
+        self.kp = signed(words["KP"], 18)
+        self.ki = signed(words["KI"], 18)
+        self.kd = signed(words["KD"], 18)
+        self.alpha = signed(words["ALPHA"], 18)
+        self.kaw = signed(words["KAW"], 18)
+        self.imax = signed(words["IMAX"], 18)
+        self.imin = signed(words["IMIN"], 18)
+        self.umax = field(words["UMAX"], "BANK0_UMAX", "UMAX")
+        self.umin = field(words["UMIN"], "BANK0_UMIN", "UMIN")
+
+
+BANK_WORDS = ("KP", "KI", "KD", "ALPHA", "KAW", "IMAX", "IMIN", "UMAX", "UMIN")
+
+
+class Config:
+    """Applied configuration: the global set and one bank, by field."""
+
+    def __init__(self, words):
+        self.words = dict(words)
+
+    def word(self, name):
+        return self.words[name]
+
+    def get(self, register, name):
+        return field(self.words[register], register, name)
+
+    def bank(self):
+        return Coefficients({name: self.words[name] for name in BANK_WORDS})
+
+    @property
+    def dmin(self):
+        return self.get("DUTY_LIMIT", "DMIN")
+
+    @property
+    def dmax(self):
+        return self.get("DUTY_LIMIT", "DMAX")
+
+    @property
+    def integ_start(self):
+        return signed(self.words["INTEG_START"], 18)
+
+
+# main compensator
+
+class Compensator:
+    """The main PID, bit exact to the specification's equations."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.integ = 0
+        self.dstate = 0
+        self.e_prev = 0
+        self.s_prev = 0
+        self.u = 0
+        self.ui = 0
+        self.duty = 0
+
+    def update(self, e, coeffs, f, dmin, dmax, running, integ_start, integ_override=None):
+        c = coeffs
+        de = e - self.e_prev
+        p = (c.kp * e) << 10
+        if running:
+            d = saturate(((c.alpha * self.dstate) >> 17) + ((c.kd * de) << 10), 34)
+            if integ_override is None:
+                i = clamp(self.integ + ((c.ki * e) << 2) + ((c.kaw * self.s_prev) << 2), c.imin << 16, c.imax << 16)
+            else:
+                i = integ_override
+        else:
+            d = 0
+            i = clamp(integ_start << 16, c.imin << 16, c.imax << 16)
+        u = p + i + d
+        uc = min(max(u, c.umin << 16), c.umax << 16)
+        s = saturate((uc - u) >> 16, 18) if running else 0
+        ui = uc >> 16
+        uf = uc >> 14
+        duty = min(max((uf * f) >> 16, dmin), dmax)
+        self.e_prev = e
+        self.integ = i
+        self.dstate = d
+        self.s_prev = s
+        self.u = u
+        self.ui = ui
+        self.duty = duty
+        return duty
+
+
+def float_response(errors, kp, ki, kd, alpha, integ0=0.0, e_prev=0, dstate0=0.0):
+    """float64 evaluation of Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1)
+    in duty LSB, coefficients as real numbers."""
+    from scipy.signal import lfilter, lfiltic
+    import numpy as np
+
+    e = np.asarray(errors, dtype=np.float64)
+    proportional = kp * e
+    integ_zi = lfiltic([ki], [1.0, -1.0], [integ0])
+    integral, _ = lfilter([ki], [1.0, -1.0], e, zi=integ_zi)
+    deriv_zi = lfiltic([kd, -kd], [1.0, -alpha], [dstate0], [float(e_prev)])
+    derivative, _ = lfilter([kd, -kd], [1.0, -alpha], e, zi=deriv_zi)
+    return proportional + integral + derivative
+
+
+# reference
+
+class Reference:
+    def __init__(self):
+        self.value = 0
+        self.dac = 0
+
+    def step(self, run, vid, dvid_slew, ss_slew, sd_slew):
+        """A DVID slew of 0 holds R; soft-start and soft-stop slews of 0 act
+        as 1 so that the ramps end."""
+        target = vid << 16
+        if run == RUN_SOFT_START:
+            self.value = toward(self.value, target, max(ss_slew, 1))
+        elif run == RUN_REGULATE:
+            self.value = toward(self.value, target, dvid_slew)
+        elif run == RUN_SOFT_STOP:
+            self.value = toward(self.value, 0, max(sd_slew, 1))
+        else:
+            self.value = 0
+        return self.value
+
+    def load_dac(self, itot, loadline, run=RUN_REGULATE):
+        """The droop from Itot and the DAC code; 0 in OFF, HICCUP and FAULT."""
+        if run not in RUNNING:
+            self.dac = 0
+        else:
+            self.dac = clamp((self.value >> 16) - ((itot * loadline) >> 12), 0, 4095)
+        return self.dac
+
+    def at_target(self, vid):
+        return self.value == vid << 16
+
+
+# phase manager at a fixed phase set
+
+def offset_fraction(count):
+    return -((-65536) // count)
+
+
+def slot_offsets(mask, period, phases=8):
+    """Period-start offset of every active phase, by phase index."""
+    active = [k for k in range(phases) if mask >> k & 1]
+    count = len(active)
+    offsets = {}
+    for slot, phase in enumerate(active):
+        offsets[phase] = (slot * period * offset_fraction(count)) >> 16
+    return offsets
+
+
+def effective_period(value):
+    return max(value, 32)
+
+
+class PhaseManager:
+    """Active mask, count and offsets at fixed phases. A change of the
+    installed or faulted phases is presented at the first edge 0 that comes at
+    least N + 3 clocks after it."""
+
+    def __init__(self, phases=8):
+        self.phases = phases
+        self.mask = 0
+        self.count = 0
+        self.target = None
+        self.changed_at = None
+
+    @property
+    def delay(self):
+        return self.phases + 3
+
+    def change(self, installed, faulted, edge):
+        """Installed or faulted phases that change at the given edge."""
+        target = installed & ~faulted & ((1 << self.phases) - 1)
+        if target != self.target:
+            self.target = target
+            self.changed_at = edge
+
+    def edge0(self, installed, faulted, edge=None):
+        if edge is None:
+            self.target = installed & ~faulted & ((1 << self.phases) - 1)
+            self.changed_at = None
+        else:
+            self.change(installed, faulted, edge - FRAME)
+        if self.changed_at is None or edge is None or edge - self.changed_at >= self.delay:
+            self.mask = self.target
+            self.count = bin(self.mask).count("1")
+
+    def offsets(self, period):
+        return slot_offsets(self.mask, effective_period(period), self.phases)
+
+
+def pulse_on_time(duty, period, min_on, min_off):
+    """On-time in duty LSB (3.0 ns / 128) of one period, 0 for no pulse."""
+    if duty < min_on * 128:
+        return 0
+    return max(min(duty, (period - min_off) * 128), min_on * 128)
+
+
+# adc checks
+
+ADC_NAMES = ("ERR", "VOUT", "VIN", "IPH", "TEMP")
+RANGE_LIMITS = {"VOUT": (0, 4095), "VIN": (0, 1023), "TEMP": (0, 1023), "IPH": (-512, 511)}
+
+
+def effective_count(value, minimum):
+    return max(value, minimum)
+
+
+class AdcChecks:
+    """Timeouts, tags, cross-check, repetition, rail and range, from starts and
+    valid strobes at clock edges."""
+
+    def __init__(self):
+        self.outstanding = {name: [] for name in ADC_NAMES}
+        self.previous = {}
+        self.repeats = {}
+        self.tag_mismatches = 0
+        self.xchk_fails = 0
+        self.warn_events = 0
+        self.causes = 0
+
+    def timeout_limit(self, cfg):
+        return max(cfg.get("ADC_CFG", "TIMEOUT"), 2)
+
+    def start(self, adc, edge, phase=0):
+        self.outstanding[adc].append((edge, phase))
+
+    def expire(self, edge, cfg):
+        """Causes raised at this edge by starts whose timeout completed at the
+        edge before (TIMEOUT clocks after the start edge, with no strobe by
+        then). The expired start is dropped, so a late code is ignored."""
+        limit = self.timeout_limit(cfg)
+        causes = 0
+        for adc in ADC_NAMES:
+            queue = self.outstanding[adc]
+            while queue and edge - queue[0][0] > limit:
+                queue.pop(0)
+                causes |= 1 << CAUSE_BITS[f"{adc}_TMO"]
+        self.causes |= causes
+        return causes
+
+    def valid(self, adc, edge, code, cfg, tag=None):
+        """A valid strobe sampled at this edge. Returns (accepted, warn bits, causes)."""
+        queue = self.outstanding[adc]
+        if not queue:
+            return False, 0, 0
+        _, phase = queue.pop(0)
+        warn = 0
+        causes = 0
+        if adc == "IPH":
+            if tag != phase:
+                warn |= 1 << WARN_BITS["TAG"]
+                self.tag_mismatches += 1
+                if self.tag_mismatches >= effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1):
+                    causes |= 1 << CAUSE_BITS["TAG"]
+                    self.tag_mismatches = 0
+                self.warn_events |= warn
+                self.causes |= causes
+                return False, warn, causes
+            self.tag_mismatches = 0
+        key = (adc, phase) if adc == "IPH" else adc
+        if self.previous.get(key) == code:
+            self.repeats[key] = self.repeats.get(key, 0) + 1
+        else:
+            self.repeats[key] = 0
+        self.previous[key] = code
+        repeat_limit = cfg.get("ADC_REPEAT", "ADC_REPEAT")
+        if repeat_limit and self.repeats[key] == repeat_limit:
+            warn |= 1 << WARN_BITS[f"{adc}_REPEAT"]
+        if adc == "ERR" and code in (ERR_MAX, ERR_MIN):
+            warn |= 1 << WARN_BITS["ERR_RAIL"]
+        if adc in RANGE_LIMITS and code in RANGE_LIMITS[adc]:
+            warn |= 1 << WARN_BITS["RANGE"]
+        self.warn_events |= warn
+        return True, warn, causes
+
+    def cross_check(self, e, vout, dac, cfg, regulate, timed_out=False):
+        """One frame's check. Returns the cause bit when the fail count is
+        reached. The count is cleared outside REGULATE; a frame with e at a
+        rail or with a timed-out conversion is not checked."""
+        if not regulate:
+            self.xchk_fails = 0
+            return 0
+        if timed_out or e in (ERR_MAX, ERR_MIN):
+            return 0
+        tolerance = cfg.get("ADC_CFG", "XCHK_TOL")
+        if abs(5 * e - 2 * (dac - vout)) > 5 * tolerance:
+            self.xchk_fails += 1
+            if self.xchk_fails >= effective_count(cfg.get("ADC_CFG", "XCHK_COUNT"), 1):
+                self.causes |= 1 << CAUSE_BITS["XCHECK"]
+                self.xchk_fails = 0
+                return 1 << CAUSE_BITS["XCHECK"]
+        else:
+            self.xchk_fails = 0
+        return 0
+
+    def clear_causes(self):
+        self.causes = 0
+
+
+# protection and sequencing
+
+class Protection:
+    """Fault detection counts, latches, clear rules, UVLO, power good and the
+    run-state sequencer, advanced one sample or event at a time."""
+
+    def __init__(self, phases=8):
+        self.phases = phases
+        self.run = RUN_OFF
+        self.faults = 0
+        self.phase_faults = 0
+        self.warn = 0
+        self.uvlo = True
+        self.pgood = False
+        self.discharge = False
+        self.discharge_off = 0
+        self.ov_count = 0
+        self.uv_count = 0
+        self.ocp_count = 0
+        self.phase_counts = [0] * phases
+        self.ot_count = 0
+        self.uvlo_count = 0
+        self.pg_count = 0
+        self.hiccup_count = 0
+        self.latest_iph = [0] * phases
+        # PHASE_CFG.MANAGE as applied
+        self.managed = False
+
+    def kill_mask(self):
+        return KILL_MASK | (0 if self.managed else 1 << FAULT_BITS["PHASE_OCP"])
+
+    @property
+    def shutdown(self):
+        return bool(self.faults & self.kill_mask())
+
+    def _latch(self, name, cfg):
+        self.faults |= 1 << FAULT_BITS[name]
+        if (1 << FAULT_BITS[name]) & self.kill_mask():
+            self.pgood = False
+            self.pg_count = 0
+            mode = cfg.word("FAULT_MODE")
+            if name in HICCUP_MODE_BITS and mode >> HICCUP_MODE_BITS[name] & 1:
+                self.run = RUN_HICCUP
+            else:
+                self.run = RUN_FAULT
+            if name == "OVP":
+                self.discharge = True
+                self.discharge_off = 0
+            else:
+                self.discharge = False
+        return name
+
+    def on_vout(self, code, dac, cfg):
+        """A Vout sample. Returns the name of a fault it latched, or None."""
+        latched = None
+        if self.run in RUNNING:
+            if code > cfg.get("OV", "LIMIT"):
+                self.ov_count += 1
+                if self.ov_count >= effective_count(cfg.get("OV", "COUNT"), 1):
+                    latched = self._latch("OVP", cfg)
+            else:
+                self.ov_count = 0
+        else:
+            self.ov_count = 0
+        if self.run == RUN_REGULATE:
+            if code < cfg.get("UV", "LIMIT"):
+                self.uv_count += 1
+                if self.uv_count >= effective_count(cfg.get("UV", "COUNT"), 2) and latched is None:
+                    latched = self._latch("UVP", cfg)
+            else:
+                self.uv_count = 0
+        else:
+            self.uv_count = 0
+        if self.discharge and code < cfg.get("OV_END", "OV_END"):
+            self.discharge = False
+        if latched == "OVP" and code < cfg.get("OV_END", "OV_END"):
+            self.discharge = False
+        if self.run == RUN_REGULATE and latched is None:
+            if abs(code - dac) <= cfg.get("PGOOD", "WINDOW"):
+                self.pg_count += 1
+                if self.pg_count >= max(cfg.get("PGOOD", "DELAY"), 1):
+                    self.pgood = True
+            else:
+                self.pg_count = 0
+                self.pgood = False
+        else:
+            self.pg_count = 0
+            self.pgood = False
+        return latched
+
+    def on_vin(self, code, cfg):
+        count = effective_count(cfg.get("UVLO", "COUNT"), 2)
+        if not self.uvlo:
+            if code < cfg.get("UVLO", "OFF"):
+                self.uvlo_count += 1
+                if self.uvlo_count >= count:
+                    self.uvlo = True
+                    self.uvlo_count = 0
+                    self.warn |= 1 << WARN_BITS["UVLO"]
+                    if self.run in RUNNING:
+                        self.run = RUN_OFF
+                        self.pgood = False
+            else:
+                self.uvlo_count = 0
+        else:
+            if code > cfg.get("UVLO", "ON"):
+                self.uvlo_count += 1
+                if self.uvlo_count >= count:
+                    self.uvlo = False
+                    self.uvlo_count = 0
+            else:
+                self.uvlo_count = 0
+        return self.uvlo
+
+    def on_temp(self, code, cfg):
+        if code > cfg.get("OT", "WARN"):
+            self.warn |= 1 << WARN_BITS["OT"]
+        if code > cfg.get("OT", "LIMIT"):
+            self.ot_count += 1
+            if self.ot_count >= effective_count(cfg.get("OT", "COUNT"), 2):
+                return self._latch("OT", cfg)
+        else:
+            self.ot_count = 0
+        return None
+
+    def on_iph(self, phase, code, cfg):
+        """A current sample of one phase; returns 'PHASE_OCP' when it removes the phase."""
+        self.latest_iph[phase] = code
+        if self.discharge:
+            negative = cfg.get("OCP_NEG", "OCP_NEG")
+            if code < -negative:
+                self.discharge_off |= 1 << phase
+            elif code > (-negative) // 2:
+                self.discharge_off &= ~(1 << phase)
+        if self.run in RUNNING and not self.phase_faults >> phase & 1:
+            if code > cfg.get("OCP_PHASE", "LIMIT"):
+                self.phase_counts[phase] += 1
+                if self.phase_counts[phase] >= effective_count(cfg.get("OCP_PHASE", "COUNT"), 1):
+                    self.phase_faults |= 1 << phase
+                    self.phase_counts[phase] = 0
+                    self.managed = bool(cfg.get("PHASE_CFG", "MANAGE"))
+                    if not self.managed:
+                        self._latch("PHASE_OCP", cfg)
+                    return "PHASE_OCP"
+            else:
+                self.phase_counts[phase] = 0
+        else:
+            self.phase_counts[phase] = 0
+        return None
+
+    def on_update(self, itot, cfg, installed):
+        """Per-update checks: total OCP and the no-phase shutdown."""
+        latched = None
+        if self.run in RUNNING:
+            if itot > cfg.get("OCP", "LIMIT"):
+                self.ocp_count += 1
+                if self.ocp_count >= effective_count(cfg.get("OCP", "COUNT"), 1):
+                    latched = self._latch("OCP", cfg)
+            else:
+                self.ocp_count = 0
+            if installed & ~self.phase_faults & ((1 << self.phases) - 1) == 0 and latched is None:
+                latched = self._latch("NO_PHASE", cfg)
+        else:
+            self.ocp_count = 0
+        return latched
+
+    def adc_fault(self, cfg):
+        return self._latch("ADC", cfg)
+
+    def clear(self, bits, phase_bits, enable):
+        """A write of ones to FAULT and PHASE_FAULT."""
+        allowed = bits if not enable else bits & ~SHUTDOWN_MASK
+        self.faults &= ~allowed
+        if not enable:
+            self.phase_faults &= ~phase_bits
+        if not self.faults >> FAULT_BITS["OVP"] & 1:
+            self.discharge = False
+        return allowed
+
+    def sequence(self, enable, ref_at_target, ref_at_zero):
+        """One evaluation of the run-state transitions that are not fault latches."""
+        run = self.run
+        if run == RUN_FAULT and not self.shutdown:
+            run = RUN_OFF
+        elif run == RUN_OFF and enable and not self.uvlo and not self.shutdown:
+            run = RUN_SOFT_START
+        elif run in (RUN_SOFT_START, RUN_REGULATE) and not enable:
+            run = RUN_SOFT_STOP
+        elif run == RUN_SOFT_START and ref_at_target:
+            run = RUN_REGULATE
+        elif run == RUN_SOFT_STOP and ref_at_zero:
+            run = RUN_OFF
+        if run != RUN_REGULATE:
+            self.pgood = False
+            self.pg_count = 0
+        self.run = run
+        return run
+
+    def pwm_enable_mask(self, active_mask):
+        """Phases whose stage stays enabled while the rail is killed."""
+        if self.discharge:
+            return active_mask & ~self.discharge_off
+        return 0
+
+
+# register file
+
+class RegisterFile:
+    """APB view: shadow, active and applied sets, commit, W1C and PSLVERR rules."""
+
+    def __init__(self, phases=8, has_rpr=True, has_tre=True):
+        self.phases = phases
+        self.has_rpr = has_rpr
+        self.has_tre = has_tre
+        self.map = regmap.RegMap(phases, has_rpr, has_tre)
+        self.registers = self.map.spec
+        self.committed = {address: register for address, register in self.registers.items()
+                          if register.group in ("committed", "bank")}
+        self.names = {register.name: address for address, register in self.committed.items()}
+        self.reset()
+
+    def reset(self):
+        self.shadow = {address: register.reset for address, register in self.committed.items()}
+        self.active = dict(self.shadow)
+        self.applied_words = dict(self.shadow)
+        self.pending = False
+        self.go_request = False
+        self.waiting = False
+        self.ctrl = 0
+        self.irq_fault_en = 0
+        self.irq_warn_en = 0
+        self.tlm_window = MAP.get("TLM_CTRL", "WINDOW", MAP.reset("TLM_CTRL"))
+        self.shadow_coef = {}
+        self._derive_shadow_coefficients()
+        self.bank_select = 0
+        self.applied = self._view(self.applied_words, self.bank_select)
+
+    def _derive_shadow_coefficients(self):
+        for bank in range(regmap.BANK_SETS):
+            for word in regmap.SHADOW_WORDS:
+                main = self.active[self.map.bank_addr(bank, word)]
+                self.shadow_coef[self.map.shadow_coef_addr(bank, word)] = regmap.shadow_word(main)
+
+    def _view(self, words, bank):
+        named = {}
+        for address, register in self.committed.items():
+            if register.group == "committed":
+                named[register.name] = words[address]
+        for word in BANK_WORDS:
+            named[word] = words[self.map.bank_addr(bank, word)]
+        return Config(named)
+
+    def shadow_value(self, name):
+        return self.shadow[self.names[name]]
+
+    def active_config(self, bank):
+        return self._view(self.active, bank)
+
+    # the two reset domains
+    def core_reset(self):
+        self.reset()
+
+    # the update boundary
+    def edge0(self, bank_before):
+        """Applied registers load from the active set as it stood before this
+        edge, then a pending commit lands. Returns True when one landed."""
+        self.applied_words = dict(self.active)
+        self.bank_select = bank_before
+        self.applied = self._view(self.applied_words, bank_before)
+        landed = False
+        if self.pending:
+            self.active = dict(self.shadow)
+            self._derive_shadow_coefficients()
+            self.pending = False
+            self.waiting = False
+            landed = True
+        return landed
+
+    def is_shadow(self, address):
+        return address in self.committed
+
+    def decode_error(self, address):
+        return address & 3 != 0 or address not in self.registers
+
+    def write_allowed(self, address):
+        """False where a write of a mapped address answers with PSLVERR: any
+        write in the committed range while a commit is pending. A commit that
+        lands at the same edge is still pending here."""
+        low = MAP.const("CFG_BASE_ADDR")
+        high = MAP.const("CFG_LAST_ADDR")
+        return not (self.pending and low <= address <= high)
+
+    def shadow_write(self, address, data):
+        register = self.committed[address]
+        if register.name.startswith(("RPR_",)) and not self.has_rpr:
+            return
+        if register.name.startswith(("TRE_",)) and not self.has_tre:
+            return
+        self.shadow[address] = data & register.mask
+        self.waiting = True
+
+    def go(self):
+        """A commit request; it becomes pending after the edge of its write."""
+        if not self.pending:
+            self.go_request = True
+
+    def end_edge(self):
+        if self.go_request:
+            self.pending = True
+            self.go_request = False
+
+
+def phases_to_bank(count):
+    return max(count, 1) - 1
+
+
+# the controller
+
+class Controller:
+    """Transaction-level model of evr_top, advanced per update for the loop and
+    per sample or APB transfer for everything else."""
+
+    def __init__(self, phases=8, has_rpr=True, has_tre=True):
+        self.phases = phases
+        self.regs = RegisterFile(phases, has_rpr, has_tre)
+        self.pid = Compensator()
+        self.ref = Reference()
+        self.phmgr = PhaseManager(phases)
+        self.prot = Protection(phases)
+        self.adc = AdcChecks()
+        self.reset()
+
+    def reset(self):
+        self.regs.reset()
+        self.pid.reset()
+        self.ref = Reference()
+        self.phmgr = PhaseManager(self.phases)
+        self.prot = Protection(self.phases)
+        self.adc = AdcChecks()
+        self.factor = FF_ONE
+        self.vin_code = 0
+        self.vin_at_edge0 = None
+        self.itot = 0
+        self.updates = 0
+        self.latest = {"ERR": 0, "VOUT": 0, "VIN": 0, "TEMP": 0, "REF": 0, "IOUT": 0, "DAC": 0, "DUTY": 0}
+        self.timeline = {}
+        self.iph = [0] * self.phases
+        self.duty = 0
+        self.en_pin = False
+
+    @property
+    def enable(self):
+        return bool(self.regs.ctrl & 1) and self.en_pin
+
+    def sum_itot(self):
+        total = sum(self.iph[k] for k in range(self.phases) if self.phmgr.mask >> k & 1)
+        return saturate(total, 13)
+
+    def release(self, edge):
+        """The edge at which the core left reset, for the phase manager's
+        first presentation."""
+        cfg = self.regs.applied
+        self.phmgr.change(cfg.get("PHASE_CFG", "INSTALLED"), self.prot.phase_faults, edge)
+
+    def edge0(self, run_before, edge=None):
+        """Everything clocked at edge 0 except the error capture. Returns the
+        applied configuration for this update and whether a commit landed.
+
+        The reference and the phase manager step on the applied values held
+        before the edge. The feed-forward factor takes the Vin code held at
+        the previous edge 0 with the feed-forward settings applied from this
+        edge, so a commit reaches it together with the coefficients."""
+        cfg_before = self.regs.applied
+        bank_before = phases_to_bank(self.phmgr.count)
+        self.phmgr.edge0(cfg_before.get("PHASE_CFG", "INSTALLED"), self.prot.phase_faults, edge)
+        self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
+                      cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
+        landed = self.regs.edge0(bank_before)
+        cfg = self.regs.applied
+        if self.vin_at_edge0 is not None:
+            self.factor = ff_factor(self.vin_at_edge0, cfg.get("FF", "VIN_NOM"), cfg.get("FF", "EN"))
+        self.vin_at_edge0 = self.vin_code
+        return cfg, landed
+
+    def update(self, e, run_before, run_compute=None, integ_override=None, edge=None):
+        """One update from its error code. run_before is the run state before
+        edge 0 (it steps the reference), run_compute the one the integrator
+        sees (both are sampled at edge 0). Itot loads at edge 0 from the samples
+        held before it over the phases active before it. With the edge of edge
+        0 given, the live registers follow the pipeline: ERR, REF and IOUT at
+        edge 0, DAC at edge 2 and DUTY once the command strobe has been
+        registered. Returns the duty word."""
+        if run_compute is None:
+            run_compute = run_before
+        self.itot = self.sum_itot()
+        cfg, _ = self.edge0(run_before, edge)
+        self.ref.load_dac(self.itot, cfg.get("LOADLINE", "LOADLINE"), run_before)
+        duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
+                               cfg.integ_start, integ_override)
+        self.updates += 1
+        if edge is None:
+            self.latest["ERR"] = e
+            self.latest["REF"] = self.ref.value
+            self.latest["IOUT"] = self.itot
+            self.latest["DAC"] = self.ref.dac
+            self.latest["DUTY"] = duty
+        else:
+            self.set_live("ERR", e, edge)
+            self.set_live("REF", self.ref.value, edge)
+            self.set_live("TIMESTAMP", self.updates, edge)
+            self.set_live("IOUT", self.itot, edge)
+            self.set_live("DAC", self.ref.dac, edge + 2)
+            self.set_live("DUTY", duty, edge + DUTY_REGISTER_EDGE)
+        self.duty = duty
+        return duty
+
+    def set_live(self, key, value, edge):
+        self.timeline.setdefault(key, []).append((edge, value))
+
+    def live(self, key, edge=None):
+        """Value of a live register as read by a transfer that completes at the
+        given edge: the last change at an earlier edge."""
+        if edge is None or key not in self.timeline:
+            return self.latest.get(key, 0)
+        value = 0
+        for when, item in self.timeline[key]:
+            if when >= edge:
+                break
+            value = item
+        return value
+
+    def live_ambiguous(self, key, edge):
+        """True where the specification leaves the edge of a change open by one."""
+        if key != "DUTY":
+            return False
+        return any(when == edge or when == edge + 1 for when, _ in self.timeline.get("DUTY", []))
+
+    def vin_sample(self, code, edge=None):
+        self.vin_code = code
+        self.latest["VIN"] = code
+        if edge is not None:
+            self.set_live("VIN", code, edge)
+
+    def sample(self, key, code, edge=None):
+        """A captured Vout, temperature or phase-current code (key VOUT, TEMP
+        or IPHk)."""
+        if key.startswith("IPH"):
+            self.iph[int(key[3:])] = code
+        self.latest[key] = code
+        if edge is not None:
+            self.set_live(key, code, edge)
+
+    # apb
+
+    def status_word(self):
+        m = MAP
+        word = 0
+        word = m.put("STATUS", "RUN", self.prot.run, word)
+        word = m.put("STATUS", "PGOOD", int(self.prot.pgood), word)
+        word = m.put("STATUS", "ENABLE", int(self.enable), word)
+        word = m.put("STATUS", "UVLO", int(self.prot.uvlo), word)
+        word = m.put("STATUS", "PENDING", int(self.regs.pending), word)
+        word = m.put("STATUS", "DISCHARGE", int(self.prot.discharge), word)
+        word = m.put("STATUS", "COUNT", self.phmgr.count, word)
+        word = m.put("STATUS", "MASK", self.phmgr.mask, word)
+        return word
+
+    def warn_word(self):
+        return self.prot.warn
+
+    def read_value(self, address, edge=None):
+        """Expected read data of a mapped, aligned address, or None where the
+        model does not track the value."""
+        regs = self.regs
+        register = regs.registers[address]
+        name = register.name
+        if regs.is_shadow(address):
+            return regs.shadow[address]
+        if register.group == "shadow":
+            return regs.shadow_coef[address] if regs.has_rpr else 0
+        if name in ("ERR", "IOUT"):
+            return self.live(name, edge) & 0xFFFFFFFF
+        if name in ("VOUT", "VIN", "TEMP", "DAC", "DUTY", "REF", "TIMESTAMP"):
+            return self.live(name, edge)
+        if name.startswith("IPH"):
+            return self.live(name, edge) & 0xFFFFFFFF
+        fixed = {
+            "ID": register.reset,
+            "BUILD": register.reset,
+            "CTRL": regs.ctrl,
+            "COMMIT": int(regs.pending),
+            "IRQ_FAULT_EN": regs.irq_fault_en,
+            "IRQ_WARN_EN": regs.irq_warn_en,
+            "FAULT": self.prot.faults,
+            "PHASE_FAULT": self.prot.phase_faults,
+            "ADC_CAUSE": self.adc.causes,
+            "HICCUP_COUNT": self.prot.hiccup_count,
+            "TLM_CTRL": self.regs.tlm_window,
+        }
+        if name == "STATUS":
+            return self.status_word()
+        if name == "WARN":
+            return self.warn_word()
+        return fixed.get(name)
+
+    def apb(self, write, address, data=0, edge=None):
+        """One transfer whose access phase ends at an edge with both resets
+        released, evaluated before any edge-0 work of that edge. Returns
+        (prdata or None, pslverr) and applies the write."""
+        regs = self.regs
+        if regs.decode_error(address):
+            return 0, True
+        if not write:
+            return self.read_value(address, edge), False
+        if not regs.write_allowed(address):
+            return 0, True
+        register = regs.registers[address]
+        name = register.name
+        if regs.is_shadow(address):
+            regs.shadow_write(address, data)
+        elif name == "CTRL":
+            regs.ctrl = data & register.mask
+        elif name == "COMMIT":
+            if data & 1:
+                regs.go()
+        elif name == "IRQ_FAULT_EN":
+            regs.irq_fault_en = data & register.mask
+        elif name == "IRQ_WARN_EN":
+            regs.irq_warn_en = data & register.mask
+        elif name == "TLM_CTRL":
+            regs.tlm_window = data & MAP.by_name["TLM_CTRL"].field("WINDOW").mask
+        elif name == "FAULT":
+            cleared = self.prot.clear(data & register.mask, 0, self.enable)
+            if cleared >> FAULT_BITS["ADC"] & 1:
+                self.adc.clear_causes()
+        elif name == "PHASE_FAULT":
+            self.prot.clear(0, data & register.mask, self.enable)
+        elif name == "WARN":
+            self.prot.warn &= ~(data & register.mask)
+        return None, False
+
+    def end_edge(self):
+        self.regs.end_edge()
+
+    def transfer(self, write, address, data=0):
+        """A transfer at an edge with no other event."""
+        result = self.apb(write, address, data)
+        self.end_edge()
+        return result
+
+    def irq(self):
+        return bool(self.prot.faults & self.regs.irq_fault_en) or bool(self.warn_word() & self.regs.irq_warn_en)

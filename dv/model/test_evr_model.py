@@ -1,0 +1,592 @@
+import math
+import random
+
+import pytest
+
+import evr_model as m
+from evr_model import MAP
+
+
+def reset_bank():
+    return m.Coefficients({name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS})
+
+
+def bank(**values):
+    words = {name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS}
+    for name, value in values.items():
+        words[name.upper()] = value & 0x3FFFF
+    return m.Coefficients(words)
+
+
+# integer helpers
+
+def test_shifts_round_toward_minus_infinity():
+    assert -7 >> 1 == -4
+    assert m.saturate(1 << 40, 34) == (1 << 33) - 1
+    assert m.saturate(-(1 << 40), 34) == -(1 << 33)
+    assert m.signed(0x3FFFF, 18) == -1
+    assert m.signed(0x1FFFF, 18) == 131071
+
+
+def test_clamp_gives_upper_limit_when_limits_cross():
+    assert m.clamp(5, 10, 3) == 3
+    assert m.clamp(-5, 10, 3) == 3
+    assert m.clamp(7, 0, 10) == 7
+
+
+# feed-forward
+
+def test_reciprocal_table_entries():
+    assert m.RECIP_TABLE[0] == 262144
+    assert m.RECIP_TABLE[60] == 16384
+    for j, entry in enumerate(m.RECIP_TABLE):
+        assert entry == math.floor(2**24 / (64 + 16 * j) + 0.5)
+
+
+def test_reciprocal_interpolation_and_floor_code():
+    assert m.reciprocal(0) == m.RECIP_TABLE[0]
+    assert m.reciprocal(63) == m.RECIP_TABLE[0]
+    assert m.reciprocal(80) == m.RECIP_TABLE[1]
+    # halfway between two table points
+    expected = m.RECIP_TABLE[2] - (((m.RECIP_TABLE[2] - m.RECIP_TABLE[3]) * 8) >> 4)
+    assert m.reciprocal(64 + 32 + 8) == expected
+    # chord error of 1/v over one 16-code segment
+    for v in range(64, 1024):
+        segment = 64 + ((v - 64) >> 4 << 4)
+        bound = 0.25 * (16 / segment) ** 2 + 2 / (2**24 / v)
+        assert abs(m.reciprocal(v) - 2**24 / v) / (2**24 / v) <= bound, v
+
+
+def test_reciprocal_monotonic():
+    values = [m.reciprocal(v) for v in range(64, 1024)]
+    assert all(a >= b for a, b in zip(values, values[1:]))
+
+
+def test_ff_factor():
+    assert m.ff_factor(300, 600, False) == 16384
+    assert abs(m.ff_factor(600, 600, True) - 16384) <= 16
+    assert abs(m.ff_factor(300, 600, True) - 32768) <= 64
+    assert m.ff_factor(64, 600, True) == 65535
+    assert m.ff_factor(1023, 0, True) == 0
+
+
+# compensator
+
+def test_proportional_only_first_update():
+    pid = m.Compensator()
+    c = bank(ki=0, kd=0, kaw=0)
+    duty = pid.update(10, c, 16384, 0, 65535, True, 0)
+    assert pid.u == (16640 * 10) << 10
+    assert duty == (16640 * 10 * 1024) >> 16
+
+
+def test_integrator_accumulates_and_clamps():
+    pid = m.Compensator()
+    c = bank(kp=0, kd=0, kaw=0, imax=100, imin=-100)
+    for n in range(1, 40):
+        pid.update(100, c, 16384, 0, 65535, True, 0)
+        expected = min(n * ((32113 * 100) << 2), 100 << 16)
+        assert pid.integ == expected
+    for _ in range(200):
+        pid.update(-256, c, 16384, 0, 65535, True, 0)
+    assert pid.integ == -100 << 16
+
+
+def test_integrator_limits_crossed_give_imax():
+    pid = m.Compensator()
+    c = bank(kp=0, kd=0, kaw=0, imax=50, imin=500)
+    pid.update(0, c, 16384, 0, 65535, True, 0)
+    assert pid.integ == 50 << 16
+
+
+def test_derivative_filter_first_updates():
+    pid = m.Compensator()
+    c = bank(kp=0, ki=0, kaw=0)
+    pid.update(8, c, 16384, 0, 65535, True, 0)
+    d1 = m.saturate(((97984 * 8) << 10), 34)
+    assert pid.dstate == d1
+    pid.update(8, c, 16384, 0, 65535, True, 0)
+    assert pid.dstate == (91750 * d1) >> 17
+    pid.update(-8, c, 16384, 0, 65535, True, 0)
+    d3 = m.saturate(((91750 * ((91750 * d1) >> 17)) >> 17) + ((97984 * -16) << 10), 34)
+    assert pid.dstate == d3
+
+
+def test_derivative_saturates_at_34_bits():
+    pid = m.Compensator()
+    c = bank(kp=0, ki=0, kaw=0, kd=(1 << 17) - 1, umax=65535)
+    pid.update(255, c, 16384, 0, 65535, True, 0)
+    assert pid.dstate == (1 << 33) - 1
+    pid.update(-256, c, 16384, 0, 65535, True, 0)
+    assert pid.dstate == -(1 << 33)
+
+
+def test_output_clamp_and_saturation_error():
+    pid = m.Compensator()
+    c = bank(ki=0, kd=0, kaw=0, umax=1000, umin=200)
+    pid.update(100, c, 16384, 0, 65535, True, 0)
+    u = (16640 * 100) << 10
+    assert pid.ui == 1000
+    assert pid.s_prev == m.saturate(((1000 << 16) - u) >> 16, 18)
+    pid.update(-100, c, 16384, 0, 65535, True, 0)
+    assert pid.ui == 200
+
+
+def test_output_clamp_crossed_gives_umax():
+    pid = m.Compensator()
+    c = bank(ki=0, kd=0, kaw=0, umax=300, umin=900)
+    assert pid.update(0, c, 16384, 0, 65535, True, 0) == 300
+
+
+def test_back_calculation_uses_previous_saturation_error():
+    pid = m.Compensator()
+    c = bank(kp=0, kd=0, ki=0, kaw=1638, imax=131071, imin=-131072, umax=10, umin=0)
+    pid.integ = 1000 << 16
+    pid.update(0, c, 16384, 0, 65535, True, 0)
+    s = pid.s_prev
+    assert s == 10 - 1000
+    before = pid.integ
+    pid.update(0, c, 16384, 0, 65535, True, 0)
+    assert pid.integ == before + ((1638 * s) << 2)
+
+
+def test_duty_feed_forward_and_clamp():
+    pid = m.Compensator()
+    c = bank(ki=0, kd=0, kaw=0)
+    duty = pid.update(10, c, 20000, 0, 65535, True, 0)
+    assert duty == ((pid.u >> 14) * 20000) >> 16
+    duty = pid.update(10, c, 20000, 3000, 2000, True, 0)
+    assert duty == 2000
+    duty = pid.update(0, c, 16384, 500, 60000, True, 0)
+    assert duty >= 500
+
+
+def test_not_running_sets_start_value():
+    pid = m.Compensator()
+    c = bank(imax=3000, imin=-10)
+    for _ in range(5):
+        pid.update(50, c, 16384, 0, 65535, True, 0)
+    pid.update(50, c, 16384, 0, 65535, False, 5000)
+    assert pid.integ == 3000 << 16
+    assert pid.dstate == 0
+    assert pid.s_prev == 0
+    assert pid.e_prev == 50
+    pid.update(50, c, 16384, 0, 65535, False, -200)
+    assert pid.integ == -10 << 16
+
+
+def linear_run(f, seed):
+    rng = random.Random(seed)
+    pid = m.Compensator()
+    kp, ki, kd, alpha = 9000, 900, 30000, 91750
+    c = bank(kp=kp, ki=ki, kd=kd, alpha=alpha, kaw=0, imax=131071, imin=-131072, umax=65535, umin=0)
+    # operating point whose duty stays inside 16 bits at this factor
+    integ0 = 20000 * 16384 // max(f, 16384)
+    pid.integ = integ0 << 16
+    errors = []
+    e = 0
+    if f <= 16384:
+        for _ in range(3000):
+            e = max(-40, min(40, e + rng.randint(-6, 6)))
+            errors.append(e)
+    else:
+        # zero-mean samples keep the integral near its start at high factors
+        bound = max(3, 12 * 16384 // f)
+        errors = [rng.randint(-bound, bound) for _ in range(3000)]
+    duties = []
+    sums = []
+    for x in errors:
+        duties.append(pid.update(x, c, f, 0, 65535, True, 0))
+        sums.append(pid.ui)
+    reference = m.float_response(errors, kp / 64, ki / 16384, kd / 64, alpha / 131072, integ0)
+    assert all(0 < value < 65535 and value * f / 16384 < 65535 for value in reference)
+    worst_sum = max(abs(ui - value) for ui, value in zip(sums, reference))
+    worst_duty = max(abs(duty - value * f / 16384) for duty, value in zip(duties, reference))
+    return worst_sum, worst_duty
+
+
+@pytest.mark.parametrize("f", [16384, 12000, 8192])
+def test_linear_path_within_two_lsb_of_float(f):
+    worst_sum, worst_duty = linear_run(f, 5)
+    assert worst_sum <= 2, worst_sum
+    assert worst_duty <= 2, worst_duty
+
+
+@pytest.mark.parametrize("f", [16384 + 3000, 32768, 65535])
+def test_duty_within_two_lsb_below_nominal_vin(f):
+    worst_sum, worst_duty = linear_run(f, 5)
+    assert worst_sum <= 2, worst_sum
+    assert worst_duty <= 2, worst_duty
+
+
+# reference
+
+def test_soft_start_lands_exactly():
+    ref = m.Reference()
+    steps = 0
+    while not ref.at_target(1500):
+        ref.step(m.RUN_SOFT_START, 1500, 62915, 31457, 31457)
+        steps += 1
+    assert ref.value == 1500 << 16
+    assert steps == math.ceil((1500 << 16) / 31457)
+
+
+def test_regulate_moves_both_ways_and_soft_stop_reaches_zero():
+    ref = m.Reference()
+    ref.value = 1500 << 16
+    ref.step(m.RUN_REGULATE, 1400, 62915, 0, 0)
+    assert ref.value == (1500 << 16) - 62915
+    ref.step(m.RUN_REGULATE, 1600, 62915, 0, 0)
+    assert ref.value == 1500 << 16
+    for _ in range(10000):
+        ref.step(m.RUN_SOFT_STOP, 1600, 0, 0, 262143)
+    assert ref.value == 0
+    ref.value = 77
+    ref.step(m.RUN_FAULT, 1600, 1, 1, 1)
+    assert ref.value == 0
+
+
+def test_zero_slews():
+    ref = m.Reference()
+    ref.value = 1000
+    ref.step(m.RUN_REGULATE, 1500, 0, 0, 0)
+    assert ref.value == 1000
+    ref.step(m.RUN_SOFT_START, 1500, 0, 0, 0)
+    assert ref.value == 1001
+    ref.step(m.RUN_SOFT_STOP, 1500, 0, 0, 0)
+    assert ref.value == 1000
+
+
+def test_dac_zero_when_not_running():
+    ref = m.Reference()
+    ref.value = 0
+    assert ref.load_dac(-400, 256, m.RUN_OFF) == 0
+    assert ref.load_dac(-400, 256, m.RUN_SOFT_START) == 25
+
+
+def test_dac_load_line():
+    ref = m.Reference()
+    ref.value = (1500 << 16) | 0xFFFF
+    assert ref.load_dac(0, 200) == 1500
+    assert ref.load_dac(2400, 256) == 1500 - ((2400 * 256) >> 12)
+    assert ref.load_dac(-100, 256) == 1500 + 7
+    ref.value = 3 << 16
+    assert ref.load_dac(4000, 256) == 0
+    ref.value = 4095 << 16
+    assert ref.load_dac(-4096, 256) == 4095
+
+
+# phase offsets and pulses
+
+def test_phase_change_presented_after_n_plus_three_clocks():
+    pm = m.PhaseManager(8)
+    pm.change(0xFF, 0, 100)
+    pm.edge0(0xFF, 0, 105)
+    assert pm.mask == 0
+    pm.edge0(0xFF, 0, 121)
+    assert pm.mask == 0xFF and pm.count == 8
+    pm.change(0xFF, 0x08, 125)
+    pm.edge0(0xFF, 0x08, 135)
+    assert pm.mask == 0xFF
+    pm.edge0(0xFF, 0x08, 151)
+    assert pm.mask == 0xF7 and pm.count == 7
+
+
+def test_offsets_use_ceiling_reciprocal():
+    assert m.offset_fraction(3) == 21846
+    assert m.slot_offsets(0xFF, 416) == {k: 52 * k for k in range(8)}
+    three = m.slot_offsets(0b100101, 416)
+    assert three == {0: 0, 2: (416 * 21846) >> 16, 5: (2 * 416 * 21846) >> 16}
+    assert m.effective_period(10) == 32
+
+
+def test_pulse_on_time():
+    assert m.pulse_on_time(100, 416, 10, 10) == 0
+    assert m.pulse_on_time(10 * 128, 416, 10, 10) == 1280
+    assert m.pulse_on_time(65535, 416, 10, 10) == 406 * 128
+
+
+# register file
+
+def test_register_reset_values_follow_the_specification():
+    regs = m.RegisterFile()
+    assert regs.shadow_value("VID") == 1500
+    assert regs.shadow_value("PH_THRESH3") == (400 << 16) | 720
+    assert regs.applied.get("OV", "LIMIT") == 1800
+    assert regs.applied.bank().kp == 16640
+
+
+def test_commit_lands_at_edge0_and_applies_one_update_later():
+    c = m.Controller()
+    assert c.transfer(True, MAP.addr("VID"), 1000) == (None, False)
+    assert c.transfer(True, MAP.addr("COMMIT"), 1) == (None, False)
+    assert c.transfer(False, MAP.addr("COMMIT")) == (1, False)
+    cfg, landed = c.edge0(m.RUN_OFF)
+    assert landed
+    assert cfg.get("VID", "VID") == 1500
+    assert c.transfer(False, MAP.addr("COMMIT")) == (0, False)
+    cfg, landed = c.edge0(m.RUN_OFF)
+    assert not landed
+    assert cfg.get("VID", "VID") == 1000
+
+
+def test_shadow_write_refused_while_pending():
+    c = m.Controller()
+    vid = MAP.addr("VID")
+    c.transfer(True, vid, 1000)
+    c.transfer(True, MAP.addr("COMMIT"), 1)
+    assert c.transfer(True, vid, 900) == (0, True)
+    assert c.transfer(False, vid) == (1000, False)
+    # a second commit request is ignored
+    assert c.transfer(True, MAP.addr("COMMIT"), 1) == (None, False)
+    # a transfer ending at the landing edge is evaluated while still pending
+    assert c.transfer(True, vid, 800) == (0, True)
+    c.edge0(m.RUN_OFF)
+    assert c.transfer(True, vid, 700) == (None, False)
+
+
+def test_whole_committed_range_refused_while_pending():
+    c = m.Controller()
+    c.transfer(True, MAP.addr("COMMIT"), 1)
+    assert c.transfer(True, MAP.shadow_coef_addr(0, "KP"), 1) == (0, True)
+    assert c.transfer(True, 0x7FC, 1) == (0, True)
+    assert c.transfer(True, MAP.addr("CTRL"), 1) == (None, False)
+    assert c.transfer(True, MAP.log_addr(0), 1) == (None, False)
+
+
+def test_decode_errors():
+    c = m.Controller()
+    for address in (0x002, 0x02C, 0x074, 0x0CC, 0x1B0, 0x424, 0x43C, 0x714, 0x880, 0xFFC):
+        assert c.transfer(False, address) == (0, True), hex(address)
+        assert c.transfer(True, address, 1) == (0, True), hex(address)
+    assert c.transfer(False, 0x101)[1]
+
+
+def test_undefined_bits_read_zero():
+    c = m.Controller()
+    c.transfer(True, MAP.addr("VID"), 0xFFFFFFFF)
+    assert c.transfer(False, MAP.addr("VID"))[0] == 0xFFF
+    c.transfer(True, MAP.addr("CTRL"), 0xFFFFFFFF)
+    assert c.transfer(False, MAP.addr("CTRL"))[0] == 1
+
+
+def test_fault_clear_needs_enable_low():
+    c = m.Controller()
+    cfg = c.regs.applied
+    c.prot.run = m.RUN_REGULATE
+    c.prot.on_vout(1900, 1500, cfg)
+    assert c.prot.on_vout(1900, 1500, cfg) == "OVP"
+    ovp = 1 << m.FAULT_BITS["OVP"]
+    c.en_pin = True
+    c.regs.ctrl = 1
+    c.transfer(True, MAP.addr("FAULT"), ovp)
+    assert c.prot.faults == ovp
+    c.regs.ctrl = 0
+    c.transfer(True, MAP.addr("FAULT"), ovp)
+    assert c.prot.faults == 0
+    assert c.prot.sequence(False, False, False) == m.RUN_OFF
+
+
+def test_rpr_fault_clears_with_enable_high():
+    c = m.Controller()
+    c.en_pin = True
+    c.regs.ctrl = 1
+    rpr = 1 << m.FAULT_BITS["RPR"]
+    c.prot.faults = rpr
+    c.transfer(True, MAP.addr("FAULT"), rpr)
+    assert c.prot.faults == 0
+
+
+# protection counts
+
+def regulate():
+    prot = m.Protection()
+    prot.uvlo = False
+    prot.run = m.RUN_REGULATE
+    return prot, m.RegisterFile().applied
+
+
+def test_ovp_one_sample_short_does_not_trip():
+    prot, cfg = regulate()
+    assert prot.on_vout(1801, 1500, cfg) is None
+    assert prot.on_vout(1500, 1500, cfg) is None
+    assert prot.on_vout(1801, 1500, cfg) is None
+    assert prot.on_vout(1801, 1500, cfg) == "OVP"
+    assert prot.run == m.RUN_FAULT
+    assert prot.discharge
+    assert prot.on_vout(199, 0, cfg) is None
+    assert not prot.discharge
+
+
+def test_uvp_count_minimum_is_two():
+    prot, _ = regulate()
+    words = dict(m.RegisterFile().applied.words)
+    words["UV"] = MAP.put("UV", "COUNT", 0, words["UV"])
+    cfg = m.Config(words)
+    assert prot.on_vout(1000, 1500, cfg) is None
+    assert prot.on_vout(1000, 1500, cfg) == "UVP"
+
+
+def test_uvp_only_in_regulate():
+    prot, cfg = regulate()
+    prot.run = m.RUN_SOFT_START
+    for _ in range(5):
+        assert prot.on_vout(100, 1500, cfg) is None
+
+
+def test_total_ocp_counts_updates():
+    prot, cfg = regulate()
+    assert prot.on_update(2801, cfg, 0xFF) is None
+    assert prot.on_update(2800, cfg, 0xFF) is None
+    assert prot.on_update(2801, cfg, 0xFF) is None
+    assert prot.on_update(2801, cfg, 0xFF) == "OCP"
+
+
+def test_phase_ocp_with_fixed_phases_stops_the_rail():
+    prot, cfg = regulate()
+    for _ in range(2):
+        assert prot.on_iph(3, 401, cfg) is None
+    assert prot.on_iph(3, 401, cfg) == "PHASE_OCP"
+    assert prot.phase_faults == 1 << 3
+    assert prot.faults == 1 << m.FAULT_BITS["PHASE_OCP"]
+    assert prot.run == m.RUN_FAULT
+    assert prot.shutdown
+
+
+def test_phase_ocp_with_management_removes_the_phase_only():
+    prot, _ = regulate()
+    words = dict(m.RegisterFile().applied.words)
+    words["PHASE_CFG"] = MAP.put("PHASE_CFG", "MANAGE", 1, words["PHASE_CFG"])
+    cfg = m.Config(words)
+    for _ in range(3):
+        result = prot.on_iph(3, 401, cfg)
+    assert result == "PHASE_OCP"
+    assert prot.phase_faults == 1 << 3
+    assert prot.faults == 0
+    assert prot.run == m.RUN_REGULATE
+
+
+def test_over_temperature_and_warning():
+    prot, cfg = regulate()
+    prot.run = m.RUN_OFF
+    assert prot.on_temp(621, cfg) is None
+    assert prot.warn >> m.WARN_BITS["OT"] & 1
+    assert prot.on_temp(661, cfg) is None
+    assert prot.on_temp(661, cfg) == "OT"
+
+
+def test_uvlo_hysteresis():
+    prot, cfg = regulate()
+    prot.uvlo = True
+    prot.run = m.RUN_OFF
+    prot.on_vin(451, cfg)
+    assert prot.uvlo
+    prot.on_vin(450, cfg)
+    prot.on_vin(451, cfg)
+    assert prot.uvlo
+    prot.on_vin(451, cfg)
+    assert not prot.uvlo
+    prot.run = m.RUN_REGULATE
+    prot.on_vin(399, cfg)
+    assert not prot.uvlo
+    prot.on_vin(399, cfg)
+    assert prot.uvlo
+    assert prot.run == m.RUN_OFF
+    assert not prot.faults
+
+
+def test_power_good_delay():
+    prot, cfg = regulate()
+    for _ in range(103):
+        prot.on_vout(1520, 1500, cfg)
+    assert not prot.pgood
+    prot.on_vout(1440, 1500, cfg)
+    assert prot.pgood
+    prot.on_vout(1439, 1500, cfg)
+    assert not prot.pgood
+
+
+def test_sequencer():
+    prot, cfg = regulate()
+    prot.run = m.RUN_OFF
+    prot.uvlo = False
+    assert prot.sequence(True, False, False) == m.RUN_SOFT_START
+    assert prot.sequence(True, True, False) == m.RUN_REGULATE
+    assert prot.sequence(False, True, False) == m.RUN_SOFT_STOP
+    assert prot.sequence(False, False, True) == m.RUN_OFF
+
+
+# adc checks
+
+def test_timeout_minimum_of_two():
+    adc = m.AdcChecks()
+    words = dict(m.RegisterFile().applied.words)
+    words["ADC_CFG"] = MAP.put("ADC_CFG", "TIMEOUT", 0, words["ADC_CFG"])
+    cfg = m.Config(words)
+    adc.start("VOUT", 100)
+    assert adc.expire(102, cfg) == 0
+    assert adc.expire(103, cfg) == 1 << m.CAUSE_BITS["VOUT_TMO"]
+
+
+def test_tag_mismatch_limit():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    for n in range(4):
+        adc.start("IPH", 10 * n, phase=2)
+        accepted, warn, causes = adc.valid("IPH", 10 * n + 3, 5, cfg, tag=3)
+        assert not accepted
+        assert warn == 1 << m.WARN_BITS["TAG"]
+        assert bool(causes) == (n == 3)
+
+
+def test_cross_check_formula_and_rail_skip():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    # 5e - 2(d - v) = 5*10 - 2*(1500 - 1455) = -40: within 5 x 8
+    assert adc.cross_check(10, 1455, 1500, cfg, True) == 0
+    assert adc.xchk_fails == 0
+    for n in range(7):
+        assert adc.cross_check(10, 1454, 1500, cfg, True) == 0
+    assert adc.cross_check(255, 0, 1500, cfg, True) == 0
+    assert adc.cross_check(10, 1454, 1500, cfg, True) == 1 << m.CAUSE_BITS["XCHECK"]
+
+
+def test_repetition_off_at_zero():
+    adc = m.AdcChecks()
+    words = dict(m.RegisterFile().applied.words)
+    words["ADC_REPEAT"] = 0
+    cfg = m.Config(words)
+    for n in range(5):
+        adc.start("TEMP", n * 16)
+        assert adc.valid("TEMP", n * 16 + 4, 260, cfg)[1] == 0
+
+
+def test_repetition_warns_only():
+    adc = m.AdcChecks()
+    words = dict(m.RegisterFile().applied.words)
+    words["ADC_REPEAT"] = 3
+    cfg = m.Config(words)
+    warns = []
+    for n in range(5):
+        adc.start("TEMP", n * 16)
+        warns.append(adc.valid("TEMP", n * 16 + 4, 260, cfg)[1])
+    assert warns[:3] == [0, 0, 0]
+    # one warning per run of repeats
+    assert warns[3:] == [1 << m.WARN_BITS["TEMP_REPEAT"], 0]
+    assert adc.causes == 0
+
+
+def test_rail_and_range_warnings():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("ERR", 0)
+    assert adc.valid("ERR", 4, -256, cfg)[1] == 1 << m.WARN_BITS["ERR_RAIL"]
+    adc.start("VIN", 0)
+    assert adc.valid("VIN", 4, 0, cfg)[1] == 1 << m.WARN_BITS["RANGE"]
+    assert adc.valid("VIN", 5, 0, cfg)[0] is False
+
+
+@pytest.mark.parametrize("name", ["OV", "UV", "OCP", "OCP_PHASE", "OT", "UVLO", "ADC_CFG", "PGOOD"])
+def test_applied_fields_decode(name):
+    cfg = m.RegisterFile().applied
+    assert cfg.word(name) == MAP.reset(name)

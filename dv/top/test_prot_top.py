@@ -1,0 +1,588 @@
+import cocotb
+
+import evr_model
+from evr_env import Env, bring_up, commit
+
+FRAME = 16
+# a sample counts in the clock of its valid strobe, which leaves open whether
+# the latch is at the edge that samples the strobe or at the next one, so the
+# latch may follow the sample's valid edge by one edge
+LATCH_WINDOW = 1
+
+
+REPEAT_WARNINGS = ("ERR_REPEAT", "VOUT_REPEAT", "VIN_REPEAT", "IPH_REPEAT", "TEMP_REPEAT")
+
+
+def bit(env, register, name):
+    return 1 << env.map.lsb(register, name)
+
+
+def field(env, register, name):
+    """A field's reset value, as the include places it."""
+    return env.map.get(register, name, env.map.reset(register))
+
+
+async def regulating(dut, writes=(), latencies=None):
+    env = Env(dut, latencies=latencies)
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, list(writes))
+    return env
+
+
+def fault_fall(env, since):
+    for entry in env.pin_trace:
+        if entry[0] >= since and entry[3] == 0:
+            return entry[0]
+    return None
+
+
+def last_valid(adc, code_test, before):
+    edges = [edge for edge, code, _, asked in adc.valids if asked is not None and edge <= before and code_test(code)]
+    return edges[-1] if edges else None
+
+
+def check_known(env, what):
+    assert not env.unknown, f"{what}: outputs unknown from clock {env.unknown[0][0]}: {env.unknown[0][1]}"
+
+
+def check_no_fault(env, since, what):
+    check_known(env, what)
+    fall = fault_fall(env, since)
+    assert fall is None, f"{what}: fault_n_o fell in clock {fall}"
+
+
+def check_kill(env, latch, enabled, what):
+    """From the edge after the latch, pwm_o is low and only the given stages
+    stay enabled. A stage whose pulse the kill ended may stay enabled for the
+    one clock after pwm_o falls that drives the delay-cell extension."""
+    check_known(env, what)
+    high_at_latch = env.pins_at(latch)[1]
+    for clock in range(latch + 1, env.clock + 1):
+        _, pwm, pwm_en, _, _, _ = env.pins_at(clock)
+        expected = enabled(clock) if callable(enabled) else enabled
+        extension = high_at_latch if clock == latch + 1 else 0
+        assert pwm == 0, f"{what}: pwm_o {pwm:#x} in clock {clock}, latch at edge {latch}"
+        assert pwm_en & ~extension == expected & ~extension and pwm_en & ~(expected | extension) == 0, \
+            f"{what}: pwm_en_o {pwm_en:#x} in clock {clock}, expected {expected:#x}"
+
+
+async def frames(env, count):
+    await env.clocks(FRAME * count)
+
+
+async def expect_latch(env, since, adc, code_test, what, limit=6):
+    await env.until(lambda: env.fault_n == 0, FRAME * limit, what)
+    latch = env.clock
+    sample = last_valid(adc, code_test, latch)
+    assert sample is not None and sample <= latch <= sample + LATCH_WINDOW, \
+        f"{what}: latch at edge {latch}, last qualifying sample captured at edge {sample}"
+    env.dut._log.info(f"{what}: latched at edge {latch}, {latch - sample} edges after the sample's valid edge")
+    return latch
+
+
+async def clear_with_enable_low(env, register, mask):
+    """A clear with enable high is ignored; with enable low it clears."""
+    m = env.map
+    await env.write_ok(m.addr(register), mask)
+    assert await env.read_ok(m.addr(register)) & mask == mask, f"{register} {mask:#x} cleared with enable high"
+    await env.write_ok(m.addr("CTRL"), 0)
+    await env.clocks(4)
+    await env.write_ok(m.addr(register), mask)
+    value = await env.read_ok(m.addr(register))
+    assert value & mask == 0, f"{register} reads {value:#x} after a clear with enable low"
+
+
+@cocotb.test()
+async def test_ovp_latch_and_discharge(dut):
+    """OVP: one sample short does not trip; the latch turns pwm_o low within two
+    clocks with the low sides on; a phase below -OCP_NEG is tri-stated until it
+    rises above -OCP_NEG/2; Vout below OV_END ends the discharge; the fault
+    clears only with enable low."""
+    env = await regulating(dut)
+    m = env.map
+    await env.write_ok(m.addr("IRQ_FAULT_EN"), bit(env, "FAULT", "OVP"))
+    limit = field(env, "OV", "LIMIT")
+    start = env.clock
+    env.vout_script.extend([limit + 1, limit, limit + 1])
+    await frames(env, 6)
+    check_no_fault(env, start, "OVP after non-consecutive samples")
+
+    env.vout_script.extend([limit + 1, limit + 40])
+    env.vout_source = lambda env: limit + 40
+    latch = await expect_latch(env, start, env.vout, lambda code: code > limit, "OVP")
+    await frames(env, 2)
+    check_kill(env, latch, 0xFF, "OVP discharge")
+    assert env.pins_at(latch)[4] == 0 and env.pins_at(latch + 1)[4] == 1, "irq_o not one clock after the latch"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_FAULT
+    assert m.get("STATUS", "DISCHARGE", status) == 1
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OVP")
+
+    # negative current limit during the discharge
+    negative = m.reset("OCP_NEG")
+    env.iph_codes[2] = -negative - 1
+    await frames(env, 2)
+    assert env.pwm_en == 0xFF & ~(1 << 2), f"pwm_en_o {env.pwm_en:#x} with phase 2 below -OCP_NEG"
+    env.iph_codes[2] = -(negative // 2) - 20
+    await frames(env, 2)
+    assert env.pwm_en == 0xFF & ~(1 << 2), "phase 2 enabled again before rising above -OCP_NEG/2"
+    env.iph_codes[2] = -(negative // 2) + 20
+    await frames(env, 2)
+    assert env.pwm_en == 0xFF, "phase 2 not enabled again above -OCP_NEG/2"
+
+    # the end of the discharge
+    ov_end = m.reset("OV_END")
+    env.vout_source = lambda env: ov_end + 5
+    await frames(env, 3)
+    assert env.pwm_en == 0xFF
+    env.vout_source = lambda env: ov_end - 1
+    await frames(env, 2)
+    end_sample = last_valid(env.vout, lambda code: code < ov_end, env.clock)
+    await frames(env, 1)
+    for clock in range(end_sample + 2, env.clock + 1):
+        assert env.pins_at(clock)[2] == 0, f"pwm_en_o {env.pins_at(clock)[2]:#x} after Vout fell below OV_END"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "DISCHARGE", status) == 0
+    assert env.fault_n == 0
+
+    await clear_with_enable_low(env, "FAULT", bit(env, "FAULT", "OVP"))
+    await env.clocks(3)
+    assert env.fault_n == 1 and env.irq == 0
+    await env.clocks(10)
+    assert env.run_state == evr_model.RUN_OFF
+
+
+@cocotb.test()
+async def test_uvp(dut):
+    """UVP in REGULATE: a single low sample does not trip, two do (the minimum
+    count), and the rail is tri-stated."""
+    env = await regulating(dut)
+    m = env.map
+    await commit(env, [(m.addr("UV"), m.put("UV", "COUNT", 1, m.reset("UV")))])
+    limit = field(env, "UV", "LIMIT")
+    start = env.clock
+    env.vout_script.extend([limit - 1, limit, limit - 1, limit + 300])
+    await frames(env, 6)
+    check_no_fault(env, start, "UVP after single low samples (count 1 acts as 2)")
+    env.vout_script.extend([limit - 1, limit - 50])
+    env.vout_source = lambda env: limit - 50
+    latch = await expect_latch(env, start, env.vout, lambda code: code < limit, "UVP")
+    await frames(env, 2)
+    check_kill(env, latch, 0, "UVP")
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "UVP")
+    assert env.pgood == 0
+
+
+def update_currents(env, since):
+    """Total current per update as the model sees it: the latest accepted
+    sample of every phase captured before edge 0."""
+    latest = [0] * env.phases
+    samples = sorted((edge, code, tag) for edge, code, tag, asked in env.iph.valids if asked is not None and tag == asked)
+    index = 0
+    totals = []
+    for _, _, due in env.errors_fed:
+        if due is None or due < since:
+            continue
+        while index < len(samples) and samples[index][0] < due:
+            edge, code, tag = samples[index]
+            latest[tag] = code - 1024 if code >= 512 else code
+            index += 1
+        totals.append((due, sum(latest)))
+    return totals
+
+
+async def high_current_updates(env, updates):
+    """High phase currents for exactly the given number of updates: every
+    phase is sampled high once per round, started so that the rounds return
+    between two edges 0."""
+    await env.until(lambda: env.clock == env.updates[-1] + FRAME - 4, FRAME * 2, "clock before edge 0")
+    env.iph_codes = [360] * 8
+    await env.clocks(FRAME * updates)
+    env.iph_codes = [40] * 8
+
+
+def predict_ocp(env, since):
+    cfg = evr_model.RegisterFile().applied
+    model = evr_model.Protection()
+    model.run = evr_model.RUN_REGULATE
+    totals = update_currents(env, since)
+    for due, total in totals:
+        if model.on_update(total, cfg, 0xFF) == "OCP":
+            return due, totals
+    return None, totals
+
+
+@cocotb.test()
+async def test_total_ocp(dut):
+    """Total OCP counts updates: OCP.COUNT - 1 updates over the limit do not
+    trip, OCP.COUNT updates do, on the update that makes the count."""
+    env = await regulating(dut)
+    m = env.map
+    count = field(env, "OCP", "COUNT")
+    limit = field(env, "OCP", "LIMIT")
+    start = env.clock
+    await high_current_updates(env, count - 1)
+    await frames(env, 4)
+    trip, totals = predict_ocp(env, start)
+    dut._log.info(f"total current per update: {[total for _, total in totals]}")
+    assert trip is None and sum(total > limit for _, total in totals) == count - 1, "stimulus not one update short"
+    check_no_fault(env, start, "total OCP one update short")
+
+    start = env.clock
+    await high_current_updates(env, count)
+    await frames(env, 3)
+    trip, totals = predict_ocp(env, start)
+    dut._log.info(f"total current per update (edge 0, total): {totals}")
+    assert trip is not None, "stimulus did not reach the count"
+    latch = fault_fall(env, start)
+    assert latch is not None, f"no total OCP after {count} updates over the limit (model trips at edge {trip})"
+    assert trip <= latch <= trip + 3, \
+        f"total OCP latched at edge {latch}, model trips on the update with edge 0 at {trip} (Itot from edge 1)"
+    check_kill(env, latch, 0, "total OCP")
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OCP")
+
+
+@cocotb.test()
+async def test_phase_ocp(dut):
+    """Phase OCP with fixed phases counts the phase's own samples; the phase is
+    removed with its PHASE_FAULT bit and FAULT.PHASE_OCP latches, which stops
+    the rail; the clears need enable low and bring the phase back."""
+    env = await regulating(dut)
+    m = env.map
+    limit = field(env, "OCP_PHASE", "LIMIT")
+    start = env.clock
+    env.iph_codes[3] = limit + 1
+    await env.clocks(2 * FRAME)
+    env.iph_codes[3] = 40
+    await frames(env, 4)
+    samples = [code for edge, code, tag, asked in env.iph.valids if edge > start and tag == 3]
+    assert samples.count(limit + 1) == 2, f"phase 3 samples {samples}: stimulus not two samples over the limit"
+    check_no_fault(env, start, "phase OCP one sample short")
+
+    env.iph_codes[3] = limit + 30
+    latch = await expect_latch(env, start, env.iph, lambda code: code == limit + 30, "phase OCP")
+    env.iph_codes[3] = 40
+    await frames(env, 4)
+    check_kill(env, latch, 0, "phase OCP with fixed phases")
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 1 << 3
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "PHASE_OCP")
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_FAULT, f"STATUS {status:#x}"
+    assert m.get("STATUS", "MASK", status) == 0xFF & ~(1 << 3), f"STATUS {status:#x}"
+    assert m.get("STATUS", "COUNT", status) == 7, f"STATUS {status:#x}"
+    recent = [tag for edge, tag in env.iph.starts if edge > env.clock - 3 * FRAME]
+    assert 3 not in recent, "the removed phase is still converted"
+
+    await env.write_ok(m.addr("FAULT"), bit(env, "FAULT", "PHASE_OCP"))
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "PHASE_OCP"), "cleared with enable high"
+    await clear_with_enable_low(env, "PHASE_FAULT", 1 << 3)
+    await env.write_ok(m.addr("FAULT"), bit(env, "FAULT", "PHASE_OCP"))
+    assert await env.read_ok(m.addr("FAULT")) == 0, "FAULT.PHASE_OCP not cleared with enable low"
+    await frames(env, 3)
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "MASK", status) == 0xFF, f"STATUS {status:#x}: phase not back after the clear"
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_OFF, f"STATUS {status:#x}"
+    assert env.fault_n == 1
+
+
+@cocotb.test()
+async def test_over_temperature(dut):
+    """Over-temperature: WARN.OT above the warning level, no latch on one
+    sample above the limit, a latch on two, and a tri-stated rail."""
+    env = await regulating(dut)
+    m = env.map
+    limit = field(env, "OT", "LIMIT")
+    warn = field(env, "OT", "WARN")
+    start = env.clock
+    env.temp_code = warn + 1
+    await frames(env, 3)
+    assert (await env.read_ok(m.addr("WARN"))) & bit(env, "WARN", "OT"), "WARN.OT not set above the warning level"
+    sequence = iter([limit + 1, warn + 1] * 2)
+    env.temp_code = lambda env: next(sequence, warn + 1)
+    await frames(env, 6)
+    check_no_fault(env, start, "over-temperature on single samples")
+    env.temp_code = limit + 1
+    latch = await expect_latch(env, start, env.temp, lambda code: code > limit, "over-temperature")
+    await frames(env, 2)
+    check_kill(env, latch, 0, "over-temperature")
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OT")
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_FAULT
+
+
+@cocotb.test()
+async def test_uvlo_brown_out(dut):
+    """Vin falls to 0 V for a while and comes back: one low sample does not
+    count, switching stops, no fault latches (the error code sits at its rail
+    and the Vin code at 0), and soft start runs again."""
+    env = await regulating(dut)
+    m = env.map
+    start = env.clock
+    sequence = iter([300])
+    env.vin_code = lambda env: next(sequence, 600)
+    await frames(env, 5)
+    assert env.run_state == evr_model.RUN_REGULATE, "UVLO on a single low Vin sample"
+    env.vin_code = 0
+    env.err_default = lambda env: 255
+    await env.until(lambda: env.run_state == evr_model.RUN_OFF, FRAME * 5, "UVLO")
+    off = env.clock
+    await frames(env, 120)
+    for clock in range(off + 1 + FRAME, env.clock + 1):
+        _, pwm, pwm_en, fault_n, _, _ = env.pins_at(clock)
+        assert pwm == 0 and pwm_en == 0, f"switching in clock {clock} during UVLO"
+        assert fault_n == 1, f"fault_n_o low in clock {clock} during the brown-out"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "UVLO", status) == 1
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert (await env.read_ok(m.addr("WARN"))) & bit(env, "WARN", "UVLO")
+    env.vin_code = 600
+    env.err_default = lambda env: 0
+    await env.until(lambda: env.run_state == evr_model.RUN_SOFT_START, FRAME * 6, "soft start after UVLO")
+    await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, 40000, "REGULATE after UVLO")
+    check_no_fault(env, start, "brown-out")
+    assert await env.read_ok(m.addr("FAULT")) == 0
+
+
+ADCS = (("ERR", "err", "ERR_TMO"), ("VOUT", "vout", "VOUT_TMO"), ("VIN", "vin", "VIN_TMO"),
+        ("TEMP", "temp", "TEMP_TMO"), ("IPH", "iph", "IPH_TMO"))
+
+
+def predict_adc_fault(env, adc, since, until):
+    """First ADC-check cause of one converter from its recorded starts and
+    strobes, by the model: (edge, cause bits) or (None, 0)."""
+    checks = evr_model.AdcChecks()
+    cfg = evr_model.RegisterFile().applied
+    starts = [(edge, phase) for edge, phase in adc.starts if since <= edge <= until]
+    valids = [(edge, code, tag) for edge, code, tag, asked in adc.valids if since <= edge <= until]
+    for edge in range(since, until + 1):
+        for valid_edge, code, tag in valids:
+            if valid_edge == edge:
+                _, _, causes = checks.valid(adc.name, edge, code, cfg, tag)
+                if causes:
+                    # raised in the clock after the edge that completes it
+                    return edge + 1, causes
+        causes = checks.expire(edge, cfg)
+        if causes:
+            return edge, causes
+        for start_edge, phase in starts:
+            if start_edge == edge:
+                checks.start(adc.name, edge, phase)
+    return None, 0
+
+
+@cocotb.test()
+async def test_adc_timeouts(dut):
+    """A conversion that never returns raises the ADC fault, from the OFF
+    state, with the cause the model gives: its converter's timeout, or for the
+    pipelined current converter the tag check that the later conversions fail
+    first. ADC_CAUSE clears with FAULT.ADC."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    adc_bit = bit(env, "FAULT", "ADC")
+    await frames(env, 4)
+    for _, attribute, cause in ADCS:
+        adc = getattr(env, attribute)
+        since = env.clock + 1
+        already = len(adc.starts)
+        adc.drop_next = 1
+        await env.until(lambda: env.fault_n == 0, FRAME * 4, f"{cause} fault")
+        latch = env.clock
+        dropped = adc.starts[already][0]
+        predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
+        dut._log.info(f"{adc.name}: start at edge {dropped} dropped, fault at edge {latch}, "
+                      f"model at edge {predicted} with cause {causes:#x}")
+        assert predicted is not None, f"{adc.name}: the model raises no fault for this stimulus"
+        assert predicted <= latch <= predicted + LATCH_WINDOW, \
+            f"{adc.name}: fault at edge {latch}, model at edge {predicted}"
+        assert await env.read_ok(m.addr("FAULT")) == adc_bit
+        seen = await env.read_ok(m.addr("ADC_CAUSE"))
+        assert seen == causes, f"{adc.name}: ADC_CAUSE {seen:#x}, model {causes:#x}"
+        if adc.name == "IPH":
+            # each later sample is checked against the lost start's phase, so
+            # the tag check never realigns and the fault comes back after a clear
+            await env.write_ok(m.addr("FAULT"), adc_bit)
+            await frames(env, 2)
+            assert env.fault_n == 0 and await env.read_ok(m.addr("ADC_CAUSE")) == causes, \
+                "tag check realigned after a lost current conversion, the model does not"
+            continue
+        assert causes == bit(env, "ADC_CAUSE", cause)
+        await env.write_ok(m.addr("FAULT"), adc_bit)
+        fault = await env.read_ok(m.addr("FAULT"))
+        cause_after = await env.read_ok(m.addr("ADC_CAUSE"))
+        assert fault == 0, f"FAULT {fault:#x} after a clear with enable low"
+        assert cause_after == 0, f"ADC_CAUSE {cause_after:#x} kept after FAULT.ADC cleared"
+        await frames(env, 2)
+        assert env.fault_n == 1
+
+
+@cocotb.test()
+async def test_adc_timeout_minimum(dut):
+    """A timeout below 2 acts as 2: converters answering in two clocks raise no
+    fault with TIMEOUT 0 or 1."""
+    env = Env(dut, latencies={"ERR": 2, "VOUT": 2, "VIN": 2, "IPH": 2, "TEMP": 2})
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    for timeout in (1, 0):
+        start = env.clock
+        await commit(env, [(m.addr("ADC_CFG"), m.put("ADC_CFG", "TIMEOUT", timeout, m.reset("ADC_CFG")))])
+        await frames(env, 10)
+        check_no_fault(env, start, f"TIMEOUT {timeout} with two-clock converters")
+
+
+@cocotb.test()
+async def test_adc_tag(dut):
+    """A wrong tag is discarded with WARN.TAG; TAG_LIMIT consecutive wrong tags
+    raise the ADC fault with cause TAG."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    limit = field(env, "ADC_CFG", "TAG_LIMIT")
+    await frames(env, 4)
+    start = env.clock
+    env.iph.tag_errors = limit - 1
+    await frames(env, 3)
+    check_no_fault(env, start, "tag mismatches one short of the limit")
+    assert (await env.read_ok(m.addr("WARN"))) & bit(env, "WARN", "TAG")
+    env.iph.tag_errors = limit
+    await env.until(lambda: env.fault_n == 0, FRAME * 3, "tag fault")
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == bit(env, "ADC_CAUSE", "TAG")
+
+
+@cocotb.test()
+async def test_adc_cross_check(dut):
+    """Cross-check in REGULATE: an offset just inside the tolerance never trips,
+    XCHK_COUNT - 1 failing frames then a pass do not, XCHK_COUNT do."""
+    env = await regulating(dut)
+    m = env.map
+    count = field(env, "ADC_CFG", "XCHK_COUNT")
+    tolerance = field(env, "ADC_CFG", "XCHK_TOL")
+    start = env.clock
+    # 2 x offset codes against 5 x tolerance error codes
+    inside = (5 * tolerance) // 2
+    env.vout_source = lambda env: env.dac_code + inside
+    await frames(env, count + 4)
+    check_no_fault(env, start, "cross-check inside the tolerance")
+    env.vout_script.extend([1500 + inside + 1] * (count - 1))
+    env.vout_source = lambda env: env.dac_code
+    await frames(env, count + 4)
+    check_no_fault(env, start, "cross-check one frame short")
+    env.vout_source = lambda env: env.dac_code + inside + 1
+    await env.until(lambda: env.fault_n == 0, FRAME * (count + 4), "cross-check fault")
+    latch = env.clock
+    # a frame is complete once both its error and its Vout code are in
+    # a frame is complete once both its error and its Vout code are in; the
+    # specification does not fix the edge of a frame check, so the latch only
+    # has to come before the next frame completes
+    frame_done = max(last_valid(env.vout, lambda code: True, latch), last_valid(env.err, lambda code: True, latch))
+    assert frame_done <= latch < frame_done + FRAME, \
+        f"cross-check: latch at edge {latch}, frame complete at edge {frame_done}"
+    dut._log.info(f"cross-check: latched {latch - frame_done} edges after the frame's last code")
+    failing = [edge for edge, code, _, asked in env.vout.valids
+               if asked is not None and code == 1500 + inside + 1 and edge > start + FRAME * (2 * count + 8)]
+    assert len(failing) == count, f"cross-check latched after {len(failing)} failing frames, count {count}"
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == bit(env, "ADC_CAUSE", "XCHECK")
+    await frames(env, 1)
+    check_kill(env, latch, 0, "cross-check ADC fault")
+
+
+@cocotb.test()
+async def test_repetition_warns(dut):
+    """ADC_REPEAT equal samples set the repetition warning of each converter,
+    on the sample that makes the count, once per run of repeats, and never a
+    fault."""
+    env = await regulating(dut)
+    m = env.map
+    repeat = 20
+    await commit(env, [(m.addr("ADC_REPEAT"), repeat)])
+    await env.write_ok(m.addr("WARN"), 0x3FFFF)
+    # one different code starts a new run on every converter; the runs that
+    # were already longer than the new limit when it was committed never
+    # reach it exactly and give no warning
+    env.err_script.append(1)
+    env.vout_script.append(1501)
+    env.vin_code, env.temp_code, env.iph_codes = 601, 261, [41] * 8
+    await frames(env, 1)
+    env.vin_code, env.temp_code, env.iph_codes = 600, 260, [40] * 8
+    await frames(env, repeat + 4)
+    warn = await env.read_ok(m.addr("WARN"))
+    for name in REPEAT_WARNINGS:
+        assert warn & bit(env, "WARN", name), f"WARN {warn:#x}: {name} not set"
+    env.temp_code = 300
+    await frames(env, 1)
+    first = env.temp.valids[-1][0]
+    assert env.temp.valids[-1][1] == 300
+    await env.write_ok(m.addr("WARN"), 0x3FFFF)
+    temp_bit = bit(env, "WARN", "TEMP_REPEAT")
+    # sample first + 16 k is the k-th repeat
+    await env.until_clock(first + FRAME * (repeat - 1) + 2)
+    assert (await env.read_ok(m.addr("WARN"))) & temp_bit == 0, f"TEMP_REPEAT after {repeat - 1} repeats"
+    await env.until_clock(first + FRAME * repeat + 2)
+    assert (await env.read_ok(m.addr("WARN"))) & temp_bit, f"TEMP_REPEAT not set after {repeat} repeats"
+    await env.write_ok(m.addr("WARN"), 0x3FFFF)
+    await frames(env, repeat + 4)
+    warn = await env.read_ok(m.addr("WARN"))
+    repeats = sum(bit(env, "WARN", name) for name in REPEAT_WARNINGS)
+    assert warn & repeats == 0, f"WARN {warn:#x}: a second warning in one run of repeats"
+    assert await env.read_ok(m.addr("FAULT")) == 0
+
+
+@cocotb.test()
+async def test_steady_regulation_no_adc_fault(dut):
+    """Long steady regulation with constant codes on every converter raises
+    only the repetition warnings (default ADC_REPEAT) and no fault."""
+    env = await regulating(dut)
+    m = env.map
+    start = env.clock
+    await frames(env, m.reset("ADC_REPEAT") + 40)
+    check_no_fault(env, start, "steady regulation")
+    warn = await env.read_ok(m.addr("WARN"))
+    for name in REPEAT_WARNINGS:
+        assert warn & bit(env, "WARN", name), f"WARN {warn:#x}: {name} not set"
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == 0
+    assert env.run_state == evr_model.RUN_REGULATE
+    assert env.pgood == 1
+
+
+@cocotb.test()
+async def test_unsolicited_valid_ignored(dut):
+    """A Vout valid strobe with no conversion outstanding is ignored."""
+    env = await regulating(dut)
+    m = env.map
+    await frames(env, 2)
+    vout_before = await env.read_ok(m.addr("VOUT"))
+    start = env.clock
+    for k in range(4):
+        last = env.vout.valids[-1][0]
+        env.vout.inject(last + 3 + k, 4000)
+        await frames(env, 1)
+    await frames(env, 2)
+    check_no_fault(env, start, "unsolicited Vout strobes over the OV limit")
+    value = await env.read_ok(m.addr("VOUT"))
+    assert value == vout_before and value != 4000, f"VOUT reads {value}"
+
+
+@cocotb.test()
+async def test_power_good(dut):
+    """Power good rises after PGOOD.DELAY in-window samples in REGULATE and
+    drops in the clock after a sample leaves the window."""
+    env = await regulating(dut)
+    m = env.map
+    delay = field(env, "PGOOD", "DELAY")
+    window = field(env, "PGOOD", "WINDOW")
+    entered = [clock for clock, value in env.run_trace if value == evr_model.RUN_REGULATE][-1]
+    await env.until(lambda: env.pgood == 1, FRAME * (delay + 4), "power good")
+    rise = env.clock
+    # a sample counts when the run state is REGULATE before and after its edge
+    samples = [edge for edge, _, _, asked in env.vout.valids if asked is not None and entered < edge <= rise]
+    assert len(samples) == delay, f"power good after {len(samples)} samples in REGULATE, delay {delay}"
+    env.vout_script.append(1500 + window + 1)
+    await env.until(lambda: env.pgood == 0, FRAME * 3, "power good drop")
+    drop = env.clock
+    outside = last_valid(env.vout, lambda code: code == 1500 + window + 1, drop)
+    assert drop == outside + 1, f"power good dropped in clock {drop}, sample outside captured at edge {outside}"
