@@ -632,7 +632,9 @@ a runt pulse or a second pulse.
 Overrides apply in this priority:
 
 #. fault kill: ``pwm_o`` low at the next clock edge; ``pwm_en_o`` stays high
-   only on phases whose low side is held on for an OVP discharge
+   only on phases whose low side is held on for an OVP discharge, and for
+   one clock after a pulse that the kill ended, to drive the delay-cell
+   extension
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
@@ -841,7 +843,9 @@ left, or after any shutdown fault.
 Detection timing
 ----------------
 
-A sample counts in the clock of its valid strobe. Counters saturate at 15 and
+A sample is registered at the edge that samples its valid strobe and is
+judged at the next edge, where a fault that it completes latches. Counters
+saturate at 15 and
 are held at zero while their fault is not armed. A run of phase OCP samples is
 kept per phase, so samples of other phases in between do not break it. Total
 OCP is judged once per update, at edge 3. A fault latch, the change of run
