@@ -56,6 +56,10 @@ Units
      - run-state sequencer, fault detection and latches, OVP discharge,
        power good
      - triplicated state, latches, counters
+   * - evr_bal
+     - per-phase current-sharing trim, cycle-by-cycle limit and diode
+       emulation flags
+     - current filters, trims
    * - evr_dpwm
      - period counter, eight trailing-edge channels with fine code and
        dither, minimum times, overrides
@@ -105,6 +109,9 @@ one update sees one configuration.
      - duty clamp, saturation error
      - evr_pid
    * - 6
+     - per-phase balance trim
+     - evr_bal
+   * - 7
      - PWM registers loaded
      - evr_dpwm
 
@@ -117,8 +124,8 @@ result. The reciprocal of Vin comes from a 61-entry constant table with
 linear interpolation, recomputed once per frame off the update path. No
 divide operator is used. The slot offsets use a constant table of 1/N.
 
-When the shadow voter and the balance stage are added they take edges 6 and
-7, and the PWM load moves to edge 8, still two clocks inside the limit of ten.
+When the shadow voter is added it takes edge 6, the balance stage moves to
+edge 7 and the PWM load to edge 8, still two clocks inside the limit of ten.
 
 Configuration path
 ==================

@@ -423,8 +423,9 @@ an update, so each one is applied on exactly one update.
    * - 5
      - duty clamp; saturation error kept for the next update
    * - 6
-     - PWM registers loaded (default build after the shadow vote and the
-       balance stage are added: edge 8)
+     - per-phase balance trim
+   * - 7
+     - PWM registers loaded (edge 8 once the shadow vote is added at edge 6)
 
 The latency from the error valid strobe to the PWM register load is measured
 at the top as the number of clock edges from the edge that samples
@@ -1283,7 +1284,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [17:0] integrator start value, signed duty LSB
    * - 0x15C
      - PHASE_CFG
-     - 0xFF
+     - 0x4FF
      - [7:0] INSTALLED, [8] MANAGE, [9] ROTATE, [10] BALANCE, [11] DIODE
    * - 0x160
      - PH_TIMING
@@ -1489,11 +1490,75 @@ charge delivered during the event, measured from the current samples, and
 Current balance
 ===============
 
-With ``PHASE_CFG.BALANCE`` set, each active phase's current is integrated
-against the average of the active phases into a trim clamped to
-``BAL.LIMIT``/1024 and applied as duty x (1 + trim). A phase that is added
-starts at zero trim. A phase whose sample exceeds ``OCP_PHASE.LIMIT`` ends its
-pulse at once (cycle-by-cycle limit), and one whose sample is below
--``OCP_NEG`` is tri-stated until its next period start. With
-``PHASE_CFG.DIODE`` set, a phase whose current falls below ``DE`` is
-tri-stated until its next period start (diode emulation).
+The balance stage scales the main command by a trim per phase, so that the
+active phases share the output current, and it flags phases whose current
+has crossed a cycle-by-cycle limit.
+
+Trim
+----
+
+Once per update the latest sample of every active phase passes through two
+first-order sections, loaded at edges 1 and 2. With x the sample in current
+code units (0 until the phase has been sampled since it became active) and
+the states held with 8 fraction bits, all shifts arithmetic:
+
+.. code-block:: text
+
+   f1 = f1 + (x << 4) - (f1 >>> 4)              edge 1
+   f2 = f2 + (f1 >>> 4) - (f2 >>> 4)            edge 2, f1 as loaded at edge 1
+   a  = ((f2[0] + ... + f2[N-1]) * R[count]) >>> 16       edges 3 to 5
+   e_k = a + h - f2[k]                          edge 6
+   s_k = clamp(e_k >>> GAIN, -L, L)             edge 7
+
+R[n] = ceil(65536 / n) for n from 1 to 8 and 0 otherwise, h is
+2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). The stored trim
+s_k is 0 for an inactive phase or with ``PHASE_CFG.BALANCE`` clear, and so is
+the trim in effect. Otherwise the trim in effect is t_k = clamp(s_k, -L, L)
+with the L of the present clock. Inactive phases hold both filter states at
+0, so a phase that is added starts at zero trim. The average uses the phase
+count, and a count of 0 gives an average of 0. A tag of N or more is ignored.
+
+Each section averages over about 16 updates, so the pair spans about one
+switching period at the default period and passes about 7% of the 800 kHz
+ripple.
+
+The trimmed command of phase k is loaded at the edge after the command
+strobe (edge 6) and is held until the next command:
+
+.. code-block:: text
+
+   duty_k = min(65535, (cmd * (1024 + t_k)) >> 10)
+
+This equals clamp(cmd + ((cmd * t_k) >>> 10), 0, 65535). The trims used are
+the ones stored at edge 7 of the previous update.
+
+The trim is proportional. A phase that carries D current codes more than the
+average gets a trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
+Vout and phase inductance L, the difference current then closes a loop at
+about Vout x 2^(11 - GAIN) / (1024 x L) rad/s. For the default GAIN of 8,
+0.75 V and 100 nH this is about 9 kHz, and every step down in GAIN doubles
+it. GAIN from 6 to 10 is the useful range, because at 1.2 V and GAIN 5 or
+less the filter and the PWM delay leave too little phase margin.
+
+Cycle-by-cycle limits and diode emulation
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - High in the clock after an edge at which the latest sample of phase k
+   * - end (``bal_end``)
+     - is above ``OCP_PHASE.LIMIT``, both taken as signed codes
+   * - off (``bal_off``)
+     - is below -``OCP_NEG``, or, with ``PHASE_CFG.DIODE`` set, below ``DE``
+       taken as a signed code
+
+Both flags are loaded at every clock from the latest samples and the present
+limits, so they follow a new sample or a new limit one clock later. They are
+low for an inactive phase and until its first sample after it became active.
+They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
+whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
+off flag is high until its next period start.
+
+Reset clears the trims, the filters, the flags and the trimmed commands.

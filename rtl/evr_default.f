@@ -11,6 +11,7 @@ rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid.v
+rtl/evr_bal.v
 rtl/evr_phmgr.v
 rtl/evr_prot.v
 rtl/evr_dpwm_ch.v

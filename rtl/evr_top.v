@@ -134,6 +134,11 @@ module evr_top #(
   wire [EVR_ADC_REPEAT_W-1:0] cfg_adc_repeat;
   wire [EVR_LIMIT_W-1:0] cfg_integ_start;
   wire [N-1:0] cfg_installed;
+  wire cfg_balance;
+  wire cfg_diode;
+  wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit;
+  wire [EVR_COUNT_W-1:0] cfg_bal_gain;
+  wire [EVR_IPH_W-1:0] cfg_de;
   wire [EVR_COEF_W-1:0] cfg_kp;
   wire [EVR_COEF_W-1:0] cfg_ki;
   wire [EVR_COEF_W-1:0] cfg_kd;
@@ -171,6 +176,11 @@ module evr_top #(
   wire pid_vld_s5;
   wire [EVR_INTEG_W-1:0] pid_integ;
 
+  wire [N*EVR_DUTY_W-1:0] bal_duty;
+  wire bal_vld;
+  wire [N-1:0] bal_end;
+  wire [N-1:0] bal_off;
+
   wire dpwm_load;
 
   wire regs_en;
@@ -199,12 +209,12 @@ module evr_top #(
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
   wire phmgr_tmr_err;
 
-  // main command to the pwm, one word per phase
+  // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
   wire cmd_vld;
 
-  assign cmd_duty = {N{pid_duty_s5}};
-  assign cmd_vld = pid_vld_s5;
+  assign cmd_duty = bal_duty;
+  assign cmd_vld = bal_vld;
 
   evr_regs #(
       .PHASES(N),
@@ -291,6 +301,11 @@ module evr_top #(
       .cfg_adc_repeat_o(cfg_adc_repeat),
       .cfg_integ_start_o(cfg_integ_start),
       .cfg_installed_o(cfg_installed),
+      .cfg_balance_o(cfg_balance),
+      .cfg_diode_o(cfg_diode),
+      .cfg_bal_limit_o(cfg_bal_limit),
+      .cfg_bal_gain_o(cfg_bal_gain),
+      .cfg_de_o(cfg_de),
       .cfg_kp_o(cfg_kp),
       .cfg_ki_o(cfg_ki),
       .cfg_kd_o(cfg_kd),
@@ -396,6 +411,32 @@ module evr_top #(
       .pid_integ_o(pid_integ)
   );
 
+  evr_bal #(
+      .PHASES(N)
+  ) u_bal (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .cmd_duty_i(pid_duty_s5),
+      .cmd_vld_i(pid_vld_s5),
+      .iph_i(adc_iph),
+      .iph_vld_i(adc_iph_vld),
+      .iph_tag_i(adc_iph_tag),
+      .phase_mask_i(phmgr_mask),
+      .phase_count_i(phmgr_count),
+      .cfg_balance_i(cfg_balance),
+      .cfg_diode_i(cfg_diode),
+      .cfg_bal_limit_i(cfg_bal_limit),
+      .cfg_bal_gain_i(cfg_bal_gain),
+      .cfg_ocp_phase_limit_i(cfg_ocp_phase_limit),
+      .cfg_ocp_neg_i(cfg_ocp_neg),
+      .cfg_de_i(cfg_de),
+      .bal_duty_o(bal_duty),
+      .bal_vld_o(bal_vld),
+      .bal_end_o(bal_end),
+      .bal_off_o(bal_off)
+  );
+
   evr_phmgr #(
       .PHASES(N)
   ) u_phmgr (
@@ -488,6 +529,8 @@ module evr_top #(
       .kill_i(prot_kill),
       .lowside_i(prot_lowside),
       .phase_fault_i(prot_phase_fault),
+      .bal_end_i(bal_end),
+      .bal_off_i(bal_off),
       .pwm_o(pwm_o),
       .pwm_en_o(pwm_en_o),
       .fine_o(fine_o),
