@@ -15,6 +15,8 @@ module evr_dpwm #(
     kill_i,
     lowside_i,
     phase_fault_i,
+    bal_end_i,
+    bal_off_i,
     pwm_o,
     pwm_en_o,
     fine_o,
@@ -43,6 +45,8 @@ module evr_dpwm #(
   input wire kill_i;
   input wire [PHASES-1:0] lowside_i;
   input wire [PHASES-1:0] phase_fault_i;
+  input wire [PHASES-1:0] bal_end_i;
+  input wire [PHASES-1:0] bal_off_i;
   output wire [PHASES-1:0] pwm_o;
   output wire [PHASES-1:0] pwm_en_o;
   output wire [PHASES*EVR_FINE_W-1:0] fine_o;
@@ -128,6 +132,8 @@ module evr_dpwm #(
           .switch_i(switch_i),
           .kill_i(kill_i),
           .lowside_i(lowside_i[k]),
+          .bal_end_i(bal_end_i[k]),
+          .bal_off_i(bal_off_i[k]),
           .pwm_o(pwm_o[k]),
           .pwm_en_o(pwm_en_o[k]),
           .fine_o(fine_o[k*EVR_FINE_W+:EVR_FINE_W])

@@ -16,6 +16,8 @@ module evr_dpwm_ch (
     switch_i,
     kill_i,
     lowside_i,
+    bal_end_i,
+    bal_off_i,
     pwm_o,
     pwm_en_o,
     fine_o
@@ -47,6 +49,8 @@ module evr_dpwm_ch (
   input wire switch_i;
   input wire kill_i;
   input wire lowside_i;
+  input wire bal_end_i;
+  input wire bal_off_i;
   output wire pwm_o;
   output wire pwm_en_o;
   output wire [EVR_FINE_W-1:0] fine_o;
@@ -55,6 +59,7 @@ module evr_dpwm_ch (
   reg active_q;
   reg pending_q;
   reg pwm_q;
+  reg stopping_q;
   reg last_q;
   reg enable_q;
   reg [HIGH_W-1:0] high_count_q;
@@ -65,6 +70,8 @@ module evr_dpwm_ch (
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
+  wire idle;
+  wire [EVR_COARSE_W-1:0] offset_now;
   wire start;
   wire [EVR_COARSE_W-1:0] next_offset;
   wire next_ahead;
@@ -84,6 +91,9 @@ module evr_dpwm_ch (
   wire last_next;
   wire [EVR_FINE_W-1:0] end_fine;
   wire stop_hard;
+  wire go;
+  wire stopping;
+  wire cut;
   wire run;
   wire rise_request;
   wire low_ready;
@@ -99,8 +109,13 @@ module evr_dpwm_ch (
   // period shrinks below its held offset
   assign offset_held = (offset_q >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_q;
   assign offset_new = (offset_i >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_i;
-  assign start = counting_i & (count_i == offset_held);
-  assign next_offset = start ? offset_new : offset_held;
+
+  // with the enable low there is no pulse or period to cut short, so an idle channel follows
+  // the offset input every clock and its first period after activation starts at that offset
+  assign idle = ~enable_q;
+  assign offset_now = idle ? offset_new : offset_held;
+  assign start = counting_i & (count_i == offset_now);
+  assign next_offset = start ? offset_new : offset_now;
   assign next_ahead = next_offset > count_i;
   assign distance = next_offset - count_i + (next_ahead ? {EVR_COARSE_W{1'b0}} : period_i);
   assign window_ok = distance >= window_min_i;
@@ -114,18 +129,24 @@ module evr_dpwm_ch (
   assign fine_on = on_time[EVR_FINE_W-1:0];
   assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
 
+  // soft overrides end a pulse at min-on
+  // a switch-off or tri-state is held for the rest of the pulse, the current limit only while high
+  assign go = switch_i & ~bal_off_i;
+  assign stopping = ~go | stopping_q;
+  assign cut = stopping | bal_end_i;
+
   // trailing edge, decided one clock ahead so that fine_o is ready in the last high clock
   assign high_next = high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
-  assign end_request = (high_next >= coarse_on) | at_limit | ~switch_i;
-  assign end_exact = (high_next == coarse_on) & ~at_limit & switch_i;
+  assign end_request = (high_next >= coarse_on) | at_limit | cut;
+  assign end_exact = (high_next == coarse_on) & ~at_limit & ~cut;
   assign last_next = min_on_met & end_request;
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
   // leading edge
   assign stop_hard = kill_i | fault_i | ~installed_i;
-  assign run = switch_i & mask_i & ~stop_hard;
-  assign rise_request = start ? run : (pending_q & switch_i);
+  assign run = go & mask_i & ~stop_hard;
+  assign rise_request = start ? run : (pending_q & go);
   assign low_ready = low_count_q >= min_off_i;
   assign rise = rise_request & window_ok & low_ready & duty_ok;
 
@@ -133,7 +154,7 @@ module evr_dpwm_ch (
   assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : rise);
   // the low count is zero during a pulse, so a period that starts under it waits as well
   assign pending_next = ~stop_hard & rise_request & window_ok & ~low_ready;
-  assign active_next = ~stop_hard & (start ? run : (active_q & switch_i));
+  assign active_next = ~stop_hard & (start ? run : (active_q & go));
   assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q));
   assign low_count_next = pwm_next ? {EVR_MINTIME_W{1'b0}} :
       pwm_q ? {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1} :
@@ -142,6 +163,7 @@ module evr_dpwm_ch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_q <= 1'b0;
+      stopping_q <= 1'b0;
       last_q <= 1'b0;
       high_count_q <= {HIGH_W{1'b0}};
       low_count_q <= LOW_MAX;
@@ -151,6 +173,7 @@ module evr_dpwm_ch (
       enable_q <= 1'b0;
     end else begin
       pwm_q <= pwm_next;
+      stopping_q <= pwm_next & stopping;
       last_q <= pwm_next & last_next;
       high_count_q <= pwm_next ? high_next : {HIGH_W{1'b0}};
       low_count_q <= low_count_next;
@@ -167,11 +190,17 @@ module evr_dpwm_ch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= {EVR_COARSE_W{1'b0}};
-      dither_acc_q <= {EVR_DITHER_W{1'b0}};
+    end else if (start | idle) begin
+      offset_q <= offset_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dither_acc_q   <= {EVR_DITHER_W{1'b0}};
       dither_carry_q <= 1'b0;
     end else if (start) begin
-      offset_q <= offset_i;
-      dither_acc_q <= dither_sum[EVR_DITHER_W-1:0];
+      dither_acc_q   <= dither_sum[EVR_DITHER_W-1:0];
       dither_carry_q <= dither_sum[EVR_DITHER_W];
     end
   end

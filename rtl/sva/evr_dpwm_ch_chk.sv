@@ -10,6 +10,9 @@ module evr_dpwm_ch_chk #(
     input wire                 lowside_i,
     input wire                 fault_i,
     input wire                 installed_i,
+    input wire                 switch_i,
+    input wire                 bal_end_i,
+    input wire                 bal_off_i,
     input wire [MINTIME_W-1:0] min_on_i,
     input wire [MINTIME_W-1:0] min_off_i
 );
@@ -21,6 +24,7 @@ module evr_dpwm_ch_chk #(
   logic [HIGH_W-1:0] high_run_q;
   logic [ LOW_W-1:0] low_run_q;
   logic              pwm_prev_q;
+  logic              stop_seen_q;
   logic              rise_seen_q;
   logic              stop_prev_q;
   logic [HIGH_W-1:0] min_on_prev_q;
@@ -29,6 +33,9 @@ module evr_dpwm_ch_chk #(
   logic              rose;
   logic              fell_normally;
   logic              phase_off;
+  logic              soft_off;
+  logic              cut;
+  logic              cut_due;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -36,6 +43,7 @@ module evr_dpwm_ch_chk #(
       high_run_q     <= '0;
       low_run_q      <= LOW_MAX;
       pwm_prev_q     <= 1'b0;
+      stop_seen_q    <= 1'b0;
       rise_seen_q    <= 1'b0;
       stop_prev_q    <= 1'b0;
       min_on_prev_q  <= '0;
@@ -45,6 +53,7 @@ module evr_dpwm_ch_chk #(
       high_run_q     <= pwm_o ? high_run_q + 1'b1 : '0;
       low_run_q      <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
       pwm_prev_q     <= pwm_o;
+      stop_seen_q    <= pwm_o & (stop_seen_q | soft_off);
       rise_seen_q    <= start ? 1'b0 : (rise_seen_q | rose);
       stop_prev_q    <= kill_i | fault_i | ~installed_i;
       min_on_prev_q  <= HIGH_W'(min_on_i);
@@ -56,6 +65,9 @@ module evr_dpwm_ch_chk #(
   assign rose = pwm_o & ~pwm_prev_q;
   assign fell_normally = ~pwm_o & pwm_prev_q & ~stop_prev_q;
   assign phase_off = (fault_i | ~installed_i) & ~kill_i;
+  assign soft_off = ~switch_i | bal_off_i;
+  assign cut = soft_off | stop_seen_q | bal_end_i;
+  assign cut_due = cut & pwm_o & (high_run_q + HIGH_W'(2) >= HIGH_W'(min_on_i));
 
   // minimum on-time unless a kill or a phase fault ended the pulse
   a_min_on :
@@ -83,6 +95,18 @@ module evr_dpwm_ch_chk #(
   a_phase_off :
   assert property (@(posedge clk) disable iff (!rst_n) phase_off |=> !pwm_o && !pwm_en_o);
 
+  // switch-off and balance tri-state: no rise, and tri-state once the pulse is over
+  a_soft_no_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_off |=> !rose);
+  a_soft_off :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_off && !pwm_o && !kill_i |=> !pwm_en_o);
+
+  // a pulse cut by the limit, or after a switch-off or tri-state, whose min-on is met has its
+  // last high clock next
+  // a new rise in the second clock is allowed when the pulse had already ended
+  a_cut_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_due |-> ##2 (!pwm_o || !pwm_prev_q));
+
 endmodule
 
 bind evr_dpwm_ch evr_dpwm_ch_chk #(
@@ -97,6 +121,9 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .lowside_i(lowside_i),
     .fault_i(fault_i),
     .installed_i(installed_i),
+    .switch_i(switch_i),
+    .bal_end_i(bal_end_i),
+    .bal_off_i(bal_off_i),
     .min_on_i(min_on_i),
     .min_off_i(min_off_i)
 );

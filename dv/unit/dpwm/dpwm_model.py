@@ -33,6 +33,8 @@ class Inputs:
     kill: bool
     lowside: list
     fault: list
+    bal_end: list
+    bal_off: list
 
 
 @dataclass
@@ -43,6 +45,7 @@ class Channel:
     waiting: bool = False
     high: bool = False
     last: bool = False
+    stopping: str = None
     enable: bool = False
     fine: int = 0
     acc: int = 0
@@ -109,23 +112,25 @@ class DpwmModel:
     def live_offset(self, offset):
         return 0 if offset >= self.period else offset
 
-    def on_target(self, duty, carry, allowed, min_on, switch):
+    def on_target(self, duty, carry, allowed, min_on, cut):
         """Target on-time of a pulse in fine steps."""
-        if not switch:
+        if cut:
             return min_on * FINE_STEPS
         wanted = (duty >> DITHER_BITS) + carry
         return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
 
-    def plan_end(self, ch, duty, carry, clocks_next, distance, min_on, min_off, switch):
+    def plan_end(self, ch, duty, carry, clocks_next, distance, min_on, min_off, cut):
         """Decide whether the clock after this one is the pulse's last high clock.
 
         clocks_next counts the high clocks up to and including the next clock.
         The pulse may stay high up to the clock min_off before the next period
-        start, which is distance clocks after this one.
+        start, which is distance clocks after this one.  cut names the override
+        (switch-off, balance tri-state, current limit) that ends the pulse as
+        soon as its minimum on-time allows, or is None.
         """
         latest_last = self.time + distance - min_off
         allowed = latest_last - ch.rise_time + 1
-        target = self.on_target(duty, carry, allowed, min_on, switch)
+        target = self.on_target(duty, carry, allowed, min_on, cut)
         target_clocks = target // FINE_STEPS
         if clocks_next < target_clocks:
             return
@@ -135,8 +140,8 @@ class DpwmModel:
             self.note("moved_later")
         elif (duty >> DITHER_BITS) < (ch.rise_duty >> DITHER_BITS):
             self.note("moved_earlier")
-        if not switch:
-            self.note("stop_end")
+        if cut:
+            self.note(cut)
         elif target < (duty >> DITHER_BITS) + carry:
             self.note("limit_end")
         elif clocks_next > target_clocks:
@@ -151,7 +156,23 @@ class DpwmModel:
         t = self.time
         duty = self.duty[k]
         hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
-        run = inputs.switch and inputs.mask[k] and not hard
+        go = inputs.switch and not inputs.bal_off[k]
+        run = go and inputs.mask[k] and not hard
+        # a switch-off or tri-state seen during a pulse holds for the rest of it,
+        # the current limit counts only while it is high
+        if not inputs.switch:
+            stopping = "stop_end"
+        elif inputs.bal_off[k]:
+            stopping = "off_end"
+        else:
+            stopping = ch.stopping
+        cut = stopping or ("limit_cut_end" if inputs.bal_end[k] else None)
+
+        # with the enable low the channel follows the offset input
+        if not ch.enable:
+            if ch.offset != inputs.offset[k]:
+                self.note("idle_offset")
+            ch.offset = inputs.offset[k]
         start = self.counting and self.count == self.live_offset(ch.offset)
 
         # next period start, counted in clocks from this one
@@ -176,22 +197,25 @@ class DpwmModel:
                 self.note("kill_end" if inputs.kill else "fault_end")
             ch.high = False
             ch.last = False
+            ch.stopping = None
             ch.waiting = False
             ch.active = False
             ch.enable = bool(inputs.kill and inputs.lowside[k])
             return
 
-        request = run if start else (ch.waiting and inputs.switch)
-        ch.active = run if start else (ch.active and inputs.switch)
+        request = run if start else (ch.waiting and go)
+        ch.active = run if start else (ch.active and go)
 
         if ch.high:
             if ch.last:
                 ch.high = False
                 ch.last = False
+                ch.stopping = None
                 ch.fall_time = t + 1
             else:
                 clocks_next = t + 1 - ch.rise_time + 1
-                self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, inputs.switch)
+                self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, cut)
+                ch.stopping = stopping
             # the rise of a period that starts during the pulse waits for the minimum off-time
             ch.waiting = request and distance - min_off >= min_on
             if start and request:
@@ -214,7 +238,9 @@ class DpwmModel:
                     ch.rise_duty = duty
                     if not start:
                         self.note("late_rise")
-                    self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, inputs.switch)
+                    if cut:
+                        self.note("rise_under_limit")
+                    self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, cut)
             elif request:
                 self.note("skip_window")
 

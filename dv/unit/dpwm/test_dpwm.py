@@ -86,6 +86,8 @@ class Bench:
             kill=False,
             lowside=[False] * PHASES,
             fault=[False] * PHASES,
+            bal_end=[False] * PHASES,
+            bal_off=[False] * PHASES,
         )
         self.driven = {}
         self.pulses = [[] for _ in range(PHASES)]
@@ -93,6 +95,7 @@ class Bench:
         self.previous_pwm = 0
         self.previous_fine = 0
         self.checked_fine = 0
+        self.trace = []
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
 
     def drive(self):
@@ -110,6 +113,8 @@ class Bench:
             "kill_i": int(inp.kill),
             "lowside_i": pack(inp.lowside, 1),
             "phase_fault_i": pack(inp.fault, 1),
+            "bal_end_i": pack(inp.bal_end, 1),
+            "bal_off_i": pack(inp.bal_off, 1),
         }
         for name, value in values.items():
             if self.driven.get(name) != value:
@@ -142,6 +147,7 @@ class Bench:
                 assert seen == want, f"{where}: fine_o[{k}] {seen} in the last high clock, expected {want}"
                 self.checked_fine += 1
         self.measure(pwm, fine)
+        self.trace.append((pwm, enable))
 
     def measure(self, pwm, fine):
         for k in range(PHASES):
@@ -191,6 +197,7 @@ class Bench:
         self.previous_pwm = 0
         self.open_pulse = [None] * PHASES
         self.pulses = [[] for _ in range(PHASES)]
+        self.trace = []
 
     async def start(self, clocks=3):
         self.dut.rst_n.value = 0
@@ -201,6 +208,25 @@ class Bench:
     def load(self, duty):
         self.inputs.duty = [value & DUTY_MASK for value in duty]
         self.inputs.load = True
+
+    def rises(self, k):
+        """Rise clocks of channel k, the pulse still high included."""
+        rises = [pulse.rise for pulse in self.pulses[k]]
+        if self.open_pulse[k] is not None:
+            rises.append(self.open_pulse[k].rise)
+        return rises
+
+    def enable_at(self, k, clock):
+        return (self.trace[clock][1] >> k) & 1
+
+    async def run_until(self, names, limit, stimulus=None):
+        """Runs on, a few periods at a time and at most limit clocks, until the
+        model has seen every named event, then requires them."""
+        clocks = 0
+        while clocks < limit and any(self.model.events.get(name, 0) == 0 for name in names):
+            await self.run(8 * 416, stimulus)
+            clocks += 8 * 416
+        self.require(names)
 
     def require(self, names):
         events = self.model.events
@@ -483,10 +509,20 @@ async def test_random_traffic(dut):
     """Everything at once on one seed."""
     bench = Bench(dut, 8)
     await bench.start()
+    # the balance inputs draw from their own generator and leave the main sequence unchanged
+    balance_rng = random.Random(80)
 
     def stimulus(b):
         inp = b.inputs
         rng = b.rng
+        for k in range(PHASES):
+            if inp.bal_end[k] or inp.bal_off[k]:
+                if balance_rng.random() < 1 / 8:
+                    inp.bal_end[k] = inp.bal_off[k] = False
+            elif balance_rng.random() < 1 / 2000:
+                inp.bal_end[k] = True
+            elif balance_rng.random() < 1 / 3000:
+                inp.bal_off[k] = True
         if rng.random() < 1 / 16:
             b.load([random_duty(rng, max(inp.period, 32), max(inp.min_on, 1), max(inp.min_off, 1)) for _ in range(PHASES)])
         if rng.random() < 1 / 1500:
@@ -512,8 +548,10 @@ async def test_random_traffic(dut):
             inp.min_on = rng.choice([5, 10, 20])
             inp.min_off = rng.choice([5, 10, 20])
 
+    # the override mix leaves few pulses per channel, so the run goes on, up to four times
+    # its length, until every listed case has come up
     await bench.run(STRETCH * 80 * 416, stimulus)
-    bench.require(
+    await bench.run_until(
         [
             "duty_end",
             "late_end",
@@ -525,7 +563,11 @@ async def test_random_traffic(dut):
             "stop_end",
             "kill_end",
             "fault_end",
-        ]
+            "limit_cut_end",
+            "off_end",
+        ],
+        3 * STRETCH * 80 * 416,
+        stimulus,
     )
 
 
@@ -549,3 +591,266 @@ async def test_reset_mid_traffic(dut):
         bench.inputs.offset = slot_offsets(bench.inputs.period)
         bench.load([(50 << 7) | (round_index << 2)] * PHASES)
         await bench.run(3 * 416, stimulus)
+
+
+def counter_at(clock, period):
+    """Counter value in a clock after reset release, for a period that never changes."""
+    return (clock - 1) % period
+
+
+def first_start(offset, period, since):
+    """First clock from since on in which the counter equals offset."""
+    clock = max(since, 1)
+    while counter_at(clock, period) != offset:
+        clock += 1
+    return clock
+
+
+@cocotb.test()
+async def test_enable_with_interleaved_offsets(dut):
+    """Switching starts with the interleave offsets in place: each channel's first
+    rise comes at its own offset, and its rises are one period apart."""
+    period = 416
+    bench = Bench(dut, 11)
+    duty = [(90 << 7) | (k << 2) for k in range(PHASES)]
+
+    # clock in which switch_i is first high, and when the offsets arrive:
+    # before reset release, while switching is off, or with the switch itself
+    cases = [
+        (0, "reset"),
+        (1, "reset"),
+        (2, "with"),
+        (53, "reset"),
+        (54, "before"),
+        (300, "with"),
+        (417, "before"),
+        (600, "reset"),
+        (803, "with"),
+    ]
+    for index, (switch_clock, arrival) in enumerate(cases):
+        order = list(range(PHASES))
+        if index % 2:
+            bench.rng.shuffle(order)
+        offsets = slot_offsets(period, order)
+        bench.inputs.switch = switch_clock == 0
+        bench.inputs.offset = list(offsets) if arrival == "reset" else [0] * PHASES
+        await bench.start()
+        bench.load(duty)
+        while bench.time < switch_clock:
+            if arrival == "before" and bench.time == switch_clock // 2:
+                bench.inputs.offset = list(offsets)
+            await bench.clock()
+        bench.inputs.offset = list(offsets)
+        bench.inputs.switch = True
+        await bench.run(5 * period)
+
+        for k in range(PHASES):
+            rises = bench.rises(k)
+            where = f"switch at clock {switch_clock}, offsets {arrival}, channel {k} (offset {offsets[k]})"
+            start = first_start(offsets[k], period, switch_clock)
+            wanted = (bench.time - 1 - (start + 1)) // period + 1
+            assert rises, f"{where}: no pulse"
+            assert rises[0] == start + 1, f"{where}: first rise at clock {rises[0]}, expected {start + 1}"
+            gaps = [after - before for before, after in zip(rises, rises[1:])]
+            assert all(gap == period for gap in gaps), f"{where}: rise spacing {gaps}"
+            assert len(rises) == wanted, f"{where}: {len(rises)} rises, expected {wanted}"
+            enabled = [clock for clock in range(start + 1) if bench.enable_at(k, clock)]
+            assert not enabled, f"{where}: pwm_en_o high at clocks {enabled[:4]} before the first period"
+
+    # switching stops, the slots move while every phase is tri-stated, and switching resumes
+    offsets = slot_offsets(period, list(reversed(range(PHASES))))
+    bench.inputs.switch = False
+    await bench.run(period)
+    bench.inputs.offset = list(offsets)
+    await bench.run(period + 77)
+    resume = bench.time
+    bench.inputs.switch = True
+    await bench.run(4 * period)
+    for k in range(PHASES):
+        where = f"switch resumed at clock {resume}, channel {k} (offset {offsets[k]})"
+        rises = [rise for rise in bench.rises(k) if rise > resume - period]
+        start = first_start(offsets[k], period, resume)
+        assert rises and rises[0] == start + 1, f"{where}: rises {rises[:2]}, expected the first at {start + 1}"
+        assert all(after - before == period for before, after in zip(rises, rises[1:])), f"{where}: rises {rises}"
+
+
+def cut_pulse(delay, coarse, fine, min_on, held):
+    """Clocks and fine code of a pulse without dither carry whose override is
+    high for one clock, delay clocks after its first high clock.  A held
+    override (switch-off, tri-state) counts for the rest of the pulse, and the
+    current limit only in that clock."""
+    if delay + 1 >= coarse:
+        return coarse, fine
+    if delay + 2 < min_on and not held:
+        return coarse, fine
+    return max(delay + 2, min_on), 0
+
+
+class OneClockOverride:
+    """Raises one override input of each channel for one clock, a set number of
+    clocks after the first rise seen from the clock the round begins."""
+
+    def __init__(self, bench, name, plan):
+        self.name = name
+        self.plan = plan
+        self.begin = bench.time
+        self.rise = [None] * PHASES
+
+    def __call__(self, b):
+        values = getattr(b.inputs, self.name)
+        for k in range(PHASES):
+            pulse = b.open_pulse[k]
+            if self.rise[k] is None and pulse is not None and pulse.rise >= self.begin:
+                self.rise[k] = pulse.rise
+            values[k] = self.rise[k] is not None and b.time - self.rise[k] == self.plan[k]
+
+    def pulse_and_next(self, bench, k):
+        index = next(i for i, pulse in enumerate(bench.pulses[k]) if pulse.rise == self.rise[k])
+        return bench.pulses[k][index], bench.pulses[k][index + 1]
+
+
+@cocotb.test()
+async def test_current_limit(dut):
+    """The cycle-by-cycle limit ends a pulse at the next clock, never before the
+    minimum on-time, and a pulse that starts under it lasts exactly MIN_ON.  A
+    limit that is gone before the minimum on-time leaves the pulse alone."""
+    period, min_on = 416, 10
+    coarse, fine = 150, 20
+    word = (coarse << 7) | (fine << 2)
+    delays = [0, 3, min_on - 3, min_on - 2, min_on - 1, 40, coarse - 2, coarse - 1]
+    bench = Bench(dut, 12)
+    await bench.start()
+    bench.load([word] * PHASES)
+    await bench.run(2 * period)
+
+    # one clock of limit at a different point of each channel's pulse
+    for shift in range(2):
+        plan = [delays[(k + shift * PHASES) % len(delays)] for k in range(PHASES)]
+        override = OneClockOverride(bench, "bal_end", plan)
+        await bench.run(period + max(delays) + 2, override)
+        bench.inputs.bal_end = [False] * PHASES
+        await bench.run(period)
+        for k in range(PHASES):
+            cut, after = override.pulse_and_next(bench, k)
+            want = cut_pulse(plan[k], coarse, fine, min_on, held=False)
+            assert (cut.clocks, cut.fine) == want, (
+                f"channel {k}: limit {plan[k]} clocks into the pulse gave {cut.clocks} clocks, fine {cut.fine}, "
+                f"expected {want}"
+            )
+            assert (after.clocks, after.fine) == (coarse, fine), f"channel {k}: pulse after the limit {after.clocks}"
+            assert after.rise - cut.rise == period, f"channel {k}: rises {cut.rise}, {after.rise}"
+
+    # a limit held high: every pulse still starts at its offset and lasts MIN_ON
+    marks = [len(bench.pulses[k]) for k in range(PHASES)]
+    bench.inputs.bal_end = [True] * PHASES
+    await bench.run(4 * period)
+    bench.inputs.bal_end = [False] * PHASES
+    await bench.run(2 * period)
+    for k in range(PHASES):
+        held = [(p.clocks, p.fine) for p in bench.pulses[k][marks[k] + 1 : marks[k] + 4]]
+        assert held == [(min_on, 0)] * 3, f"channel {k}: pulses under the limit {held}"
+        last = bench.pulses[k][-1]
+        assert (last.clocks, last.fine) == (coarse, fine), f"channel {k}: pulse after release {last.clocks}"
+        rises = bench.rises(k)[marks[k] :]
+        assert all(after - before == period for before, after in zip(rises, rises[1:])), f"channel {k}: rises {rises}"
+    bench.require(["limit_cut_end", "rise_under_limit"])
+
+
+@cocotb.test()
+async def test_balance_tristate(dut):
+    """The balance tri-state ends a pulse as switch-off does and keeps the phase
+    tri-stated until its next period start, where it switches again."""
+    period, min_on = 416, 10
+    coarse, fine = 150, 20
+    word = (coarse << 7) | (fine << 2)
+    delays = [0, 4, min_on - 2, min_on - 1, 60, coarse - 2, coarse - 1, 200]
+    offsets = slot_offsets(period)
+    bench = Bench(dut, 13)
+    await bench.start()
+    bench.load([word] * PHASES)
+    await bench.run(2 * period)
+
+    # one clock of tri-state during or after each channel's pulse
+    for shift in range(2):
+        plan = [delays[(k + shift * PHASES) % len(delays)] for k in range(PHASES)]
+        override = OneClockOverride(bench, "bal_off", plan)
+        await bench.run(period + max(delays) + 2, override)
+        bench.inputs.bal_off = [False] * PHASES
+        await bench.run(period)
+        for k in range(PHASES):
+            cut, after = override.pulse_and_next(bench, k)
+            where = f"channel {k}, tri-state {plan[k]} clocks after the rise"
+            want = cut_pulse(plan[k], coarse, fine, min_on, held=True)
+            assert (cut.clocks, cut.fine) == want, f"{where}: {cut.clocks} clocks, fine {cut.fine}, expected {want}"
+            start = after.rise - 1
+            assert counter_at(start, period) == offsets[k], f"{where}: next rise at clock {after.rise}"
+            assert after.rise - cut.rise == period and (after.clocks, after.fine) == (coarse, fine)
+
+            # enable: one clock past the fall, then low through the next start clock
+            fall = cut.rise + cut.clocks
+            low_from = max(fall + 1, cut.rise + plan[k] + 1)
+            clocks = range(cut.rise, after.rise + 1)
+            enable = [bench.enable_at(k, clock) for clock in clocks]
+            wanted = [int(clock < low_from or clock > start) for clock in clocks]
+            assert enable == wanted, f"{where}: pwm_en_o from clock {cut.rise} differs from the rule"
+
+    # tri-state in the start clock: no pulse and no enable for that period
+    begin = bench.time
+    starts = [first_start(offsets[k], period, begin) for k in range(PHASES)]
+
+    def at_start(b):
+        for k in range(PHASES):
+            b.inputs.bal_off[k] = b.time == starts[k]
+
+    await bench.run(period, at_start)
+    bench.inputs.bal_off = [False] * PHASES
+    await bench.run(2 * period)
+    for k in range(PHASES):
+        rises = bench.rises(k)
+        skipped = starts[k] + 1
+        assert skipped not in rises and skipped - period in rises, f"channel {k}: rises {rises[-4:]}"
+        assert skipped + period in rises, f"channel {k}: no rise one period after the skipped one"
+        enabled = [clock for clock in range(skipped, skipped + period) if bench.enable_at(k, clock)]
+        assert not enabled, f"channel {k}: pwm_en_o high at clocks {enabled[:4]} in the skipped period"
+    bench.require(["off_end"])
+
+
+@cocotb.test()
+async def test_balance_random(dut):
+    """Current limits and tri-states from the balance stage at random, with the
+    other inputs moving as well."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    bench.load([(120 << 7) | (5 << 2) | 1] * PHASES)
+
+    def stimulus(b):
+        inp = b.inputs
+        rng = b.rng
+        for k in range(PHASES):
+            if inp.bal_end[k]:
+                inp.bal_end[k] = rng.random() >= 1 / 6
+            elif rng.random() < 1 / 250:
+                inp.bal_end[k] = True
+            if inp.bal_off[k]:
+                inp.bal_off[k] = rng.random() >= 1 / 20
+            elif rng.random() < 1 / 600:
+                inp.bal_off[k] = True
+        if rng.random() < 1 / 16:
+            b.load([random_duty(rng, max(inp.period, 32), max(inp.min_on, 1), max(inp.min_off, 1)) for _ in range(PHASES)])
+        if rng.random() < 1 / 500:
+            k = rng.randrange(PHASES)
+            inp.mask[k] = not inp.mask[k]
+        if rng.random() < 1 / 1200:
+            order = list(range(PHASES))
+            rng.shuffle(order)
+            inp.offset = slot_offsets(max(inp.period, 32), order)
+        if rng.random() < 1 / 2000:
+            inp.period = rng.choice([416, 352, 256, 120])
+        if rng.random() < 1 / 3000:
+            inp.switch = not inp.switch
+        if rng.random() < 1 / 2500:
+            inp.min_on = rng.choice([3, 10, 20])
+            inp.min_off = rng.choice([3, 10, 20])
+
+    await bench.run(STRETCH * 60 * 416, stimulus)
+    bench.require(["limit_cut_end", "off_end", "rise_under_limit", "idle_offset", "duty_end", "min_on_end", "skip_duty"])
