@@ -652,9 +652,9 @@ PWM timing
 
 A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
-An active channel takes a new offset only at its period start. A channel that
-is not active and has no pulse in progress tracks the offset every clock, so
-its first period after activation starts at its own offset. An offset at or
+A channel takes a new offset only at its period start while ``pwm_en_o`` is
+high. While ``pwm_en_o`` is low it takes the offset input every clock, so its
+first period after activation starts at its own offset. An offset at or
 above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
 the first clock loads P and the counter starts at 0 in the next one.
 
@@ -681,8 +681,19 @@ extension is driven. When switching stops, or a balance-stage tri-state
 arrives, the channel becomes inactive at once, a pulse in progress ends at
 the later of the next clock and MIN_ON clocks high with fine code 0, and
 ``pwm_en_o`` falls one clock after ``pwm_o``. The channel stays inactive until
-its next period start. A kill or a phase fault leaves the channel inactive
-for the rest of its period. ``dpwm_load`` is the command strobe delayed by
+its next period start, even if the cause goes away sooner, and it is active
+again there if switching is allowed and the tri-state flag is low in that
+clock. A kill or a phase fault leaves the channel inactive for the rest of
+its period.
+
+The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
+a pulse, makes clock n + 1 the last high clock if that is at least the
+MIN_ON-th, and the pulse ends with fine code 0. If the flag falls before
+MIN_ON the pulse runs to its normal end. The flag does not suppress a rise,
+so a pulse that starts while it is high lasts exactly MIN_ON. A flag or a
+switch-off that arrives in a pulse's last high clock, which is already
+decided, changes neither that pulse nor its fine code. With both balance
+flags high the tri-state flag rules. ``dpwm_load`` is the command strobe delayed by
 one clock.
 
 Phase manager
