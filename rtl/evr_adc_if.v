@@ -201,12 +201,22 @@ module evr_adc_if #(
   wire vin_expire;
   wire temp_take;
   wire temp_expire;
-  wire [EVR_TAG_W-1:0] iph_head;
+  wire [EVR_TAG_W-1:0] iph_oldest;
+  wire [EVR_TAG_W-1:0] iph_second;
+  wire iph_second_pending;
   wire iph_take;
   wire iph_expire;
+  wire iph_match;
+  wire iph_lost;
 
-  assign timeout = (cfg_timeout_i < TIMEOUT_MIN) ? TIMEOUT_MIN : cfg_timeout_i;
+  assign timeout   = (cfg_timeout_i < TIMEOUT_MIN) ? TIMEOUT_MIN : cfg_timeout_i;
 
+  // a current tag that skips the oldest start marks that conversion as lost
+  assign iph_match = (adc_iph_tag_i == iph_oldest);
+  assign iph_lost  = iph_take & ~iph_match & iph_second_pending & (adc_iph_tag_i == iph_second);
+
+  // frame results are never skipped, and vin and temperature carry no payload
+  /* verilator lint_off PINCONNECTEMPTY */
   evr_adc_if_track #(
       .PTR_W (FRAME_PTR_W),
       .TIME_W(EVR_TIMEOUT_W),
@@ -219,7 +229,10 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i({frame_seq_q, dac_code_i}),
       .valid_i(adc_err_valid_i),
+      .lost_i(1'b0),
       .head_data_o(err_head),
+      .second_data_o(),
+      .second_pending_o(),
       .accept_o(err_take),
       .expire_o(err_expire)
   );
@@ -236,13 +249,14 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(frame_seq_q),
       .valid_i(adc_vout_valid_i),
+      .lost_i(1'b0),
       .head_data_o(vout_head),
+      .second_data_o(),
+      .second_pending_o(),
       .accept_o(vout_take),
       .expire_o(vout_expire)
   );
 
-  // vin and temperature results carry no payload
-  /* verilator lint_off PINCONNECTEMPTY */
   evr_adc_if_track #(
       .PTR_W (FRAME_PTR_W),
       .TIME_W(EVR_TIMEOUT_W),
@@ -255,7 +269,10 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(1'b0),
       .valid_i(adc_vin_valid_i),
+      .lost_i(1'b0),
       .head_data_o(),
+      .second_data_o(),
+      .second_pending_o(),
       .accept_o(vin_take),
       .expire_o(vin_expire)
   );
@@ -272,7 +289,10 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(1'b0),
       .valid_i(adc_temp_valid_i),
+      .lost_i(1'b0),
       .head_data_o(),
+      .second_data_o(),
+      .second_pending_o(),
       .accept_o(temp_take),
       .expire_o(temp_expire)
   );
@@ -290,7 +310,10 @@ module evr_adc_if #(
       .push_i(iph_start_q),
       .push_data_i(iph_sel_q),
       .valid_i(adc_iph_valid_i),
-      .head_data_o(iph_head),
+      .lost_i(iph_lost),
+      .head_data_o(iph_oldest),
+      .second_data_o(iph_second),
+      .second_pending_o(iph_second_pending),
       .accept_o(iph_take),
       .expire_o(iph_expire)
   );
@@ -392,7 +415,7 @@ module evr_adc_if #(
   assign adc_temp_vld_o = temp_vld_q;
 
   // phase currents, checked against the requested channel
-  wire iph_match;
+  wire [EVR_TAG_W-1:0] iph_head;
   wire iph_accept;
   wire iph_mismatch;
 
@@ -408,8 +431,9 @@ module evr_adc_if #(
   reg tag_bad_s1_q;
   reg tag_good_s1_q;
 
-  assign iph_match = (adc_iph_tag_i == iph_head);
-  assign iph_accept = iph_take & iph_match;
+  // the start that a taken sample answers
+  assign iph_head = iph_match ? iph_oldest : iph_second;
+  assign iph_accept = iph_take & (iph_match | iph_lost);
   assign iph_mismatch = iph_take & ~iph_match;
 
   always @(*) begin
@@ -488,6 +512,8 @@ module evr_adc_if #(
   assign adc_itot_o = itot_q;
 
   // tag mismatch count
+  // a lost start sets both flags, so it counts as one more mismatch against the
+  // limit and the sample taken after it then clears the count
   reg [EVR_COUNT_W-1:0] tag_count_q;
   wire [EVR_COUNT_W-1:0] tag_limit;
   wire [EVR_COUNT_W:0] tag_count_inc;

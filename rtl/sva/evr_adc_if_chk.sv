@@ -18,6 +18,10 @@ module evr_adc_if_chk #(
     input wire              adc_vin_valid_i,
     input wire              adc_temp_valid_i,
     input wire              adc_iph_valid_i,
+    input wire [       2:0] adc_iph_tag_i,
+    input wire              iph_take,
+    input wire              iph_match,
+    input wire              iph_lost,
     input wire              adc_upd_o,
     input wire              adc_upd_s0_o,
     input wire [       8:0] adc_err_s0_o,
@@ -109,6 +113,29 @@ module evr_adc_if_chk #(
   a_iph_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n) adc_iph_vld_o |-> adc_iph_tag_o <= LAST_PHASE);
 
+  // an accepted sample carries its own tag, whichever start it answered
+  a_iph_tag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) adc_iph_vld_o |-> adc_iph_tag_o == $past(
+      adc_iph_tag_i
+  ));
+
+  a_iph_match_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && iph_match) |=> adc_iph_vld_o);
+
+  a_iph_match_no_warn :
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && iph_match) |-> ##2 !adc_warn_o[7]);
+
+  // a lost start is one mismatch, and its successor's sample is still taken
+  a_iph_lost_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_lost |=> adc_iph_vld_o);
+
+  a_iph_lost_warns :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_lost |-> ##2 adc_warn_o[7]);
+
+  a_iph_neither_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && !iph_match && !iph_lost) |=>
+      !adc_iph_vld_o ##1 adc_warn_o[7]);
+
   // events
   a_tag_cause_with_warn :
   assert property (@(posedge clk) disable iff (!rst_n) adc_cause_o[5] |-> adc_warn_o[7]);
@@ -149,6 +176,10 @@ bind evr_adc_if evr_adc_if_chk #(
     .adc_vin_valid_i(adc_vin_valid_i),
     .adc_temp_valid_i(adc_temp_valid_i),
     .adc_iph_valid_i(adc_iph_valid_i),
+    .adc_iph_tag_i(adc_iph_tag_i),
+    .iph_take(iph_take),
+    .iph_match(iph_match),
+    .iph_lost(iph_lost),
     .adc_upd_o(adc_upd_o),
     .adc_upd_s0_o(adc_upd_s0_o),
     .adc_err_s0_o(adc_err_s0_o),

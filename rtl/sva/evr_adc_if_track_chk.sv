@@ -6,8 +6,11 @@ module evr_adc_if_track_chk #(
     input wire              rst_n,
     input wire              push_i,
     input wire              valid_i,
+    input wire              lost_i,
     input wire              pending,
+    input wire              second_pending_o,
     input wire              pop,
+    input wire              pop_two,
     input wire              accept_o,
     input wire              expire_o,
     input wire [TIME_W-1:0] head_age,
@@ -17,6 +20,8 @@ module evr_adc_if_track_chk #(
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
+  localparam [PTR_W:0] ONE = 1;
+  localparam [PTR_W:0] TWO = 2;
 
   // no start is lost to a full tracker
   a_no_overflow :
@@ -38,11 +43,37 @@ module evr_adc_if_track_chk #(
   a_expire_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> !valid_i && !accept_o);
 
-  // every start is answered or expired
+  // a lost start is dropped only together with a result for the start after it
+  a_lost_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_i |-> accept_o && second_pending_o);
+
+  a_pop_two_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_two |-> count_q >= TWO);
+
+  a_second_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) second_pending_o == (count_q > ONE));
+
+  // every start is answered, dropped as lost or expired
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) (push_i && !pop) |=> count_q == $past(
       count_q
   ) + 1'b1);
+
+  a_count_pop_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop && !pop_two && !push_i) |=>
+      count_q == $past(
+      count_q
+  ) - 1'b1);
+
+  a_count_pop_two :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop_two && !push_i) |=> count_q == $past(
+      count_q
+  ) - TWO);
+
+  a_count_push_pop_two :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop_two && push_i) |=> count_q == $past(
+      count_q
+  ) - 1'b1);
 
 endmodule
 
@@ -54,8 +85,11 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .rst_n(rst_n),
     .push_i(push_i),
     .valid_i(valid_i),
+    .lost_i(lost_i),
     .pending(pending),
+    .second_pending_o(second_pending_o),
     .pop(pop),
+    .pop_two(pop_two),
     .accept_o(accept_o),
     .expire_o(expire_o),
     .head_age(head_age),

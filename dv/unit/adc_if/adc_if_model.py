@@ -124,6 +124,8 @@ class AdcIfModel:
         self.runs = {name: RepeatRun() for name in FRAME_ADCS}
         self.iph_runs = [RepeatRun() for _ in range(phases)]
         self.tag_count = 0
+        self.lost = 0
+        self.discarded = 0
         self.xchk_count = 0
         self.frames = {}
         self.actions = {}
@@ -187,14 +189,22 @@ class AdcIfModel:
                 queue.popleft()
                 cause |= 1 << TIMEOUT_CAUSE[name]
 
-        # current results, in order, checked against the requested channel
+        # current results, in order, checked against the requested channel. A tag
+        # that skips the oldest start and names the second-oldest marks the oldest
+        # as lost, and the sample answers the second-oldest.
         queue = self.outstanding["iph"]
         if i.iph_valid and queue:
             start = queue.popleft()
             if i.iph_tag == start["channel"]:
                 self.capture_iph(start["channel"], signed(i.iph_code, 10), n)
                 self.schedule(n + 1, lambda inputs: self.tag_result(False, inputs))
+            elif queue and i.iph_tag == queue[0]["channel"]:
+                start = queue.popleft()
+                self.capture_iph(start["channel"], signed(i.iph_code, 10), n)
+                self.lost += 1
+                self.schedule(n + 1, lambda inputs: self.tag_result(True, inputs, answered=True))
             else:
+                self.discarded += 1
                 self.schedule(n + 1, lambda inputs: self.tag_result(True, inputs))
         elif queue and n - queue[0]["edge"] >= timeout:
             queue.popleft()
@@ -287,14 +297,16 @@ class AdcIfModel:
         if rail:
             self.event_warn |= 1 << rail_warn
 
-    def tag_result(self, bad, inputs):
-        if not bad:
-            self.tag_count = 0
-            return
-        self.event_warn |= 1 << WARN_TAG
-        self.tag_count += 1
-        if self.tag_count >= at_least_one(inputs.tag_limit):
-            self.event_cause |= 1 << CAUSE_TAG
+    def tag_result(self, bad, inputs, answered=False):
+        """One tag check. A lost start is a mismatch, and the sample that answered
+        the start after it is then a match that clears the count."""
+        if bad:
+            self.event_warn |= 1 << WARN_TAG
+            self.tag_count += 1
+            if self.tag_count >= at_least_one(inputs.tag_limit):
+                self.event_cause |= 1 << CAUSE_TAG
+                self.tag_count = 0
+        if answered or not bad:
             self.tag_count = 0
 
     # cross-check of the error code against dac minus vout

@@ -24,6 +24,7 @@ from adc_if_model import (
 )
 
 CLOCK_NS = 3
+IPH_LATENCY = 3
 
 
 def bench_parameters():
@@ -59,7 +60,12 @@ class Converter:
         self.drop = 0.0
         self.late = 0.0
         self.tag_error = 0.0
+        self.tag_offset = 0
         self.unsolicited = 0.0
+        self.lose = 0
+        self.wrong_tag = None
+        self.lost_edges = []
+        self.wrong_edges = []
         self.returns = {}
         self.last_return = 0
 
@@ -68,6 +74,12 @@ class Converter:
         self.last_return = 0
 
     def start(self, edge, code, tag=0):
+        """The next lose starts are left unanswered, and wrong_tag, when set,
+        maps the requested channel to the tag of the next answer."""
+        if self.lose:
+            self.lose -= 1
+            self.lost_edges.append(edge)
+            return
         if random.random() < self.drop:
             return
         if random.random() < self.late:
@@ -78,6 +90,11 @@ class Converter:
         self.last_return = due
         if random.random() < self.tag_error:
             tag = (tag + random.randint(1, 7)) % 8
+        tag = (tag + self.tag_offset) % 8
+        if self.wrong_tag is not None:
+            tag = self.wrong_tag(tag)
+            self.wrong_tag = None
+            self.wrong_edges.append(due)
         self.returns[due] = (code, tag)
 
     def result(self, edge):
@@ -100,7 +117,7 @@ class Bench:
             "vout": Converter("vout", lambda: 4, 0, 4095),
             "vin": Converter("vin", lambda: 4, 0, 1023),
             "temp": Converter("temp", lambda: 4, 0, 1023),
-            "iph": Converter("iph", lambda: 3, -512, 511),
+            "iph": Converter("iph", lambda: IPH_LATENCY, -512, 511),
         }
         self.vout_level = 1500.0
         self.vin_level = 600
@@ -114,6 +131,8 @@ class Bench:
         self.regulate_rate = 0.0
         self.cause_log = []
         self.warn_log = []
+        self.iph_returns = []
+        self.iph_accepted = []
         self.release = False
 
     async def start(self):
@@ -247,6 +266,8 @@ class Bench:
             seen = (packed >> (10 * phase)) & 0x3FF
             value = model.iph[phase] & 0x3FF
             assert seen == value, f"adc_iph_o phase {phase} = {seen:#x}, expected {value:#x} {where}"
+        if read(dut.adc_iph_vld_o):
+            self.iph_accepted.append((self.edge, read(dut.adc_iph_tag_o)))
         if model.cause:
             self.cause_log.append((self.edge, model.cause))
         if model.warn:
@@ -269,6 +290,8 @@ class Bench:
             await ReadOnly()
             upd = read(self.dut.adc_upd_o)
             assert upd == self.model.upd(inputs), f"adc_upd_o = {upd} before edge {self.edge + 1}"
+            if inputs.iph_valid:
+                self.iph_returns.append((self.edge + 1, inputs.iph_tag))
             await RisingEdge(self.dut.clk)
             self.model.edge(inputs)
             self.edge += 1
@@ -378,14 +401,138 @@ async def test_tag_mismatch(dut):
         bench.inputs.tag_limit = limit
         bench.cause_log.clear()
         bench.warn_log.clear()
-        bench.adcs["iph"].tag_error = 1.0
+        # a tag four phases on names neither of the two oldest starts, so every
+        # sample is a plain mismatch
+        bench.adcs["iph"].tag_offset = 4
         await bench.run(max(limit, 1) * 2 + 1)
-        bench.adcs["iph"].tag_error = 0.0
+        bench.adcs["iph"].tag_offset = 0
         await bench.run(12)
         assert causes(bench.cause_log, CAUSE_TAG), f"limit {limit}: no tag cause"
         assert causes(bench.warn_log, WARN_TAG)
     bench.adcs["iph"].tag_error = 0.3
     await bench.run(60 * FRAME_LEN)
+
+
+def tag_events(bench, mark):
+    """Tag warnings, tag causes and current timeouts seen after edge mark."""
+    warned = [edge for edge in causes(bench.warn_log, WARN_TAG) if edge > mark]
+    faults = [edge for edge in causes(bench.cause_log, CAUSE_TAG) if edge > mark]
+    timeouts = [edge for edge in causes(bench.cause_log, CAUSE_IPH_TMO) if edge > mark]
+    return warned, faults, timeouts
+
+
+def taken_after(bench, mark, skip=()):
+    """Current returns after edge mark, less those in skip, and the samples taken.
+
+    A sample is taken in the clock after the edge that samples its valid strobe,
+    with its own tag, so both lists hold (edge, tag) pairs on the same edges.
+    """
+    returned = [(edge, tag) for edge, tag in bench.iph_returns if edge > mark and edge not in skip]
+    taken = [(edge, tag) for edge, tag in bench.iph_accepted if edge > mark]
+    return returned, taken
+
+
+@cocotb.test()
+async def test_lost_conversion(dut):
+    """One unanswered current start: one tag warning, no timeout, later samples taken."""
+    random.seed(414)
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.regulate = 0
+    await bench.run(4 * FRAME_LEN)
+    adc = bench.adcs["iph"]
+    for limit in (4, 2, 1, 0, 15):
+        bench.inputs.tag_limit = limit
+        await bench.run(random.randrange(2, 2 * FRAME_LEN))
+        mark = bench.edge
+        adc.lose = 1
+        await bench.run(3 * FRAME_LEN)
+        lost = adc.lost_edges[-1] + IPH_LATENCY
+        returned, taken = taken_after(bench, lost)
+        warned, faults, timeouts = tag_events(bench, mark)
+        # the next start answers two clocks after the lost one and names the second-oldest start
+        assert returned[0][0] == lost + 2
+        assert warned == [returned[0][0] + 1], f"limit {limit}: tag warnings at {warned}, returns {returned[:2]}"
+        assert len(faults) == (1 if max(limit, 1) == 1 else 0), f"limit {limit}: TAG cause at {faults}"
+        assert not timeouts, f"limit {limit}: the lost start timed out at {timeouts}"
+        assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
+    assert not causes(bench.cause_log, CAUSE_IPH_TMO)
+
+
+@cocotb.test()
+async def test_two_lost_conversions(dut):
+    """Two unanswered current starts in a row, with a timeout that expires the first
+    of them before the next sample and with the reset timeout."""
+    random.seed(424)
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.regulate = 0
+    await bench.run(4 * FRAME_LEN)
+    adc = bench.adcs["iph"]
+
+    # timeout 6 is the current latency plus 3: the first lost start expires one
+    # clock before the next sample, which then skips the second lost start
+    bench.inputs.timeout = 6
+    await bench.run(2 * FRAME_LEN + random.randrange(8))
+    mark = bench.edge
+    adc.lose = 2
+    await bench.run(3 * FRAME_LEN)
+    first, second = adc.lost_edges[-2:]
+    assert second - first == 2
+    returned, taken = taken_after(bench, second + IPH_LATENCY)
+    warned, faults, timeouts = tag_events(bench, mark)
+    assert timeouts == [first + 6], f"timeouts at {timeouts}, first lost start at {first}"
+    assert warned == [returned[0][0] + 1], f"tag warnings at {warned}, returns {returned[:2]}"
+    assert not faults
+    assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
+
+    # at the reset timeout neither lost start expires before the next sample, whose
+    # tag is that of the start two before its own
+    bench.inputs.timeout = 12
+    await bench.run(2 * FRAME_LEN + random.randrange(8))
+    mark = bench.edge
+    adc.lose = 2
+    await bench.run(3 * FRAME_LEN)
+    first, second = adc.lost_edges[-2:]
+    returned, taken = taken_after(bench, second + IPH_LATENCY)
+    warned, faults, timeouts = tag_events(bench, mark)
+    assert not timeouts, f"timeouts at {timeouts}"
+    if PHASES == 2:
+        # the oldest lost start has the same phase, so every sample is taken
+        assert not warned, f"tag warnings at {warned}"
+        assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
+    else:
+        # the tag matches neither lost start: discarded, and it uses up the oldest
+        assert warned and warned[0] == returned[0][0] + 1, f"tag warnings at {warned}, returns {returned[:2]}"
+        assert not taken or taken[0][0] > returned[0][0], f"the first sample after the losses was taken at {taken[0]}"
+
+
+@cocotb.test()
+async def test_wrong_tag_neither(dut):
+    """A tag that matches neither of the two oldest starts is discarded and uses up
+    the oldest, so the next sample is taken."""
+    random.seed(434)
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.regulate = 0
+    await bench.run(4 * FRAME_LEN)
+    adc = bench.adcs["iph"]
+    for limit in (4, 1):
+        bench.inputs.tag_limit = limit
+        await bench.run(random.randrange(2, 2 * FRAME_LEN))
+        mark = bench.edge
+        # four phases on from the requested one is neither it nor the next in
+        # round-robin order, and out of range at two phases
+        adc.wrong_tag = lambda tag: (tag + 4) % 8
+        await bench.run(3 * FRAME_LEN)
+        wrong = adc.wrong_edges[-1]
+        returned, taken = taken_after(bench, mark, skip=(wrong,))
+        warned, faults, timeouts = tag_events(bench, mark)
+        assert warned == [wrong + 1], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
+        assert len(faults) == (1 if limit == 1 else 0), f"limit {limit}: TAG cause at {faults}"
+        assert not timeouts, f"limit {limit}: timeouts at {timeouts}"
+        assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
+    assert bench.model.discarded == 2 and bench.model.lost == 0
 
 
 @cocotb.test()
@@ -493,6 +640,7 @@ async def test_random_traffic(dut):
         bench.regulate_rate = 0.01
         await bench.run(40 * FRAME_LEN)
     assert bench.cause_log and bench.warn_log
+    assert bench.model.lost and bench.model.discarded, "no lost current start or discarded sample was drawn"
 
 
 @cocotb.test()
