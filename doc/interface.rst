@@ -1368,19 +1368,19 @@ the values below. Offsets 0x24 to 0x3C of each set are not mapped.
      - Format
    * - 0x00
      - KP
-     - 16640 (260.0)
+     - 2162 (33.78)
      - [17:0] Q12.6
    * - 0x04
      - KI
-     - 32113 (1.96)
+     - 6683 (0.408)
      - [17:0] Q4.14
    * - 0x08
      - KD
-     - 97984 (1531.0)
+     - 22954 (358.66)
      - [17:0] Q12.6
    * - 0x0C
      - ALPHA
-     - 91750 (0.70)
+     - 125823 (0.960)
      - [17:0] Q1.17
    * - 0x10
      - KAW

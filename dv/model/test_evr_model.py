@@ -11,8 +11,13 @@ def reset_bank():
     return m.Coefficients({name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS})
 
 
+# the equation tests below use these coefficients, not the reset bank
+EQUATION_BANK = {"KP": 16640, "KI": 32113, "KD": 97984, "ALPHA": 91750}
+
+
 def bank(**values):
     words = {name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS}
+    words.update(EQUATION_BANK)
     for name, value in values.items():
         words[name.upper()] = value & 0x3FFFF
     return m.Coefficients(words)
@@ -313,7 +318,7 @@ def test_register_reset_values_follow_the_specification():
     assert regs.shadow_value("VID") == 1500
     assert regs.shadow_value("PH_THRESH3") == (400 << 16) | 720
     assert regs.applied.get("OV", "LIMIT") == 1800
-    assert regs.applied.bank().kp == 16640
+    assert regs.applied.bank().kp == 2162
 
 
 def test_commit_lands_at_edge0_and_applies_one_update_later():
