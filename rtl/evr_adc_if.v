@@ -56,6 +56,7 @@ module evr_adc_if #(
   localparam integer FRAME_PTR_W = 1;
   localparam [EVR_TIMEOUT_W-1:0] TIMEOUT_MIN = 2;
   localparam integer ERR_TRACK_W = EVR_DAC_W + 1;
+  localparam integer TAG_SUM_W = ((EVR_COUNT_W > IPH_PTR_W) ? EVR_COUNT_W : IPH_PTR_W) + 1;
 
   localparam [EVR_VOUT_W-1:0] VOUT_TOP = {EVR_VOUT_W{1'b1}};
   localparam [EVR_VIN_W-1:0] VIN_TOP = {EVR_VIN_W{1'b1}};
@@ -201,21 +202,14 @@ module evr_adc_if #(
   wire vin_expire;
   wire temp_take;
   wire temp_expire;
-  wire [EVR_TAG_W-1:0] iph_oldest;
-  wire [EVR_TAG_W-1:0] iph_second;
-  wire iph_second_pending;
-  wire iph_take;
+  wire iph_accept;
+  wire [IPH_PTR_W-1:0] iph_lost;
+  wire iph_miss;
   wire iph_expire;
-  wire iph_match;
-  wire iph_lost;
 
-  assign timeout   = (cfg_timeout_i < TIMEOUT_MIN) ? TIMEOUT_MIN : cfg_timeout_i;
+  assign timeout = (cfg_timeout_i < TIMEOUT_MIN) ? TIMEOUT_MIN : cfg_timeout_i;
 
-  // a current tag that skips the oldest start marks that conversion as lost
-  assign iph_match = (adc_iph_tag_i == iph_oldest);
-  assign iph_lost  = iph_take & ~iph_match & iph_second_pending & (adc_iph_tag_i == iph_second);
-
-  // frame results are never skipped, and vin and temperature carry no payload
+  // frame results carry no tag and answer their oldest start
   /* verilator lint_off PINCONNECTEMPTY */
   evr_adc_if_track #(
       .PTR_W (FRAME_PTR_W),
@@ -229,11 +223,11 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i({frame_seq_q, dac_code_i}),
       .valid_i(adc_err_valid_i),
-      .lost_i(1'b0),
+      .tag_i({ERR_TRACK_W{1'b0}}),
       .head_data_o(err_head),
-      .second_data_o(),
-      .second_pending_o(),
       .accept_o(err_take),
+      .lost_o(),
+      .miss_o(),
       .expire_o(err_expire)
   );
 
@@ -249,11 +243,11 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(frame_seq_q),
       .valid_i(adc_vout_valid_i),
-      .lost_i(1'b0),
+      .tag_i(1'b0),
       .head_data_o(vout_head),
-      .second_data_o(),
-      .second_pending_o(),
       .accept_o(vout_take),
+      .lost_o(),
+      .miss_o(),
       .expire_o(vout_expire)
   );
 
@@ -269,11 +263,11 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(1'b0),
       .valid_i(adc_vin_valid_i),
-      .lost_i(1'b0),
+      .tag_i(1'b0),
       .head_data_o(),
-      .second_data_o(),
-      .second_pending_o(),
       .accept_o(vin_take),
+      .lost_o(),
+      .miss_o(),
       .expire_o(vin_expire)
   );
 
@@ -289,19 +283,19 @@ module evr_adc_if #(
       .push_i(frame_start_q),
       .push_data_i(1'b0),
       .valid_i(adc_temp_valid_i),
-      .lost_i(1'b0),
+      .tag_i(1'b0),
       .head_data_o(),
-      .second_data_o(),
-      .second_pending_o(),
       .accept_o(temp_take),
+      .lost_o(),
+      .miss_o(),
       .expire_o(temp_expire)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   evr_adc_if_track #(
       .PTR_W (IPH_PTR_W),
       .TIME_W(EVR_TIMEOUT_W),
-      .DATA_W(EVR_TAG_W)
+      .DATA_W(EVR_TAG_W),
+      .TAGGED(1)
   ) u_iph_track (
       .clk(clk),
       .rst_n(rst_n),
@@ -310,13 +304,14 @@ module evr_adc_if #(
       .push_i(iph_start_q),
       .push_data_i(iph_sel_q),
       .valid_i(adc_iph_valid_i),
-      .lost_i(iph_lost),
-      .head_data_o(iph_oldest),
-      .second_data_o(iph_second),
-      .second_pending_o(iph_second_pending),
-      .accept_o(iph_take),
+      .tag_i(adc_iph_tag_i),
+      .head_data_o(),
+      .accept_o(iph_accept),
+      .lost_o(iph_lost),
+      .miss_o(iph_miss),
       .expire_o(iph_expire)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // error capture, edge 0 of the update
   reg upd_s0_q;
@@ -416,8 +411,6 @@ module evr_adc_if #(
 
   // phase currents, checked against the requested channel
   wire [EVR_TAG_W-1:0] iph_head;
-  wire iph_accept;
-  wire iph_mismatch;
 
   reg [EVR_IPH_W-1:0] iph_q[0:PHASES-1];
   reg [PHASES-1:0] iph_seen_q;
@@ -428,13 +421,12 @@ module evr_adc_if #(
   reg [EVR_IPH_W-1:0] iph_code_s1_q;
   reg [EVR_IPH_W-1:0] iph_prev_s1_q;
   reg iph_prev_seen_s1_q;
-  reg tag_bad_s1_q;
+  reg tag_miss_s1_q;
   reg tag_good_s1_q;
+  reg [IPH_PTR_W-1:0] tag_lost_s1_q;
 
-  // the start that a taken sample answers
-  assign iph_head = iph_match ? iph_oldest : iph_second;
-  assign iph_accept = iph_take & (iph_match | iph_lost);
-  assign iph_mismatch = iph_take & ~iph_match;
+  // a taken sample answers a start of its own phase
+  assign iph_head = adc_iph_tag_i;
 
   always @(*) begin
     iph_head_old  = {EVR_IPH_W{1'b0}};
@@ -458,12 +450,14 @@ module evr_adc_if #(
       iph_code_s1_q      <= {EVR_IPH_W{1'b0}};
       iph_prev_s1_q      <= {EVR_IPH_W{1'b0}};
       iph_prev_seen_s1_q <= 1'b0;
-      tag_bad_s1_q       <= 1'b0;
+      tag_miss_s1_q      <= 1'b0;
       tag_good_s1_q      <= 1'b0;
+      tag_lost_s1_q      <= {IPH_PTR_W{1'b0}};
     end else begin
       iph_vld_q     <= iph_accept;
-      tag_bad_s1_q  <= iph_mismatch;
+      tag_miss_s1_q <= iph_miss;
       tag_good_s1_q <= iph_accept;
+      tag_lost_s1_q <= iph_accept ? iph_lost : {IPH_PTR_W{1'b0}};
       if (iph_accept) begin
         for (k = 0; k < PHASES; k = k + 1) begin
           if (iph_head == k[EVR_TAG_W-1:0]) begin
@@ -512,25 +506,30 @@ module evr_adc_if #(
   assign adc_itot_o = itot_q;
 
   // tag mismatch count
-  // a lost start sets both flags, so it counts as one more mismatch against the
-  // limit and the sample taken after it then clears the count
+  // every lost start is one mismatch, and the sample that passed over them is then
+  // a match that clears the count, so the limit is checked before the clear
   reg [EVR_COUNT_W-1:0] tag_count_q;
   wire [EVR_COUNT_W-1:0] tag_limit;
-  wire [EVR_COUNT_W:0] tag_count_inc;
+  wire [TAG_SUM_W-1:0] tag_step;
+  wire [TAG_SUM_W-1:0] tag_sum;
+  wire tag_bad;
   wire tag_fault;
 
   assign tag_limit = (cfg_tag_limit_i == {EVR_COUNT_W{1'b0}}) ?
       {{(EVR_COUNT_W - 1) {1'b0}}, 1'b1} : cfg_tag_limit_i;
-  assign tag_count_inc = {1'b0, tag_count_q} + 1'b1;
-  assign tag_fault = tag_bad_s1_q & (tag_count_inc >= {1'b0, tag_limit});
+  assign tag_bad = tag_miss_s1_q | (tag_lost_s1_q != {IPH_PTR_W{1'b0}});
+  assign tag_step = tag_miss_s1_q ? {{(TAG_SUM_W - 1) {1'b0}}, 1'b1} :
+      {{(TAG_SUM_W - IPH_PTR_W) {1'b0}}, tag_lost_s1_q};
+  assign tag_sum = {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_count_q} + tag_step;
+  assign tag_fault = tag_bad & (tag_sum >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_count_q <= {EVR_COUNT_W{1'b0}};
     end else if (tag_good_s1_q || tag_fault) begin
       tag_count_q <= {EVR_COUNT_W{1'b0}};
-    end else if (tag_bad_s1_q) begin
-      tag_count_q <= tag_count_inc[EVR_COUNT_W-1:0];
+    end else if (tag_miss_s1_q) begin
+      tag_count_q <= tag_sum[EVR_COUNT_W-1:0];
     end
   end
 
@@ -654,7 +653,7 @@ module evr_adc_if #(
       warn_q[EVR_WARN_TEMP_REPEAT_LSB] <= temp_repeat;
       warn_q[EVR_WARN_ERR_RAIL_LSB] <= err_rail;
       warn_q[EVR_WARN_RANGE_LSB] <= range_hit;
-      warn_q[EVR_WARN_TAG_LSB] <= tag_bad_s1_q;
+      warn_q[EVR_WARN_TAG_LSB] <= tag_bad;
     end
   end
 

@@ -1,7 +1,8 @@
 module evr_adc_if_track #(
     parameter integer PTR_W  = 1,
     parameter integer TIME_W = 5,
-    parameter integer DATA_W = 1
+    parameter integer DATA_W = 1,
+    parameter integer TAGGED = 0
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -10,46 +11,67 @@ module evr_adc_if_track #(
     input  wire              push_i,
     input  wire [DATA_W-1:0] push_data_i,
     input  wire              valid_i,
-    input  wire              lost_i,
+    input  wire [DATA_W-1:0] tag_i,
     output wire [DATA_W-1:0] head_data_o,
-    output wire [DATA_W-1:0] second_data_o,
-    output wire              second_pending_o,
     output wire              accept_o,
+    output wire [ PTR_W-1:0] lost_o,
+    output wire              miss_o,
     output wire              expire_o
 );
 
   localparam integer DEPTH = 1 << PTR_W;
 
-  reg     [TIME_W-1:0] time_q     [0:DEPTH-1];
-  reg     [DATA_W-1:0] data_q     [0:DEPTH-1];
+  reg     [TIME_W-1:0] time_q       [0:DEPTH-1];
+  reg     [DATA_W-1:0] data_q       [0:DEPTH-1];
   reg     [ PTR_W-1:0] wr_ptr_q;
   reg     [ PTR_W-1:0] rd_ptr_q;
   reg     [   PTR_W:0] count_q;
 
   wire    [TIME_W-1:0] head_age;
-  wire    [ PTR_W-1:0] second_ptr;
   wire                 pending;
-  wire                 pop;
-  wire                 pop_two;
-  wire    [   PTR_W:0] count_next;
+  reg     [ DEPTH-1:0] equal;
+  reg     [ DEPTH-1:0] equal_by_age;
+  reg     [ DEPTH-1:0] hit_by_age;
+  reg     [ PTR_W-1:0] first_hit;
+  wire                 any_hit;
+  wire    [   PTR_W:0] pop_count;
   integer              i;
 
-  // two oldest outstanding starts
   assign pending = (count_q != {(PTR_W + 1) {1'b0}});
-  assign second_ptr = rd_ptr_q + 1'b1;
-  assign second_pending_o = (count_q > {{PTR_W{1'b0}}, 1'b1});
   assign head_data_o = data_q[rd_ptr_q];
-  assign second_data_o = data_q[second_ptr];
   assign head_age = tick_i - time_q[rd_ptr_q];
 
-  // returns come back in order, so a valid answers the oldest start, or the
-  // second-oldest when the caller has found the oldest lost
-  assign accept_o = valid_i & pending;
-  assign expire_o = pending & ~valid_i & (head_age >= timeout_i);
-  assign pop = accept_o | expire_o;
-  assign pop_two = accept_o & lost_i;
-  assign count_next = count_q + {{PTR_W{1'b0}}, push_i} - {{PTR_W{1'b0}}, pop} -
-      {{PTR_W{1'b0}}, pop_two};
+  // compare the tag against every entry, then rotate so that bit 0 is the oldest.
+  // an untagged tracker takes every result for its oldest start.
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      equal[i] = (TAGGED == 0) | (data_q[i] == tag_i);
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      equal_by_age[i] = equal[rd_ptr_q+i[PTR_W-1:0]];
+    end
+  end
+
+  // oldest outstanding match
+  always @(*) begin
+    first_hit = {PTR_W{1'b0}};
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      hit_by_age[i] = equal_by_age[i] & (i[PTR_W:0] < count_q);
+      if (hit_by_age[i]) begin
+        first_hit = i[PTR_W-1:0];
+      end
+    end
+  end
+
+  assign any_hit = |hit_by_age;
+
+  // a result pops its start and every older one, which are lost; a result that
+  // matches nothing pops nothing and leaves the oldest start free to expire
+  assign accept_o = valid_i & any_hit;
+  assign lost_o = first_hit;
+  assign miss_o = valid_i & pending & ~any_hit;
+  assign expire_o = pending & ~accept_o & (head_age >= timeout_i);
+  assign pop_count = accept_o ? ({1'b0, first_hit} + 1'b1) : {{PTR_W{1'b0}}, expire_o};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,12 +88,8 @@ module evr_adc_if_track #(
         data_q[wr_ptr_q] <= push_data_i;
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (pop_two) begin
-        rd_ptr_q <= second_ptr + 1'b1;
-      end else if (pop) begin
-        rd_ptr_q <= second_ptr;
-      end
-      count_q <= count_next;
+      rd_ptr_q <= rd_ptr_q + pop_count[PTR_W-1:0];
+      count_q  <= count_q + {{PTR_W{1'b0}}, push_i} - pop_count;
     end
   end
 

@@ -19,9 +19,9 @@ module evr_adc_if_chk #(
     input wire              adc_temp_valid_i,
     input wire              adc_iph_valid_i,
     input wire [       2:0] adc_iph_tag_i,
-    input wire              iph_take,
-    input wire              iph_match,
-    input wire              iph_lost,
+    input wire              iph_accept,
+    input wire [       3:0] iph_lost,
+    input wire              iph_miss,
     input wire              adc_upd_o,
     input wire              adc_upd_s0_o,
     input wire [       8:0] adc_err_s0_o,
@@ -119,22 +119,28 @@ module evr_adc_if_chk #(
       adc_iph_tag_i
   ));
 
-  a_iph_match_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && iph_match) |=> adc_iph_vld_o);
+  a_iph_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_accept |=> adc_iph_vld_o);
+
+  a_iph_vld_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) adc_iph_vld_o |-> $past(iph_accept));
 
   a_iph_match_no_warn :
-  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && iph_match) |-> ##2 !adc_warn_o[7]);
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_accept && (iph_lost == 0)) |-> ##2
+      !adc_warn_o[7]);
 
-  // a lost start is one mismatch, and its successor's sample is still taken
-  a_iph_lost_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) iph_lost |=> adc_iph_vld_o);
-
+  // lost starts give one warning, and their successor's sample is still taken
   a_iph_lost_warns :
-  assert property (@(posedge clk) disable iff (!rst_n) iph_lost |-> ##2 adc_warn_o[7]);
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_accept && (iph_lost != 0)) |-> ##2
+      adc_warn_o[7]);
 
-  a_iph_neither_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) (iph_take && !iph_match && !iph_lost) |=>
-      !adc_iph_vld_o ##1 adc_warn_o[7]);
+  // a sample that matches no start is dropped
+  a_iph_miss_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_miss |=> !adc_iph_vld_o ##1
+      adc_warn_o[7]);
+
+  a_iph_miss_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_miss |-> !iph_accept);
 
   // events
   a_tag_cause_with_warn :
@@ -177,9 +183,9 @@ bind evr_adc_if evr_adc_if_chk #(
     .adc_temp_valid_i(adc_temp_valid_i),
     .adc_iph_valid_i(adc_iph_valid_i),
     .adc_iph_tag_i(adc_iph_tag_i),
-    .iph_take(iph_take),
-    .iph_match(iph_match),
+    .iph_accept(iph_accept),
     .iph_lost(iph_lost),
+    .iph_miss(iph_miss),
     .adc_upd_o(adc_upd_o),
     .adc_upd_s0_o(adc_upd_s0_o),
     .adc_err_s0_o(adc_err_s0_o),

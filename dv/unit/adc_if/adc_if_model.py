@@ -189,24 +189,24 @@ class AdcIfModel:
                 queue.popleft()
                 cause |= 1 << TIMEOUT_CAUSE[name]
 
-        # current results, in order, checked against the requested channel. A tag
-        # that skips the oldest start and names the second-oldest marks the oldest
-        # as lost, and the sample answers the second-oldest.
+        # a current sample answers the oldest outstanding start of its own phase,
+        # and every start older than that one is lost. A sample that matches no
+        # start uses up none, so the oldest may still expire at this edge.
         queue = self.outstanding["iph"]
+        answered = None
         if i.iph_valid and queue:
-            start = queue.popleft()
-            if i.iph_tag == start["channel"]:
-                self.capture_iph(start["channel"], signed(i.iph_code, 10), n)
-                self.schedule(n + 1, lambda inputs: self.tag_result(False, inputs))
-            elif queue and i.iph_tag == queue[0]["channel"]:
-                start = queue.popleft()
-                self.capture_iph(start["channel"], signed(i.iph_code, 10), n)
-                self.lost += 1
-                self.schedule(n + 1, lambda inputs: self.tag_result(True, inputs, answered=True))
+            channels = [start["channel"] for start in queue]
+            if i.iph_tag in channels:
+                answered = channels.index(i.iph_tag)
+                for _ in range(answered + 1):
+                    queue.popleft()
+                self.lost += answered
+                self.capture_iph(i.iph_tag, signed(i.iph_code, 10), n)
+                self.schedule(n + 1, lambda inputs, lost=answered: self.tag_result(lost, True, inputs))
             else:
                 self.discarded += 1
-                self.schedule(n + 1, lambda inputs: self.tag_result(True, inputs))
-        elif queue and n - queue[0]["edge"] >= timeout:
+                self.schedule(n + 1, lambda inputs: self.tag_result(1, False, inputs))
+        if answered is None and queue and n - queue[0]["edge"] >= timeout:
             queue.popleft()
             cause |= 1 << CAUSE_IPH_TMO
 
@@ -297,16 +297,17 @@ class AdcIfModel:
         if rail:
             self.event_warn |= 1 << rail_warn
 
-    def tag_result(self, bad, inputs, answered=False):
-        """One tag check. A lost start is a mismatch, and the sample that answered
-        the start after it is then a match that clears the count."""
-        if bad:
+    def tag_result(self, steps, matched, inputs):
+        """One tag check: steps mismatches (lost starts, or the sample itself when
+        it matched nothing) count against the limit, and a match then clears the
+        count."""
+        if steps:
             self.event_warn |= 1 << WARN_TAG
-            self.tag_count += 1
+            self.tag_count += steps
             if self.tag_count >= at_least_one(inputs.tag_limit):
                 self.event_cause |= 1 << CAUSE_TAG
                 self.tag_count = 0
-        if answered or not bad:
+        if matched:
             self.tag_count = 0
 
     # cross-check of the error code against dac minus vout

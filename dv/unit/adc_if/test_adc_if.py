@@ -397,18 +397,22 @@ async def test_tag_mismatch(dut):
     bench = Bench(dut)
     await bench.start()
     await bench.run(2 * FRAME_LEN)
+    # at a timeout of the latency plus 1 only the two newest starts are
+    # outstanding when a sample comes back
+    bench.inputs.timeout = IPH_LATENCY + 1
     for limit in (0, 1, 3, 15):
         bench.inputs.tag_limit = limit
         bench.cause_log.clear()
         bench.warn_log.clear()
-        # a tag four phases on names neither of the two oldest starts, so every
-        # sample is a plain mismatch
+        # a tag four phases on names no outstanding start, so every sample is
+        # discarded
         bench.adcs["iph"].tag_offset = 4
         await bench.run(max(limit, 1) * 2 + 1)
         bench.adcs["iph"].tag_offset = 0
         await bench.run(12)
         assert causes(bench.cause_log, CAUSE_TAG), f"limit {limit}: no tag cause"
         assert causes(bench.warn_log, WARN_TAG)
+    bench.inputs.timeout = 12
     bench.adcs["iph"].tag_error = 0.3
     await bench.run(60 * FRAME_LEN)
 
@@ -432,14 +436,26 @@ def taken_after(bench, mark, skip=()):
     return returned, taken
 
 
-@cocotb.test()
-async def test_lost_conversion(dut):
-    """One unanswered current start: one tag warning, no timeout, later samples taken."""
-    random.seed(414)
+async def restart(bench):
+    """Reset, and drop the logs, whose edges restart from zero."""
+    await bench.reset(2)
+    for log in (bench.cause_log, bench.warn_log, bench.iph_returns, bench.iph_accepted):
+        log.clear()
+
+
+async def quiet_bench(dut, seed):
     bench = Bench(dut)
+    random.seed(seed)
     await bench.start()
     bench.inputs.regulate = 0
     await bench.run(4 * FRAME_LEN)
+    return bench
+
+
+@cocotb.test()
+async def test_lost_conversion(dut):
+    """One unanswered current start: one tag warning, no timeout, later samples taken."""
+    bench = await quiet_bench(dut, 414)
     adc = bench.adcs["iph"]
     for limit in (4, 2, 1, 0, 15):
         bench.inputs.tag_limit = limit
@@ -450,7 +466,7 @@ async def test_lost_conversion(dut):
         lost = adc.lost_edges[-1] + IPH_LATENCY
         returned, taken = taken_after(bench, lost)
         warned, faults, timeouts = tag_events(bench, mark)
-        # the next start answers two clocks after the lost one and names the second-oldest start
+        # the next start answers two clocks after the lost one and names the start after it
         assert returned[0][0] == lost + 2
         assert warned == [returned[0][0] + 1], f"limit {limit}: tag warnings at {warned}, returns {returned[:2]}"
         assert len(faults) == (1 if max(limit, 1) == 1 else 0), f"limit {limit}: TAG cause at {faults}"
@@ -460,79 +476,179 @@ async def test_lost_conversion(dut):
 
 
 @cocotb.test()
-async def test_two_lost_conversions(dut):
-    """Two unanswered current starts in a row, with a timeout that expires the first
-    of them before the next sample and with the reset timeout."""
-    random.seed(424)
-    bench = Bench(dut)
-    await bench.start()
-    bench.inputs.regulate = 0
-    await bench.run(4 * FRAME_LEN)
-    adc = bench.adcs["iph"]
+async def test_lost_in_a_row(dut):
+    """Two and three unanswered current starts in a row, each case from reset.
 
-    # timeout 6 is the current latency plus 3: the first lost start expires one
-    # clock before the next sample, which then skips the second lost start
+    With every phase active in round-robin order, the next sample names a lost
+    start when the run is at least as long as the phase count, so the number of
+    starts passed over is the run length modulo the phase count. A matching
+    sample then answers the start that many places before its own, which stays
+    within the reset timeout here.
+    """
+    bench = await quiet_bench(dut, 424)
+    adc = bench.adcs["iph"]
+    for run, limit in ((2, 4), (2, 2), (2, 1), (3, 4), (3, 3), (3, 2), (3, 0)):
+        await restart(bench)
+        bench.inputs.tag_limit = limit
+        await bench.run(2 * FRAME_LEN + random.randrange(8))
+        mark = bench.edge
+        adc.lose = run
+        await bench.run(4 * FRAME_LEN)
+        lost_edges = adc.lost_edges[-run:]
+        assert all(b - a == 2 for a, b in zip(lost_edges, lost_edges[1:]))
+        returned, taken = taken_after(bench, lost_edges[-1] + IPH_LATENCY)
+        warned, faults, timeouts = tag_events(bench, mark)
+        passed_over = run % PHASES
+        case = f"{run} lost, limit {limit}"
+        assert returned[0][0] == lost_edges[-1] + IPH_LATENCY + 2
+        assert not timeouts, f"{case}: timeouts at {timeouts}"
+        if passed_over:
+            assert warned == [returned[0][0] + 1], f"{case}: tag warnings at {warned}, returns {returned[:2]}"
+        else:
+            assert not warned, f"{case}: tag warnings at {warned}"
+        expect_fault = passed_over > 0 and passed_over >= max(limit, 1)
+        assert len(faults) == int(expect_fault), f"{case}: TAG cause at {faults}"
+        assert taken == returned, f"{case}: taken {taken[:4]}, returned {returned[:4]}"
+
+    # a timeout of the latency plus 3 expires the oldest of two lost starts one
+    # clock before the next sample, which then passes over the second
+    await restart(bench)
     bench.inputs.timeout = 6
+    bench.inputs.tag_limit = 1
     await bench.run(2 * FRAME_LEN + random.randrange(8))
     mark = bench.edge
     adc.lose = 2
     await bench.run(3 * FRAME_LEN)
     first, second = adc.lost_edges[-2:]
-    assert second - first == 2
     returned, taken = taken_after(bench, second + IPH_LATENCY)
     warned, faults, timeouts = tag_events(bench, mark)
     assert timeouts == [first + 6], f"timeouts at {timeouts}, first lost start at {first}"
     assert warned == [returned[0][0] + 1], f"tag warnings at {warned}, returns {returned[:2]}"
-    assert not faults
+    assert faults == warned, f"TAG cause at {faults}"
     assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
-
-    # at the reset timeout neither lost start expires before the next sample, whose
-    # tag is that of the start two before its own
-    bench.inputs.timeout = 12
-    await bench.run(2 * FRAME_LEN + random.randrange(8))
-    mark = bench.edge
-    adc.lose = 2
-    await bench.run(3 * FRAME_LEN)
-    first, second = adc.lost_edges[-2:]
-    returned, taken = taken_after(bench, second + IPH_LATENCY)
-    warned, faults, timeouts = tag_events(bench, mark)
-    assert not timeouts, f"timeouts at {timeouts}"
-    if PHASES == 2:
-        # the oldest lost start has the same phase, so every sample is taken
-        assert not warned, f"tag warnings at {warned}"
-        assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
-    else:
-        # the tag matches neither lost start: discarded, and it uses up the oldest
-        assert warned and warned[0] == returned[0][0] + 1, f"tag warnings at {warned}, returns {returned[:2]}"
-        assert not taken or taken[0][0] > returned[0][0], f"the first sample after the losses was taken at {taken[0]}"
 
 
 @cocotb.test()
-async def test_wrong_tag_neither(dut):
-    """A tag that matches neither of the two oldest starts is discarded and uses up
-    the oldest, so the next sample is taken."""
-    random.seed(434)
-    bench = Bench(dut)
-    await bench.start()
-    bench.inputs.regulate = 0
-    await bench.run(4 * FRAME_LEN)
+async def test_wrong_tag_next_phase(dut):
+    """A tag equal to the next phase answers that phase's start and passes over its
+    own; the true sample of the next start then matches nothing, and the one after
+    it matches normally."""
+    bench = await quiet_bench(dut, 434)
     adc = bench.adcs["iph"]
-    for limit in (4, 1):
+    for limit in (4, 2, 1):
         bench.inputs.tag_limit = limit
         await bench.run(random.randrange(2, 2 * FRAME_LEN))
         mark = bench.edge
-        # four phases on from the requested one is neither it nor the next in
-        # round-robin order, and out of range at two phases
+        lost, discarded = bench.model.lost, bench.model.discarded
+        adc.wrong_tag = lambda tag: (tag + 1) % PHASES
+        await bench.run(3 * FRAME_LEN)
+        wrong = adc.wrong_edges[-1]
+        returned, taken = taken_after(bench, mark, skip=(wrong + 2,))
+        warned, faults, timeouts = tag_events(bench, mark)
+        assert warned == [wrong + 1, wrong + 3], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
+        assert len(faults) == (2 if limit == 1 else 0), f"limit {limit}: TAG cause at {faults}"
+        assert not timeouts, f"limit {limit}: timeouts at {timeouts}"
+        assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
+        assert bench.model.lost - lost == 1 and bench.model.discarded - discarded == 1
+
+
+@cocotb.test()
+async def test_wrong_tag_no_start(dut):
+    """A tag of a phase with no outstanding start is discarded and uses up no start,
+    so the next sample passes over the start it should have answered."""
+    bench = await quiet_bench(dut, 444)
+    adc = bench.adcs["iph"]
+    for limit in (4, 2, 1):
+        bench.inputs.tag_limit = limit
+        await bench.run(random.randrange(2, 2 * FRAME_LEN))
+        mark = bench.edge
+        # four phases on is neither outstanding phase at eight phases, and out of
+        # range at two
         adc.wrong_tag = lambda tag: (tag + 4) % 8
         await bench.run(3 * FRAME_LEN)
         wrong = adc.wrong_edges[-1]
         returned, taken = taken_after(bench, mark, skip=(wrong,))
         warned, faults, timeouts = tag_events(bench, mark)
-        assert warned == [wrong + 1], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
-        assert len(faults) == (1 if limit == 1 else 0), f"limit {limit}: TAG cause at {faults}"
+        assert warned == [wrong + 1, wrong + 3], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
+        expected = {1: [wrong + 1, wrong + 3], 2: [wrong + 3], 4: []}[limit]
+        assert faults == expected, f"limit {limit}: TAG cause at {faults}"
         assert not timeouts, f"limit {limit}: timeouts at {timeouts}"
         assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
-    assert bench.model.discarded == 2 and bench.model.lost == 0
+    assert bench.model.discarded == 3 and bench.model.lost == 3
+
+
+@cocotb.test()
+async def test_single_phase_lost(dut):
+    """One active phase and one lost conversion. Every start has the same phase, so
+    the next sample answers the lost start unless it has already expired."""
+    bench = await quiet_bench(dut, 454)
+    adc = bench.adcs["iph"]
+    phase = random.randrange(PHASES)
+
+    # timeout of the latency plus 1: the lost start expires before the next sample
+    bench.inputs.mask = 1 << phase
+    bench.inputs.timeout = IPH_LATENCY + 1
+    await bench.run(2 * FRAME_LEN + random.randrange(8))
+    mark = bench.edge
+    adc.lose = 1
+    await bench.run(3 * FRAME_LEN)
+    lost = adc.lost_edges[-1]
+    returned, taken = taken_after(bench, mark)
+    warned, faults, timeouts = tag_events(bench, mark)
+    assert timeouts == [lost + IPH_LATENCY + 1], f"timeouts at {timeouts}, lost start at {lost}"
+    assert not warned and not faults, f"tag warnings at {warned}, causes at {faults}"
+    assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
+
+    # at the reset timeout every later sample answers the start before its own,
+    # and the last start expires once the phase is switched off
+    await restart(bench)
+    bench.inputs.mask = 1 << phase
+    bench.inputs.timeout = 12
+    await bench.run(2 * FRAME_LEN + random.randrange(8))
+    mark = bench.edge
+    adc.lose = 1
+    await bench.run(3 * FRAME_LEN)
+    returned, taken = taken_after(bench, mark)
+    warned, faults, timeouts = tag_events(bench, mark)
+    assert not warned and not faults and not timeouts, f"warnings {warned}, causes {faults}, timeouts {timeouts}"
+    assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
+    bench.inputs.mask = 0
+    await bench.run(2 * FRAME_LEN)
+    warned, faults, timeouts = tag_events(bench, mark)
+    assert len(timeouts) == 1 and not warned, f"timeouts at {timeouts}, tag warnings at {warned}"
+
+
+@cocotb.test()
+async def test_random_tag_faults(dut):
+    """Random lost runs and wrong tags at random limits and timeouts. The unit must
+    recover from each: the last frame of every window has no tag warning, and
+    every sample in it is taken."""
+    bench = await quiet_bench(dut, 464)
+    adc = bench.adcs["iph"]
+    kinds = ("lose", "next", "none")
+    for event in range(40):
+        bench.inputs.mask = ALL_PHASES
+        bench.inputs.tag_limit = random.randrange(16)
+        bench.inputs.timeout = random.choice((6, 8, 12, 20, 31))
+        await bench.run(random.randrange(2, 2 * FRAME_LEN))
+        kind = random.choice(kinds)
+        if kind == "lose":
+            adc.lose = random.randint(1, 3)
+        elif kind == "next":
+            adc.wrong_tag = lambda tag: (tag + 1) % PHASES
+        else:
+            adc.wrong_tag = lambda tag: (tag + 4) % 8
+        await bench.run(3 * FRAME_LEN)
+        mark = bench.edge - FRAME_LEN
+        returned, taken = taken_after(bench, mark)
+        warned, _, _ = tag_events(bench, mark)
+        assert returned, f"event {event} ({kind}): no current sample in the last frame"
+        assert not warned, f"event {event} ({kind}): tag warnings at {warned} in the last frame"
+        assert taken == returned, f"event {event} ({kind}): taken {taken[:4]}, returned {returned[:4]}"
+        # no phase active, so starts left over by a run of one phase expire
+        bench.inputs.mask = 0
+        await bench.run(2 * FRAME_LEN)
+    assert bench.model.lost and bench.model.discarded
 
 
 @cocotb.test()
