@@ -566,8 +566,8 @@ ADC checks
        below 2 act as 2); every current start is tracked
      - ADC fault, cause bit of that ADC
    * - tag
-     - a current sample whose tag differs from the phase of the oldest
-       outstanding start is discarded
+     - a current sample is matched to the outstanding starts by its tag, as
+       described below
      - ``WARN.TAG``; ``ADC_CFG.TAG_LIMIT`` consecutive mismatches (0 acts as
        1) raise the ADC fault, cause TAG
    * - cross-check
@@ -593,8 +593,22 @@ A check result (a cause or a warning) is raised in the clock after the
 edge that completes it. A timeout is complete at the edge that is
 ``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired start is
 dropped, so a late code is ignored. A valid strobe in the same clock as its
-start does not answer it. A discarded current sample still uses up the oldest
-outstanding start. The first sample after reset never counts as a
+start does not answer it.
+
+A current sample answers the oldest outstanding current start whose phase
+equals its tag. Every outstanding start older than that one is dropped as
+lost, and each lost start counts as one tag mismatch: the sample raises one
+``WARN.TAG`` and the consecutive-mismatch count steps once per lost start.
+The count raises cause TAG when it reaches ``ADC_CFG.TAG_LIMIT``. A sample
+whose tag matches no outstanding start is discarded, consumes no start,
+raises ``WARN.TAG`` and steps the count by one. A matching sample clears the
+count after its lost starts have been counted, so k consecutive lost starts
+raise TAG exactly when k is at least the limit. A lost start raises no
+timeout, and a start that is neither answered nor passed over times out. A
+valid strobe with no current start outstanding is ignored, and a tag of N or
+more never matches. The starts that a sample answers or passes over leave at
+the edge that samples its valid strobe, and ``WARN.TAG`` and the cause follow
+one clock after the accepted sample is reported. The first sample after reset never counts as a
 repetition, each run of repeats gives one warning, and ``ADC_REPEAT`` = 0
 turns the warning off. The cross-check count is cleared whenever the run
 state is not REGULATE, and a frame whose error or Vout conversion timed out
