@@ -27,14 +27,23 @@ module evr_pid (
 
   `include "evr_formats.vh"
 
-  // product widths
-  localparam integer DERR_W = EVR_ERR_W + 1;
+  // Every product wider than 18 x 10 is taken in pieces at edge 1 and the
+  // pieces are added in the next stage, because a whole 18 x 18 multiply does
+  // not close at the slow corner.
+  localparam integer PIECE_W = 9;
+  localparam integer PIECE_LO_W = 8;
+
+  // products
   localparam integer KE_W = EVR_COEF_W + EVR_ERR_W;
-  localparam integer KDE_W = EVR_COEF_W + DERR_W;
-  localparam integer KS_W = EVR_COEF_W + EVR_SATERR_W;
+  localparam integer SAT_LO_W = PIECE_W;
+  localparam integer SAT_HI_W = EVR_SATERR_W - SAT_LO_W;
+  localparam integer KS_PIECE_W = EVR_COEF_W + PIECE_W;
   localparam integer DHALF_W = EVR_DSTATE_W - EVR_ALPHA_FRAC;
-  localparam integer AD_W = EVR_COEF_W + DHALF_W;
-  localparam integer ADLO_W = AD_W - EVR_ALPHA_FRAC;
+  localparam integer DHALF_HI_W = DHALF_W - PIECE_LO_W;
+  localparam integer AD_PIECE_W = EVR_COEF_W + PIECE_W;
+  localparam integer AD_PIECE_LO_W = EVR_COEF_W + PIECE_LO_W;
+  localparam integer AD_HALF_W = EVR_COEF_W + DHALF_W;
+  localparam integer ADLO_W = AD_HALF_W - EVR_ALPHA_FRAC;
 
   // alignment to the accumulator binary point
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
@@ -42,24 +51,46 @@ module evr_pid (
   localparam integer D_SHIFT = EVR_ACC_FRAC - EVR_KD_FRAC;
   localparam integer AW_SHIFT = EVR_ACC_FRAC - EVR_KAW_FRAC;
 
-  // wide enough that no sum wraps before its clamp
-  localparam integer WIDE_W = EVR_SUM_W + 2;
-  localparam integer ROOM_W = WIDE_W - EVR_ACC_FRAC;
+  // sums, each wide enough not to wrap before its clamp
+  localparam integer IROOM_W = EVR_INTEG_W + 1;
+  localparam integer INC_W = EVR_INTEG_W + 2;
+  localparam integer ICAND_W = EVR_INTEG_W + 3;
+  localparam integer DPART_W = EVR_SUM_W;
+  localparam integer DHIGH_W = DPART_W - EVR_ALPHA_FRAC;
+  localparam integer DFIT_W = EVR_DSTATE_W - EVR_ALPHA_FRAC;
+  localparam integer UROOM_W = EVR_SUM_W;
+  localparam integer UROOM_HI_W = UROOM_W - EVR_ACC_FRAC;
 
-  // feed-forward
+  // clamped command and duty product
+  localparam integer UI_FRAC = 2;
+  localparam integer UI_W = EVR_CMD_W + UI_FRAC;
+  localparam integer U_LOW = EVR_ACC_FRAC - UI_FRAC;
+  localparam integer U_TOP = EVR_CMD_W + EVR_ACC_FRAC;
+  localparam integer FF_PIECE_W = EVR_FF_W / 2;
+  localparam integer DUTY_PIECE_W = UI_W + FF_PIECE_W;
+  localparam integer DUTY_PROD_W = UI_W + EVR_FF_W;
+  localparam integer DUTY_SHIFT = EVR_FF_FRAC + UI_FRAC;
+  localparam integer DROOM_W = DUTY_PROD_W + 1;
+
+  // reciprocal table and feed-forward factor
   localparam integer ROM_INDEX_W = 6;
   localparam integer ROM_STEP_W = 16;
   localparam integer ROM_FRAC_W = 4;
   localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
+  localparam integer RECIP_LO_W = PIECE_W;
+  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_LO_W;
   localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
+  localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
+  localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
   localparam integer FFPROD_SHIFT = 10;
-  localparam integer UI_FRAC = 2;
-  localparam integer UI_W = EVR_CMD_W + UI_FRAC;
-  localparam integer RAW_W = UI_W + EVR_FF_W - EVR_FF_FRAC - UI_FRAC;
 
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
   localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
   localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
+
+  // high part of the derivative sum that still fits the state
+  localparam signed [DHIGH_W-1:0] DHIGH_MAX = (1 <<< (DFIT_W - 1)) - 1;
+  localparam signed [DHIGH_W-1:0] DHIGH_MIN = -(1 <<< (DFIT_W - 1));
 
   // edge 0 captures
   reg run_s0;
@@ -72,6 +103,7 @@ module evr_pid (
   reg vld_s2;
   reg vld_s3;
   reg vld_s4;
+  reg vld_s5;
 
   // recursion state
   reg signed [EVR_ERR_W-1:0] err_prev;
@@ -79,14 +111,23 @@ module evr_pid (
   reg signed [EVR_DSTATE_W-1:0] dstate;
   reg signed [EVR_SATERR_W-1:0] saterr;
 
-  // edge 1 products
+  // edge 1
   reg signed [KE_W-1:0] kp_e_s1;
   reg signed [KE_W-1:0] ki_e_s1;
-  reg signed [KDE_W-1:0] kd_de_s1;
-  reg signed [KS_W-1:0] kaw_s_s1;
-  reg signed [AD_W-1:0] alpha_dhi_s1;
-  reg signed [ADLO_W-1:0] alpha_dlo_s1;
-  reg [FFPROD_W-FFPROD_SHIFT-1:0] ffprod_s1;
+  reg signed [KE_W-1:0] kd_e_s1;
+  reg signed [KE_W-1:0] kd_eprev_s1;
+  reg signed [KS_PIECE_W-1:0] kaw_shi_s1;
+  reg signed [KS_PIECE_W-1:0] kaw_slo_s1;
+  reg signed [AD_PIECE_W-1:0] alpha_dhh_s1;
+  reg signed [AD_PIECE_LO_W-1:0] alpha_dhl_s1;
+  reg signed [AD_PIECE_W-1:0] alpha_dlh_s1;
+  reg signed [AD_PIECE_LO_W-1:0] alpha_dll_s1;
+  reg signed [IROOM_W-1:0] iroom_hi_s1;
+  reg signed [IROOM_W-1:0] iroom_lo_s1;
+  reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
+  reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
+  reg u_crossed_s1;
+  reg d_crossed_s1;
 
   // reciprocal interpolation, off the update path
   reg [EVR_RECIP_W-1:0] recip_base_s1;
@@ -97,24 +138,43 @@ module evr_pid (
   reg [EVR_RECIP_W-1:0] recip_next;
   reg recip_next_ok;
 
-  // later stages
+  // edge 2
   reg [EVR_FF_W-1:0] factor_s2;
-  reg [UI_W-1:0] ui_s3;
-  reg signed [ROOM_W-1:0] satroom_s3;
-  reg [RAW_W-1:0] duty_raw_s4;
+  reg signed [INC_W-1:0] integ_inc_s2;
+  reg signed [DPART_W-1:0] dpart_hi_s2;
+  reg signed [ADLO_W-1:0] dpart_lo_s2;
+  reg dfit_s2;
+  reg dfit_up_s2;
+  reg dfit_down_s2;
+  reg signed [UROOM_W-1:0] proom_hi_s2;
+  reg signed [UROOM_W-1:0] proom_lo_s2;
 
-  // these full-width results are only partly used: low bits fall below the
-  // kept binary point, and the top bits of a sum in range are sign copies
+  // edge 4
+  reg [UI_W-1:0] u_s4;
+  reg signed [UROOM_HI_W-1:0] uroom_hi_s4;
+  reg signed [UROOM_HI_W-1:0] uroom_lo_s4;
+  reg u_under_s4;
+
+  // edge 5
+  reg [DUTY_PIECE_W-1:0] duty_hi_s5;
+  reg [DUTY_PIECE_W-1:0] duty_lo_s5;
+
+  // full-width products and sums of which only a slice is kept: the low bits
+  // fall below the binary point, and the top bits of a term in range are sign
+  // copies
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [AD_W-1:0] alpha_dlo;
-  wire [FFPROD_W-1:0] ffprod;
+  wire signed [KS_PIECE_W:0] kaw_slo_full;
+  wire signed [AD_PIECE_LO_W:0] alpha_dhl_full;
+  wire signed [AD_PIECE_W:0] alpha_dlh_full;
+  wire signed [AD_PIECE_LO_W:0] alpha_dll_full;
   wire [INTERP_W-1:0] recip_interp;
-  wire signed [WIDE_W-1:0] integ_cand;
-  wire signed [WIDE_W-1:0] integ_above;
-  wire signed [WIDE_W-1:0] integ_below;
-  wire signed [WIDE_W-1:0] sum;
-  wire signed [WIDE_W-1:0] sum_room_hi;
-  wire [UI_W+EVR_FF_W-1:0] duty_prod;
+  wire [FFPROD_W-1:0] ffprod;
+  wire signed [AD_HALF_W-1:0] alpha_dlo_sum;
+  wire signed [ICAND_W-1:0] integ_cand;
+  wire [U_TOP-1:0] u_sum;
+  wire signed [UROOM_W-1:0] uroom_hi;
+  wire signed [UROOM_W-1:0] uroom_lo;
+  wire [DUTY_PROD_W-1:0] duty_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // edge 0
@@ -138,44 +198,82 @@ module evr_pid (
       vld_s2 <= 1'b0;
       vld_s3 <= 1'b0;
       vld_s4 <= 1'b0;
+      vld_s5 <= 1'b0;
       pid_vld_s5_o <= 1'b0;
     end else begin
       vld_s1 <= upd_s0_i;
       vld_s2 <= vld_s1;
       vld_s3 <= vld_s2;
       vld_s4 <= vld_s3;
-      pid_vld_s5_o <= vld_s4;
+      vld_s5 <= vld_s4;
+      pid_vld_s5_o <= vld_s5;
     end
   end
 
-  // edge 1: products
+  // edge 1: product pieces
+  // kd x (e[n] - e[n-1]) is taken as two products, so that no subtract sits in
+  // front of the multiply
   wire signed [EVR_ERR_W-1:0] err = err_s0_i;
-  wire signed [DERR_W-1:0] err_diff = err - err_prev;
-  wire signed [DHALF_W-1:0] dstate_hi = dstate[EVR_DSTATE_W-1:EVR_ALPHA_FRAC];
-  wire signed [EVR_ALPHA_FRAC:0] dstate_lo = {1'b0, dstate[EVR_ALPHA_FRAC-1:0]};
+  wire signed [SAT_HI_W-1:0] saterr_hi = saterr[EVR_SATERR_W-1:SAT_LO_W];
+  wire signed [SAT_LO_W:0] saterr_lo = {1'b0, saterr[SAT_LO_W-1:0]};
+  wire signed [DHALF_HI_W-1:0] dstate_hh = dstate[EVR_DSTATE_W-1:EVR_ALPHA_FRAC+PIECE_LO_W];
+  wire signed [PIECE_LO_W:0] dstate_hl = {1'b0, dstate[EVR_ALPHA_FRAC+PIECE_LO_W-1:EVR_ALPHA_FRAC]};
+  wire signed [PIECE_W:0] dstate_lh = {1'b0, dstate[EVR_ALPHA_FRAC-1:PIECE_LO_W]};
+  wire signed [PIECE_LO_W:0] dstate_ll = {1'b0, dstate[PIECE_LO_W-1:0]};
 
-  assign alpha_dlo = $signed(cfg_alpha_i) * dstate_lo;
-  assign ffprod = cfg_vin_nom_i * recip_s0;
+  assign kaw_slo_full   = $signed(cfg_kaw_i) * saterr_lo;
+  assign alpha_dhl_full = $signed(cfg_alpha_i) * dstate_hl;
+  assign alpha_dlh_full = $signed(cfg_alpha_i) * dstate_lh;
+  assign alpha_dll_full = $signed(cfg_alpha_i) * dstate_ll;
+
+  // edge 1: integrator room to each limit, from I[n-1]
+  wire signed [EVR_LIMIT_W-1:0] imax = cfg_imax_i;
+  wire signed [EVR_LIMIT_W-1:0] imin = cfg_imin_i;
+  wire signed [IROOM_W-1:0] imax_wide = {
+    {(IROOM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imax[EVR_LIMIT_W-1]}}, imax, {EVR_ACC_FRAC{1'b0}}
+  };
+  wire signed [IROOM_W-1:0] imin_wide = {
+    {(IROOM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imin[EVR_LIMIT_W-1]}}, imin, {EVR_ACC_FRAC{1'b0}}
+  };
+  wire signed [IROOM_W-1:0] integ_room = {{(IROOM_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_prev <= {EVR_ERR_W{1'b0}};
       kp_e_s1 <= {KE_W{1'b0}};
       ki_e_s1 <= {KE_W{1'b0}};
-      kd_de_s1 <= {KDE_W{1'b0}};
-      kaw_s_s1 <= {KS_W{1'b0}};
-      alpha_dhi_s1 <= {AD_W{1'b0}};
-      alpha_dlo_s1 <= {ADLO_W{1'b0}};
-      ffprod_s1 <= {(FFPROD_W - FFPROD_SHIFT) {1'b0}};
+      kd_e_s1 <= {KE_W{1'b0}};
+      kd_eprev_s1 <= {KE_W{1'b0}};
+      kaw_shi_s1 <= {KS_PIECE_W{1'b0}};
+      kaw_slo_s1 <= {KS_PIECE_W{1'b0}};
+      alpha_dhh_s1 <= {AD_PIECE_W{1'b0}};
+      alpha_dhl_s1 <= {AD_PIECE_LO_W{1'b0}};
+      alpha_dlh_s1 <= {AD_PIECE_W{1'b0}};
+      alpha_dll_s1 <= {AD_PIECE_LO_W{1'b0}};
+      iroom_hi_s1 <= {IROOM_W{1'b0}};
+      iroom_lo_s1 <= {IROOM_W{1'b0}};
+      ffprod_hi_s1 <= {FFPROD_HI_W{1'b0}};
+      ffprod_lo_s1 <= {FFPROD_LO_W{1'b0}};
+      u_crossed_s1 <= 1'b0;
+      d_crossed_s1 <= 1'b0;
     end else if (upd_s0_i) begin
       err_prev <= err;
       kp_e_s1 <= $signed(cfg_kp_i) * err;
       ki_e_s1 <= $signed(cfg_ki_i) * err;
-      kd_de_s1 <= $signed(cfg_kd_i) * err_diff;
-      kaw_s_s1 <= $signed(cfg_kaw_i) * saterr;
-      alpha_dhi_s1 <= $signed(cfg_alpha_i) * dstate_hi;
-      alpha_dlo_s1 <= alpha_dlo[AD_W-1:EVR_ALPHA_FRAC];
-      ffprod_s1 <= ffprod[FFPROD_W-1:FFPROD_SHIFT];
+      kd_e_s1 <= $signed(cfg_kd_i) * err;
+      kd_eprev_s1 <= $signed(cfg_kd_i) * err_prev;
+      kaw_shi_s1 <= $signed(cfg_kaw_i) * saterr_hi;
+      kaw_slo_s1 <= kaw_slo_full[KS_PIECE_W-1:0];
+      alpha_dhh_s1 <= $signed(cfg_alpha_i) * dstate_hh;
+      alpha_dhl_s1 <= alpha_dhl_full[AD_PIECE_LO_W-1:0];
+      alpha_dlh_s1 <= alpha_dlh_full[AD_PIECE_W-1:0];
+      alpha_dll_s1 <= alpha_dll_full[AD_PIECE_LO_W-1:0];
+      iroom_hi_s1 <= imax_wide - integ_room;
+      iroom_lo_s1 <= integ_room - imin_wide;
+      ffprod_hi_s1 <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
+      ffprod_lo_s1 <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
+      u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
+      d_crossed_s1 <= cfg_dmin_i > cfg_dmax_i;
     end
   end
 
@@ -221,7 +319,8 @@ module evr_pid (
   end
 
   // edge 2: feed-forward factor from this update's settings
-  wire ffprod_over = |ffprod_s1[FFPROD_W-FFPROD_SHIFT-1:EVR_FF_W];
+  assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
+  wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,46 +331,117 @@ module evr_pid (
       end else if (ffprod_over) begin
         factor_s2 <= FF_MAX;
       end else begin
-        factor_s2 <= ffprod_s1[EVR_FF_W-1:0];
+        factor_s2 <= ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
       end
     end
   end
 
-  // edge 2: integrator candidate with its limit compares in parallel
-  wire signed [EVR_LIMIT_W-1:0] imax = cfg_imax_i;
-  wire signed [EVR_LIMIT_W-1:0] imin = cfg_imin_i;
-  wire signed [EVR_LIMIT_W-1:0] istart = cfg_integ_start_i;
-  wire signed [WIDE_W-1:0] imax_wide = {
-    {(WIDE_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imax[EVR_LIMIT_W-1]}}, imax, {EVR_ACC_FRAC{1'b0}}
+  // edge 2: integrator increment
+  wire signed [INC_W-1:0] ki_wide = {{(INC_W - KE_W) {ki_e_s1[KE_W-1]}}, ki_e_s1};
+  wire signed [INC_W-1:0] kaw_hi_wide = {
+    {(INC_W - KS_PIECE_W) {kaw_shi_s1[KS_PIECE_W-1]}}, kaw_shi_s1
   };
-  wire signed [WIDE_W-1:0] imin_wide = {
-    {(WIDE_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imin[EVR_LIMIT_W-1]}}, imin, {EVR_ACC_FRAC{1'b0}}
+  wire signed [INC_W-1:0] kaw_lo_wide = {
+    {(INC_W - KS_PIECE_W) {kaw_slo_s1[KS_PIECE_W-1]}}, kaw_slo_s1
   };
-  wire signed [WIDE_W-1:0] integ_wide = {{(WIDE_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ};
-  wire signed [WIDE_W-1:0] ki_term = {
-    {(WIDE_W - KE_W - I_SHIFT) {ki_e_s1[KE_W-1]}}, ki_e_s1, {I_SHIFT{1'b0}}
+  wire signed [INC_W-1:0] ki_term = ki_wide <<< I_SHIFT;
+  wire signed [INC_W-1:0] kaw_hi_term = kaw_hi_wide <<< (SAT_LO_W + AW_SHIFT);
+  wire signed [INC_W-1:0] kaw_lo_term = kaw_lo_wide <<< AW_SHIFT;
+
+  // edge 2: derivative in two parts, the high half of alpha x D with the kd
+  // terms, and the low half of alpha x D below its binary point
+  wire signed [DPART_W-1:0] alpha_dhh_wide = {
+    {(DPART_W - AD_PIECE_W) {alpha_dhh_s1[AD_PIECE_W-1]}}, alpha_dhh_s1
   };
-  wire signed [WIDE_W-1:0] kaw_term = {
-    {(WIDE_W - KS_W - AW_SHIFT) {kaw_s_s1[KS_W-1]}}, kaw_s_s1, {AW_SHIFT{1'b0}}
+  wire signed [DPART_W-1:0] alpha_dhl_term = {
+    {(DPART_W - AD_PIECE_LO_W) {alpha_dhl_s1[AD_PIECE_LO_W-1]}}, alpha_dhl_s1
+  };
+  wire signed [DPART_W-1:0] kd_e_wide = {{(DPART_W - KE_W) {kd_e_s1[KE_W-1]}}, kd_e_s1};
+  wire signed [DPART_W-1:0] kd_eprev_wide = {{(DPART_W - KE_W) {kd_eprev_s1[KE_W-1]}}, kd_eprev_s1};
+  wire signed [DPART_W-1:0] alpha_dhh_term = alpha_dhh_wide <<< PIECE_LO_W;
+  wire signed [DPART_W-1:0] kd_e_term = kd_e_wide <<< D_SHIFT;
+  wire signed [DPART_W-1:0] kd_eprev_term = kd_eprev_wide <<< D_SHIFT;
+  wire signed [AD_HALF_W-1:0] alpha_dlh_wide = {
+    {(AD_HALF_W - AD_PIECE_W) {alpha_dlh_s1[AD_PIECE_W-1]}}, alpha_dlh_s1
+  };
+  wire signed [AD_HALF_W-1:0] alpha_dll_term = {
+    {(AD_HALF_W - AD_PIECE_LO_W) {alpha_dll_s1[AD_PIECE_LO_W-1]}}, alpha_dll_s1
+  };
+  wire signed [AD_HALF_W-1:0] alpha_dlh_term = alpha_dlh_wide <<< PIECE_LO_W;
+
+  wire signed [DPART_W-1:0] dpart_hi = alpha_dhh_term + alpha_dhl_term + kd_e_term - kd_eprev_term;
+  assign alpha_dlo_sum = alpha_dlh_term + alpha_dll_term;
+
+  // D[n] is dpart_hi + dpart_lo saturated to the state width. Above the alpha
+  // binary point that sum is the high part of dpart_hi moved by -1, 0 or +1,
+  // so whether each of the three fits is settled here and at edge 3 the low
+  // carry only picks one. The saturation select is then ready long before the
+  // sum, which keeps its fan-out off the end of the carry chain.
+  wire signed [DHIGH_W-1:0] dpart_high = dpart_hi[DPART_W-1:EVR_ALPHA_FRAC];
+  wire dhigh_fits = &dpart_high[DHIGH_W-1:DFIT_W-1] | ~|dpart_high[DHIGH_W-1:DFIT_W-1];
+  wire dhigh_up_fits = (dhigh_fits && dpart_high != DHIGH_MAX) || dpart_high == DHIGH_MIN - 1;
+  wire dhigh_down_fits = (dhigh_fits && dpart_high != DHIGH_MIN) || dpart_high == DHIGH_MAX + 1;
+
+  // edge 2: room from P to each output limit
+  wire signed [UROOM_W-1:0] kp_wide = {{(UROOM_W - KE_W) {kp_e_s1[KE_W-1]}}, kp_e_s1};
+  wire signed [UROOM_W-1:0] p_term = kp_wide <<< P_SHIFT;
+  wire signed [UROOM_W-1:0] umax_wide = {
+    {(UROOM_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umax_i, {EVR_ACC_FRAC{1'b0}}
+  };
+  wire signed [UROOM_W-1:0] umin_wide = {
+    {(UROOM_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umin_i, {EVR_ACC_FRAC{1'b0}}
   };
 
-  assign integ_cand  = integ_wide + ki_term + kaw_term;
-  assign integ_above = imax_wide - integ_wide - ki_term - kaw_term;
-  assign integ_below = integ_wide + ki_term + kaw_term - imin_wide;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_inc_s2 <= {INC_W{1'b0}};
+      dpart_hi_s2 <= {DPART_W{1'b0}};
+      dpart_lo_s2 <= {ADLO_W{1'b0}};
+      dfit_s2 <= 1'b0;
+      dfit_up_s2 <= 1'b0;
+      dfit_down_s2 <= 1'b0;
+      proom_hi_s2 <= {UROOM_W{1'b0}};
+      proom_lo_s2 <= {UROOM_W{1'b0}};
+    end else if (vld_s1) begin
+      integ_inc_s2 <= ki_term + kaw_hi_term + kaw_lo_term;
+      dpart_hi_s2 <= dpart_hi;
+      dpart_lo_s2 <= alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC];
+      dfit_s2 <= dhigh_fits;
+      dfit_up_s2 <= dhigh_up_fits;
+      dfit_down_s2 <= dhigh_down_fits;
+      proom_hi_s2 <= umax_wide - p_term;
+      proom_lo_s2 <= umin_wide - p_term;
+    end
+  end
+
+  // edge 3: integrator add, its limit compares taken beside it from the rooms
+  wire signed [ICAND_W-1:0] integ_wide = {{(ICAND_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ};
+  wire signed [ICAND_W-1:0] inc_wide = {{(ICAND_W - INC_W) {integ_inc_s2[INC_W-1]}}, integ_inc_s2};
+  wire signed [ICAND_W-1:0] iroom_hi_wide = {
+    {(ICAND_W - IROOM_W) {iroom_hi_s1[IROOM_W-1]}}, iroom_hi_s1
+  };
+  wire signed [ICAND_W-1:0] iroom_lo_wide = {
+    {(ICAND_W - IROOM_W) {iroom_lo_s1[IROOM_W-1]}}, iroom_lo_s1
+  };
+
+  assign integ_cand = integ_wide + inc_wide;
+  wire signed [ICAND_W-1:0] integ_above = iroom_hi_wide - inc_wide;
+  wire signed [ICAND_W-1:0] integ_below = iroom_lo_wide + inc_wide;
   wire integ_limits_crossed = imin > imax;
 
   reg signed [EVR_INTEG_W-1:0] integ_accum;
   always @(*) begin
-    if (integ_above[WIDE_W-1] || integ_limits_crossed) begin
+    if (integ_above[ICAND_W-1] || integ_limits_crossed) begin
       integ_accum = imax_wide[EVR_INTEG_W-1:0];
-    end else if (integ_below[WIDE_W-1]) begin
+    end else if (integ_below[ICAND_W-1]) begin
       integ_accum = imin_wide[EVR_INTEG_W-1:0];
     end else begin
       integ_accum = integ_cand[EVR_INTEG_W-1:0];
     end
   end
 
-  reg signed [EVR_LIMIT_W-1:0] istart_clamped;
+  wire signed [EVR_LIMIT_W-1:0] istart = cfg_integ_start_i;
+  reg signed  [EVR_LIMIT_W-1:0] istart_clamped;
   always @(*) begin
     if (istart > imax || integ_limits_crossed) begin
       istart_clamped = imax;
@@ -298,27 +468,36 @@ module evr_pid (
     end
   end
 
-  // edge 2: derivative filter
-  wire signed [WIDE_W-1:0] alpha_dhi_wide = {
-    {(WIDE_W - AD_W) {alpha_dhi_s1[AD_W-1]}}, alpha_dhi_s1
+  // edge 3: derivative filter, saturated to the state width
+  wire signed [EVR_DSTATE_W-1:0] dpart_lo_wide = {
+    {(EVR_DSTATE_W - ADLO_W) {dpart_lo_s2[ADLO_W-1]}}, dpart_lo_s2
   };
-  wire signed [WIDE_W-1:0] alpha_dlo_wide = {
-    {(WIDE_W - ADLO_W) {alpha_dlo_s1[ADLO_W-1]}}, alpha_dlo_s1
-  };
-  wire signed [WIDE_W-1:0] kd_term = {
-    {(WIDE_W - KDE_W - D_SHIFT) {kd_de_s1[KDE_W-1]}}, kd_de_s1, {D_SHIFT{1'b0}}
-  };
-  wire signed [WIDE_W-1:0] dstate_sum = alpha_dhi_wide + alpha_dlo_wide + kd_term;
-  wire dstate_fits = &dstate_sum[WIDE_W-1:EVR_DSTATE_W-1] | ~|dstate_sum[WIDE_W-1:EVR_DSTATE_W-1];
+  wire signed [EVR_DSTATE_W-1:0] dstate_sum = dpart_hi_s2[EVR_DSTATE_W-1:0] + dpart_lo_wide;
+  wire [EVR_ALPHA_FRAC:0] dlow_sum = {1'b0, dpart_hi_s2[EVR_ALPHA_FRAC-1:0]} +
+      {1'b0, dpart_lo_s2[EVR_ALPHA_FRAC-1:0]};
+  wire dlow_carry = dlow_sum[EVR_ALPHA_FRAC];
+  wire dpart_lo_neg = dpart_lo_s2[ADLO_W-1];
+  wire dpart_hi_neg = dpart_hi_s2[DPART_W-1];
+
+  reg dstate_fits;
+  always @(*) begin
+    if (dlow_carry == dpart_lo_neg) begin
+      dstate_fits = dfit_s2;
+    end else if (dlow_carry) begin
+      dstate_fits = dfit_up_s2;
+    end else begin
+      dstate_fits = dfit_down_s2;
+    end
+  end
 
   reg signed [EVR_DSTATE_W-1:0] dstate_next;
   always @(*) begin
     if (!run_s0) begin
       dstate_next = {EVR_DSTATE_W{1'b0}};
     end else if (dstate_fits) begin
-      dstate_next = dstate_sum[EVR_DSTATE_W-1:0];
+      dstate_next = dstate_sum;
     end else begin
-      dstate_next = {dstate_sum[WIDE_W-1], {(EVR_DSTATE_W - 1) {~dstate_sum[WIDE_W-1]}}};
+      dstate_next = {dpart_hi_neg, {(EVR_DSTATE_W - 1) {~dpart_hi_neg}}};
     end
   end
 
@@ -326,7 +505,7 @@ module evr_pid (
     if (!rst_n) begin
       integ  <= {EVR_INTEG_W{1'b0}};
       dstate <= {EVR_DSTATE_W{1'b0}};
-    end else if (vld_s1) begin
+    end else if (vld_s2) begin
       integ  <= integ_next;
       dstate <= dstate_next;
     end
@@ -334,85 +513,105 @@ module evr_pid (
 
   assign pid_integ_o = integ;
 
-  // edge 3: p + i + d with the output clamp compares beside it
-  // kp_e_s1 is read two stages after it loads, which is safe because it
+  // edge 4: p + i + d and its room to each output limit, side by side, with
+  // the clamp left to edge 5
+  // kp_e_s1 is read three stages after it loads, which is safe because it
   // holds until the next edge 1 a frame later
-  wire signed [WIDE_W-1:0] p_term = {
-    {(WIDE_W - KE_W - P_SHIFT) {kp_e_s1[KE_W-1]}}, kp_e_s1, {P_SHIFT{1'b0}}
+  wire signed [UROOM_W-1:0] integ_u_wide = {
+    {(UROOM_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ
   };
-  wire signed [WIDE_W-1:0] dstate_wide = {
-    {(WIDE_W - EVR_DSTATE_W) {dstate[EVR_DSTATE_W-1]}}, dstate
-  };
-  wire signed [WIDE_W-1:0] umax_wide = {
-    {(WIDE_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umax_i, {EVR_ACC_FRAC{1'b0}}
-  };
-  wire signed [WIDE_W-1:0] umin_wide = {
-    {(WIDE_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umin_i, {EVR_ACC_FRAC{1'b0}}
+  wire signed [UROOM_W-1:0] dstate_u_wide = {
+    {(UROOM_W - EVR_DSTATE_W) {dstate[EVR_DSTATE_W-1]}}, dstate
   };
 
-  assign sum = p_term + integ_wide + dstate_wide;
-  assign sum_room_hi = umax_wide - p_term - integ_wide - dstate_wide;
-  wire signed [WIDE_W-1:0] sum_room_lo = umin_wide - p_term - integ_wide - dstate_wide;
-  wire sum_over = sum_room_hi[WIDE_W-1] || (cfg_umin_i > cfg_umax_i);
-  wire sum_under = !sum_room_lo[WIDE_W-1] && (|sum_room_lo[WIDE_W-2:0]);
+  // only the bits below U_TOP of u are kept, so it is formed at that width
+  assign u_sum = p_term[U_TOP-1:0] + integ[U_TOP-1:0] + dstate[U_TOP-1:0];
+  assign uroom_hi = proom_hi_s2 - integ_u_wide - dstate_u_wide;
+  assign uroom_lo = proom_lo_s2 - integ_u_wide - dstate_u_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ui_s3 <= {UI_W{1'b0}};
-      satroom_s3 <= {ROOM_W{1'b0}};
-    end else if (vld_s2) begin
-      if (sum_over) begin
-        ui_s3 <= {cfg_umax_i, {UI_FRAC{1'b0}}};
-        satroom_s3 <= sum_room_hi[WIDE_W-1:EVR_ACC_FRAC];
-      end else if (sum_under) begin
-        ui_s3 <= {cfg_umin_i, {UI_FRAC{1'b0}}};
-        satroom_s3 <= sum_room_lo[WIDE_W-1:EVR_ACC_FRAC];
-      end else begin
-        ui_s3 <= sum[EVR_CMD_W+EVR_ACC_FRAC-1:EVR_ACC_FRAC-UI_FRAC];
-        satroom_s3 <= {ROOM_W{1'b0}};
-      end
-    end
-  end
-
-  // edge 4: feed-forward multiply
-  assign duty_prod = ui_s3 * factor_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      duty_raw_s4 <= {RAW_W{1'b0}};
+      u_s4 <= {UI_W{1'b0}};
+      uroom_hi_s4 <= {UROOM_HI_W{1'b0}};
+      uroom_lo_s4 <= {UROOM_HI_W{1'b0}};
+      u_under_s4 <= 1'b0;
     end else if (vld_s3) begin
-      duty_raw_s4 <= duty_prod[UI_W+EVR_FF_W-1:EVR_FF_FRAC+UI_FRAC];
+      u_s4 <= u_sum[U_TOP-1:U_LOW];
+      uroom_hi_s4 <= uroom_hi[UROOM_W-1:EVR_ACC_FRAC];
+      uroom_lo_s4 <= uroom_lo[UROOM_W-1:EVR_ACC_FRAC];
+      u_under_s4 <= !uroom_lo[UROOM_W-1] && |uroom_lo;
     end
   end
 
-  // edge 5: duty clamp and the saturation error for the next update
-  wire [RAW_W-1:0] dmax_wide = {{(RAW_W - EVR_DUTY_W) {1'b0}}, cfg_dmax_i};
-  wire [RAW_W-1:0] dmin_wide = {{(RAW_W - EVR_DUTY_W) {1'b0}}, cfg_dmin_i};
-  wire satroom_fits = &satroom_s3[ROOM_W-1:EVR_SATERR_W-1] | ~|satroom_s3[ROOM_W-1:EVR_SATERR_W-1];
+  // edge 5: output clamp, duty product pieces, saturation error for the next
+  // update
+  wire u_over = uroom_hi_s4[UROOM_HI_W-1] || u_crossed_s1;
+
+  reg [UI_W-1:0] ui;
+  reg signed [UROOM_HI_W-1:0] satroom;
+  always @(*) begin
+    if (u_over) begin
+      ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
+      satroom = uroom_hi_s4;
+    end else if (u_under_s4) begin
+      ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
+      satroom = uroom_lo_s4;
+    end else begin
+      ui = u_s4;
+      satroom = {UROOM_HI_W{1'b0}};
+    end
+  end
+
+  wire satroom_fits = &satroom[UROOM_HI_W-1:EVR_SATERR_W-1] | ~|satroom[UROOM_HI_W-1:EVR_SATERR_W-1];
 
   reg signed [EVR_SATERR_W-1:0] saterr_next;
   always @(*) begin
     if (!run_s0) begin
       saterr_next = {EVR_SATERR_W{1'b0}};
     end else if (satroom_fits) begin
-      saterr_next = satroom_s3[EVR_SATERR_W-1:0];
+      saterr_next = satroom[EVR_SATERR_W-1:0];
     end else begin
-      saterr_next = {satroom_s3[ROOM_W-1], {(EVR_SATERR_W - 1) {~satroom_s3[ROOM_W-1]}}};
+      saterr_next = {satroom[UROOM_HI_W-1], {(EVR_SATERR_W - 1) {~satroom[UROOM_HI_W-1]}}};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pid_duty_s5_o <= {EVR_DUTY_W{1'b0}};
+      duty_hi_s5 <= {DUTY_PIECE_W{1'b0}};
+      duty_lo_s5 <= {DUTY_PIECE_W{1'b0}};
       saterr <= {EVR_SATERR_W{1'b0}};
     end else if (vld_s4) begin
+      duty_hi_s5 <= ui * factor_s2[EVR_FF_W-1:FF_PIECE_W];
+      duty_lo_s5 <= ui * factor_s2[FF_PIECE_W-1:0];
       saterr <= saterr_next;
-      if (duty_raw_s4 > dmax_wide || cfg_dmin_i > cfg_dmax_i) begin
+    end
+  end
+
+  // edge 6: duty product with the clamp compares beside it
+  // the raw duty passes DMAX exactly when the product passes {DMAX, all ones}
+  wire signed [DROOM_W-1:0] duty_hi_term = {1'b0, duty_hi_s5, {FF_PIECE_W{1'b0}}};
+  wire signed [DROOM_W-1:0] duty_lo_term = {{(DROOM_W - DUTY_PIECE_W) {1'b0}}, duty_lo_s5};
+  wire signed [DROOM_W-1:0] dmax_edge = {
+    {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmax_i, {DUTY_SHIFT{1'b1}}
+  };
+  wire signed [DROOM_W-1:0] dmin_edge = {
+    {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmin_i, {DUTY_SHIFT{1'b0}}
+  };
+
+  assign duty_prod = {duty_hi_s5, {FF_PIECE_W{1'b0}}} + {{FF_PIECE_W{1'b0}}, duty_lo_s5};
+  wire signed [DROOM_W-1:0] duty_above = dmax_edge - duty_hi_term - duty_lo_term;
+  wire signed [DROOM_W-1:0] duty_below = duty_hi_term + duty_lo_term - dmin_edge;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pid_duty_s5_o <= {EVR_DUTY_W{1'b0}};
+    end else if (vld_s5) begin
+      if (duty_above[DROOM_W-1] || d_crossed_s1) begin
         pid_duty_s5_o <= cfg_dmax_i;
-      end else if (duty_raw_s4 < dmin_wide) begin
+      end else if (duty_below[DROOM_W-1]) begin
         pid_duty_s5_o <= cfg_dmin_i;
       end else begin
-        pid_duty_s5_o <= duty_raw_s4[EVR_DUTY_W-1:0];
+        pid_duty_s5_o <= duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
       end
     end
   end

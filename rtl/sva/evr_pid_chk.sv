@@ -1,31 +1,35 @@
 module evr_pid_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        upd_i,
-    input wire        upd_s0_i,
-    input wire        vld_s1,
-    input wire        vld_s2,
-    input wire        vld_s4,
-    input wire [17:0] cfg_kp_i,
-    input wire [17:0] cfg_ki_i,
-    input wire [17:0] cfg_kd_i,
-    input wire [17:0] cfg_alpha_i,
-    input wire [17:0] cfg_kaw_i,
-    input wire [17:0] cfg_imax_i,
-    input wire [17:0] cfg_imin_i,
-    input wire [15:0] cfg_umax_i,
-    input wire [15:0] cfg_umin_i,
-    input wire [17:0] cfg_integ_start_i,
-    input wire [ 9:0] cfg_vin_nom_i,
-    input wire        cfg_ff_en_i,
-    input wire [15:0] cfg_dmin_i,
-    input wire [15:0] cfg_dmax_i,
-    input wire [15:0] pid_duty_s5_o,
-    input wire        pid_vld_s5_o,
-    input wire [35:0] pid_integ_o
+    input wire               clk,
+    input wire               rst_n,
+    input wire               upd_i,
+    input wire               upd_s0_i,
+    input wire               vld_s2,
+    input wire               vld_s3,
+    input wire               vld_s5,
+    input wire signed [37:0] dpart_hi_s2,
+    input wire signed [17:0] dpart_lo_s2,
+    input wire               dstate_fits,
+    input wire        [17:0] cfg_kp_i,
+    input wire        [17:0] cfg_ki_i,
+    input wire        [17:0] cfg_kd_i,
+    input wire        [17:0] cfg_alpha_i,
+    input wire        [17:0] cfg_kaw_i,
+    input wire        [17:0] cfg_imax_i,
+    input wire        [17:0] cfg_imin_i,
+    input wire        [15:0] cfg_umax_i,
+    input wire        [15:0] cfg_umin_i,
+    input wire        [17:0] cfg_integ_start_i,
+    input wire        [ 9:0] cfg_vin_nom_i,
+    input wire               cfg_ff_en_i,
+    input wire        [15:0] cfg_dmin_i,
+    input wire        [15:0] cfg_dmax_i,
+    input wire        [15:0] pid_duty_s5_o,
+    input wire               pid_vld_s5_o,
+    input wire        [35:0] pid_integ_o
 );
 
   localparam integer UPD_GAP = 16;
+  localparam integer DUTY_EDGE = 6;
 
   wire signed [17:0] imax = cfg_imax_i;
   wire signed [17:0] imin = cfg_imin_i;
@@ -77,22 +81,29 @@ module evr_pid_chk (
 
   // command strobe
   a_vld_after_upd :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_i |-> ##5 pid_vld_s5_o);
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_i |-> ##DUTY_EDGE pid_vld_s5_o);
   a_vld_only_after_upd :
-  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s5_o |-> $past(upd_s0_i, 5));
+  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s5_o |-> $past(upd_s0_i, DUTY_EDGE));
   a_vld_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s5_o |=> !pid_vld_s5_o);
 
   // integrator stays inside its clamp
-  a_integ_written_at_edge2 :
-  assert property (@(posedge clk) disable iff (!rst_n) !vld_s1 |=> $stable(pid_integ_o));
+  a_integ_written_at_edge3 :
+  assert property (@(posedge clk) disable iff (!rst_n) !vld_s2 |=> $stable(pid_integ_o));
   a_integ_in_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (vld_s2 && imin <= imax) |-> (integ >= integ_min && integ <= integ_max));
+      (vld_s3 && imin <= imax) |-> (integ >= integ_min && integ <= integ_max));
+
+  // the early saturation select of the derivative agrees with its full sum
+  wire signed [38:0] dstate_full = 39'(dpart_hi_s2) + 39'(dpart_lo_s2);
+  wire dstate_full_fits = dstate_full >= -(39'sd1 <<< 33) && dstate_full < (39'sd1 <<< 33);
+
+  a_dstate_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) vld_s2 |-> dstate_fits == dstate_full_fits);
 
   // duty stays inside its clamp
-  a_duty_written_at_edge5 :
-  assert property (@(posedge clk) disable iff (!rst_n) !vld_s4 |=> $stable(pid_duty_s5_o));
+  a_duty_written_at_edge6 :
+  assert property (@(posedge clk) disable iff (!rst_n) !vld_s5 |=> $stable(pid_duty_s5_o));
   a_duty_in_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pid_vld_s5_o && cfg_dmin_i <= cfg_dmax_i) |->
@@ -105,9 +116,12 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .rst_n(rst_n),
     .upd_i(upd_i),
     .upd_s0_i(upd_s0_i),
-    .vld_s1(vld_s1),
     .vld_s2(vld_s2),
-    .vld_s4(vld_s4),
+    .vld_s3(vld_s3),
+    .vld_s5(vld_s5),
+    .dpart_hi_s2(dpart_hi_s2),
+    .dpart_lo_s2(dpart_lo_s2),
+    .dstate_fits(dstate_fits),
     .cfg_kp_i(cfg_kp_i),
     .cfg_ki_i(cfg_ki_i),
     .cfg_kd_i(cfg_kd_i),

@@ -18,8 +18,8 @@ ERR_MIN = -256
 ERR_MAX = 255
 
 # edges after edge 0 at which each output moves
-INTEG_EDGE = 2
-DUTY_EDGE = 5
+INTEG_EDGE = 3
+DUTY_EDGE = 6
 
 # the float check allows this much between the duty and the float64 filter
 FLOAT_TOLERANCE = 2.0
@@ -338,6 +338,117 @@ async def test_saturation_rails(dut):
     for _ in range(FRAME):
         await bench.clock()
     check_duties(bench)
+
+
+DSTATE_W = 34
+ALPHA_FRAC = 17
+ACC_FRAC = 16
+
+
+def edge_duty(p, integ, dstate, cfg, factor):
+    """Duty of one update from its P, I and D, as the specification forms it."""
+    u = p + integ + dstate
+    uc = min(max(u, cfg.umin << ACC_FRAC), cfg.umax << ACC_FRAC)
+    return min(max(((uc >> 14) * factor) >> 16, cfg.dmin), cfg.dmax)
+
+
+def derivative_edge_case(rng, high, to_fit):
+    """Stimulus for three updates (start, step, edge) whose last derivative
+    sum lies next to the limit of the state on the high or low side.
+
+    The sum is alpha x D[n-1] >>> 17 plus kd x de << 10. Split at the alpha
+    binary point, its high part is that of kd x de << 10 + alpha x (D[n-1] >>
+    17), moved by -1, 0 or +1 through the sign and the carry of the low part.
+    A case is kept when that move decides whether the sum saturates (to_fit
+    True: it fits only after the move), and when the wrong decision would
+    change the duty."""
+    limit = 1 << (DSTATE_W - 1)
+    high_limit = 1 << (DSTATE_W - 1 - ALPHA_FRAC)
+    low_mask = (1 << ALPHA_FRAC) - 1
+    factor = 0xFFFF
+    while True:
+        err_a = rng.randint(-100, 100)
+        err_b = err_a + rng.choice((-1, 1)) * rng.randint(40, 150)
+        kd1 = rng.randint(-(1 << 16), 1 << 16)
+        d1 = (kd1 * (err_b - err_a)) << 10
+        if not -limit <= d1 < limit or not d1 & low_mask:
+            continue
+        alpha = rng.randint(COEF_MIN, COEF_MAX)
+        above = alpha * (d1 >> ALPHA_FRAC)
+        low = (alpha * (d1 & low_mask)) >> ALPHA_FRAC
+        err_c = rng.choice((-1, 1)) * rng.randint(40, 200)
+        de = err_c - err_b
+        if not ERR_MIN <= err_c <= ERR_MAX or abs(de) < 40 or abs(de) > 511:
+            continue
+        target = limit if high else -limit
+        kd2 = (target - above) // (de << 10)
+        for kd in (kd2 - 1, kd2, kd2 + 1):
+            if not COEF_MIN <= kd <= COEF_MAX:
+                continue
+            part = above + ((kd * de) << 10)
+            total = part + low
+            carry = ((part & low_mask) + (low & low_mask)) >> ALPHA_FRAC
+            moved = (part >> ALPHA_FRAC) + carry + (low >> ALPHA_FRAC)
+            fits_before = -high_limit <= part >> ALPHA_FRAC < high_limit
+            fits_after = -high_limit <= moved < high_limit
+            if fits_before == fits_after or fits_after != to_fit:
+                continue
+            if (total >= 0) != high:
+                continue
+            saturated = limit - 1 if high else -limit
+            wrapped = to_signed(total, DSTATE_W)
+            dstate = total if fits_after else saturated
+            wrong = saturated if fits_after else wrapped
+            # P brings u near 2^29, where the duty keeps 14 fraction bits of
+            # u: I cancels the bulk of D
+            start = -(1 << 17) if high else (1 << 17) - 1
+            integ = start << ACC_FRAC
+            kp = (1 << 19) // err_c
+            p = (kp * err_c) << 10
+            cfg = PidConfig(
+                kp=kp,
+                kd=kd,
+                alpha=alpha,
+                imax=COEF_MAX,
+                imin=COEF_MIN,
+                umax=65535,
+                umin=0,
+                integ_start=start,
+                vin_nom=1023,
+                ff_en=1,
+                dmin=0,
+                dmax=65535,
+            )
+            if edge_duty(p, integ, dstate, cfg, factor) == edge_duty(p, integ, wrong, cfg, factor):
+                continue
+            return err_a, err_b, err_c, kd1, cfg, dstate
+
+
+@cocotb.test()
+async def test_derivative_saturation_edge(dut):
+    """Derivative sums whose part above the alpha binary point sits at the
+    state limit, where the carry and sign of the low part decide whether D
+    saturates, on both sides and in both directions. Vin code 64 with
+    VIN_NOM 1023 keeps the factor at 65535, so the duty shows D to 2^14."""
+    bench = Bench(dut, 9)
+    rng = bench.rng
+    await bench.start()
+    cases = 0
+    for high in (True, False):
+        for to_fit in (True, False):
+            for _ in range(4):
+                err_a, err_b, err_c, kd1, cfg, dstate = derivative_edge_case(rng, high, to_fit)
+                start = dataclasses.replace(cfg, kp=0, kd=0, alpha=0)
+                await bench.update(err_a, 0, start, vin=64)
+                await bench.update(err_b, 1, dataclasses.replace(start, kd=kd1), vin=64)
+                record = await bench.update(err_c, 1, cfg, vin=64)
+                assert record.expected.factor == 0xFFFF, "factor not at its maximum"
+                assert record.expected.dstate == dstate, "stimulus did not reach the intended D"
+                cases += 1
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    dut._log.info("derivative edge cases: %d", cases)
 
 
 @cocotb.test()
