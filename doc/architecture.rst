@@ -90,33 +90,40 @@ one update sees one configuration.
      - Work
      - Unit
    * - 0
-     - capture error code; load applied registers and feed-forward factor;
+     - capture error code; load applied registers and the reciprocal of Vin;
        step the reference
      - evr_adc_if, evr_regs, evr_pid, evr_ref
    * - 1
-     - Kp·e, Ki·e, Kd·Δe
+     - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s, alpha·D;
+       integrator room to its limits
      - evr_pid
    * - 2
-     - integrator add with anti-windup and clamp; derivative add; DAC code
+     - integrator increment, derivative partial sums, clamp room;
+       feed-forward factor; DAC code
      - evr_pid, evr_ref
    * - 3
-     - P + I + D with the output clamp
+     - integrator and derivative state written
      - evr_pid
    * - 4
-     - feed-forward multiply
+     - P + I + D and its room to the output limits
      - evr_pid
    * - 5
-     - duty clamp, saturation error
+     - output clamp, feed-forward product pieces, saturation error
      - evr_pid
    * - 6
+     - duty sum and clamp, main command
+     - evr_pid
+   * - 7
      - per-phase balance trim
      - evr_bal
-   * - 7
+   * - 8
      - PWM registers loaded
      - evr_dpwm
 
-A stage holds at most one multiply of about 18 by 18 bits, or one
-carry-propagate add of up to 38 bits with a small mux. The recursive terms
+A stage holds at most one multiply of about 18 by 10 bits, or one
+carry-propagate add of up to 38 bits with a small mux. A full 18 by 18
+multiply in one stage missed the 3.0 ns clock at the slow corner in
+synthesis, so the products are formed in pieces and summed a stage later. The recursive terms
 (alpha·D and Kaw·s) depend only on the previous update, which ended at least
 ten clocks before the next sample, so they are formed ahead of time. The
 clamps compare the operands of the add they limit in parallel rather than its
@@ -124,8 +131,8 @@ result. The reciprocal of Vin comes from a 61-entry constant table with
 linear interpolation, recomputed once per frame off the update path. No
 divide operator is used. The slot offsets use a constant table of 1/N.
 
-When the shadow voter is added it takes edge 6, the balance stage moves to
-edge 7 and the PWM load to edge 8, still two clocks inside the limit of ten.
+When the shadow voter is added it takes edge 7, the balance stage moves to
+edge 8 and the PWM load to edge 9, one clock inside the limit of ten.
 
 Configuration path
 ==================

@@ -409,23 +409,26 @@ an update, so each one is applied on exactly one update.
    * - Edge
      - Work
    * - 0
-     - error code captured; applied registers, feed-forward factor and a
+     - error code captured; applied registers, reciprocal of Vin and a
        landing commit loaded; reference stepped
    * - 1
-     - Kp·e, Ki·e, Kd·Δe products; range and rail flags
+     - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s[n-1] and
+       alpha·D[n-1]; integrator room to its limits; rail and range flags
    * - 2
-     - integrator add with anti-windup and clamp; derivative filter add;
-       DAC code loaded
+     - integrator increment, derivative partial sums, output-clamp room;
+       feed-forward factor; DAC code loaded
    * - 3
-     - P + I + D with the output clamp
+     - integrator and derivative state written
    * - 4
-     - feed-forward multiply
+     - u = P + I + D and its room to UMAX and UMIN
    * - 5
-     - duty clamp; saturation error kept for the next update
+     - output clamp, feed-forward product pieces, saturation error kept
    * - 6
-     - per-phase balance trim
+     - duty sum and duty clamp: main command loaded
    * - 7
-     - PWM registers loaded (edge 8 once the shadow vote is added at edge 6)
+     - per-phase balance trim
+   * - 8
+     - PWM registers loaded (edge 9 once the shadow vote is added)
 
 The latency from the error valid strobe to the PWM register load is measured
 at the top as the number of clock edges from the edge that samples
@@ -436,7 +439,7 @@ The limit is ten clocks.
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s5`` and ``pid_vld_s5`` (the main command and its one-clock strobe
-after edge 5), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
@@ -513,11 +516,11 @@ then formed with the ``FF`` settings applied for the present update. f is
 16384 for the first update after reset, when no Vin code has been taken yet.
 Table indexes 60 to 63 are never addressed.
 
-The integrator and the derivative state load at edge 2, the previous error
+The integrator and the derivative state load at edge 3, the previous error
 at edge 1 and the saturation error at edge 5, so ``pid_integ`` changes at
-edge 2. The run state and the Vin code are sampled at edge 0. The command
-``pid_duty_s5`` loads at edge 5 and ``pid_vld_s5`` is high in the clock after
-it. The command is 0 from reset until the first update reaches edge 5.
+edge 3. The run state and the Vin code are sampled at edge 0. The command
+``pid_duty_s5`` loads at edge 6 and ``pid_vld_s5`` is high in the clock after
+it. The command is 0 from reset until the first update reaches edge 6.
 
 Reference
 =========
@@ -1548,14 +1551,15 @@ switching period at the default period and passes about 7% of the 800 kHz
 ripple.
 
 The trimmed command of phase k is loaded at the edge after the command
-strobe (edge 6) and is held until the next command:
+strobe (edge 7) and is held until the next command:
 
 .. code-block:: text
 
    duty_k = min(65535, (cmd * (1024 + t_k)) >> 10)
 
 This equals clamp(cmd + ((cmd * t_k) >>> 10), 0, 65535). The trims used are
-the ones stored at edge 7 of the previous update.
+the ones stored at edge 7 of the previous update, because the trimmed
+command loads at the same edge as the new trims.
 
 The trim is proportional. A phase that carries D current codes more than the
 average gets a trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
