@@ -1541,8 +1541,9 @@ the states held with 8 fraction bits, all shifts arithmetic:
 R[n] = ceil(65536 / n) for n from 1 to 8 and 0 otherwise, h is
 2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). The stored trim
 s_k is 0 for an inactive phase or with ``PHASE_CFG.BALANCE`` clear, and so is
-the trim in effect. Otherwise the trim in effect is t_k = clamp(s_k, -L, L)
-with the L of the present clock. Inactive phases hold both filter states at
+the trim in effect. Otherwise the trim in effect is t_k = clamp(s_k, -L, L),
+registered every clock from the stored trim and the present L, so a command
+uses the trim in effect of the clock before it. Inactive phases hold both filter states at
 0, so a phase that is added starts at zero trim. The average uses the phase
 count, and a count of 0 gives an average of 0. A tag of N or more is ignored.
 

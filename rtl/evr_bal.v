@@ -50,9 +50,8 @@ module evr_bal #(
   localparam integer GAIN_W = 4;
   localparam integer TRIM_W = LIMIT_W + 1;
   localparam integer TRIM_MAX = 61;
-  localparam integer SCALE_W = 11;
   localparam integer SCALE_SHIFT = 10;
-  localparam integer TRIMMED_W = EVR_DUTY_W + SCALE_W;
+  localparam integer DELTA_W = EVR_DUTY_W + 1 + TRIM_W;
 
   // update steps, by the edge that loads them
   localparam integer STAGES = 7;
@@ -65,7 +64,6 @@ module evr_bal #(
   localparam integer EDGE_TRIM = 7;
 
   localparam [LIMIT_W-1:0] LIMIT_CAP = TRIM_MAX[LIMIT_W-1:0];
-  localparam [SCALE_W-1:0] SCALE_ONE = 11'd1024;
 
   // ceil(65536 / n), 0 with no phase active
   function [EVR_INVN_W-1:0] inverse;
@@ -285,15 +283,27 @@ module evr_bal #(
 
       assign trim[k*TRIM_W+:TRIM_W] = applied;
 
-      // duty x (1024 + trim) / 1024, rounded down, held to the duty word
-      wire [  SCALE_W-1:0] scale = SCALE_ONE + {{(SCALE_W - TRIM_W) {applied[TRIM_W-1]}}, applied};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [TRIMMED_W-1:0] trimmed = {{SCALE_W{1'b0}}, cmd_duty_i} * {{EVR_DUTY_W{1'b0}}, scale};
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ EVR_DUTY_W:0] shifted = trimmed[SCALE_SHIFT+:EVR_DUTY_W+1];
+      // the trim in effect is registered, so the multiply starts from a flop; its inputs change
+      // only at edges 0 and 7, so the command loaded at edge 7 sees the same value either way
+      reg signed [TRIM_W-1:0] applied_q;
 
-      assign duty_all[k*EVR_DUTY_W+:EVR_DUTY_W] = shifted[EVR_DUTY_W] ? {EVR_DUTY_W{1'b1}} :
-          shifted[EVR_DUTY_W-1:0];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          applied_q <= {TRIM_W{1'b0}};
+        end else begin
+          applied_q <= applied;
+        end
+      end
+
+      // duty + duty x trim / 1024, rounded down, held to the duty word
+      wire signed [DELTA_W-1:0] delta = $signed({1'b0, cmd_duty_i}) * applied_q;
+      wire signed [EVR_DUTY_W+1:0] delta_scaled = {
+        {(EVR_DUTY_W + 2 + SCALE_SHIFT - DELTA_W) {delta[DELTA_W-1]}}, delta[DELTA_W-1:SCALE_SHIFT]
+      };
+      wire signed [EVR_DUTY_W+1:0] trimmed = $signed({2'b00, cmd_duty_i}) + delta_scaled;
+
+      assign duty_all[k*EVR_DUTY_W+:EVR_DUTY_W] = trimmed[EVR_DUTY_W] ? {EVR_DUTY_W{1'b1}} :
+          trimmed[EVR_DUTY_W-1:0];
     end
   endgenerate
 

@@ -41,6 +41,11 @@ module evr_bal_chk #(
     end
   endfunction
 
+  // the trim in effect is registered, so a command may still use the limit of the clock before
+  function automatic [5:0] wider(input [5:0] now_limit, input [5:0] last_limit);
+    wider = (cap(now_limit) > cap(last_limit)) ? now_limit : last_limit;
+  endfunction
+
   // command strobe
   a_vld_follows_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_vld_i |=> bal_vld_o);
@@ -71,9 +76,9 @@ module evr_bal_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           cmd_vld_i |=>
           (18'(bal_duty_o[k*16+:16]) >= band_low(
-          $past(cmd_duty_i), $past(cfg_bal_limit_i)
+          $past(cmd_duty_i), wider($past(cfg_bal_limit_i), $past(cfg_bal_limit_i, 2))
       )) && (18'(bal_duty_o[k*16+:16]) <= band_high(
-          $past(cmd_duty_i), $past(cfg_bal_limit_i)
+          $past(cmd_duty_i), wider($past(cfg_bal_limit_i), $past(cfg_bal_limit_i, 2))
       )));
       a_duty_held :
       assert property (@(posedge clk) disable iff (!rst_n) !cmd_vld_i |=> $stable(

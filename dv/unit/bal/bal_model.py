@@ -123,6 +123,7 @@ class BalModel:
         self.error = [0] * n
         self.stored = [0] * n
         self.duty = [0] * n
+        self.applied_q = [0] * n
         self.vld = False
 
     def applied_trim(self, inp, k):
@@ -142,9 +143,10 @@ class BalModel:
             inp.mask[k] and (self.fresh[k] or (inp.iph_vld and inp.iph_tag == k)) for k in range(n)
         ]
 
-        # duty multiply, with the trims of the present clock
+        # duty multiply, with the trims in effect registered one clock earlier
         if inp.cmd_vld:
-            self.duty = [trimmed_duty(inp.cmd_duty, self.applied_trim(inp, k)) for k in range(n)]
+            self.duty = [trimmed_duty(inp.cmd_duty, self.applied_q[k]) for k in range(n)]
+        self.applied_q = [self.applied_trim(inp, k) for k in range(n)]
         self.vld = bool(inp.cmd_vld)
 
         # update pipeline, every step from the values before this edge
