@@ -68,8 +68,9 @@ class ScriptedAdc:
             return None
         returned_tag = tag ^ self.tag_xor
         if self.tag_errors:
+            # half a rotation away, so the wrong tag matches no start in flight
             self.tag_errors -= 1
-            returned_tag ^= 1
+            returned_tag ^= 4
         self.pending.append((clock + self.latency, code, returned_tag, tag))
         return clock + 1 + self.latency
 
@@ -135,6 +136,7 @@ class Env:
         # records
         self.updates = []
         self.commands = []
+        self.phase_commands = []
         self.errors_fed = []
         self.loads = []
         self.run_trace = []
@@ -289,6 +291,10 @@ class Env:
             if read_int(dut.pid_vld_s5) == 1:
                 integ = read_signed(dut.pid_integ, 36)
                 self.commands.append((clock, read_int(dut.pid_duty_s5), integ))
+            if read_int(dut.cmd_vld) == 1:
+                word = read_int(dut.cmd_duty)
+                duties = None if word is None else [word >> (16 * k) & 0xFFFF for k in range(self.phases)]
+                self.phase_commands.append((clock, duties))
             if read_int(dut.dpwm_load) == 1:
                 self.loads.append(clock)
             run = read_int(dut.prot_run)
@@ -353,7 +359,8 @@ class Env:
 
 class LoopCheck:
     """Replays the recorded stimulus into the model in edge order and compares
-    every main command (pid_duty_s5 on pid_vld_s5) with it.
+    every main command (pid_duty_s5 on pid_vld_s5) and every trimmed phase
+    command (cmd_duty on cmd_vld) with it.
 
     The run state is taken from prot_run as held before edge 0, where the
     compensator samples it, so this check covers the loop and the
@@ -361,15 +368,18 @@ class LoopCheck:
     equation for the integrator recompute at a commit or bank switch, so on
     the two updates after a commit lands and on the two after the applied bank
     changes, the model takes the integrator from pid_integ and checks the
-    rest of the command against it."""
+    rest of the command against it. The balance filters of an update take the
+    current samples registered up to its edge 0, which its edge 1 sees."""
 
-    LATENCY = 5
+    LATENCY = evr_model.COMMAND_EDGE
+    TRIM_LATENCY = evr_model.TRIM_EDGE
 
     def __init__(self, env, model, since_edge=0):
         self.env = env
         self.model = model
         self.since_edge = since_edge
         self.results = []
+        self.trim_results = []
         self.mismatches = []
         self.overrides = []
         self.recompute_edges = []
@@ -409,8 +419,12 @@ class LoopCheck:
         env = self.env
         model = self.model
         if until_edge is None:
-            until_edge = env.clock - self.LATENCY - 2
+            until_edge = env.clock - self.TRIM_LATENCY - 2
         commands = {clock: (duty, integ) for clock, duty, integ in env.commands}
+        phase_commands = dict(env.phase_commands)
+        strobes = sorted(clock for clock, _, _ in env.commands)
+        trim_strobes = sorted(phase_commands)
+        balance_edge = None
         landed_at = None
         switched_at = None
         update_index = 0
@@ -421,6 +435,9 @@ class LoopCheck:
         for edge, _, kind, payload in self._events(until_edge):
             if current_edge is not None and edge != current_edge:
                 model.end_edge()
+            if balance_edge is not None and edge > balance_edge:
+                model.balance_update()
+                balance_edge = None
             current_edge = edge
             if kind == "apb":
                 self._transfer(payload, edge)
@@ -451,15 +468,37 @@ class LoopCheck:
                     landed_at = update_index
                 self.results.append(((edge, e, duty, model.pid.integ), observed))
                 if observed is None:
-                    self.mismatches.append((edge, e, duty, None, "no command strobe five edges after edge 0"))
+                    self.mismatches.append((edge, e, duty, None, self._strobe_note(strobes, edge, self.LATENCY)))
                 elif observed[0] != duty or (override is None and observed[1] != model.pid.integ):
                     self.mismatches.append((edge, e, duty, observed, f"integ expected {model.pid.integ}"))
+                trimmed = phase_commands.get(edge + self.TRIM_LATENCY)
+                self.trim_results.append((edge, duty, model.phase_duty, trimmed))
+                if trimmed is None:
+                    self.mismatches.append((edge, e, model.phase_duty, None,
+                                            self._strobe_note(trim_strobes, edge, self.TRIM_LATENCY, "cmd_vld")))
+                elif trimmed != model.phase_duty:
+                    self.mismatches.append((edge, e, model.phase_duty, trimmed, "cmd_duty per phase"))
+                balance_edge = edge
                 update_index += 1
         if current_edge is not None:
             model.end_edge()
+        if balance_edge is not None:
+            model.balance_update()
         for clock, names in env.unknown[:1]:
             self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
         return self.mismatches
+
+    @property
+    def trimmed_updates(self):
+        """Updates on which some phase command differs from the main one."""
+        return sum(1 for _, duty, duties, _ in self.trim_results if any(value != duty for value in duties))
+
+    @staticmethod
+    def _strobe_note(strobes, edge, latency, name="pid_vld_s5"):
+        """Where the strobe of this update was seen instead, for the report."""
+        near = [clock - edge for clock in strobes if edge <= clock < edge + evr_model.FRAME]
+        seen = f"seen {near[0]} edges after it" if near else "none within the frame"
+        return f"no {name} strobe {latency} edges after edge 0, {seen}"
 
     def _release_edge(self):
         """The edge at which the core left the reset that the check starts after."""

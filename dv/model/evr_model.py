@@ -19,8 +19,11 @@ ERR_MAX = MAP.const("ERR_MAX")
 ERR_MIN = MAP.const("ERR_MIN")
 FF_ONE = MAP.const("FF_ONE")
 FRAME = MAP.const("FRAME_LEN")
-# the command strobe is high in the clock after edge 5 and is registered at edge 6
-DUTY_REGISTER_EDGE = 6
+# edge of the update pipeline at which pid_duty_s5 loads; its strobe is high
+# in the clock after it, and the trimmed PWM command loads one edge later
+COMMAND_EDGE = 6
+DUTY_REGISTER_EDGE = COMMAND_EDGE + 1
+TRIM_EDGE = COMMAND_EDGE + 1
 
 FAULT_BITS = {item.name: item.lsb for item in MAP.by_name["FAULT"].fields}
 WARN_BITS = {item.name: item.lsb for item in MAP.by_name["WARN"].fields}
@@ -296,6 +299,70 @@ def pulse_on_time(duty, period, min_on, min_off):
     return max(min(duty, (period - min_off) * 128), min_on * 128)
 
 
+# current balance
+
+BAL_RECIPROCAL = [0] + [-(-65536 // n) for n in range(1, 9)]
+BAL_LIMIT_MAX = 61
+
+
+class Balance:
+    """Per-phase trim from two first-order sections of the latest current
+    samples, and the trimmed command of each phase."""
+
+    def __init__(self, phases=8):
+        self.phases = phases
+        self.f1 = [0] * phases
+        self.f2 = [0] * phases
+        self.stored = [0] * phases
+        self.sampled = [False] * phases
+
+    def limit(self, cfg):
+        return min(cfg.get("BAL", "LIMIT"), BAL_LIMIT_MAX)
+
+    def enabled(self, cfg):
+        return bool(cfg.get("PHASE_CFG", "BALANCE"))
+
+    def update(self, samples, mask, count, cfg):
+        """Edges 1 to 7 of one update: filters, average and stored trims."""
+        active = [bool(mask >> k & 1) for k in range(self.phases)]
+        for k in range(self.phases):
+            if not active[k]:
+                self.f1[k] = 0
+                self.f2[k] = 0
+                self.sampled[k] = False
+                continue
+            x = samples[k] if self.sampled[k] else 0
+            self.f1[k] = self.f1[k] + (x << 4) - (self.f1[k] >> 4)
+            self.f2[k] = self.f2[k] + (self.f1[k] >> 4) - (self.f2[k] >> 4)
+        reciprocal = BAL_RECIPROCAL[count] if 0 <= count < len(BAL_RECIPROCAL) else 0
+        average = (sum(self.f2) * reciprocal) >> 16
+        gain = cfg.get("BAL", "GAIN")
+        half = 1 << (gain - 1) if gain else 0
+        limit = self.limit(cfg)
+        for k in range(self.phases):
+            if active[k] and self.enabled(cfg):
+                self.stored[k] = clamp((average + half - self.f2[k]) >> gain, -limit, limit)
+            else:
+                self.stored[k] = 0
+        return list(self.stored)
+
+    def sample(self, phase, mask):
+        if mask >> phase & 1:
+            self.sampled[phase] = True
+
+    def trimmed(self, command, mask, cfg):
+        """The command of every phase as loaded at the edge after the command
+        strobe, from the trims stored by the previous update."""
+        limit = self.limit(cfg)
+        duties = []
+        for k in range(self.phases):
+            trim = 0
+            if mask >> k & 1 and self.enabled(cfg):
+                trim = clamp(self.stored[k], -limit, limit)
+            duties.append(min(65535, (command * (1024 + trim)) >> 10))
+        return duties
+
+
 # adc checks
 
 ADC_NAMES = ("ERR", "VOUT", "VIN", "IPH", "TEMP")
@@ -344,20 +411,39 @@ class AdcChecks:
         queue = self.outstanding[adc]
         if not queue:
             return False, 0, 0
+        if adc == "IPH":
+            return self._current_valid(edge, code, cfg, tag)
         _, phase = queue.pop(0)
+        return self._accepted(adc, phase, code, cfg, 0, 0)
+
+    def _current_valid(self, edge, code, cfg, tag):
+        """The oldest outstanding start of the sample's phase answers it and
+        every older start is lost, one tag mismatch each. A tag that matches
+        no start consumes none and counts one mismatch."""
+        queue = self.outstanding["IPH"]
+        limit = effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1)
+        match = next((index for index, (_, phase) in enumerate(queue) if phase == tag), None)
+        if match is None:
+            lost = 1
+        else:
+            lost = match
+            del queue[:match + 1]
         warn = 0
         causes = 0
-        if adc == "IPH":
-            if tag != phase:
-                warn |= 1 << WARN_BITS["TAG"]
-                self.tag_mismatches += 1
-                if self.tag_mismatches >= effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1):
-                    causes |= 1 << CAUSE_BITS["TAG"]
-                    self.tag_mismatches = 0
-                self.warn_events |= warn
-                self.causes |= causes
-                return False, warn, causes
-            self.tag_mismatches = 0
+        if lost:
+            warn |= 1 << WARN_BITS["TAG"]
+            self.tag_mismatches += lost
+            if self.tag_mismatches >= limit:
+                causes |= 1 << CAUSE_BITS["TAG"]
+                self.tag_mismatches = 0
+        self.warn_events |= warn
+        self.causes |= causes
+        if match is None:
+            return False, warn, causes
+        self.tag_mismatches = 0
+        return self._accepted("IPH", tag, code, cfg, warn, causes)
+
+    def _accepted(self, adc, phase, code, cfg, warn, causes):
         key = (adc, phase) if adc == "IPH" else adc
         if self.previous.get(key) == code:
             self.repeats[key] = self.repeats.get(key, 0) + 1
@@ -728,6 +814,7 @@ class Controller:
         self.phmgr = PhaseManager(phases)
         self.prot = Protection(phases)
         self.adc = AdcChecks()
+        self.balance = Balance(phases)
         self.reset()
 
     def reset(self):
@@ -737,6 +824,8 @@ class Controller:
         self.phmgr = PhaseManager(self.phases)
         self.prot = Protection(self.phases)
         self.adc = AdcChecks()
+        self.balance = Balance(self.phases)
+        self.phase_duty = [0] * self.phases
         self.factor = FF_ONE
         self.vin_code = 0
         self.vin_at_edge0 = None
@@ -812,7 +901,14 @@ class Controller:
             self.set_live("DAC", self.ref.dac, edge + 2)
             self.set_live("DUTY", duty, edge + DUTY_REGISTER_EDGE)
         self.duty = duty
+        self.phase_duty = self.balance.trimmed(duty, self.phmgr.mask, cfg)
         return duty
+
+    def balance_update(self):
+        """The balance stage of the last update, from the samples held at its
+        edge 1; call before any sample registered after edge 0 is given."""
+        cfg = self.regs.applied
+        return self.balance.update(self.iph, self.phmgr.mask, self.phmgr.count, cfg)
 
     def set_live(self, key, value, edge):
         self.timeline.setdefault(key, []).append((edge, value))
@@ -846,6 +942,7 @@ class Controller:
         or IPHk)."""
         if key.startswith("IPH"):
             self.iph[int(key[3:])] = code
+            self.balance.sample(int(key[3:]), self.phmgr.mask)
         self.latest[key] = code
         if edge is not None:
             self.set_live(key, code, edge)

@@ -12,7 +12,8 @@ def reset_bank():
 
 
 # the equation tests below use these coefficients, not the reset bank
-EQUATION_BANK = {"KP": 16640, "KI": 32113, "KD": 97984, "ALPHA": 91750}
+KP, KI, KD, ALPHA = 16000, 30000, 90000, 90000
+EQUATION_BANK = {"KP": KP, "KI": KI, "KD": KD, "ALPHA": ALPHA}
 
 
 def bank(**values):
@@ -81,8 +82,8 @@ def test_proportional_only_first_update():
     pid = m.Compensator()
     c = bank(ki=0, kd=0, kaw=0)
     duty = pid.update(10, c, 16384, 0, 65535, True, 0)
-    assert pid.u == (16640 * 10) << 10
-    assert duty == (16640 * 10 * 1024) >> 16
+    assert pid.u == (KP * 10) << 10
+    assert duty == (KP * 10 * 1024) >> 16
 
 
 def test_integrator_accumulates_and_clamps():
@@ -90,7 +91,7 @@ def test_integrator_accumulates_and_clamps():
     c = bank(kp=0, kd=0, kaw=0, imax=100, imin=-100)
     for n in range(1, 40):
         pid.update(100, c, 16384, 0, 65535, True, 0)
-        expected = min(n * ((32113 * 100) << 2), 100 << 16)
+        expected = min(n * ((KI * 100) << 2), 100 << 16)
         assert pid.integ == expected
     for _ in range(200):
         pid.update(-256, c, 16384, 0, 65535, True, 0)
@@ -108,12 +109,12 @@ def test_derivative_filter_first_updates():
     pid = m.Compensator()
     c = bank(kp=0, ki=0, kaw=0)
     pid.update(8, c, 16384, 0, 65535, True, 0)
-    d1 = m.saturate(((97984 * 8) << 10), 34)
+    d1 = m.saturate(((KD * 8) << 10), 34)
     assert pid.dstate == d1
     pid.update(8, c, 16384, 0, 65535, True, 0)
-    assert pid.dstate == (91750 * d1) >> 17
+    assert pid.dstate == (ALPHA * d1) >> 17
     pid.update(-8, c, 16384, 0, 65535, True, 0)
-    d3 = m.saturate(((91750 * ((91750 * d1) >> 17)) >> 17) + ((97984 * -16) << 10), 34)
+    d3 = m.saturate(((ALPHA * ((ALPHA * d1) >> 17)) >> 17) + ((KD * -16) << 10), 34)
     assert pid.dstate == d3
 
 
@@ -130,7 +131,7 @@ def test_output_clamp_and_saturation_error():
     pid = m.Compensator()
     c = bank(ki=0, kd=0, kaw=0, umax=1000, umin=200)
     pid.update(100, c, 16384, 0, 65535, True, 0)
-    u = (16640 * 100) << 10
+    u = (KP * 100) << 10
     assert pid.ui == 1000
     assert pid.s_prev == m.saturate(((1000 << 16) - u) >> 16, 18)
     pid.update(-100, c, 16384, 0, 65535, True, 0)
@@ -183,7 +184,7 @@ def test_not_running_sets_start_value():
 def linear_run(f, seed):
     rng = random.Random(seed)
     pid = m.Compensator()
-    kp, ki, kd, alpha = 9000, 900, 30000, 91750
+    kp, ki, kd, alpha = 9000, 900, 30000, ALPHA
     c = bank(kp=kp, ki=ki, kd=kd, alpha=alpha, kaw=0, imax=131071, imin=-131072, umax=65535, umin=0)
     # operating point whose duty stays inside 16 bits at this factor
     integ0 = 20000 * 16384 // max(f, 16384)
@@ -544,6 +545,49 @@ def test_tag_mismatch_limit():
         assert bool(causes) == (n == 3)
 
 
+def test_tag_lost_start_counts_once():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 10, phase=1)
+    adc.start("IPH", 12, phase=2)
+    accepted, warn, causes = adc.valid("IPH", 15, 7, cfg, tag=2)
+    assert accepted and causes == 0
+    assert warn == 1 << m.WARN_BITS["TAG"]
+    assert adc.outstanding["IPH"] == [] and adc.tag_mismatches == 0
+
+
+def test_tag_lost_starts_reach_limit():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    limit = cfg.get("ADC_CFG", "TAG_LIMIT")
+    for n in range(limit + 1):
+        adc.start("IPH", 2 * n, phase=n % 8)
+    accepted, warn, causes = adc.valid("IPH", 2 * limit + 3, 7, cfg, tag=limit % 8)
+    assert accepted
+    assert causes == 1 << m.CAUSE_BITS["TAG"]
+
+
+def test_tag_one_short_of_limit():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    limit = cfg.get("ADC_CFG", "TAG_LIMIT")
+    for n in range(limit):
+        adc.start("IPH", 2 * n, phase=n % 8)
+    accepted, _, causes = adc.valid("IPH", 2 * limit + 3, 7, cfg, tag=(limit - 1) % 8)
+    assert accepted and causes == 0
+
+
+def test_unmatched_tag_keeps_starts():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 10, phase=4)
+    accepted, warn, _ = adc.valid("IPH", 13, 7, cfg, tag=9)
+    assert not accepted and warn == 1 << m.WARN_BITS["TAG"]
+    assert adc.outstanding["IPH"] == [(10, 4)]
+    assert adc.valid("IPH", 14, 7, cfg, tag=4)[0]
+    assert adc.tag_mismatches == 0
+
+
 def test_cross_check_formula_and_rail_skip():
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
@@ -595,3 +639,62 @@ def test_rail_and_range_warnings():
 def test_applied_fields_decode(name):
     cfg = m.RegisterFile().applied
     assert cfg.word(name) == MAP.reset(name)
+
+
+# current balance
+
+def balance_config(balance=True, limit=None, gain=None):
+    words = dict(m.RegisterFile().applied.words)
+    words["PHASE_CFG"] = MAP.put("PHASE_CFG", "BALANCE", int(balance), words["PHASE_CFG"])
+    if limit is not None:
+        words["BAL"] = MAP.put("BAL", "LIMIT", limit, words["BAL"])
+    if gain is not None:
+        words["BAL"] = MAP.put("BAL", "GAIN", gain, words["BAL"])
+    return m.Config(words)
+
+
+def test_balance_reset_word_sets_balance():
+    assert m.RegisterFile().applied.get("PHASE_CFG", "BALANCE") == 1
+    assert MAP.reset("PHASE_CFG") == 0x4FF
+
+
+def test_balance_clear_passes_command():
+    bal = m.Balance()
+    cfg = balance_config(balance=False)
+    for k in range(8):
+        bal.sample(k, 0xFF)
+    for _ in range(50):
+        bal.update([10 * k for k in range(8)], 0xFF, 8, cfg)
+    assert bal.stored == [0] * 8
+    assert bal.trimmed(30000, 0xFF, cfg) == [30000] * 8
+
+
+def test_balance_equal_currents_give_no_trim():
+    bal = m.Balance()
+    cfg = balance_config()
+    for k in range(8):
+        bal.sample(k, 0xFF)
+    for _ in range(200):
+        bal.update([40] * 8, 0xFF, 8, cfg)
+    assert bal.f2 == [40 << 8] * 8
+    assert bal.stored == [0] * 8
+
+
+def test_balance_trim_equations():
+    bal = m.Balance(2)
+    cfg = balance_config(limit=61, gain=4)
+    bal.sample(0, 0b11)
+    bal.sample(1, 0b11)
+    bal.update([100, 0], 0b11, 2, cfg)
+    # f1 = x << 4, f2 = f1 >> 4, a = ((100 + 0) * 32768) >> 16 = 50, h = 8
+    assert bal.f1 == [1600, 0] and bal.f2 == [100, 0]
+    assert bal.stored == [(50 + 8 - 100) >> 4, (50 + 8 - 0) >> 4]
+    assert bal.trimmed(10000, 0b11, cfg) == [(10000 * (1024 - 3)) >> 10, (10000 * (1024 + 3)) >> 10]
+
+
+def test_balance_trim_clamped_and_saturated():
+    bal = m.Balance(2)
+    cfg = balance_config(limit=63, gain=0)
+    bal.stored = [500, -500]
+    assert bal.trimmed(65535, 0b11, cfg) == [65535, (65535 * (1024 - 61)) >> 10]
+    assert bal.trimmed(65535, 0b01, cfg) == [65535, 65535]

@@ -348,35 +348,55 @@ ADCS = (("ERR", "err", "ERR_TMO"), ("VOUT", "vout", "VOUT_TMO"), ("VIN", "vin", 
         ("TEMP", "temp", "TEMP_TMO"), ("IPH", "iph", "IPH_TMO"))
 
 
-def predict_adc_fault(env, adc, since, until):
-    """First ADC-check cause of one converter from its recorded starts and
-    strobes, by the model: (edge, cause bits) or (None, 0)."""
+def replay_adc(env, adc, since, until):
+    """One converter's checks replayed by the model from its recorded starts
+    and strobes: (edge of the first cause, its cause bits, warning bits).
+    The window must not cut a conversion in two."""
     checks = evr_model.AdcChecks()
     cfg = evr_model.RegisterFile().applied
     starts = [(edge, phase) for edge, phase in adc.starts if since <= edge <= until]
     valids = [(edge, code, tag) for edge, code, tag, asked in adc.valids if since <= edge <= until]
+    first = (None, 0)
     for edge in range(since, until + 1):
         for valid_edge, code, tag in valids:
             if valid_edge == edge:
                 _, _, causes = checks.valid(adc.name, edge, code, cfg, tag)
-                if causes:
+                if causes and first[0] is None:
                     # raised in the clock after the edge that completes it
-                    return edge + 1, causes
+                    first = (edge + 1, causes)
         causes = checks.expire(edge, cfg)
-        if causes:
-            return edge, causes
+        if causes and first[0] is None:
+            first = (edge, causes)
         for start_edge, phase in starts:
             if start_edge == edge:
                 checks.start(adc.name, edge, phase)
-    return None, 0
+    return first[0], first[1], checks.warn_events
+
+
+def predict_adc_fault(env, adc, since, until):
+    """First ADC-check cause of one converter, by the model: (edge, cause
+    bits) or (None, 0)."""
+    edge, causes, _ = replay_adc(env, adc, since, until)
+    return edge, causes
+
+
+async def check_adc_clear(env, what):
+    m = env.map
+    adc_bit = bit(env, "FAULT", "ADC")
+    await env.write_ok(m.addr("FAULT"), adc_bit)
+    fault = await env.read_ok(m.addr("FAULT"))
+    cause_after = await env.read_ok(m.addr("ADC_CAUSE"))
+    assert fault == 0, f"{what}: FAULT {fault:#x} after a clear with enable low"
+    assert cause_after == 0, f"{what}: ADC_CAUSE {cause_after:#x} kept after FAULT.ADC cleared"
+    await frames(env, 2)
+    assert env.fault_n == 1, f"{what}: fault_n_o low after the clear"
 
 
 @cocotb.test()
 async def test_adc_timeouts(dut):
     """A conversion that never returns raises the ADC fault, from the OFF
-    state, with the cause the model gives: its converter's timeout, or for the
-    pipelined current converter the tag check that the later conversions fail
-    first. ADC_CAUSE clears with FAULT.ADC."""
+    state, with its converter's timeout as the model gives. ADC_CAUSE clears
+    with FAULT.ADC."""
     env = Env(dut)
     await env.start()
     await env.release_resets()
@@ -384,6 +404,8 @@ async def test_adc_timeouts(dut):
     adc_bit = bit(env, "FAULT", "ADC")
     await frames(env, 4)
     for _, attribute, cause in ADCS:
+        if attribute == "iph":
+            continue
         adc = getattr(env, attribute)
         since = env.clock + 1
         already = len(adc.starts)
@@ -400,22 +422,62 @@ async def test_adc_timeouts(dut):
         assert await env.read_ok(m.addr("FAULT")) == adc_bit
         seen = await env.read_ok(m.addr("ADC_CAUSE"))
         assert seen == causes, f"{adc.name}: ADC_CAUSE {seen:#x}, model {causes:#x}"
-        if adc.name == "IPH":
-            # each later sample is checked against the lost start's phase, so
-            # the tag check never realigns and the fault comes back after a clear
-            await env.write_ok(m.addr("FAULT"), adc_bit)
-            await frames(env, 2)
-            assert env.fault_n == 0 and await env.read_ok(m.addr("ADC_CAUSE")) == causes, \
-                "tag check realigned after a lost current conversion, the model does not"
-            continue
         assert causes == bit(env, "ADC_CAUSE", cause)
-        await env.write_ok(m.addr("FAULT"), adc_bit)
-        fault = await env.read_ok(m.addr("FAULT"))
-        cause_after = await env.read_ok(m.addr("ADC_CAUSE"))
-        assert fault == 0, f"FAULT {fault:#x} after a clear with enable low"
-        assert cause_after == 0, f"ADC_CAUSE {cause_after:#x} kept after FAULT.ADC cleared"
-        await frames(env, 2)
-        assert env.fault_n == 1
+        await check_adc_clear(env, adc.name)
+
+
+@cocotb.test()
+async def test_adc_current_lost(dut):
+    """Lost current conversions are passed over by the next sample of a later
+    start: one lost start gives one WARN.TAG and no fault, and TAG_LIMIT
+    consecutive lost starts raise the ADC fault with cause TAG."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    adc = env.iph
+    tag_bit = bit(env, "WARN", "TAG")
+    limit = max(field(env, "ADC_CFG", "TAG_LIMIT"), 1)
+    await frames(env, 4)
+
+    # one lost conversion
+    await env.write_ok(m.addr("WARN"), tag_bit)
+    since = env.clock + 1
+    adc.drop_next = 1
+    await frames(env, 4)
+    predicted, causes, warn = replay_adc(env, adc, 0, env.clock - 2)
+    assert predicted is None, f"the model raises cause {causes:#x} at edge {predicted} for one lost start"
+    assert warn & tag_bit, "the model gives no WARN.TAG for one lost start"
+    check_no_fault(env, since, "one lost current conversion")
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == 0
+    assert (await env.read_ok(m.addr("WARN"))) & tag_bit, "no WARN.TAG after a lost current conversion"
+    await frames(env, 2)
+    check_no_fault(env, since, "samples after one lost current conversion")
+
+    # one short of the limit, then at it
+    for lost, faults in ((limit - 1, False), (limit, True)):
+        if lost == 0:
+            continue
+        since = env.clock + 1
+        adc.drop_next = lost
+        if faults:
+            await env.until(lambda: env.fault_n == 0, FRAME * 4, f"tag fault after {lost} lost starts")
+        else:
+            await frames(env, 4)
+        until = env.clock
+        predicted, causes, _ = replay_adc(env, adc, 0, until)
+        what = f"{lost} lost current conversions with TAG_LIMIT {limit}"
+        dut._log.info(f"{what}: fault_n_o {env.fault_n} at edge {until}, model cause {causes:#x} at {predicted}")
+        if not faults:
+            assert predicted is None, f"{what}: the model raises cause {causes:#x} at edge {predicted}"
+            check_no_fault(env, since, what)
+            continue
+        assert causes == bit(env, "ADC_CAUSE", "TAG"), f"{what}: model cause {causes:#x}"
+        assert predicted <= until <= predicted + LATCH_WINDOW, f"{what}: fault at edge {until}, model at edge {predicted}"
+        assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "ADC")
+        seen = await env.read_ok(m.addr("ADC_CAUSE"))
+        assert seen == causes, f"{what}: ADC_CAUSE {seen:#x}, model {causes:#x}"
+        await check_adc_clear(env, what)
 
 
 @cocotb.test()
@@ -435,22 +497,40 @@ async def test_adc_timeout_minimum(dut):
 
 @cocotb.test()
 async def test_adc_tag(dut):
-    """A wrong tag is discarded with WARN.TAG; TAG_LIMIT consecutive wrong tags
-    raise the ADC fault with cause TAG."""
+    """A sample whose tag matches no outstanding start is discarded with
+    WARN.TAG and leaves its start to be passed over by the next sample, which
+    counts once more. One wrong tag stays below TAG_LIMIT; a run of wrong tags
+    raises the ADC fault with the cause the model gives."""
     env = Env(dut)
     await env.start()
     await env.release_resets()
     m = env.map
-    limit = field(env, "ADC_CFG", "TAG_LIMIT")
+    tag_bit = bit(env, "WARN", "TAG")
+    limit = max(field(env, "ADC_CFG", "TAG_LIMIT"), 1)
     await frames(env, 4)
+
     start = env.clock
-    env.iph.tag_errors = limit - 1
+    env.iph.tag_errors = 1
     await frames(env, 3)
-    check_no_fault(env, start, "tag mismatches one short of the limit")
-    assert (await env.read_ok(m.addr("WARN"))) & bit(env, "WARN", "TAG")
+    predicted, causes, warn = replay_adc(env, env.iph, 0, env.clock - 2)
+    assert predicted is None and warn & tag_bit, \
+        f"model: cause {causes:#x} at edge {predicted}, warnings {warn:#x} for one wrong tag"
+    check_no_fault(env, start, "one wrong tag")
+    assert (await env.read_ok(m.addr("WARN"))) & tag_bit
+
     env.iph.tag_errors = limit
-    await env.until(lambda: env.fault_n == 0, FRAME * 3, "tag fault")
-    assert await env.read_ok(m.addr("ADC_CAUSE")) == bit(env, "ADC_CAUSE", "TAG")
+    for _ in range(FRAME * 3):
+        await env.clocks(1)
+        if env.fault_n == 0:
+            break
+    latch = env.clock if env.fault_n == 0 else None
+    predicted, causes, _ = replay_adc(env, env.iph, 0, env.clock)
+    dut._log.info(f"{limit} wrong tags: fault at edge {latch}, model cause {causes:#x} at edge {predicted}")
+    assert predicted is not None, f"the model raises no fault for {limit} consecutive wrong tags"
+    assert latch is not None, f"no fault for {limit} wrong tags, model cause {causes:#x} at edge {predicted}"
+    assert predicted <= latch <= predicted + LATCH_WINDOW, f"fault at edge {latch}, model at edge {predicted}"
+    assert causes & bit(env, "ADC_CAUSE", "TAG"), f"model cause {causes:#x} lacks TAG"
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == causes
 
 
 @cocotb.test()

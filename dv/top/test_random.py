@@ -34,7 +34,8 @@ def check_loop(env, dut, since=0):
     check = LoopCheck(env, evr_model.Controller(), since)
     check.run()
     dut._log.info(f"{len(check.results)} updates checked, integrator taken from pid_integ on "
-                  f"{len(check.overrides)} ({sorted(set(kind for _, kind in check.overrides))})")
+                  f"{len(check.overrides)} ({sorted(set(kind for _, kind in check.overrides))}), "
+                  f"{check.trimmed_updates} with a nonzero balance trim")
     assert not check.mismatches and not check.apb_mismatches, \
         f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
     return check
@@ -271,3 +272,30 @@ async def regulating_constant(dut):
     await env.clocks(2 * 16)
     await bring_up(env, quiet_writes(env))
     return env
+
+
+@cocotb.test()
+async def test_balance_trim(dut):
+    """Phase commands against the balance rule: equal to the main command with
+    PHASE_CFG.BALANCE clear, and trimmed per phase from unequal currents with
+    it set, at the reset gain and limit and at a faster gain."""
+    env = await regulating_constant(dut)
+    m = env.map
+    env.iph_codes = [40, 90, 10, 60, 40, 120, 0, 55]
+    env.err_default = lambda env: (-1) ** (env.clock // 64) * 4
+    cleared = m.put("PHASE_CFG", "BALANCE", 0, m.reset("PHASE_CFG"))
+    await commit(env, [(m.addr("PHASE_CFG"), cleared)])
+    since = env.clock + 2 * 16
+    await env.clocks(16 * 60)
+    check = check_loop(env, dut)
+    off = [entry for entry in check.trim_results if entry[0] > since]
+    assert off and all(duties == [duty] * env.phases for _, duty, duties, _ in off), \
+        "a phase command differs from the main command with BALANCE clear"
+
+    await commit(env, [(m.addr("PHASE_CFG"), m.reset("PHASE_CFG"))])
+    await env.clocks(16 * 80)
+    faster = m.put("BAL", "GAIN", 6, m.put("BAL", "LIMIT", 61, m.reset("BAL")))
+    await commit(env, [(m.addr("BAL"), faster)])
+    await env.clocks(16 * 80)
+    check = check_loop(env, dut)
+    assert check.trimmed_updates > 40, f"trims nonzero on only {check.trimmed_updates} updates"

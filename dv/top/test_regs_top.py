@@ -254,7 +254,7 @@ async def test_commit_atomicity(dut):
     pattern = [30, -10, 25, -5, 40, 0, 12, -12]
     changes = [
         {"KP": 8000, "KD": 40000, "UMAX": 9000, "KI": 12000, "ALPHA": 60000},
-        {"KP": 20000, "KD": 90000, "UMAX": 26000, "KI": 32113, "ALPHA": 91750},
+        {"KP": 20000, "KD": 90000, "UMAX": 26000, "KI": 30000, "ALPHA": 90000},
         {"KP": 3000, "KD": 10000, "UMAX": 4000, "KI": 200, "ALPHA": 100000},
     ]
     for change in changes:

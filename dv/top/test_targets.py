@@ -1,23 +1,27 @@
 import json
+import os
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pins import CLOCK_PS, VOUT_LSB, Board, make_reader
 from plant import CLOCK_PERIOD, BuckPlant, load_step
 
+# the minimal build writes its figures beside the default build's
+MINIMAL = "EVR_HAS_RPR=0" in os.environ.get("EVR_BENCH_PARAMS", "").split()
 RESULTS_DIR = Path(__file__).resolve().parents[2] / "build" / "targets"
+if MINIMAL:
+    RESULTS_DIR = RESULTS_DIR / "minimal"
+MAKE_TARGET = "make test BENCH=targets_min" if MINIMAL else "make test BENCH=targets"
 
 # registers and reset values, from the register map
 CTRL = 0x008
 COMMIT = 0x00C
 SS_SLEW = 0x108
 SD_SLEW = 0x10C
-OCP_PHASE = 0x134
-OCP_PHASE_RESET = 0x30000
 VID_RESET = 1500
 SS_SLEW_RESET = 31457
 OV_LIMIT_RESET = 1800
@@ -121,6 +125,13 @@ class Rig:
         dut.pwrite.value = 0
         dut.paddr.value = 0
         dut.pwdata.value = 0
+
+        # outputs come from a random state until the core reset is seen, so
+        # the board and its checks start at the first edge in reset
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value.is_resolvable and int(dut.rst_n.value) == 0:
+                break
         self.board.start()
         await ClockCycles(dut.clk, 10)
         dut.rst_n.value = 1
@@ -320,7 +331,7 @@ async def test_soft_start(dut):
     findings = rig.check_interface()
     ramp_us = (target_clock - enable_clock) * CLOCK_PERIOD * 1e6
     figures = {
-        "make_target": "make test BENCH=targets",
+        "make_target": MAKE_TARGET,
         "vout_peak_v": round(recorder.vout_max, 6),
         "ov_limit_v": ov_limit,
         "enable_to_target_us": round(ramp_us, 3),
@@ -352,7 +363,7 @@ async def test_load_step(dut):
     peak = recorder.window_peak
     settled = recorder.settle_peak
     figures = {
-        "make_target": "make test BENCH=targets",
+        "make_target": MAKE_TARGET,
         "load_step_a": 150.0,
         "slew_a_per_ns": 1.0,
         "peak_deviation_mv": round(peak * 1e3, 3),
@@ -393,7 +404,7 @@ async def test_update_latency(dut):
     assert first_load is not None, "dpwm_load never seen high"
     latencies, missing = latency_figures(rig.board, recorder, first_load)
     figures = {
-        "make_target": "make test BENCH=targets",
+        "make_target": MAKE_TARGET,
         "updates": len(latencies),
         "latency_min_clocks": min(latencies) if latencies else None,
         "latency_max_clocks": max(latencies) if latencies else None,
@@ -418,10 +429,6 @@ async def test_pulse_rules(dut):
     await rig.bring_up()
     await rig.write(SS_SLEW, 8 * SS_SLEW_RESET)
     await rig.write(SD_SLEW, 8 * SS_SLEW_RESET)
-    # phase OCP at the top of the current ADC range: without current balance
-    # the phase currents drift apart by tens of amps, and a phase removal
-    # would end this run before it has checked any rule
-    await rig.write(OCP_PHASE, OCP_PHASE_RESET | 511)
     await rig.write(COMMIT, 1)
     await rig.run(1e-6)
     enable_clock = rig.board.clock
@@ -456,7 +463,7 @@ async def test_pulse_rules(dut):
     on_times = [pulse.on_ps for pulse in pulses]
     findings = rig.check_pulses(since=enable_clock)
     figures = {
-        "make_target": "make test BENCH=targets",
+        "make_target": MAKE_TARGET,
         "pulses": len(pulses),
         "on_time_min_ps": min(on_times),
         "on_time_max_ps": max(on_times),
