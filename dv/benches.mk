@@ -24,6 +24,16 @@ targets_SEED := 3
 targets_RANDOM_INIT := 1
 targets_TIMEOUT := 1500
 
+# the same targets on the minimal build
+BENCHES += targets_min
+targets_min_TOP := evr_top
+targets_min_FILES := rtl/evr_minimal.f
+targets_min_TEST := dv/top/test_targets.py
+targets_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+targets_min_SEED := 4
+targets_min_RANDOM_INIT := 1
+targets_min_TIMEOUT := 1500
+
 BENCHES += adc_if
 adc_if_TOP := evr_adc_if
 adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v rtl/evr_adc_if.v
@@ -95,3 +105,92 @@ phmgr_2ph_TEST := dv/unit/phmgr/test_phmgr.py
 phmgr_2ph_PARAMS := PHASES=2
 phmgr_2ph_SEED := 24
 phmgr_2ph_RANDOM_INIT := 1
+
+BENCHES += top_regs
+top_regs_TOP := evr_top
+top_regs_FILES := rtl/evr_default.f
+top_regs_TEST := dv/top/test_regs_top.py
+top_regs_SEED := 5
+
+BENCHES += top_regs_min
+top_regs_min_TOP := evr_top
+top_regs_min_FILES := rtl/evr_minimal.f
+top_regs_min_TEST := dv/top/test_regs_top.py
+top_regs_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_regs_min_SEED := 6
+
+BENCHES += top_resets
+top_resets_TOP := evr_top
+top_resets_FILES := rtl/evr_default.f
+top_resets_TEST := dv/top/test_resets.py
+top_resets_SEED := 7
+
+BENCHES += top_resets_rand
+top_resets_rand_TOP := evr_top
+top_resets_rand_FILES := rtl/evr_default.f
+top_resets_rand_TEST := dv/top/test_resets.py
+top_resets_rand_SEED := 13
+top_resets_rand_RANDOM_INIT := 1
+
+BENCHES += top_prot
+top_prot_TOP := evr_top
+top_prot_FILES := rtl/evr_default.f
+top_prot_TEST := dv/top/test_prot_top.py
+top_prot_SEED := 9
+
+BENCHES += top_random
+top_random_TOP := evr_top
+top_random_FILES := rtl/evr_default.f
+top_random_TEST := dv/top/test_random.py
+top_random_SEED := 11
+
+# the software header against the register include and the specification
+PYTEST_BENCHES += header
+header_DIR := dv/scripts/check_header.py
+
+BENCHES += ref
+ref_TOP := evr_ref
+ref_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_ref.v
+ref_TEST := dv/unit/ref/test_ref.py
+ref_SEED := 31
+ref_RANDOM_INIT := 1
+
+BENCHES += regs
+regs_TOP := evr_regs
+regs_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_regs.v
+regs_TEST := dv/unit/regs/test_regs.py
+regs_PARAMS := PHASES=8 HAS_RPR=1 HAS_TRE=1
+regs_SEED := 31
+regs_RANDOM_INIT := 1
+
+BENCHES += regs_minimal
+regs_minimal_TOP := evr_regs
+regs_minimal_FILES := $(regs_FILES)
+regs_minimal_TEST := dv/unit/regs/test_regs.py
+regs_minimal_PARAMS := PHASES=8 HAS_RPR=0 HAS_TRE=0
+regs_minimal_SEED := 32
+regs_minimal_RANDOM_INIT := 1
+
+BENCHES += regs_2ph
+regs_2ph_TOP := evr_regs
+regs_2ph_FILES := $(regs_FILES)
+regs_2ph_TEST := dv/unit/regs/test_regs.py
+regs_2ph_PARAMS := PHASES=2 HAS_RPR=1 HAS_TRE=1
+regs_2ph_SEED := 33
+regs_2ph_RANDOM_INIT := 1
+
+BENCHES += bal
+bal_TOP := evr_bal
+bal_FILES := +incdir+rtl/include rtl/evr_bal.v
+bal_TEST := dv/unit/bal/test_bal.py
+bal_PARAMS := PHASES=8
+bal_SEED := 31
+bal_RANDOM_INIT := 1
+
+BENCHES += bal_2ph
+bal_2ph_TOP := evr_bal
+bal_2ph_FILES := $(bal_FILES)
+bal_2ph_TEST := dv/unit/bal/test_bal.py
+bal_2ph_PARAMS := PHASES=2
+bal_2ph_SEED := 37
+bal_2ph_RANDOM_INIT := 1

@@ -1,1 +1,11 @@
 rtl/sva/evr_tmr_reg_chk.sv
+rtl/sva/evr_prot_chk.sv
+rtl/sva/evr_phmgr_chk.sv
+rtl/sva/evr_adc_if_chk.sv
+rtl/sva/evr_adc_if_track_chk.sv
+rtl/sva/evr_ref_chk.sv
+rtl/sva/evr_pid_chk.sv
+rtl/sva/evr_regs_chk.sv
+rtl/sva/evr_dpwm_chk.sv
+rtl/sva/evr_dpwm_ch_chk.sv
+rtl/sva/evr_bal_chk.sv
