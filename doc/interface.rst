@@ -1534,9 +1534,9 @@ the states held with 8 fraction bits, all shifts arithmetic:
 
    f1 = f1 + (x << 4) - (f1 >>> 4)              edge 1
    f2 = f2 + (f1 >>> 4) - (f2 >>> 4)            edge 2, f1 as loaded at edge 1
-   a  = ((f2[0] + ... + f2[N-1]) * R[count]) >>> 16       edges 3 to 5
-   e_k = a + h - f2[k]                          edge 6
-   s_k = clamp(e_k >>> GAIN, -L, L)             edge 7
+   a  = ((f2[0] + ... + f2[N-1]) * R[count]) >>> 16       edges 3 to 6
+   e_k = a + h - f2[k]                          edge 7
+   s_k = clamp(e_k >>> GAIN, -L, L)             edge 8
 
 R[n] = ceil(65536 / n) for n from 1 to 8 and 0 otherwise, h is
 2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). The stored trim
@@ -1559,8 +1559,7 @@ strobe (edge 7) and is held until the next command:
    duty_k = min(65535, (cmd * (1024 + t_k)) >> 10)
 
 This equals clamp(cmd + ((cmd * t_k) >>> 10), 0, 65535). The trims used are
-the ones stored at edge 7 of the previous update, because the trimmed
-command loads at the same edge as the new trims.
+the ones stored at edge 8 of the previous update.
 
 The trim is proportional. A phase that carries D current codes more than the
 average gets a trim of about -D x 2^(8 - GAIN) / 1024. With output voltage

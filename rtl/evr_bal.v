@@ -54,14 +54,20 @@ module evr_bal #(
   localparam integer DELTA_W = EVR_DUTY_W + 1 + TRIM_W;
 
   // update steps, by the edge that loads them
-  localparam integer STAGES = 7;
+  localparam integer STAGES = 8;
   localparam integer EDGE_FILTER1 = 1;
   localparam integer EDGE_FILTER2 = 2;
   localparam integer EDGE_GROUP = 3;
   localparam integer EDGE_SUM = 4;
-  localparam integer EDGE_AVERAGE = 5;
-  localparam integer EDGE_ERROR = 6;
-  localparam integer EDGE_TRIM = 7;
+  localparam integer EDGE_PARTIAL = 5;
+  localparam integer EDGE_AVERAGE = 6;
+  localparam integer EDGE_ERROR = 7;
+  localparam integer EDGE_TRIM = 8;
+
+  // the average multiply is split in two so that each stage holds a short product
+  localparam integer INV_LO_W = 8;
+  localparam integer INV_HI_W = EVR_INVN_W - INV_LO_W;
+  localparam integer PARTIAL_W = SUM_W + INV_HI_W + 1;
 
   localparam [LIMIT_W-1:0] LIMIT_CAP = TRIM_MAX[LIMIT_W-1:0];
 
@@ -98,6 +104,7 @@ module evr_bal #(
   wire load_filter2 = stage_q[EDGE_FILTER2-1];
   wire load_group = stage_q[EDGE_GROUP-1];
   wire load_sum = stage_q[EDGE_SUM-1];
+  wire load_partial = stage_q[EDGE_PARTIAL-1];
   wire load_average = stage_q[EDGE_AVERAGE-1];
   wire load_error = stage_q[EDGE_ERROR-1];
   wire load_trim = stage_q[EDGE_TRIM-1];
@@ -129,15 +136,27 @@ module evr_bal #(
 
   reg signed [SUM_W-1:0] total_s4;
   reg [EVR_INVN_W-1:0] inverse_s4;
-  reg signed [AVERAGE_W-1:0] average_s5;
+  reg signed [PARTIAL_W-1:0] partial_hi_s5;
+  reg signed [PARTIAL_W-1:0] partial_lo_s5;
+  reg signed [AVERAGE_W-1:0] average_s6;
   reg signed [ERROR_W-1:0] bias;
 
-  // average of the active phases, keeping bits [36:16] of the product
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PRODUCT_W-1:0] product = $signed(
-      {{(PRODUCT_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
+  // average of the active phases from two partial products, keeping bits [36:16] of the sum
+  wire signed [PARTIAL_W-1:0] partial_hi = $signed(
+      {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
   ) * $signed(
-      {{(PRODUCT_W - EVR_INVN_W) {1'b0}}, inverse_s4}
+      {{(PARTIAL_W - INV_HI_W) {1'b0}}, inverse_s4[EVR_INVN_W-1:INV_LO_W]}
+  );
+  wire signed [PARTIAL_W-1:0] partial_lo = $signed(
+      {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
+  ) * $signed(
+      {{(PARTIAL_W - INV_LO_W) {1'b0}}, inverse_s4[INV_LO_W-1:0]}
+  );
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PRODUCT_W-1:0] product = ($signed(
+      {{(PRODUCT_W - PARTIAL_W) {partial_hi_s5[PARTIAL_W-1]}}, partial_hi_s5}
+  ) <<< INV_LO_W) + $signed(
+      {{(PRODUCT_W - PARTIAL_W) {partial_lo_s5[PARTIAL_W-1]}}, partial_lo_s5}
   );
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [SUM_W-1:0] total_next;
@@ -149,21 +168,27 @@ module evr_bal #(
       total_next = total_next +
           {{(SUM_W - GROUP_W) {group_sum[g*GROUP_W+GROUP_W-1]}}, group_sum[g*GROUP_W+:GROUP_W]};
     end
-    bias = {{(ERROR_W - AVERAGE_W) {average_s5[AVERAGE_W-1]}}, average_s5} + $signed(half_step);
+    bias = {{(ERROR_W - AVERAGE_W) {average_s6[AVERAGE_W-1]}}, average_s6} + $signed(half_step);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      total_s4   <= {SUM_W{1'b0}};
+      total_s4 <= {SUM_W{1'b0}};
       inverse_s4 <= {EVR_INVN_W{1'b0}};
-      average_s5 <= {AVERAGE_W{1'b0}};
+      partial_hi_s5 <= {PARTIAL_W{1'b0}};
+      partial_lo_s5 <= {PARTIAL_W{1'b0}};
+      average_s6 <= {AVERAGE_W{1'b0}};
     end else begin
       if (load_sum) begin
         total_s4   <= total_next;
         inverse_s4 <= inverse(phase_count_i);
       end
+      if (load_partial) begin
+        partial_hi_s5 <= partial_hi;
+        partial_lo_s5 <= partial_lo;
+      end
       if (load_average) begin
-        average_s5 <= product[EVR_INVN_FRAC+:AVERAGE_W];
+        average_s6 <= product[EVR_INVN_FRAC+:AVERAGE_W];
       end
     end
   end
@@ -255,31 +280,31 @@ module evr_bal #(
       assign filter_all[k*FILTER_W+:FILTER_W] = filter2_s2;
 
       // distance below the average, then the gain shift and the limit
-      reg signed [ERROR_W-1:0] error_s6;
-      reg signed [TRIM_W-1:0] trim_s7;
+      reg signed [ERROR_W-1:0] error_s7;
+      reg signed [TRIM_W-1:0] trim_s8;
       wire signed [ERROR_W-1:0] error_next = bias - {{(ERROR_W - FILTER_W) {filter2_s2[FILTER_W-1]}}, filter2_s2};
-      wire signed [ERROR_W-1:0] scaled = error_s6 >>> cfg_bal_gain_i;
+      wire signed [ERROR_W-1:0] scaled = error_s7 >>> cfg_bal_gain_i;
       wire signed [TRIM_W-1:0] scaled_low = scaled[TRIM_W-1:0];
       wire signed [TRIM_W-1:0] trim_next = (scaled > limit_pos_wide) ? limit_pos :
           (scaled < limit_neg_wide) ? limit_neg : scaled_low;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          error_s6 <= {ERROR_W{1'b0}};
-          trim_s7  <= {TRIM_W{1'b0}};
+          error_s7 <= {ERROR_W{1'b0}};
+          trim_s8  <= {TRIM_W{1'b0}};
         end else begin
           if (load_error) begin
-            error_s6 <= error_next;
+            error_s7 <= error_next;
           end
           if (load_trim) begin
-            trim_s7 <= (cfg_balance_i && active) ? trim_next : {TRIM_W{1'b0}};
+            trim_s8 <= (cfg_balance_i && active) ? trim_next : {TRIM_W{1'b0}};
           end
         end
       end
 
       // trim in effect, inside the present limit
       wire signed [TRIM_W-1:0] applied = !(cfg_balance_i && active) ? {TRIM_W{1'b0}} :
-          (trim_s7 > limit_pos) ? limit_pos : (trim_s7 < limit_neg) ? limit_neg : trim_s7;
+          (trim_s8 > limit_pos) ? limit_pos : (trim_s8 < limit_neg) ? limit_neg : trim_s8;
 
       assign trim[k*TRIM_W+:TRIM_W] = applied;
 

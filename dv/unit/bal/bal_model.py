@@ -30,9 +30,10 @@ EDGE_FILTER1 = 1
 EDGE_FILTER2 = 2
 EDGE_GROUP = 3
 EDGE_SUM = 4
-EDGE_AVERAGE = 5
-EDGE_ERROR = 6
-EDGE_TRIM = 7
+EDGE_PARTIAL = 5
+EDGE_AVERAGE = 6
+EDGE_ERROR = 7
+EDGE_TRIM = 8
 
 
 def inverse(count):
@@ -119,6 +120,7 @@ class BalModel:
         self.group = [0] * self.groups
         self.total = 0
         self.inverse = 0
+        self.product = 0
         self.average = 0
         self.error = [0] * n
         self.stored = [0] * n
@@ -154,6 +156,7 @@ class BalModel:
         filter2 = list(self.filter2)
         group = list(self.group)
         total, inv, average = self.total, self.inverse, self.average
+        product = self.product
         error = list(self.error)
         stored = list(self.stored)
 
@@ -170,8 +173,11 @@ class BalModel:
         if fired[EDGE_SUM - 1]:
             total = sum(self.group)
             inv = inverse(inp.count)
+        # the multiply is taken one edge before the average is loaded
+        if fired[EDGE_PARTIAL - 1]:
+            product = self.total * self.inverse
         if fired[EDGE_AVERAGE - 1]:
-            average = (self.total * self.inverse) >> INVERSE_FRACTION
+            average = self.product >> INVERSE_FRACTION
         if fired[EDGE_ERROR - 1]:
             bias = self.average + rounding(inp.bal_gain)
             error = [bias - self.filter2[k] for k in range(n)]
@@ -185,6 +191,7 @@ class BalModel:
 
         self.filter1, self.filter2, self.group = filter1, filter2, group
         self.total, self.inverse, self.average = total, inv, average
+        self.product = product
         self.error, self.stored = error, stored
         self.strobe = [bool(inp.upd)] + self.strobe[:-1]
 
