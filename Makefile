@@ -47,6 +47,7 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 ci: lint test elab
 
 include tools/tools.mk
+include tools/synth.mk
 
 # python environment
 venv: $(VENV_STAMP)
@@ -89,6 +90,99 @@ $(addprefix pytest-,$(PYTEST_BENCHES)): pytest-%: | $(VENV_STAMP)
 	  $(VENV_BIN)/python -m pytest -q -p no:cacheprovider \
 	  --junitxml=results.xml $(ROOT)/$($*_DIR) > pytest.log 2>&1; \
 	  echo "$*: pytest exit $$?"
+
+# the same cocotb benches under verilator, with line and branch coverage. Every run starts
+# from zero, because a random start in verilator also randomizes the top-level inputs and lets
+# a checker fire at time 0 before the testbench has asserted reset.
+COV_DIR := $(BUILD_DIR)/cov
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COV_BENCHES := $(filter $(BENCHES),$(TEST_BENCHES))
+COVERAGE_GOAL := 90
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user --assert -Wno-fatal \
+  --timescale-override 1ns/1ps --x-assign unique --x-initial unique
+
+# benches that differ only in their run share one verilated model, built under a lock
+verilator_cov_args = --cc --exe --build --top-module $($(1)_TOP) \
+  --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  $(VERILATOR_COV_FLAGS) \
+  +incdir+$(RTL_INCDIR) \
+  $(addprefix -G,$($(1)_PARAMS)) \
+  $(addprefix -D,$($(1)_DEFINES)) \
+  $(call source_args,$($(1)_FILES) $(SVA_FILES))
+
+cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
+  COCOTB_TOPLEVEL=$($(1)_TOP) \
+  COCOTB_RANDOM_SEED=$($(1)_SEED) \
+  COCOTB_RESULTS_FILE=cocotb_results.xml \
+  COCOTB_ANSI_OUTPUT=0 \
+  PYTHONPATH=$(call bench_pythonpath,$(1)) \
+  EVR_BENCH_PARAMS="$($(1)_PARAMS)" \
+  EVR_BENCH_DEFINES="$($(1)_DEFINES)"
+
+.PHONY: coverage $(addprefix cov-,$(BENCHES))
+
+coverage: $(addprefix cov-,$(COV_BENCHES))
+	@status=0; \
+	$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(COV_DIR) --known $(KNOWN_FAILURES) \
+	  --summary $(COV_DIR)/summary.txt $(COV_BENCHES) || status=1; \
+	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR) && \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/coverage.dat)) \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; exit 1; }; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-all $(COVERAGE_DIR)/merged.dat \
+	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }; \
+	$(VENV_BIN)/python dv/scripts/coverage_summary.py --goal $(COVERAGE_GOAL) \
+	  --out $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/merged.dat rtl/*.v \
+	  --built $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) || status=1; \
+	exit $$status
+
+$(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
+	@rm -rf $(COV_DIR)/$* && mkdir -p $(COV_DIR)/$*
+	@ln -s $(ROOT)/rtl $(COV_DIR)/$*/rtl
+	@ln -s $(ROOT)/dv $(COV_DIR)/$*/dv
+	@cd $(COV_DIR)/$* && \
+	  libdir=$$($(VENV_BIN)/cocotb-config --lib-dir) && \
+	  share=$$($(VENV_BIN)/cocotb-config --share) && \
+	  key=$$(echo '$(call verilator_cov_args,$*)' | md5sum | cut -c1-12) && \
+	  mkdir -p $(COV_DIR)/build-$$key && ln -s $(COV_DIR)/build-$$key obj && \
+	  flock $(COV_DIR)/build-$$key.lock \
+	    verilator $(call verilator_cov_args,$*) -Mdir obj \
+	      -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+	      $$share/lib/verilator/verilator.cpp \
+	    > build.log 2>&1 || { tail -n 30 build.log; echo "$*: verilator build FAILED"; exit 1; }
+	@cd $(COV_DIR)/$* && \
+	  libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
+	  entry=$$($(VENV_BIN)/cocotb-config --pygpi-entry-point) && \
+	  env $(call cocotb_env,$*) \
+	    PYGPI_PYTHON_BIN=$(VENV_BIN)/python \
+	    GPI_USERS="$$libpython;$$entry" \
+	    timeout -k 30 $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	    ./obj/Vtop \
+	      +verilator+rand+reset+0 \
+	      +verilator+coverage+file+coverage.dat \
+	      > sim.log 2>&1; \
+	  echo $$? > sim.status; \
+	  echo "$*: verilator exit $$(cat sim.status)"
+	@$(VENV_BIN)/python dv/scripts/verilator_results.py $(COV_DIR)/$*
+
+# deliberate one-line faults, each applied to a copy of rtl/ and run against its own bench,
+# next to one run of every such bench on an unchanged copy; run with -j
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_DIR := $(BUILD_DIR)/mutants
+MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE) 2> /dev/null)
+MUTANT_BENCHES := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$9}' $(MUTANT_TABLE) 2> /dev/null | sort -u)
+mutants_script = $(VENV_BIN)/python dv/scripts/mutants.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR)
+
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))
+	@$(mutants_script) report
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: | $(VENV_STAMP)
+	@$(mutants_script) run $*
+
+$(addprefix mutant-clean-,$(MUTANT_BENCHES)): mutant-clean-%: | $(VENV_STAMP)
+	@$(mutants_script) baseline $*
 
 # synthesis-tool lint of each shipped build
 elab: $(addprefix elab-,$(BUILDS))
