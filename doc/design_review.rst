@@ -26,14 +26,15 @@ are also in the known-issues list of the README.
      - high
      - Repetition only sets a warning. An ADC fault needs a timeout, repeated
        tag mismatches or a failed error cross-check in REGULATE.
-     - TBD
+     - ``top_prot::test_steady_regulation_no_adc_fault``,
+       ``top_prot::test_repetition_warns``
    * - DR-02
      - A Vin brown-out to 0 V pins the Vin code at 0 and the error code at
        its rail, latches an ADC fault, and UVLO never restarts the rail.
      - medium
      - Vin below the UVLO level is UVLO, never an ADC fault. An error code at
        its rail is saturation.
-     - TBD
+     - ``top_prot::test_uvlo_brown_out``
    * - DR-03
      - A 0 to 150 A step after shedding to one phase clips that phase at
        about 64 A while phase moves are frozen, and the output reaches UVP.
@@ -54,7 +55,8 @@ are also in the known-issues list of the README.
        every update, so a commit or a bank change reaches every consumer on
        one update, and the frame before it is used for the continuity
        recompute.
-     - TBD
+     - ``top_regs::test_commit_atomicity`` (a commit while regulating);
+       a commit during a phase change is not yet written
    * - DR-05
      - An upset in copy A of the OV limit trips OVP long before the scrubber
        reaches it, and an upset in a per-update coefficient register is
@@ -108,21 +110,22 @@ are also in the known-issues list of the README.
      - high
      - The current ADC converts one phase every two clocks, round-robin over
        the active phases, so each is sampled every frame.
-     - TBD
+     - ``adc_if::test_frame_and_round_robin``
    * - DR-11
      - The integrator add and a programmable clamp are two carry chains in
        one stage, and the derivative multiply and add are another.
      - medium
      - The clamp compares run in parallel with the add. The recursive
        products are formed before the sample arrives.
-     - not yet run (synthesis and timing at 3.0 ns)
+     - ``make synth``: worst setup slack +32.9 ps at the slow corner with an
+       ideal clock; layout not yet run
    * - DR-12
      - Counting the capture edge, the path was ten registers, exactly the
        limit.
      - medium
      - The code is captured with its valid strobe at edge 0. Latency is
        measured at the top.
-     - TBD
+     - ``targets::test_update_latency`` (8 clocks on every update)
    * - DR-13
      - The energy accumulator wraps after 2.35 s at 360 W.
      - medium
@@ -137,7 +140,9 @@ are also in the known-issues list of the README.
      - Removals by the phase manager take effect at each channel's next
        period start. Only a fault kill and a faulted-phase removal may end a
        pulse early.
-     - TBD
+     - ``dpwm::test_period_and_offset_changes``,
+       ``dpwm::test_mask_and_switch``, the minimum-time assertions of
+       ``evr_dpwm_ch_chk``, ``targets::test_pulse_rules``
    * - DR-15
      - Synthesis merges the three TMR copies, which share clock, reset and
        next value, into one flop and the voter into a wire. RTL upset tests,
@@ -145,8 +150,8 @@ are also in the known-issues list of the README.
      - high
      - Each copy is its own ``evr_tmr_copy`` instance marked to keep its
        hierarchy.
-     - not yet run (a count of three flops per TMR bit in the synthesized
-       netlist, and an upset test on that netlist)
+     - ``make synth`` counts three full copies in all 25 TMR registers of
+       the netlist; an upset test on the netlist is not yet written
    * - DR-16
      - An upset in the high bits of the held reference moves the DAC by
        hundreds of millivolts. The error, both shadow channels and the ADC
@@ -154,7 +159,8 @@ are also in the known-issues list of the README.
      - high
      - The reference, its ramp state and the DAC code are held in TMR
        registers.
-     - TBD
+     - ``ref::test_upset_reference``, ``ref::test_upset_droop``,
+       ``ref::test_upset_dac``
    * - DR-17
      - An upset in the single-copy shadow set is carried into both active
        copies and the signature by the next commit, so the scrubber never
@@ -162,7 +168,9 @@ are also in the known-issues list of the README.
      - high
      - While no software write awaits a commit the shadow set is refreshed
        from the active set every clock. The write flag is triplicated.
-     - TBD
+     - not yet written: the bound checker of evr_regs flags a deposited
+       shadow upset in the clock it is made, so a deposit test needs that
+       assertion to allow the one clock before the refresh
    * - DR-18
      - An upset in an applied UV limit register trips UVP on the next sample
        and latches a healthy rail off. UVLO and over-temperature have the
@@ -170,7 +178,8 @@ are also in the known-issues list of the README.
      - high
      - UVP, over-temperature and UVLO need at least two consecutive samples,
        which span two updates, while an applied-register upset lasts one.
-     - TBD
+     - the two-sample minimum by ``prot::test_detection_counts``; a
+       deposit into an applied limit register is not yet written
    * - DR-19
      - An OVP discharge holds every low side on with no end, the output
        inductance rings with the capacitance, and the phase current passes
@@ -178,7 +187,8 @@ are also in the known-issues list of the README.
      - medium
      - During the discharge a phase below the negative limit is tri-stated
        until its current decays. The discharge ends at ``OV_END``.
-     - TBD
+     - ``prot::test_ovp_discharge``,
+       ``top_prot::test_ovp_latch_and_discharge``
    * - DR-20
      - ``presetn`` asserted just before a clock edge during a configuration
        write changes the write enable inside the setup window of core
@@ -186,4 +196,6 @@ are also in the known-issues list of the README.
      - medium
      - Both edges of ``presetn`` are synchronized before it gates the bus
        side.
-     - TBD
+     - ``regs::test_bus_reset``, ``top_resets::test_bus_reset_mid_regulation``;
+       the race itself cannot be shown in RTL simulation, and the
+       synchronizer is structural
