@@ -141,11 +141,14 @@ class Bench:
         )
         assert load == want_load, f"{where}: dpwm_load_o {load}, expected {want_load}"
         for k in range(PHASES):
+            seen = (fine >> (k * FINE_BITS)) & FINE_MASK
+            want = self.model.fine(k)
             if self.model.last_high(k):
-                seen = (fine >> (k * FINE_BITS)) & FINE_MASK
-                want = self.model.fine(k)
                 assert seen == want, f"{where}: fine_o[{k}] {seen} in the last high clock, expected {want}"
                 self.checked_fine += 1
+            else:
+                # the code moves only at the edge that starts a last high clock
+                assert seen == want, f"{where}: fine_o[{k}] {seen} outside a last high clock, expected {want} held"
         self.measure(pwm, fine)
         self.trace.append((pwm, enable))
 

@@ -451,6 +451,73 @@ async def test_derivative_saturation_edge(dut):
     dut._log.info("derivative edge cases: %d", cases)
 
 
+def first_duties(cfg, errs, dstate):
+    """Model duties of updates run from reset with the derivative state preset."""
+    model = PidModel()
+    model.dstate = dstate
+    return [model.update(err, 1, 0, cfg).duty for err in errs]
+
+
+def run_from_reset_case(rng):
+    """Settings and errors whose first command lands exactly on a duty step.
+
+    With feed-forward off the first duty is u >> 16, and P, I and D of the
+    first update are multiples of 2^16 here. With alpha positive, a
+    derivative state that reset left negative would take alpha x D >>> 17
+    below zero and the first duty at least one step down."""
+    err = rng.choice((-1, 1)) * rng.randint(20, 200)
+    kd = rng.choice((-1, 1)) * rng.randint(1, 2560)
+    total = rng.randint(1, min(2000, 60000 // abs(err)))
+    ki_steps = rng.randint(0, min(2, total - 1))
+    kp = 64 * (total - ki_steps) - kd
+    if err < 0:
+        kp, kd, ki_steps = -kp, -kd, -ki_steps
+    cfg = PidConfig(
+        kp=kp,
+        ki=ki_steps << 14,
+        kd=kd,
+        alpha=rng.randint(1, COEF_MAX),
+        kaw=rng.randint(0, 16384),
+        imax=COEF_MAX,
+        imin=COEF_MIN,
+        umax=65535,
+        umin=0,
+        integ_start=rng.randint(-20000, 20000),
+        vin_nom=600,
+        ff_en=0,
+        dmin=0,
+        dmax=65535,
+    )
+    errs = [err]
+    for _ in range(5):
+        errs.append(err_walk(rng, errs[-1], 30, 200))
+    return cfg, errs
+
+
+@cocotb.test()
+async def test_run_from_reset(dut):
+    """Reset releases into updates that run from the first one, with Kd and
+    alpha positive: the commands follow the model from zero state, which a
+    derivative state left negative by reset would move."""
+    bench = Bench(dut, 10)
+    rng = bench.rng
+    await bench.start()
+    for case in range(8):
+        cfg, errs = run_from_reset_case(rng)
+        expected = first_duties(cfg, errs, 0)
+        assert expected[0] == first_duties(cfg, errs, -1)[0] + 1, "first command does not show a D[-1] of -1"
+        for err in errs:
+            await bench.update(err, 1, cfg, vin=rng.getrandbits(10))
+        records = bench.records[-len(errs) :]
+        assert [r.expected.duty for r in records] == expected
+        assert any(r.expected.dstate for r in records), "the derivative state stayed zero"
+        for _ in range(FRAME):
+            await bench.clock()
+        await bench.reset(rng.randint(1, 3))
+    check_duties(bench)
+    dut._log.info("run from reset: %d cases", case + 1)
+
+
 @cocotb.test()
 async def test_feedforward_sweep(dut):
     """Every Vin code through the reciprocal table: kp = 0 and the run flag

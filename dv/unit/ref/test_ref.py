@@ -85,6 +85,7 @@ class Bench:
         self.dut.rst_n.value = 0
         await Timer(2 * CLOCK_NS, unit="ns")
         await FallingEdge(self.dut.clk)
+        self.check_no_upset_status(", reset held")
         self.dut.rst_n.value = 1
         self.model.reset()
 
@@ -100,6 +101,12 @@ class Bench:
         at_zero = read(dut.ref_at_zero_o)
         assert at_target == int(model.at_target(self.inputs.vid)), f"{context}: at_target {at_target}"
         assert at_zero == int(model.at_zero()), f"{context}: at_zero {at_zero}"
+        if not self.upsets:
+            self.check_no_upset_status(where)
+
+    def check_no_upset_status(self, where=""):
+        status = read(self.dut.ref_tmr_err_o)
+        assert status == 0, f"clock {self.clocks}{where}: ref_tmr_err_o {status} with no upset since reset"
 
     def check_copies_agree(self):
         for register in TMR_REGISTERS:
@@ -179,6 +186,7 @@ async def test_reset(dut):
     assert read(dut.ref_value_o) == 0, "reset must clear R without a clock edge"
     assert read(dut.ref_dac_o) == 0, "reset must clear the DAC code without a clock edge"
     assert read(dut.ref_at_zero_o) == 1
+    bench.check_no_upset_status(", reset asserted")
 
     # updates during reset are ignored
     for clock in range(6):
@@ -189,6 +197,7 @@ async def test_reset(dut):
         await ReadOnly()
         assert read(dut.ref_value_o) == 0
         assert read(dut.ref_dac_o) == 0
+        bench.check_no_upset_status(", reset held")
     bench.model.reset()
     bench.check_copies_agree()
 
