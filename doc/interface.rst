@@ -438,7 +438,7 @@ The limit is ten clocks.
 
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
-``pid_duty_s5`` and ``pid_vld_s5`` (the main command and its one-clock strobe
+``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
 after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
@@ -519,7 +519,7 @@ Table indexes 60 to 63 are never addressed.
 The integrator and the derivative state load at edge 3, the previous error
 at edge 1 and the saturation error at edge 5, so ``pid_integ`` changes at
 edge 3. The run state and the Vin code are sampled at edge 0. The command
-``pid_duty_s5`` loads at edge 6 and ``pid_vld_s5`` is high in the clock after
+``pid_duty_s6`` loads at edge 6 and ``pid_vld_s6`` is high in the clock after
 it. The command is 0 from reset until the first update reaches edge 6.
 
 Reference

@@ -20,8 +20,8 @@ module evr_pid (
     input  wire        cfg_ff_en_i,
     input  wire [15:0] cfg_dmin_i,
     input  wire [15:0] cfg_dmax_i,
-    output reg  [15:0] pid_duty_s5_o,
-    output reg         pid_vld_s5_o,
+    output reg  [15:0] pid_duty_s6_o,
+    output reg         pid_vld_s6_o,
     output wire [35:0] pid_integ_o
 );
 
@@ -199,14 +199,14 @@ module evr_pid (
       vld_s3 <= 1'b0;
       vld_s4 <= 1'b0;
       vld_s5 <= 1'b0;
-      pid_vld_s5_o <= 1'b0;
+      pid_vld_s6_o <= 1'b0;
     end else begin
       vld_s1 <= upd_s0_i;
       vld_s2 <= vld_s1;
       vld_s3 <= vld_s2;
       vld_s4 <= vld_s3;
       vld_s5 <= vld_s4;
-      pid_vld_s5_o <= vld_s5;
+      pid_vld_s6_o <= vld_s5;
     end
   end
 
@@ -604,14 +604,14 @@ module evr_pid (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pid_duty_s5_o <= {EVR_DUTY_W{1'b0}};
+      pid_duty_s6_o <= {EVR_DUTY_W{1'b0}};
     end else if (vld_s5) begin
       if (duty_above[DROOM_W-1] || d_crossed_s1) begin
-        pid_duty_s5_o <= cfg_dmax_i;
+        pid_duty_s6_o <= cfg_dmax_i;
       end else if (duty_below[DROOM_W-1]) begin
-        pid_duty_s5_o <= cfg_dmin_i;
+        pid_duty_s6_o <= cfg_dmin_i;
       end else begin
-        pid_duty_s5_o <= duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
+        pid_duty_s6_o <= duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
       end
     end
   end

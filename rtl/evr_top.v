@@ -172,8 +172,8 @@ module evr_top #(
   wire ref_at_zero;
   wire ref_tmr_err;
 
-  wire [EVR_DUTY_W-1:0] pid_duty_s5;
-  wire pid_vld_s5;
+  wire [EVR_DUTY_W-1:0] pid_duty_s6;
+  wire pid_vld_s6;
   wire [EVR_INTEG_W-1:0] pid_integ;
 
   wire [N*EVR_DUTY_W-1:0] bal_duty;
@@ -257,8 +257,8 @@ module evr_top #(
       .adc_iph_i(adc_iph),
       .ref_dac_i(ref_dac),
       .ref_value_i(ref_value),
-      .pid_duty_i(pid_duty_s5),
-      .pid_vld_i(pid_vld_s5),
+      .pid_duty_i(pid_duty_s6),
+      .pid_vld_i(pid_vld_s6),
       .regs_en_o(regs_en),
       .regs_fault_clr_o(regs_fault_clr),
       .regs_phase_fault_clr_o(regs_phase_fault_clr),
@@ -406,8 +406,8 @@ module evr_top #(
       .cfg_ff_en_i(cfg_ff_en),
       .cfg_dmin_i(cfg_dmin),
       .cfg_dmax_i(cfg_dmax),
-      .pid_duty_s5_o(pid_duty_s5),
-      .pid_vld_s5_o(pid_vld_s5),
+      .pid_duty_s6_o(pid_duty_s6),
+      .pid_vld_s6_o(pid_vld_s6),
       .pid_integ_o(pid_integ)
   );
 
@@ -417,8 +417,8 @@ module evr_top #(
       .clk(clk),
       .rst_n(rst_core_n),
       .upd_i(adc_upd),
-      .cmd_duty_i(pid_duty_s5),
-      .cmd_vld_i(pid_vld_s5),
+      .cmd_duty_i(pid_duty_s6),
+      .cmd_vld_i(pid_vld_s6),
       .iph_i(adc_iph),
       .iph_vld_i(adc_iph_vld),
       .iph_tag_i(adc_iph_tag),

@@ -288,9 +288,9 @@ class Env:
         if self.observe_internal:
             if read_int(dut.adc_upd) == 1:
                 self.updates.append(clock + 1)
-            if read_int(dut.pid_vld_s5) == 1:
+            if read_int(dut.pid_vld_s6) == 1:
                 integ = read_signed(dut.pid_integ, 36)
-                self.commands.append((clock, read_int(dut.pid_duty_s5), integ))
+                self.commands.append((clock, read_int(dut.pid_duty_s6), integ))
             if read_int(dut.cmd_vld) == 1:
                 word = read_int(dut.cmd_duty)
                 duties = None if word is None else [word >> (16 * k) & 0xFFFF for k in range(self.phases)]
@@ -359,7 +359,7 @@ class Env:
 
 class LoopCheck:
     """Replays the recorded stimulus into the model in edge order and compares
-    every main command (pid_duty_s5 on pid_vld_s5) and every trimmed phase
+    every main command (pid_duty_s6 on pid_vld_s6) and every trimmed phase
     command (cmd_duty on cmd_vld) with it.
 
     The run state is taken from prot_run as held before edge 0, where the
@@ -494,7 +494,7 @@ class LoopCheck:
         return sum(1 for _, duty, duties, _ in self.trim_results if any(value != duty for value in duties))
 
     @staticmethod
-    def _strobe_note(strobes, edge, latency, name="pid_vld_s5"):
+    def _strobe_note(strobes, edge, latency, name="pid_vld_s6"):
         """Where the strobe of this update was seen instead, for the report."""
         near = [clock - edge for clock in strobes if edge <= clock < edge + evr_model.FRAME]
         seen = f"seen {near[0]} edges after it" if near else "none within the frame"

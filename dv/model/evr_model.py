@@ -19,7 +19,7 @@ ERR_MAX = MAP.const("ERR_MAX")
 ERR_MIN = MAP.const("ERR_MIN")
 FF_ONE = MAP.const("FF_ONE")
 FRAME = MAP.const("FRAME_LEN")
-# edge of the update pipeline at which pid_duty_s5 loads; its strobe is high
+# edge of the update pipeline at which pid_duty_s6 loads; its strobe is high
 # in the clock after it, and the trimmed PWM command loads one edge later
 COMMAND_EDGE = 6
 DUTY_REGISTER_EDGE = COMMAND_EDGE + 1

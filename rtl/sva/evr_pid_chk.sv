@@ -23,8 +23,8 @@ module evr_pid_chk (
     input wire               cfg_ff_en_i,
     input wire        [15:0] cfg_dmin_i,
     input wire        [15:0] cfg_dmax_i,
-    input wire        [15:0] pid_duty_s5_o,
-    input wire               pid_vld_s5_o,
+    input wire        [15:0] pid_duty_s6_o,
+    input wire               pid_vld_s6_o,
     input wire        [35:0] pid_integ_o
 );
 
@@ -81,11 +81,11 @@ module evr_pid_chk (
 
   // command strobe
   a_vld_after_upd :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_i |-> ##DUTY_EDGE pid_vld_s5_o);
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_i |-> ##DUTY_EDGE pid_vld_s6_o);
   a_vld_only_after_upd :
-  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s5_o |-> $past(upd_s0_i, DUTY_EDGE));
+  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_o |-> $past(upd_s0_i, DUTY_EDGE));
   a_vld_one_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s5_o |=> !pid_vld_s5_o);
+  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_o |=> !pid_vld_s6_o);
 
   // integrator stays inside its clamp
   a_integ_written_at_edge3 :
@@ -103,11 +103,11 @@ module evr_pid_chk (
 
   // duty stays inside its clamp
   a_duty_written_at_edge6 :
-  assert property (@(posedge clk) disable iff (!rst_n) !vld_s5 |=> $stable(pid_duty_s5_o));
+  assert property (@(posedge clk) disable iff (!rst_n) !vld_s5 |=> $stable(pid_duty_s6_o));
   a_duty_in_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pid_vld_s5_o && cfg_dmin_i <= cfg_dmax_i) |->
-      (pid_duty_s5_o >= cfg_dmin_i && pid_duty_s5_o <= cfg_dmax_i));
+      (pid_vld_s6_o && cfg_dmin_i <= cfg_dmax_i) |->
+      (pid_duty_s6_o >= cfg_dmin_i && pid_duty_s6_o <= cfg_dmax_i));
 
 endmodule
 
@@ -136,7 +136,7 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .cfg_ff_en_i(cfg_ff_en_i),
     .cfg_dmin_i(cfg_dmin_i),
     .cfg_dmax_i(cfg_dmax_i),
-    .pid_duty_s5_o(pid_duty_s5_o),
-    .pid_vld_s5_o(pid_vld_s5_o),
+    .pid_duty_s6_o(pid_duty_s6_o),
+    .pid_vld_s6_o(pid_vld_s6_o),
     .pid_integ_o(pid_integ_o)
 );

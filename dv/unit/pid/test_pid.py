@@ -101,15 +101,15 @@ class Bench:
             getattr(self.dut, port).value = field(getattr(cfg, name), width)
 
     def check_reset_outputs(self):
-        assert read(self.dut.pid_duty_s5_o) == 0, "duty not zero in reset"
-        assert read(self.dut.pid_vld_s5_o) == 0, "strobe high in reset"
+        assert read(self.dut.pid_duty_s6_o) == 0, "duty not zero in reset"
+        assert read(self.dut.pid_vld_s6_o) == 0, "strobe high in reset"
         assert read(self.dut.pid_integ_o) == 0, "integrator not zero in reset"
 
     def check_outputs(self):
         dut = self.dut
         when = f"after edge {self.edges}"
-        assert read(dut.pid_vld_s5_o) == self.expect_vld, f"pid_vld_s5_o {when}"
-        duty = read(dut.pid_duty_s5_o)
+        assert read(dut.pid_vld_s6_o) == self.expect_vld, f"pid_vld_s6_o {when}"
+        duty = read(dut.pid_duty_s6_o)
         assert duty == self.expect_duty, f"duty {duty} != {self.expect_duty} {when}"
         integ = to_signed(read(dut.pid_integ_o), 36)
         assert integ == self.expect_integ, f"integrator {integ} != {self.expect_integ} {when}"
