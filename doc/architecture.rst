@@ -168,3 +168,15 @@ side of the APB slave, so its assertion cannot race a configuration write.
 While the core is in reset the slave answers every transfer with an error.
 The enable pin is synchronized by two flops before it is ANDed with the
 software enable.
+
+References
+==========
+
+The shadow compensator applies reduced-precision redundancy as described in
+Low-Power Fault Tolerance for Spacecraft FPGA-Based Numerical Computing
+(doctoral dissertation), Chapter II, section E, "Reduced Precision Redundancy
+(RPR)", which also compares it with triple modular redundancy. The parallel
+signature of the stored configuration follows Merging BIST and Configurable
+Computing Technology to Improve Availability in Space Applications, section
+4, "SEU Prevention Strategies", parts 3 and 4 on signature analysis with an
+LFSR. Their FPGA circuits, sizes and radiation figures are not used.
