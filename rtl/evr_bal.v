@@ -309,7 +309,7 @@ module evr_bal #(
       assign trim[k*TRIM_W+:TRIM_W] = applied;
 
       // the trim in effect is registered, so the multiply starts from a flop; its inputs change
-      // only at edges 0 and 7, so the command loaded at edge 7 sees the same value either way
+      // only at edges 0 and 8, so the command loaded at edge 7 sees the same value either way
       reg signed [TRIM_W-1:0] applied_q;
 
       always @(posedge clk or negedge rst_n) begin
