@@ -75,6 +75,197 @@ instance, so synthesis cannot merge them), votes them per bit, rewrites every
 copy with the voted value each clock and flags a mismatch. No SRAM macro is
 used. The configuration is kept in flops because it is read at every update.
 
+Unit interfaces
+===============
+
+The nets below connect the units inside ``evr_top``. Each is named after the
+unit that drives it. Timing is given in edges of the update pipeline, and
+``adc_upd`` is high in the clock before edge 0. A pulse is one clock wide.
+Nets that already connected the units before phase management, the shadow,
+the transient engine, telemetry and the scrubber keep their names.
+
+Phase manager
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - To
+     - Meaning
+   * - ``phmgr_bank``
+     - 4
+     - evr_regs
+     - bank select: the count that the next edge 0 applies. It changes at
+       the edge 0 of an announce, one update before ``phmgr_count``, and
+       equals ``phmgr_count`` otherwise
+   * - ``phmgr_count``, ``phmgr_mask``, ``phmgr_offset``
+     - 4, N, 9N
+     - all
+     - active count, mask and slot offsets, changing together at edge 0
+   * - ``phmgr_no_phase``
+     - 1
+     - evr_prot
+     - high while no healthy phase is left
+   * - ``phmgr_tmr_err``
+     - 1
+     - evr_regs, evr_tlm
+     - mismatch between the copies of a triplicated register
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - To
+     - Meaning
+   * - ``cfg_*``
+     - field
+     - every unit
+     - applied registers, one net per field of the global set, of the
+       selected bank and of the shadow coefficients of that bank
+       (``cfg_skp_lo``, ``cfg_skp_up`` and so on for KP, KI, KD, ALPHA,
+       KAW), loaded at edge 0
+   * - ``regs_recompute``
+     - 1
+     - evr_pid, evr_rpr
+     - high from edge 2 of an update to its last clock when the next edge 0
+       loads the applied bank registers from another set or from a commit
+       that landed at this edge 0
+   * - ``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``,
+       ``cfg_next_skp_lo``, ``cfg_next_skp_up``
+     - 18, 18, 18, 10, 10
+     - evr_pid, evr_rpr
+     - the values that the next edge 0 loads, registered, valid while
+       ``regs_recompute`` is high
+   * - ``regs_cfg_fault``
+     - 1
+     - evr_prot
+     - pulse: the scrubber found copy A, copy B and the signature of a set
+       all disagreeing
+   * - ``regs_scrub_repair``
+     - 1
+     - evr_tlm
+     - pulse: a copy or a signature rewritten by the scrubber
+   * - ``regs_tlm_rd``, ``regs_tlm_clear``
+     - 1, 1
+     - evr_tlm
+     - read of a telemetry address in its access phase; write of one to
+       ``TLM_CTRL.CLEAR``
+   * - ``tlm_rdata``
+     - 32
+     - evr_regs
+     - telemetry read data for ``paddr``, decoded in the access phase
+
+Compensator, shadow and vote
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - To
+     - Meaning
+   * - ``pid_duty_s6``, ``pid_vld_s6``
+     - 16, 1
+     - evr_rpr
+     - main command after edge 6 and its strobe
+   * - ``pid_integ``, ``pid_dstate``, ``pid_saterr``
+     - 36, 34, 18
+     - evr_rpr
+     - main integrator, derivative state and saturation error, for
+       re-anchoring
+   * - ``rpr_duty_s7``, ``rpr_vld_s7``
+     - 16, 1
+     - evr_bal
+     - voted command after edge 7 and its strobe. In the minimal build the
+       main command goes to evr_bal one clock earlier
+   * - ``rpr_rollback``, ``rpr_rollback_integ``
+     - 1, 36
+     - evr_pid
+     - integrator load from the shadow midpoint, requested at the vote and
+       applied by the main on the next update
+   * - ``rpr_lock``
+     - 1
+     - evr_regs
+     - lock: the applied bank registers take the derated set, announced like
+       a bank change
+   * - ``rpr_violation``, ``rpr_reject``, ``rpr_rollback_evt``,
+       ``rpr_lock_evt``, ``rpr_stop``
+     - 1 each
+     - evr_regs, evr_prot, evr_tlm
+     - pulses for the ``WARN`` bits, ``FAULT.RPR``, ``FAULT.RPR_STOP`` and
+       the counters
+   * - ``rpr_tmr_err``
+     - 1
+     - evr_regs, evr_tlm
+     - mismatch in the voter's triplicated state
+
+Transient engine
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - To
+     - Meaning
+   * - ``tre_allon``, ``tre_alloff``
+     - 1, 1
+     - evr_dpwm
+     - all-on and all-off overrides
+   * - ``tre_active``
+     - 1
+     - evr_pid, evr_rpr, evr_phmgr, evr_regs
+     - an override is in progress: integrators hold, phase moves hold, a
+       pending commit waits, ``STATUS.OVERRIDE``
+   * - ``tre_apply``
+     - 1
+     - evr_phmgr
+     - pulse: an apply event, every healthy phase is brought in
+   * - ``tre_handback``, ``tre_preset``
+     - 1, 36
+     - evr_pid, evr_rpr
+     - high with ``adc_upd`` before the hand-back update, with the main
+       integrator preset
+   * - ``tre_warn``
+     - 1
+     - evr_regs
+     - pulse for ``WARN.TRANSIENT``
+
+Protection and telemetry
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - To
+     - Meaning
+   * - ``prot_fault_evt``, ``prot_phase_fault_evt``
+     - 11, N
+     - evr_tlm
+     - pulses: the ``FAULT`` and ``PHASE_FAULT`` bits that latched in this
+       clock, for the fault log
+   * - ``prot_hiccup_count``
+     - 4
+     - evr_regs
+     - ``HICCUP_COUNT``
+   * - ``prot_warn``
+     - 3
+     - evr_regs
+     - pulses for ``WARN.OT``, ``WARN.UVLO`` and ``WARN.HICCUP``
+
+In the minimal build the nets of evr_rpr and evr_tre are tied low, and
+``cfg_next_skp_*`` and the shadow coefficients are not generated.
+
 Pipeline
 ========
 
