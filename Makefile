@@ -61,7 +61,7 @@ $(VENV_STAMP): dv/requirements.txt
 	$(VENV_BIN)/python -m pip freeze > $@
 
 check-tools:
-	@for tool in verilator slang $(HOST_PYTHON); do \
+	@for tool in verilator slang sby $(HOST_PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
 	done
 
@@ -183,6 +183,22 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%: | $(VENV_STAMP)
 
 $(addprefix mutant-clean-,$(MUTANT_BENCHES)): mutant-clean-%: | $(VENV_STAMP)
 	@$(mutants_script) baseline $*
+
+# proofs at two phases; each property is also a concurrent assertion in rtl/sva/
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@sby -f -d $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	grep -E 'summary|DONE' $(FORMAL_DIR)/$*.log | sed 's/^SBY [0-9:]* //'; \
+	if [ $$status -ne 0 ]; then echo "formal $*: FAILED (exit $$status)"; exit 1; fi; \
+	echo "formal $*: proved"
 
 # synthesis-tool lint of each shipped build
 elab: $(addprefix elab-,$(BUILDS))
