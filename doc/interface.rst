@@ -448,13 +448,16 @@ Ordering on one update
 ----------------------
 
 The integrator has several writers. On one update the first that applies
-wins:
+supplies the integrator, as set out under Integrator writers:
 
 #. run state not SOFT_START, REGULATE or SOFT_STOP: the start value
-#. shadow rollback (from the shadow midpoint)
+#. shadow rollback requested during the previous frame
 #. transient hand-back preset
 #. bank-switch or commit recompute for continuity
-#. normal accumulate
+#. the previous integrator with the normal accumulate
+
+A transient override suppresses the accumulate of writers 2 to 5 but does not
+change which of them applies.
 
 A commit requested by software lands at edge 0 of the next update, or, while
 a transient override is active, at edge 0 of the hand-back update. The
@@ -469,32 +472,131 @@ Main compensator
 
 The compensator is bit exact to the following equations. All shifts are
 arithmetic and round toward minus infinity. ``sat_k`` saturates to the k-bit
-signed range.
+signed range, and clamp(x, lo, hi) is min(max(x, lo), hi), which gives hi
+when lo exceeds hi.
 
 .. code-block:: text
 
    de[n] = e[n] - e[n-1]
    P[n]  = (Kp * e[n]) << 10
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   I[n]  = clamp(I[n-1] + ((Ki * e[n]) << 2) + ((Kaw * s[n-1]) << 2),
+   I[n]  = clamp(B[n] + ((Ki * e[n]) << 2) + ((Kaw * w[n]) << 2),
                  IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
-   uc[n] = min(max(u[n], UMIN << 16), UMAX << 16)
+   uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
    s[n]  = sat18((uc[n] - u[n]) >>> 16)
    uf[n] = uc[n] >>> 14
-   duty[n] = min(max((uf[n] * f) >> 16, DMIN), DMAX)
+   duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
-Two fraction bits of the clamped sum reach the feed-forward multiply, so the
-rounding error of the duty stays below 2 LSB for every factor up to 4.0.
-e[n-1] is updated on every update and resets to 0. If UMIN exceeds UMAX the
-output clamp gives UMAX, and likewise for DMIN and DMAX and for the
-integrator limits. While the run state is not SOFT_START, REGULATE or
-SOFT_STOP, an update sets I[n] to ``INTEG_START`` << 16 clamped to the
-integrator limits, and D[n] and s[n] to zero.
+On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
+input w[n] is s[n-1]. The integrator writers below replace both. Two fraction
+bits of the clamped sum reach the feed-forward multiply, so the rounding error
+of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
+every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
+UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
 Out of saturation the path is linear, with the transfer function
 Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from e to u. The duty
 stays within 2 LSB of a float64 evaluation of it, times f/16384.
+
+Integrator writers
+------------------
+
+The writer of update n is chosen at its edge 0 from the inputs held in the
+clock of ``adc_upd``. The first row that applies decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Applies when
+     - Effect on update n
+   * - start value
+     - the run state is not SOFT_START, REGULATE or SOFT_STOP
+     - I[n] = clamp(INTEG_START << 16, IMIN << 16, IMAX << 16), D[n] = 0,
+       s[n] = 0, no accumulate
+   * - shadow rollback
+     - a rollback request is pending
+     - B[n] = the requested value, w[n] = 0
+   * - transient hand-back
+     - ``tre_handback`` is high
+     - B[n] = ``tre_preset``, w[n] = 0
+   * - continuity recompute
+     - ``regs_recompute`` is high
+     - B[n] = R[n-1], w[n] = 0
+   * - accumulate
+     - none of the above
+     - B[n] = I[n-1], w[n] = s[n-1]
+
+A pulse on ``rpr_rollback`` records a rollback request together with the
+value on ``rpr_rollback_integ`` in the same clock. The request is taken at the
+next edge 0, which includes the edge 0 right after a pulse in the clock of
+``adc_upd``, and a later pulse before that edge replaces the value. A request
+that loses to the start value is dropped. ``rpr_rollback_integ`` and
+``tre_preset`` are 36-bit signed values in the integrator format. Every base
+passes through the integrator clamp, so I[n] stays within the limits whatever
+value a writer supplies. The saturation error s[n-1] belongs to a command that
+was formed from another integrator, so it is not carried into a written base.
+
+Transient hold
+--------------
+
+While ``tre_active`` is high in the clock of ``adc_upd``, update n holds the
+loop state. The writer is still chosen as above, but the Ki and Kaw terms are
+left out, so I[n] = clamp(B[n], IMIN << 16, IMAX << 16), and the derivative
+state is kept, D[n] = D[n-1]. The start value outranks the hold. The previous
+error e[n-1] is still updated, so the first update after the override sees
+the difference from the last sample taken during it.
+
+The command of a held update is formed as usual from P[n], the held I[n] and
+D[n], the output clamp and the feed-forward factor, and s[n] is computed from
+it. The PWM does not use that command while the override lasts, but the shadow
+voter checks it like any other.
+
+Continuity recompute
+--------------------
+
+A commit or a bank change reaches the applied registers at edge 0 of the
+update after the one that announces it. When the next edge 0 will load the
+bank registers from another set or from a commit, evr_regs raises
+``regs_recompute`` from edge 2 of the announcing update n to its last clock
+and presents the values that will be loaded on ``cfg_next_kp``,
+``cfg_next_imax`` and ``cfg_next_imin`` (Kp', IMAX' and IMIN' below). In
+the spare clocks of that frame evr_pid forms
+
+.. code-block:: text
+
+   R[n] = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n], IMIN' << 16, IMAX' << 16)
+
+and update n+1, if no writer above applies, takes B[n+1] = R[n] with
+w[n+1] = 0. The anti-windup input is zero because uc[n] already holds the
+output clamp. The derivative state D[n] is kept. Every term has 16 fraction
+bits and only left shifts occur, so R[n] is exact. With the same error on both
+updates and R[n] inside the new limits, u[n+1] - uc[n] is the new integral
+step plus the change of the derivative state, as on an update without a
+switch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Recompute work
+   * - 4 of update n
+     - the low 14 bits of u[n] are kept beside the output-clamp operands
+   * - 5
+     - uc[n] - D[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that
+       clock
+   * - 6
+     - room from uc[n] - D[n] to IMAX' << 16 and to IMIN' << 16
+   * - 7
+     - R[n] with its clamp, ``cfg_next_imax`` and ``cfg_next_imin`` as held in
+       the clocks before edges 6 and 7
+   * - 0 of update n+1
+     - B[n+1] chosen, ``regs_recompute`` sampled in the clock of ``adc_upd``
+
+R[n] is formed on every update, and it is used only when ``regs_recompute``
+is high in the clock of ``adc_upd``. ``cfg_next_*`` must therefore be valid
+from the clock before edge 5 until edge 7.
 
 Feed-forward
 ------------
@@ -516,11 +618,40 @@ then formed with the ``FF`` settings applied for the present update. f is
 16384 for the first update after reset, when no Vin code has been taken yet.
 Table indexes 60 to 63 are never addressed.
 
-The integrator and the derivative state load at edge 3, the previous error
-at edge 1 and the saturation error at edge 5, so ``pid_integ`` changes at
-edge 3. The run state and the Vin code are sampled at edge 0. The command
-``pid_duty_s6`` loads at edge 6 and ``pid_vld_s6`` is high in the clock after
-it. The command is 0 from reset until the first update reaches edge 6.
+Outputs
+-------
+
+The previous error loads at edge 1. The run state, the Vin code and the
+writer inputs are sampled at edge 0. Every output below is 0 from reset until
+the first update loads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - Content
+     - Loads at
+   * - ``pid_integ``
+     - 36
+     - I[n], signed Q20.16
+     - edge 3
+   * - ``pid_dstate``
+     - 34
+     - D[n], signed Q18.16
+     - edge 3
+   * - ``pid_saterr``
+     - 18
+     - s[n], signed duty LSB
+     - edge 5
+   * - ``pid_duty_s6``
+     - 16
+     - duty[n]
+     - edge 6
+   * - ``pid_vld_s6``
+     - 1
+     - high for one clock after the edge that loads ``pid_duty_s6``
+     - edge 6
 
 Reference
 =========
@@ -750,6 +881,15 @@ The run-state sequencer and every fault latch are held in triplicated
 registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
 ``CTRL.EN``.
 
+Every ``FAULT`` bit except ``RPR`` is a shutdown bit, and while any shutdown
+bit is set the PWM is killed. OVP, UVP, OCP and OT are hiccup bits while their
+``FAULT_MODE`` bit is set. Every other shutdown bit, and those four with their
+mode bit clear, are latching bits. In every clock the run state is decided
+first by the bits as they stand after that clock's events and clears: FAULT
+while a latching bit is set, otherwise HICCUP while a hiccup bit is set,
+otherwise the sequencing below. A commit that changes ``FAULT_MODE`` while a
+bit is set therefore moves the rail between FAULT and HICCUP.
+
 .. list-table::
    :header-rows: 1
 
@@ -758,7 +898,7 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
      - Condition
    * - OFF
      - SOFT_START
-     - enable high, no UVLO, no shutdown fault latched
+     - enable high, no UVLO
    * - SOFT_START
      - REGULATE
      - reference equal to the target
@@ -773,23 +913,22 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
      - UVLO, at once
    * - any
      - FAULT
-     - a shutdown fault latches (in latch mode)
+     - a latching bit is set
    * - any
      - HICCUP
-     - a shutdown fault latches in hiccup mode
+     - a hiccup bit is set and no latching bit
    * - HICCUP
-     - SOFT_START
-     - ``HICCUP.WAIT`` updates have passed, the retry count is below
-       ``HICCUP.RETRIES`` and the fault condition is gone
-   * - FAULT
+     - SOFT_START or OFF
+     - end of the hiccup wait (see Hiccup)
+   * - FAULT, HICCUP
      - OFF
-     - no shutdown fault latched any longer
+     - no shutdown bit set any longer
 
 The loop runs (the integrator accumulates) and the phases switch in
 SOFT_START, REGULATE and SOFT_STOP. ``STATUS.RUN`` encodes the states as OFF
 0, SOFT_START 1, REGULATE 2, SOFT_STOP 3, HICCUP 4 and FAULT 5. The
-unused codes 6 and 7 leave to OFF on the next clock, or to FAULT if a
-shutdown fault is latched.
+unused codes 6 and 7 leave to OFF on the next clock, unless a shutdown bit
+sends the rail to FAULT or HICCUP.
 
 Every count below is of consecutive samples of the ADC concerned. A count
 field below its minimum acts as the minimum.
@@ -818,9 +957,10 @@ field below its minimum acts as the minimum.
      - a phase's sample > ``OCP_PHASE.LIMIT`` for ``OCP_PHASE.COUNT`` of its
        samples (min 1)
      - running states
-     - the phase is removed and its ``PHASE_FAULT`` bit set; with phase
-       management off (fixed phases) this also latches ``FAULT.PHASE_OCP``;
-       with it on, a rail fault only if no healthy phase is left
+     - the phase is removed and its ``PHASE_FAULT`` bit set. With
+       ``PHASE_CFG.MANAGE`` clear this also latches ``FAULT.PHASE_OCP``.
+       With it set there is no rail fault, and ``FAULT.NO_PHASE`` follows
+       only when no healthy phase is left
    * - over-temperature
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
        ``WARN.OT`` above ``OT.WARN``
@@ -836,19 +976,21 @@ field below its minimum acts as the minimum.
      - always
      - tri-state; latch
    * - configuration
-     - both active copies and the signature disagree
+     - both active copies and the signature of a set disagree
+       (``regs_cfg_fault``)
      - always
      - tri-state; latch
    * - RPR
-     - lock raised by the shadow voter
-     - REGULATE
-     - fault raised, ``fault_n_o`` low, regulation continues on the shadow
+     - lock entered by the shadow voter (``rpr_lock_evt``)
+     - always
+     - ``FAULT.RPR`` set, ``fault_n_o`` low, regulation continues on the
+       shadow; not a shutdown bit
    * - RPR stop
-     - persistent rejection while locked
-     - REGULATE
+     - persistent rejection while locked (``rpr_stop``)
+     - always
      - tri-state; latch
    * - no phase
-     - no healthy phase left
+     - no healthy phase left (``phmgr_no_phase`` high)
      - running states
      - tri-state; latch
 
@@ -896,9 +1038,79 @@ and trips again. Only phases in the active mask hold their low side on,
 because only they get fresh current samples. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
-Hiccup waits ``HICCUP.WAIT`` updates and restarts with soft start, up to
-``HICCUP.RETRIES`` times, after which the fault latches and ``FAULT.RETRY``
-is set.
+The voter raises ``rpr_lock_evt`` and ``rpr_stop`` only in REGULATE, and the
+protection unit sets their bits in whatever state the pulse arrives.
+
+Hiccup
+------
+
+A hiccup bit trips by the same detection as in latch mode. Its ``FAULT`` bit
+sets, the PWM is killed and, for OVP, the low-side discharge starts. If
+``HICCUP_COUNT`` is below ``HICCUP.RETRIES`` at the trip, the rail enters
+HICCUP. Otherwise ``FAULT.RETRY``, a latching bit, sets at the same edge and
+the rail latches in FAULT. A ``HICCUP.RETRIES`` of 0 therefore makes the
+first trip latch, as in latch mode but with ``FAULT.RETRY`` set.
+
+While the rail is in HICCUP the hiccup bits stay set, the PWM stays killed
+and the reference is held at zero. The wait ends at the first clock in which
+both of these hold:
+
+* at least ``HICCUP.WAIT`` update strobes have been counted since the rail
+  entered HICCUP (with a wait of 0 this is the first clock in HICCUP)
+* the latest Vout sample is at or below ``OV.LIMIT`` and the latest
+  temperature sample at or below ``OT.LIMIT``, counting a sample whose
+  strobe is in that clock
+
+UVP and total OCP cannot be judged with the rail off, so they add no
+condition. Both samples count as below their limits from reset until the
+first one arrives.
+
+At the edge that ends the wait every hiccup bit clears. With enable high and
+no UVLO the rail restarts: the run state becomes SOFT_START, ``HICCUP_COUNT``
+increments (saturating at 15) and ``WARN.HICCUP`` is pulsed. Otherwise the
+run state becomes OFF and the count is unchanged. A fault in the soft start
+of a retry, or at any later time, trips again under the same rule, so the
+rail makes ``HICCUP.RETRIES`` restarts before it latches. A hiccup bit that
+trips while the rail is already in HICCUP (only OT is armed there) sets its
+bit without restarting the wait, and with the count at the limit it latches.
+
+``HICCUP_COUNT`` counts restarts since it was last cleared, and a successful
+retry does not clear it. A write of one to ``FAULT.OVP``, ``UVP``, ``OCP``,
+``OT`` or ``RETRY`` that is accepted (enable low) clears the count, as does
+reset. A clear of the hiccup bits with enable low also ends HICCUP at once,
+and the rail goes to OFF.
+
+Event outputs
+-------------
+
+These nets of ``evr_top`` feed the fault log and the status registers. The
+three event nets are registered pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - Content
+   * - ``prot_fault_evt``
+     - 11
+     - bit i high in the clock after the edge at which ``FAULT`` bit i went
+       from 0 to 1
+   * - ``prot_phase_fault_evt``
+     - N
+     - bit k high in the clock after the edge at which ``PHASE_FAULT`` bit k
+       went from 0 to 1
+   * - ``prot_warn``
+     - 3
+     - high in the clock after the edge at which the temperature crossed
+       above ``OT.WARN`` [0], UVLO set [1], or the rail restarted from
+       HICCUP [2]
+   * - ``prot_hiccup_count``
+     - 4
+     - ``HICCUP_COUNT``
+
+A bit that is set again in the clock of its own clear does not go through 0
+and gives no event.
 
 Configuration
 =============
