@@ -10,6 +10,7 @@ rtl/evr_adc_if_xchk.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
+rtl/evr_pid_writer.v
 rtl/evr_pid.v
 rtl/evr_bal.v
 rtl/evr_phmgr.v

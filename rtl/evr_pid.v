@@ -1,28 +1,39 @@
 module evr_pid (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        upd_i,
-    input  wire        upd_s0_i,
-    input  wire [ 8:0] err_s0_i,
-    input  wire        run_i,
-    input  wire [ 9:0] vin_i,
-    input  wire [17:0] cfg_kp_i,
-    input  wire [17:0] cfg_ki_i,
-    input  wire [17:0] cfg_kd_i,
-    input  wire [17:0] cfg_alpha_i,
-    input  wire [17:0] cfg_kaw_i,
-    input  wire [17:0] cfg_imax_i,
-    input  wire [17:0] cfg_imin_i,
-    input  wire [15:0] cfg_umax_i,
-    input  wire [15:0] cfg_umin_i,
-    input  wire [17:0] cfg_integ_start_i,
-    input  wire [ 9:0] cfg_vin_nom_i,
-    input  wire        cfg_ff_en_i,
-    input  wire [15:0] cfg_dmin_i,
-    input  wire [15:0] cfg_dmax_i,
-    output reg  [15:0] pid_duty_s6_o,
-    output reg         pid_vld_s6_o,
-    output wire [35:0] pid_integ_o
+    clk,
+    rst_n,
+    upd_i,
+    upd_s0_i,
+    err_s0_i,
+    run_i,
+    vin_i,
+    tre_active_i,
+    tre_handback_i,
+    tre_preset_i,
+    rpr_rollback_i,
+    rpr_rollback_integ_i,
+    regs_recompute_i,
+    cfg_kp_i,
+    cfg_ki_i,
+    cfg_kd_i,
+    cfg_alpha_i,
+    cfg_kaw_i,
+    cfg_imax_i,
+    cfg_imin_i,
+    cfg_umax_i,
+    cfg_umin_i,
+    cfg_integ_start_i,
+    cfg_vin_nom_i,
+    cfg_ff_en_i,
+    cfg_dmin_i,
+    cfg_dmax_i,
+    cfg_next_kp_i,
+    cfg_next_imax_i,
+    cfg_next_imin_i,
+    pid_duty_s6_o,
+    pid_vld_s6_o,
+    pid_integ_o,
+    pid_dstate_o,
+    pid_saterr_o
 );
 
   `include "evr_formats.vh"
@@ -66,6 +77,7 @@ module evr_pid (
   localparam integer UI_W = EVR_CMD_W + UI_FRAC;
   localparam integer U_LOW = EVR_ACC_FRAC - UI_FRAC;
   localparam integer U_TOP = EVR_CMD_W + EVR_ACC_FRAC;
+  localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
   localparam integer FF_PIECE_W = EVR_FF_W / 2;
   localparam integer DUTY_PIECE_W = UI_W + FF_PIECE_W;
   localparam integer DUTY_PROD_W = UI_W + EVR_FF_W;
@@ -83,6 +95,42 @@ module evr_pid (
   localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
   localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
   localparam integer FFPROD_SHIFT = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire upd_s0_i;
+  input wire [EVR_ERR_W-1:0] err_s0_i;
+  input wire run_i;
+  input wire [EVR_VIN_W-1:0] vin_i;
+  input wire tre_active_i;
+  input wire tre_handback_i;
+  input wire [EVR_INTEG_W-1:0] tre_preset_i;
+  input wire rpr_rollback_i;
+  input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
+  input wire regs_recompute_i;
+  input wire [EVR_COEF_W-1:0] cfg_kp_i;
+  input wire [EVR_COEF_W-1:0] cfg_ki_i;
+  input wire [EVR_COEF_W-1:0] cfg_kd_i;
+  input wire [EVR_COEF_W-1:0] cfg_alpha_i;
+  input wire [EVR_COEF_W-1:0] cfg_kaw_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
+  input wire [EVR_CMD_W-1:0] cfg_umax_i;
+  input wire [EVR_CMD_W-1:0] cfg_umin_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
+  input wire [EVR_VIN_W-1:0] cfg_vin_nom_i;
+  input wire cfg_ff_en_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmin_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmax_i;
+  input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
+  output reg [EVR_DUTY_W-1:0] pid_duty_s6_o;
+  output reg pid_vld_s6_o;
+  output wire [EVR_INTEG_W-1:0] pid_integ_o;
+  output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
+  output wire [EVR_SATERR_W-1:0] pid_saterr_o;
 
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
   localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
@@ -110,6 +158,16 @@ module evr_pid (
   reg signed [EVR_INTEG_W-1:0] integ;
   reg signed [EVR_DSTATE_W-1:0] dstate;
   reg signed [EVR_SATERR_W-1:0] saterr;
+
+  // integrator writers
+  wire [EVR_INTEG_W-1:0] integ_base;
+  wire ki_on;
+  wire kaw_on;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EVR_INTEG_W-1:0] recompute;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [UC_W-1:0] uc;
 
   // edge 1
   reg signed [KE_W-1:0] kp_e_s1;
@@ -151,6 +209,7 @@ module evr_pid (
 
   // edge 4
   reg [UI_W-1:0] u_s4;
+  reg [U_LOW-1:0] u_frac_s4;
   reg signed [UROOM_HI_W-1:0] uroom_hi_s4;
   reg signed [UROOM_HI_W-1:0] uroom_lo_s4;
   reg u_under_s4;
@@ -213,9 +272,13 @@ module evr_pid (
   // edge 1: product pieces
   // kd x (e[n] - e[n-1]) is taken as two products, so that no subtract sits in
   // front of the multiply
+  // a held or written integrator takes no Ki or Kaw term, so the operands are
+  // zeroed in front of the multipliers
   wire signed [EVR_ERR_W-1:0] err = err_s0_i;
-  wire signed [SAT_HI_W-1:0] saterr_hi = saterr[EVR_SATERR_W-1:SAT_LO_W];
-  wire signed [SAT_LO_W:0] saterr_lo = {1'b0, saterr[SAT_LO_W-1:0]};
+  wire signed [EVR_ERR_W-1:0] err_ki = ki_on ? err : {EVR_ERR_W{1'b0}};
+  wire signed [EVR_SATERR_W-1:0] saterr_aw = kaw_on ? saterr : {EVR_SATERR_W{1'b0}};
+  wire signed [SAT_HI_W-1:0] saterr_hi = saterr_aw[EVR_SATERR_W-1:SAT_LO_W];
+  wire signed [SAT_LO_W:0] saterr_lo = {1'b0, saterr_aw[SAT_LO_W-1:0]};
   wire signed [DHALF_HI_W-1:0] dstate_hh = dstate[EVR_DSTATE_W-1:EVR_ALPHA_FRAC+PIECE_LO_W];
   wire signed [PIECE_LO_W:0] dstate_hl = {1'b0, dstate[EVR_ALPHA_FRAC+PIECE_LO_W-1:EVR_ALPHA_FRAC]};
   wire signed [PIECE_W:0] dstate_lh = {1'b0, dstate[EVR_ALPHA_FRAC-1:PIECE_LO_W]};
@@ -226,7 +289,7 @@ module evr_pid (
   assign alpha_dlh_full = $signed(cfg_alpha_i) * dstate_lh;
   assign alpha_dll_full = $signed(cfg_alpha_i) * dstate_ll;
 
-  // edge 1: integrator room to each limit, from I[n-1]
+  // edge 1: integrator room to each limit, from the base
   wire signed [EVR_LIMIT_W-1:0] imax = cfg_imax_i;
   wire signed [EVR_LIMIT_W-1:0] imin = cfg_imin_i;
   wire signed [IROOM_W-1:0] imax_wide = {
@@ -235,7 +298,9 @@ module evr_pid (
   wire signed [IROOM_W-1:0] imin_wide = {
     {(IROOM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imin[EVR_LIMIT_W-1]}}, imin, {EVR_ACC_FRAC{1'b0}}
   };
-  wire signed [IROOM_W-1:0] integ_room = {{(IROOM_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ};
+  wire signed [IROOM_W-1:0] integ_room = {
+    {(IROOM_W - EVR_INTEG_W) {integ_base[EVR_INTEG_W-1]}}, integ_base
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +324,7 @@ module evr_pid (
     end else if (upd_s0_i) begin
       err_prev <= err;
       kp_e_s1 <= $signed(cfg_kp_i) * err;
-      ki_e_s1 <= $signed(cfg_ki_i) * err;
+      ki_e_s1 <= $signed(cfg_ki_i) * err_ki;
       kd_e_s1 <= $signed(cfg_kd_i) * err;
       kd_eprev_s1 <= $signed(cfg_kd_i) * err_prev;
       kaw_shi_s1 <= $signed(cfg_kaw_i) * saterr_hi;
@@ -415,7 +480,9 @@ module evr_pid (
   end
 
   // edge 3: integrator add, its limit compares taken beside it from the rooms
-  wire signed [ICAND_W-1:0] integ_wide = {{(ICAND_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ};
+  wire signed [ICAND_W-1:0] integ_wide = {
+    {(ICAND_W - EVR_INTEG_W) {integ_base[EVR_INTEG_W-1]}}, integ_base
+  };
   wire signed [ICAND_W-1:0] inc_wide = {{(ICAND_W - INC_W) {integ_inc_s2[INC_W-1]}}, integ_inc_s2};
   wire signed [ICAND_W-1:0] iroom_hi_wide = {
     {(ICAND_W - IROOM_W) {iroom_hi_s1[IROOM_W-1]}}, iroom_hi_s1
@@ -458,7 +525,7 @@ module evr_pid (
     {EVR_ACC_FRAC{1'b0}}
   };
 
-  // integrator writers, the first that applies wins
+  // the start value outranks every other writer
   reg signed [EVR_INTEG_W-1:0] integ_next;
   always @(*) begin
     if (!run_s0) begin
@@ -494,6 +561,8 @@ module evr_pid (
   always @(*) begin
     if (!run_s0) begin
       dstate_next = {EVR_DSTATE_W{1'b0}};
+    end else if (!ki_on) begin
+      dstate_next = dstate;
     end else if (dstate_fits) begin
       dstate_next = dstate_sum;
     end else begin
@@ -511,7 +580,8 @@ module evr_pid (
     end
   end
 
-  assign pid_integ_o = integ;
+  assign pid_integ_o  = integ;
+  assign pid_dstate_o = dstate;
 
   // edge 4: p + i + d and its room to each output limit, side by side, with
   // the clamp left to edge 5
@@ -532,11 +602,13 @@ module evr_pid (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_s4 <= {UI_W{1'b0}};
+      u_frac_s4 <= {U_LOW{1'b0}};
       uroom_hi_s4 <= {UROOM_HI_W{1'b0}};
       uroom_lo_s4 <= {UROOM_HI_W{1'b0}};
       u_under_s4 <= 1'b0;
     end else if (vld_s3) begin
       u_s4 <= u_sum[U_TOP-1:U_LOW];
+      u_frac_s4 <= u_sum[U_LOW-1:0];
       uroom_hi_s4 <= uroom_hi[UROOM_W-1:EVR_ACC_FRAC];
       uroom_lo_s4 <= uroom_lo[UROOM_W-1:EVR_ACC_FRAC];
       u_under_s4 <= !uroom_lo[UROOM_W-1] && |uroom_lo;
@@ -552,12 +624,15 @@ module evr_pid (
   always @(*) begin
     if (u_over) begin
       ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
+      uc = {cfg_umax_i, {EVR_ACC_FRAC{1'b0}}};
       satroom = uroom_hi_s4;
     end else if (u_under_s4) begin
       ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
+      uc = {cfg_umin_i, {EVR_ACC_FRAC{1'b0}}};
       satroom = uroom_lo_s4;
     end else begin
       ui = u_s4;
+      uc = {u_s4, u_frac_s4};
       satroom = {UROOM_HI_W{1'b0}};
     end
   end
@@ -615,5 +690,33 @@ module evr_pid (
       end
     end
   end
+
+  assign pid_saterr_o = saterr;
+
+  evr_pid_writer u_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .vld_s4_i(vld_s4),
+      .vld_s5_i(vld_s5),
+      .vld_s6_i(pid_vld_s6_o),
+      .tre_active_i(tre_active_i),
+      .tre_handback_i(tre_handback_i),
+      .tre_preset_i(tre_preset_i),
+      .rpr_rollback_i(rpr_rollback_i),
+      .rpr_rollback_integ_i(rpr_rollback_integ_i),
+      .regs_recompute_i(regs_recompute_i),
+      .cfg_next_kp_i(cfg_next_kp_i),
+      .cfg_next_imax_i(cfg_next_imax_i),
+      .cfg_next_imin_i(cfg_next_imin_i),
+      .uc_i(uc),
+      .dstate_i(dstate),
+      .err_i(err_prev),
+      .integ_i(integ),
+      .base_o(integ_base),
+      .ki_on_o(ki_on),
+      .kaw_on_o(kaw_on),
+      .recompute_o(recompute)
+  );
 
 endmodule

@@ -175,6 +175,8 @@ module evr_top #(
   wire [EVR_DUTY_W-1:0] pid_duty_s6;
   wire pid_vld_s6;
   wire [EVR_INTEG_W-1:0] pid_integ;
+  wire [EVR_DSTATE_W-1:0] pid_dstate;
+  wire [EVR_SATERR_W-1:0] pid_saterr;
 
   wire [N*EVR_DUTY_W-1:0] bal_duty;
   wire bal_vld;
@@ -392,6 +394,12 @@ module evr_top #(
       .err_s0_i(adc_err_s0),
       .run_i(prot_loop_run),
       .vin_i(adc_vin),
+      .tre_active_i(1'b0),
+      .tre_handback_i(1'b0),
+      .tre_preset_i({EVR_INTEG_W{1'b0}}),
+      .rpr_rollback_i(1'b0),
+      .rpr_rollback_integ_i({EVR_INTEG_W{1'b0}}),
+      .regs_recompute_i(1'b0),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
       .cfg_kd_i(cfg_kd),
@@ -406,9 +414,14 @@ module evr_top #(
       .cfg_ff_en_i(cfg_ff_en),
       .cfg_dmin_i(cfg_dmin),
       .cfg_dmax_i(cfg_dmax),
+      .cfg_next_kp_i({EVR_COEF_W{1'b0}}),
+      .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
+      .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
       .pid_duty_s6_o(pid_duty_s6),
       .pid_vld_s6_o(pid_vld_s6),
-      .pid_integ_o(pid_integ)
+      .pid_integ_o(pid_integ),
+      .pid_dstate_o(pid_dstate),
+      .pid_saterr_o(pid_saterr)
   );
 
   evr_bal #(

@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
+
+// compensator state waits for the shadow unit that reads it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_saterr'*"

@@ -25,7 +25,23 @@ module evr_pid_chk (
     input wire        [15:0] cfg_dmax_i,
     input wire        [15:0] pid_duty_s6_o,
     input wire               pid_vld_s6_o,
-    input wire        [35:0] pid_integ_o
+    input wire        [35:0] pid_integ_o,
+    input wire        [33:0] pid_dstate_o,
+    input wire               run_s0,
+    input wire               vld_s4,
+    input wire               tre_active_i,
+    input wire               tre_handback_i,
+    input wire        [35:0] tre_preset_i,
+    input wire               rpr_rollback_i,
+    input wire        [35:0] rpr_rollback_integ_i,
+    input wire               regs_recompute_i,
+    input wire        [17:0] cfg_next_kp_i,
+    input wire        [17:0] cfg_next_imax_i,
+    input wire        [17:0] cfg_next_imin_i,
+    input wire        [31:0] uc,
+    input wire        [ 8:0] err_prev,
+    input wire        [35:0] integ_base,
+    input wire        [35:0] recompute
 );
 
   localparam integer UPD_GAP = 16;
@@ -93,6 +109,89 @@ module evr_pid_chk (
   a_integ_in_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (vld_s3 && imin <= imax) |-> (integ >= integ_min && integ <= integ_max));
+  a_integ_crossed_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) (vld_s3 && imin > imax) |-> integ == integ_max);
+
+  // writer inputs sampled with the update strobe
+  reg rollback_pending;
+  reg [35:0] rollback_value;
+  reg hold;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rollback_pending <= 1'b0;
+      rollback_value <= 36'd0;
+      hold <= 1'b0;
+    end else if (upd_i) begin
+      rollback_pending <= 1'b0;
+      hold <= tre_active_i;
+    end else if (rpr_rollback_i) begin
+      rollback_pending <= 1'b1;
+      rollback_value   <= rpr_rollback_integ_i;
+    end
+  end
+
+  wire rollback_take = rpr_rollback_i || rollback_pending;
+  wire [35:0] rollback_now = rpr_rollback_i ? rpr_rollback_integ_i : rollback_value;
+  wire [35:0] base_expected = rollback_take ? rollback_now : tre_handback_i ? tre_preset_i :
+      regs_recompute_i ? recompute : pid_integ_o;
+
+  // the first writer that applies supplies the base
+  a_writer_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_i |=> integ_base == $past(
+      base_expected
+  ));
+
+  // the start value outranks every writer and the hold
+  wire signed [17:0] istart = cfg_integ_start_i;
+  wire signed [17:0] istart_clamped = (istart > imax || imin > imax) ? imax : (istart < imin) ? imin : istart;
+  a_start_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vld_s3 && !run_s0) |-> (integ == {{2{istart_clamped[17]}}, istart_clamped, 16'd0} && pid_dstate_o == 34'd0));
+
+  // a held update takes the base clamped, with no Ki or Kaw term, and keeps D
+  wire signed [35:0] base = integ_base;
+  wire signed [35:0] base_clamped = (base > integ_max || imin > imax) ? integ_max :
+      (base < integ_min) ? integ_min : base;
+  a_hold_integ :
+  assert property (@(posedge clk) disable iff (!rst_n) (vld_s3 && run_s0 && hold) |-> integ == base_clamped);
+  a_hold_dstate :
+  assert property (@(posedge clk) disable iff (!rst_n) (vld_s2 && run_s0 && hold) |=> $stable(
+      pid_dstate_o
+  ));
+
+  // recompute against its equation, from the operands of edges 5 to 7
+  reg signed [37:0] diff_held;
+  reg signed [26:0] kpe_held;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_held <= 38'sd0;
+      kpe_held  <= 27'sd0;
+    end else if (vld_s4) begin
+      diff_held <= $signed({6'd0, uc}) - 38'(signed'(pid_dstate_o));
+      kpe_held  <= $signed(cfg_next_kp_i) * $signed(err_prev);
+    end
+  end
+
+  wire signed [17:0] next_imax = cfg_next_imax_i;
+  wire signed [17:0] next_imin = cfg_next_imin_i;
+  wire signed [37:0] r_free = diff_held - (38'(kpe_held) <<< 10);
+  wire signed [37:0] r_max = 38'(next_imax) <<< 16;
+  wire signed [37:0] r_min = 38'(next_imin) <<< 16;
+  wire signed [37:0] r_expected = (r_free > r_max || next_imin > next_imax) ? r_max :
+      (r_free < r_min) ? r_min : r_free;
+
+  // the announced limits are read before edges 6 and 7, so the check needs
+  // them held over both clocks as the interface requires
+  a_recompute_value :
+  assert property (@(posedge clk) disable iff (!rst_n) (pid_vld_s6_o && $stable(
+      cfg_next_imax_i
+  ) && $stable(
+      cfg_next_imin_i
+  )) |=> 38'($signed(
+      recompute
+  )) == $past(
+      r_expected
+  ));
 
   // the early saturation select of the derivative agrees with its full sum
   wire signed [38:0] dstate_full = 39'(dpart_hi_s2) + 39'(dpart_lo_s2);
@@ -138,5 +237,21 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .cfg_dmax_i(cfg_dmax_i),
     .pid_duty_s6_o(pid_duty_s6_o),
     .pid_vld_s6_o(pid_vld_s6_o),
-    .pid_integ_o(pid_integ_o)
+    .pid_integ_o(pid_integ_o),
+    .pid_dstate_o(pid_dstate_o),
+    .run_s0(run_s0),
+    .vld_s4(vld_s4),
+    .tre_active_i(tre_active_i),
+    .tre_handback_i(tre_handback_i),
+    .tre_preset_i(tre_preset_i),
+    .rpr_rollback_i(rpr_rollback_i),
+    .rpr_rollback_integ_i(rpr_rollback_integ_i),
+    .regs_recompute_i(regs_recompute_i),
+    .cfg_next_kp_i(cfg_next_kp_i),
+    .cfg_next_imax_i(cfg_next_imax_i),
+    .cfg_next_imin_i(cfg_next_imin_i),
+    .uc(uc),
+    .err_prev(err_prev),
+    .integ_base(integ_base),
+    .recompute(recompute)
 );

@@ -69,6 +69,24 @@ class PidConfig:
 
 
 @dataclass
+class NextBank:
+    """cfg_next_kp, cfg_next_imax and cfg_next_imin as held during a frame."""
+
+    kp: int = 0
+    imax: int = 0
+    imin: int = 0
+
+
+@dataclass
+class Writers:
+    """Writer inputs held in the clock of the update strobe."""
+
+    hold: bool = False
+    handback: int = None
+    recompute: bool = False
+
+
+@dataclass
 class PidResult:
     duty: int
     integ: int
@@ -79,6 +97,8 @@ class PidResult:
     saterr: int
     factor: int
     duty_raw: int
+    writer: str = "accumulate"
+    recompute: int = 0
     clamps: set = field(default_factory=set)
 
 
@@ -92,10 +112,20 @@ class PidModel:
         self.saterr = 0
         self.err_prev = 0
         self.vin_prev = None
+        self.rollback = None
+        self.recompute = 0
 
-    def update(self, err, run, vin_code, cfg):
+    def request_rollback(self, value):
+        """A pulse on rpr_rollback: the latest request before an edge 0 wins."""
+        self.rollback = to_signed(value, 36)
+
+    def update(self, err, run, vin_code, cfg, writers=None, next_bank=None):
         """Run update n with error err, the run flag and the Vin code held at
-        its edge 0, under the applied settings cfg of that update."""
+        its edge 0, under the applied settings cfg of that update. writers
+        holds the writer inputs of edge 0, next_bank the cfg_next values
+        presented during the frame, from which R[n] is formed."""
+        writers = writers or Writers()
+        next_bank = next_bank or NextBank()
         kp = cfg.signed("kp")
         ki = cfg.signed("ki")
         kd = cfg.signed("kd")
@@ -112,8 +142,28 @@ class PidModel:
 
         p = (kp * err) << 10
 
-        if run:
-            integ_sum = self.integ + ((ki * err) << 2) + ((kaw * self.saterr) << 2)
+        # the first writer that applies supplies the base
+        rollback, self.rollback = self.rollback, None
+        if not run:
+            writer = "start"
+        elif rollback is not None:
+            writer, base = "rollback", rollback
+        elif writers.handback is not None:
+            writer, base = "handback", to_signed(writers.handback, 36)
+        elif writers.recompute:
+            writer, base = "recompute", self.recompute
+        else:
+            writer, base = "accumulate", self.integ
+        aw_input = self.saterr if writer == "accumulate" else 0
+
+        if run and writers.hold:
+            integ = clamp(base, imin, imax)
+            if integ != base:
+                clamps.add("integ")
+            dstate = self.dstate
+            clamps.add("hold")
+        elif run:
+            integ_sum = base + ((ki * err) << 2) + ((kaw * aw_input) << 2)
             integ = clamp(integ_sum, imin, imax)
             if integ != integ_sum:
                 clamps.add("integ")
@@ -149,10 +199,18 @@ class PidModel:
         if duty != duty_raw:
             clamps.add("duty")
 
+        # continuity recompute with the values that the next edge 0 loads
+        next_kp = to_signed(next_bank.kp, 18)
+        next_imax = to_signed(next_bank.imax, 18) << 16
+        next_imin = to_signed(next_bank.imin, 18) << 16
+        self.recompute = clamp(uc - ((next_kp * err) << 10) - dstate, next_imin, next_imax)
+
         self.integ = integ
         self.dstate = dstate
         self.saterr = saterr
         return PidResult(
+            writer=writer,
+            recompute=self.recompute,
             duty=duty,
             integ=integ,
             dstate=dstate,

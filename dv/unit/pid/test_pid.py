@@ -1,3 +1,4 @@
+import copy
 import dataclasses
 import random
 
@@ -7,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from scipy.signal import lfilter
 
-from pid_model import FF_ONE, PidConfig, PidModel, to_signed
+from pid_model import FF_ONE, NextBank, PidConfig, PidModel, Writers, to_signed
 
 CLOCK_NS = 3
 FRAME = 16
@@ -19,7 +20,11 @@ ERR_MAX = 255
 
 # edges after edge 0 at which each output moves
 INTEG_EDGE = 3
+SATERR_EDGE = 5
 DUTY_EDGE = 6
+
+# clocks after edge 0 in which cfg_next_* must be valid (before edges 5 to 7)
+NEXT_WINDOW = range(4, 7)
 
 # the float check allows this much between the duty and the float64 filter
 FLOAT_TOLERANCE = 2.0
@@ -52,6 +57,13 @@ def field(value, width):
     return value & ((1 << width) - 1)
 
 
+NEXT_PORTS = {
+    "kp": ("cfg_next_kp_i", 18),
+    "imax": ("cfg_next_imax_i", 18),
+    "imin": ("cfg_next_imin_i", 18),
+}
+
+
 class Record:
     """One update as driven, with the model's result and the duty seen."""
 
@@ -77,6 +89,8 @@ class Bench:
         self.expect_duty = 0
         self.expect_vld = 0
         self.expect_integ = 0
+        self.expect_dstate = 0
+        self.expect_saterr = 0
         self.records = []
         self.pending_duty = {}
         self.cfg = PidConfig()
@@ -89,6 +103,10 @@ class Bench:
         dut.err_s0_i.value = 0
         dut.run_i.value = 0
         dut.vin_i.value = 0
+        dut.rpr_rollback_i.value = 0
+        dut.rpr_rollback_integ_i.value = 0
+        self.drive_writers(Writers())
+        self.drive_next(NextBank())
         self.drive_cfg(self.cfg)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         await FallingEdge(dut.clk)
@@ -100,10 +118,42 @@ class Bench:
         for name, (port, width) in CFG_PORTS.items():
             getattr(self.dut, port).value = field(getattr(cfg, name), width)
 
+    def drive_writers(self, writers):
+        dut = self.dut
+        dut.tre_active_i.value = int(writers.hold)
+        dut.tre_handback_i.value = int(writers.handback is not None)
+        preset = self.rng.getrandbits(36) if writers.handback is None else writers.handback
+        dut.tre_preset_i.value = field(preset, 36)
+        dut.regs_recompute_i.value = int(writers.recompute)
+
+    def drive_next(self, bank):
+        for name, (port, width) in NEXT_PORTS.items():
+            getattr(self.dut, port).value = field(getattr(bank, name), width)
+
+    def writer_noise(self):
+        """Writer and next-bank inputs are read only in set clocks, so they
+        carry random values in every other clock."""
+        dut = self.dut
+        dut.tre_active_i.value = self.rng.getrandbits(1)
+        dut.tre_handback_i.value = self.rng.getrandbits(1)
+        dut.tre_preset_i.value = self.rng.getrandbits(36)
+        dut.regs_recompute_i.value = self.rng.getrandbits(1)
+        dut.rpr_rollback_i.value = 0
+        dut.rpr_rollback_integ_i.value = self.rng.getrandbits(36)
+        self.drive_next(NextBank(*(self.rng.getrandbits(18) for _ in range(3))))
+
+    def rollback_pulse(self, value):
+        """A rollback request in this clock, taken at the next edge 0."""
+        self.dut.rpr_rollback_i.value = 1
+        self.dut.rpr_rollback_integ_i.value = field(value, 36)
+        self.model.request_rollback(value)
+
     def check_reset_outputs(self):
         assert read(self.dut.pid_duty_s6_o) == 0, "duty not zero in reset"
         assert read(self.dut.pid_vld_s6_o) == 0, "strobe high in reset"
         assert read(self.dut.pid_integ_o) == 0, "integrator not zero in reset"
+        assert read(self.dut.pid_dstate_o) == 0, "derivative state not zero in reset"
+        assert read(self.dut.pid_saterr_o) == 0, "saturation error not zero in reset"
 
     def check_outputs(self):
         dut = self.dut
@@ -113,6 +163,10 @@ class Bench:
         assert duty == self.expect_duty, f"duty {duty} != {self.expect_duty} {when}"
         integ = to_signed(read(dut.pid_integ_o), 36)
         assert integ == self.expect_integ, f"integrator {integ} != {self.expect_integ} {when}"
+        dstate = to_signed(read(dut.pid_dstate_o), 34)
+        assert dstate == self.expect_dstate, f"derivative state {dstate} != {self.expect_dstate} {when}"
+        saterr = to_signed(read(dut.pid_saterr_o), 18)
+        assert saterr == self.expect_saterr, f"saturation error {saterr} != {self.expect_saterr} {when}"
         record = self.pending_duty.pop(self.edges, None)
         if record is not None:
             record.duty_seen = duty
@@ -134,23 +188,43 @@ class Bench:
         if run_noise:
             self.dut.err_s0_i.value = self.rng.getrandbits(9)
             self.dut.run_i.value = self.rng.getrandbits(1)
+        self.writer_noise()
 
-    async def update(self, err, run, cfg, gap=FRAME, vin=None):
-        """One update: upd_i in this clock, then gap - 1 more clocks."""
+    async def update(
+        self, err, run, cfg, gap=FRAME, vin=None, writers=None, next_bank=None, rollback=None, pulses=()
+    ):
+        """One update: upd_i in this clock, then gap - 1 more clocks.
+
+        writers are the writer inputs held with upd_i, rollback a rollback
+        pulse in that same clock, next_bank the cfg_next values presented in
+        the frame and pulses a list of (clock after edge 0, value) rollback
+        pulses for the next update."""
         assert gap >= FRAME
         dut = self.dut
         vin = self.rng.getrandbits(10) if vin is None else vin
+        writers = writers or Writers()
+        next_bank = next_bank or NextBank(*(self.rng.getrandbits(18) for _ in range(3)))
         dut.upd_i.value = 1
         dut.run_i.value = run
         dut.vin_i.value = vin
+        self.drive_writers(writers)
+        if rollback is not None:
+            self.rollback_pulse(rollback)
         edge0 = self.edges + 1
-        expected = self.model.update(err, run, vin, cfg)
+        expected = self.model.update(err, run, vin, cfg, writers, next_bank)
         record = Record(err, run, vin, cfg, expected)
+        record.writers = writers
         self.records.append(record)
         self.pending_duty[edge0 + DUTY_EDGE] = record
+        pulse_at = dict(pulses)
+        assert all(0 <= k <= gap - 2 for k in pulse_at), "a pulse outside the frame"
 
         def load_integ():
             self.expect_integ = expected.integ
+            self.expect_dstate = expected.dstate
+
+        def load_saterr():
+            self.expect_saterr = expected.saterr
 
         def load_duty():
             self.expect_duty = expected.duty
@@ -160,6 +234,7 @@ class Bench:
             self.expect_vld = 0
 
         self.schedule(edge0 + INTEG_EDGE, load_integ)
+        self.schedule(edge0 + SATERR_EDGE, load_saterr)
         self.schedule(edge0 + DUTY_EDGE, load_duty)
         self.schedule(edge0 + DUTY_EDGE + 1, drop_vld)
 
@@ -169,8 +244,14 @@ class Bench:
         dut.err_s0_i.value = field(err, 9)
         self.drive_cfg(cfg)
         self.cfg = cfg
+        if 0 in pulse_at:
+            self.rollback_pulse(pulse_at[0])
         await self.clock(run_noise=False)
-        for _ in range(gap - 2):
+        for index in range(1, gap - 1):
+            if index in NEXT_WINDOW:
+                self.drive_next(next_bank)
+            if index in pulse_at:
+                self.rollback_pulse(pulse_at[index])
             await self.clock()
         return record
 
@@ -187,6 +268,8 @@ class Bench:
         self.expect_duty = 0
         self.expect_vld = 0
         self.expect_integ = 0
+        self.expect_dstate = 0
+        self.expect_saterr = 0
         for _ in range(clocks):
             await self.clock()
         self.dut.rst_n.value = 1
@@ -565,6 +648,7 @@ async def test_reset_mid_update(dut):
         # stop the update after `point` clocks, in the middle of its pipeline
         dut.upd_i.value = 1
         dut.run_i.value = 1
+        bench.drive_writers(Writers())
         edge0 = bench.edges + 1
         expected = bench.model.update(err, 1, 512, cfg)
         dut.vin_i.value = 512
@@ -573,6 +657,9 @@ async def test_reset_mid_update(dut):
         dut.err_s0_i.value = field(err, 9)
         if point >= INTEG_EDGE:
             bench.schedule(edge0 + INTEG_EDGE, lambda e=expected: setattr(bench, "expect_integ", e.integ))
+            bench.schedule(edge0 + INTEG_EDGE, lambda e=expected: setattr(bench, "expect_dstate", e.dstate))
+        if point >= SATERR_EDGE:
+            bench.schedule(edge0 + SATERR_EDGE, lambda e=expected: setattr(bench, "expect_saterr", e.saterr))
         if point >= DUTY_EDGE:
             bench.schedule(edge0 + DUTY_EDGE, lambda e=expected: setattr(bench, "expect_duty", e.duty))
             bench.schedule(edge0 + DUTY_EDGE, lambda: setattr(bench, "expect_vld", 1))
@@ -676,3 +763,186 @@ async def test_float_ff_off(dut):
 async def test_float_ff_on(dut):
     """The same with feed-forward on and Vin within 10% of VIN_NOM."""
     await run_float_check(dut, 7, 540, 660, ff_en=1)
+
+
+BANK_FIELDS = ("kp", "ki", "kd", "alpha", "kaw", "imax", "imin", "umax", "umin")
+RECOMPUTE_KINDS = ("inside", "above", "below", "crossed", "saturated")
+
+
+def new_bank(rng, cfg):
+    """Another bank for the same global settings."""
+    other = random_cfg(rng, "tame")
+    return dataclasses.replace(cfg, **{name: getattr(other, name) for name in BANK_FIELDS})
+
+
+def free_recompute(model, err, vin, cfg, kp_next):
+    """R of the next update with limits too wide to clamp it, from a copy of the model."""
+    trial = copy.deepcopy(model)
+    wide = NextBank(kp=kp_next, imax=COEF_MAX, imin=COEF_MIN)
+    return trial.update(err, 1, vin, cfg, Writers(), wide)
+
+
+@cocotb.test()
+async def test_recompute_continuity(dut):
+    """A bank switch or commit announced one update ahead: the next update
+    starts its integrator from R, taken inside the new limits, above IMAX',
+    below IMIN', with crossed limits and with the command saturated. The
+    announced values are valid only in their window and regs_recompute only
+    in the strobe clock; both carry noise elsewhere."""
+    bench = Bench(dut, 11)
+    rng = bench.rng
+    await bench.start()
+    seen = {kind: 0 for kind in RECOMPUTE_KINDS}
+    cfg = random_cfg(rng, "tame")
+    await bench.update(0, 0, cfg)
+    err = 0
+    case = 0
+    while min(seen.values()) < 6:
+        case += 1
+        kind = RECOMPUTE_KINDS[case % len(RECOMPUTE_KINDS)]
+        for _ in range(rng.randint(2, 6)):
+            err = err_walk(rng, err, 15, 100)
+            await bench.update(err, 1, cfg)
+        nxt = new_bank(rng, cfg)
+        now = cfg
+        if kind == "saturated":
+            trial = free_recompute(bench.model, err, 600, cfg, nxt.kp)
+            ceiling = (trial.u >> 16) - rng.randint(50, 2000)
+            if not 0 < ceiling <= 65535:
+                continue
+            now = dataclasses.replace(cfg, umax=ceiling, umin=min(cfg.umin, ceiling))
+        free = free_recompute(bench.model, err, 600, now, nxt.kp).recompute
+        free_int = free >> 16
+        if kind == "above":
+            nxt.imax = max(COEF_MIN, min(COEF_MAX, free_int - rng.randint(1, 3000)))
+            nxt.imin = max(COEF_MIN, nxt.imax - rng.randint(0, 20000))
+        elif kind == "below":
+            nxt.imin = max(COEF_MIN, min(COEF_MAX, free_int + rng.randint(1, 3000)))
+            nxt.imax = min(COEF_MAX, nxt.imin + rng.randint(0, 20000))
+        elif kind == "crossed":
+            nxt.imax = rng.randint(COEF_MIN, COEF_MAX - 1)
+            nxt.imin = rng.randint(nxt.imax + 1, COEF_MAX)
+        else:
+            nxt.imax = min(COEF_MAX, free_int + rng.randint(1, 20000))
+            nxt.imin = max(COEF_MIN, free_int - rng.randint(1, 20000))
+        announce = NextBank(kp=nxt.kp & 0x3FFFF, imax=nxt.imax & 0x3FFFF, imin=nxt.imin & 0x3FFFF)
+        before = await bench.update(err, 1, now, vin=600, next_bank=announce)
+        after = await bench.update(err, 1, nxt, vin=600, writers=Writers(recompute=True))
+        cfg = nxt
+        assert after.expected.writer == "recompute"
+        r = before.expected.recompute
+        high, low = nxt.imax << 16, nxt.imin << 16
+        if kind == "crossed":
+            assert r == high, "crossed limits do not give IMAX'"
+        elif kind == "above":
+            assert r == high and free > high, "stimulus did not reach IMAX'"
+        elif kind == "below":
+            assert r == low and free < low, "stimulus did not reach IMIN'"
+        else:
+            assert r == free and low <= r <= high, "R not inside the new limits"
+        if kind == "saturated":
+            assert before.expected.saterr != 0, "stimulus did not saturate the command"
+        if kind in ("inside", "saturated") and not (after.expected.clamps - {"dstate"}):
+            # the command moves only by the new integral step and the change of D
+            step = (nxt.signed("ki") * err) << 2
+            change = after.expected.dstate - before.expected.dstate
+            assert after.expected.u - before.expected.uc == step + change, "command not continuous"
+        seen[kind] += 1
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    dut._log.info("recompute cases: %s", seen)
+
+
+def writer_value(rng, cfg):
+    """A rollback or preset value, mostly near the integrator limits and
+    sometimes anywhere in 36 bits."""
+    if rng.random() < 0.2:
+        return rng.randint(-(1 << 35), (1 << 35) - 1)
+    low, high = cfg.signed("imin"), cfg.signed("imax")
+    return (rng.randint(min(low, high) - 500, max(low, high) + 500) << 16) + rng.getrandbits(16)
+
+
+@cocotb.test()
+async def test_writer_priority(dut):
+    """Every combination of run state, rollback, hand-back, recompute and
+    hold on one update, with rollback pulses anywhere in the previous frame,
+    in the strobe clock and twice in one frame, and values outside the
+    integrator limits."""
+    bench = Bench(dut, 12)
+    rng = bench.rng
+    await bench.start()
+    combos = set()
+    writers_seen = set()
+    cfg = random_cfg(rng, "tame")
+    err = 0
+    pulses = []
+    n = 0
+    while (len(combos) < 32 or n < 800) and n < 3000:
+        n += 1
+        if rng.random() < 0.05:
+            cfg = random_cfg(rng, rng.choice(("any", "tame")))
+        err = err_walk(rng, err, 20, 120)
+        run = int(rng.random() < 0.8)
+        rollback = writer_value(rng, cfg) if rng.random() < 0.25 else None
+        writers = Writers(
+            hold=rng.random() < 0.5,
+            handback=writer_value(rng, cfg) if rng.random() < 0.5 else None,
+            recompute=rng.random() < 0.5,
+        )
+        pending = bool(pulses) or rollback is not None
+        gap = FRAME + rng.choice((0, 0, rng.randint(1, 6)))
+        nxt = random_cfg(rng, "tame")
+        pulses = []
+        if rng.random() < 0.4:
+            for _ in range(rng.choice((1, 1, 2))):
+                pulses.append((rng.randint(0, gap - 2), writer_value(rng, cfg)))
+            pulses.sort()
+        record = await bench.update(
+            err,
+            run,
+            cfg,
+            gap=gap,
+            writers=writers,
+            rollback=rollback,
+            next_bank=NextBank(nxt.kp, nxt.imax, nxt.imin),
+            pulses=pulses,
+        )
+        combos.add((run, pending, writers.handback is not None, writers.recompute, writers.hold))
+        writers_seen.add((record.expected.writer, writers.hold))
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    dut._log.info("writer combinations: %d in %d updates, writers %s", len(combos), n, sorted(writers_seen))
+    assert len(combos) == 32, f"only {len(combos)} combinations reached"
+
+
+@cocotb.test()
+async def test_transient_hold(dut):
+    """Overrides of several updates: the integrator and the derivative state
+    hold while the command follows P, the error history moves on, and the
+    first update after the override accumulates again or takes a preset."""
+    bench = Bench(dut, 13)
+    rng = bench.rng
+    await bench.start()
+    cfg = random_cfg(rng, "tame")
+    await bench.update(0, 0, cfg)
+    err = 0
+    for event in range(24):
+        for _ in range(rng.randint(2, 5)):
+            err = err_walk(rng, err, 15, 100)
+            await bench.update(err, 1, cfg)
+        held = []
+        for _ in range(rng.randint(1, 6)):
+            err = rng.randint(ERR_MIN, ERR_MAX)
+            held.append(await bench.update(err, 1, cfg, writers=Writers(hold=True)))
+        dstates = {record.expected.dstate for record in held}
+        integs = {record.expected.integ for record in held}
+        assert len(dstates) == 1 and len(integs) == 1, "state moved during the hold"
+        preset = writer_value(rng, cfg) if event % 2 else None
+        err = err_walk(rng, err, 15, 100)
+        after = await bench.update(err, 1, cfg, writers=Writers(handback=preset))
+        assert after.expected.writer == ("handback" if preset is not None else "accumulate")
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)

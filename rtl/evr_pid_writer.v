@@ -1,0 +1,164 @@
+module evr_pid_writer (
+    clk,
+    rst_n,
+    upd_i,
+    vld_s4_i,
+    vld_s5_i,
+    vld_s6_i,
+    tre_active_i,
+    tre_handback_i,
+    tre_preset_i,
+    rpr_rollback_i,
+    rpr_rollback_integ_i,
+    regs_recompute_i,
+    cfg_next_kp_i,
+    cfg_next_imax_i,
+    cfg_next_imin_i,
+    uc_i,
+    dstate_i,
+    err_i,
+    integ_i,
+    base_o,
+    ki_on_o,
+    kaw_on_o,
+    recompute_o
+);
+
+  `include "evr_formats.vh"
+
+  localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
+  localparam integer KE_W = EVR_COEF_W + EVR_ERR_W;
+  localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
+
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire vld_s4_i;
+  input wire vld_s5_i;
+  input wire vld_s6_i;
+  input wire tre_active_i;
+  input wire tre_handback_i;
+  input wire [EVR_INTEG_W-1:0] tre_preset_i;
+  input wire rpr_rollback_i;
+  input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
+  input wire regs_recompute_i;
+  input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
+  input wire [UC_W-1:0] uc_i;
+  input wire [EVR_DSTATE_W-1:0] dstate_i;
+  input wire [EVR_ERR_W-1:0] err_i;
+  input wire [EVR_INTEG_W-1:0] integ_i;
+  output reg [EVR_INTEG_W-1:0] base_o;
+  output reg ki_on_o;
+  output reg kaw_on_o;
+  output reg [EVR_INTEG_W-1:0] recompute_o;
+
+  // rollback request, held until the next edge 0
+  reg rollback_pending;
+  reg [EVR_INTEG_W-1:0] rollback_value;
+
+  // recompute pipeline
+  reg signed [EVR_SUM_W-1:0] diff_s5;
+  reg signed [KE_W-1:0] kpe_s5;
+  reg signed [EVR_SUM_W-1:0] room_hi_s6;
+  reg signed [EVR_SUM_W-1:0] room_lo_s6;
+
+  // a pulse in the clock of the update strobe is taken at that edge 0
+  wire rollback_take = rpr_rollback_i || rollback_pending;
+  wire [EVR_INTEG_W-1:0] rollback_now = rpr_rollback_i ? rpr_rollback_integ_i : rollback_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rollback_pending <= 1'b0;
+      rollback_value   <= {EVR_INTEG_W{1'b0}};
+    end else if (upd_i) begin
+      rollback_pending <= 1'b0;
+    end else if (rpr_rollback_i) begin
+      rollback_pending <= 1'b1;
+      rollback_value   <= rpr_rollback_integ_i;
+    end
+  end
+
+  // edge 0: integrator base, first writer that applies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_o   <= {EVR_INTEG_W{1'b0}};
+      ki_on_o  <= 1'b0;
+      kaw_on_o <= 1'b0;
+    end else if (upd_i) begin
+      if (rollback_take) begin
+        base_o <= rollback_now;
+      end else if (tre_handback_i) begin
+        base_o <= tre_preset_i;
+      end else if (regs_recompute_i) begin
+        base_o <= recompute_o;
+      end else begin
+        base_o <= integ_i;
+      end
+      ki_on_o  <= !tre_active_i;
+      kaw_on_o <= !tre_active_i && !rollback_take && !tre_handback_i && !regs_recompute_i;
+    end
+  end
+
+  // edge 5: uc - D, and the product with the next kp
+  wire signed [EVR_SUM_W-1:0] uc_wide = {{(EVR_SUM_W - UC_W) {1'b0}}, uc_i};
+  wire signed [EVR_SUM_W-1:0] dstate_wide = {
+    {(EVR_SUM_W - EVR_DSTATE_W) {dstate_i[EVR_DSTATE_W-1]}}, dstate_i
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_s5 <= {EVR_SUM_W{1'b0}};
+      kpe_s5  <= {KE_W{1'b0}};
+    end else if (vld_s4_i) begin
+      diff_s5 <= uc_wide - dstate_wide;
+      kpe_s5  <= $signed(cfg_next_kp_i) * $signed(err_i);
+    end
+  end
+
+  // edge 6: room to the next limits
+  wire signed [EVR_LIMIT_W-1:0] imax = cfg_next_imax_i;
+  wire signed [EVR_LIMIT_W-1:0] imin = cfg_next_imin_i;
+  wire signed [EVR_SUM_W-1:0] imax_wide = {
+    {(EVR_SUM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imax[EVR_LIMIT_W-1]}}, imax, {EVR_ACC_FRAC{1'b0}}
+  };
+  wire signed [EVR_SUM_W-1:0] imin_wide = {
+    {(EVR_SUM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imin[EVR_LIMIT_W-1]}}, imin, {EVR_ACC_FRAC{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_hi_s6 <= {EVR_SUM_W{1'b0}};
+      room_lo_s6 <= {EVR_SUM_W{1'b0}};
+    end else if (vld_s5_i) begin
+      room_hi_s6 <= imax_wide - diff_s5;
+      room_lo_s6 <= diff_s5 - imin_wide;
+    end
+  end
+
+  // edge 7: R with its clamp compares beside the subtract
+  wire signed [EVR_SUM_W-1:0] kpe_wide = {{(EVR_SUM_W - KE_W) {kpe_s5[KE_W-1]}}, kpe_s5};
+  wire signed [EVR_SUM_W-1:0] p_next = kpe_wide <<< P_SHIFT;
+  // the top bits of the difference are sign copies once it is inside the limits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [EVR_SUM_W-1:0] r_sum = diff_s5 - p_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [EVR_SUM_W-1:0] r_above = room_hi_s6 + p_next;
+  wire signed [EVR_SUM_W-1:0] r_below = room_lo_s6 - p_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recompute_o <= {EVR_INTEG_W{1'b0}};
+    end else if (vld_s6_i) begin
+      if (r_above[EVR_SUM_W-1] || imin > imax) begin
+        recompute_o <= imax_wide[EVR_INTEG_W-1:0];
+      end else if (r_below[EVR_SUM_W-1]) begin
+        recompute_o <= imin_wide[EVR_INTEG_W-1:0];
+      end else begin
+        recompute_o <= r_sum[EVR_INTEG_W-1:0];
+      end
+    end
+  end
+
+endmodule
