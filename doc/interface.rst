@@ -1032,9 +1032,10 @@ inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
 the clock of the sample.
 
 The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
-ends when a Vout sample is below ``OV_END``, when OVP is cleared, or when
-another shutdown fault latches, and it does not restart before OVP is cleared
-and trips again. Only phases in the active mask hold their low side on,
+ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
+end of a hiccup wait), or when another shutdown fault other than
+``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
+trips again. Only phases in the active mask hold their low side on,
 because only they get fresh current samples. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 

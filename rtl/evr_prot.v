@@ -1,61 +1,72 @@
 module evr_prot #(
     parameter integer PHASES = 8
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 en_pin_i,
-    input  wire                 sw_en_i,
-    input  wire                 upd_i,
-    input  wire [         11:0] vout_i,
-    input  wire                 vout_vld_i,
-    input  wire [          9:0] vin_i,
-    input  wire                 vin_vld_i,
-    input  wire [          9:0] temp_i,
-    input  wire                 temp_vld_i,
-    input  wire [PHASES*10-1:0] iph_i,
-    input  wire                 iph_vld_i,
-    input  wire [          2:0] iph_tag_i,
-    input  wire [         12:0] itot_i,
-    input  wire [          6:0] adc_cause_i,
-    input  wire [         11:0] dac_i,
-    input  wire                 ref_at_target_i,
-    input  wire                 ref_at_zero_i,
-    input  wire [   PHASES-1:0] phase_mask_i,
-    input  wire [         10:0] fault_clr_i,
-    input  wire [   PHASES-1:0] phase_fault_clr_i,
-    input  wire [         11:0] cfg_ov_limit_i,
-    input  wire [          3:0] cfg_ov_count_i,
-    input  wire [         11:0] cfg_ov_end_i,
-    input  wire [         11:0] cfg_uv_limit_i,
-    input  wire [          3:0] cfg_uv_count_i,
-    input  wire [         12:0] cfg_ocp_limit_i,
-    input  wire [          3:0] cfg_ocp_count_i,
-    input  wire [          9:0] cfg_ocp_phase_limit_i,
-    input  wire [          3:0] cfg_ocp_phase_count_i,
-    input  wire [          9:0] cfg_ocp_neg_i,
-    input  wire [          9:0] cfg_ot_limit_i,
-    input  wire [          9:0] cfg_ot_warn_i,
-    input  wire [          3:0] cfg_ot_count_i,
-    input  wire [          9:0] cfg_uvlo_off_i,
-    input  wire [          9:0] cfg_uvlo_on_i,
-    input  wire [          3:0] cfg_uvlo_count_i,
-    input  wire [         11:0] cfg_pg_window_i,
-    input  wire [         11:0] cfg_pg_delay_i,
-    output wire [          2:0] prot_run_o,
-    output wire [          1:0] prot_ramp_o,
-    output wire                 prot_loop_run_o,
-    output wire                 prot_regulate_o,
-    output wire                 prot_switch_o,
-    output wire                 prot_kill_o,
-    output wire [   PHASES-1:0] prot_lowside_o,
-    output wire                 prot_pgood_o,
-    output wire                 prot_enable_o,
-    output wire                 prot_uvlo_o,
-    output wire                 prot_discharge_o,
-    output wire [         10:0] prot_fault_o,
-    output wire [   PHASES-1:0] prot_phase_fault_o,
-    output wire [          1:0] prot_warn_o,
-    output wire                 prot_tmr_err_o
+    clk,
+    rst_n,
+    en_pin_i,
+    sw_en_i,
+    upd_i,
+    vout_i,
+    vout_vld_i,
+    vin_i,
+    vin_vld_i,
+    temp_i,
+    temp_vld_i,
+    iph_i,
+    iph_vld_i,
+    iph_tag_i,
+    itot_i,
+    adc_cause_i,
+    dac_i,
+    ref_at_target_i,
+    ref_at_zero_i,
+    phase_mask_i,
+    fault_clr_i,
+    phase_fault_clr_i,
+    regs_cfg_fault_i,
+    rpr_lock_evt_i,
+    rpr_stop_i,
+    phmgr_no_phase_i,
+    cfg_ov_limit_i,
+    cfg_ov_count_i,
+    cfg_ov_end_i,
+    cfg_uv_limit_i,
+    cfg_uv_count_i,
+    cfg_ocp_limit_i,
+    cfg_ocp_count_i,
+    cfg_ocp_phase_limit_i,
+    cfg_ocp_phase_count_i,
+    cfg_ocp_neg_i,
+    cfg_ot_limit_i,
+    cfg_ot_warn_i,
+    cfg_ot_count_i,
+    cfg_uvlo_off_i,
+    cfg_uvlo_on_i,
+    cfg_uvlo_count_i,
+    cfg_pg_window_i,
+    cfg_pg_delay_i,
+    cfg_manage_i,
+    cfg_fault_mode_i,
+    cfg_hiccup_wait_i,
+    cfg_hiccup_retries_i,
+    prot_run_o,
+    prot_ramp_o,
+    prot_loop_run_o,
+    prot_regulate_o,
+    prot_switch_o,
+    prot_kill_o,
+    prot_lowside_o,
+    prot_pgood_o,
+    prot_enable_o,
+    prot_uvlo_o,
+    prot_discharge_o,
+    prot_fault_o,
+    prot_phase_fault_o,
+    prot_fault_evt_o,
+    prot_phase_fault_evt_o,
+    prot_hiccup_count_o,
+    prot_warn_o,
+    prot_tmr_err_o
 );
 
   `include "evr_formats.vh"
@@ -65,13 +76,82 @@ module evr_prot #(
   localparam integer N = PHASES;
   localparam integer CNT_W = EVR_COUNT_W;
   localparam integer PG_W = EVR_PGOOD_DELAY_W;
-  localparam integer WARN_W = 2;
+  localparam integer WARN_W = 3;
   localparam integer WARN_OT = 0;
   localparam integer WARN_UVLO = 1;
+  localparam integer WARN_HICCUP = 2;
   localparam integer STATUS_ENABLE = WARN_W;
   localparam integer STATUS_OT_ABOVE = WARN_W + 1;
   localparam integer STATUS_W = WARN_W + 2;
-  localparam integer TMR_NUM = 11;
+  localparam integer EVENT_W = EVR_FAULT_W + PHASES;
+  localparam integer TMR_NUM = 13;
+
+  input wire clk;
+  input wire rst_n;
+  input wire en_pin_i;
+  input wire sw_en_i;
+  input wire upd_i;
+  input wire [EVR_VOUT_W-1:0] vout_i;
+  input wire vout_vld_i;
+  input wire [EVR_VIN_W-1:0] vin_i;
+  input wire vin_vld_i;
+  input wire [EVR_TEMP_W-1:0] temp_i;
+  input wire temp_vld_i;
+  input wire [PHASES*EVR_IPH_W-1:0] iph_i;
+  input wire iph_vld_i;
+  input wire [EVR_TAG_W-1:0] iph_tag_i;
+  input wire [EVR_ITOT_W-1:0] itot_i;
+  input wire [EVR_ADC_CAUSE_W-1:0] adc_cause_i;
+  input wire [EVR_DAC_W-1:0] dac_i;
+  input wire ref_at_target_i;
+  input wire ref_at_zero_i;
+  input wire [PHASES-1:0] phase_mask_i;
+  input wire [EVR_FAULT_W-1:0] fault_clr_i;
+  input wire [PHASES-1:0] phase_fault_clr_i;
+  input wire regs_cfg_fault_i;
+  input wire rpr_lock_evt_i;
+  input wire rpr_stop_i;
+  input wire phmgr_no_phase_i;
+  input wire [EVR_VOUT_W-1:0] cfg_ov_limit_i;
+  input wire [EVR_COUNT_W-1:0] cfg_ov_count_i;
+  input wire [EVR_VOUT_W-1:0] cfg_ov_end_i;
+  input wire [EVR_VOUT_W-1:0] cfg_uv_limit_i;
+  input wire [EVR_COUNT_W-1:0] cfg_uv_count_i;
+  input wire [EVR_ITOT_W-1:0] cfg_ocp_limit_i;
+  input wire [EVR_COUNT_W-1:0] cfg_ocp_count_i;
+  input wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_i;
+  input wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count_i;
+  input wire [EVR_IPH_W-1:0] cfg_ocp_neg_i;
+  input wire [EVR_TEMP_W-1:0] cfg_ot_limit_i;
+  input wire [EVR_TEMP_W-1:0] cfg_ot_warn_i;
+  input wire [EVR_COUNT_W-1:0] cfg_ot_count_i;
+  input wire [EVR_VIN_W-1:0] cfg_uvlo_off_i;
+  input wire [EVR_VIN_W-1:0] cfg_uvlo_on_i;
+  input wire [EVR_COUNT_W-1:0] cfg_uvlo_count_i;
+  input wire [EVR_PGOOD_WINDOW_W-1:0] cfg_pg_window_i;
+  input wire [EVR_PGOOD_DELAY_W-1:0] cfg_pg_delay_i;
+  input wire cfg_manage_i;
+  input wire [EVR_FAULT_W-1:0] cfg_fault_mode_i;
+  input wire [EVR_HICCUP_WAIT_W-1:0] cfg_hiccup_wait_i;
+  input wire [EVR_COUNT_W-1:0] cfg_hiccup_retries_i;
+  output wire [EVR_RUN_W-1:0] prot_run_o;
+  output wire [EVR_RAMP_W-1:0] prot_ramp_o;
+  output wire prot_loop_run_o;
+  output wire prot_regulate_o;
+  output wire prot_switch_o;
+  output wire prot_kill_o;
+  output wire [PHASES-1:0] prot_lowside_o;
+  output wire prot_pgood_o;
+  output wire prot_enable_o;
+  output wire prot_uvlo_o;
+  output wire prot_discharge_o;
+  output wire [EVR_FAULT_W-1:0] prot_fault_o;
+  output wire [PHASES-1:0] prot_phase_fault_o;
+  output wire [EVR_FAULT_W-1:0] prot_fault_evt_o;
+  output wire [PHASES-1:0] prot_phase_fault_evt_o;
+  output wire [EVR_COUNT_W-1:0] prot_hiccup_count_o;
+  output wire [WARN_W-1:0] prot_warn_o;
+  output wire prot_tmr_err_o;
 
   // shortest runs of samples that trip
   localparam [CNT_W-1:0] OV_MIN = 4'd1;
@@ -85,8 +165,14 @@ module evr_prot #(
   // fault classes
   localparam [EVR_FAULT_W-1:0] FAULT_ONE = {{(EVR_FAULT_W - 1) {1'b0}}, 1'b1};
   localparam [EVR_FAULT_W-1:0] OVP_BIT = FAULT_ONE << EVR_FAULT_OVP_LSB;
+  localparam [EVR_FAULT_W-1:0] UVP_BIT = FAULT_ONE << EVR_FAULT_UVP_LSB;
+  localparam [EVR_FAULT_W-1:0] OCP_BIT = FAULT_ONE << EVR_FAULT_OCP_LSB;
+  localparam [EVR_FAULT_W-1:0] OT_BIT = FAULT_ONE << EVR_FAULT_OT_LSB;
   localparam [EVR_FAULT_W-1:0] RPR_BIT = FAULT_ONE << EVR_FAULT_RPR_LSB;
+  localparam [EVR_FAULT_W-1:0] RETRY_BIT = FAULT_ONE << EVR_FAULT_RETRY_LSB;
   localparam [EVR_FAULT_W-1:0] SHUTDOWN_MASK = ~RPR_BIT;
+  localparam [EVR_FAULT_W-1:0] HICCUP_ABLE = OVP_BIT | UVP_BIT | OCP_BIT | OT_BIT;
+  localparam [EVR_FAULT_W-1:0] COUNT_CLEAR_MASK = HICCUP_ABLE | RETRY_BIT;
 
   // sequencer outputs, registered together with the run state
   localparam integer SEQ_W = EVR_RAMP_W + 2;
@@ -144,10 +230,10 @@ module evr_prot #(
 
   wire [EVR_FAULT_W-1:0] fault_q;
   wire [EVR_FAULT_W-1:0] fault_d;
-  reg [EVR_FAULT_W-1:0] fault_event;
+  reg [EVR_FAULT_W-1:0] fault_cause;
+  wire [EVR_FAULT_W-1:0] fault_event;
   wire [EVR_FAULT_W-1:0] fault_clr;
   wire shutdown_q;
-  wire shutdown_d;
   wire [N-1:0] phase_fault_q;
   wire [N-1:0] phase_fault_d;
 
@@ -174,6 +260,22 @@ module evr_prot #(
   wire [STATUS_W-1:0] status_q;
   wire [STATUS_W-1:0] status_d;
   wire ot_above_q;
+
+  wire [EVENT_W-1:0] event_q;
+  wire [EVENT_W-1:0] event_d;
+  wire [TMR_NUM-1:0] mismatch;
+
+  wire [EVR_FAULT_W-1:0] hiccup_mask;
+  wire in_hiccup;
+  wire wait_done;
+  wire wait_end;
+  wire retry_limit;
+  wire hiccup_trip;
+  wire latch_d;
+  wire hiccup_d;
+  wire restart;
+  wire count_clr;
+  wire [EVR_COUNT_W-1:0] hiccup_count;
 
   assign enable = en_pin_i & sw_en_i;
 
@@ -299,29 +401,49 @@ module evr_prot #(
     end
   end
 
-  // fault latches
+  // hiccup bits, the four that may retry with their mode bit set
+  assign hiccup_mask = cfg_fault_mode_i & HICCUP_ABLE;
+  assign in_hiccup = run_q == EVR_RUN_HICCUP;
+  assign wait_end = in_hiccup & wait_done;
+
+  // fault events, where a managed phase that trips is only removed
   always @* begin
-    fault_event = {EVR_FAULT_W{1'b0}};
-    fault_event[EVR_FAULT_OVP_LSB] = ov_trip;
-    fault_event[EVR_FAULT_UVP_LSB] = uv_trip;
-    fault_event[EVR_FAULT_OCP_LSB] = ocp_trip;
-    fault_event[EVR_FAULT_PHASE_OCP_LSB] = |phase_trip;
-    fault_event[EVR_FAULT_OT_LSB] = ot_trip;
-    fault_event[EVR_FAULT_ADC_LSB] = |adc_cause_i;
+    fault_cause = {EVR_FAULT_W{1'b0}};
+    fault_cause[EVR_FAULT_OVP_LSB] = ov_trip;
+    fault_cause[EVR_FAULT_UVP_LSB] = uv_trip;
+    fault_cause[EVR_FAULT_OCP_LSB] = ocp_trip;
+    fault_cause[EVR_FAULT_PHASE_OCP_LSB] = |phase_trip & ~cfg_manage_i;
+    fault_cause[EVR_FAULT_OT_LSB] = ot_trip;
+    fault_cause[EVR_FAULT_ADC_LSB] = |adc_cause_i;
+    fault_cause[EVR_FAULT_CFG_LSB] = regs_cfg_fault_i;
+    fault_cause[EVR_FAULT_RPR_LSB] = rpr_lock_evt_i;
+    fault_cause[EVR_FAULT_RPR_STOP_LSB] = rpr_stop_i;
+    fault_cause[EVR_FAULT_NO_PHASE_LSB] = running & phmgr_no_phase_i;
   end
 
-  // shutdown bits clear only with enable low, a same-clock event wins
+  // a hiccup trip at the retry limit latches
+  assign hiccup_trip = |(fault_cause & hiccup_mask);
+  assign fault_event = fault_cause | (RETRY_BIT & {EVR_FAULT_W{hiccup_trip & retry_limit}});
+
+  // shutdown bits clear only with enable low, a same-clock event wins, and the
+  // end of a hiccup wait clears the hiccup bits
   assign fault_clr = fault_clr_i & (enable ? ~SHUTDOWN_MASK : {EVR_FAULT_W{1'b1}});
-  assign fault_d = (fault_q & ~fault_clr) | fault_event;
+  assign fault_d = (fault_q & ~fault_clr & ~(hiccup_mask &{EVR_FAULT_W{wait_end}})) | fault_event;
   assign phase_fault_d = (phase_fault_q & ~(phase_fault_clr_i &{N{~enable}})) | phase_trip;
   assign shutdown_q = |(fault_q & SHUTDOWN_MASK);
-  assign shutdown_d = |(fault_d & SHUTDOWN_MASK);
+  assign latch_d = |(fault_d & SHUTDOWN_MASK & ~hiccup_mask);
+  assign hiccup_d = |(fault_d & hiccup_mask);
+  assign count_clr = |(fault_clr & COUNT_CLEAR_MASK);
 
-  // run-state sequencer
+  // run-state sequencer, the fault bits first
   always @* begin
     run_d = run_q;
-    if (shutdown_d) begin
+    if (latch_d) begin
       run_d = EVR_RUN_FAULT;
+    end else if (hiccup_d) begin
+      run_d = EVR_RUN_HICCUP;
+    end else if (wait_end) begin
+      run_d = (enable && !uvlo_d) ? EVR_RUN_SOFT_START : EVR_RUN_OFF;
     end else begin
       case (run_q)
         EVR_RUN_OFF: begin
@@ -405,7 +527,7 @@ module evr_prot #(
   assign discharging_q = discharge_q[N];
   assign lowside_ok_q = discharge_q[N-1:0];
   assign discharge_d[N] = fault_d[EVR_FAULT_OVP_LSB] &
-      ~(|(fault_d & SHUTDOWN_MASK & ~OVP_BIT)) & (discharging_q | ov_trip) & vout_above_end;
+      ~(|(fault_d & SHUTDOWN_MASK & ~OVP_BIT & ~RETRY_BIT)) & (discharging_q | ov_trip) & vout_above_end;
   assign discharge_d[N-1:0] = lowside_ok_d;
 
   // enable, warning events and the over-temperature warning level
@@ -414,9 +536,33 @@ module evr_prot #(
   assign status_d[STATUS_ENABLE] = enable;
   assign status_d[WARN_OT] = temp_vld_i & temp_warm & ~ot_above_q;
   assign status_d[WARN_UVLO] = uvlo_flip & ~uvlo_q;
+  assign status_d[WARN_HICCUP] = restart;
+
+  assign restart = wait_end & (run_d == EVR_RUN_SOFT_START);
+
+  // bits that go from 0 to 1, for the fault log
+  assign event_d = {phase_fault_d & ~phase_fault_q, fault_d & ~fault_q};
+
+  evr_prot_hiccup u_hiccup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .in_hiccup_i(in_hiccup),
+      .restart_i(restart),
+      .count_clr_i(count_clr),
+      .vout_over_i(vout_over),
+      .vout_vld_i(vout_vld_i),
+      .temp_over_i(temp_over),
+      .temp_vld_i(temp_vld_i),
+      .cfg_wait_i(cfg_hiccup_wait_i),
+      .cfg_retries_i(cfg_hiccup_retries_i),
+      .wait_done_o(wait_done),
+      .limit_o(retry_limit),
+      .count_o(hiccup_count),
+      .tmr_err_o(mismatch[12])
+  );
 
   // state registers
-  wire [TMR_NUM-1:0] mismatch;
 
   evr_tmr_reg #(
       .WIDTH(EVR_RUN_W),
@@ -552,6 +698,18 @@ module evr_prot #(
       .mismatch_o(mismatch[10])
   );
 
+  evr_tmr_reg #(
+      .WIDTH(EVENT_W),
+      .RESET_VALUE({EVENT_W{1'b0}})
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(event_d),
+      .q_o(event_q),
+      .mismatch_o(mismatch[11])
+  );
+
   reg tmr_err_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -577,6 +735,9 @@ module evr_prot #(
   assign prot_fault_o = fault_q;
   assign prot_phase_fault_o = phase_fault_q;
   assign prot_warn_o = status_q[WARN_W-1:0];
+  assign prot_fault_evt_o = event_q[EVR_FAULT_W-1:0];
+  assign prot_phase_fault_evt_o = event_q[EVENT_W-1:EVR_FAULT_W];
+  assign prot_hiccup_count_o = hiccup_count;
   assign prot_tmr_err_o = tmr_err_q;
 
 endmodule

@@ -203,7 +203,10 @@ module evr_top #(
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
   wire [N-1:0] prot_phase_fault;
-  wire [1:0] prot_warn;
+  wire [2:0] prot_warn;
+  wire [EVR_FAULT_W-1:0] prot_fault_evt;
+  wire [N-1:0] prot_phase_fault_evt;
+  wire [EVR_COUNT_W-1:0] prot_hiccup_count;
   wire prot_tmr_err;
 
   wire [N-1:0] phmgr_mask;
@@ -243,7 +246,7 @@ module evr_top #(
       .prot_discharge_i(prot_discharge),
       .prot_fault_i(prot_fault),
       .prot_phase_fault_i(prot_phase_fault),
-      .prot_warn_i(prot_warn),
+      .prot_warn_i(prot_warn[1:0]),
       .prot_tmr_err_i(prot_tmr_err),
       .phmgr_tmr_err_i(phmgr_tmr_err),
       .ref_tmr_err_i(ref_tmr_err),
@@ -490,6 +493,10 @@ module evr_top #(
       .phase_mask_i(phmgr_mask),
       .fault_clr_i(regs_fault_clr),
       .phase_fault_clr_i(regs_phase_fault_clr),
+      .regs_cfg_fault_i(1'b0),
+      .rpr_lock_evt_i(1'b0),
+      .rpr_stop_i(1'b0),
+      .phmgr_no_phase_i(1'b0),
       .cfg_ov_limit_i(cfg_ov_limit),
       .cfg_ov_count_i(cfg_ov_count),
       .cfg_ov_end_i(cfg_ov_end),
@@ -508,6 +515,10 @@ module evr_top #(
       .cfg_uvlo_count_i(cfg_uvlo_count),
       .cfg_pg_window_i(cfg_pg_window),
       .cfg_pg_delay_i(cfg_pg_delay),
+      .cfg_manage_i(1'b0),
+      .cfg_fault_mode_i({EVR_FAULT_W{1'b0}}),
+      .cfg_hiccup_wait_i({EVR_HICCUP_WAIT_W{1'b0}}),
+      .cfg_hiccup_retries_i({EVR_COUNT_W{1'b0}}),
       .prot_run_o(prot_run),
       .prot_ramp_o(prot_ramp),
       .prot_loop_run_o(prot_loop_run),
@@ -521,6 +532,9 @@ module evr_top #(
       .prot_discharge_o(prot_discharge),
       .prot_fault_o(prot_fault),
       .prot_phase_fault_o(prot_phase_fault),
+      .prot_fault_evt_o(prot_fault_evt),
+      .prot_phase_fault_evt_o(prot_phase_fault_evt),
+      .prot_hiccup_count_o(prot_hiccup_count),
       .prot_warn_o(prot_warn),
       .prot_tmr_err_o(prot_tmr_err)
   );

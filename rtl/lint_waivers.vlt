@@ -13,6 +13,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
 
-// compensator state waits for the shadow unit that reads it
+// compensator state, protection events and the hiccup count wait for the shadow, telemetry and
+// register units that read them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_saterr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_fault_evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_phase_fault_evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_hiccup_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_warn'*"

@@ -17,13 +17,26 @@ module evr_prot_chk #(
     input wire              prot_discharge_o,
     input wire [      10:0] prot_fault_o,
     input wire [PHASES-1:0] prot_phase_fault_o,
-    input wire              uvlo_warn
+    input wire              uvlo_warn,
+    input wire              upd_i,
+    input wire [      10:0] fault_event,
+    input wire [      10:0] cfg_fault_mode_i,
+    input wire [      15:0] cfg_hiccup_wait_i,
+    input wire [       3:0] cfg_hiccup_retries_i,
+    input wire [       3:0] prot_hiccup_count_o,
+    input wire              hiccup_warn,
+    input wire [      10:0] prot_fault_evt_o
 );
 
   `include "evr_states.vh"
   `include "evr_regmap.vh"
 
-  localparam [EVR_FAULT_W-1:0] SHUTDOWN_MASK = ~({{(EVR_FAULT_W - 1) {1'b0}}, 1'b1} << EVR_FAULT_RPR_LSB);
+  localparam [EVR_FAULT_W-1:0] FAULT_ONE = {{(EVR_FAULT_W - 1) {1'b0}}, 1'b1};
+  localparam [EVR_FAULT_W-1:0] SHUTDOWN_MASK = ~(FAULT_ONE << EVR_FAULT_RPR_LSB);
+  localparam [EVR_FAULT_W-1:0] HICCUP_ABLE = (FAULT_ONE << EVR_FAULT_OVP_LSB) |
+      (FAULT_ONE << EVR_FAULT_UVP_LSB) | (FAULT_ONE << EVR_FAULT_OCP_LSB) |
+      (FAULT_ONE << EVR_FAULT_OT_LSB);
+  localparam [3:0] COUNT_MAX = 4'd15;
 
   wire enable = en_pin_i & sw_en_i;
   wire [EVR_FAULT_W-1:0] shutdown_bits = prot_fault_o & SHUTDOWN_MASK;
@@ -49,12 +62,96 @@ module evr_prot_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prot_pgood_o |-> (prot_run_o == EVR_RUN_REGULATE));
 
-  // latched shutdown and phase bits hold while enable is high
+  // the run state is decided with the mode of the clock before
+  wire [EVR_FAULT_W-1:0] hiccup_mask = cfg_fault_mode_i & HICCUP_ABLE;
+  reg [EVR_FAULT_W-1:0] hiccup_mask_q;
+  reg in_hiccup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hiccup_mask_q <= {EVR_FAULT_W{1'b0}};
+      in_hiccup_q   <= 1'b0;
+    end else begin
+      hiccup_mask_q <= hiccup_mask;
+      in_hiccup_q   <= prot_run_o == EVR_RUN_HICCUP;
+    end
+  end
+
+  wire latching = |(shutdown_bits & ~hiccup_mask_q);
+  wire hiccup_set = |(prot_fault_o & hiccup_mask_q);
+  wire in_hiccup = prot_run_o == EVR_RUN_HICCUP;
+  wire restarted = in_hiccup_q && (prot_run_o == EVR_RUN_SOFT_START);
+
+  // latching bits hold while enable is high; hiccup bits clear only when the wait ends
   a_fault_held :
   assert property (@(posedge clk) disable iff (!rst_n) enable |=> ((prot_fault_o & $past(
+      shutdown_bits & ~hiccup_mask
+  )) == $past(
+      shutdown_bits & ~hiccup_mask
+  )));
+  a_hiccup_bits_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (enable && !in_hiccup) |=> ((prot_fault_o & $past(
       shutdown_bits
   )) == $past(
       shutdown_bits
+  )));
+
+  // a latched shutdown fault kills the pwm in the next clock, well within two
+  a_kill_within_two :
+  assert property (@(posedge clk) disable iff (!rst_n) (|(fault_event & SHUTDOWN_MASK)) |=> prot_kill_o);
+
+  // fault and hiccup states follow the bits
+  a_fault_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (prot_run_o == EVR_RUN_FAULT) |-> latching);
+  a_hiccup_state :
+  assert property (@(posedge clk) disable iff (!rst_n) in_hiccup |-> (hiccup_set && !latching));
+  a_latch_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) latching |-> (prot_run_o == EVR_RUN_FAULT));
+
+  // update strobes counted in hiccup, by the checker itself
+  reg [16:0] strobes;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobes <= 17'd0;
+    end else if (!in_hiccup) begin
+      strobes <= 17'd0;
+    end else if (upd_i && !strobes[16]) begin
+      strobes <= strobes + 17'd1;
+    end
+  end
+
+  // a restart comes after the wait, counts once and raises the warning
+  a_restart_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) restarted |-> $past(
+      strobes >= {1'b0, cfg_hiccup_wait_i}
+  ));
+  a_restart_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) restarted |->
+      (hiccup_warn && prot_hiccup_count_o ==
+      (($past(
+      prot_hiccup_count_o
+  ) == COUNT_MAX) ? COUNT_MAX : $past(
+      prot_hiccup_count_o
+  ) + 4'd1)));
+  a_warn_only_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) hiccup_warn |-> restarted);
+  a_count_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      prot_hiccup_count_o
+  ) |-> (prot_hiccup_count_o == 4'd0 || restarted));
+
+  // retry latches only at the limit, together with a hiccup bit
+  a_retry_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      prot_fault_o[EVR_FAULT_RETRY_LSB]
+  ) |-> $past(
+      prot_hiccup_count_o >= cfg_hiccup_retries_i && |(fault_event & hiccup_mask)
+  ));
+
+  // fault events mark bits that rose
+  a_fault_evt :
+  assert property (@(posedge clk) disable iff (!rst_n) prot_fault_evt_o == (prot_fault_o & ~$past(
+      prot_fault_o
   )));
   a_phase_fault_held :
   assert property (@(posedge clk) disable iff (!rst_n) enable |=> ((prot_phase_fault_o & $past(
@@ -108,5 +205,13 @@ bind evr_prot evr_prot_chk #(
     .prot_discharge_o(prot_discharge_o),
     .prot_fault_o(prot_fault_o),
     .prot_phase_fault_o(prot_phase_fault_o),
-    .uvlo_warn(prot_warn_o[1])
+    .uvlo_warn(prot_warn_o[1]),
+    .upd_i(upd_i),
+    .fault_event(fault_event),
+    .cfg_fault_mode_i(cfg_fault_mode_i),
+    .cfg_hiccup_wait_i(cfg_hiccup_wait_i),
+    .cfg_hiccup_retries_i(cfg_hiccup_retries_i),
+    .prot_hiccup_count_o(prot_hiccup_count_o),
+    .hiccup_warn(prot_warn_o[2]),
+    .prot_fault_evt_o(prot_fault_evt_o)
 );

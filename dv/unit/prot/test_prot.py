@@ -12,6 +12,7 @@ RUN_OFF = 0
 RUN_SOFT_START = 1
 RUN_REGULATE = 2
 RUN_SOFT_STOP = 3
+RUN_HICCUP = 4
 RUN_FAULT = 5
 RUNNING = (RUN_SOFT_START, RUN_REGULATE, RUN_SOFT_STOP)
 
@@ -28,9 +29,21 @@ OCP = 1 << 2
 PHASE_OCP = 1 << 3
 OT = 1 << 4
 ADC = 1 << 5
+CFG = 1 << 6
 RPR = 1 << 7
+RPR_STOP = 1 << 8
+NO_PHASE = 1 << 9
+RETRY = 1 << 10
 FAULT_ALL = (1 << 11) - 1
 SHUTDOWN = FAULT_ALL & ~RPR
+# bits that may retry in hiccup, and the clears that reset the restart count
+HICCUP_ABLE = OVP | UVP | OCP | OT
+COUNT_CLEAR = HICCUP_ABLE | RETRY
+WAIT_MAX = (1 << 16) - 1
+
+WARN_OT = 1
+WARN_UVLO = 2
+WARN_HICCUP = 4
 
 # smallest run of samples that trips, per detector
 MIN_OV = 1
@@ -58,6 +71,9 @@ TMR_INSTANCES = (
     "u_discharge",
     "u_status",
     "u_upd",
+    "u_event",
+    "u_hiccup.u_wait",
+    "u_hiccup.u_state",
 )
 
 DEFAULT_CONFIG = {
@@ -79,6 +95,10 @@ DEFAULT_CONFIG = {
     "uvlo_count": 2,
     "pg_window": 60,
     "pg_delay": 104,
+    "manage": 0,
+    "fault_mode": 0,
+    "hiccup_wait": 3,
+    "hiccup_retries": 3,
 }
 
 # inputs that are one-clock strobes and fall back to zero after each clock
@@ -91,6 +111,9 @@ PULSES = {
     "adc_cause": 0,
     "fault_clr": 0,
     "phase_fault_clr": 0,
+    "cfg_fault": 0,
+    "lock_evt": 0,
+    "rpr_stop": 0,
 }
 
 
@@ -108,6 +131,7 @@ def default_inputs(phases):
         "ref_at_target": 0,
         "ref_at_zero": 1,
         "phase_mask": (1 << phases) - 1,
+        "no_phase": 0,
     }
     inputs.update(PULSES)
     inputs.update(DEFAULT_CONFIG)
@@ -143,6 +167,12 @@ class ProtModel:
         self.upd_history = [0] * OCP_JUDGE_DELAY
         self.tmr_err = 0
         self.upset = False
+        self.hiccup_wait = 0
+        self.hiccup_count = 0
+        self.vout_over = 0
+        self.temp_over = 0
+        self.fault_evt = 0
+        self.phase_fault_evt = 0
 
     def outputs(self, x):
         running = self.run in RUNNING
@@ -167,6 +197,9 @@ class ProtModel:
             "phase_fault": self.phase_fault,
             "warn": self.warn,
             "tmr_err": self.tmr_err,
+            "fault_evt": self.fault_evt,
+            "phase_fault_evt": self.phase_fault_evt,
+            "hiccup_count": self.hiccup_count,
         }
 
     @staticmethod
@@ -261,23 +294,45 @@ class ProtModel:
                     lowside_ok[k] = 0
                 elif sample > rearm:
                     lowside_ok[k] = 1
-        if phase_trip:
+        # a managed phase is only removed
+        if phase_trip and not x["manage"]:
             events |= PHASE_OCP
 
         if x["adc_cause"]:
             events |= ADC
+        if x["cfg_fault"]:
+            events |= CFG
+        if x["lock_evt"]:
+            events |= RPR
+        if x["rpr_stop"]:
+            events |= RPR_STOP
+        if x["no_phase"] and running:
+            events |= NO_PHASE
+
+        # hiccup: a trip at the retry limit latches FAULT.RETRY
+        hiccup_mask = x["fault_mode"] & HICCUP_ABLE
+        if events & hiccup_mask and self.hiccup_count >= x["hiccup_retries"]:
+            events |= RETRY
+        vout_over = (x["vout"] > x["ov_limit"]) if x["vout_vld"] else self.vout_over
+        temp_over = (x["temp"] > x["ot_limit"]) if x["temp_vld"] else self.temp_over
+        in_hiccup = self.run == RUN_HICCUP
+        wait_end = in_hiccup and self.hiccup_wait >= x["hiccup_wait"] and not vout_over and not temp_over
 
         # latches: shutdown bits clear only with enable low, a same-clock event wins
         clearable = RPR if enable else FAULT_ALL
-        fault = (self.fault & ~(x["fault_clr"] & clearable)) | events
+        accepted = x["fault_clr"] & clearable
+        fault = (self.fault & ~accepted & ~(hiccup_mask if wait_end else 0)) | events
         phase_clear = 0 if enable else x["phase_fault_clr"]
         phase_fault = (self.phase_fault & ~phase_clear) | phase_trip
-        shutdown = (fault & SHUTDOWN) != 0
 
-        # sequencer
+        # sequencer, decided by the bits first
         run = self.run
-        if shutdown:
+        if fault & SHUTDOWN & ~hiccup_mask:
             run = RUN_FAULT
+        elif fault & hiccup_mask:
+            run = RUN_HICCUP
+        elif wait_end:
+            run = RUN_SOFT_START if enable and not uvlo else RUN_OFF
         elif self.run == RUN_OFF:
             if enable and not uvlo:
                 run = RUN_SOFT_START
@@ -314,12 +369,28 @@ class ProtModel:
                 pg_count = 0
                 pgood = 0
 
-        # ovp discharge, ended by vout below the end level or by any other shutdown fault
+        restart = wait_end and run == RUN_SOFT_START
+        if restart:
+            warn |= WARN_HICCUP
+        hiccup_count = self.hiccup_count
+        if accepted & COUNT_CLEAR:
+            hiccup_count = 0
+        elif restart:
+            hiccup_count = min(hiccup_count + 1, COUNT_MAX)
+        hiccup_wait = min(self.hiccup_wait + x["upd"], WAIT_MAX) if in_hiccup else 0
+
+        # ovp discharge, ended by vout below the end level or by any other shutdown fault but RETRY
         discharge = 0
-        if (fault & OVP) and not (fault & SHUTDOWN & ~OVP):
+        if (fault & OVP) and not (fault & SHUTDOWN & ~OVP & ~RETRY):
             if (self.discharge or (events & OVP)) and x["vout"] >= x["ov_end"]:
                 discharge = 1
 
+        self.fault_evt = fault & ~self.fault
+        self.phase_fault_evt = phase_fault & ~self.phase_fault
+        self.hiccup_wait = hiccup_wait
+        self.hiccup_count = hiccup_count
+        self.vout_over = int(vout_over)
+        self.temp_over = int(temp_over)
         self.run = run
         self.fault = fault
         self.phase_fault = phase_fault
@@ -423,6 +494,14 @@ class Bench:
         d.cfg_uvlo_count_i.value = x["uvlo_count"]
         d.cfg_pg_window_i.value = x["pg_window"]
         d.cfg_pg_delay_i.value = x["pg_delay"]
+        d.regs_cfg_fault_i.value = x["cfg_fault"]
+        d.rpr_lock_evt_i.value = x["lock_evt"]
+        d.rpr_stop_i.value = x["rpr_stop"]
+        d.phmgr_no_phase_i.value = x["no_phase"]
+        d.cfg_manage_i.value = x["manage"]
+        d.cfg_fault_mode_i.value = x["fault_mode"]
+        d.cfg_hiccup_wait_i.value = x["hiccup_wait"]
+        d.cfg_hiccup_retries_i.value = x["hiccup_retries"]
 
     def _read(self):
         d = self.dut
@@ -442,6 +521,9 @@ class Bench:
             "phase_fault": int(d.prot_phase_fault_o.value),
             "warn": int(d.prot_warn_o.value),
             "tmr_err": int(d.prot_tmr_err_o.value),
+            "fault_evt": int(d.prot_fault_evt_o.value),
+            "phase_fault_evt": int(d.prot_phase_fault_evt_o.value),
+            "hiccup_count": int(d.prot_hiccup_count_o.value),
         }
 
     async def step(self, upsets=(), **changes):
@@ -464,8 +546,8 @@ class Bench:
         self.seen["pgood"] += self.out["pgood"]
         self.seen["discharge"] += self.out["discharge"]
         self.seen["partial_lowside"] += int(self.out["discharge"] and self.out["lowside"] != self.x["phase_mask"])
-        self.seen["warn_ot"] += self.out["warn"] & 1
-        self.seen["warn_uvlo"] += self.out["warn"] >> 1
+        self.seen["warn_ot"] += self.out["warn"] & WARN_OT
+        self.seen["warn_uvlo"] += (self.out["warn"] & WARN_UVLO) >> 1
         events = self.model.step(self.x)
         self.x.update(PULSES)
         self.cycle += 1
@@ -476,7 +558,10 @@ class Bench:
             await self.step(**changes)
 
     def _flip(self, name, copy, bit):
-        handle = getattr(getattr(self.dut, name), f"u_copy{copy}").q
+        handle = self.dut
+        for part in name.split("."):
+            handle = getattr(handle, part)
+        handle = getattr(handle, f"u_copy{copy}").q
         width = len(handle)
         bit %= width
         value = int(handle.value)
@@ -1030,3 +1115,287 @@ async def test_random(dut):
     expect(b.seen_states >= {RUN_OFF, RUN_SOFT_START, RUN_REGULATE, RUN_SOFT_STOP, RUN_FAULT}, b.seen_states)
     expect(b.seen_faults & SHUTDOWN == OVP | UVP | OCP | PHASE_OCP | OT | ADC, f"{b.seen_faults:#x}")
     expect(all(b.seen.values()), b.seen)
+
+
+async def hiccup_trip(b, bit):
+    """Samples that trip one hiccup-capable fault from the present state."""
+    if bit == OVP:
+        await b.vout(b.x["ov_limit"] + 10)
+    elif bit == UVP:
+        for _ in range(max(b.x["uv_count"], MIN_UV)):
+            await b.vout(b.x["uv_limit"] - 1)
+    elif bit == OCP:
+        for _ in range(max(b.x["ocp_count"], MIN_OCP)):
+            await b.update(b.x["ocp_limit"] + 1)
+    else:
+        for _ in range(max(b.x["ot_count"], MIN_OT)):
+            await b.temp(b.x["ot_limit"] + 1)
+
+
+async def cause_gone(b, bit):
+    """Samples below the limit for the two causes that are judged in hiccup."""
+    if bit == OVP:
+        await b.vout(b.x["ov_limit"])
+    elif bit == OT:
+        await b.temp(b.x["ot_limit"])
+
+
+@cocotb.test()
+async def test_hiccup_each_mode(dut):
+    """For each mode bit: trip, wait HICCUP.WAIT strobes with the cause
+    present and gone, restart through soft start, trip again in the retry,
+    latch with FAULT.RETRY after the limit, and clear."""
+    b = await new_bench(dut, seed=30)
+    for seed, bit in enumerate((OVP, UVP, OCP, OT), start=31):
+        await b.fresh(seed)
+        b.x.update(fault_mode=bit, hiccup_wait=3, hiccup_retries=2, ov_count=1, ocp_count=1)
+        await b.power_up(regulate=True)
+        for attempt in range(3):
+            await hiccup_trip(b, bit)
+            if attempt == 2:
+                break
+            expect(b.out["run"] == RUN_HICCUP and b.out["fault"] == bit, f"{bit:#x}: hiccup {b.out}")
+            expect(b.out["kill"] == 1 and b.out["switch"] == 0, "pwm not killed in hiccup")
+            for _ in range(4):
+                await b.update(0)
+            if bit in (OVP, OT):
+                expect(b.out["run"] == RUN_HICCUP, f"{bit:#x}: restart with the cause present")
+                await cause_gone(b, bit)
+            expect(b.out["run"] in (RUN_SOFT_START, RUN_REGULATE), f"{bit:#x}: no restart {b.out}")
+            expect(b.out["fault"] == 0 and b.out["hiccup_count"] == attempt + 1, f"{bit:#x}: {b.out}")
+            await b.idle(2)
+            expect(b.out["run"] == RUN_REGULATE, "retry did not reach regulation")
+        expect(b.out["run"] == RUN_FAULT and b.out["fault"] == bit | RETRY, f"{bit:#x}: no latch {b.out}")
+        expect(b.out["hiccup_count"] == 2, "restart count")
+
+        # clearing RETRY alone leaves a hiccup bit: back to hiccup, count cleared
+        await b.step(sw_en=0)
+        await b.step(fault_clr=RETRY)
+        await b.idle(1)
+        expect(b.out["run"] == RUN_HICCUP and b.out["hiccup_count"] == 0, f"{bit:#x}: {b.out}")
+        await cause_gone(b, bit)
+        for _ in range(4):
+            await b.update(0)
+        expect(b.out["run"] == RUN_OFF and b.out["fault"] == 0, f"{bit:#x}: wait end with enable low {b.out}")
+        expect(b.out["hiccup_count"] == 0, "a wait that ends in OFF is no restart")
+    expect(b.seen_states >= {RUN_HICCUP, RUN_FAULT}, b.seen_states)
+
+
+@cocotb.test()
+async def test_hiccup_rules(dut):
+    """RETRIES 0, a wait of 0, faults that meet a hiccup, clears during it,
+    and a change of FAULT_MODE while a bit is set."""
+    b = await new_bench(dut, seed=40)
+
+    # no retry with RETRIES 0
+    b.x.update(fault_mode=OCP, hiccup_retries=0, ocp_count=1)
+    await b.power_up()
+    await hiccup_trip(b, OCP)
+    expect(b.out["run"] == RUN_FAULT and b.out["fault"] == OCP | RETRY, f"retries 0: {b.out}")
+
+    # a wait of 0 restarts in the first clock of hiccup
+    await b.fresh(41)
+    b.x.update(fault_mode=OCP, hiccup_wait=0, hiccup_retries=5, ocp_count=1)
+    await b.power_up()
+    await b.step(upd=1, itot=b.x["ocp_limit"] + 1)
+    while b.out["run"] == RUN_REGULATE:
+        await b.step()
+    expect(b.out["run"] == RUN_HICCUP, f"hiccup {b.out}")
+    await b.step()
+    expect(b.out["run"] == RUN_SOFT_START and b.out["warn"] == WARN_HICCUP, f"wait 0: {b.out}")
+
+    # a latching fault during hiccup, then its clear returns to hiccup
+    await b.fresh(42)
+    b.x.update(fault_mode=OCP | OT, hiccup_wait=4, hiccup_retries=5, ocp_count=1)
+    await b.power_up()
+    await hiccup_trip(b, OCP)
+    await b.step(adc_cause=0x10)
+    await b.idle(1)
+    expect(b.out["run"] == RUN_FAULT and b.out["fault"] == OCP | ADC, f"adc in hiccup {b.out}")
+    await b.step(sw_en=0)
+    await b.step(fault_clr=ADC)
+    await b.idle(1)
+    expect(b.out["run"] == RUN_HICCUP, f"back to hiccup {b.out}")
+
+    # over-temperature while in hiccup: the restart waits for it
+    await hiccup_trip(b, OT)
+    expect(b.out["fault"] == OCP | OT and b.out["run"] == RUN_HICCUP, f"ot in hiccup {b.out}")
+    await b.step(sw_en=1)
+    for _ in range(6):
+        await b.update(0)
+    expect(b.out["run"] == RUN_HICCUP, "restart while hot")
+    await cause_gone(b, OT)
+    expect(b.out["run"] in (RUN_SOFT_START, RUN_REGULATE) and b.out["fault"] == 0, f"restart after ot {b.out}")
+    expect(b.out["hiccup_count"] == 1, "count")
+
+    # a clear with enable low ends hiccup at once and clears the count
+    await b.step(ref_at_target=1)
+    await hiccup_trip(b, OCP)
+    await b.step(sw_en=0)
+    await b.step(fault_clr=OCP)
+    await b.idle(1)
+    expect(b.out["run"] == RUN_OFF and b.out["fault"] == 0 and b.out["hiccup_count"] == 0, f"clear {b.out}")
+
+    # uvlo at the end of the wait: off, no restart counted
+    await b.fresh(43)
+    b.x.update(fault_mode=OVP, hiccup_wait=2, hiccup_retries=5, ov_count=1)
+    await b.power_up()
+    await hiccup_trip(b, OVP)
+    expect(b.out["discharge"] == 1, "ovp discharge in hiccup")
+    for _ in range(b.x["uvlo_count"]):
+        await b.vin(b.x["uvlo_off"] - 1)
+    for _ in range(3):
+        await b.update(0)
+    await cause_gone(b, OVP)
+    expect(b.out["run"] == RUN_OFF and b.out["hiccup_count"] == 0, f"uvlo at the wait end {b.out}")
+
+    # FAULT_MODE set while the bit is latched moves the rail to hiccup
+    await b.fresh(44)
+    b.x.update(ov_count=1, hiccup_wait=1)
+    await b.power_up()
+    await hiccup_trip(b, OVP)
+    expect(b.out["run"] == RUN_FAULT, "latch mode")
+    await b.step(fault_mode=OVP)
+    await b.idle(1)
+    expect(b.out["run"] == RUN_HICCUP, f"mode change {b.out}")
+    await b.step(fault_mode=0)
+    await b.idle(1)
+    expect(b.out["run"] == RUN_FAULT, f"mode change back {b.out}")
+
+
+@cocotb.test()
+async def test_new_faults(dut):
+    """Configuration fault, shadow lock and stop, no phase left, and phase
+    OCP with phase management on."""
+    b = await new_bench(dut, seed=50)
+    await b.power_up()
+
+    # lock is no shutdown and clears with enable high
+    await b.step(lock_evt=1)
+    await b.idle(1)
+    expect(b.out["fault"] == RPR and b.out["run"] == RUN_REGULATE and b.out["kill"] == 0, f"lock {b.out}")
+    expect(b.out["fault_evt"] == RPR, "lock event")
+    await b.idle(1)
+    expect(b.out["fault_evt"] == 0, "event lasts one clock")
+    await b.step(fault_clr=RPR)
+    await b.idle(1)
+    expect(b.out["fault"] == 0, "rpr clear with enable high")
+
+    # a managed phase trip removes the phase only
+    b.x.update(manage=1, ocp_phase_count=1)
+    await b.current(2 % PHASES, 511)
+    expect(b.out["phase_fault"] == 1 << (2 % PHASES) and b.out["fault"] == 0, f"managed phase {b.out}")
+    expect(b.out["run"] == RUN_REGULATE, "managed phase stopped the rail")
+
+    # no phase left
+    await b.step(no_phase=1)
+    await b.idle(1)
+    expect(b.out["fault"] == NO_PHASE and b.out["run"] == RUN_FAULT, f"no phase {b.out}")
+    await b.step(no_phase=0, sw_en=0)
+    await b.step(fault_clr=NO_PHASE, phase_fault_clr=(1 << PHASES) - 1)
+    await b.idle(1)
+    expect(b.out["fault"] == 0 and b.out["phase_fault"] == 0 and b.out["run"] == RUN_OFF, f"cleared {b.out}")
+
+    # no phase is not armed outside the running states
+    await b.step(no_phase=1)
+    await b.idle(3)
+    expect(b.out["fault"] == 0, "no phase armed in OFF")
+    await b.step(no_phase=0)
+
+    # configuration fault and shadow stop latch in any state
+    for flag, bit in (("cfg_fault", CFG), ("rpr_stop", RPR_STOP)):
+        await b.step(**{flag: 1})
+        await b.idle(1)
+        expect(b.out["fault"] == bit and b.out["kill"] == 1 and b.out["run"] == RUN_FAULT, f"{flag}: {b.out}")
+        await b.step(fault_clr=bit)
+        await b.idle(1)
+        expect(b.out["fault"] == 0, f"{flag} clear")
+
+
+@cocotb.test()
+async def test_fault_events(dut):
+    """Event pulses mark a bit going from 0 to 1, once, and not a bit that an
+    event keeps set through its own clear."""
+    b = await new_bench(dut, seed=60)
+    events = 0
+    await b.step(adc_cause=1)
+    await b.step()
+    expect(b.out["fault_evt"] == ADC, f"adc event {b.out}")
+    await b.step(adc_cause=1)
+    await b.step()
+    expect(b.out["fault_evt"] == 0, "event on a bit already set")
+    await b.step(adc_cause=1, fault_clr=ADC)
+    await b.step()
+    expect(b.out["fault"] == ADC and b.out["fault_evt"] == 0, "event through a same-clock clear")
+    await b.step(fault_clr=ADC)
+    await b.step(adc_cause=1, cfg_fault=1)
+    await b.step()
+    expect(b.out["fault_evt"] == ADC | CFG, f"two events {b.out}")
+    await b.step(fault_clr=ADC | CFG)
+    await b.idle(2)
+
+    # phase events
+    b.x.update(ocp_phase_count=1, manage=1)
+    await b.power_up()
+    for phase in range(PHASES):
+        await b.step(iph=[511] * PHASES, iph_vld=1, iph_tag=phase)
+        await b.step()
+        expect(b.out["phase_fault_evt"] == 1 << phase, f"phase event {phase}: {b.out}")
+        events += 1
+    expect(events == PHASES, "phase events")
+
+
+def random_hiccup_inputs(b, rng):
+    """Random traffic with the hiccup modes and the new fault inputs."""
+    c = random_inputs(b, rng, quiet=True)
+    # mostly a healthy input voltage, so that UVLO does not end every wait
+    if "vin" in c and rng.random() < 0.9:
+        c["vin"] = 600
+    if rng.random() < 0.002:
+        c["cfg_fault"] = 1
+    if rng.random() < 0.002:
+        c["lock_evt"] = 1
+    if rng.random() < 0.001:
+        c["rpr_stop"] = 1
+    if rng.random() < (0.2 if b.x["no_phase"] else 0.001):
+        c["no_phase"] = 1 - b.x["no_phase"]
+    if rng.random() < 0.002:
+        c["fault_mode"] = rng.randrange(1 << 11)
+    if rng.random() < 0.002:
+        c["manage"] = rng.randrange(2)
+    # mostly enabled, so that hiccup restarts happen; a latched rail is
+    # cleared now and then
+    if rng.random() < 0.02:
+        c["sw_en"] = int(rng.random() < 0.9)
+        c["en_pin"] = int(rng.random() < 0.9)
+    if b.out["run"] == RUN_FAULT and rng.random() < 0.02:
+        c["sw_en"] = 0
+        c["fault_clr"] = FAULT_ALL
+    return c
+
+
+@cocotb.test()
+async def test_random_hiccup(dut):
+    """Random traffic against the model with hiccup modes, short waits and
+    retry limits, the new fault inputs and phase management."""
+    rng = random.Random(2025)
+    b = await new_bench(dut, seed=70)
+    restarts = 0
+    for block in range(12):
+        config = random_config(rng)
+        config.update(
+            fault_mode=rng.choice((HICCUP_ABLE, HICCUP_ABLE, rng.randrange(1 << 11))),
+            hiccup_wait=rng.choice((0, 1, 2, 5)),
+            hiccup_retries=rng.choice((0, 1, 3, 15)),
+            manage=rng.randrange(2),
+        )
+        b.x.update(config)
+        for _ in range(1500):
+            await b.step(**random_hiccup_inputs(b, rng))
+            restarts += int(b.out["warn"] & WARN_HICCUP != 0)
+        if block % 4 == 3:
+            await b.reset(cycles=rng.randrange(1, 4))
+    dut._log.info("random hiccup run: states %s, faults %#x, %d restarts", sorted(b.seen_states), b.seen_faults, restarts)
+    expect(RUN_HICCUP in b.seen_states and RUN_FAULT in b.seen_states, b.seen_states)
+    expect(restarts >= 20, f"only {restarts} hiccup restarts")
+    expect(b.seen_faults & (RETRY | CFG | RPR | RPR_STOP | NO_PHASE) == RETRY | CFG | RPR | RPR_STOP | NO_PHASE, f"{b.seen_faults:#x}")
