@@ -1056,8 +1056,9 @@ While the rail is in HICCUP the hiccup bits stay set, the PWM stays killed
 and the reference is held at zero. The wait ends at the first clock in which
 both of these hold:
 
-* at least ``HICCUP.WAIT`` update strobes have been counted since the rail
-  entered HICCUP (with a wait of 0 this is the first clock in HICCUP)
+* at least ``HICCUP.WAIT`` update strobes (``adc_upd``) have come in earlier
+  clocks of this stay in HICCUP, so that with a wait of 0 the wait can end in
+  the first clock in HICCUP
 * the latest Vout sample is at or below ``OV.LIMIT`` and the latest
   temperature sample at or below ``OT.LIMIT``, counting a sample whose
   strobe is in that clock
@@ -1078,8 +1079,8 @@ bit without restarting the wait, and with the count at the limit it latches.
 ``HICCUP_COUNT`` counts restarts since it was last cleared, and a successful
 retry does not clear it. A write of one to ``FAULT.OVP``, ``UVP``, ``OCP``,
 ``OT`` or ``RETRY`` that is accepted (enable low) clears the count, as does
-reset. A clear of the hiccup bits with enable low also ends HICCUP at once,
-and the rail goes to OFF.
+reset. Once every set hiccup bit has been cleared this way, HICCUP ends at
+once and the rail goes to OFF.
 
 Event outputs
 -------------
