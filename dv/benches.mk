@@ -76,7 +76,7 @@ dpwm_2ph_SEED := 29
 dpwm_2ph_RANDOM_INIT := 1
 BENCHES += prot
 prot_TOP := evr_prot
-prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot_hiccup.v rtl/evr_prot.v
+prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot_hiccup.v rtl/evr_prot_seq.v rtl/evr_prot.v
 prot_TEST := dv/unit/prot/test_prot.py
 prot_PARAMS := PHASES=8
 prot_SEED := 21

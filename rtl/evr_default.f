@@ -15,6 +15,7 @@ rtl/evr_pid.v
 rtl/evr_bal.v
 rtl/evr_phmgr.v
 rtl/evr_prot_hiccup.v
+rtl/evr_prot_seq.v
 rtl/evr_prot.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v

@@ -84,7 +84,7 @@ module evr_prot #(
   localparam integer STATUS_OT_ABOVE = WARN_W + 1;
   localparam integer STATUS_W = WARN_W + 2;
   localparam integer EVENT_W = EVR_FAULT_W + PHASES;
-  localparam integer TMR_NUM = 13;
+  localparam integer TMR_NUM = 12;
 
   input wire clk;
   input wire rst_n;
@@ -174,11 +174,6 @@ module evr_prot #(
   localparam [EVR_FAULT_W-1:0] HICCUP_ABLE = OVP_BIT | UVP_BIT | OCP_BIT | OT_BIT;
   localparam [EVR_FAULT_W-1:0] COUNT_CLEAR_MASK = HICCUP_ABLE | RETRY_BIT;
 
-  // sequencer outputs, registered together with the run state
-  localparam integer SEQ_W = EVR_RAMP_W + 2;
-  localparam integer SEQ_RUNNING = EVR_RAMP_W;
-  localparam integer SEQ_REGULATE = EVR_RAMP_W + 1;
-
   // detection counters packed in one register
   localparam integer CNT_OV = 0;
   localparam integer CNT_UV = 1;
@@ -222,9 +217,10 @@ module evr_prot #(
   wire enable;
 
   wire [EVR_RUN_W-1:0] run_q;
-  reg [EVR_RUN_W-1:0] run_d;
-  wire [SEQ_W-1:0] seq_q;
-  reg [SEQ_W-1:0] seq_d;
+  wire [EVR_RUN_W-1:0] run_d;
+  wire [EVR_RAMP_W-1:0] ramp_q;
+  wire switching_q;
+  wire regulate_q;
   wire running;
   wire regulating;
 
@@ -435,71 +431,23 @@ module evr_prot #(
   assign hiccup_d = |(fault_d & hiccup_mask);
   assign count_clr = |(fault_clr & COUNT_CLEAR_MASK);
 
-  // run-state sequencer, the fault bits first
-  always @* begin
-    run_d = run_q;
-    if (latch_d) begin
-      run_d = EVR_RUN_FAULT;
-    end else if (hiccup_d) begin
-      run_d = EVR_RUN_HICCUP;
-    end else if (wait_end) begin
-      run_d = (enable && !uvlo_d) ? EVR_RUN_SOFT_START : EVR_RUN_OFF;
-    end else begin
-      case (run_q)
-        EVR_RUN_OFF: begin
-          if (enable && !uvlo_d) begin
-            run_d = EVR_RUN_SOFT_START;
-          end
-        end
-        EVR_RUN_SOFT_START: begin
-          if (uvlo_d) begin
-            run_d = EVR_RUN_OFF;
-          end else if (!enable) begin
-            run_d = EVR_RUN_SOFT_STOP;
-          end else if (ref_at_target_i) begin
-            run_d = EVR_RUN_REGULATE;
-          end
-        end
-        EVR_RUN_REGULATE: begin
-          if (uvlo_d) begin
-            run_d = EVR_RUN_OFF;
-          end else if (!enable) begin
-            run_d = EVR_RUN_SOFT_STOP;
-          end
-        end
-        EVR_RUN_SOFT_STOP: begin
-          if (uvlo_d || ref_at_zero_i) begin
-            run_d = EVR_RUN_OFF;
-          end
-        end
-        default: begin
-          run_d = EVR_RUN_OFF;
-        end
-      endcase
-    end
-  end
-
-  always @* begin
-    seq_d = {SEQ_W{1'b0}};
-    case (run_d)
-      EVR_RUN_SOFT_START: begin
-        seq_d[EVR_RAMP_W-1:0] = EVR_RAMP_START;
-        seq_d[SEQ_RUNNING] = 1'b1;
-      end
-      EVR_RUN_REGULATE: begin
-        seq_d[EVR_RAMP_W-1:0] = EVR_RAMP_TRACK;
-        seq_d[SEQ_RUNNING] = 1'b1;
-        seq_d[SEQ_REGULATE] = 1'b1;
-      end
-      EVR_RUN_SOFT_STOP: begin
-        seq_d[EVR_RAMP_W-1:0] = EVR_RAMP_STOP;
-        seq_d[SEQ_RUNNING] = 1'b1;
-      end
-      default: begin
-        seq_d[EVR_RAMP_W-1:0] = EVR_RAMP_ZERO;
-      end
-    endcase
-  end
+  evr_prot_seq u_sequencer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable_i(enable),
+      .uvlo_i(uvlo_d),
+      .latch_i(latch_d),
+      .hiccup_i(hiccup_d),
+      .wait_end_i(wait_end),
+      .ref_at_target_i(ref_at_target_i),
+      .ref_at_zero_i(ref_at_zero_i),
+      .run_o(run_q),
+      .run_next_o(run_d),
+      .ramp_o(ramp_q),
+      .running_o(switching_q),
+      .regulate_o(regulate_q),
+      .tmr_err_o(mismatch[0])
+  );
 
   // power good counts in-window samples taken in regulation
   assign pgood_q = pg_q[PG_W];
@@ -559,34 +507,10 @@ module evr_prot #(
       .wait_done_o(wait_done),
       .limit_o(retry_limit),
       .count_o(hiccup_count),
-      .tmr_err_o(mismatch[12])
+      .tmr_err_o(mismatch[11])
   );
 
   // state registers
-
-  evr_tmr_reg #(
-      .WIDTH(EVR_RUN_W),
-      .RESET_VALUE(EVR_RUN_OFF)
-  ) u_run (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en_i(1'b1),
-      .d_i(run_d),
-      .q_o(run_q),
-      .mismatch_o(mismatch[0])
-  );
-
-  evr_tmr_reg #(
-      .WIDTH(SEQ_W),
-      .RESET_VALUE({SEQ_W{1'b0}})
-  ) u_seq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en_i(1'b1),
-      .d_i(seq_d),
-      .q_o(seq_q),
-      .mismatch_o(mismatch[1])
-  );
 
   evr_tmr_reg #(
       .WIDTH(EVR_FAULT_W),
@@ -597,7 +521,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(fault_d),
       .q_o(fault_q),
-      .mismatch_o(mismatch[2])
+      .mismatch_o(mismatch[1])
   );
 
   evr_tmr_reg #(
@@ -609,7 +533,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(phase_fault_d),
       .q_o(phase_fault_q),
-      .mismatch_o(mismatch[3])
+      .mismatch_o(mismatch[2])
   );
 
   evr_tmr_reg #(
@@ -621,7 +545,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(count_d),
       .q_o(count_q),
-      .mismatch_o(mismatch[4])
+      .mismatch_o(mismatch[3])
   );
 
   evr_tmr_reg #(
@@ -633,7 +557,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(phase_count_d),
       .q_o(phase_count_q),
-      .mismatch_o(mismatch[5])
+      .mismatch_o(mismatch[4])
   );
 
   // vin counts as low from reset until the on level is seen
@@ -646,7 +570,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(uvlo_d),
       .q_o(uvlo_q),
-      .mismatch_o(mismatch[6])
+      .mismatch_o(mismatch[5])
   );
 
   evr_tmr_reg #(
@@ -658,7 +582,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(pg_d),
       .q_o(pg_q),
-      .mismatch_o(mismatch[7])
+      .mismatch_o(mismatch[6])
   );
 
   evr_tmr_reg #(
@@ -670,7 +594,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(discharge_d),
       .q_o(discharge_q),
-      .mismatch_o(mismatch[8])
+      .mismatch_o(mismatch[7])
   );
 
   evr_tmr_reg #(
@@ -682,7 +606,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(status_d),
       .q_o(status_q),
-      .mismatch_o(mismatch[9])
+      .mismatch_o(mismatch[8])
   );
 
   // update strobe delayed to edge 3, where the total current is settled
@@ -695,7 +619,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i({upd_q[1:0], upd_i}),
       .q_o(upd_q),
-      .mismatch_o(mismatch[10])
+      .mismatch_o(mismatch[9])
   );
 
   evr_tmr_reg #(
@@ -707,7 +631,7 @@ module evr_prot #(
       .en_i(1'b1),
       .d_i(event_d),
       .q_o(event_q),
-      .mismatch_o(mismatch[11])
+      .mismatch_o(mismatch[10])
   );
 
   reg tmr_err_q;
@@ -722,10 +646,10 @@ module evr_prot #(
 
   // outputs
   assign prot_run_o = run_q;
-  assign prot_ramp_o = seq_q[EVR_RAMP_W-1:0];
-  assign prot_loop_run_o = seq_q[SEQ_RUNNING];
-  assign prot_switch_o = seq_q[SEQ_RUNNING];
-  assign prot_regulate_o = seq_q[SEQ_REGULATE];
+  assign prot_ramp_o = ramp_q;
+  assign prot_loop_run_o = switching_q;
+  assign prot_switch_o = switching_q;
+  assign prot_regulate_o = regulate_q;
   assign prot_kill_o = shutdown_q;
   assign prot_lowside_o = {N{discharging_q}} & lowside_ok_q & phase_mask_i;
   assign prot_pgood_o = pgood_q;

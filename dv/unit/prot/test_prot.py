@@ -60,8 +60,8 @@ PG_COUNT_MAX = 4095
 OCP_JUDGE_DELAY = 3
 
 TMR_INSTANCES = (
-    "u_run",
-    "u_seq",
+    "u_sequencer.u_run",
+    "u_sequencer.u_seq",
     "u_fault",
     "u_phase_fault",
     "u_count",
