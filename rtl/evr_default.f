@@ -10,9 +10,12 @@ rtl/evr_adc_if_xchk.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
+rtl/evr_pid_writer.v
 rtl/evr_pid.v
 rtl/evr_bal.v
 rtl/evr_phmgr.v
+rtl/evr_prot_hiccup.v
+rtl/evr_prot_seq.v
 rtl/evr_prot.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v

@@ -175,6 +175,8 @@ module evr_top #(
   wire [EVR_DUTY_W-1:0] pid_duty_s6;
   wire pid_vld_s6;
   wire [EVR_INTEG_W-1:0] pid_integ;
+  wire [EVR_DSTATE_W-1:0] pid_dstate;
+  wire [EVR_SATERR_W-1:0] pid_saterr;
 
   wire [N*EVR_DUTY_W-1:0] bal_duty;
   wire bal_vld;
@@ -201,7 +203,10 @@ module evr_top #(
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
   wire [N-1:0] prot_phase_fault;
-  wire [1:0] prot_warn;
+  wire [2:0] prot_warn;
+  wire [EVR_FAULT_W-1:0] prot_fault_evt;
+  wire [N-1:0] prot_phase_fault_evt;
+  wire [EVR_COUNT_W-1:0] prot_hiccup_count;
   wire prot_tmr_err;
 
   wire [N-1:0] phmgr_mask;
@@ -241,7 +246,7 @@ module evr_top #(
       .prot_discharge_i(prot_discharge),
       .prot_fault_i(prot_fault),
       .prot_phase_fault_i(prot_phase_fault),
-      .prot_warn_i(prot_warn),
+      .prot_warn_i(prot_warn[1:0]),
       .prot_tmr_err_i(prot_tmr_err),
       .phmgr_tmr_err_i(phmgr_tmr_err),
       .ref_tmr_err_i(ref_tmr_err),
@@ -392,6 +397,12 @@ module evr_top #(
       .err_s0_i(adc_err_s0),
       .run_i(prot_loop_run),
       .vin_i(adc_vin),
+      .tre_active_i(1'b0),
+      .tre_handback_i(1'b0),
+      .tre_preset_i({EVR_INTEG_W{1'b0}}),
+      .rpr_rollback_i(1'b0),
+      .rpr_rollback_integ_i({EVR_INTEG_W{1'b0}}),
+      .regs_recompute_i(1'b0),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
       .cfg_kd_i(cfg_kd),
@@ -406,9 +417,14 @@ module evr_top #(
       .cfg_ff_en_i(cfg_ff_en),
       .cfg_dmin_i(cfg_dmin),
       .cfg_dmax_i(cfg_dmax),
+      .cfg_next_kp_i({EVR_COEF_W{1'b0}}),
+      .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
+      .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
       .pid_duty_s6_o(pid_duty_s6),
       .pid_vld_s6_o(pid_vld_s6),
-      .pid_integ_o(pid_integ)
+      .pid_integ_o(pid_integ),
+      .pid_dstate_o(pid_dstate),
+      .pid_saterr_o(pid_saterr)
   );
 
   evr_bal #(
@@ -477,6 +493,10 @@ module evr_top #(
       .phase_mask_i(phmgr_mask),
       .fault_clr_i(regs_fault_clr),
       .phase_fault_clr_i(regs_phase_fault_clr),
+      .regs_cfg_fault_i(1'b0),
+      .rpr_lock_evt_i(1'b0),
+      .rpr_stop_i(1'b0),
+      .phmgr_no_phase_i(1'b0),
       .cfg_ov_limit_i(cfg_ov_limit),
       .cfg_ov_count_i(cfg_ov_count),
       .cfg_ov_end_i(cfg_ov_end),
@@ -495,6 +515,10 @@ module evr_top #(
       .cfg_uvlo_count_i(cfg_uvlo_count),
       .cfg_pg_window_i(cfg_pg_window),
       .cfg_pg_delay_i(cfg_pg_delay),
+      .cfg_manage_i(1'b0),
+      .cfg_fault_mode_i({EVR_FAULT_W{1'b0}}),
+      .cfg_hiccup_wait_i({EVR_HICCUP_WAIT_W{1'b0}}),
+      .cfg_hiccup_retries_i({EVR_COUNT_W{1'b0}}),
       .prot_run_o(prot_run),
       .prot_ramp_o(prot_ramp),
       .prot_loop_run_o(prot_loop_run),
@@ -508,6 +532,9 @@ module evr_top #(
       .prot_discharge_o(prot_discharge),
       .prot_fault_o(prot_fault),
       .prot_phase_fault_o(prot_phase_fault),
+      .prot_fault_evt_o(prot_fault_evt),
+      .prot_phase_fault_evt_o(prot_phase_fault_evt),
+      .prot_hiccup_count_o(prot_hiccup_count),
       .prot_warn_o(prot_warn),
       .prot_tmr_err_o(prot_tmr_err)
   );
