@@ -716,32 +716,202 @@ one clock.
 Phase manager
 =============
 
-The active mask is the installed mask (``PHASE_CFG.INSTALLED``) less the
-faulted phases, and the count is the number of active phases. The count is
-also the bank select: bank b serves b + 1 phases. Slot s, from 0 to count - 1,
-holds the s-th active phase in index order, and its offset is
-(s x P x R[count]) >> 16 coarse steps, with R[n] = ceil(65536 / n). The count,
-the mask and the offsets change together, at edge 0 of an update. A change
-of the installed mask, of the faulted phases or of the period is presented at
-the first edge 0 that comes at least N + 3 clocks after it, once the offsets
-are computed. Phases outside the mask have offset 0. With no phase active the
-count is 0 and the applied registers take bank 0.
+The phase manager chooses the phases that switch, places them in the slots
+of the interleave and selects the coefficient bank. A set is an active mask
+together with a slot for each phase in it. The count is the number of active
+phases, and bank b serves b + 1 phases. With no phase active the count is 0
+and the applied registers take bank 0.
 
-With phase management enabled (``PHASE_CFG.MANAGE``), the manager filters the
-total current with a first-order filter of shift ``PH_FILTER``, compares it
-with the add level of the present count and the drop level, and moves one
-phase at a time after ``PH_TIMING.DWELL`` updates at the present count. It
-holds these moves while a transient override is active. It announces a change
-one update ahead, and the new count, mask and offsets take effect together on
-the update after the announce, which is also when the new bank is applied.
-Rotation (``PHASE_CFG.ROTATE``) swaps one active phase for an idle one every
-``PH_TIMING.ROTATE`` updates, with the count unchanged. A transient apply
-event, or the start of an upward DVID ramp with a slew above ``DVID_FAST``,
-brings in every healthy phase at once without dwell. A faulted phase is
-removed at once and replaced in its slot by an idle healthy phase, so the
-count and the bank stay the same. Only when no idle healthy phase is left
-does the count drop, with the bank following through the normal announce, and
-when no healthy phase is left the rail shuts down (``FAULT.NO_PHASE``).
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``phmgr_mask``
+     - the active mask of the presented set
+   * - ``phmgr_count``
+     - the number of phases in ``phmgr_mask``, also ``STATUS.COUNT``
+   * - ``phmgr_offset``
+     - the offset of each phase in coarse steps, 0 outside the mask
+   * - ``phmgr_bank``
+     - the count of the set that the next edge 0 applies (bank select)
+   * - ``phmgr_no_phase``
+     - high while no phase is installed and healthy
+   * - ``phmgr_tmr_err``
+     - high in the clock after a copy of a triplicated register differed
+
+The healthy mask H is ``PHASE_CFG.INSTALLED`` less the phases whose
+``PHASE_FAULT`` bit is set, and the idle mask I is H less the active mask M.
+``phmgr_no_phase`` is registered every clock from H = 0.
+
+Slots and offsets
+-----------------
+
+Slot s, from 0 to count - 1, has the offset (s x P x R[count]) >> 16 coarse
+steps, with P the ``PWM_PERIOD`` field as applied and R[n] = ceil(65536 / n).
+A set that the manager builds anew puts its phases in slots in index order,
+so the k-th active phase counted from index 0 takes slot k. Two changes work
+in place instead and keep the count: the replacement of a faulted phase and
+rotation. In both, one phase leaves the mask, one idle phase enters it, and
+the entering phase takes the slot and the offset of the leaving one. After
+them the slots no longer follow index order.
+
+The offsets are computed in the background from the staged set (or, with
+none, from the presented set) and P. The result is ready at an edge 0 when
+that input was the same at this edge and at each of the three edges before
+it, which is always the case for updates 16 clocks apart.
+
+Staging and presenting
+----------------------
+
+Every change of the outputs happens at edge 0. A change of the count always
+goes through an announce. At the edge 0 of the announce the manager stages
+the new set and sets ``phmgr_bank`` to its count. At the next edge 0 the
+staged set is presented: mask, count and offsets change together, and evr_regs
+loads the applied bank registers from the bank that ``phmgr_bank`` selected
+before that edge. The new bank and the new count therefore reach the loop at
+the same edge, and the frame in between is used to recompute the integrators.
+``phmgr_bank`` equals ``phmgr_count`` except from an announce to its present.
+If the offsets of a staged set are not ready at the next edge 0, the present
+waits for the first edge 0 at which they are.
+
+A removal by shedding or rotation reaches each channel at its next period
+start in evr_dpwm, so a pulse in progress ends normally. A faulted phase is
+tri-stated by evr_dpwm directly from the protection unit, before the manager
+removes it.
+
+Decision at edge 0
+------------------
+
+At each edge 0 the manager takes the first of the following rules that
+applies. Inputs are taken as sampled at that edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+     - Action
+   * - present
+     - a set is staged
+     - if its offsets are ready, present it, else wait; nothing else happens
+       at this edge
+   * - fixed
+     - ``PHASE_CFG.MANAGE`` clear, or the run state is not REGULATE
+     - the target is H in index order; stage it if it differs from the
+       presented set in mask or in a slot
+   * - replace
+     - a phase of M is not in H, and I is not empty
+     - in place: the lowest-index such phase leaves and the lowest-index
+       phase of I enters
+   * - fault drop
+     - a phase of M is not in H, and I is empty
+     - stage the phases of M that are in H, in index order
+   * - all-in
+     - an all-in request is pending
+     - stage H in index order if it differs from M; the request is cleared
+   * - add
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the add flag set or the
+       count 0, and the count below the number of phases in H
+     - stage M plus the lowest-index phase of I, in index order
+   * - drop
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the drop flag set and
+       the count above 1
+     - stage M less the phase in the highest slot (count - 1), in index
+       order
+   * - rotate
+     - ``tre_active`` low and a rotation due
+     - in place, if the count is 1 or more and I is not empty: the leaving
+       phase is the first phase of M after the rotation pointer in cyclic
+       index order, and the entering phase is the first phase of I after the
+       leaving one; the pointer takes the index of the leaving phase. The
+       rotation timer restarts whether or not a swap took place
+
+Moves by current therefore stop at one phase and at the number of healthy
+phases, move one phase per announce, and hold while a transient override is
+active. An all-in request outranks a move by current. A rotation never
+lands on an edge that presents or stages a set, and a rotation that is due
+then is made at the next edge 0 where no higher rule applies.
+
+Timers and flags
+----------------
+
+All of these are triplicated and reset to 0, except the rotation pointer,
+which resets to N - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Rule
+   * - dwell count D
+     - 16
+     - at each edge 0: 0 if a set is presented at that edge or the run
+       state is not REGULATE, else D + 1, saturating at 65535
+   * - rotation timer T
+     - 16
+     - at each edge 0: 0 if ``MANAGE`` or ``ROTATE`` is clear or the run
+       state is not REGULATE, 0 when the rotate rule applies, else T + 1,
+       saturating. A rotation is due when T + 1 >= ``PH_TIMING.ROTATE``
+   * - rotation pointer
+     - log2 N
+     - index of the phase that last left by rotation
+   * - filter difference X
+     - 29
+     - at each edge that follows an edge 0: (Itot << 15) - S, with Itot as
+       loaded at that edge 0
+   * - filter state S
+     - 28
+     - at each edge that follows by two an edge 0: S + (X >>> ``PH_FILTER``)
+   * - add and drop flags
+     - 1, 1
+     - every clock: Y > ADD[n] and Y < DROP[n] of ``PH_THRESH[n]``, with
+       n the presented count and Y = S >>> 15; both 0 for n = 0
+   * - all-in request
+     - 1
+     - set by a ``tre_apply`` pulse or a DVID start; cleared at an edge 0
+       where the all-in rule applies, and at every edge 0 where ``MANAGE``
+       is clear or the run state is not REGULATE
+   * - DVID flag U
+     - 1
+     - at each edge 0: the up condition as sampled there
+
+S holds the filtered total current in two's complement with 15 fraction
+bits, and the shifts are arithmetic, rounding toward minus infinity. The add
+and drop levels are 13-bit two's complement total current codes like Itot.
+A shift of 0 follows Itot exactly.
+
+The up condition is run state REGULATE, ``ref_value`` below ``VID`` << 16
+and ``DVID_SLEW`` above ``DVID_FAST``, all as applied. A DVID start is an
+edge 0 at which the up condition holds and U is 0, so an upward ramp that is
+fast enough requests all phases once, at the first edge 0 after the new
+``VID`` is applied. A ``tre_apply`` pulse sampled at an edge 0 and a DVID
+start at an edge 0 are both served at that edge if the all-in rule applies
+there.
+
+Transient events and DVID
+-------------------------
+
+After an all-in request the full set is announced at the first edge 0 where
+the all-in rule applies and is presented at the next edge 0. For a DVID
+ramp the full bank lands there too. For a transient event, evr_regs keeps
+the applied bank registers while ``tre_active`` is high, so the full-count
+bank lands at the hand-back update, while the mask and offsets follow the
+normal present. The all-on of the transient engine fires every healthy phase
+in the meantime. Phases are shed again by current after the dwell.
+
+Run state and MANAGE
+--------------------
+
+Outside REGULATE, and with ``MANAGE`` clear, every installed healthy phase
+switches in index order, so soft start, soft stop and a restart after hiccup
+run with the fixed set. A change of ``MANAGE`` takes effect at the next
+edge 0. Clearing it stages the fixed set if it differs from the presented
+one, and setting it starts from the presented set, with moves after the
+dwell. With ``MANAGE`` clear a phase OCP also latches ``FAULT.PHASE_OCP``.
+After reset the presented set is empty, the first edge 0 stages the fixed
+set and the second one presents it.
 
 Protection and sequencing
 =========================
