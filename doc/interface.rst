@@ -760,6 +760,10 @@ The offsets are computed in the background from the staged set (or, with
 none, from the presented set) and P. The result is ready at an edge 0 when
 that input was the same at this edge and at each of the three edges before
 it, which is always the case for updates 16 clocks apart.
+At an edge 0 with no set staged, a ready result replaces the presented
+offsets, so a change of P reaches them at the first edge 0 that comes four
+or more clocks after it. An in-place change works on the offsets as replaced
+at that edge.
 
 Staging and presenting
 ----------------------
@@ -820,7 +824,7 @@ applies. Inputs are taken as sampled at that edge.
      - stage M less the phase in the highest slot (count - 1), in index
        order
    * - rotate
-     - ``tre_active`` low and a rotation due
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low and a rotation due
      - in place, if the count is 1 or more and I is not empty: the leaving
        phase is the first phase of M after the rotation pointer in cyclic
        index order, and the entering phase is the first phase of I after the

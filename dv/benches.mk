@@ -92,7 +92,7 @@ prot_2ph_RANDOM_INIT := 1
 
 BENCHES += phmgr
 phmgr_TOP := evr_phmgr
-phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr.v
+phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr_filter.v rtl/evr_phmgr_offset.v rtl/evr_phmgr.v
 phmgr_TEST := dv/unit/phmgr/test_phmgr.py
 phmgr_PARAMS := PHASES=8
 phmgr_SEED := 23

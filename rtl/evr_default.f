@@ -12,6 +12,8 @@ rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid.v
 rtl/evr_bal.v
+rtl/evr_phmgr_filter.v
+rtl/evr_phmgr_offset.v
 rtl/evr_phmgr.v
 rtl/evr_prot.v
 rtl/evr_dpwm_ch.v

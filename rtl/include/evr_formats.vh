@@ -63,3 +63,11 @@ localparam integer EVR_SINTEG_W = 20;
 // phase angles, 1/N in 16 fraction bits
 localparam integer EVR_INVN_W = 17;
 localparam integer EVR_INVN_FRAC = 16;
+
+// phase manager
+localparam integer EVR_PH_COUNT_W = 4;
+localparam integer EVR_PH_LEVELS = 8;
+localparam integer EVR_PH_TIMER_W = 16;
+localparam integer EVR_PH_FILTER_W = 4;
+localparam integer EVR_PH_FILT_FRAC = 15;
+localparam integer EVR_PH_FILT_W = EVR_ITOT_W + EVR_PH_FILT_FRAC;
