@@ -205,9 +205,37 @@ module evr_top #(
   wire prot_tmr_err;
 
   wire [N-1:0] phmgr_mask;
-  wire [3:0] phmgr_count;
+  wire [EVR_PH_COUNT_W-1:0] phmgr_count;
+  wire [EVR_PH_COUNT_W-1:0] phmgr_bank;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
+  wire phmgr_no_phase;
   wire phmgr_tmr_err;
+
+  // phase-management fields, held at their reset values until evr_regs applies them
+  wire cfg_manage = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_MANAGE_LSB];
+  wire cfg_rotate = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_ROTATE_LSB];
+  wire [EVR_PH_TIMER_W-1:0] cfg_dwell = EVR_PH_TIMING_RESET[EVR_PH_TIMING_DWELL_LSB+:EVR_PH_TIMER_W];
+  wire [EVR_PH_TIMER_W-1:0] cfg_rotate_time =
+      EVR_PH_TIMING_RESET[EVR_PH_TIMING_ROTATE_LSB+:EVR_PH_TIMER_W];
+  wire [EVR_PH_FILTER_W-1:0] cfg_ph_filter = EVR_PH_FILTER_RESET[EVR_PH_FILTER_W-1:0];
+  wire [EVR_SLEW_W-1:0] cfg_dvid_fast = EVR_DVID_FAST_RESET[EVR_SLEW_W-1:0];
+  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_add;
+  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_drop;
+
+  // transient engine nets, low until evr_tre drives them
+  wire tre_apply = 1'b0;
+  wire tre_active = 1'b0;
+
+  genvar level;
+  generate
+    for (level = 0; level < EVR_PH_LEVELS; level = level + 1) begin : g_ph_level
+      localparam integer ADD_RESET = EVR_PH_THRESH_ADD_STEP * (level + 1);
+      localparam integer DROP_RESET = (level == 0) ? 0 :
+          EVR_PH_THRESH_ADD_STEP * level - EVR_PH_THRESH_HYST;
+      assign cfg_ph_add[level*EVR_ITOT_W+:EVR_ITOT_W] = ADD_RESET[EVR_ITOT_W-1:0];
+      assign cfg_ph_drop[level*EVR_ITOT_W+:EVR_ITOT_W] = DROP_RESET[EVR_ITOT_W-1:0];
+    end
+  endgenerate
 
   // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
@@ -233,7 +261,7 @@ module evr_top #(
       .pready(pready),
       .pslverr(pslverr),
       .adc_upd_i(adc_upd),
-      .bank_count_i(phmgr_count),
+      .bank_count_i(phmgr_bank),
       .prot_run_i(prot_run),
       .prot_pgood_i(prot_pgood),
       .prot_enable_i(prot_enable),
@@ -443,12 +471,29 @@ module evr_top #(
       .clk(clk),
       .rst_n(rst_core_n),
       .upd_i(adc_upd),
+      .regulate_i(prot_regulate),
+      .itot_i(adc_itot),
       .cfg_installed_i(cfg_installed),
+      .cfg_manage_i(cfg_manage),
+      .cfg_rotate_i(cfg_rotate),
+      .cfg_dwell_i(cfg_dwell),
+      .cfg_rotate_time_i(cfg_rotate_time),
+      .cfg_ph_filter_i(cfg_ph_filter),
+      .cfg_ph_add_i(cfg_ph_add),
+      .cfg_ph_drop_i(cfg_ph_drop),
+      .cfg_dvid_fast_i(cfg_dvid_fast),
+      .cfg_dvid_slew_i(cfg_dvid_slew),
+      .cfg_vid_i(cfg_vid),
+      .ref_value_i(ref_value),
       .cfg_period_i(cfg_period),
       .phase_fault_i(prot_phase_fault),
-      .phmgr_mask_o(phmgr_mask),
+      .tre_apply_i(tre_apply),
+      .tre_active_i(tre_active),
+      .phmgr_bank_o(phmgr_bank),
       .phmgr_count_o(phmgr_count),
+      .phmgr_mask_o(phmgr_mask),
       .phmgr_offset_o(phmgr_offset),
+      .phmgr_no_phase_o(phmgr_no_phase),
       .phmgr_tmr_err_o(phmgr_tmr_err)
   );
 

@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
+
+// the protection unit takes no-phase as a fault once FAULT.NO_PHASE is built there
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'phmgr_no_phase'*"
