@@ -43,8 +43,9 @@ are also in the known-issues list of the README.
      - A transient apply event or a fast upward DVID brings in every healthy
        phase at once. All-on outranks shed. The full-count bank lands at
        hand-back, or on the next update for DVID.
-     - not yet written (phase management and the transient engine are not
-       built)
+     - ``phmgr::test_allin_transient``, ``phmgr::test_allin_dvid`` for the
+       phase manager; the load step and the DVID run from one phase at the top
+       are not yet written
    * - DR-04
      - A commit of a new Kp with an unchanged bank select leaves the main on
        the old Kp while the shadows take the new one, and the loop locks with
@@ -91,8 +92,10 @@ are also in the known-issues list of the README.
      - A faulted phase is replaced in its slot by an idle healthy phase with
        the count unchanged. The count drops only when none is idle, through
        the normal announce. The rail shuts down when none is healthy.
-     - not yet written (phase replacement is not built; at fixed phases a
-       phase fault latches the rail)
+     - ``phmgr::test_fault_replacement``,
+       ``phmgr::test_fault_replacement_in_slot``, ``phmgr::test_fault_no_idle``
+       and ``a_count_follows_bank`` of ``evr_phmgr_chk``; the OCP runs at the
+       top are not yet written
    * - DR-09
      - In lock a shadow upset makes the pair too wide, so the checker passes
        the distrusted main. The lock flags are single copies and leaving lock

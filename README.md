@@ -43,7 +43,7 @@ single 333 MHz clock on ASAP7.
 | `evr_bal` | per-phase current-sharing trim of up to 6%; cycle-by-cycle positive and negative limits; diode emulation |
 | `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; glitch-free period, offset and mask changes; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO with hysteresis, ADC fault; latches and clear rules; power good; all state triplicated |
-| `evr_phmgr` | fixed phases from the installed mask, faulted phases removed, slot offsets from the 1/N table; state triplicated |
+| `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; fixed phases with management off; state triplicated |
 | `evr_top` | both build options, reset synchronizers, enable-pin synchronizer |
 
 ## Measured results
@@ -97,7 +97,8 @@ weakness found, with its reason.
 - Not built: `evr_rpr` (reduced-precision shadow, bound check, vote, rollback and lock). It is the next step after phase management; the minimal build is therefore the same logic as the default build for now.
 - Not built: `evr_tre` (transient engine with all-on, all-off and the integrator preset at hand-back).
 - Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
-- Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
+- `top_random::test_phase_offsets` fails: the top-level model presents a change of the installed phases at the old timing (N + 3 clocks after it) instead of staging it at the next edge 0 and presenting it with its bank one update later. The model's phase manager has not yet been brought to the specification.
+- Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
