@@ -759,8 +759,8 @@ them the slots no longer follow index order.
 The offsets are computed in the background from the staged set (or, with
 none, from the presented set) and P. The result is ready at an edge 0 when
 that input was the same at this edge and at each of the three edges before
-it, which is always the case for updates 16 clocks apart.
-At an edge 0 with no set staged, a ready result replaces the presented
+it, which is always the case for updates 16 clocks apart. Before the first
+edge after reset the input counts as all zero. At an edge 0 with no set staged, a ready result replaces the presented
 offsets, so a change of P reaches them at the first edge 0 that comes four
 or more clocks after it. An in-place change works on the offsets as replaced
 at that edge.
@@ -775,7 +775,9 @@ staged set is presented: mask, count and offsets change together, and evr_regs
 loads the applied bank registers from the bank that ``phmgr_bank`` selected
 before that edge. The new bank and the new count therefore reach the loop at
 the same edge, and the frame in between is used to recompute the integrators.
-``phmgr_bank`` equals ``phmgr_count`` except from an announce to its present.
+A new set that keeps the count is staged and presented the same way, with
+``phmgr_bank`` unchanged. ``phmgr_bank`` equals ``phmgr_count`` except from an
+announce to its present.
 If the offsets of a staged set are not ready at the next edge 0, the present
 waits for the first edge 0 at which they are.
 
@@ -889,8 +891,8 @@ A shift of 0 follows Itot exactly.
 The up condition is run state REGULATE, ``ref_value`` below ``VID`` << 16
 and ``DVID_SLEW`` above ``DVID_FAST``, all as applied. A DVID start is an
 edge 0 at which the up condition holds and U is 0, so an upward ramp that is
-fast enough requests all phases once, at the first edge 0 after the new
-``VID`` is applied. A ``tre_apply`` pulse sampled at an edge 0 and a DVID
+fast enough requests all phases once, at the edge 0 that follows the one
+at which the new ``VID`` is applied. A ``tre_apply`` pulse sampled at an edge 0 and a DVID
 start at an edge 0 are both served at that edge if the all-in rule applies
 there.
 
