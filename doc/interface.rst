@@ -758,10 +758,10 @@ them the slots no longer follow index order.
 
 The offsets are computed in the background from the staged set (or, with
 none, from the presented set) and P. The result is ready at an edge 0 when
-that input was the same at this edge and at each of the three edges before
-it, which is always the case for updates 16 clocks apart. Before the first
+that input was the same at this edge and at each of the two edges before it,
+which is always the case for updates 16 clocks apart. Before the first
 edge after reset the input counts as all zero. At an edge 0 with no set staged, a ready result replaces the presented
-offsets, so a change of P reaches them at the first edge 0 that comes four
+offsets, so a change of P reaches them at the first edge 0 that comes three
 or more clocks after it. An in-place change works on the offsets as replaced
 at that edge.
 

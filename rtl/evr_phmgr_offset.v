@@ -21,12 +21,8 @@ module evr_phmgr_offset #(
   localparam integer STEP_W = EVR_COARSE_W + EVR_INVN_W;
   localparam integer MULT_W = STEP_W + IDX_W;
   localparam integer SOURCE_W = N + SLOT_W + EVR_PH_COUNT_W + EVR_COARSE_W;
-  localparam integer SHAPE_W = N + SLOT_W;
   localparam integer TABLE_W = N * OFS_W;
-  localparam integer SETTLE_W = 2;
-  localparam [SETTLE_W-1:0] SETTLE_FULL = 2'd3;
-  localparam [SETTLE_W-1:0] SETTLE_READY = 2'd2;
-  localparam integer TMR_NUM = 6;
+  localparam integer TMR_NUM = 4;
 
   input wire clk;
   input wire rst_n;
@@ -66,10 +62,8 @@ module evr_phmgr_offset #(
       {{EVR_COARSE_W{1'b0}}, inverse(count_i)};
   wire changed = source != source_q;
 
-  // stage 2: offset of every slot
-  wire [SHAPE_W-1:0] shape_q;
-  wire [TABLE_W-1:0] table_q;
-  wire [TABLE_W-1:0] table_d;
+  // stage 2: offset of every slot, then each phase takes the offset of its slot
+  wire [TABLE_W-1:0] slot_offset;
 
   genvar s;
   generate
@@ -79,13 +73,12 @@ module evr_phmgr_offset #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [MULT_W-1:0] product = {{IDX_W{1'b0}}, step_q} * {{STEP_W{1'b0}}, SLOT};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign table_d[s*OFS_W+:OFS_W] = product[EVR_INVN_FRAC+:OFS_W];
+      assign slot_offset[s*OFS_W+:OFS_W] = product[EVR_INVN_FRAC+:OFS_W];
     end
   endgenerate
 
-  // stage 3: each phase takes the offset of its slot
-  wire [N-1:0] shape_mask = shape_q[SLOT_W+:N];
-  wire [SLOT_W-1:0] shape_slot = shape_q[SLOT_W-1:0];
+  wire [N-1:0] source_mask = source_q[SOURCE_W-1-:N];
+  wire [SLOT_W-1:0] source_slot = source_q[SOURCE_W-N-1-:SLOT_W];
   wire [TABLE_W-1:0] offset_q;
   reg [TABLE_W-1:0] offset_d;
   integer k;
@@ -95,17 +88,16 @@ module evr_phmgr_offset #(
     offset_d = {TABLE_W{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       for (j = 0; j < N; j = j + 1) begin
-        if (shape_mask[k] && (shape_slot[k*IDX_W+:IDX_W] == j[IDX_W-1:0])) begin
-          offset_d[k*OFS_W+:OFS_W] = table_q[j*OFS_W+:OFS_W];
+        if (source_mask[k] && (source_slot[k*IDX_W+:IDX_W] == j[IDX_W-1:0])) begin
+          offset_d[k*OFS_W+:OFS_W] = slot_offset[j*OFS_W+:OFS_W];
         end
       end
     end
   end
 
-  // input unchanged over the last four edges
-  wire [SETTLE_W-1:0] settle_q;
-  wire [SETTLE_W-1:0] settle_d = changed ? {SETTLE_W{1'b0}} :
-      (settle_q == SETTLE_FULL) ? SETTLE_FULL : settle_q + 1'b1;
+  // input unchanged over the last three edges
+  wire settled_q;
+  wire settled_d = !changed;
 
   evr_tmr_reg #(
       .WIDTH(SOURCE_W),
@@ -132,30 +124,6 @@ module evr_phmgr_offset #(
   );
 
   evr_tmr_reg #(
-      .WIDTH(SHAPE_W),
-      .RESET_VALUE({SHAPE_W{1'b0}})
-  ) u_shape (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en_i(1'b1),
-      .d_i(source_q[SOURCE_W-1-:SHAPE_W]),
-      .q_o(shape_q),
-      .mismatch_o(mismatch[2])
-  );
-
-  evr_tmr_reg #(
-      .WIDTH(TABLE_W),
-      .RESET_VALUE({TABLE_W{1'b0}})
-  ) u_table (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en_i(1'b1),
-      .d_i(table_d),
-      .q_o(table_q),
-      .mismatch_o(mismatch[3])
-  );
-
-  evr_tmr_reg #(
       .WIDTH(TABLE_W),
       .RESET_VALUE({TABLE_W{1'b0}})
   ) u_offset (
@@ -164,23 +132,23 @@ module evr_phmgr_offset #(
       .en_i(1'b1),
       .d_i(offset_d),
       .q_o(offset_q),
-      .mismatch_o(mismatch[4])
+      .mismatch_o(mismatch[2])
   );
 
   evr_tmr_reg #(
-      .WIDTH(SETTLE_W),
-      .RESET_VALUE({SETTLE_W{1'b0}})
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
   ) u_settle (
       .clk(clk),
       .rst_n(rst_n),
       .en_i(1'b1),
-      .d_i(settle_d),
-      .q_o(settle_q),
-      .mismatch_o(mismatch[5])
+      .d_i(settled_d),
+      .q_o(settled_q),
+      .mismatch_o(mismatch[3])
   );
 
   assign offset_o = offset_q;
-  assign ready_o = !changed && (settle_q >= SETTLE_READY);
+  assign ready_o = !changed && settled_q;
   assign tmr_err_o = |mismatch;
 
 endmodule

@@ -109,10 +109,10 @@ class PhmgrModel:
         n = self.phases
         upd = x["upd"]
 
-        # offset computation: ready when its input was the same at the last four edges
+        # offset computation: ready when its input was the same at the last three edges
         source = self._source(x["period"])
-        self.history = (self.history + [source])[-4:]
-        ready = len(self.history) == 4 and all(h == source for h in self.history)
+        self.history = (self.history + [source])[-3:]
+        ready = len(self.history) == 3 and all(h == source for h in self.history)
         computed = slot_offsets(source[0], list(source[1]), source[2], source[3], n)
 
         # filter and flags from the state before this edge

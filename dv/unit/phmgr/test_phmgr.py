@@ -27,8 +27,6 @@ TMR_INSTANCES = (
     "u_filter.u_flag",
     "u_offset.u_source",
     "u_offset.u_step",
-    "u_offset.u_shape",
-    "u_offset.u_table",
     "u_offset.u_offset",
     "u_offset.u_settle",
 )
