@@ -338,7 +338,7 @@ module evr_phmgr #(
       (timer_q == TIMER_MAX) ? TIMER_MAX : timer_next[TIMER_W-1:0];
   wire [IDX_W-1:0] pointer_d = (do_rotate && do_swap) ? index_of(leave) : pointer_q;
 
-  // flags, every clock; the request and the up flag move at edge 0
+  // request and up flag move at edge 0, the no-phase flag every clock
   wire request_d = upd_i ? (managed && request && !clear_request) : (request_q || tre_apply_i);
   wire dvid_up_d = upd_i ? dvid_up : dvid_up_q;
   wire no_phase_d = (healthy == {N{1'b0}});

@@ -54,7 +54,7 @@ module evr_phmgr_offset #(
 
   wire [TMR_NUM-1:0] mismatch;
 
-  // stage 1: source copy and P / count
+  // stage 1: source copy and P x R[count]
   wire [SOURCE_W-1:0] source = {mask_i, slot_i, count_i, period_i};
   wire [SOURCE_W-1:0] source_q;
   wire [STEP_W-1:0] step_q;

@@ -63,7 +63,7 @@ module evr_phmgr_chk #(
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (phmgr_count_o <= N) && (phmgr_bank_o <= N));
 
-  // announce one update ahead: the count moves only to the announced bank, one announce at a time
+  // the count moves only to the announced bank, one announce at a time
   a_count_follows_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$stable(phmgr_count_o) |-> (phmgr_count_o == $past(phmgr_bank_o)));
@@ -122,6 +122,8 @@ module evr_phmgr_chk #(
       a_ready_offset_in_period :
       assert property (@(posedge clk) disable iff (!rst_n)
           (ready && source_mask[k] && (cfg_period_i != 0)) |-> (next_offset < cfg_period_i));
+      // Faulted phases are replaced one per edge 0, and a staged set can wait a few edges for
+      // its offsets when updates come closer than three clocks, so the bound is N + 6.
       a_unhealthy_removed :
       assert property (@(posedge clk) disable iff (!rst_n) stale <= N + 6);
     end
