@@ -413,7 +413,8 @@ an update, so each one is applied on exactly one update.
        landing commit loaded; reference stepped
    * - 1
      - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s[n-1] and
-       alpha·D[n-1]; integrator room to its limits; rail and range flags
+       alpha·D[n-1]; shadow products; integrator room to its limits; rail
+       and range flags
    * - 2
      - integrator increment, derivative partial sums, output-clamp room;
        feed-forward factor; DAC code loaded
@@ -424,22 +425,33 @@ an update, so each one is applied on exactly one update.
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
-     - duty sum and duty clamp: main command loaded
+     - duty sum and duty clamp: main command loaded; shadow bounds loaded
    * - 7
-     - per-phase balance trim
+     - shadow vote: voted command loaded
    * - 8
-     - PWM registers loaded (edge 9 once the shadow vote is added)
+     - per-phase balance trim
+   * - 9
+     - PWM registers loaded
+
+The table is that of the default build. The minimal build has no vote, so
+its balance trim is at edge 7 and its PWM load at edge 8. The balance stage
+loads its trimmed command at the edge after the command strobe it receives,
+which is ``rpr_vld_s7`` in the default build and ``pid_vld_s6`` in the
+minimal build. The shadow's own stages are listed under "Reduced-precision
+shadow".
 
 The latency from the error valid strobe to the PWM register load is measured
 at the top as the number of clock edges from the edge that samples
 ``adc_err_valid_i`` high to the edge that loads the PWM registers, which is
 the edge before the internal strobe ``u_dpwm.dpwm_load_o`` is first seen high.
-The limit is ten clocks.
+The limit is ten clocks. The default build takes nine and the minimal build
+eight.
 
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
-after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``rpr_duty_s7`` and ``rpr_vld_s7`` (the voted command and its
+strobe after edge 7, default build), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
@@ -1464,42 +1476,498 @@ Concurrent requests
 Reduced-precision shadow
 ========================
 
-In the default build, evr_rpr runs two shadow compensators (lower and upper)
-with 10-bit coefficients and 20-bit integrators in interval arithmetic. The
-shadow coefficients are the main ones without their 8 lowest bits, rounded
-down for the lower channel and up for the upper, and the shadow integrator is
-the main integrator without its 16 lowest bits. The bounds are the lower
-channel's command minus ``RPR_GUARD.GUARD`` and the upper channel's command
-plus the guard. The voter acts at edge 6.
+In the default build, evr_rpr checks every main command against two shadow
+compensators, the lower and the upper channel. Each is a complete
+compensator with 10-bit coefficients, a 20-bit integrator, its own derivative
+filter, anti-windup, output clamp, feed-forward and duty clamp. The two
+channels compute in interval arithmetic, so that in a fault-free run the
+main command lies between the lower channel's command and the upper
+channel's command. A guard widens that interval into the bounds, and the
+voter passes the main command while it lies inside them. The method is
+reduced-precision redundancy, with the main compensator as the exact module
+and the two channels as the approximate modules.
+
+Shadow formats
+--------------
+
+All shadow quantities are integers. The state and the command are in duty
+LSB at the nominal Vin, like the main quantities without their 16 fraction
+bits.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Action
-   * - bounds inverted, or wider than ``RPR_GUARD.WIDTH``
-     - reject the pair, pass the main command, re-anchor both channels from
-       the main, ``WARN.REJECT``
-   * - rejection on more than ``RPR_CFG.REJECT`` consecutive updates
-     - ``FAULT.RPR``
-   * - main inside the bounds
-     - pass the main command
-   * - main outside valid bounds
-     - pass the midpoint, ``WARN.VIOLATION``
-   * - three consecutive violations
-     - main integrator loaded from the midpoint of the shadow integrators,
-       ``WARN.ROLLBACK``
-   * - violations again within ``RPR_CFG.RELOCK`` updates after two
-       rollbacks
-     - lock: command from the shadow midpoint with the derated set,
-       ``FAULT.RPR``, ``STATUS.LOCK``, regulation continues
-   * - main inside the bounds and within ``RPR_CFG.FINE`` of the midpoint
-     - re-anchor both channels from the main
+   * - Quantity
+     - Width
+     - Format
+   * - SKP, SKD (``cfg_skp_lo``, ``cfg_skp_up``, ``cfg_skd_lo``,
+       ``cfg_skd_up``)
+     - 10
+     - signed, 4 duty LSB per error LSB (Q12.6 without 8 low bits)
+   * - SKI, SKAW
+     - 10
+     - signed Q4.6
+   * - SALPHA
+     - 10
+     - signed Q1.9
+   * - integrator I_x
+     - 20
+     - signed, held between IMIN and IMAX
+   * - derivative state D_x
+     - 19
+     - signed, held between -2^17 and 2^17
+   * - saturation error s_x
+     - 18
+     - signed
+   * - sum u_x
+     - 21
+     - signed
+   * - command duty_x
+     - 16
+     - duty word
+   * - bounds L, U
+     - 18
+     - signed duty word
 
-In lock a rejected pair holds the last command and re-anchors the channel
-farther from it from the other channel, and rejection that persists in lock
-latches ``FAULT.RPR_STOP``. Lock ends only with a commit, which loads the main
-integrator from the shadow midpoint. The voter state is triplicated.
+The shadow coefficients are derived at commit by evr_regs, as given under
+"Coefficient banks", and reach evr_rpr as applied registers at the same edge
+0 as the main coefficients of the same set. The lower word of a coefficient K
+is floor(K / 256) and the upper word is ceil(K / 256), held at 511. The
+limits IMIN, IMAX, UMIN, UMAX, DMIN and DMAX are integers in duty LSB or duty
+words, which is the precision of the shadow, so both channels use the main
+applied limits as they are.
+
+Channel arithmetic
+------------------
+
+The subscript x names the channel (lo or up). Every shift is arithmetic.
+Each product takes the coefficient word by the sign of its own operand, and
+each rounding goes toward minus infinity in the lower channel and toward plus
+infinity in the upper channel:
+
+.. code-block:: text
+
+   pick_lo(C, v) = C_lo if v >= 0, else C_up
+   pick_up(C, v) = C_up if v >= 0, else C_lo
+   rnd_lo(a, k)  = a >>> k
+   rnd_up(a, k)  = -((-a) >>> k)
+
+On update n, with e = e[n], ep the previous error of the channel, s_x the
+saturation error held by the channel and B_x the integrator base (see
+"Integrator events"):
+
+.. code-block:: text
+
+   de      = e - ep
+   P_x     = 4 * pick_x(SKP, e) * e
+   D_x[n]  = clamp(rnd_x(pick_x(SALPHA, D_x[n-1]) * D_x[n-1], 9)
+                   + 4 * pick_x(SKD, de) * de,  -2^17, 2^17)
+   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, 6)
+                   + rnd_x(pick_x(SKAW, s_x) * s_x, 6),  IMIN, IMAX)
+   u_x     = P_x + I_x[n] + D_x[n]
+   uc_x    = clamp(u_x, UMIN, UMAX)
+   duty_x  = clamp(rnd_x(uc_x * f, 14), DMIN, DMAX)
+
+   s_lo    = sat18(uc_up - u_up)         held for update n+1
+   s_up    = sat18(uc_lo - u_lo)
+
+clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
+as in the main. Each product is formed exactly and rounded once. The
+saturation error of a channel is taken from the other channel's sum, because
+it subtracts that sum. f is the main's feed-forward factor. evr_rpr forms it
+again from the Vin code and the ``FF`` settings by the rule under
+"Feed-forward", at the same edges as the main, so an upset in the main's
+factor shows as a violation.
+
+ep is set to e at edge 1 of every update. While the run state is not
+SOFT_START, REGULATE or SOFT_STOP at edge 0, the update sets
+I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
+errors it produces are 0. u_x, uc_x and duty_x are still formed from these
+values, as in the main.
+
+Integrator events
+-----------------
+
+Each channel mirrors every integrator event of the main in its own
+arithmetic. The event is decided at edge 0 of update n+1 from the inputs
+sampled there, and the first that applies wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition at edge 0
+     - Update n+1 in both channels
+   * - ``run_i`` low
+     - start value as above, no accumulate
+   * - ``tre_active_i`` high
+     - hold: I_x and D_x keep their values, any other event of this edge
+       is dropped
+   * - ``rpr_rollback_o`` high
+     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels
+   * - ``tre_handback_i`` high
+     - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
+       upper one held at 2^19 - 1
+   * - ``regs_recompute_i`` was high at edge 3 of update n
+     - B_x = R_x, and s_x is taken as 0 in this accumulate
+   * - none
+     - B_x = I_x[n-1]
+
+On a recompute the channels form, in the frame of update n, the integrator
+that keeps the command continuous under the next applied registers. Each
+subtracted term is taken from the other channel:
+
+.. code-block:: text
+
+   P'_x = 4 * pick_x(SKP', e[n]) * e[n]
+   R_lo = clamp(uc_lo[n] - P'_up - D_up[n], IMIN', IMAX')
+   R_up = clamp(uc_up[n] - P'_lo - D_lo[n], IMIN', IMAX')
+
+SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
+IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
+The main does the same with R = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n],
+IMIN' << 16, IMAX' << 16).
+
+Re-anchor
+---------
+
+A re-anchor loads both channels from the main state of the same update, each
+with its own rounding. The values are sampled at edge 6 and loaded at edge 8:
+
+.. code-block:: text
+
+   I_lo = clamp(pid_integ >>> 16, IMIN, IMAX)
+   I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
+   D_lo = pid_dstate >>> 16
+   D_up = -((-pid_dstate) >>> 16)
+   s_lo = s_up = pid_saterr
+   ep   = e[n]
+
+In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x
+and ep are copied as they stand at edge 8.
+
+Bounds and vote
+---------------
+
+At edge 6 the bounds, the midpoint of the two channel commands and the two
+rejection flags are registered:
+
+.. code-block:: text
+
+   L        = duty_lo - GUARD
+   U        = duty_up + GUARD
+   mid      = (duty_lo + duty_up) >> 1
+   inverted = L > U
+   wide     = U - L > WIDTH
+
+At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
+voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
+wide. m is inside when L <= m <= U, and close when in addition
+abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the
+fields of ``RPR_GUARD`` and ``RPR_CFG``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, first that applies
+     - Command
+     - Also
+   * - rejected
+     - m
+     - ``WARN.REJECT``, re-anchor both channels
+   * - inside
+     - m
+     - re-anchor both channels if close
+   * - outside, with the rollback count at 2 and the relock window open
+     - mid
+     - ``WARN.VIOLATION``, enter lock
+   * - outside
+     - mid
+     - ``WARN.VIOLATION``, the third consecutive one requests a rollback
+       with ``WARN.ROLLBACK``
+
+The voter keeps four counts, all in triplicated registers together with the
+lock flag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Width
+     - Rule at each vote
+   * - violation run
+     - 2
+     - +1 on a violation, 0 on any other vote. It returns to 0 when it
+       reaches 3, at the rollback
+   * - rejection run
+     - 9
+     - +1 on a rejection, saturating at 511, 0 on any other vote
+   * - rollback count
+     - 2
+     - +1 on a rollback, saturating at 2. 0 on any other vote that leaves
+       the relock window at 0
+   * - relock window
+     - 12
+     - RELOCK on a rollback, otherwise 1 less while above 0
+
+The relock window is open while it is above 0 before the vote, so a
+violation enters lock only in the RELOCK votes after the second rollback. A RELOCK of 0 never lets the
+rollback count reach 2, so it turns lock off. When the rejection run reaches
+REJECT + 1, ``FAULT.RPR`` is raised (``rpr_lock_evt``), or ``FAULT.RPR_STOP``
+(``rpr_stop``) in lock.
+
+A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
+so it is high in the clock in which ``adc_upd`` starts the next update.
+``rpr_rollback_integ`` is ((I_lo + I_up) >>> 1) << 16, with the channel
+integrators as they stand at edge 6, and it holds until the next request.
+The main uses it as the base of its next accumulate, and both channels do the
+same, so the next update of the main is again inside the bounds.
+
+Lock
+----
+
+The vote that enters lock passes mid, sets ``rpr_lock`` at edge 7 and raises
+``FAULT.RPR``. It clears the violation run, the rollback count and the relock
+window. evr_regs then applies the derated set 8 through the normal announce:
+the recompute frame is the next update, and set 8 reaches the main and both
+channels one update later.
+
+In lock the main is not trusted, so it is not compared and no channel is
+re-anchored from it. Each vote passes mid, except that a rejected pair holds
+the previous ``rpr_duty_s7`` (the command C), raises ``WARN.REJECT`` and
+re-anchors the channel farther from C from the other channel. The upper
+channel is farther when abs(duty_up - C) > abs(duty_lo - C), and the lower
+channel otherwise.
+
+Lock ends when a commit lands. The voter clears ``rpr_lock`` at edge 1 of the
+update at whose edge 0 the commit landed (``regs_commit`` high), so evr_regs
+applies the count's bank at the next edge 0, and it clears all four counts at
+the same edge. The vote of that update is made as outside lock, and it also
+requests a rollback without ``WARN.ROLLBACK``, so the main integrator restarts
+from the shadow midpoint.
+
+With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
+pulse, requests no rollback, holds the four counts at 0 and the lock flag
+clear, and re-anchors both channels on every update.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Work in evr_rpr
+   * - 0
+     - run, hold, rollback, hand-back and recompute decided; base B_x
+       loaded; Vin code and reciprocal for f
+   * - 1
+     - products of both channels; integrator room to its limits; ep
+   * - 2
+     - I_x and D_x written, with the clamp compares beside the adds; room
+       from P_x to the output limits; f
+   * - 3
+     - u_x and its room to the output limits; P'_x
+   * - 4
+     - uc_x and s_x written; duty product pieces
+   * - 5
+     - duty_x with its clamp compares beside the sum; R_x
+   * - 6
+     - L, U, mid, inverted, wide; main state sampled for a re-anchor
+   * - 7
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock
+   * - 8
+     - re-anchor
+
+``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
+five event pulses are high in the same clock. ``rpr_lock`` and
+``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also at edge 1 on
+lock exit. ``rpr_duty_s7`` is 0 from reset until the first update reaches
+edge 7, and every count, flag and channel register resets to 0.
+
+Ports of evr_rpr
+----------------
+
+The unit is instantiated as ``u_rpr`` and its nets follow "Unit interfaces"
+in the architecture. Inputs marked with an edge are sampled there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``upd_i``
+     - in
+     - 1
+     - ``adc_upd``, high in the clock before edge 0
+   * - ``upd_s0_i``
+     - in
+     - 1
+     - ``adc_upd_s0``, high in the clock after edge 0
+   * - ``err_s0_i``
+     - in
+     - 9
+     - error code e[n], captured at edge 0
+   * - ``run_i``
+     - in
+     - 1
+     - ``prot_loop_run``, edge 0
+   * - ``vin_i``
+     - in
+     - 10
+     - ``adc_vin``, edge 0
+   * - ``pid_duty_s6_i``, ``pid_vld_s6_i``
+     - in
+     - 16, 1
+     - main command and its strobe, edge 7
+   * - ``pid_integ_i``, ``pid_dstate_i``, ``pid_saterr_i``
+     - in
+     - 36, 34, 18
+     - main state after the update, edge 6
+   * - ``cfg_skp_lo_i``, ``cfg_skp_up_i``, and the same for SKI, SKD,
+       SALPHA, SKAW
+     - in
+     - 10 each
+     - applied shadow coefficients
+   * - ``cfg_imax_i``, ``cfg_imin_i``, ``cfg_integ_start_i``
+     - in
+     - 18 each
+     - applied integrator limits and start value
+   * - ``cfg_umax_i``, ``cfg_umin_i``, ``cfg_dmax_i``, ``cfg_dmin_i``
+     - in
+     - 16 each
+     - applied output and duty limits
+   * - ``cfg_vin_nom_i``, ``cfg_ff_en_i``
+     - in
+     - 10, 1
+     - applied ``FF`` fields
+   * - ``cfg_rpr_guard_i``, ``cfg_rpr_width_i``
+     - in
+     - 16, 16
+     - applied ``RPR_GUARD`` fields
+   * - ``cfg_rpr_fine_i``, ``cfg_rpr_reject_i``, ``cfg_rpr_relock_i``,
+       ``cfg_rpr_en_i``
+     - in
+     - 8, 8, 12, 1
+     - applied ``RPR_CFG`` fields
+   * - ``regs_recompute_i``
+     - in
+     - 1
+     - recompute frame, edge 3
+   * - ``cfg_next_skp_lo_i``, ``cfg_next_skp_up_i``
+     - in
+     - 10, 10
+     - next SKP words, edge 3
+   * - ``cfg_next_imax_i``, ``cfg_next_imin_i``
+     - in
+     - 18, 18
+     - next integrator limits, edge 5
+   * - ``regs_commit_i``
+     - in
+     - 1
+     - high in the clock after the edge 0 at which a commit lands, edge 1
+   * - ``tre_active_i``, ``tre_handback_i``, ``tre_preset_i``
+     - in
+     - 1, 1, 36
+     - override in progress, hand-back and preset, edge 0
+   * - ``rpr_duty_s7_o``, ``rpr_vld_s7_o``
+     - out
+     - 16, 1
+     - voted command and its strobe
+   * - ``rpr_rollback_o``, ``rpr_rollback_integ_o``
+     - out
+     - 1, 36
+     - rollback request and the integrator it loads
+   * - ``rpr_lock_o``
+     - out
+     - 1
+     - lock, ``STATUS.LOCK``
+   * - ``rpr_violation_o``, ``rpr_reject_o``, ``rpr_rollback_evt_o``
+     - out
+     - 1 each
+     - pulses for ``WARN.VIOLATION``, ``WARN.REJECT``, ``WARN.ROLLBACK``
+       and their counters
+   * - ``rpr_lock_evt_o``
+     - out
+     - 1
+     - pulse for ``FAULT.RPR``: entry into lock, or persistent rejection
+       outside lock
+   * - ``rpr_stop_o``
+     - out
+     - 1
+     - pulse for ``FAULT.RPR_STOP``: persistent rejection in lock
+   * - ``rpr_tmr_err_o``
+     - out
+     - 1
+     - high in the clock after a clock in which the copies of the voter
+       state differ
+
+Why the bounds hold
+-------------------
+
+In a fault-free run, after a re-anchor or from reset, the main's exact
+state lies inside the channels' states: I_lo <= I / 2^16 <= I_up, likewise for
+D and the previous error, and s_lo <= s <= s_up. One update keeps this, term
+by term:
+
+* For an exact operand (e, de) the lower word minimizes C x v over C in
+  [C_lo, C_up], and K / 256 lies in that range. For a channel's own operand
+  (D_x, s_x) and a coefficient of 0 or more, the product grows with the
+  operand, so the lower channel's operand gives the lower product.
+* Rounding toward minus infinity only lowers the lower channel, toward plus
+  infinity only raises the upper. An integer below a value is also below the
+  main's rounding of that value to 2^-16, because that rounding is the
+  largest multiple of 2^-16 below it.
+* Clamps and saturation are monotone, with the same limits as the main, so
+  they keep the order. This covers saturation: the main's s is
+  sat18(uc - u), which falls as u grows, so its lowest value comes from the
+  highest u, which is u_up. This is why s_lo is formed from the upper
+  channel. With the lower channel's own u, s_lo would lie above the main's s
+  in saturation and the pair would invert on every later update.
+* The recompute subtracts P' and D, so its lowest value takes the highest
+  P' and D, which are the upper channel's.
+* uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
+  floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
+
+Every event puts the same value into the main and the channels (start,
+rollback, recompute) or the main's value with each channel's rounding
+(hand-back, re-anchor), so the order holds across events, and duty_lo <= m <=
+duty_up. The guard covers what the intervals do not: an upper word held at
+511 below K / 256, a negative SALPHA or SKAW (whose product with an interval
+operand needs the other channel's operand), and a main that takes its
+saturation error from a faulty update on a rollback. Because the integer
+state rounds outward on every update without a re-anchor, the width grows
+while the main stays away from the midpoint, and the width limit turns that
+growth into a rejection and a re-anchor.
+
+Testbench nets
+--------------
+
+The testbench may read or deposit these nets of ``evr_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Content
+   * - ``rpr_duty_s7``, ``rpr_vld_s7``
+     - voted command and its strobe
+   * - ``u_rpr.u_lower.integ``, ``u_rpr.u_upper.integ``
+     - channel integrators I_lo and I_up
+   * - ``u_rpr.u_lower.dstate``, ``u_rpr.u_upper.dstate``
+     - channel derivative states
+   * - ``u_rpr.u_lower.saterr``, ``u_rpr.u_upper.saterr``
+     - channel saturation errors
+   * - ``u_rpr.u_lower.duty``, ``u_rpr.u_upper.duty``
+     - channel commands, loaded at edge 5
+   * - ``u_rpr.u_vote.bound_lo``, ``u_rpr.u_vote.bound_up``
+     - bounds L and U, loaded at edge 6
+   * - ``u_rpr.u_vote.u_state``
+     - the voter's triplicated state (``evr_tmr_reg``)
+
+A deposit into a channel integrator after edge 2 is carried into the next
+update.
 
 Transient engine
 ================
