@@ -1568,13 +1568,15 @@ saturation error held by the channel and B_x the integrator base (see
    uc_x    = clamp(u_x, UMIN, UMAX)
    duty_x  = clamp(rnd_x(uc_x * f, 14), DMIN, DMAX)
 
-   s_lo    = sat18(uc_up - u_up)         held for update n+1
-   s_up    = sat18(uc_lo - u_lo)
+   m_lo    = P_up + I_lo[n] + D_up[n]
+   m_up    = P_lo + I_up[n] + D_lo[n]
+   s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The
-saturation error of a channel is taken from the other channel's sum, because
-it subtracts that sum. f is the main's feed-forward factor. evr_rpr forms it
+saturation error of a channel comes from a mixed sum m_x of its own
+integrator and the other channel's P and D, because the anti-windup subtracts
+P and D. f is the main's feed-forward factor. evr_rpr forms it
 again from the Vin code and the ``FF`` settings by the rule under
 "Feed-forward", at the same edges as the main, so an upset in the main's
 factor shows as a violation.
@@ -1588,8 +1590,8 @@ values, as in the main.
 Integrator events
 -----------------
 
-Each channel mirrors every integrator event of the main in its own
-arithmetic. The event is decided at edge 0 of update n+1 from the inputs
+Each channel mirrors every integrator writer of the main in its own
+arithmetic. The writer is chosen at edge 0 of update n+1 from the inputs
 sampled there, and the first that applies wins:
 
 .. list-table::
@@ -1599,18 +1601,21 @@ sampled there, and the first that applies wins:
      - Update n+1 in both channels
    * - ``run_i`` low
      - start value as above, no accumulate
-   * - ``tre_active_i`` high
-     - hold: I_x and D_x keep their values, any other event of this edge
-       is dropped
    * - ``rpr_rollback_o`` high
-     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels
+     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels, s_x taken as 0
    * - ``tre_handback_i`` high
      - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
-       upper one held at 2^19 - 1
+       upper one held at 2^19 - 1, s_x taken as 0
    * - ``regs_recompute_i`` was high at edge 3 of update n
-     - B_x = R_x, and s_x is taken as 0 in this accumulate
+     - B_x = R_x, s_x taken as 0
    * - none
      - B_x = I_x[n-1]
+
+While ``tre_active_i`` is high at edge 0 (a transient override), the writer
+is chosen as above but the SKI and SKAW terms are left out, so
+I_x[n] = clamp(B_x, IMIN, IMAX), and D_x[n] = D_x[n-1]. The start value
+outranks this hold. The saturation errors are formed from the held state as
+on any other update.
 
 On a recompute the channels form, in the frame of update n, the integrator
 that keeps the command continuous under the next applied registers. Each
@@ -1716,11 +1721,12 @@ REJECT + 1, ``FAULT.RPR`` is raised (``rpr_lock_evt``), or ``FAULT.RPR_STOP``
 (``rpr_stop``) in lock.
 
 A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
-so it is high in the clock in which ``adc_upd`` starts the next update.
-``rpr_rollback_integ`` is ((I_lo + I_up) >>> 1) << 16, with the channel
-integrators as they stand at edge 6, and it holds until the next request.
-The main uses it as the base of its next accumulate, and both channels do the
-same, so the next update of the main is again inside the bounds.
+so it is high from the vote to the clock in which ``adc_upd`` starts the next
+update, and the main takes it at that edge 0. ``rpr_rollback_integ`` is
+((I_lo + I_up) >>> 1) << 16, with the channel integrators as they stand at
+edge 6, and it holds until the next request. The main uses it as the base of
+its next update, and both channels do the same, so the next update of the
+main is again inside the bounds.
 
 Lock
 ----
@@ -1738,10 +1744,10 @@ re-anchors the channel farther from C from the other channel. The upper
 channel is farther when abs(duty_up - C) > abs(duty_lo - C), and the lower
 channel otherwise.
 
-Lock ends when a commit lands. The voter clears ``rpr_lock`` at edge 1 of the
-update at whose edge 0 the commit landed (``regs_commit`` high), so evr_regs
-applies the count's bank at the next edge 0, and it clears all four counts at
-the same edge. The vote of that update is made as outside lock, and it also
+Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
+``regs_commit`` is high, after the edge 0 at which the commit landed, so
+evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
+state and all four counts clear at that edge 1. The vote of that update is made as outside lock, and it also
 requests a rollback without ``WARN.ROLLBACK``, so the main integrator restarts
 from the shadow midpoint.
 
@@ -1758,15 +1764,15 @@ Timing
    * - Edge
      - Work in evr_rpr
    * - 0
-     - run, hold, rollback, hand-back and recompute decided; base B_x
-       loaded; Vin code and reciprocal for f
+     - run, hold and the writer decided; base B_x loaded; Vin code and
+       reciprocal for f
    * - 1
      - products of both channels; integrator room to its limits; ep
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f
    * - 3
-     - u_x and its room to the output limits; P'_x
+     - u_x, m_x and their room to the output limits; P'_x
    * - 4
      - uc_x and s_x written; duty product pieces
    * - 5
@@ -1780,8 +1786,8 @@ Timing
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
 five event pulses are high in the same clock. ``rpr_lock`` and
-``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also at edge 1 on
-lock exit. ``rpr_duty_s7`` is 0 from reset until the first update reaches
+``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also falls on lock
+exit as described above. ``rpr_duty_s7`` is 0 from reset until the first update reaches
 edge 7, and every count, flag and channel register resets to 0.
 
 Ports of evr_rpr
@@ -1908,8 +1914,8 @@ Why the bounds hold
 
 In a fault-free run, after a re-anchor or from reset, the main's exact
 state lies inside the channels' states: I_lo <= I / 2^16 <= I_up, likewise for
-D and the previous error, and s_lo <= s <= s_up. One update keeps this, term
-by term:
+D, the previous error is the same, and each channel's anti-windup term bounds
+the main's. One update keeps this, term by term:
 
 * For an exact operand (e, de) the lower word minimizes C x v over C in
   [C_lo, C_up], and K / 256 lies in that range. For a channel's own operand
@@ -1920,23 +1926,30 @@ by term:
   main's rounding of that value to 2^-16, because that rounding is the
   largest multiple of 2^-16 below it.
 * Clamps and saturation are monotone, with the same limits as the main, so
-  they keep the order. This covers saturation: the main's s is
-  sat18(uc - u), which falls as u grows, so its lowest value comes from the
-  highest u, which is u_up. This is why s_lo is formed from the upper
-  channel. With the lower channel's own u, s_lo would lie above the main's s
-  in saturation and the pair would invert on every later update.
+  they keep the order.
+* The anti-windup makes the integrator update a function
+  g = I + Kaw x s(P + I + D) of the previous update, where s(u) is
+  clamp(u) - u. For Kaw of 1 or less, g rises with I and falls with P and D,
+  so its lowest value takes the lowest I and the highest P and D, which is
+  the mixed sum m_lo. With the lower channel's own u, s_lo would lie above
+  the main's s in saturation and the pair would invert. With the upper
+  channel's whole u, each integrator would be driven by the other one's and
+  the pair would part by a factor of 1 + Kaw on every update in saturation.
+  With m_x the width contracts by 1 - Kaw in saturation instead.
 * The recompute subtracts P' and D, so its lowest value takes the highest
   P' and D, which are the upper channel's.
 * uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
   floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
 
-Every event puts the same value into the main and the channels (start,
-rollback, recompute) or the main's value with each channel's rounding
-(hand-back, re-anchor), so the order holds across events, and duty_lo <= m <=
-duty_up. The guard covers what the intervals do not: an upper word held at
+Every writer puts the same value into the main and the channels (start,
+rollback) or a value that keeps the order (recompute, and the main's value
+with each channel's rounding for hand-back and re-anchor), and each takes the
+anti-windup input as 0 in all three. The order therefore holds across events,
+and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an upper word held at
 511 below K / 256, a negative SALPHA or SKAW (whose product with an interval
-operand needs the other channel's operand), and a main that takes its
-saturation error from a faulty update on a rollback. Because the integer
+operand needs the other channel's operand), a KAW above 1.0, and the main's
+rounding of s toward minus infinity, which can put the lower integrator up to
+about one duty LSB above the main in saturation. Because the integer
 state rounds outward on every update without a re-anchor, the width grows
 while the main stays away from the midpoint, and the width limit turns that
 growth into a rejection and a re-anchor.
