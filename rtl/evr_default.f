@@ -11,6 +11,9 @@ rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid.v
+rtl/evr_rpr_chan.v
+rtl/evr_rpr_vote.v
+rtl/evr_rpr.v
 rtl/evr_bal.v
 rtl/evr_phmgr.v
 rtl/evr_prot.v

@@ -1,0 +1,465 @@
+module evr_rpr (
+    clk,
+    rst_n,
+    upd_i,
+    upd_s0_i,
+    err_s0_i,
+    run_i,
+    vin_i,
+    pid_duty_s6_i,
+    pid_vld_s6_i,
+    pid_integ_i,
+    pid_dstate_i,
+    pid_saterr_i,
+    cfg_skp_lo_i,
+    cfg_skp_up_i,
+    cfg_ski_lo_i,
+    cfg_ski_up_i,
+    cfg_skd_lo_i,
+    cfg_skd_up_i,
+    cfg_salpha_lo_i,
+    cfg_salpha_up_i,
+    cfg_skaw_lo_i,
+    cfg_skaw_up_i,
+    cfg_imax_i,
+    cfg_imin_i,
+    cfg_umax_i,
+    cfg_umin_i,
+    cfg_integ_start_i,
+    cfg_vin_nom_i,
+    cfg_ff_en_i,
+    cfg_dmin_i,
+    cfg_dmax_i,
+    cfg_rpr_guard_i,
+    cfg_rpr_width_i,
+    cfg_rpr_fine_i,
+    cfg_rpr_reject_i,
+    cfg_rpr_relock_i,
+    cfg_rpr_en_i,
+    regs_recompute_i,
+    cfg_next_skp_lo_i,
+    cfg_next_skp_up_i,
+    cfg_next_imax_i,
+    cfg_next_imin_i,
+    regs_commit_i,
+    tre_active_i,
+    tre_handback_i,
+    tre_preset_i,
+    rpr_duty_s7_o,
+    rpr_vld_s7_o,
+    rpr_rollback_o,
+    rpr_rollback_integ_o,
+    rpr_lock_o,
+    rpr_violation_o,
+    rpr_reject_o,
+    rpr_rollback_evt_o,
+    rpr_lock_evt_o,
+    rpr_stop_o,
+    rpr_tmr_err_o
+);
+
+  `include "evr_formats.vh"
+
+  localparam integer SDSTATE_W = EVR_SINTEG_W - 1;
+  localparam integer P_W = EVR_SCOEF_W + EVR_ERR_W + 2;
+  localparam integer GUARD_W = 16;
+  localparam integer FINE_W = 8;
+  localparam integer REJECT_W = 8;
+  localparam integer RELOCK_W = 12;
+
+  // reciprocal table and feed-forward factor, as in the main
+  localparam integer ROM_INDEX_W = 6;
+  localparam integer ROM_STEP_W = 16;
+  localparam integer ROM_FRAC_W = 4;
+  localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
+  localparam integer RECIP_LO_W = 9;
+  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_LO_W;
+  localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
+  localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
+  localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
+  localparam integer FFPROD_SHIFT = 10;
+  localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
+  localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
+  localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire upd_s0_i;
+  input wire [EVR_ERR_W-1:0] err_s0_i;
+  input wire run_i;
+  input wire [EVR_VIN_W-1:0] vin_i;
+  input wire [EVR_DUTY_W-1:0] pid_duty_s6_i;
+  input wire pid_vld_s6_i;
+  input wire [EVR_INTEG_W-1:0] pid_integ_i;
+  input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
+  input wire [EVR_SATERR_W-1:0] pid_saterr_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_ski_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_ski_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skd_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skd_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_salpha_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_salpha_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skaw_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skaw_up_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
+  input wire [EVR_CMD_W-1:0] cfg_umax_i;
+  input wire [EVR_CMD_W-1:0] cfg_umin_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
+  input wire [EVR_VIN_W-1:0] cfg_vin_nom_i;
+  input wire cfg_ff_en_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmin_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmax_i;
+  input wire [GUARD_W-1:0] cfg_rpr_guard_i;
+  input wire [GUARD_W-1:0] cfg_rpr_width_i;
+  input wire [FINE_W-1:0] cfg_rpr_fine_i;
+  input wire [REJECT_W-1:0] cfg_rpr_reject_i;
+  input wire [RELOCK_W-1:0] cfg_rpr_relock_i;
+  input wire cfg_rpr_en_i;
+  input wire regs_recompute_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_next_skp_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_next_skp_up_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
+  input wire regs_commit_i;
+  input wire tre_active_i;
+  input wire tre_handback_i;
+  input wire [EVR_INTEG_W-1:0] tre_preset_i;
+  output wire [EVR_DUTY_W-1:0] rpr_duty_s7_o;
+  output wire rpr_vld_s7_o;
+  output wire rpr_rollback_o;
+  output wire [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
+  output wire rpr_lock_o;
+  output wire rpr_violation_o;
+  output wire rpr_reject_o;
+  output wire rpr_rollback_evt_o;
+  output wire rpr_lock_evt_o;
+  output wire rpr_stop_o;
+  output wire rpr_tmr_err_o;
+
+  // pipeline strobes
+  reg vld_s1;
+  reg vld_s2;
+  reg vld_s3;
+  reg vld_s4;
+  reg vld_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_s1 <= 1'b0;
+      vld_s2 <= 1'b0;
+      vld_s3 <= 1'b0;
+      vld_s4 <= 1'b0;
+      vld_s5 <= 1'b0;
+    end else begin
+      vld_s1 <= upd_s0_i;
+      vld_s2 <= vld_s1;
+      vld_s3 <= vld_s2;
+      vld_s4 <= vld_s3;
+      vld_s5 <= vld_s4;
+    end
+  end
+
+  // integrator writers, first that applies wins; a hold still takes the base
+  reg  run_s0;
+  reg  hold_s0;
+  reg  recompute_s3;
+
+  wire take_rollback = run_i && rpr_rollback_o;
+  wire take_preset = run_i && !rpr_rollback_o && tre_handback_i;
+  wire take_recompute = run_i && !rpr_rollback_o && !tre_handback_i && recompute_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_s0  <= 1'b0;
+      hold_s0 <= 1'b0;
+    end else if (upd_i) begin
+      run_s0  <= run_i;
+      hold_s0 <= tre_active_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recompute_s3 <= 1'b0;
+    end else if (vld_s2) begin
+      recompute_s3 <= regs_recompute_i;
+    end
+  end
+
+  // feed-forward factor, formed again from the vin code so that an upset in
+  // the main's factor shows as a violation
+  reg [EVR_VIN_W-1:0] vin_s0;
+  reg [EVR_RECIP_W-1:0] recip_s0;
+  reg recip_ok_s0;
+  reg [EVR_RECIP_W-1:0] recip_base_s1;
+  reg [ROM_STEP_W-1:0] recip_step_s1;
+  reg [ROM_FRAC_W-1:0] recip_frac_s1;
+  reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
+  reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
+  reg [EVR_RECIP_W-1:0] recip_base_s2;
+  reg [ROM_STEP_W-1:0] recip_drop_s2;
+  reg [EVR_FF_W-1:0] factor_s2;
+  reg [EVR_RECIP_W-1:0] recip_next;
+  reg recip_next_ok;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INTERP_W-1:0] recip_interp;
+  wire [FFPROD_W-1:0] ffprod;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vin_s0 <= {EVR_VIN_W{1'b0}};
+      recip_s0 <= {EVR_RECIP_W{1'b0}};
+      recip_ok_s0 <= 1'b0;
+    end else if (upd_i) begin
+      vin_s0 <= vin_i;
+      recip_s0 <= recip_next;
+      recip_ok_s0 <= recip_next_ok;
+    end
+  end
+
+  wire [  EVR_VIN_W-1:0] vin_floor = (vin_s0 < VIN_FLOOR) ? VIN_FLOOR : vin_s0;
+  wire [  EVR_VIN_W-1:0] vin_offset = vin_floor - VIN_FLOOR;
+  wire [ROM_INDEX_W-1:0] rom_index = vin_offset[EVR_VIN_W-1:ROM_FRAC_W];
+  wire [EVR_RECIP_W-1:0] rom_base;
+  wire [ ROM_STEP_W-1:0] rom_step;
+
+  evr_recip_rom u_recip_rom (
+      .index_i(rom_index),
+      .base_o (rom_base),
+      .step_o (rom_step)
+  );
+
+  assign recip_interp = recip_step_s1 * recip_frac_s1;
+  assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
+  wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_base_s1 <= {EVR_RECIP_W{1'b0}};
+      recip_step_s1 <= {ROM_STEP_W{1'b0}};
+      recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
+      ffprod_hi_s1  <= {FFPROD_HI_W{1'b0}};
+      ffprod_lo_s1  <= {FFPROD_LO_W{1'b0}};
+    end else if (upd_s0_i) begin
+      recip_base_s1 <= rom_base;
+      recip_step_s1 <= rom_step;
+      recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
+      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
+      ffprod_lo_s1  <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_base_s2 <= {EVR_RECIP_W{1'b0}};
+      recip_drop_s2 <= {ROM_STEP_W{1'b0}};
+      factor_s2 <= FF_ONE;
+    end else if (vld_s1) begin
+      recip_base_s2 <= recip_base_s1;
+      recip_drop_s2 <= recip_interp[INTERP_W-1:ROM_FRAC_W];
+      if (!cfg_ff_en_i || !recip_ok_s0) begin
+        factor_s2 <= FF_ONE;
+      end else if (ffprod_over) begin
+        factor_s2 <= FF_MAX;
+      end else begin
+        factor_s2 <= ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_next <= {EVR_RECIP_W{1'b0}};
+      recip_next_ok <= 1'b0;
+    end else if (vld_s2) begin
+      recip_next <= recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
+      recip_next_ok <= 1'b1;
+    end
+  end
+
+  // channels
+  wire [EVR_SINTEG_W-1:0] lo_integ;
+  wire [EVR_SINTEG_W-1:0] up_integ;
+  wire [SDSTATE_W-1:0] lo_dstate;
+  wire [SDSTATE_W-1:0] up_dstate;
+  wire [EVR_SATERR_W-1:0] lo_saterr;
+  wire [EVR_SATERR_W-1:0] up_saterr;
+  wire [EVR_ERR_W-1:0] lo_ep;
+  wire [EVR_ERR_W-1:0] up_ep;
+  wire [P_W-1:0] lo_pnext;
+  wire [P_W-1:0] up_pnext;
+  wire [P_W-1:0] lo_p;
+  wire [P_W-1:0] up_p;
+  wire [EVR_DUTY_W-1:0] lo_duty;
+  wire [EVR_DUTY_W-1:0] up_duty;
+  wire anchor_main;
+  wire anchor_copy_lo;
+  wire anchor_copy_up;
+  wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
+
+  evr_rpr_chan #(
+      .UPPER(0)
+  ) u_lower (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .vld_s1_i(vld_s1),
+      .vld_s2_i(vld_s2),
+      .vld_s3_i(vld_s3),
+      .vld_s4_i(vld_s4),
+      .vld_s5_i(vld_s5),
+      .err_s0_i(err_s0_i),
+      .run_s0_i(run_s0),
+      .hold_s0_i(hold_s0),
+      .take_rollback_i(take_rollback),
+      .take_preset_i(take_preset),
+      .take_recompute_i(take_recompute),
+      .rollback_base_i(rollback_base),
+      .preset_i(tre_preset_i),
+      .cfg_skp_lo_i(cfg_skp_lo_i),
+      .cfg_skp_up_i(cfg_skp_up_i),
+      .cfg_ski_lo_i(cfg_ski_lo_i),
+      .cfg_ski_up_i(cfg_ski_up_i),
+      .cfg_skd_lo_i(cfg_skd_lo_i),
+      .cfg_skd_up_i(cfg_skd_up_i),
+      .cfg_salpha_lo_i(cfg_salpha_lo_i),
+      .cfg_salpha_up_i(cfg_salpha_up_i),
+      .cfg_skaw_lo_i(cfg_skaw_lo_i),
+      .cfg_skaw_up_i(cfg_skaw_up_i),
+      .cfg_imax_i(cfg_imax_i),
+      .cfg_imin_i(cfg_imin_i),
+      .cfg_umax_i(cfg_umax_i),
+      .cfg_umin_i(cfg_umin_i),
+      .cfg_integ_start_i(cfg_integ_start_i),
+      .cfg_dmin_i(cfg_dmin_i),
+      .cfg_dmax_i(cfg_dmax_i),
+      .cfg_next_skp_lo_i(cfg_next_skp_lo_i),
+      .cfg_next_skp_up_i(cfg_next_skp_up_i),
+      .cfg_next_imax_i(cfg_next_imax_i),
+      .cfg_next_imin_i(cfg_next_imin_i),
+      .factor_i(factor_s2),
+      .other_p_i(up_p),
+      .other_integ_i(up_integ),
+      .other_dstate_i(up_dstate),
+      .other_saterr_i(up_saterr),
+      .other_ep_i(up_ep),
+      .other_pnext_i(up_pnext),
+      .pid_integ_i(pid_integ_i),
+      .pid_dstate_i(pid_dstate_i),
+      .pid_saterr_i(pid_saterr_i),
+      .anchor_main_i(anchor_main),
+      .anchor_copy_i(anchor_copy_lo),
+      .integ_o(lo_integ),
+      .dstate_o(lo_dstate),
+      .saterr_o(lo_saterr),
+      .ep_o(lo_ep),
+      .p_o(lo_p),
+      .pnext_o(lo_pnext),
+      .duty_o(lo_duty)
+  );
+
+  evr_rpr_chan #(
+      .UPPER(1)
+  ) u_upper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .vld_s1_i(vld_s1),
+      .vld_s2_i(vld_s2),
+      .vld_s3_i(vld_s3),
+      .vld_s4_i(vld_s4),
+      .vld_s5_i(vld_s5),
+      .err_s0_i(err_s0_i),
+      .run_s0_i(run_s0),
+      .hold_s0_i(hold_s0),
+      .take_rollback_i(take_rollback),
+      .take_preset_i(take_preset),
+      .take_recompute_i(take_recompute),
+      .rollback_base_i(rollback_base),
+      .preset_i(tre_preset_i),
+      .cfg_skp_lo_i(cfg_skp_lo_i),
+      .cfg_skp_up_i(cfg_skp_up_i),
+      .cfg_ski_lo_i(cfg_ski_lo_i),
+      .cfg_ski_up_i(cfg_ski_up_i),
+      .cfg_skd_lo_i(cfg_skd_lo_i),
+      .cfg_skd_up_i(cfg_skd_up_i),
+      .cfg_salpha_lo_i(cfg_salpha_lo_i),
+      .cfg_salpha_up_i(cfg_salpha_up_i),
+      .cfg_skaw_lo_i(cfg_skaw_lo_i),
+      .cfg_skaw_up_i(cfg_skaw_up_i),
+      .cfg_imax_i(cfg_imax_i),
+      .cfg_imin_i(cfg_imin_i),
+      .cfg_umax_i(cfg_umax_i),
+      .cfg_umin_i(cfg_umin_i),
+      .cfg_integ_start_i(cfg_integ_start_i),
+      .cfg_dmin_i(cfg_dmin_i),
+      .cfg_dmax_i(cfg_dmax_i),
+      .cfg_next_skp_lo_i(cfg_next_skp_lo_i),
+      .cfg_next_skp_up_i(cfg_next_skp_up_i),
+      .cfg_next_imax_i(cfg_next_imax_i),
+      .cfg_next_imin_i(cfg_next_imin_i),
+      .factor_i(factor_s2),
+      .other_p_i(lo_p),
+      .other_integ_i(lo_integ),
+      .other_dstate_i(lo_dstate),
+      .other_saterr_i(lo_saterr),
+      .other_ep_i(lo_ep),
+      .other_pnext_i(lo_pnext),
+      .pid_integ_i(pid_integ_i),
+      .pid_dstate_i(pid_dstate_i),
+      .pid_saterr_i(pid_saterr_i),
+      .anchor_main_i(anchor_main),
+      .anchor_copy_i(anchor_copy_up),
+      .integ_o(up_integ),
+      .dstate_o(up_dstate),
+      .saterr_o(up_saterr),
+      .ep_o(up_ep),
+      .p_o(up_p),
+      .pnext_o(up_pnext),
+      .duty_o(up_duty)
+  );
+
+  // bounds and vote
+  evr_rpr_vote u_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .vld_s5_i(vld_s5),
+      .pid_duty_s6_i(pid_duty_s6_i),
+      .pid_vld_s6_i(pid_vld_s6_i),
+      .regs_commit_i(regs_commit_i),
+      .duty_lo_i(lo_duty),
+      .duty_up_i(up_duty),
+      .integ_lo_i(lo_integ),
+      .integ_up_i(up_integ),
+      .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_width_i(cfg_rpr_width_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
+      .cfg_rpr_reject_i(cfg_rpr_reject_i),
+      .cfg_rpr_relock_i(cfg_rpr_relock_i),
+      .cfg_rpr_en_i(cfg_rpr_en_i),
+      .rpr_duty_s7_o(rpr_duty_s7_o),
+      .rpr_vld_s7_o(rpr_vld_s7_o),
+      .rpr_rollback_o(rpr_rollback_o),
+      .rpr_rollback_integ_o(rpr_rollback_integ_o),
+      .rpr_lock_o(rpr_lock_o),
+      .rpr_violation_o(rpr_violation_o),
+      .rpr_reject_o(rpr_reject_o),
+      .rpr_rollback_evt_o(rpr_rollback_evt_o),
+      .rpr_lock_evt_o(rpr_lock_evt_o),
+      .rpr_stop_o(rpr_stop_o),
+      .rpr_tmr_err_o(rpr_tmr_err_o),
+      .anchor_main_o(anchor_main),
+      .anchor_copy_lo_o(anchor_copy_lo),
+      .anchor_copy_up_o(anchor_copy_up)
+  );
+
+endmodule

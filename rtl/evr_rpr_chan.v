@@ -1,0 +1,619 @@
+module evr_rpr_chan #(
+    parameter integer UPPER = 0
+) (
+    clk,
+    rst_n,
+    upd_i,
+    upd_s0_i,
+    vld_s1_i,
+    vld_s2_i,
+    vld_s3_i,
+    vld_s4_i,
+    vld_s5_i,
+    err_s0_i,
+    run_s0_i,
+    hold_s0_i,
+    take_rollback_i,
+    take_preset_i,
+    take_recompute_i,
+    rollback_base_i,
+    preset_i,
+    cfg_skp_lo_i,
+    cfg_skp_up_i,
+    cfg_ski_lo_i,
+    cfg_ski_up_i,
+    cfg_skd_lo_i,
+    cfg_skd_up_i,
+    cfg_salpha_lo_i,
+    cfg_salpha_up_i,
+    cfg_skaw_lo_i,
+    cfg_skaw_up_i,
+    cfg_imax_i,
+    cfg_imin_i,
+    cfg_umax_i,
+    cfg_umin_i,
+    cfg_integ_start_i,
+    cfg_dmin_i,
+    cfg_dmax_i,
+    cfg_next_skp_lo_i,
+    cfg_next_skp_up_i,
+    cfg_next_imax_i,
+    cfg_next_imin_i,
+    factor_i,
+    other_p_i,
+    other_integ_i,
+    other_dstate_i,
+    other_saterr_i,
+    other_ep_i,
+    other_pnext_i,
+    pid_integ_i,
+    pid_dstate_i,
+    pid_saterr_i,
+    anchor_main_i,
+    anchor_copy_i,
+    integ_o,
+    dstate_o,
+    saterr_o,
+    ep_o,
+    p_o,
+    pnext_o,
+    duty_o
+);
+
+  `include "evr_formats.vh"
+
+  // shadow widths and the binary points left after the dropped coefficient bits
+  localparam integer SDSTATE_W = EVR_SINTEG_W - 1;
+  localparam integer COEF_DROP = EVR_COEF_W - EVR_SCOEF_W;
+  localparam integer P_SHIFT = COEF_DROP - EVR_KP_FRAC;
+  localparam integer D_SHIFT = COEF_DROP - EVR_KD_FRAC;
+  localparam integer KI_SHIFT = EVR_KI_FRAC - COEF_DROP;
+  localparam integer AW_SHIFT = EVR_KAW_FRAC - COEF_DROP;
+  localparam integer ALPHA_SHIFT = EVR_ALPHA_FRAC - COEF_DROP;
+  localparam integer DE_W = EVR_ERR_W + 1;
+
+  // products
+  localparam integer KE_W = EVR_SCOEF_W + EVR_ERR_W;
+  localparam integer P_W = KE_W + P_SHIFT;
+  localparam integer KDE_W = EVR_SCOEF_W + DE_W;
+  localparam integer KD_W = KDE_W + D_SHIFT;
+  localparam integer AD_W = EVR_SCOEF_W + SDSTATE_W;
+  localparam integer AW_W = EVR_SCOEF_W + EVR_SATERR_W;
+  localparam integer KI_R_W = KE_W - KI_SHIFT;
+  localparam integer AW_R_W = AW_W - AW_SHIFT;
+  localparam integer AD_R_W = AD_W - ALPHA_SHIFT;
+
+  // sums, each wide enough not to wrap before its clamp
+  localparam integer ISUM_W = EVR_SINTEG_W + 6;
+  localparam integer DSUM_W = KD_W + 2;
+  localparam integer UROOM_W = P_W + 3;
+  localparam integer RSUM_W = P_W + 3;
+  localparam integer FF_PIECE_W = EVR_FF_W / 2;
+  localparam integer DPIECE_W = EVR_CMD_W + FF_PIECE_W;
+  localparam integer DPROD_W = EVR_CMD_W + EVR_FF_W + 1;
+
+  localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
+  localparam [DPROD_W-1:0] DUTY_ROUND = (UPPER != 0) ? ((1 << EVR_FF_FRAC) - 1) : 0;
+  localparam UP = (UPPER != 0);
+
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire upd_s0_i;
+  input wire vld_s1_i;
+  input wire vld_s2_i;
+  input wire vld_s3_i;
+  input wire vld_s4_i;
+  input wire vld_s5_i;
+  input wire [EVR_ERR_W-1:0] err_s0_i;
+  input wire run_s0_i;
+  input wire hold_s0_i;
+  input wire take_rollback_i;
+  input wire take_preset_i;
+  input wire take_recompute_i;
+  input wire [EVR_SINTEG_W-1:0] rollback_base_i;
+  input wire [EVR_INTEG_W-1:0] preset_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_ski_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_ski_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skd_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skd_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_salpha_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_salpha_up_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skaw_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_skaw_up_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
+  input wire [EVR_CMD_W-1:0] cfg_umax_i;
+  input wire [EVR_CMD_W-1:0] cfg_umin_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmin_i;
+  input wire [EVR_DUTY_W-1:0] cfg_dmax_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_next_skp_lo_i;
+  input wire [EVR_SCOEF_W-1:0] cfg_next_skp_up_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
+  input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
+  input wire [EVR_FF_W-1:0] factor_i;
+  input wire [P_W-1:0] other_p_i;
+  input wire [EVR_SINTEG_W-1:0] other_integ_i;
+  input wire [SDSTATE_W-1:0] other_dstate_i;
+  input wire [EVR_SATERR_W-1:0] other_saterr_i;
+  input wire [EVR_ERR_W-1:0] other_ep_i;
+  input wire [P_W-1:0] other_pnext_i;
+  input wire [EVR_INTEG_W-1:0] pid_integ_i;
+  input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
+  input wire [EVR_SATERR_W-1:0] pid_saterr_i;
+  input wire anchor_main_i;
+  input wire anchor_copy_i;
+  output wire [EVR_SINTEG_W-1:0] integ_o;
+  output wire [SDSTATE_W-1:0] dstate_o;
+  output wire [EVR_SATERR_W-1:0] saterr_o;
+  output wire [EVR_ERR_W-1:0] ep_o;
+  output wire [P_W-1:0] p_o;
+  output wire [P_W-1:0] pnext_o;
+  output reg [EVR_DUTY_W-1:0] duty_o;
+
+  // channel state
+  reg signed [EVR_SINTEG_W-1:0] integ;
+  reg signed [SDSTATE_W-1:0] dstate;
+  reg signed [EVR_SATERR_W-1:0] saterr;
+  reg signed [EVR_ERR_W-1:0] ep;
+  reg signed [EVR_SINTEG_W-1:0] base;
+  reg signed [EVR_SINTEG_W-1:0] recomp;
+
+  // pipeline
+  reg signed [KE_W-1:0] kp_e_s1;
+  reg signed [KE_W-1:0] ki_e_s1;
+  reg signed [KDE_W-1:0] kd_de_s1;
+  reg signed [AD_W-1:0] alpha_d_s1;
+  reg signed [AW_W-1:0] kaw_s_s1;
+  reg signed [ISUM_W-1:0] iroom_hi_s1;
+  reg signed [ISUM_W-1:0] iroom_lo_s1;
+  reg signed [UROOM_W-1:0] proom_hi_s2;
+  reg signed [UROOM_W-1:0] proom_lo_s2;
+  reg signed [UROOM_W-1:0] mroom_hi_s2;
+  reg signed [UROOM_W-1:0] mroom_lo_s2;
+  reg [EVR_CMD_W-1:0] u_s3;
+  reg signed [UROOM_W-1:0] uroom_hi_s3;
+  reg signed [UROOM_W-1:0] uroom_lo_s3;
+  reg signed [UROOM_W-1:0] mroom_hi_s3;
+  reg signed [UROOM_W-1:0] mroom_lo_s3;
+  reg signed [KE_W-1:0] kp_next_s3;
+  reg [EVR_CMD_W-1:0] uc_s4;
+  reg [DPIECE_W-1:0] duty_hi_s4;
+  reg [DPIECE_W-1:0] duty_lo_s4;
+  reg signed [EVR_SINTEG_W-1:0] anchor_integ_s6;
+  reg signed [SDSTATE_W-1:0] anchor_dstate_s6;
+  reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
+  reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
+
+  // full-width sums of which only the sign or a slice is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ISUM_W-1:0] integ_cand;
+  wire signed [ISUM_W-1:0] integ_above;
+  wire signed [ISUM_W-1:0] integ_below;
+  wire signed [DSUM_W-1:0] dstate_cand;
+  wire signed [DSUM_W-1:0] dstate_above;
+  wire signed [DSUM_W-1:0] dstate_below;
+  wire signed [RSUM_W-1:0] recomp_cand;
+  wire signed [RSUM_W-1:0] recomp_above;
+  wire signed [RSUM_W-1:0] recomp_below;
+  wire signed [DPROD_W:0] duty_sum;
+  wire signed [DPROD_W:0] duty_above;
+  wire signed [DPROD_W:0] duty_below;
+  wire signed [EVR_SINTEG_W+1:0] anchor_above;
+  wire signed [EVR_SINTEG_W+1:0] anchor_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // coefficient word by the sign of its operand: the lower channel takes the
+  // lower word for an operand of 0 or more, the upper channel the upper word
+  function [EVR_SCOEF_W-1:0] pick;
+    input [EVR_SCOEF_W-1:0] word_lo;
+    input [EVR_SCOEF_W-1:0] word_up;
+    input operand_neg;
+    begin
+      pick = (operand_neg ^ UP) ? word_up : word_lo;
+    end
+  endfunction
+
+  // edge 0: integrator base
+  wire signed [EVR_SINTEG_W-1:0] preset_floor = preset_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
+  wire preset_frac = |preset_i[EVR_ACC_FRAC-1:0];
+  wire preset_top = (preset_floor == {1'b0, {(EVR_SINTEG_W - 1) {1'b1}}});
+  wire signed [EVR_SINTEG_W-1:0] preset_base =
+      (UP && preset_frac && !preset_top) ? preset_floor + 1'b1 : preset_floor;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base <= {EVR_SINTEG_W{1'b0}};
+    end else if (upd_i) begin
+      if (take_rollback_i) begin
+        base <= rollback_base_i;
+      end else if (take_preset_i) begin
+        base <= preset_base;
+      end else if (take_recompute_i) begin
+        base <= recomp;
+      end else begin
+        base <= integ;
+      end
+    end
+  end
+
+  // edge 1: products and integrator room
+  wire signed [EVR_ERR_W-1:0] err = err_s0_i;
+  wire signed [DE_W-1:0] de = {err[EVR_ERR_W-1], err} - {ep[EVR_ERR_W-1], ep};
+  wire signed [EVR_SCOEF_W-1:0] kp_word = pick(cfg_skp_lo_i, cfg_skp_up_i, err[EVR_ERR_W-1]);
+  wire signed [EVR_SCOEF_W-1:0] ki_word = pick(cfg_ski_lo_i, cfg_ski_up_i, err[EVR_ERR_W-1]);
+  wire signed [EVR_SCOEF_W-1:0] kd_word = pick(cfg_skd_lo_i, cfg_skd_up_i, de[DE_W-1]);
+  wire signed [EVR_SCOEF_W-1:0] alpha_word = pick(
+      cfg_salpha_lo_i, cfg_salpha_up_i, dstate[SDSTATE_W-1]
+  );
+  wire signed [EVR_SCOEF_W-1:0] kaw_word = pick(
+      cfg_skaw_lo_i, cfg_skaw_up_i, saterr[EVR_SATERR_W-1]
+  );
+
+  wire signed [EVR_LIMIT_W-1:0] imax = cfg_imax_i;
+  wire signed [EVR_LIMIT_W-1:0] imin = cfg_imin_i;
+  wire signed [ISUM_W-1:0] imax_wide = {{(ISUM_W - EVR_LIMIT_W) {imax[EVR_LIMIT_W-1]}}, imax};
+  wire signed [ISUM_W-1:0] imin_wide = {{(ISUM_W - EVR_LIMIT_W) {imin[EVR_LIMIT_W-1]}}, imin};
+  wire signed [ISUM_W-1:0] base_wide = {{(ISUM_W - EVR_SINTEG_W) {base[EVR_SINTEG_W-1]}}, base};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kp_e_s1 <= {KE_W{1'b0}};
+      ki_e_s1 <= {KE_W{1'b0}};
+      kd_de_s1 <= {KDE_W{1'b0}};
+      alpha_d_s1 <= {AD_W{1'b0}};
+      kaw_s_s1 <= {AW_W{1'b0}};
+      iroom_hi_s1 <= {ISUM_W{1'b0}};
+      iroom_lo_s1 <= {ISUM_W{1'b0}};
+    end else if (upd_s0_i) begin
+      kp_e_s1 <= kp_word * err;
+      ki_e_s1 <= ki_word * err;
+      kd_de_s1 <= kd_word * de;
+      alpha_d_s1 <= alpha_word * dstate;
+      kaw_s_s1 <= kaw_word * saterr;
+      iroom_hi_s1 <= imax_wide - base_wide;
+      iroom_lo_s1 <= base_wide - imin_wide;
+    end
+  end
+
+  // edge 2: integrator, the clamp compares taken beside the add
+  // a held update clamps the base without the ki and kaw terms
+  wire signed [ISUM_W-1:0] ki_term = hold_s0_i ? {ISUM_W{1'b0}} : {
+    {(ISUM_W - KI_R_W) {ki_e_s1[KE_W-1]}}, ki_e_s1[KE_W-1:KI_SHIFT]
+  };
+  wire signed [ISUM_W-1:0] kaw_term = hold_s0_i ? {ISUM_W{1'b0}} : {
+    {(ISUM_W - AW_R_W) {kaw_s_s1[AW_W-1]}}, kaw_s_s1[AW_W-1:AW_SHIFT]
+  };
+  wire [1:0] inc_round = (UP && !hold_s0_i) ?
+      {1'b0, |ki_e_s1[KI_SHIFT-1:0]} + {1'b0, |kaw_s_s1[AW_SHIFT-1:0]} : 2'd0;
+  wire signed [ISUM_W-1:0] inc_round_wide = {{(ISUM_W - 2) {1'b0}}, inc_round};
+
+  assign integ_cand  = base_wide + ki_term + kaw_term + inc_round_wide;
+  assign integ_above = iroom_hi_s1 - ki_term - kaw_term - inc_round_wide;
+  assign integ_below = iroom_lo_s1 + ki_term + kaw_term + inc_round_wide;
+  wire integ_crossed = imin > imax;
+
+  wire signed [EVR_LIMIT_W-1:0] istart = cfg_integ_start_i;
+  reg signed [EVR_LIMIT_W-1:0] istart_clamped;
+  always @(*) begin
+    if (istart > imax || integ_crossed) begin
+      istart_clamped = imax;
+    end else if (istart < imin) begin
+      istart_clamped = imin;
+    end else begin
+      istart_clamped = istart;
+    end
+  end
+
+  reg signed [EVR_SINTEG_W-1:0] integ_next;
+  always @(*) begin
+    if (!run_s0_i) begin
+      integ_next = {{(EVR_SINTEG_W - EVR_LIMIT_W) {istart_clamped[EVR_LIMIT_W-1]}}, istart_clamped};
+    end else if (integ_above[ISUM_W-1] || integ_crossed) begin
+      integ_next = imax_wide[EVR_SINTEG_W-1:0];
+    end else if (integ_below[ISUM_W-1]) begin
+      integ_next = imin_wide[EVR_SINTEG_W-1:0];
+    end else begin
+      integ_next = integ_cand[EVR_SINTEG_W-1:0];
+    end
+  end
+
+  // edge 2: derivative filter, saturated beside the add
+  wire signed [DSUM_W-1:0] alpha_term = {
+    {(DSUM_W - AD_R_W) {alpha_d_s1[AD_W-1]}}, alpha_d_s1[AD_W-1:ALPHA_SHIFT]
+  };
+  wire signed [DSUM_W-1:0] kd_term = {
+    {(DSUM_W - KDE_W - D_SHIFT) {kd_de_s1[KDE_W-1]}}, kd_de_s1, {D_SHIFT{1'b0}}
+  };
+  wire signed [DSUM_W-1:0] d_round = {{(DSUM_W - 1) {1'b0}}, UP && |alpha_d_s1[ALPHA_SHIFT-1:0]};
+  wire signed [DSUM_W-1:0] d_limit = D_LIMIT[DSUM_W-1:0];
+
+  assign dstate_cand  = alpha_term + kd_term + d_round;
+  assign dstate_above = d_limit - alpha_term - kd_term - d_round;
+  assign dstate_below = alpha_term + kd_term + d_round + d_limit;
+
+  reg signed [SDSTATE_W-1:0] dstate_next;
+  always @(*) begin
+    if (!run_s0_i) begin
+      dstate_next = {SDSTATE_W{1'b0}};
+    end else if (hold_s0_i) begin
+      dstate_next = dstate;
+    end else if (dstate_above[DSUM_W-1]) begin
+      dstate_next = d_limit[SDSTATE_W-1:0];
+    end else if (dstate_below[DSUM_W-1]) begin
+      dstate_next = -d_limit[SDSTATE_W-1:0];
+    end else begin
+      dstate_next = dstate_cand[SDSTATE_W-1:0];
+    end
+  end
+
+  // edge 2: room from p to each output limit, for this channel's sum and for
+  // the mixed sum of the anti-windup, which takes p from the other channel
+  wire signed [UROOM_W-1:0] p_term = {
+    {(UROOM_W - KE_W - P_SHIFT) {kp_e_s1[KE_W-1]}}, kp_e_s1, {P_SHIFT{1'b0}}
+  };
+  wire signed [UROOM_W-1:0] p_other = {{(UROOM_W - P_W) {other_p_i[P_W-1]}}, other_p_i};
+  wire signed [UROOM_W-1:0] umax_wide = {{(UROOM_W - EVR_CMD_W) {1'b0}}, cfg_umax_i};
+  wire signed [UROOM_W-1:0] umin_wide = {{(UROOM_W - EVR_CMD_W) {1'b0}}, cfg_umin_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proom_hi_s2 <= {UROOM_W{1'b0}};
+      proom_lo_s2 <= {UROOM_W{1'b0}};
+      mroom_hi_s2 <= {UROOM_W{1'b0}};
+      mroom_lo_s2 <= {UROOM_W{1'b0}};
+    end else if (vld_s1_i) begin
+      proom_hi_s2 <= umax_wide - p_term;
+      proom_lo_s2 <= umin_wide - p_term;
+      mroom_hi_s2 <= umax_wide - p_other;
+      mroom_lo_s2 <= umin_wide - p_other;
+    end
+  end
+
+  // edge 3: u and its room to each output limit; recompute product
+  wire signed [UROOM_W-1:0] integ_u = {{(UROOM_W - EVR_SINTEG_W) {integ[EVR_SINTEG_W-1]}}, integ};
+  wire signed [UROOM_W-1:0] dstate_u = {{(UROOM_W - SDSTATE_W) {dstate[SDSTATE_W-1]}}, dstate};
+  wire signed [UROOM_W-1:0] dstate_other = {
+    {(UROOM_W - SDSTATE_W) {other_dstate_i[SDSTATE_W-1]}}, other_dstate_i
+  };
+
+  // only the low bits of u reach the command, so it is formed at that width
+  wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
+  wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick(
+      cfg_next_skp_lo_i, cfg_next_skp_up_i, err[EVR_ERR_W-1]
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_s3 <= {EVR_CMD_W{1'b0}};
+      uroom_hi_s3 <= {UROOM_W{1'b0}};
+      uroom_lo_s3 <= {UROOM_W{1'b0}};
+      mroom_hi_s3 <= {UROOM_W{1'b0}};
+      mroom_lo_s3 <= {UROOM_W{1'b0}};
+      kp_next_s3 <= {KE_W{1'b0}};
+    end else if (vld_s2_i) begin
+      u_s3 <= u_sum;
+      uroom_hi_s3 <= proom_hi_s2 - integ_u - dstate_u;
+      uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
+      mroom_hi_s3 <= mroom_hi_s2 - integ_u - dstate_other;
+      mroom_lo_s3 <= mroom_lo_s2 - integ_u - dstate_other;
+      kp_next_s3 <= kp_next_word * err;
+    end
+  end
+
+  assign p_o = p_term[P_W-1:0];
+  assign pnext_o = {kp_next_s3, {P_SHIFT{1'b0}}};
+
+  // edge 4: output clamp
+  wire u_crossed = cfg_umin_i > cfg_umax_i;
+  wire u_over = uroom_hi_s3[UROOM_W-1] || u_crossed;
+  wire u_under = !uroom_lo_s3[UROOM_W-1] && |uroom_lo_s3;
+
+  reg [EVR_CMD_W-1:0] uc;
+  always @(*) begin
+    if (u_over) begin
+      uc = cfg_umax_i;
+    end else if (u_under) begin
+      uc = cfg_umin_i;
+    end else begin
+      uc = u_s3;
+    end
+  end
+
+  // edge 4: saturation error of the mixed sum, this channel's integrator with
+  // the other channel's p and d. The integrator update rises with its own
+  // integrator and falls with p and d, so this keeps the pair in order where
+  // the other channel's whole sum would make the pair part on every update
+  wire m_over = mroom_hi_s3[UROOM_W-1] || u_crossed;
+  wire m_under = !mroom_lo_s3[UROOM_W-1] && |mroom_lo_s3;
+
+  reg signed [UROOM_W-1:0] satroom;
+  always @(*) begin
+    if (m_over) begin
+      satroom = mroom_hi_s3;
+    end else if (m_under) begin
+      satroom = mroom_lo_s3;
+    end else begin
+      satroom = {UROOM_W{1'b0}};
+    end
+  end
+
+  wire satroom_fits = &satroom[UROOM_W-1:EVR_SATERR_W-1] | ~|satroom[UROOM_W-1:EVR_SATERR_W-1];
+
+  reg [EVR_SATERR_W-1:0] sat_next;
+  always @(*) begin
+    if (!run_s0_i) begin
+      sat_next = {EVR_SATERR_W{1'b0}};
+    end else if (satroom_fits) begin
+      sat_next = satroom[EVR_SATERR_W-1:0];
+    end else begin
+      sat_next = {satroom[UROOM_W-1], {(EVR_SATERR_W - 1) {~satroom[UROOM_W-1]}}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_s4 <= {EVR_CMD_W{1'b0}};
+      duty_hi_s4 <= {DPIECE_W{1'b0}};
+      duty_lo_s4 <= {DPIECE_W{1'b0}};
+    end else if (vld_s3_i) begin
+      uc_s4 <= uc;
+      duty_hi_s4 <= uc * factor_i[EVR_FF_W-1:FF_PIECE_W];
+      duty_lo_s4 <= uc * factor_i[FF_PIECE_W-1:0];
+    end
+  end
+
+  // edge 5: channel command, rounded and clamped beside the sum
+  wire signed [DPROD_W:0] duty_hi_term = {2'b00, duty_hi_s4, {FF_PIECE_W{1'b0}}};
+  wire signed [DPROD_W:0] duty_lo_term = {{(DPROD_W + 1 - DPIECE_W) {1'b0}}, duty_lo_s4};
+  wire signed [DPROD_W:0] duty_round = {1'b0, DUTY_ROUND};
+  wire signed [DPROD_W:0] dmax_edge = {
+    {(DPROD_W + 1 - EVR_DUTY_W - EVR_FF_FRAC) {1'b0}}, cfg_dmax_i, {EVR_FF_FRAC{1'b1}}
+  };
+  wire signed [DPROD_W:0] dmin_edge = {
+    {(DPROD_W + 1 - EVR_DUTY_W - EVR_FF_FRAC) {1'b0}}, cfg_dmin_i, {EVR_FF_FRAC{1'b0}}
+  };
+
+  assign duty_sum   = duty_hi_term + duty_lo_term + duty_round;
+  assign duty_above = dmax_edge - duty_hi_term - duty_lo_term - duty_round;
+  assign duty_below = duty_hi_term + duty_lo_term + duty_round - dmin_edge;
+  wire duty_crossed = cfg_dmin_i > cfg_dmax_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      duty_o <= {EVR_DUTY_W{1'b0}};
+    end else if (vld_s4_i) begin
+      if (duty_above[DPROD_W] || duty_crossed) begin
+        duty_o <= cfg_dmax_i;
+      end else if (duty_below[DPROD_W]) begin
+        duty_o <= cfg_dmin_i;
+      end else begin
+        duty_o <= duty_sum[EVR_DUTY_W+EVR_FF_FRAC-1:EVR_FF_FRAC];
+      end
+    end
+  end
+
+  // edge 5: recompute base, subtracting the other channel's p and d
+  wire signed [EVR_LIMIT_W-1:0] next_imax = cfg_next_imax_i;
+  wire signed [EVR_LIMIT_W-1:0] next_imin = cfg_next_imin_i;
+  wire signed [RSUM_W-1:0] next_imax_wide = {
+    {(RSUM_W - EVR_LIMIT_W) {next_imax[EVR_LIMIT_W-1]}}, next_imax
+  };
+  wire signed [RSUM_W-1:0] next_imin_wide = {
+    {(RSUM_W - EVR_LIMIT_W) {next_imin[EVR_LIMIT_W-1]}}, next_imin
+  };
+  wire signed [RSUM_W-1:0] uc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, uc_s4};
+  wire signed [RSUM_W-1:0] pnext_wide = {{(RSUM_W - P_W) {other_pnext_i[P_W-1]}}, other_pnext_i};
+  wire signed [RSUM_W-1:0] dother_wide = {
+    {(RSUM_W - SDSTATE_W) {other_dstate_i[SDSTATE_W-1]}}, other_dstate_i
+  };
+
+  assign recomp_cand  = uc_wide - pnext_wide - dother_wide;
+  assign recomp_above = next_imax_wide - uc_wide + pnext_wide + dother_wide;
+  assign recomp_below = uc_wide - pnext_wide - dother_wide - next_imin_wide;
+  wire recomp_crossed = next_imin > next_imax;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recomp <= {EVR_SINTEG_W{1'b0}};
+    end else if (vld_s4_i) begin
+      if (recomp_above[RSUM_W-1] || recomp_crossed) begin
+        recomp <= next_imax_wide[EVR_SINTEG_W-1:0];
+      end else if (recomp_below[RSUM_W-1]) begin
+        recomp <= next_imin_wide[EVR_SINTEG_W-1:0];
+      end else begin
+        recomp <= recomp_cand[EVR_SINTEG_W-1:0];
+      end
+    end
+  end
+
+  // edge 6: main state with this channel's rounding, for a re-anchor
+  wire signed [EVR_SINTEG_W-1:0] main_integ = pid_integ_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
+  wire signed [EVR_SINTEG_W+1:0] main_integ_wide = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
+  wire signed [EVR_SINTEG_W+1:0] main_integ_round = {
+    {(EVR_SINTEG_W + 1) {1'b0}}, UP && |pid_integ_i[EVR_ACC_FRAC-1:0]
+  };
+  wire signed [EVR_SINTEG_W+1:0] imax_anchor = imax_wide[EVR_SINTEG_W+1:0];
+  wire signed [EVR_SINTEG_W+1:0] imin_anchor = imin_wide[EVR_SINTEG_W+1:0];
+  wire signed [EVR_SINTEG_W-1:0] main_integ_up = main_integ + main_integ_round[EVR_SINTEG_W-1:0];
+
+  assign anchor_above = imax_anchor - main_integ_wide - main_integ_round;
+  assign anchor_below = main_integ_wide + main_integ_round - imin_anchor;
+
+  wire signed [SDSTATE_W-1:0] main_dstate = {
+    pid_dstate_i[EVR_DSTATE_W-1], pid_dstate_i[EVR_DSTATE_W-1:EVR_ACC_FRAC]
+  };
+  wire main_dstate_round = UP && |pid_dstate_i[EVR_ACC_FRAC-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_integ_s6 <= {EVR_SINTEG_W{1'b0}};
+      anchor_dstate_s6 <= {SDSTATE_W{1'b0}};
+      anchor_saterr_s6 <= {EVR_SATERR_W{1'b0}};
+      anchor_ep_s6 <= {EVR_ERR_W{1'b0}};
+    end else if (vld_s5_i) begin
+      if (anchor_above[EVR_SINTEG_W+1] || integ_crossed) begin
+        anchor_integ_s6 <= imax_wide[EVR_SINTEG_W-1:0];
+      end else if (anchor_below[EVR_SINTEG_W+1]) begin
+        anchor_integ_s6 <= imin_wide[EVR_SINTEG_W-1:0];
+      end else begin
+        anchor_integ_s6 <= main_integ_up;
+      end
+      anchor_dstate_s6 <= main_dstate + {{(SDSTATE_W - 1) {1'b0}}, main_dstate_round};
+      anchor_saterr_s6 <= pid_saterr_i;
+      anchor_ep_s6 <= err;
+    end
+  end
+
+  // state writers: re-anchor at edge 8, accumulate at edge 2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ  <= {EVR_SINTEG_W{1'b0}};
+      dstate <= {SDSTATE_W{1'b0}};
+    end else if (anchor_main_i) begin
+      integ  <= anchor_integ_s6;
+      dstate <= anchor_dstate_s6;
+    end else if (anchor_copy_i) begin
+      integ  <= other_integ_i;
+      dstate <= other_dstate_i;
+    end else if (vld_s1_i) begin
+      integ  <= integ_next;
+      dstate <= dstate_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saterr <= {EVR_SATERR_W{1'b0}};
+    end else if (anchor_main_i) begin
+      saterr <= anchor_saterr_s6;
+    end else if (anchor_copy_i) begin
+      saterr <= other_saterr_i;
+    end else if (vld_s3_i) begin
+      saterr <= sat_next;
+    end else if (upd_i && (take_rollback_i || take_preset_i || take_recompute_i)) begin
+      saterr <= {EVR_SATERR_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ep <= {EVR_ERR_W{1'b0}};
+    end else if (anchor_main_i) begin
+      ep <= anchor_ep_s6;
+    end else if (anchor_copy_i) begin
+      ep <= other_ep_i;
+    end else if (upd_s0_i) begin
+      ep <= err;
+    end
+  end
+
+  assign integ_o  = integ;
+  assign dstate_o = dstate;
+  assign saterr_o = saterr;
+  assign ep_o     = ep;
+
+endmodule

@@ -1,0 +1,337 @@
+module evr_rpr_vote (
+    clk,
+    rst_n,
+    upd_i,
+    vld_s5_i,
+    pid_duty_s6_i,
+    pid_vld_s6_i,
+    regs_commit_i,
+    duty_lo_i,
+    duty_up_i,
+    integ_lo_i,
+    integ_up_i,
+    cfg_rpr_guard_i,
+    cfg_rpr_width_i,
+    cfg_rpr_fine_i,
+    cfg_rpr_reject_i,
+    cfg_rpr_relock_i,
+    cfg_rpr_en_i,
+    rpr_duty_s7_o,
+    rpr_vld_s7_o,
+    rpr_rollback_o,
+    rpr_rollback_integ_o,
+    rpr_lock_o,
+    rpr_violation_o,
+    rpr_reject_o,
+    rpr_rollback_evt_o,
+    rpr_lock_evt_o,
+    rpr_stop_o,
+    rpr_tmr_err_o,
+    anchor_main_o,
+    anchor_copy_lo_o,
+    anchor_copy_up_o
+);
+
+  `include "evr_formats.vh"
+
+  localparam integer GUARD_W = 16;
+  localparam integer FINE_W = 8;
+  localparam integer REJECT_W = 8;
+  localparam integer RELOCK_W = 12;
+  localparam integer BOUND_W = EVR_DUTY_W + 2;
+  localparam integer PAIR_W = EVR_DUTY_W + 1;
+  localparam integer FLAG_W = BOUND_W + 2;
+
+  // voter counts
+  localparam integer VRUN_W = 2;
+  localparam integer RRUN_W = 9;
+  localparam integer RB_W = 2;
+  localparam integer STATE_W = 1 + VRUN_W + RRUN_W + RB_W + RELOCK_W + 1;
+  localparam [VRUN_W-1:0] VRUN_ROLLBACK = 2;
+  localparam [RRUN_W-1:0] RRUN_MAX = {RRUN_W{1'b1}};
+  localparam [RB_W-1:0] RB_LOCK = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire vld_s5_i;
+  input wire [EVR_DUTY_W-1:0] pid_duty_s6_i;
+  input wire pid_vld_s6_i;
+  input wire regs_commit_i;
+  input wire [EVR_DUTY_W-1:0] duty_lo_i;
+  input wire [EVR_DUTY_W-1:0] duty_up_i;
+  input wire [EVR_SINTEG_W-1:0] integ_lo_i;
+  input wire [EVR_SINTEG_W-1:0] integ_up_i;
+  input wire [GUARD_W-1:0] cfg_rpr_guard_i;
+  input wire [GUARD_W-1:0] cfg_rpr_width_i;
+  input wire [FINE_W-1:0] cfg_rpr_fine_i;
+  input wire [REJECT_W-1:0] cfg_rpr_reject_i;
+  input wire [RELOCK_W-1:0] cfg_rpr_relock_i;
+  input wire cfg_rpr_en_i;
+  output reg [EVR_DUTY_W-1:0] rpr_duty_s7_o;
+  output reg rpr_vld_s7_o;
+  output reg rpr_rollback_o;
+  output reg [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
+  output wire rpr_lock_o;
+  output reg rpr_violation_o;
+  output reg rpr_reject_o;
+  output reg rpr_rollback_evt_o;
+  output reg rpr_lock_evt_o;
+  output reg rpr_stop_o;
+  output reg rpr_tmr_err_o;
+  output reg anchor_main_o;
+  output reg anchor_copy_lo_o;
+  output reg anchor_copy_up_o;
+
+  // edge 6 registers
+  reg signed [BOUND_W-1:0] bound_lo;
+  reg signed [BOUND_W-1:0] bound_up;
+  reg signed [BOUND_W-1:0] band_lo;
+  reg signed [BOUND_W-1:0] band_up;
+  reg [EVR_DUTY_W-1:0] mid;
+  reg [EVR_SINTEG_W-1:0] integ_mid;
+  reg inverted;
+  reg wide;
+  reg upper_farther;
+
+  // sums of which only the sign or a slice is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FLAG_W-1:0] bound_lo_sum;
+  wire signed [FLAG_W-1:0] bound_up_sum;
+  wire signed [FLAG_W-1:0] invert_room;
+  wire signed [FLAG_W-1:0] width_room;
+  wire signed [FLAG_W-1:0] band_lo_sum;
+  wire signed [FLAG_W-1:0] band_up_sum;
+  wire [PAIR_W-1:0] pair_sum;
+  wire [EVR_SINTEG_W:0] integ_sum;
+  wire signed [PAIR_W:0] lo_from_cmd;
+  wire signed [PAIR_W:0] up_from_cmd;
+  wire signed [FLAG_W-1:0] pair_from_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // edge 6: bounds, midpoint and the rejection flags, side by side
+  wire signed [FLAG_W-1:0] lo_wide = {{(FLAG_W - EVR_DUTY_W) {1'b0}}, duty_lo_i};
+  wire signed [FLAG_W-1:0] up_wide = {{(FLAG_W - EVR_DUTY_W) {1'b0}}, duty_up_i};
+  wire signed [FLAG_W-1:0] guard_wide = {{(FLAG_W - GUARD_W) {1'b0}}, cfg_rpr_guard_i};
+  wire signed [FLAG_W-1:0] width_wide = {{(FLAG_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+  wire signed [FLAG_W-1:0] fine_wide = {{(FLAG_W - FINE_W) {1'b0}}, cfg_rpr_fine_i};
+
+  assign bound_lo_sum = lo_wide - guard_wide;
+  assign bound_up_sum = up_wide + guard_wide;
+
+  assign invert_room = up_wide - lo_wide + (guard_wide <<< 1);
+  assign width_room = width_wide - up_wide + lo_wide - (guard_wide <<< 1);
+  assign pair_sum = {1'b0, duty_lo_i} + {1'b0, duty_up_i};
+  assign band_lo_sum = lo_wide + up_wide - (fine_wide <<< 1);
+  assign band_up_sum = lo_wide + up_wide + (fine_wide <<< 1);
+  assign integ_sum = {integ_lo_i[EVR_SINTEG_W-1], integ_lo_i} +
+      {integ_up_i[EVR_SINTEG_W-1], integ_up_i};
+
+  // the channel farther from the held command, taken apart by the signs of
+  // the two distances so that no absolute value sits in front of a compare
+  wire [PAIR_W-1:0] held_wide = {1'b0, rpr_duty_s7_o};
+
+  assign lo_from_cmd   = {2'b00, duty_lo_i} - {1'b0, held_wide};
+  assign up_from_cmd   = {2'b00, duty_up_i} - {1'b0, held_wide};
+  assign pair_from_cmd = lo_wide + up_wide - {{(FLAG_W - PAIR_W - 1) {1'b0}}, held_wide, 1'b0};
+  wire lo_below_cmd = lo_from_cmd[PAIR_W];
+  wire up_below_cmd = up_from_cmd[PAIR_W];
+  wire pair_zero = ~|pair_from_cmd;
+
+  reg  farther;
+  always @(*) begin
+    case ({
+      lo_below_cmd, up_below_cmd
+    })
+      2'b00:   farther = duty_up_i > duty_lo_i;
+      2'b11:   farther = duty_up_i < duty_lo_i;
+      2'b10:   farther = !pair_from_cmd[FLAG_W-1] && !pair_zero;
+      default: farther = pair_from_cmd[FLAG_W-1];
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_lo <= {BOUND_W{1'b0}};
+      bound_up <= {BOUND_W{1'b0}};
+      band_lo <= {BOUND_W{1'b0}};
+      band_up <= {BOUND_W{1'b0}};
+      mid <= {EVR_DUTY_W{1'b0}};
+      integ_mid <= {EVR_SINTEG_W{1'b0}};
+      inverted <= 1'b0;
+      wide <= 1'b0;
+      upper_farther <= 1'b0;
+    end else if (vld_s5_i) begin
+      bound_lo <= bound_lo_sum[BOUND_W-1:0];
+      bound_up <= bound_up_sum[BOUND_W-1:0];
+      band_lo <= band_lo_sum[BOUND_W:1];
+      band_up <= band_up_sum[BOUND_W:1];
+      mid <= pair_sum[PAIR_W-1:1];
+      integ_mid <= integ_sum[EVR_SINTEG_W:1];
+      inverted <= invert_room[FLAG_W-1];
+      wide <= width_room[FLAG_W-1];
+      upper_farther <= farther;
+    end
+  end
+
+  // voter state, triplicated
+  wire [STATE_W-1:0] state;
+  reg [STATE_W-1:0] state_next;
+  wire state_mismatch;
+
+  wire lock = state[STATE_W-1];
+  wire [VRUN_W-1:0] vrun = state[STATE_W-2-:VRUN_W];
+  wire [RRUN_W-1:0] rrun = state[STATE_W-2-VRUN_W-:RRUN_W];
+  wire [RB_W-1:0] rollbacks = state[STATE_W-2-VRUN_W-RRUN_W-:RB_W];
+  wire [RELOCK_W-1:0] window = state[RELOCK_W:1];
+  wire exit_pending = state[0];
+
+  // edge 7: the main command against the bounds
+  wire signed [BOUND_W-1:0] main = {2'b00, pid_duty_s6_i};
+  wire in_bounds = main >= bound_lo && main <= bound_up;
+  wire near_mid = main >= band_lo && main <= band_up;
+  wire reject = inverted || wide;
+  wire violation = !reject && !in_bounds;
+  wire window_open = |window;
+  wire lock_enter = violation && rollbacks == RB_LOCK && window_open;
+  wire rollback = violation && !lock_enter && vrun == VRUN_ROLLBACK;
+  wire reject_limit = rrun == {1'b0, cfg_rpr_reject_i};
+  wire exit_take = lock && regs_commit_i;
+  wire vote = pid_vld_s6_i;
+
+  wire [RRUN_W-1:0] rrun_step = (rrun == RRUN_MAX) ? rrun : rrun + 1'b1;
+  wire [RELOCK_W-1:0] window_step = window_open ? window - 1'b1 : window;
+  wire [RB_W-1:0] rollbacks_step = (rollbacks == RB_LOCK) ? rollbacks : rollbacks + 1'b1;
+
+  reg lock_d;
+  reg [VRUN_W-1:0] vrun_d;
+  reg [RRUN_W-1:0] rrun_d;
+  reg [RB_W-1:0] rollbacks_d;
+  reg [RELOCK_W-1:0] window_d;
+
+  always @(*) begin
+    lock_d = lock;
+    vrun_d = {VRUN_W{1'b0}};
+    rrun_d = reject ? rrun_step : {RRUN_W{1'b0}};
+    rollbacks_d = rollbacks;
+    window_d = window_step;
+    if (!cfg_rpr_en_i) begin
+      lock_d = 1'b0;
+      rrun_d = {RRUN_W{1'b0}};
+      rollbacks_d = {RB_W{1'b0}};
+      window_d = {RELOCK_W{1'b0}};
+    end else if (lock) begin
+      rollbacks_d = {RB_W{1'b0}};
+      window_d = {RELOCK_W{1'b0}};
+    end else if (lock_enter) begin
+      lock_d = 1'b1;
+      rollbacks_d = {RB_W{1'b0}};
+      window_d = {RELOCK_W{1'b0}};
+    end else if (rollback) begin
+      rollbacks_d = rollbacks_step;
+      window_d = cfg_rpr_relock_i;
+    end else begin
+      if (violation) begin
+        vrun_d = vrun + 1'b1;
+      end
+      if (window_step == {RELOCK_W{1'b0}}) begin
+        rollbacks_d = {RB_W{1'b0}};
+      end
+    end
+  end
+
+  always @(*) begin
+    if (exit_take) begin
+      state_next = {{(STATE_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      state_next = {lock_d, vrun_d, rrun_d, rollbacks_d, window_d, 1'b0};
+    end
+  end
+
+  evr_tmr_reg #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(vote || exit_take),
+      .d_i(state_next),
+      .q_o(state),
+      .mismatch_o(state_mismatch)
+  );
+
+  // lock drops in the clock of the commit strobe, before evr_regs selects the
+  // set for the next edge 0 at edge 1; the state itself clears at that edge
+  assign rpr_lock_o = lock && !regs_commit_i;
+
+  // edge 7: voted command, pulses and requests
+  wire checking = cfg_rpr_en_i;
+  wire unlocked_check = checking && !lock;
+  wire rollback_request = checking && ((unlocked_check && rollback) || exit_pending);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpr_duty_s7_o <= {EVR_DUTY_W{1'b0}};
+      rpr_violation_o <= 1'b0;
+      rpr_reject_o <= 1'b0;
+      rpr_rollback_evt_o <= 1'b0;
+      rpr_lock_evt_o <= 1'b0;
+      rpr_stop_o <= 1'b0;
+      anchor_main_o <= 1'b0;
+      anchor_copy_lo_o <= 1'b0;
+      anchor_copy_up_o <= 1'b0;
+    end else if (vote) begin
+      if (!checking) begin
+        rpr_duty_s7_o <= pid_duty_s6_i;
+      end else if (lock) begin
+        if (!reject) begin
+          rpr_duty_s7_o <= mid;
+        end
+      end else if (violation) begin
+        rpr_duty_s7_o <= mid;
+      end else begin
+        rpr_duty_s7_o <= pid_duty_s6_i;
+      end
+      rpr_violation_o <= unlocked_check && violation;
+      rpr_reject_o <= checking && reject;
+      rpr_rollback_evt_o <= unlocked_check && rollback;
+      rpr_lock_evt_o <= unlocked_check && (lock_enter || (reject && reject_limit));
+      rpr_stop_o <= checking && lock && reject && reject_limit;
+      anchor_main_o <= !checking || (!lock && (reject || (in_bounds && near_mid)));
+      anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
+      anchor_copy_up_o <= checking && lock && reject && upper_farther;
+    end else begin
+      rpr_violation_o <= 1'b0;
+      rpr_reject_o <= 1'b0;
+      rpr_rollback_evt_o <= 1'b0;
+      rpr_lock_evt_o <= 1'b0;
+      rpr_stop_o <= 1'b0;
+      anchor_main_o <= 1'b0;
+      anchor_copy_lo_o <= 1'b0;
+      anchor_copy_up_o <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpr_vld_s7_o  <= 1'b0;
+      rpr_tmr_err_o <= 1'b0;
+    end else begin
+      rpr_vld_s7_o  <= vote;
+      rpr_tmr_err_o <= state_mismatch;
+    end
+  end
+
+  // rollback request, held until the next edge 0 takes it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpr_rollback_o <= 1'b0;
+      rpr_rollback_integ_o <= {EVR_INTEG_W{1'b0}};
+    end else if (vote && rollback_request) begin
+      rpr_rollback_o <= 1'b1;
+      rpr_rollback_integ_o <= {integ_mid, {EVR_ACC_FRAC{1'b0}}};
+    end else if (upd_i) begin
+      rpr_rollback_o <= 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+module evr_rpr_chan_chk (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               vld_s1_i,
+    input wire               anchor_main_i,
+    input wire               anchor_copy_i,
+    input wire        [17:0] cfg_imax_i,
+    input wire        [17:0] cfg_imin_i,
+    input wire signed [19:0] integ,
+    input wire signed [18:0] dstate
+);
+
+  wire signed [17:0] imax = cfg_imax_i;
+  wire signed [17:0] imin = cfg_imin_i;
+  wire signed [19:0] integ_max = 20'(imax);
+  wire signed [19:0] integ_min = 20'(imin);
+
+  // a copy from the other channel is left out, because it carries a value
+  // that a test may have deposited there
+  reg written;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= 1'b0;
+    end else begin
+      written <= (vld_s1_i || anchor_main_i) && !anchor_copy_i;
+    end
+  end
+
+  // the channel integrator never leaves its clamp when it is written
+  a_integ_in_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (written && imin <= imax) |-> (integ >= integ_min && integ <= integ_max));
+  a_integ_crossed_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (written && imin > imax) |-> integ == integ_max);
+
+  // derivative state inside its saturation
+  a_dstate_in_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written |-> (dstate >= -19'sd131072 && dstate <= 19'sd131072));
+
+endmodule
+
+bind evr_rpr_chan evr_rpr_chan_chk u_rpr_chan_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .vld_s1_i(vld_s1_i),
+    .anchor_main_i(anchor_main_i),
+    .anchor_copy_i(anchor_copy_i),
+    .cfg_imax_i(cfg_imax_i),
+    .cfg_imin_i(cfg_imin_i),
+    .integ(integ),
+    .dstate(dstate)
+);

@@ -1,0 +1,149 @@
+module evr_rpr_chk (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               upd_i,
+    input wire               vld_s5_i,
+    input wire               pid_vld_s6_i,
+    input wire               regs_commit_i,
+    input wire               cfg_rpr_en_i,
+    input wire signed [17:0] bound_lo,
+    input wire signed [17:0] bound_up,
+    input wire               inverted,
+    input wire               wide,
+    input wire               lock,
+    input wire        [15:0] rpr_duty_s7_o,
+    input wire               rpr_vld_s7_o,
+    input wire               rpr_rollback_o,
+    input wire               rpr_lock_o,
+    input wire               rpr_violation_o,
+    input wire               rpr_reject_o,
+    input wire               rpr_rollback_evt_o,
+    input wire               rpr_lock_evt_o,
+    input wire               rpr_stop_o,
+    input wire               anchor_main_o,
+    input wire               anchor_copy_lo_o,
+    input wire               anchor_copy_up_o
+);
+
+  wire signed [17:0] voted = {2'b00, rpr_duty_s7_o};
+  wire [6:0] pulses = {
+    rpr_violation_o,
+    rpr_reject_o,
+    rpr_rollback_evt_o,
+    rpr_lock_evt_o,
+    rpr_stop_o,
+    anchor_main_o,
+    anchor_copy_lo_o | anchor_copy_up_o
+  };
+
+  // vote strobe, one clock after the main command
+  a_vld_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_i |=> rpr_vld_s7_o);
+  a_vld_only_after_main :
+  assert property (@(posedge clk) disable iff (!rst_n) rpr_vld_s7_o |-> $past(pid_vld_s6_i));
+  a_pulses_with_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) !rpr_vld_s7_o |-> pulses == 7'd0);
+
+  // the voter never passes a command outside an accepted pair
+  a_vote_in_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) (rpr_vld_s7_o && $past(
+      cfg_rpr_en_i
+  ) && !inverted && !wide) |-> (voted >= bound_lo && voted <= bound_up));
+
+  // bounds move only at edge 6
+  a_bounds_at_edge6 :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      vld_s5_i
+  ) |-> ($stable(
+      bound_lo
+  ) && $stable(
+      bound_up
+  )));
+
+  // rollback only on the third violation in a row
+  reg [1:0] violation_run;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      violation_run <= 2'd0;
+    end else if (rpr_vld_s7_o) begin
+      if (!rpr_violation_o || rpr_rollback_evt_o || rpr_lock_evt_o) begin
+        violation_run <= 2'd0;
+      end else if (violation_run != 2'd3) begin
+        violation_run <= violation_run + 2'd1;
+      end
+    end else if (regs_commit_i && lock) begin
+      violation_run <= 2'd0;
+    end
+  end
+
+  a_rollback_after_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpr_rollback_evt_o |-> (rpr_violation_o && violation_run == 2'd2));
+  // a request comes from a rollback or from the exit from lock
+  reg exit_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_seen <= 1'b0;
+    end else if (regs_commit_i && lock) begin
+      exit_seen <= 1'b1;
+    end else if (rpr_vld_s7_o) begin
+      exit_seen <= 1'b0;
+    end
+  end
+
+  a_rollback_request_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rpr_rollback_o
+  ) |-> (rpr_rollback_evt_o || exit_seen));
+  a_rollback_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpr_rollback_o && !upd_i) |=> rpr_rollback_o);
+
+  // lock and its faults
+  a_lock_rises_by_vote :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rpr_lock_o) |-> rpr_lock_evt_o);
+  a_lock_falls_by_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      rpr_lock_o
+  ) |-> (regs_commit_i || !$past(
+      cfg_rpr_en_i
+  )));
+  a_stop_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) rpr_stop_o |-> (rpr_reject_o && rpr_lock_o));
+  a_no_main_anchor_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) (anchor_main_o && $past(
+      cfg_rpr_en_i
+  )) |-> !rpr_lock_o);
+  a_one_anchor :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {anchor_main_o, anchor_copy_lo_o, anchor_copy_up_o}
+  ));
+
+endmodule
+
+bind evr_rpr_vote evr_rpr_chk u_rpr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .upd_i(upd_i),
+    .vld_s5_i(vld_s5_i),
+    .pid_vld_s6_i(pid_vld_s6_i),
+    .regs_commit_i(regs_commit_i),
+    .cfg_rpr_en_i(cfg_rpr_en_i),
+    .bound_lo(bound_lo),
+    .bound_up(bound_up),
+    .inverted(inverted),
+    .wide(wide),
+    .lock(lock),
+    .rpr_duty_s7_o(rpr_duty_s7_o),
+    .rpr_vld_s7_o(rpr_vld_s7_o),
+    .rpr_rollback_o(rpr_rollback_o),
+    .rpr_lock_o(rpr_lock_o),
+    .rpr_violation_o(rpr_violation_o),
+    .rpr_reject_o(rpr_reject_o),
+    .rpr_rollback_evt_o(rpr_rollback_evt_o),
+    .rpr_lock_evt_o(rpr_lock_evt_o),
+    .rpr_stop_o(rpr_stop_o),
+    .anchor_main_o(anchor_main_o),
+    .anchor_copy_lo_o(anchor_copy_lo_o),
+    .anchor_copy_up_o(anchor_copy_up_o)
+);
