@@ -70,26 +70,34 @@ module evr_rpr_chan #(
   localparam integer KI_SHIFT = EVR_KI_FRAC - COEF_DROP;
   localparam integer AW_SHIFT = EVR_KAW_FRAC - COEF_DROP;
   localparam integer ALPHA_SHIFT = EVR_ALPHA_FRAC - COEF_DROP;
-  localparam integer DE_W = EVR_ERR_W + 1;
 
   // products
   localparam integer KE_W = EVR_SCOEF_W + EVR_ERR_W;
   localparam integer P_W = KE_W + P_SHIFT;
-  localparam integer KDE_W = EVR_SCOEF_W + DE_W;
-  localparam integer KD_W = KDE_W + D_SHIFT;
-  localparam integer AD_W = EVR_SCOEF_W + SDSTATE_W;
-  localparam integer AW_W = EVR_SCOEF_W + EVR_SATERR_W;
+  localparam integer KD_W = KE_W + D_SHIFT + 1;
   localparam integer KI_R_W = KE_W - KI_SHIFT;
-  localparam integer AW_R_W = AW_W - AW_SHIFT;
-  localparam integer AD_R_W = AD_W - ALPHA_SHIFT;
+
+  // the recursive products are taken in two pieces of the operand, so that
+  // the sign pick of the coefficient and the multiply fit one clock
+  localparam integer PIECE_W = 9;
+  localparam integer SHI_W = EVR_SATERR_W - PIECE_W;
+  localparam integer DHI_W = SDSTATE_W - PIECE_W;
+  localparam integer AW_HI_W = EVR_SCOEF_W + SHI_W;
+  localparam integer AD_HI_W = EVR_SCOEF_W + DHI_W;
+  localparam integer LO_W = EVR_SCOEF_W + PIECE_W + 1;
+  localparam integer AW_LO_R_W = LO_W - AW_SHIFT;
+  localparam integer AD_LO_R_W = LO_W - ALPHA_SHIFT;
+  localparam integer AW_HI_SHIFT = PIECE_W - AW_SHIFT;
 
   // sums, each wide enough not to wrap before its clamp
   localparam integer ISUM_W = EVR_SINTEG_W + 6;
   localparam integer DSUM_W = KD_W + 2;
   localparam integer UROOM_W = P_W + 3;
   localparam integer RSUM_W = P_W + 3;
-  localparam integer FF_PIECE_W = EVR_FF_W / 2;
+  localparam integer FF_PIECE_W = 5;
+  localparam integer FF_TOP_W = EVR_FF_W - 2 * FF_PIECE_W;
   localparam integer DPIECE_W = EVR_CMD_W + FF_PIECE_W;
+  localparam integer DTOP_W = EVR_CMD_W + FF_TOP_W;
   localparam integer DPROD_W = EVR_CMD_W + EVR_FF_W + 1;
 
   localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
@@ -165,9 +173,16 @@ module evr_rpr_chan #(
   // pipeline
   reg signed [KE_W-1:0] kp_e_s1;
   reg signed [KE_W-1:0] ki_e_s1;
-  reg signed [KDE_W-1:0] kd_de_s1;
-  reg signed [AD_W-1:0] alpha_d_s1;
-  reg signed [AW_W-1:0] kaw_s_s1;
+  reg signed [KE_W-1:0] kd_lo_e_s1;
+  reg signed [KE_W-1:0] kd_up_e_s1;
+  reg signed [KE_W-1:0] kd_lo_ep_s1;
+  reg signed [KE_W-1:0] kd_up_ep_s1;
+  reg de_neg_s1;
+  reg u_crossed_s1;
+  reg signed [AD_HI_W-1:0] alpha_dhi_s1;
+  reg signed [LO_W-1:0] alpha_dlo_s1;
+  reg signed [AW_HI_W-1:0] kaw_shi_s1;
+  reg signed [LO_W-1:0] kaw_slo_s1;
   reg signed [ISUM_W-1:0] iroom_hi_s1;
   reg signed [ISUM_W-1:0] iroom_lo_s1;
   reg signed [UROOM_W-1:0] proom_hi_s2;
@@ -180,8 +195,10 @@ module evr_rpr_chan #(
   reg signed [UROOM_W-1:0] mroom_hi_s3;
   reg signed [UROOM_W-1:0] mroom_lo_s3;
   reg signed [KE_W-1:0] kp_next_s3;
+  reg [EVR_FF_W-1:0] factor_s3;
   reg [EVR_CMD_W-1:0] uc_s4;
-  reg [DPIECE_W-1:0] duty_hi_s4;
+  reg [DTOP_W-1:0] duty_hi_s4;
+  reg [DPIECE_W-1:0] duty_mid_s4;
   reg [DPIECE_W-1:0] duty_lo_s4;
   reg signed [EVR_SINTEG_W-1:0] anchor_integ_s6;
   reg signed [SDSTATE_W-1:0] anchor_dstate_s6;
@@ -242,10 +259,10 @@ module evr_rpr_chan #(
 
   // edge 1: products and integrator room
   wire signed [EVR_ERR_W-1:0] err = err_s0_i;
-  wire signed [DE_W-1:0] de = {err[EVR_ERR_W-1], err} - {ep[EVR_ERR_W-1], ep};
   wire signed [EVR_SCOEF_W-1:0] kp_word = pick(cfg_skp_lo_i, cfg_skp_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] ki_word = pick(cfg_ski_lo_i, cfg_ski_up_i, err[EVR_ERR_W-1]);
-  wire signed [EVR_SCOEF_W-1:0] kd_word = pick(cfg_skd_lo_i, cfg_skd_up_i, de[DE_W-1]);
+  wire signed [EVR_SCOEF_W-1:0] skd_lo = cfg_skd_lo_i;
+  wire signed [EVR_SCOEF_W-1:0] skd_up = cfg_skd_up_i;
   wire signed [EVR_SCOEF_W-1:0] alpha_word = pick(
       cfg_salpha_lo_i, cfg_salpha_up_i, dstate[SDSTATE_W-1]
   );
@@ -259,41 +276,63 @@ module evr_rpr_chan #(
   wire signed [ISUM_W-1:0] imin_wide = {{(ISUM_W - EVR_LIMIT_W) {imin[EVR_LIMIT_W-1]}}, imin};
   wire signed [ISUM_W-1:0] base_wide = {{(ISUM_W - EVR_SINTEG_W) {base[EVR_SINTEG_W-1]}}, base};
 
+  wire signed [DHI_W-1:0] dstate_hi = dstate[SDSTATE_W-1:PIECE_W];
+  wire signed [PIECE_W:0] dstate_lo = {1'b0, dstate[PIECE_W-1:0]};
+  wire signed [SHI_W-1:0] saterr_hi = saterr[EVR_SATERR_W-1:PIECE_W];
+  wire signed [PIECE_W:0] saterr_lo = {1'b0, saterr[PIECE_W-1:0]};
+
+  // a held update clamps the base without the ki and kaw terms
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kp_e_s1 <= {KE_W{1'b0}};
       ki_e_s1 <= {KE_W{1'b0}};
-      kd_de_s1 <= {KDE_W{1'b0}};
-      alpha_d_s1 <= {AD_W{1'b0}};
-      kaw_s_s1 <= {AW_W{1'b0}};
+      kd_lo_e_s1 <= {KE_W{1'b0}};
+      kd_up_e_s1 <= {KE_W{1'b0}};
+      kd_lo_ep_s1 <= {KE_W{1'b0}};
+      kd_up_ep_s1 <= {KE_W{1'b0}};
+      de_neg_s1 <= 1'b0;
+      u_crossed_s1 <= 1'b0;
+      alpha_dhi_s1 <= {AD_HI_W{1'b0}};
+      alpha_dlo_s1 <= {LO_W{1'b0}};
+      kaw_shi_s1 <= {AW_HI_W{1'b0}};
+      kaw_slo_s1 <= {LO_W{1'b0}};
       iroom_hi_s1 <= {ISUM_W{1'b0}};
       iroom_lo_s1 <= {ISUM_W{1'b0}};
     end else if (upd_s0_i) begin
       kp_e_s1 <= kp_word * err;
-      ki_e_s1 <= ki_word * err;
-      kd_de_s1 <= kd_word * de;
-      alpha_d_s1 <= alpha_word * dstate;
-      kaw_s_s1 <= kaw_word * saterr;
+      ki_e_s1 <= hold_s0_i ? {KE_W{1'b0}} : ki_word * err;
+      kd_lo_e_s1 <= skd_lo * err;
+      kd_up_e_s1 <= skd_up * err;
+      kd_lo_ep_s1 <= skd_lo * ep;
+      kd_up_ep_s1 <= skd_up * ep;
+      de_neg_s1 <= err < ep;
+      u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
+      alpha_dhi_s1 <= alpha_word * dstate_hi;
+      alpha_dlo_s1 <= alpha_word * dstate_lo;
+      kaw_shi_s1 <= hold_s0_i ? {AW_HI_W{1'b0}} : kaw_word * saterr_hi;
+      kaw_slo_s1 <= hold_s0_i ? {LO_W{1'b0}} : kaw_word * saterr_lo;
       iroom_hi_s1 <= imax_wide - base_wide;
       iroom_lo_s1 <= base_wide - imin_wide;
     end
   end
 
   // edge 2: integrator, the clamp compares taken beside the add
-  // a held update clamps the base without the ki and kaw terms
-  wire signed [ISUM_W-1:0] ki_term = hold_s0_i ? {ISUM_W{1'b0}} : {
+  wire signed [ISUM_W-1:0] ki_term = {
     {(ISUM_W - KI_R_W) {ki_e_s1[KE_W-1]}}, ki_e_s1[KE_W-1:KI_SHIFT]
   };
-  wire signed [ISUM_W-1:0] kaw_term = hold_s0_i ? {ISUM_W{1'b0}} : {
-    {(ISUM_W - AW_R_W) {kaw_s_s1[AW_W-1]}}, kaw_s_s1[AW_W-1:AW_SHIFT]
+  wire signed [ISUM_W-1:0] kaw_hi_term = {
+    {(ISUM_W - AW_HI_W - AW_HI_SHIFT) {kaw_shi_s1[AW_HI_W-1]}}, kaw_shi_s1, {AW_HI_SHIFT{1'b0}}
   };
-  wire [1:0] inc_round = (UP && !hold_s0_i) ?
-      {1'b0, |ki_e_s1[KI_SHIFT-1:0]} + {1'b0, |kaw_s_s1[AW_SHIFT-1:0]} : 2'd0;
+  wire signed [ISUM_W-1:0] kaw_lo_term = {
+    {(ISUM_W - AW_LO_R_W) {kaw_slo_s1[LO_W-1]}}, kaw_slo_s1[LO_W-1:AW_SHIFT]
+  };
+  wire [1:0] inc_round = UP ?
+      {1'b0, |ki_e_s1[KI_SHIFT-1:0]} + {1'b0, |kaw_slo_s1[AW_SHIFT-1:0]} : 2'd0;
   wire signed [ISUM_W-1:0] inc_round_wide = {{(ISUM_W - 2) {1'b0}}, inc_round};
 
-  assign integ_cand  = base_wide + ki_term + kaw_term + inc_round_wide;
-  assign integ_above = iroom_hi_s1 - ki_term - kaw_term - inc_round_wide;
-  assign integ_below = iroom_lo_s1 + ki_term + kaw_term + inc_round_wide;
+  assign integ_cand  = base_wide + ki_term + kaw_hi_term + kaw_lo_term + inc_round_wide;
+  assign integ_above = iroom_hi_s1 - ki_term - kaw_hi_term - kaw_lo_term - inc_round_wide;
+  assign integ_below = iroom_lo_s1 + ki_term + kaw_hi_term + kaw_lo_term + inc_round_wide;
   wire integ_crossed = imin > imax;
 
   wire signed [EVR_LIMIT_W-1:0] istart = cfg_integ_start_i;
@@ -322,18 +361,30 @@ module evr_rpr_chan #(
   end
 
   // edge 2: derivative filter, saturated beside the add
-  wire signed [DSUM_W-1:0] alpha_term = {
-    {(DSUM_W - AD_R_W) {alpha_d_s1[AD_W-1]}}, alpha_d_s1[AD_W-1:ALPHA_SHIFT]
+  wire signed [DSUM_W-1:0] alpha_hi_term = {
+    {(DSUM_W - AD_HI_W) {alpha_dhi_s1[AD_HI_W-1]}}, alpha_dhi_s1
   };
+  wire signed [DSUM_W-1:0] alpha_lo_term = {
+    {(DSUM_W - AD_LO_R_W) {alpha_dlo_s1[LO_W-1]}}, alpha_dlo_s1[LO_W-1:ALPHA_SHIFT]
+  };
+  // kd x (e - ep) is taken as two products with each word, and the word is
+  // picked afterwards by the sign of e - ep, so that neither a subtract nor
+  // the pick sits in front of the multiply
+  wire kd_take_up = de_neg_s1 ^ UP;
+  wire signed [KE_W-1:0] kd_e = kd_take_up ? kd_up_e_s1 : kd_lo_e_s1;
+  wire signed [KE_W-1:0] kd_ep = kd_take_up ? kd_up_ep_s1 : kd_lo_ep_s1;
   wire signed [DSUM_W-1:0] kd_term = {
-    {(DSUM_W - KDE_W - D_SHIFT) {kd_de_s1[KDE_W-1]}}, kd_de_s1, {D_SHIFT{1'b0}}
+    {(DSUM_W - KE_W - D_SHIFT) {kd_e[KE_W-1]}}, kd_e, {D_SHIFT{1'b0}}
   };
-  wire signed [DSUM_W-1:0] d_round = {{(DSUM_W - 1) {1'b0}}, UP && |alpha_d_s1[ALPHA_SHIFT-1:0]};
+  wire signed [DSUM_W-1:0] kd_prev_term = {
+    {(DSUM_W - KE_W - D_SHIFT) {kd_ep[KE_W-1]}}, kd_ep, {D_SHIFT{1'b0}}
+  };
+  wire signed [DSUM_W-1:0] d_round = {{(DSUM_W - 1) {1'b0}}, UP && |alpha_dlo_s1[ALPHA_SHIFT-1:0]};
   wire signed [DSUM_W-1:0] d_limit = D_LIMIT[DSUM_W-1:0];
 
-  assign dstate_cand  = alpha_term + kd_term + d_round;
-  assign dstate_above = d_limit - alpha_term - kd_term - d_round;
-  assign dstate_below = alpha_term + kd_term + d_round + d_limit;
+  assign dstate_cand  = alpha_hi_term + alpha_lo_term + kd_term - kd_prev_term + d_round;
+  assign dstate_above = d_limit - alpha_hi_term - alpha_lo_term - kd_term + kd_prev_term - d_round;
+  assign dstate_below = alpha_hi_term + alpha_lo_term + kd_term - kd_prev_term + d_round + d_limit;
 
   reg signed [SDSTATE_W-1:0] dstate_next;
   always @(*) begin
@@ -373,7 +424,8 @@ module evr_rpr_chan #(
     end
   end
 
-  // edge 3: u and its room to each output limit; recompute product
+  // edge 3: u and its room to each output limit; recompute product; a copy of
+  // the factor for each channel, to halve the fan-out into the duty multiply
   wire signed [UROOM_W-1:0] integ_u = {{(UROOM_W - EVR_SINTEG_W) {integ[EVR_SINTEG_W-1]}}, integ};
   wire signed [UROOM_W-1:0] dstate_u = {{(UROOM_W - SDSTATE_W) {dstate[SDSTATE_W-1]}}, dstate};
   wire signed [UROOM_W-1:0] dstate_other = {
@@ -394,6 +446,7 @@ module evr_rpr_chan #(
       mroom_hi_s3 <= {UROOM_W{1'b0}};
       mroom_lo_s3 <= {UROOM_W{1'b0}};
       kp_next_s3 <= {KE_W{1'b0}};
+      factor_s3 <= {EVR_FF_W{1'b0}};
     end else if (vld_s2_i) begin
       u_s3 <= u_sum;
       uroom_hi_s3 <= proom_hi_s2 - integ_u - dstate_u;
@@ -401,6 +454,7 @@ module evr_rpr_chan #(
       mroom_hi_s3 <= mroom_hi_s2 - integ_u - dstate_other;
       mroom_lo_s3 <= mroom_lo_s2 - integ_u - dstate_other;
       kp_next_s3 <= kp_next_word * err;
+      factor_s3 <= factor_i;
     end
   end
 
@@ -408,8 +462,7 @@ module evr_rpr_chan #(
   assign pnext_o = {kp_next_s3, {P_SHIFT{1'b0}}};
 
   // edge 4: output clamp
-  wire u_crossed = cfg_umin_i > cfg_umax_i;
-  wire u_over = uroom_hi_s3[UROOM_W-1] || u_crossed;
+  wire u_over = uroom_hi_s3[UROOM_W-1] || u_crossed_s1;
   wire u_under = !uroom_lo_s3[UROOM_W-1] && |uroom_lo_s3;
 
   reg [EVR_CMD_W-1:0] uc;
@@ -427,7 +480,7 @@ module evr_rpr_chan #(
   // the other channel's p and d. The integrator update rises with its own
   // integrator and falls with p and d, so this keeps the pair in order where
   // the other channel's whole sum would make the pair part on every update
-  wire m_over = mroom_hi_s3[UROOM_W-1] || u_crossed;
+  wire m_over = mroom_hi_s3[UROOM_W-1] || u_crossed_s1;
   wire m_under = !mroom_lo_s3[UROOM_W-1] && |mroom_lo_s3;
 
   reg signed [UROOM_W-1:0] satroom;
@@ -457,17 +510,22 @@ module evr_rpr_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uc_s4 <= {EVR_CMD_W{1'b0}};
-      duty_hi_s4 <= {DPIECE_W{1'b0}};
+      duty_hi_s4 <= {DTOP_W{1'b0}};
+      duty_mid_s4 <= {DPIECE_W{1'b0}};
       duty_lo_s4 <= {DPIECE_W{1'b0}};
     end else if (vld_s3_i) begin
       uc_s4 <= uc;
-      duty_hi_s4 <= uc * factor_i[EVR_FF_W-1:FF_PIECE_W];
-      duty_lo_s4 <= uc * factor_i[FF_PIECE_W-1:0];
+      duty_hi_s4 <= uc * factor_s3[EVR_FF_W-1:2*FF_PIECE_W];
+      duty_mid_s4 <= uc * factor_s3[2*FF_PIECE_W-1:FF_PIECE_W];
+      duty_lo_s4 <= uc * factor_s3[FF_PIECE_W-1:0];
     end
   end
 
   // edge 5: channel command, rounded and clamped beside the sum
-  wire signed [DPROD_W:0] duty_hi_term = {2'b00, duty_hi_s4, {FF_PIECE_W{1'b0}}};
+  wire signed [DPROD_W:0] duty_hi_term = {2'b00, duty_hi_s4, {(2 * FF_PIECE_W) {1'b0}}};
+  wire signed [DPROD_W:0] duty_mid_term = {
+    {(DPROD_W + 1 - DPIECE_W - FF_PIECE_W) {1'b0}}, duty_mid_s4, {FF_PIECE_W{1'b0}}
+  };
   wire signed [DPROD_W:0] duty_lo_term = {{(DPROD_W + 1 - DPIECE_W) {1'b0}}, duty_lo_s4};
   wire signed [DPROD_W:0] duty_round = {1'b0, DUTY_ROUND};
   wire signed [DPROD_W:0] dmax_edge = {
@@ -477,9 +535,9 @@ module evr_rpr_chan #(
     {(DPROD_W + 1 - EVR_DUTY_W - EVR_FF_FRAC) {1'b0}}, cfg_dmin_i, {EVR_FF_FRAC{1'b0}}
   };
 
-  assign duty_sum   = duty_hi_term + duty_lo_term + duty_round;
-  assign duty_above = dmax_edge - duty_hi_term - duty_lo_term - duty_round;
-  assign duty_below = duty_hi_term + duty_lo_term + duty_round - dmin_edge;
+  assign duty_sum   = duty_hi_term + duty_mid_term + duty_lo_term + duty_round;
+  assign duty_above = dmax_edge - duty_hi_term - duty_mid_term - duty_lo_term - duty_round;
+  assign duty_below = duty_hi_term + duty_mid_term + duty_lo_term + duty_round - dmin_edge;
   wire duty_crossed = cfg_dmin_i > cfg_dmax_i;
 
   always @(posedge clk or negedge rst_n) begin
