@@ -300,7 +300,7 @@ module evr_rpr_chan #(
       iroom_lo_s1 <= {ISUM_W{1'b0}};
     end else if (upd_s0_i) begin
       kp_e_s1 <= kp_word * err;
-      ki_e_s1 <= hold_s0_i ? {KE_W{1'b0}} : ki_word * err;
+      ki_e_s1 <= ki_word * err;
       kd_lo_e_s1 <= skd_lo * err;
       kd_up_e_s1 <= skd_up * err;
       kd_lo_ep_s1 <= skd_lo * ep;
@@ -309,10 +309,15 @@ module evr_rpr_chan #(
       u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
       alpha_dhi_s1 <= alpha_word * dstate_hi;
       alpha_dlo_s1 <= alpha_word * dstate_lo;
-      kaw_shi_s1 <= hold_s0_i ? {AW_HI_W{1'b0}} : kaw_word * saterr_hi;
-      kaw_slo_s1 <= hold_s0_i ? {LO_W{1'b0}} : kaw_word * saterr_lo;
+      kaw_shi_s1 <= kaw_word * saterr_hi;
+      kaw_slo_s1 <= kaw_word * saterr_lo;
       iroom_hi_s1 <= imax_wide - base_wide;
       iroom_lo_s1 <= base_wide - imin_wide;
+      if (hold_s0_i) begin
+        ki_e_s1 <= {KE_W{1'b0}};
+        kaw_shi_s1 <= {AW_HI_W{1'b0}};
+        kaw_slo_s1 <= {LO_W{1'b0}};
+      end
     end
   end
 
