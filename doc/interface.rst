@@ -1793,8 +1793,8 @@ edge 7, and every count, flag and channel register resets to 0.
 Ports of evr_rpr
 ----------------
 
-The unit is instantiated as ``u_rpr`` and its nets follow "Unit interfaces"
-in the architecture. Inputs marked with an edge are sampled there.
+The unit is instantiated as ``g_rpr.u_rpr`` in ``evr_top`` and its nets
+follow "Unit interfaces" in the architecture. Inputs marked with an edge are sampled there.
 
 .. list-table::
    :header-rows: 1
@@ -1973,7 +1973,8 @@ few duty words of the midpoint.
 Testbench nets
 --------------
 
-The testbench may read or deposit these nets of ``evr_top``:
+The testbench may read or deposit these nets of ``evr_top``. The unit sits in
+the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
 
 .. list-table::
    :header-rows: 1
@@ -1982,18 +1983,20 @@ The testbench may read or deposit these nets of ``evr_top``:
      - Content
    * - ``rpr_duty_s7``, ``rpr_vld_s7``
      - voted command and its strobe
-   * - ``u_rpr.u_lower.integ``, ``u_rpr.u_upper.integ``
+   * - ``g_rpr.u_rpr.u_lower.integ``, ``g_rpr.u_rpr.u_upper.integ``
      - channel integrators I_lo and I_up
-   * - ``u_rpr.u_lower.dstate``, ``u_rpr.u_upper.dstate``
+   * - ``g_rpr.u_rpr.u_lower.dstate``, ``g_rpr.u_rpr.u_upper.dstate``
      - channel derivative states
-   * - ``u_rpr.u_lower.saterr``, ``u_rpr.u_upper.saterr``
+   * - ``g_rpr.u_rpr.u_lower.saterr``, ``g_rpr.u_rpr.u_upper.saterr``
      - channel saturation errors
-   * - ``u_rpr.u_lower.duty``, ``u_rpr.u_upper.duty``
+   * - ``g_rpr.u_rpr.u_lower.duty_o``, ``g_rpr.u_rpr.u_upper.duty_o``
      - channel commands, loaded at edge 5
-   * - ``u_rpr.u_vote.bound_lo``, ``u_rpr.u_vote.bound_up``
+   * - ``g_rpr.u_rpr.u_vote.bound_lo``, ``g_rpr.u_rpr.u_vote.bound_up``
      - bounds L and U, loaded at edge 6
-   * - ``u_rpr.u_vote.u_state``
-     - the voter's triplicated state (``evr_tmr_reg``)
+   * - ``g_rpr.u_rpr.u_vote.u_state``
+     - the voter's triplicated state (``evr_tmr_reg``, 27 bits): [26] lock,
+       [25:24] violation run, [23:15] rejection run, [14:13] rollback count,
+       [12:1] relock window, [0] rollback owed on lock exit
 
 A deposit into a channel integrator after edge 2 is carried into the next
 update.

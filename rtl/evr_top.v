@@ -204,6 +204,22 @@ module evr_top #(
   wire [1:0] prot_warn;
   wire prot_tmr_err;
 
+  wire [EVR_DUTY_W-1:0] rpr_duty_s7;
+  wire rpr_vld_s7;
+  wire rpr_rollback;
+  wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
+  wire rpr_lock;
+  wire rpr_violation;
+  wire rpr_reject;
+  wire rpr_rollback_evt;
+  wire rpr_lock_evt;
+  wire rpr_stop;
+  wire rpr_tmr_err;
+
+  // command into the balance stage: the vote, or the main command without it
+  wire [EVR_DUTY_W-1:0] vote_duty;
+  wire vote_vld;
+
   wire [N-1:0] phmgr_mask;
   wire [3:0] phmgr_count;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
@@ -411,14 +427,96 @@ module evr_top #(
       .pid_integ_o(pid_integ)
   );
 
+  // reduced-precision shadow and vote
+  generate
+    if (EVR_HAS_RPR != 0) begin : g_rpr
+      evr_rpr u_rpr (
+          .clk(clk),
+          .rst_n(rst_core_n),
+          .upd_i(adc_upd),
+          .upd_s0_i(adc_upd_s0),
+          .err_s0_i(adc_err_s0),
+          .run_i(prot_loop_run),
+          .vin_i(adc_vin),
+          .pid_duty_s6_i(pid_duty_s6),
+          .pid_vld_s6_i(pid_vld_s6),
+          .pid_integ_i(pid_integ),
+          .pid_dstate_i({EVR_DSTATE_W{1'b0}}),
+          .pid_saterr_i({EVR_SATERR_W{1'b0}}),
+          .cfg_skp_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skp_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_ski_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_ski_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skd_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skd_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_salpha_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_salpha_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skaw_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skaw_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_imax_i(cfg_imax),
+          .cfg_imin_i(cfg_imin),
+          .cfg_umax_i(cfg_umax),
+          .cfg_umin_i(cfg_umin),
+          .cfg_integ_start_i(cfg_integ_start),
+          .cfg_vin_nom_i(cfg_vin_nom),
+          .cfg_ff_en_i(cfg_ff_en),
+          .cfg_dmin_i(cfg_dmin),
+          .cfg_dmax_i(cfg_dmax),
+          .cfg_rpr_guard_i(16'd0),
+          .cfg_rpr_width_i(16'd0),
+          .cfg_rpr_fine_i(8'd0),
+          .cfg_rpr_reject_i(8'd0),
+          .cfg_rpr_relock_i(12'd0),
+          .cfg_rpr_en_i(1'b0),
+          .regs_recompute_i(1'b0),
+          .cfg_next_skp_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_next_skp_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
+          .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
+          .regs_commit_i(regs_commit),
+          .tre_active_i(1'b0),
+          .tre_handback_i(1'b0),
+          .tre_preset_i({EVR_INTEG_W{1'b0}}),
+          .rpr_duty_s7_o(rpr_duty_s7),
+          .rpr_vld_s7_o(rpr_vld_s7),
+          .rpr_rollback_o(rpr_rollback),
+          .rpr_rollback_integ_o(rpr_rollback_integ),
+          .rpr_lock_o(rpr_lock),
+          .rpr_violation_o(rpr_violation),
+          .rpr_reject_o(rpr_reject),
+          .rpr_rollback_evt_o(rpr_rollback_evt),
+          .rpr_lock_evt_o(rpr_lock_evt),
+          .rpr_stop_o(rpr_stop),
+          .rpr_tmr_err_o(rpr_tmr_err)
+      );
+
+      assign vote_duty = rpr_duty_s7;
+      assign vote_vld  = rpr_vld_s7;
+    end else begin : g_no_rpr
+      assign rpr_duty_s7 = {EVR_DUTY_W{1'b0}};
+      assign rpr_vld_s7 = 1'b0;
+      assign rpr_rollback = 1'b0;
+      assign rpr_rollback_integ = {EVR_INTEG_W{1'b0}};
+      assign rpr_lock = 1'b0;
+      assign rpr_violation = 1'b0;
+      assign rpr_reject = 1'b0;
+      assign rpr_rollback_evt = 1'b0;
+      assign rpr_lock_evt = 1'b0;
+      assign rpr_stop = 1'b0;
+      assign rpr_tmr_err = 1'b0;
+      assign vote_duty = pid_duty_s6;
+      assign vote_vld = pid_vld_s6;
+    end
+  endgenerate
+
   evr_bal #(
       .PHASES(N)
   ) u_bal (
       .clk(clk),
       .rst_n(rst_core_n),
       .upd_i(adc_upd),
-      .cmd_duty_i(pid_duty_s6),
-      .cmd_vld_i(pid_vld_s6),
+      .cmd_duty_i(vote_duty),
+      .cmd_vld_i(vote_vld),
       .iph_i(adc_iph),
       .iph_vld_i(adc_iph_vld),
       .iph_tag_i(adc_iph_tag),

@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
+
+// shadow outputs whose consumers (the main's rollback, the fault latches, status and telemetry)
+// take them when those units are wired to the shadow, and the voted command, which tests read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_*"
