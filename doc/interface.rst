@@ -450,8 +450,7 @@ eight.
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
-after edge 6), ``rpr_duty_s7`` and ``rpr_vld_s7`` (the voted command and its
-strobe after edge 7, default build), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
@@ -1554,7 +1553,7 @@ infinity in the upper channel:
 
 On update n, with e = e[n], ep the previous error of the channel, s_x the
 saturation error held by the channel and B_x the integrator base (see
-"Integrator events"):
+"Integrator writers"):
 
 .. code-block:: text
 
@@ -1587,8 +1586,8 @@ I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
 errors it produces are 0. u_x, uc_x and duty_x are still formed from these
 values, as in the main.
 
-Integrator events
------------------
+Integrator writers
+------------------
 
 Each channel mirrors every integrator writer of the main in its own
 arithmetic. The writer is chosen at edge 0 of update n+1 from the inputs
@@ -1668,12 +1667,13 @@ At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
 wide. m is inside when L <= m <= U, and close when in addition
 abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the
-fields of ``RPR_GUARD`` and ``RPR_CFG``.
+fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
+applies decides:
 
 .. list-table::
    :header-rows: 1
 
-   * - Case, first that applies
+   * - Case
      - Command
      - Also
    * - rejected
@@ -1715,10 +1715,10 @@ lock flag:
      - RELOCK on a rollback, otherwise 1 less while above 0
 
 The relock window is open while it is above 0 before the vote, so a
-violation enters lock only in the RELOCK votes after the second rollback. A RELOCK of 0 never lets the
-rollback count reach 2, so it turns lock off. When the rejection run reaches
-REJECT + 1, ``FAULT.RPR`` is raised (``rpr_lock_evt``), or ``FAULT.RPR_STOP``
-(``rpr_stop``) in lock.
+violation enters lock only in the RELOCK votes after the second rollback. A
+RELOCK of 0 never lets the rollback count reach 2, so it turns lock off. When
+the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
+(``rpr_lock_evt``), or ``FAULT.RPR_STOP`` (``rpr_stop``) in lock.
 
 A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
 so it is high from the vote to the clock in which ``adc_upd`` starts the next
@@ -1747,9 +1747,11 @@ channel otherwise.
 Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
 ``regs_commit`` is high, after the edge 0 at which the commit landed, so
 evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
-state and all four counts clear at that edge 1. The vote of that update is made as outside lock, and it also
-requests a rollback without ``WARN.ROLLBACK``, so the main integrator restarts
-from the shadow midpoint.
+state and all four counts clear at that edge 1. The vote of that update is
+made as outside lock, and it also requests a rollback without
+``WARN.ROLLBACK``, so the main integrator restarts from the shadow midpoint.
+A commit that lands on the update whose vote enters lock does not end that
+lock, because the exit is decided at edge 1, before the vote.
 
 With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
 pulse, requests no rollback, holds the four counts at 0 and the lock flag
@@ -1787,14 +1789,16 @@ Timing
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
 five event pulses are high in the same clock. ``rpr_lock`` and
 ``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also falls on lock
-exit as described above. ``rpr_duty_s7`` is 0 from reset until the first update reaches
-edge 7, and every count, flag and channel register resets to 0.
+exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
+update reaches edge 7, and every count, flag and channel register resets to
+0.
 
 Ports of evr_rpr
 ----------------
 
-The unit is instantiated as ``g_rpr.u_rpr`` in ``evr_top`` and its nets
-follow "Unit interfaces" in the architecture. Inputs marked with an edge are sampled there.
+The unit is instantiated as ``g_rpr.u_rpr`` in ``evr_top`` and its nets follow
+"Unit interfaces" in the architecture. Inputs marked with an edge are sampled
+there.
 
 .. list-table::
    :header-rows: 1
@@ -1945,14 +1949,14 @@ Every writer puts the same value into the main and the channels (start,
 rollback) or a value that keeps the order (recompute, and the main's value
 with each channel's rounding for hand-back and re-anchor), and each takes the
 anti-windup input as 0 in all three. The order therefore holds across events,
-and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an upper word held at
-511 below K / 256, a negative SALPHA or SKAW (whose product with an interval
-operand needs the other channel's operand), a KAW above 1.0, and the main's
-rounding of s toward minus infinity, which can put the lower integrator up to
-about one duty LSB above the main in saturation. Because the integer
-state rounds outward on every update without a re-anchor, the width grows
-while the main stays away from the midpoint, and the width limit turns that
-growth into a rejection and a re-anchor.
+and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
+upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
+with an interval operand needs the other channel's operand), a KAW above 1.0,
+and the main's rounding of s toward minus infinity, which can put the lower
+integrator up to about one duty LSB above the main in saturation. Because the
+integer state rounds outward on every update without a re-anchor, the width
+grows while the main stays away from the midpoint, and the width limit turns
+that growth into a rejection and a re-anchor.
 
 Reset settings
 --------------
