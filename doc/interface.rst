@@ -1635,7 +1635,8 @@ Re-anchor
 ---------
 
 A re-anchor loads both channels from the main state of the same update, each
-with its own rounding. The values are sampled at edge 6 and loaded at edge 8:
+with its own rounding. I and D are sampled at edge 4, the edge at which the
+main forms u from them, and the channels load at edge 8:
 
 .. code-block:: text
 
@@ -1643,8 +1644,15 @@ with its own rounding. The values are sampled at edge 6 and loaded at edge 8:
    I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
-   s_lo = s_up = pid_saterr
+   s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
    ep   = e[n]
+
+m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
+loaded I_x and D_x, and s_x is 0 while the run state does not run the loop.
+The main's own saturation error is not copied, and neither is main state
+that changes after edge 4, because an upset there has not reached the voted
+command. It is caught on the next update instead of being carried into both
+channels.
 
 In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x
 and ep are copied as they stand at edge 8.
@@ -1776,11 +1784,13 @@ Timing
    * - 3
      - u_x, m_x and their room to the output limits; P'_x
    * - 4
-     - uc_x and s_x written; duty product pieces
+     - uc_x and s_x written; duty product pieces; main I and D sampled for
+       a re-anchor
    * - 5
-     - duty_x with its clamp compares beside the sum; R_x
+     - duty_x with its clamp compares beside the sum; R_x; room of the
+       anchored mixed sum
    * - 6
-     - L, U, mid, inverted, wide; main state sampled for a re-anchor
+     - L, U, mid, inverted, wide; anchored s_x
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock
    * - 8
@@ -1831,10 +1841,10 @@ there.
      - in
      - 16, 1
      - main command and its strobe, edge 7
-   * - ``pid_integ_i``, ``pid_dstate_i``, ``pid_saterr_i``
+   * - ``pid_integ_i``, ``pid_dstate_i``
      - in
-     - 36, 34, 18
-     - main state after the update, edge 6
+     - 36, 34
+     - main integrator and derivative state after the update, edge 4
    * - ``cfg_skp_lo_i``, ``cfg_skp_up_i``, and the same for SKI, SKD,
        SALPHA, SKAW
      - in
@@ -1947,8 +1957,8 @@ the main's. One update keeps this, term by term:
 
 Every writer puts the same value into the main and the channels (start,
 rollback) or a value that keeps the order (recompute, and the main's value
-with each channel's rounding for hand-back and re-anchor), and each takes the
-anti-windup input as 0 in all three. The order therefore holds across events,
+with each channel's rounding for hand-back and re-anchor), and the written
+bases take the anti-windup input as 0. The order therefore holds across events,
 and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
 upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
 with an interval operand needs the other channel's operand), a KAW above 1.0,

@@ -10,7 +10,6 @@ module evr_rpr (
     pid_vld_s6_i,
     pid_integ_i,
     pid_dstate_i,
-    pid_saterr_i,
     cfg_skp_lo_i,
     cfg_skp_up_i,
     cfg_ski_lo_i,
@@ -93,7 +92,6 @@ module evr_rpr (
   input wire pid_vld_s6_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
-  input wire [EVR_SATERR_W-1:0] pid_saterr_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
   input wire [EVR_SCOEF_W-1:0] cfg_ski_lo_i;
@@ -292,6 +290,8 @@ module evr_rpr (
   wire [EVR_SATERR_W-1:0] up_saterr;
   wire [EVR_ERR_W-1:0] lo_ep;
   wire [EVR_ERR_W-1:0] up_ep;
+  wire [SDSTATE_W-1:0] lo_anchor_dstate;
+  wire [SDSTATE_W-1:0] up_anchor_dstate;
   wire [P_W-1:0] lo_pnext;
   wire [P_W-1:0] up_pnext;
   wire [P_W-1:0] lo_p;
@@ -353,13 +353,14 @@ module evr_rpr (
       .other_pnext_i(up_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .pid_saterr_i(pid_saterr_i),
+      .other_anchor_dstate_i(up_anchor_dstate),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_lo),
       .integ_o(lo_integ),
       .dstate_o(lo_dstate),
       .saterr_o(lo_saterr),
       .ep_o(lo_ep),
+      .anchor_dstate_o(lo_anchor_dstate),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
       .duty_o(lo_duty)
@@ -415,13 +416,14 @@ module evr_rpr (
       .other_pnext_i(lo_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .pid_saterr_i(pid_saterr_i),
+      .other_anchor_dstate_i(lo_anchor_dstate),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_up),
       .integ_o(up_integ),
       .dstate_o(up_dstate),
       .saterr_o(up_saterr),
       .ep_o(up_ep),
+      .anchor_dstate_o(up_anchor_dstate),
       .p_o(up_p),
       .pnext_o(up_pnext),
       .duty_o(up_duty)

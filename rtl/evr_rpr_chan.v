@@ -48,13 +48,14 @@ module evr_rpr_chan #(
     other_pnext_i,
     pid_integ_i,
     pid_dstate_i,
-    pid_saterr_i,
+    other_anchor_dstate_i,
     anchor_main_i,
     anchor_copy_i,
     integ_o,
     dstate_o,
     saterr_o,
     ep_o,
+    anchor_dstate_o,
     p_o,
     pnext_o,
     duty_o
@@ -151,13 +152,14 @@ module evr_rpr_chan #(
   input wire [P_W-1:0] other_pnext_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
-  input wire [EVR_SATERR_W-1:0] pid_saterr_i;
+  input wire [SDSTATE_W-1:0] other_anchor_dstate_i;
   input wire anchor_main_i;
   input wire anchor_copy_i;
   output wire [EVR_SINTEG_W-1:0] integ_o;
   output wire [SDSTATE_W-1:0] dstate_o;
   output wire [EVR_SATERR_W-1:0] saterr_o;
   output wire [EVR_ERR_W-1:0] ep_o;
+  output wire [SDSTATE_W-1:0] anchor_dstate_o;
   output wire [P_W-1:0] p_o;
   output wire [P_W-1:0] pnext_o;
   output reg [EVR_DUTY_W-1:0] duty_o;
@@ -200,8 +202,10 @@ module evr_rpr_chan #(
   reg [DTOP_W-1:0] duty_hi_s4;
   reg [DPIECE_W-1:0] duty_mid_s4;
   reg [DPIECE_W-1:0] duty_lo_s4;
-  reg signed [EVR_SINTEG_W-1:0] anchor_integ_s6;
-  reg signed [SDSTATE_W-1:0] anchor_dstate_s6;
+  reg signed [EVR_SINTEG_W-1:0] anchor_integ_s4;
+  reg signed [SDSTATE_W-1:0] anchor_dstate_s4;
+  reg signed [UROOM_W-1:0] aroom_hi_s5;
+  reg signed [UROOM_W-1:0] aroom_lo_s5;
   reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
   reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
 
@@ -593,7 +597,9 @@ module evr_rpr_chan #(
     end
   end
 
-  // edge 6: main state with this channel's rounding, for a re-anchor
+  // edge 4: main state with this channel's rounding, for a re-anchor. It is
+  // taken at the edge where the main forms u from it, so that an upset in the
+  // main state after its command was voted is never copied into the channels
   wire signed [EVR_SINTEG_W-1:0] main_integ = pid_integ_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
   wire signed [EVR_SINTEG_W+1:0] main_integ_wide = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
   wire signed [EVR_SINTEG_W+1:0] main_integ_round = {
@@ -613,23 +619,75 @@ module evr_rpr_chan #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      anchor_integ_s6 <= {EVR_SINTEG_W{1'b0}};
-      anchor_dstate_s6 <= {SDSTATE_W{1'b0}};
+      anchor_integ_s4  <= {EVR_SINTEG_W{1'b0}};
+      anchor_dstate_s4 <= {SDSTATE_W{1'b0}};
+    end else if (vld_s3_i) begin
+      if (anchor_above[EVR_SINTEG_W+1] || integ_crossed) begin
+        anchor_integ_s4 <= imax_wide[EVR_SINTEG_W-1:0];
+      end else if (anchor_below[EVR_SINTEG_W+1]) begin
+        anchor_integ_s4 <= imin_wide[EVR_SINTEG_W-1:0];
+      end else begin
+        anchor_integ_s4 <= main_integ_up;
+      end
+      anchor_dstate_s4 <= main_dstate + {{(SDSTATE_W - 1) {1'b0}}, main_dstate_round};
+    end
+  end
+
+  // edges 5 and 6: saturation error of the anchored state, from the mixed sum
+  // as on any update, rather than a copy of the main's
+  wire signed [UROOM_W-1:0] anchor_integ_u = {
+    {(UROOM_W - EVR_SINTEG_W) {anchor_integ_s4[EVR_SINTEG_W-1]}}, anchor_integ_s4
+  };
+  wire signed [UROOM_W-1:0] anchor_dstate_other = {
+    {(UROOM_W - SDSTATE_W) {other_anchor_dstate_i[SDSTATE_W-1]}}, other_anchor_dstate_i
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aroom_hi_s5 <= {UROOM_W{1'b0}};
+      aroom_lo_s5 <= {UROOM_W{1'b0}};
+    end else if (vld_s4_i) begin
+      aroom_hi_s5 <= mroom_hi_s2 - anchor_integ_u - anchor_dstate_other;
+      aroom_lo_s5 <= mroom_lo_s2 - anchor_integ_u - anchor_dstate_other;
+    end
+  end
+
+  wire a_over = aroom_hi_s5[UROOM_W-1] || u_crossed_s1;
+  wire a_under = !aroom_lo_s5[UROOM_W-1] && |aroom_lo_s5;
+
+  reg signed [UROOM_W-1:0] anchor_room;
+  always @(*) begin
+    if (a_over) begin
+      anchor_room = aroom_hi_s5;
+    end else if (a_under) begin
+      anchor_room = aroom_lo_s5;
+    end else begin
+      anchor_room = {UROOM_W{1'b0}};
+    end
+  end
+
+  wire anchor_room_fits = &anchor_room[UROOM_W-1:EVR_SATERR_W-1] |
+      ~|anchor_room[UROOM_W-1:EVR_SATERR_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       anchor_saterr_s6 <= {EVR_SATERR_W{1'b0}};
       anchor_ep_s6 <= {EVR_ERR_W{1'b0}};
     end else if (vld_s5_i) begin
-      if (anchor_above[EVR_SINTEG_W+1] || integ_crossed) begin
-        anchor_integ_s6 <= imax_wide[EVR_SINTEG_W-1:0];
-      end else if (anchor_below[EVR_SINTEG_W+1]) begin
-        anchor_integ_s6 <= imin_wide[EVR_SINTEG_W-1:0];
+      if (!run_s0_i) begin
+        anchor_saterr_s6 <= {EVR_SATERR_W{1'b0}};
+      end else if (anchor_room_fits) begin
+        anchor_saterr_s6 <= anchor_room[EVR_SATERR_W-1:0];
       end else begin
-        anchor_integ_s6 <= main_integ_up;
+        anchor_saterr_s6 <= {
+          anchor_room[UROOM_W-1], {(EVR_SATERR_W - 1) {~anchor_room[UROOM_W-1]}}
+        };
       end
-      anchor_dstate_s6 <= main_dstate + {{(SDSTATE_W - 1) {1'b0}}, main_dstate_round};
-      anchor_saterr_s6 <= pid_saterr_i;
       anchor_ep_s6 <= err;
     end
   end
+
+  assign anchor_dstate_o = anchor_dstate_s4;
 
   // state writers: re-anchor at edge 8, accumulate at edge 2
   always @(posedge clk or negedge rst_n) begin
@@ -637,8 +695,8 @@ module evr_rpr_chan #(
       integ  <= {EVR_SINTEG_W{1'b0}};
       dstate <= {SDSTATE_W{1'b0}};
     end else if (anchor_main_i) begin
-      integ  <= anchor_integ_s6;
-      dstate <= anchor_dstate_s6;
+      integ  <= anchor_integ_s4;
+      dstate <= anchor_dstate_s4;
     end else if (anchor_copy_i) begin
       integ  <= other_integ_i;
       dstate <= other_dstate_i;

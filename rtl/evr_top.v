@@ -442,7 +442,6 @@ module evr_top #(
           .pid_vld_s6_i(pid_vld_s6),
           .pid_integ_i(pid_integ),
           .pid_dstate_i({EVR_DSTATE_W{1'b0}}),
-          .pid_saterr_i({EVR_SATERR_W{1'b0}}),
           .cfg_skp_lo_i({EVR_SCOEF_W{1'b0}}),
           .cfg_skp_up_i({EVR_SCOEF_W{1'b0}}),
           .cfg_ski_lo_i({EVR_SCOEF_W{1'b0}}),
