@@ -430,6 +430,9 @@ module evr_top #(
   // reduced-precision shadow and vote
   generate
     if (EVR_HAS_RPR != 0) begin : g_rpr
+      // the shadow forms the feed-forward factor again from the same inputs,
+      // so it is kept apart from the main to stop synthesis from sharing them
+      (* keep_hierarchy = "yes" *)
       evr_rpr u_rpr (
           .clk(clk),
           .rst_n(rst_core_n),
