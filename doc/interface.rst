@@ -1971,15 +1971,22 @@ that growth into a rejection and a re-anchor.
 Reset settings
 --------------
 
-A pair that was re-anchored on the update before is at most about
-2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4 duty words
-wide at the nominal Vin, because the reset P and D words differ by one (4 duty
-LSB per error LSB) and every other term adds one rounding step. On the 0 to
-150 A step at 1 A/ns the output stays within the 45 mV target (36 error LSB),
-and the capacitor and ESR let the error change by at most about 6 LSB per
-update, which gives about 350 duty words. The reset WIDTH of 2048 leaves room
-for an error at the ADC rail, where the P words alone differ by 1020, and for
-the growth of a few updates without a re-anchor. The reset GUARD of 64 is
+A pair that was re-anchored on the update before is at most about this wide
+at the nominal Vin, in duty words:
+
+.. code-block:: text
+
+   2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
+
+The reset P and D words differ by one (4 duty LSB per error LSB), and every
+other term adds one rounding step. On the 0 to 150 A step
+at 1 A/ns the output stays within the 45 mV target (36 error LSB), and the
+capacitor and ESR let the error change by at most about 6 LSB per update,
+which gives about 350 duty words. The update after a recompute counts P and D
+twice, once in the recomputed base and once in its own sum, so its pair is
+wider by about 4 abs(e) and the width of D. The reset WIDTH of 2048 leaves
+room for an error at the ADC rail, where the P words alone differ by 1020, and
+for the growth of a few updates without a re-anchor. The reset GUARD of 64 is
 margin only, since the intervals hold the main exactly. A FINE of 16 keeps
 steady regulation re-anchoring on every update, where the main sits within a
 few duty words of the midpoint.
