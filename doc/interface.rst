@@ -1660,8 +1660,8 @@ and ep are copied as they stand at edge 8.
 Bounds and vote
 ---------------
 
-At edge 6 the bounds, the midpoint of the two channel commands and the two
-rejection flags are registered:
+At edge 6 the bounds, the midpoint of the two channel commands, the two
+rejection flags and the half-width flag are registered:
 
 .. code-block:: text
 
@@ -1670,6 +1670,7 @@ rejection flags are registered:
    mid      = (duty_lo + duty_up) >> 1
    inverted = L > U
    wide     = U - L > WIDTH
+   half     = U - L > WIDTH >> 1
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
@@ -1689,7 +1690,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close
+     - re-anchor both channels if close, or if U - L > WIDTH >> 1
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -1965,8 +1966,13 @@ with an interval operand needs the other channel's operand), a KAW above 1.0,
 and the main's rounding of s toward minus infinity, which can put the lower
 integrator up to about one duty LSB above the main in saturation. Because the
 integer state rounds outward on every update without a re-anchor, the width
-grows while the main stays away from the midpoint, and the width limit turns
-that growth into a rejection and a re-anchor.
+grows while the main stays away from the midpoint. This happens at the rails
+and in saturation, where the coefficient words sit unevenly around K and the
+main stays off the midpoint by more than FINE. A pair that has grown past half
+of WIDTH with the main inside it is therefore re-anchored, so that the growth
+ends before the width limit, where a rejection would pass the main without a
+check. A pair is still rejected when it passes the width limit within one
+update, as after an upset in a channel.
 
 Reset settings
 --------------
@@ -1979,17 +1985,17 @@ at the nominal Vin, in duty words:
    2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
 
 The reset P and D words differ by one (4 duty LSB per error LSB), and every
-other term adds one rounding step. On the 0 to 150 A step
-at 1 A/ns the output stays within the 45 mV target (36 error LSB), and the
-capacitor and ESR let the error change by at most about 6 LSB per update,
-which gives about 350 duty words. The update after a recompute counts P and D
-twice, once in the recomputed base and once in its own sum, so its pair is
-wider by about 4 abs(e) and the width of D. The reset WIDTH of 2048 leaves
-room for an error at the ADC rail, where the P words alone differ by 1020, and
-for the growth of a few updates without a re-anchor. The reset GUARD of 64 is
-margin only, since the intervals hold the main exactly. A FINE of 16 keeps
-steady regulation re-anchoring on every update, where the main sits within a
-few duty words of the midpoint.
+other term adds one rounding step. On the 0 to 150 A step at 1 A/ns the output
+stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
+the error change by at most about 6 LSB per update, which gives about 350 duty
+words. The update after a recompute counts P and D twice, once in the
+recomputed base and once in its own sum, so its pair is wider by about 4
+abs(e) and the width of D. The reset WIDTH of 2048 leaves room for an error at
+the ADC rail, where the P words alone differ by 1020, and its half (1024) is
+the width at which the growth of updates without a re-anchor is cut back. The
+reset GUARD of 64 is margin only, since the intervals hold the main exactly. A
+FINE of 16 keeps steady regulation re-anchoring on every update, where the
+main sits within a few duty words of the midpoint.
 
 Testbench nets
 --------------

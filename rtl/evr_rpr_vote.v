@@ -92,6 +92,7 @@ module evr_rpr_vote (
   reg [EVR_SINTEG_W-1:0] integ_mid;
   reg inverted;
   reg wide;
+  reg half_wide;
   reg upper_farther;
 
   // sums of which only the sign or a slice is kept
@@ -100,6 +101,7 @@ module evr_rpr_vote (
   wire signed [FLAG_W-1:0] bound_up_sum;
   wire signed [FLAG_W-1:0] invert_room;
   wire signed [FLAG_W-1:0] width_room;
+  wire signed [FLAG_W-1:0] half_room;
   wire signed [FLAG_W-1:0] band_lo_sum;
   wire signed [FLAG_W-1:0] band_up_sum;
   wire [PAIR_W-1:0] pair_sum;
@@ -121,6 +123,12 @@ module evr_rpr_vote (
 
   assign invert_room = up_wide - lo_wide + (guard_wide <<< 1);
   assign width_room = width_wide - up_wide + lo_wide - (guard_wide <<< 1);
+
+  // A pair past half the width limit is re-anchored from a main inside it.
+  // The channels part at the rails and in saturation, where the main stays off
+  // the midpoint, and waiting for the width limit would end in a rejection,
+  // which passes the main unchecked.
+  assign half_room = (width_wide >>> 1) - up_wide + lo_wide - (guard_wide <<< 1);
   assign pair_sum = {1'b0, duty_lo_i} + {1'b0, duty_up_i};
   assign band_lo_sum = lo_wide + up_wide - (fine_wide <<< 1);
   assign band_up_sum = lo_wide + up_wide + (fine_wide <<< 1);
@@ -160,6 +168,7 @@ module evr_rpr_vote (
       integ_mid <= {EVR_SINTEG_W{1'b0}};
       inverted <= 1'b0;
       wide <= 1'b0;
+      half_wide <= 1'b0;
       upper_farther <= 1'b0;
     end else if (vld_s5_i) begin
       bound_lo <= bound_lo_sum[BOUND_W-1:0];
@@ -170,6 +179,7 @@ module evr_rpr_vote (
       integ_mid <= integ_sum[EVR_SINTEG_W:1];
       inverted <= invert_room[FLAG_W-1];
       wide <= width_room[FLAG_W-1];
+      half_wide <= half_room[FLAG_W-1];
       upper_farther <= farther;
     end
   end
@@ -296,7 +306,7 @@ module evr_rpr_vote (
       rpr_rollback_evt_o <= unlocked_check && rollback;
       rpr_lock_evt_o <= unlocked_check && (lock_enter || (reject && reject_limit));
       rpr_stop_o <= checking && lock && reject && reject_limit;
-      anchor_main_o <= !checking || (!lock && (reject || (in_bounds && near_mid)));
+      anchor_main_o <= !checking || (!lock && (reject || (in_bounds && (near_mid || half_wide))));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
       anchor_copy_up_o <= checking && lock && reject && upper_farther;
     end else begin

@@ -25,6 +25,44 @@ module evr_rpr_chk (
     input wire               anchor_copy_up_o
 );
 
+  // values of the clock before, reset so that a reset without a clock edge
+  // leaves no history from before it
+  reg history;
+  reg vld_s6_q;
+  reg vld_s5_q;
+  reg en_q;
+  reg rollback_q;
+  reg lock_q;
+  reg signed [17:0] bound_lo_q;
+  reg signed [17:0] bound_up_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= 1'b0;
+      vld_s6_q <= 1'b0;
+      vld_s5_q <= 1'b0;
+      en_q <= 1'b0;
+      rollback_q <= 1'b0;
+      lock_q <= 1'b0;
+      bound_lo_q <= 18'sd0;
+      bound_up_q <= 18'sd0;
+    end else begin
+      history <= 1'b1;
+      vld_s6_q <= pid_vld_s6_i;
+      vld_s5_q <= vld_s5_i;
+      en_q <= cfg_rpr_en_i;
+      rollback_q <= rpr_rollback_o;
+      lock_q <= rpr_lock_o;
+      bound_lo_q <= bound_lo;
+      bound_up_q <= bound_up;
+    end
+  end
+
+  wire accepted = history && en_q && !inverted && !wide;
+  wire rollback_rose = history && rpr_rollback_o && !rollback_q;
+  wire lock_rose = history && rpr_lock_o && !lock_q;
+  wire lock_fell = history && !rpr_lock_o && lock_q;
+  wire bounds_held = bound_lo == bound_lo_q && bound_up == bound_up_q;
+
   wire signed [17:0] voted = {2'b00, rpr_duty_s7_o};
   wire [6:0] pulses = {
     rpr_violation_o,
@@ -40,25 +78,18 @@ module evr_rpr_chk (
   a_vld_follows :
   assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_i |=> rpr_vld_s7_o);
   a_vld_only_after_main :
-  assert property (@(posedge clk) disable iff (!rst_n) rpr_vld_s7_o |-> $past(pid_vld_s6_i));
+  assert property (@(posedge clk) disable iff (!rst_n) (history && rpr_vld_s7_o) |-> vld_s6_q);
   a_pulses_with_vld :
   assert property (@(posedge clk) disable iff (!rst_n) !rpr_vld_s7_o |-> pulses == 7'd0);
 
   // the voter never passes a command outside an accepted pair
   a_vote_in_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) (rpr_vld_s7_o && $past(
-      cfg_rpr_en_i
-  ) && !inverted && !wide) |-> (voted >= bound_lo && voted <= bound_up));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpr_vld_s7_o && accepted) |-> (voted >= bound_lo && voted <= bound_up));
 
   // bounds move only at edge 6
   a_bounds_at_edge6 :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      vld_s5_i
-  ) |-> ($stable(
-      bound_lo
-  ) && $stable(
-      bound_up
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) (history && !vld_s5_q) |-> bounds_held);
 
   // rollback only on the third violation in a row
   reg [1:0] violation_run;
@@ -79,6 +110,7 @@ module evr_rpr_chk (
   a_rollback_after_three :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpr_rollback_evt_o |-> (rpr_violation_o && violation_run == 2'd2));
+
   // a request comes from a rollback or from the exit from lock
   reg exit_seen;
   always @(posedge clk or negedge rst_n) begin
@@ -92,32 +124,26 @@ module evr_rpr_chk (
   end
 
   a_rollback_request_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      rpr_rollback_o
-  ) |-> (rpr_rollback_evt_o || exit_seen));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rollback_rose |-> (rpr_rollback_evt_o || exit_seen));
   a_rollback_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rpr_rollback_o && !upd_i) |=> rpr_rollback_o);
 
   // lock and its faults
   a_lock_rises_by_vote :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rpr_lock_o) |-> rpr_lock_evt_o);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_rose |-> rpr_lock_evt_o);
   a_lock_falls_by_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      rpr_lock_o
-  ) |-> (regs_commit_i || !$past(
-      cfg_rpr_en_i
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) lock_fell |-> (regs_commit_i || !en_q));
   a_stop_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n) rpr_stop_o |-> (rpr_reject_o && rpr_lock_o));
   a_no_main_anchor_in_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) (anchor_main_o && $past(
-      cfg_rpr_en_i
-  )) |-> !rpr_lock_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (history && anchor_main_o && en_q) |-> !rpr_lock_o);
+  wire [2:0] anchors = {anchor_main_o, anchor_copy_lo_o, anchor_copy_up_o};
+
   a_one_anchor :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {anchor_main_o, anchor_copy_lo_o, anchor_copy_up_o}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(anchors));
 
 endmodule
 
