@@ -1367,7 +1367,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] BLANK updates after hand-back, [16] EN
    * - 0x188
      - RPR_GUARD
-     - 0x8000040
+     - 0xC000040
      - [15:0] GUARD duty LSB, [31:16] WIDTH limit duty LSB
    * - 0x18C
      - RPR_CFG
@@ -1990,12 +1990,14 @@ stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
 the error change by at most about 6 LSB per update, which gives about 350 duty
 words. The update after a recompute counts P and D twice, once in the
 recomputed base and once in its own sum, so its pair is wider by about 4
-abs(e) and the width of D. The reset WIDTH of 2048 leaves room for an error at
-the ADC rail, where the P words alone differ by 1020, and its half (1024) is
-the width at which the growth of updates without a re-anchor is cut back. The
-reset GUARD of 64 is margin only, since the intervals hold the main exactly. A
-FINE of 16 keeps steady regulation re-anchoring on every update, where the
-main sits within a few duty words of the midpoint.
+abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
+fault-free pair, about 2500, which comes on leaving saturation at the ADC rail.
+There the P words differ by up to 1024, and the integrators, which parted
+behind the output clamp, differ by about as much again. Its half (1536) is the
+width at which the growth of updates without a re-anchor is cut back. The reset GUARD
+of 64 is margin only, since the intervals hold the main exactly. A FINE of 16
+keeps steady regulation re-anchoring on every update, where the main sits
+within a few duty words of the midpoint.
 
 Testbench nets
 --------------
