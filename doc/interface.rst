@@ -904,44 +904,193 @@ Configuration
 =============
 
 Software writes the shadow set and then ``COMMIT``. The configuration is one
-global set and nine bank sets (banks 0 to 7 and the derated set 8). Each set
-is held as copy A, copy B and a 32-bit parallel signature of its words. The
-commit computes the signatures in the background and lands at edge 0 of the
-next update, when copies A and B and the signatures load in one clock, except
-that during a transient override it lands at the hand-back update. A write to
-the shadow set while a commit is pending is refused with ``pslverr`` and has
-no effect. A second ``COMMIT`` while one is pending is ignored.
+global set and nine bank sets (banks 0 to 7 and the derated set 8). Every set
+is held as copy A, copy B and a 32-bit parallel signature of its words. In the
+default build each bank set also holds the shadow-channel coefficients derived
+from its KP, KI, KD, ALPHA and KAW words, in both copies and under the same
+signature. The commit lands at edge 0 of the next update, when copies A and B
+and the signatures load in one clock, except that it waits while a transient
+override is active. A write to the shadow set while a commit is pending is
+refused with ``pslverr`` and has no effect. A second ``COMMIT`` while one is
+pending is ignored.
+
+Signature
+---------
+
+The signature of a set is a 32-bit multiple-input signature register (MISR)
+run over the words of the set in order. It starts from the seed 0xFFFFFFFF,
+and each word w steps it as
+
+   s' = ((s << 1) mod 2^32) XOR (s[31] ? 0x04C11DB7 : 0) XOR w
+
+which is the primitive polynomial x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
+x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1. Each word enters as the 32
+bits that a read of its address returns from that set, with every undefined
+bit 0, so a register that a build leaves out enters as 0. The signature is
+the register value after the last word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Words in order
+     - Count
+   * - 0 (global)
+     - 0x100 to 0x1AC in address order (VID to PH_THRESH[8])
+     - 44
+   * - 1 + b (bank b, b = 0 to 8)
+     - KP, KI, KD, ALPHA, KAW, IMAX, IMIN, UMAX, UMIN; then, in the default
+       build, the derived pairs of KP, KI, KD, ALPHA and KAW as read at
+       0x700 + 0x20 b
+     - 14 (9 in the minimal build)
+
+The block keeps the signature of every shadow set current as the shadow set
+is written, so the signatures are ready when the commit lands. After a
+landing the stored signature of each set equals the signature of the words
+committed to it.
+
+While no shadow write is waiting for a commit and no commit is pending, every
+shadow word is rewritten each clock from copy A where copy A equals copy B,
+so an upset in the single-copy shadow set is not carried into a later commit.
+A word whose copies differ keeps its shadow value. The flag that records a
+waiting write is triplicated.
+
+Applied registers
+-----------------
 
 The loop and the protection never read the copies directly. They read applied
-registers, and at every edge 0 each applied register loads its word from copy
-A of the global set or of the selected bank where copy A equals copy B, and
-otherwise keeps its value. An upset in one copy therefore never reaches the
-loop, and an upset in an applied register lasts one update.
+registers. At every edge 0 each applied word of the global set loads copy A
+where copy A equals copy B, and otherwise keeps its value. An upset in one
+copy therefore never reaches the loop, and an upset in an applied register
+lasts one update.
 
-The scrubber walks the sets continuously, compacting each copy into a
-signature one word per clock. Where one copy disagrees with the signature and
-the other agrees, it rewrites the bad copy and counts a repair
-(``WARN.SCRUB``). Where both copies agree and the signature does not, it
-rewrites the signature. Where nothing agrees it raises ``FAULT.CFG``. A commit
-restarts the scrub pass.
+The applied bank words (the nine bank words and, in the default build, the
+derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
+from one selected set and load through a next-value register.
 
-While no shadow write is waiting for a commit and no commit is pending, the
-shadow set is rewritten every clock from copy A, so an upset in the
-single-copy shadow set is not carried into a later commit. The flag that
-records a waiting write is triplicated.
+#. At edge 1 the set for the next edge 0 is selected. It is set 8 while
+   ``rpr_lock`` is high, and otherwise bank ``phmgr_bank`` - 1, where a
+   count of 0 takes bank 0 and a count above 8 takes bank 7.
+#. At edge 2 each next word loads copy A of the selected set where copy A
+   equals copy B, and otherwise the applied word that it will replace.
+#. At the next edge 0 the applied bank words load the next words, unless
+   ``tre_active`` is high in the clock before that edge. Then they keep their
+   values, and a pending commit also waits, so both land at the hand-back
+   update, which is the first edge 0 with ``tre_active`` low.
 
-Reads of committed addresses return the shadow set. While a commit is
-pending every write in 0x100 to 0x7FC is refused, whether or not the address
-is mapped. A ``COMMIT`` written in the clock of an update boundary lands at
-the next boundary. A count above 8 selects bank 7, and the derated set is
-never selected by the count. The commit-pending flag, ``CTRL.EN`` and the
-flag of a waiting shadow write are triplicated, and a mismatch in any of them
-sets ``WARN.TMR``.
+``regs_recompute`` rises at edge 2 of an update when the selected set differs
+from the set that the applied bank words came from, or when a commit landed at
+edge 0 of this update, and it falls at the next edge 0. While it is high,
+``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``, ``cfg_next_skp_lo``
+and ``cfg_next_skp_up`` hold the fields of the next words, which are exactly
+the values that the next edge 0 loads if it is not held. Because applied
+words load from the copies as they stood before edge 0, a commit reaches the
+compensator, the shadow channels and the protection one update after it
+lands, and the compensators recompute their integrators in the update between.
+
+Scrub
+-----
+
+The scrubber reads one word of copy A and one of copy B every clock, walking
+set 0 to set 9 in the word order of the signature and starting again after
+the last word. A pass takes 170 clocks in the default build and 125 in the
+minimal build. Each copy of a set is compacted into its own MISR with the
+seed and step above. When the last word of a set is compacted, the two
+results are compared with the stored signature of the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy A
+     - Copy B
+     - Action
+   * - agrees
+     - agrees
+     - none
+   * - agrees
+     - disagrees
+     - copy B of the whole set is rewritten from copy A, one repair
+   * - disagrees
+     - agrees
+     - copy A of the whole set is rewritten from copy B, one repair
+   * - disagrees, equal to copy B
+     - disagrees, equal to copy A
+     - the stored signature is rewritten, one repair
+   * - disagrees
+     - disagrees, and the copies differ
+     - ``regs_cfg_fault``; nothing is rewritten
+
+A repair pulses ``regs_scrub_repair``, which sets ``WARN.SCRUB`` and counts in
+``SCRUB_REPAIRS``. ``regs_cfg_fault`` latches ``FAULT.CFG`` in the protection
+unit. Word k of the pass (counting from 0 over all sets) is read at the edge
+k + 1 clocks after the pass starts, and the rewrite of a set whose last word is
+read at edge t happens at edge t + 3. Each pulse is high in the clock that
+ends with that edge. A commit landing restarts the pass: word 0 is read at the
+first edge after the landing edge, and the results of words read before the
+landing are dropped. After reset the pass starts as after a landing at the
+edge that releases the core.
+
+A word whose copies differ keeps its applied value until the scrubber
+rewrites the bad copy, which is at most one pass and three clocks later.
+
+Deposited upsets
+----------------
+
+The bound checker allows the deposits of the unit and top-level upset tests.
+A shadow word of a clean set may differ from copy A for one clock, because a
+deposit lands between two edges, and it must equal copy A of the previous
+clock at the next edge. An applied word may differ from copy A after a
+deposit until the next edge 0 at which it loads. Copy A, copy B and a stored
+signature may differ after a deposit until the scrubber rewrites them.
+
+Other rules
+-----------
+
+Reads of committed addresses return the shadow set, and reads of the derived
+pairs at 0x700 return copy A. While a commit is pending every write in 0x100
+to 0x7FC is refused, whether or not the address is mapped. A ``COMMIT``
+written in the clock of an update boundary lands at the next boundary. The
+commit-pending flag, ``CTRL.EN`` and the flag of a waiting shadow write are
+triplicated, and a mismatch in any of them sets ``WARN.TMR``.
 
 ``pslverr`` and ``prdata`` are decoded in the access phase, and ``prdata`` is
 0 outside the access phase of a read. A write to ``FAULT`` or
 ``PHASE_FAULT`` reaches the protection unit in the clock after the access
 edge, where it is judged against the enable.
+
+Telemetry and live status
+-------------------------
+
+``regs_tlm_rd`` is high in the access phase of a read of 0x084 to 0x0C8 or
+0xC00 to 0xC7C that is not refused, and ``prdata`` then carries
+``tlm_rdata``. A write with bit 8 set to ``TLM_CTRL`` pulses
+``regs_tlm_clear`` in the clock after the access edge. ``cfg_tlm_window`` is
+``TLM_CTRL.WINDOW``, which is live and not committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register bit
+     - Source
+   * - ``HICCUP_COUNT``
+     - ``prot_hiccup_count``, read live
+   * - ``STATUS.LOCK``
+     - ``rpr_lock``, read live
+   * - ``STATUS.OVERRIDE``
+     - ``tre_active``, read live
+   * - ``WARN.VIOLATION``, ``WARN.REJECT``, ``WARN.ROLLBACK``
+     - pulses ``rpr_violation``, ``rpr_reject``, ``rpr_rollback_evt``
+   * - ``WARN.TRANSIENT``
+     - pulse ``tre_warn``
+   * - ``WARN.HICCUP``
+     - pulse ``prot_warn[2]``
+   * - ``WARN.SCRUB``
+     - pulse ``regs_scrub_repair``
+   * - ``WARN.TMR``
+     - ``rpr_tmr_err``, besides the mismatches of the other triplicated
+       registers
+
+A ``WARN`` bit sets at the edge after the clock of its pulse.
 
 Register map
 ============
@@ -1460,6 +1609,20 @@ Concurrent requests
      - the transfer is dropped with no effect
    * - ``rst_n`` asserted during an access phase
      - the transfer completes with ``pslverr`` and no effect
+   * - a scrub rewrite at an edge 0
+     - the applied registers load from the copies as they stood before the
+       edge, so a word whose copies differed keeps its applied value for
+       that update
+   * - a commit landing at the edge of a scrub rewrite, in any set
+     - the landing wins: the copies and signatures take the committed
+       values, the rewrite is dropped, no repair is pulsed and the pass
+       restarts
+   * - a shadow write in a clock in which the clean shadow set is refreshed
+     - the write wins, and the set stops being refreshed until a commit lands
+   * - ``rpr_lock`` and a bank change at one edge 1
+     - set 8 is selected
+   * - a read of 0x700 to 0x81C at the edge of a scrub rewrite or a landing
+     - returns copy A as it stood before the edge
 
 Reduced-precision shadow
 ========================
