@@ -3,6 +3,11 @@ rtl/evr_rst_sync.v
 rtl/evr_sync2.v
 rtl/evr_tmr_copy.v
 rtl/evr_tmr_reg.v
+rtl/evr_regs_copy.v
+rtl/evr_regs_word.v
+rtl/evr_regs_sig.v
+rtl/evr_regs_scrub.v
+rtl/evr_regs_cfg.v
 rtl/evr_regs.v
 rtl/evr_adc_if_track.v
 rtl/evr_adc_if_repeat.v

@@ -16,6 +16,8 @@ module evr_regs #(
     pslverr,
     adc_upd_i,
     bank_count_i,
+    rpr_lock_i,
+    tre_active_i,
     prot_run_i,
     prot_pgood_i,
     prot_enable_i,
@@ -24,9 +26,15 @@ module evr_regs #(
     prot_fault_i,
     prot_phase_fault_i,
     prot_warn_i,
+    prot_hiccup_count_i,
     prot_tmr_err_i,
     phmgr_tmr_err_i,
     ref_tmr_err_i,
+    rpr_tmr_err_i,
+    rpr_violation_i,
+    rpr_reject_i,
+    rpr_rollback_evt_i,
+    tre_warn_i,
     phmgr_count_i,
     phmgr_mask_i,
     adc_cause_i,
@@ -41,10 +49,15 @@ module evr_regs #(
     ref_value_i,
     pid_duty_i,
     pid_vld_i,
+    tlm_rdata_i,
     regs_en_o,
     regs_fault_clr_o,
     regs_phase_fault_clr_o,
     regs_commit_o,
+    regs_cfg_fault_o,
+    regs_scrub_repair_o,
+    regs_tlm_rd_o,
+    regs_tlm_clear_o,
     irq_o,
     cfg_vid_o,
     cfg_dvid_slew_o,
@@ -88,6 +101,34 @@ module evr_regs #(
     cfg_bal_limit_o,
     cfg_bal_gain_o,
     cfg_de_o,
+    cfg_manage_o,
+    cfg_rotate_o,
+    cfg_dwell_o,
+    cfg_rotate_time_o,
+    cfg_ph_filter_o,
+    cfg_dvid_fast_o,
+    cfg_ph_add_o,
+    cfg_ph_drop_o,
+    cfg_fault_mode_o,
+    cfg_hiccup_wait_o,
+    cfg_hiccup_retries_o,
+    cfg_tlm_window_o,
+    cfg_tre_apply_level_o,
+    cfg_tre_apply_slope_o,
+    cfg_tre_release_level_o,
+    cfg_tre_release_slope_o,
+    cfg_tre_exit_apply_o,
+    cfg_tre_exit_release_o,
+    cfg_tre_time_apply_o,
+    cfg_tre_time_release_o,
+    cfg_tre_blank_o,
+    cfg_tre_en_o,
+    cfg_rpr_guard_o,
+    cfg_rpr_width_o,
+    cfg_rpr_fine_o,
+    cfg_rpr_reject_o,
+    cfg_rpr_relock_o,
+    cfg_rpr_en_o,
     cfg_kp_o,
     cfg_ki_o,
     cfg_kd_o,
@@ -96,12 +137,70 @@ module evr_regs #(
     cfg_imax_o,
     cfg_imin_o,
     cfg_umax_o,
-    cfg_umin_o
+    cfg_umin_o,
+    cfg_skp_lo_o,
+    cfg_skp_up_o,
+    cfg_ski_lo_o,
+    cfg_ski_up_o,
+    cfg_skd_lo_o,
+    cfg_skd_up_o,
+    cfg_salpha_lo_o,
+    cfg_salpha_up_o,
+    cfg_skaw_lo_o,
+    cfg_skaw_up_o,
+    regs_recompute_o,
+    cfg_next_kp_o,
+    cfg_next_imax_o,
+    cfg_next_imin_o,
+    cfg_next_skp_lo_o,
+    cfg_next_skp_up_o
 );
 
   `include "evr_formats.vh"
   `include "evr_states.vh"
   `include "evr_regmap.vh"
+  `include "evr_sig.vh"
+
+  // field widths that the include does not name
+  localparam integer PROT_WARN_W = 3;
+  localparam integer HICCUP_COUNT_W = 4;
+  localparam integer HICCUP_RETRIES_W = 4;
+  localparam integer PH_TIMING_W = 16;
+  localparam integer PH_FILTER_W = 4;
+  localparam integer PH_THRESH_W = EVR_ITOT_W;
+  localparam integer TRE_LEVEL_W = EVR_ERR_W;
+  localparam integer TRE_TIME_W = 12;
+  localparam integer TRE_BLANK_W = 12;
+  localparam integer RPR_GUARD_W = 16;
+  localparam integer RPR_FINE_W = 8;
+  localparam integer RPR_REJECT_W = 8;
+  localparam integer RPR_RELOCK_W = 12;
+  localparam integer SHADOW_COEF_STRIDE = 32;
+  localparam integer SHADOW_COEF_WORDS = EVR_DERIVED_WORDS;
+  localparam integer SHADOW_COEF_LOWER_LSB = 0;
+  localparam integer SHADOW_COEF_UPPER_LSB = 16;
+
+  // address space
+  localparam integer WORD_BYTES = EVR_DATA_W / 8;
+  localparam integer WORD_SHIFT = $clog2(WORD_BYTES);
+  localparam integer INDEX_W = EVR_ADDR_W - WORD_SHIFT;
+  localparam integer GLOBAL_WORDS = EVR_GLOBAL_WORDS;
+  localparam integer GLOBAL_INDEX_W = $clog2(GLOBAL_WORDS);
+  localparam integer BANK_SET_W = $clog2(EVR_BANK_SETS);
+  localparam integer BANK_WORD_W = $clog2(EVR_BANK_STRIDE / WORD_BYTES);
+  localparam integer BANK_SPAN = EVR_BANK_SETS * EVR_BANK_STRIDE / WORD_BYTES;
+  localparam integer LOG_SPAN = EVR_LOG_ENTRIES * EVR_LOG_STRIDE / WORD_BYTES;
+  localparam integer SHADOW_COEF_SPAN = EVR_BANK_SETS * SHADOW_COEF_STRIDE / WORD_BYTES;
+  localparam integer SHADOW_COEF_WORD_W = $clog2(SHADOW_COEF_STRIDE / WORD_BYTES);
+  localparam integer TLM_SPAN = byte_offset(EVR_TLM_CTRL_ADDR, EVR_LOCKS_ADDR) / WORD_BYTES + 1;
+  localparam integer CFG_SPAN = byte_offset(EVR_CFG_BASE_ADDR, EVR_CFG_LAST_ADDR) / WORD_BYTES + 1;
+  localparam integer IPH_INDEX_W = (PHASES > 1) ? $clog2(PHASES) : 1;
+
+  // configuration sets
+  localparam integer DERIVED = (HAS_RPR != 0) ? EVR_DERIVED_WORDS : 0;
+  localparam integer SET_WORDS = EVR_BANK_WORDS + DERIVED;
+  localparam integer SET_BITS = SET_WORDS * EVR_DATA_W;
+  localparam integer PASS_WORDS = GLOBAL_WORDS + EVR_BANK_SETS * SET_WORDS;
 
   // clock, resets and apb3
   input wire clk;
@@ -116,9 +215,13 @@ module evr_regs #(
   output wire pready;
   output wire pslverr;
 
-  // status sources
+  // update and set selection
   input wire adc_upd_i;
   input wire [EVR_STATUS_COUNT_W-1:0] bank_count_i;
+  input wire rpr_lock_i;
+  input wire tre_active_i;
+
+  // status sources
   input wire [EVR_RUN_W-1:0] prot_run_i;
   input wire prot_pgood_i;
   input wire prot_enable_i;
@@ -126,10 +229,16 @@ module evr_regs #(
   input wire prot_discharge_i;
   input wire [EVR_FAULT_W-1:0] prot_fault_i;
   input wire [PHASES-1:0] prot_phase_fault_i;
-  input wire [1:0] prot_warn_i;
+  input wire [PROT_WARN_W-1:0] prot_warn_i;
+  input wire [HICCUP_COUNT_W-1:0] prot_hiccup_count_i;
   input wire prot_tmr_err_i;
   input wire phmgr_tmr_err_i;
   input wire ref_tmr_err_i;
+  input wire rpr_tmr_err_i;
+  input wire rpr_violation_i;
+  input wire rpr_reject_i;
+  input wire rpr_rollback_evt_i;
+  input wire tre_warn_i;
   input wire [EVR_STATUS_COUNT_W-1:0] phmgr_count_i;
   input wire [PHASES-1:0] phmgr_mask_i;
   input wire [EVR_ADC_CAUSE_W-1:0] adc_cause_i;
@@ -146,12 +255,17 @@ module evr_regs #(
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DUTY_W-1:0] pid_duty_i;
   input wire pid_vld_i;
+  input wire [EVR_DATA_W-1:0] tlm_rdata_i;
 
   // control outputs
   output wire regs_en_o;
   output reg [EVR_FAULT_W-1:0] regs_fault_clr_o;
   output reg [PHASES-1:0] regs_phase_fault_clr_o;
   output reg regs_commit_o;
+  output wire regs_cfg_fault_o;
+  output wire regs_scrub_repair_o;
+  output wire regs_tlm_rd_o;
+  output reg regs_tlm_clear_o;
   output reg irq_o;
 
   // applied global configuration
@@ -197,8 +311,36 @@ module evr_regs #(
   output wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_bal_gain_o;
   output wire [EVR_IPH_W-1:0] cfg_de_o;
+  output wire cfg_manage_o;
+  output wire cfg_rotate_o;
+  output wire [PH_TIMING_W-1:0] cfg_dwell_o;
+  output wire [PH_TIMING_W-1:0] cfg_rotate_time_o;
+  output wire [PH_FILTER_W-1:0] cfg_ph_filter_o;
+  output wire [EVR_SLEW_W-1:0] cfg_dvid_fast_o;
+  output wire [EVR_PH_THRESH_WORDS*PH_THRESH_W-1:0] cfg_ph_add_o;
+  output wire [EVR_PH_THRESH_WORDS*PH_THRESH_W-1:0] cfg_ph_drop_o;
+  output wire [EVR_FAULT_W-1:0] cfg_fault_mode_o;
+  output wire [EVR_HICCUP_WAIT_W-1:0] cfg_hiccup_wait_o;
+  output wire [HICCUP_RETRIES_W-1:0] cfg_hiccup_retries_o;
+  output wire [EVR_TLM_CTRL_WINDOW_W-1:0] cfg_tlm_window_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_apply_level_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_apply_slope_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_release_level_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_release_slope_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_exit_apply_o;
+  output wire [TRE_LEVEL_W-1:0] cfg_tre_exit_release_o;
+  output wire [TRE_TIME_W-1:0] cfg_tre_time_apply_o;
+  output wire [TRE_TIME_W-1:0] cfg_tre_time_release_o;
+  output wire [TRE_BLANK_W-1:0] cfg_tre_blank_o;
+  output wire cfg_tre_en_o;
+  output wire [RPR_GUARD_W-1:0] cfg_rpr_guard_o;
+  output wire [RPR_GUARD_W-1:0] cfg_rpr_width_o;
+  output wire [RPR_FINE_W-1:0] cfg_rpr_fine_o;
+  output wire [RPR_REJECT_W-1:0] cfg_rpr_reject_o;
+  output wire [RPR_RELOCK_W-1:0] cfg_rpr_relock_o;
+  output wire cfg_rpr_en_o;
 
-  // applied bank
+  // applied bank of the selected set
   output wire [EVR_COEF_W-1:0] cfg_kp_o;
   output wire [EVR_COEF_W-1:0] cfg_ki_o;
   output wire [EVR_COEF_W-1:0] cfg_kd_o;
@@ -208,50 +350,24 @@ module evr_regs #(
   output wire [EVR_LIMIT_W-1:0] cfg_imin_o;
   output wire [EVR_CMD_W-1:0] cfg_umax_o;
   output wire [EVR_CMD_W-1:0] cfg_umin_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skp_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skp_up_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_ski_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_ski_up_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skd_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skd_up_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_salpha_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_salpha_up_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skaw_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_skaw_up_o;
 
-  // field widths that the include does not name
-  localparam integer INSTALLED_W = EVR_PHASE_CFG_MANAGE_LSB - EVR_PHASE_CFG_INSTALLED_LSB;
-  localparam integer HICCUP_RETRIES_W = 4;
-  localparam integer PH_TIMING_W = 16;
-  localparam integer PH_FILTER_W = 4;
-  localparam integer BAL_GAIN_W = 4;
-  localparam integer DE_W = EVR_IPH_W;
-  localparam integer TRE_LEVEL_W = EVR_ERR_W;
-  localparam integer TRE_TIME_W = 12;
-  localparam integer TRE_BLANK_W = 12;
-  localparam integer RPR_GUARD_W = 16;
-  localparam integer RPR_FINE_W = 8;
-  localparam integer RPR_REJECT_W = 8;
-  localparam integer RPR_RELOCK_W = 12;
-  localparam integer PH_THRESH_W = EVR_ITOT_W;
-  localparam integer SHADOW_COEF_STRIDE = 32;
-  localparam integer SHADOW_COEF_WORDS = 5;
-  localparam integer SHADOW_COEF_LOWER_LSB = 0;
-  localparam integer SHADOW_COEF_UPPER_LSB = 16;
-
-  // address space
-  localparam integer WORD_BYTES = EVR_DATA_W / 8;
-  localparam integer WORD_SHIFT = $clog2(WORD_BYTES);
-  localparam integer INDEX_W = EVR_ADDR_W - WORD_SHIFT;
-  localparam integer GLOBAL_WORDS = byte_offset(
-      EVR_CFG_BASE_ADDR, EVR_PH_THRESH_ADDR
-  ) / WORD_BYTES + EVR_PH_THRESH_WORDS;
-  localparam integer GLOBAL_INDEX_W = $clog2(GLOBAL_WORDS);
-  localparam integer BANK_BITS = EVR_BANK_WORDS * EVR_DATA_W;
-  localparam integer BANK_SET_W = $clog2(EVR_BANK_SETS);
-  localparam integer BANK_SELECT_W = $clog2(EVR_BANKS);
-  localparam integer BANK_WORD_W = $clog2(EVR_BANK_STRIDE / WORD_BYTES);
-  localparam integer BANK_INDEX_W = $clog2(EVR_BANK_SETS * EVR_BANK_WORDS);
-  localparam integer BANK_SPAN = EVR_BANK_SETS * EVR_BANK_STRIDE / WORD_BYTES;
-  localparam integer LOG_SPAN = EVR_LOG_ENTRIES * EVR_LOG_STRIDE / WORD_BYTES;
-  localparam integer SHADOW_COEF_SPAN = EVR_BANK_SETS * SHADOW_COEF_STRIDE / WORD_BYTES;
-  localparam integer SHADOW_COEF_WORD_W = $clog2(SHADOW_COEF_STRIDE / WORD_BYTES);
-  localparam integer TLM_SPAN = byte_offset(EVR_TLM_CTRL_ADDR, EVR_LOCKS_ADDR) / WORD_BYTES + 1;
-  localparam integer CFG_SPAN = byte_offset(EVR_CFG_BASE_ADDR, EVR_CFG_LAST_ADDR) / WORD_BYTES + 1;
-  localparam integer IPH_INDEX_W = (PHASES > 1) ? $clog2(PHASES) : 1;
-  localparam integer DERIVED_WORDS = EVR_BANK_SETS * SHADOW_COEF_WORDS;
-  localparam integer DERIVED_INDEX_W = $clog2(DERIVED_WORDS);
-  localparam [EVR_SCOEF_W-1:0] SCOEF_MAX = {1'b0, {(EVR_SCOEF_W - 1) {1'b1}}};
+  // values that the next edge 0 loads
+  output wire regs_recompute_o;
+  output wire [EVR_COEF_W-1:0] cfg_next_kp_o;
+  output wire [EVR_LIMIT_W-1:0] cfg_next_imax_o;
+  output wire [EVR_LIMIT_W-1:0] cfg_next_imin_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_next_skp_lo_o;
+  output wire [EVR_SCOEF_W-1:0] cfg_next_skp_up_o;
 
   function integer byte_offset;
     input [EVR_ADDR_W-1:0] base;
@@ -264,224 +380,7 @@ module evr_regs #(
     end
   endfunction
 
-  function [EVR_ADDR_W-1:0] address_of;
-    input [EVR_ADDR_W-1:0] base;
-    input [EVR_ADDR_W-1:0] offset;
-    begin
-      address_of = base + offset;
-    end
-  endfunction
-
-  function [EVR_DATA_W-1:0] field;
-    input integer lsb;
-    input integer width;
-    begin
-      field = ({EVR_DATA_W{1'b1}} >> (EVR_DATA_W - width)) << lsb;
-    end
-  endfunction
-
-  // stored bits of each global word
-  function [EVR_DATA_W-1:0] global_mask;
-    input [EVR_ADDR_W-1:0] addr;
-    begin
-      if (addr >= EVR_PH_THRESH_ADDR) begin
-        global_mask = field(EVR_PH_THRESH_ADD_LSB, PH_THRESH_W) |
-            field(EVR_PH_THRESH_DROP_LSB, PH_THRESH_W);
-      end else begin
-        case (addr)
-          EVR_VID_ADDR: global_mask = field(0, EVR_DAC_W);
-          EVR_DVID_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
-          EVR_SS_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
-          EVR_SD_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
-          EVR_LOADLINE_ADDR: global_mask = field(0, EVR_LL_W);
-          EVR_PWM_PERIOD_ADDR: global_mask = field(0, EVR_COARSE_W);
-          EVR_PWM_MIN_ADDR:
-          global_mask = field(EVR_PWM_MIN_ON_LSB, EVR_MINTIME_W) |
-              field(EVR_PWM_MIN_OFF_LSB, EVR_MINTIME_W);
-          EVR_DUTY_LIMIT_ADDR:
-          global_mask = field(EVR_DUTY_LIMIT_MIN_LSB, EVR_DUTY_W) |
-              field(EVR_DUTY_LIMIT_MAX_LSB, EVR_DUTY_W);
-          EVR_FF_ADDR: global_mask = field(EVR_FF_VIN_NOM_LSB, EVR_VIN_W) | field(EVR_FF_EN_LSB, 1);
-          EVR_OV_ADDR:
-          global_mask = field(EVR_OV_LIMIT_LSB, EVR_VOUT_W) | field(EVR_OV_COUNT_LSB, EVR_COUNT_W);
-          EVR_OV_END_ADDR: global_mask = field(0, EVR_VOUT_W);
-          EVR_UV_ADDR:
-          global_mask = field(EVR_UV_LIMIT_LSB, EVR_VOUT_W) | field(EVR_UV_COUNT_LSB, EVR_COUNT_W);
-          EVR_OCP_ADDR:
-          global_mask = field(EVR_OCP_LIMIT_LSB, EVR_ITOT_W) |
-              field(EVR_OCP_COUNT_LSB, EVR_COUNT_W);
-          EVR_OCP_PHASE_ADDR:
-          global_mask = field(EVR_OCP_PHASE_LIMIT_LSB, EVR_IPH_W) |
-              field(EVR_OCP_PHASE_COUNT_LSB, EVR_COUNT_W);
-          EVR_OCP_NEG_ADDR: global_mask = field(0, EVR_IPH_W);
-          EVR_OT_ADDR:
-          global_mask = field(EVR_OT_LIMIT_LSB, EVR_TEMP_W) | field(EVR_OT_WARN_LSB, EVR_TEMP_W) |
-              field(EVR_OT_COUNT_LSB, EVR_COUNT_W);
-          EVR_UVLO_ADDR:
-          global_mask = field(EVR_UVLO_OFF_LSB, EVR_VIN_W) | field(EVR_UVLO_ON_LSB, EVR_VIN_W) |
-              field(EVR_UVLO_COUNT_LSB, EVR_COUNT_W);
-          EVR_PGOOD_ADDR:
-          global_mask = field(EVR_PGOOD_WINDOW_LSB, EVR_PGOOD_WINDOW_W) |
-              field(EVR_PGOOD_DELAY_LSB, EVR_PGOOD_DELAY_W);
-          EVR_ADC_CFG_ADDR:
-          global_mask = field(EVR_ADC_CFG_TIMEOUT_LSB, EVR_TIMEOUT_W) |
-              field(EVR_ADC_CFG_TAG_LIMIT_LSB, EVR_COUNT_W) |
-              field(EVR_ADC_CFG_XCHK_TOL_LSB, EVR_ADC_CFG_XCHK_TOL_W) |
-              field(EVR_ADC_CFG_XCHK_COUNT_LSB, EVR_COUNT_W);
-          EVR_ADC_REPEAT_ADDR: global_mask = field(0, EVR_ADC_REPEAT_W);
-          EVR_FAULT_MODE_ADDR:
-          global_mask = field(EVR_FAULT_OVP_LSB, 1) | field(EVR_FAULT_UVP_LSB, 1) |
-              field(EVR_FAULT_OCP_LSB, 1) | field(EVR_FAULT_OT_LSB, 1);
-          EVR_HICCUP_ADDR:
-          global_mask = field(EVR_HICCUP_WAIT_LSB, EVR_HICCUP_WAIT_W) |
-              field(EVR_HICCUP_RETRIES_LSB, HICCUP_RETRIES_W);
-          EVR_INTEG_START_ADDR: global_mask = field(0, EVR_LIMIT_W);
-          EVR_PHASE_CFG_ADDR:
-          global_mask = field(EVR_PHASE_CFG_INSTALLED_LSB, INSTALLED_W) |
-              field(EVR_PHASE_CFG_MANAGE_LSB, 1) | field(EVR_PHASE_CFG_ROTATE_LSB, 1) |
-              field(EVR_PHASE_CFG_BALANCE_LSB, 1) | field(EVR_PHASE_CFG_DIODE_LSB, 1);
-          EVR_PH_TIMING_ADDR:
-          global_mask = field(EVR_PH_TIMING_DWELL_LSB, PH_TIMING_W) |
-              field(EVR_PH_TIMING_ROTATE_LSB, PH_TIMING_W);
-          EVR_PH_FILTER_ADDR: global_mask = field(0, PH_FILTER_W);
-          EVR_DVID_FAST_ADDR: global_mask = field(0, EVR_SLEW_W);
-          EVR_BAL_ADDR:
-          global_mask = field(EVR_BAL_LIMIT_LSB, EVR_BAL_LIMIT_W) |
-              field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
-          EVR_DE_ADDR: global_mask = field(0, DE_W);
-          EVR_TRE_APPLY_ADDR, EVR_TRE_RELEASE_ADDR:
-          global_mask = (HAS_TRE != 0) ?
-              (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) | field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
-          EVR_TRE_EXIT_ADDR:
-          global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_EXIT_APPLY_LSB, TRE_LEVEL_W) |
-                                          field(EVR_TRE_EXIT_RELEASE_LSB, TRE_LEVEL_W)) : 0;
-          EVR_TRE_TIME_ADDR:
-          global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_TIME_APPLY_LSB, TRE_TIME_W) |
-                                          field(EVR_TRE_TIME_RELEASE_LSB, TRE_TIME_W)) : 0;
-          EVR_TRE_CFG_ADDR:
-          global_mask = (HAS_TRE != 0) ?
-              (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1)) : 0;
-          EVR_RPR_GUARD_ADDR:
-          global_mask = (HAS_RPR != 0) ? (field(EVR_RPR_GUARD_GUARD_LSB, RPR_GUARD_W) |
-                                          field(EVR_RPR_GUARD_WIDTH_LSB, RPR_GUARD_W)) : 0;
-          EVR_RPR_CFG_ADDR:
-          global_mask = (HAS_RPR != 0) ?
-              (field(EVR_RPR_CFG_FINE_LSB, RPR_FINE_W) | field(EVR_RPR_CFG_REJECT_LSB, RPR_REJECT_W)
-               | field(EVR_RPR_CFG_RELOCK_LSB, RPR_RELOCK_W) | field(EVR_RPR_CFG_EN_LSB, 1)) : 0;
-          default: global_mask = 0;
-        endcase
-      end
-    end
-  endfunction
-
-  function [EVR_DATA_W-1:0] global_reset;
-    input [EVR_ADDR_W-1:0] addr;
-    integer count;
-    integer drop;
-    begin
-      if (addr >= EVR_PH_THRESH_ADDR) begin
-        count = (byte_offset(EVR_PH_THRESH_ADDR, addr) >> WORD_SHIFT) + 1;
-        drop  = EVR_PH_THRESH_ADD_STEP * (count - 1) - EVR_PH_THRESH_HYST;
-        if (drop < 0) begin
-          drop = 0;
-        end
-        global_reset = (field(EVR_PH_THRESH_ADD_LSB, PH_THRESH_W) &
-                        ((EVR_PH_THRESH_ADD_STEP * count) << EVR_PH_THRESH_ADD_LSB)) |
-            (field(EVR_PH_THRESH_DROP_LSB, PH_THRESH_W) & (drop << EVR_PH_THRESH_DROP_LSB));
-      end else begin
-        case (addr)
-          EVR_VID_ADDR: global_reset = EVR_VID_RESET;
-          EVR_DVID_SLEW_ADDR: global_reset = EVR_DVID_SLEW_RESET;
-          EVR_SS_SLEW_ADDR: global_reset = EVR_SS_SLEW_RESET;
-          EVR_SD_SLEW_ADDR: global_reset = EVR_SD_SLEW_RESET;
-          EVR_LOADLINE_ADDR: global_reset = EVR_LOADLINE_RESET;
-          EVR_PWM_PERIOD_ADDR: global_reset = EVR_PWM_PERIOD_RESET;
-          EVR_PWM_MIN_ADDR: global_reset = EVR_PWM_MIN_RESET;
-          EVR_DUTY_LIMIT_ADDR: global_reset = EVR_DUTY_LIMIT_RESET;
-          EVR_FF_ADDR: global_reset = EVR_FF_RESET;
-          EVR_OV_ADDR: global_reset = EVR_OV_RESET;
-          EVR_OV_END_ADDR: global_reset = EVR_OV_END_RESET;
-          EVR_UV_ADDR: global_reset = EVR_UV_RESET;
-          EVR_OCP_ADDR: global_reset = EVR_OCP_RESET;
-          EVR_OCP_PHASE_ADDR: global_reset = EVR_OCP_PHASE_RESET;
-          EVR_OCP_NEG_ADDR: global_reset = EVR_OCP_NEG_RESET;
-          EVR_OT_ADDR: global_reset = EVR_OT_RESET;
-          EVR_UVLO_ADDR: global_reset = EVR_UVLO_RESET;
-          EVR_PGOOD_ADDR: global_reset = EVR_PGOOD_RESET;
-          EVR_ADC_CFG_ADDR: global_reset = EVR_ADC_CFG_RESET;
-          EVR_ADC_REPEAT_ADDR: global_reset = EVR_ADC_REPEAT_RESET;
-          EVR_FAULT_MODE_ADDR: global_reset = EVR_FAULT_MODE_RESET;
-          EVR_HICCUP_ADDR: global_reset = EVR_HICCUP_RESET;
-          EVR_INTEG_START_ADDR: global_reset = EVR_INTEG_START_RESET;
-          EVR_PHASE_CFG_ADDR: global_reset = EVR_PHASE_CFG_RESET;
-          EVR_PH_TIMING_ADDR: global_reset = EVR_PH_TIMING_RESET;
-          EVR_PH_FILTER_ADDR: global_reset = EVR_PH_FILTER_RESET;
-          EVR_DVID_FAST_ADDR: global_reset = EVR_DVID_FAST_RESET;
-          EVR_BAL_ADDR: global_reset = EVR_BAL_RESET;
-          EVR_DE_ADDR: global_reset = EVR_DE_RESET;
-          EVR_TRE_APPLY_ADDR: global_reset = EVR_TRE_APPLY_RESET;
-          EVR_TRE_RELEASE_ADDR: global_reset = EVR_TRE_RELEASE_RESET;
-          EVR_TRE_EXIT_ADDR: global_reset = EVR_TRE_EXIT_RESET;
-          EVR_TRE_TIME_ADDR: global_reset = EVR_TRE_TIME_RESET;
-          EVR_TRE_CFG_ADDR: global_reset = EVR_TRE_CFG_RESET;
-          EVR_RPR_GUARD_ADDR: global_reset = EVR_RPR_GUARD_RESET;
-          EVR_RPR_CFG_ADDR: global_reset = EVR_RPR_CFG_RESET;
-          default: global_reset = 0;
-        endcase
-      end
-    end
-  endfunction
-
-  // stored bits and reset value of each bank word
-  function [EVR_DATA_W-1:0] bank_mask;
-    input integer offset;
-    begin
-      if (offset == EVR_BANK_UMAX_OFS || offset == EVR_BANK_UMIN_OFS) begin
-        bank_mask = field(0, EVR_CMD_W);
-      end else if (offset == EVR_BANK_IMAX_OFS || offset == EVR_BANK_IMIN_OFS) begin
-        bank_mask = field(0, EVR_LIMIT_W);
-      end else begin
-        bank_mask = field(0, EVR_COEF_W);
-      end
-    end
-  endfunction
-
-  function [EVR_DATA_W-1:0] bank_reset;
-    input integer offset;
-    begin
-      case (offset)
-        EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESET;
-        EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESET;
-        EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESET;
-        EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESET;
-        EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESET;
-        EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESET;
-        EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESET;
-        EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESET;
-        default: bank_reset = EVR_BANK_UMIN_RESET;
-      endcase
-    end
-  endfunction
-
-  // shadow-channel pair of a main coefficient: the lower channel rounds down, the upper rounds
-  // up and saturates at the largest code
-  function [EVR_DATA_W-1:0] shadow_coef_word;
-    input [EVR_COEF_W-1:0] main;
-    reg [EVR_SCOEF_W-1:0] lower;
-    reg [EVR_SCOEF_W-1:0] upper;
-    begin
-      lower = main[EVR_COEF_W-1-:EVR_SCOEF_W];
-      upper = lower;
-      if (|main[EVR_COEF_W-EVR_SCOEF_W-1:0] && lower != SCOEF_MAX) begin
-        upper = lower + 1'b1;
-      end
-      shadow_coef_word = 0;
-      shadow_coef_word[SHADOW_COEF_LOWER_LSB+:EVR_SCOEF_W] = lower;
-      shadow_coef_word[SHADOW_COEF_UPPER_LSB+:EVR_SCOEF_W] = upper;
-    end
-  endfunction
-
-  // bit position of a global word in the flat sets
+  // bit position of a global word in the flat set
   function integer global_bit;
     input [EVR_ADDR_W-1:0] addr;
     begin
@@ -505,11 +404,6 @@ module evr_regs #(
   wire [IPH_INDEX_W-1:0] iph_index = iph_offset[IPH_INDEX_W-1:0];
   wire [BANK_SET_W-1:0] derived_set = shadow_coef_offset[SHADOW_COEF_WORD_W+:BANK_SET_W];
   wire [SHADOW_COEF_WORD_W-1:0] derived_word = shadow_coef_offset[SHADOW_COEF_WORD_W-1:0];
-  wire [DERIVED_INDEX_W-1:0] derived_index =
-      derived_set * SHADOW_COEF_WORDS[DERIVED_INDEX_W-1:0] +
-      {{(DERIVED_INDEX_W - SHADOW_COEF_WORD_W) {1'b0}}, derived_word};
-  wire [BANK_INDEX_W-1:0] bank_index =
-      bank_set * EVR_BANK_WORDS[BANK_INDEX_W-1:0] + {{(BANK_INDEX_W - BANK_WORD_W) {1'b0}}, bank_word};
 
   wire misaligned = |paddr[WORD_SHIFT-1:0];
   wire global_hit = global_offset < GLOBAL_WORDS[INDEX_W-1:0];
@@ -560,10 +454,10 @@ module evr_regs #(
   // commit control
   wire dirty;
   wire commit_set = commit_write && pwdata[EVR_COMMIT_GO_LSB] && !pending;
-  wire commit_land = adc_upd_i && pending;
+  wire commit_land = adc_upd_i && pending && !tre_active_i;
   wire refresh = !dirty && !pending;
-  wire [GLOBAL_WORDS-1:0] global_writable;
-  wire shadow_write = write_ok && (|global_writable || bank_hit);
+  wire shadow_hit;
+  wire shadow_write = write_ok && shadow_hit;
   wire pending_mismatch;
   wire dirty_mismatch;
   wire en_mismatch;
@@ -612,159 +506,83 @@ module evr_regs #(
     end
   end
 
-  // bank of the applied registers
-  reg [BANK_SELECT_W-1:0] bank_select;
 
-  // a count of eight wraps to bank seven, and larger counts are held there
-  always @(*) begin
-    if (bank_count_i == 0) begin
-      bank_select = 0;
-    end else if (bank_count_i > EVR_BANKS[EVR_STATUS_COUNT_W-1:0]) begin
-      bank_select = EVR_BANKS[BANK_SELECT_W-1:0] - 1'b1;
-    end else begin
-      bank_select = bank_count_i[BANK_SELECT_W-1:0] - 1'b1;
-    end
-  end
-
-  // global set: shadow, active and applied words
-  // the flat active set is read by the bound checker only, and applied words whose units are
-  // not built yet have no reader
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] active_global;
+  // copies, signatures and applied registers
+  wire [EVR_DATA_W-1:0] shadow_rdata;
+  wire [EVR_DATA_W-1:0] derived_rdata;
+  wire [PASS_WORDS*EVR_DATA_W-1:0] copy_a;
+  wire [PASS_WORDS*EVR_DATA_W-1:0] copy_b;
+  wire [EVR_SIG_SETS*EVR_SIG_W-1:0] signatures;
+  wire [EVR_SIG_SETS-1:0] repair_a;
+  wire [EVR_SIG_SETS-1:0] repair_b;
+  wire [EVR_SIG_SETS-1:0] repair_sig;
+  wire [EVR_SIG_W-1:0] repair_sig_data;
+  wire scrub_repair;
+  wire scrub_fault;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global;
-  wire [BANK_BITS-1:0] applied_bank;
+  // undefined bits of the bank words, and next words that no compensator recomputes from
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SET_BITS-1:0] applied_bank;
+  wire [SET_BITS-1:0] next_bank;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] shadow_global;
 
-  genvar g;
-  generate
-    for (g = 0; g < GLOBAL_WORDS; g = g + 1) begin : g_global
-      localparam integer OFFSET = g * WORD_BYTES;
-      localparam [EVR_ADDR_W-1:0] ADDR = address_of(EVR_CFG_BASE_ADDR, OFFSET[EVR_ADDR_W-1:0]);
-      localparam [EVR_DATA_W-1:0] MASK = global_mask(ADDR);
-      localparam [EVR_DATA_W-1:0] RESET = global_reset(ADDR) & MASK;
+  evr_regs_cfg #(
+      .HAS_RPR(HAS_RPR),
+      .HAS_TRE(HAS_TRE)
+  ) u_cfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_upd_i(adc_upd_i),
+      .tre_active_i(tre_active_i),
+      .rpr_lock_i(rpr_lock_i),
+      .bank_count_i(bank_count_i),
+      .write_i(write_ok),
+      .wdata_i(pwdata),
+      .global_hit_i(global_hit),
+      .global_index_i(global_index),
+      .bank_hit_i(bank_hit),
+      .bank_set_i(bank_set),
+      .bank_word_i(bank_word),
+      .derived_set_i(derived_set),
+      .derived_word_i(derived_word),
+      .refresh_i(refresh),
+      .land_i(commit_land),
+      .repair_a_i(repair_a),
+      .repair_b_i(repair_b),
+      .repair_sig_i(repair_sig),
+      .repair_sig_data_i(repair_sig_data),
+      .shadow_hit_o(shadow_hit),
+      .shadow_rdata_o(shadow_rdata),
+      .derived_rdata_o(derived_rdata),
+      .copy_a_o(copy_a),
+      .copy_b_o(copy_b),
+      .sig_o(signatures),
+      .applied_global_o(applied_global),
+      .applied_bank_o(applied_bank),
+      .next_bank_o(next_bank),
+      .recompute_o(regs_recompute_o)
+  );
 
-      reg [EVR_DATA_W-1:0] shadow_q;
-      reg [EVR_DATA_W-1:0] active_q;
-      reg [EVR_DATA_W-1:0] applied_q;
-      wire write_word = write_ok && global_writable[g];
+  evr_regs_scrub #(
+      .SET_WORDS(SET_WORDS)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart_i(commit_land),
+      .copy_a_i(copy_a),
+      .copy_b_i(copy_b),
+      .sig_i(signatures),
+      .repair_a_o(repair_a),
+      .repair_b_o(repair_b),
+      .repair_sig_o(repair_sig),
+      .repair_sig_data_o(repair_sig_data),
+      .repair_o(scrub_repair),
+      .fault_o(scrub_fault)
+  );
 
-      // every reader takes the masked words, so the flops of undefined bits have no load
-      wire [EVR_DATA_W-1:0] shadow_word = shadow_q & MASK;
-      wire [EVR_DATA_W-1:0] active_word = active_q & MASK;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_q <= RESET;
-        end else if (write_word) begin
-          shadow_q <= pwdata & MASK;
-        end else if (refresh) begin
-          shadow_q <= active_word;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          active_q <= RESET;
-        end else if (commit_land) begin
-          active_q <= shadow_word;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          applied_q <= RESET;
-        end else if (adc_upd_i) begin
-          applied_q <= active_word;
-        end
-      end
-
-      assign global_writable[g] = global_hit && global_index == g && |MASK;
-      assign shadow_global[g*EVR_DATA_W+:EVR_DATA_W] = shadow_word;
-      assign active_global[g*EVR_DATA_W+:EVR_DATA_W] = active_word;
-      assign applied_global[g*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
-    end
-  endgenerate
-
-  // bank sets: shadow and active words, one applied bank
-  wire [EVR_BANK_SETS*BANK_BITS-1:0] shadow_bank;
-  wire [EVR_BANK_SETS*BANK_BITS-1:0] active_bank;
-  wire [DERIVED_WORDS*EVR_DATA_W-1:0] derived_coef;
-  wire [BANK_BITS-1:0] active_selected = active_bank[bank_select*BANK_BITS+:BANK_BITS];
-
-  genvar s;
-  genvar w;
-  generate
-    for (s = 0; s < EVR_BANK_SETS; s = s + 1) begin : g_set
-      for (w = 0; w < EVR_BANK_WORDS; w = w + 1) begin : g_word
-        localparam [EVR_DATA_W-1:0] MASK = bank_mask(w * WORD_BYTES);
-        localparam [EVR_DATA_W-1:0] RESET = bank_reset(w * WORD_BYTES) & MASK;
-
-        reg [EVR_DATA_W-1:0] shadow_q;
-        reg [EVR_DATA_W-1:0] active_q;
-        wire write_word = write_ok && bank_hit && bank_set == s && bank_word == w;
-        wire [EVR_DATA_W-1:0] shadow_word = shadow_q & MASK;
-        wire [EVR_DATA_W-1:0] active_word = active_q & MASK;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            shadow_q <= RESET;
-          end else if (write_word) begin
-            shadow_q <= pwdata & MASK;
-          end else if (refresh) begin
-            shadow_q <= active_word;
-          end
-        end
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            active_q <= RESET;
-          end else if (commit_land) begin
-            active_q <= shadow_word;
-          end
-        end
-
-        assign shadow_bank[(s*EVR_BANK_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = shadow_word;
-        assign active_bank[(s*EVR_BANK_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = active_word;
-
-        // the first bank words are KP, KI, KD, ALPHA and KAW, in the order of the shadow words
-        if (w < SHADOW_COEF_WORDS && HAS_RPR != 0) begin : g_derived
-          localparam [EVR_DATA_W-1:0] DERIVED_RESET = shadow_coef_word(RESET[EVR_COEF_W-1:0]);
-
-          reg [EVR_DATA_W-1:0] derived_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              derived_q <= DERIVED_RESET;
-            end else if (commit_land) begin
-              derived_q <= shadow_coef_word(shadow_word[EVR_COEF_W-1:0]);
-            end
-          end
-
-          assign derived_coef[(s*SHADOW_COEF_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = derived_q;
-        end else if (w < SHADOW_COEF_WORDS) begin : g_no_derived
-          assign derived_coef[(s*SHADOW_COEF_WORDS+w)*EVR_DATA_W+:EVR_DATA_W] = 0;
-        end
-      end
-    end
-
-    for (w = 0; w < EVR_BANK_WORDS; w = w + 1) begin : g_applied
-      localparam [EVR_DATA_W-1:0] MASK = bank_mask(w * WORD_BYTES);
-      localparam [EVR_DATA_W-1:0] RESET = bank_reset(w * WORD_BYTES) & MASK;
-
-      reg [EVR_DATA_W-1:0] applied_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          applied_q <= RESET;
-        end else if (adc_upd_i) begin
-          applied_q <= active_selected[w*EVR_DATA_W+:EVR_DATA_W];
-        end
-      end
-
-      assign applied_bank[w*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
-    end
-  endgenerate
+  // a landing at the edge of a rewrite drops it
+  assign regs_scrub_repair_o = scrub_repair && !commit_land;
+  assign regs_cfg_fault_o = scrub_fault && !commit_land;
 
   // live control registers
   reg [EVR_FAULT_W-1:0] irq_fault_en_q;
@@ -781,8 +599,14 @@ module evr_regs #(
     warn_event[EVR_WARN_ERR_REPEAT_LSB+:8] = adc_warn_i;
     warn_event[EVR_WARN_OT_LSB] = prot_warn_i[0];
     warn_event[EVR_WARN_UVLO_LSB] = prot_warn_i[1];
-    warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i || pending_mismatch ||
-        dirty_mismatch || en_mismatch;
+    warn_event[EVR_WARN_HICCUP_LSB] = prot_warn_i[2];
+    warn_event[EVR_WARN_SCRUB_LSB] = regs_scrub_repair_o;
+    warn_event[EVR_WARN_VIOLATION_LSB] = rpr_violation_i;
+    warn_event[EVR_WARN_REJECT_LSB] = rpr_reject_i;
+    warn_event[EVR_WARN_ROLLBACK_LSB] = rpr_rollback_evt_i;
+    warn_event[EVR_WARN_TRANSIENT_LSB] = tre_warn_i;
+    warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i ||
+        rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch;
   end
 
   wire adc_fault_end = adc_fault_q && !prot_fault_i[EVR_FAULT_ADC_LSB];
@@ -799,6 +623,7 @@ module evr_regs #(
       tlm_window_q <= EVR_TLM_CTRL_RESET[EVR_TLM_CTRL_WINDOW_LSB+:EVR_TLM_CTRL_WINDOW_W];
       regs_fault_clr_o <= 0;
       regs_phase_fault_clr_o <= 0;
+      regs_tlm_clear_o <= 1'b0;
       irq_o <= 1'b0;
     end else begin
       if (irq_fault_en_write) begin
@@ -818,11 +643,16 @@ module evr_regs #(
       end
       regs_fault_clr_o <= fault_write ? pwdata[EVR_FAULT_W-1:0] : {EVR_FAULT_W{1'b0}};
       regs_phase_fault_clr_o <= phase_fault_write ? pwdata[PHASES-1:0] : {PHASES{1'b0}};
+      regs_tlm_clear_o <= tlm_ctrl_write && pwdata[EVR_TLM_CTRL_CLEAR_LSB];
       irq_o <= |(prot_fault_i & irq_fault_en_q) || |(warn_q & irq_warn_en_q);
     end
   end
 
   // read data
+  wire tlm_data_hit = (tlm_hit && word_addr != EVR_TLM_CTRL_ADDR) || log_hit;
+
+  assign regs_tlm_rd_o = read_ok && tlm_data_hit;
+
   reg [EVR_DATA_W-1:0] live_value;
 
   always @(*) begin
@@ -842,6 +672,8 @@ module evr_regs #(
         live_value[EVR_STATUS_ENABLE_LSB] = prot_enable_i;
         live_value[EVR_STATUS_UVLO_LSB] = prot_uvlo_i;
         live_value[EVR_STATUS_PENDING_LSB] = pending;
+        live_value[EVR_STATUS_LOCK_LSB] = rpr_lock_i;
+        live_value[EVR_STATUS_OVERRIDE_LSB] = tre_active_i;
         live_value[EVR_STATUS_DISCHARGE_LSB] = prot_discharge_i;
         live_value[EVR_STATUS_COUNT_LSB+:EVR_STATUS_COUNT_W] = phmgr_count_i;
         live_value[EVR_STATUS_MASK_LSB+:PHASES] = phmgr_mask_i;
@@ -861,44 +693,14 @@ module evr_regs #(
       EVR_DAC_ADDR: live_value[EVR_DAC_W-1:0] = ref_dac_i;
       EVR_DUTY_ADDR: live_value[EVR_DUTY_W-1:0] = duty_q;
       EVR_REF_ADDR: live_value[EVR_REF_W-1:0] = ref_value_i;
+      EVR_HICCUP_COUNT_ADDR: live_value[HICCUP_COUNT_W-1:0] = prot_hiccup_count_i;
       EVR_TLM_CTRL_ADDR: live_value[EVR_TLM_CTRL_WINDOW_LSB+:EVR_TLM_CTRL_WINDOW_W] = tlm_window_q;
       default: live_value = 0;
     endcase
   end
 
-  reg [EVR_DATA_W-1:0] global_value;
-  reg [EVR_DATA_W-1:0] bank_value;
   reg [EVR_IPH_W-1:0] iph_value;
-  reg [EVR_DATA_W-1:0] derived_value;
   integer index;
-
-  // index muxes without reads past the end of a set
-  always @(*) begin
-    global_value = 0;
-    for (index = 0; index < GLOBAL_WORDS; index = index + 1) begin
-      if (global_index == index[GLOBAL_INDEX_W-1:0]) begin
-        global_value = shadow_global[index*EVR_DATA_W+:EVR_DATA_W];
-      end
-    end
-  end
-
-  always @(*) begin
-    bank_value = 0;
-    for (index = 0; index < EVR_BANK_SETS * EVR_BANK_WORDS; index = index + 1) begin
-      if (bank_index == index[BANK_INDEX_W-1:0]) begin
-        bank_value = shadow_bank[index*EVR_DATA_W+:EVR_DATA_W];
-      end
-    end
-  end
-
-  always @(*) begin
-    derived_value = 0;
-    for (index = 0; index < DERIVED_WORDS; index = index + 1) begin
-      if (derived_index == index[DERIVED_INDEX_W-1:0]) begin
-        derived_value = derived_coef[index*EVR_DATA_W+:EVR_DATA_W];
-      end
-    end
-  end
 
   always @(*) begin
     iph_value = 0;
@@ -913,14 +715,14 @@ module evr_regs #(
   always @(*) begin
     if (!read_ok) begin
       prdata = 0;
-    end else if (global_hit) begin
-      prdata = global_value;
-    end else if (bank_hit) begin
-      prdata = bank_value;
+    end else if (global_hit || bank_hit) begin
+      prdata = shadow_rdata;
     end else if (iph_hit) begin
       prdata = {{(EVR_DATA_W - EVR_IPH_W) {iph_value[EVR_IPH_W-1]}}, iph_value};
     end else if (shadow_coef_hit && !log_hit) begin
-      prdata = derived_value;
+      prdata = derived_rdata;
+    end else if (tlm_data_hit) begin
+      prdata = tlm_rdata_i;
     end else begin
       prdata = live_value;
     end
@@ -994,7 +796,9 @@ module evr_regs #(
   )+EVR_PHASE_CFG_INSTALLED_LSB+:PHASES];
   assign cfg_balance_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_BALANCE_LSB];
   assign cfg_diode_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_DIODE_LSB];
-  assign cfg_bal_limit_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
+  assign cfg_bal_limit_o = applied_global[global_bit(
+      EVR_BAL_ADDR
+  )+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
   assign cfg_bal_gain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_GAIN_LSB+:EVR_COUNT_W];
   assign cfg_de_o = applied_global[global_bit(EVR_DE_ADDR)+:EVR_IPH_W];
 
@@ -1007,5 +811,120 @@ module evr_regs #(
   assign cfg_imin_o = applied_bank[EVR_BANK_IMIN_OFS*8+:EVR_LIMIT_W];
   assign cfg_umax_o = applied_bank[EVR_BANK_UMAX_OFS*8+:EVR_CMD_W];
   assign cfg_umin_o = applied_bank[EVR_BANK_UMIN_OFS*8+:EVR_CMD_W];
+
+  assign cfg_manage_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_MANAGE_LSB];
+  assign cfg_rotate_o = applied_global[global_bit(EVR_PHASE_CFG_ADDR)+EVR_PHASE_CFG_ROTATE_LSB];
+  assign cfg_dwell_o = applied_global[global_bit(
+      EVR_PH_TIMING_ADDR
+  )+EVR_PH_TIMING_DWELL_LSB+:PH_TIMING_W];
+  assign cfg_rotate_time_o = applied_global[global_bit(
+      EVR_PH_TIMING_ADDR
+  )+EVR_PH_TIMING_ROTATE_LSB+:PH_TIMING_W];
+  assign cfg_ph_filter_o = applied_global[global_bit(EVR_PH_FILTER_ADDR)+:PH_FILTER_W];
+  assign cfg_dvid_fast_o = applied_global[global_bit(EVR_DVID_FAST_ADDR)+:EVR_SLEW_W];
+  assign cfg_fault_mode_o = applied_global[global_bit(EVR_FAULT_MODE_ADDR)+:EVR_FAULT_W];
+  assign cfg_hiccup_wait_o = applied_global[global_bit(
+      EVR_HICCUP_ADDR
+  )+EVR_HICCUP_WAIT_LSB+:EVR_HICCUP_WAIT_W];
+  assign cfg_hiccup_retries_o = applied_global[global_bit(
+      EVR_HICCUP_ADDR
+  )+EVR_HICCUP_RETRIES_LSB+:HICCUP_RETRIES_W];
+  assign cfg_tlm_window_o = tlm_window_q;
+
+  genvar n;
+  generate
+    for (n = 0; n < EVR_PH_THRESH_WORDS; n = n + 1) begin : g_thresh
+      localparam integer BIT = global_bit(EVR_PH_THRESH_ADDR) + n * EVR_DATA_W;
+
+      assign cfg_ph_add_o[n*PH_THRESH_W+:PH_THRESH_W] =
+          applied_global[BIT+EVR_PH_THRESH_ADD_LSB+:PH_THRESH_W];
+      assign cfg_ph_drop_o[n*PH_THRESH_W+:PH_THRESH_W] =
+          applied_global[BIT+EVR_PH_THRESH_DROP_LSB+:PH_THRESH_W];
+    end
+  endgenerate
+
+  assign cfg_tre_apply_level_o = applied_global[global_bit(
+      EVR_TRE_APPLY_ADDR
+  )+EVR_TRE_LEVEL_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_apply_slope_o = applied_global[global_bit(
+      EVR_TRE_APPLY_ADDR
+  )+EVR_TRE_SLOPE_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_release_level_o = applied_global[global_bit(
+      EVR_TRE_RELEASE_ADDR
+  )+EVR_TRE_LEVEL_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_release_slope_o = applied_global[global_bit(
+      EVR_TRE_RELEASE_ADDR
+  )+EVR_TRE_SLOPE_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_exit_apply_o = applied_global[global_bit(
+      EVR_TRE_EXIT_ADDR
+  )+EVR_TRE_EXIT_APPLY_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_exit_release_o = applied_global[global_bit(
+      EVR_TRE_EXIT_ADDR
+  )+EVR_TRE_EXIT_RELEASE_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_time_apply_o = applied_global[global_bit(
+      EVR_TRE_TIME_ADDR
+  )+EVR_TRE_TIME_APPLY_LSB+:TRE_TIME_W];
+  assign cfg_tre_time_release_o = applied_global[global_bit(
+      EVR_TRE_TIME_ADDR
+  )+EVR_TRE_TIME_RELEASE_LSB+:TRE_TIME_W];
+  assign cfg_tre_blank_o = applied_global[global_bit(
+      EVR_TRE_CFG_ADDR
+  )+EVR_TRE_CFG_BLANK_LSB+:TRE_BLANK_W];
+  assign cfg_tre_en_o = applied_global[global_bit(EVR_TRE_CFG_ADDR)+EVR_TRE_CFG_EN_LSB];
+  assign cfg_rpr_guard_o = applied_global[global_bit(
+      EVR_RPR_GUARD_ADDR
+  )+EVR_RPR_GUARD_GUARD_LSB+:RPR_GUARD_W];
+  assign cfg_rpr_width_o = applied_global[global_bit(
+      EVR_RPR_GUARD_ADDR
+  )+EVR_RPR_GUARD_WIDTH_LSB+:RPR_GUARD_W];
+  assign cfg_rpr_fine_o = applied_global[global_bit(
+      EVR_RPR_CFG_ADDR
+  )+EVR_RPR_CFG_FINE_LSB+:RPR_FINE_W];
+  assign cfg_rpr_reject_o = applied_global[global_bit(
+      EVR_RPR_CFG_ADDR
+  )+EVR_RPR_CFG_REJECT_LSB+:RPR_REJECT_W];
+  assign cfg_rpr_relock_o = applied_global[global_bit(
+      EVR_RPR_CFG_ADDR
+  )+EVR_RPR_CFG_RELOCK_LSB+:RPR_RELOCK_W];
+  assign cfg_rpr_en_o = applied_global[global_bit(EVR_RPR_CFG_ADDR)+EVR_RPR_CFG_EN_LSB];
+
+  // shadow-channel pairs of the applied and the next bank
+  generate
+    if (DERIVED != 0) begin : g_pairs
+      localparam integer PAIRS = EVR_BANK_WORDS * EVR_DATA_W;
+      localparam integer LOWER = SHADOW_COEF_LOWER_LSB;
+      localparam integer UPPER = SHADOW_COEF_UPPER_LSB;
+
+      assign cfg_skp_lo_o = applied_bank[PAIRS+0*EVR_DATA_W+LOWER+:EVR_SCOEF_W];
+      assign cfg_skp_up_o = applied_bank[PAIRS+0*EVR_DATA_W+UPPER+:EVR_SCOEF_W];
+      assign cfg_ski_lo_o = applied_bank[PAIRS+1*EVR_DATA_W+LOWER+:EVR_SCOEF_W];
+      assign cfg_ski_up_o = applied_bank[PAIRS+1*EVR_DATA_W+UPPER+:EVR_SCOEF_W];
+      assign cfg_skd_lo_o = applied_bank[PAIRS+2*EVR_DATA_W+LOWER+:EVR_SCOEF_W];
+      assign cfg_skd_up_o = applied_bank[PAIRS+2*EVR_DATA_W+UPPER+:EVR_SCOEF_W];
+      assign cfg_salpha_lo_o = applied_bank[PAIRS+3*EVR_DATA_W+LOWER+:EVR_SCOEF_W];
+      assign cfg_salpha_up_o = applied_bank[PAIRS+3*EVR_DATA_W+UPPER+:EVR_SCOEF_W];
+      assign cfg_skaw_lo_o = applied_bank[PAIRS+4*EVR_DATA_W+LOWER+:EVR_SCOEF_W];
+      assign cfg_skaw_up_o = applied_bank[PAIRS+4*EVR_DATA_W+UPPER+:EVR_SCOEF_W];
+      assign cfg_next_skp_lo_o = next_bank[PAIRS+LOWER+:EVR_SCOEF_W];
+      assign cfg_next_skp_up_o = next_bank[PAIRS+UPPER+:EVR_SCOEF_W];
+    end else begin : g_no_pairs
+      assign cfg_skp_lo_o = 0;
+      assign cfg_skp_up_o = 0;
+      assign cfg_ski_lo_o = 0;
+      assign cfg_ski_up_o = 0;
+      assign cfg_skd_lo_o = 0;
+      assign cfg_skd_up_o = 0;
+      assign cfg_salpha_lo_o = 0;
+      assign cfg_salpha_up_o = 0;
+      assign cfg_skaw_lo_o = 0;
+      assign cfg_skaw_up_o = 0;
+      assign cfg_next_skp_lo_o = 0;
+      assign cfg_next_skp_up_o = 0;
+    end
+  endgenerate
+
+  assign cfg_next_kp_o   = next_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];
+  assign cfg_next_imax_o = next_bank[EVR_BANK_IMAX_OFS*8+:EVR_LIMIT_W];
+  assign cfg_next_imin_o = next_bank[EVR_BANK_IMIN_OFS*8+:EVR_LIMIT_W];
 
 endmodule

@@ -149,6 +149,69 @@ module evr_top #(
   wire [EVR_CMD_W-1:0] cfg_umax;
   wire [EVR_CMD_W-1:0] cfg_umin;
 
+  // applied fields, scrub and telemetry nets whose consumer units are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_manage;
+  wire cfg_rotate;
+  wire [15:0] cfg_dwell;
+  wire [15:0] cfg_rotate_time;
+  wire [3:0] cfg_ph_filter;
+  wire [EVR_SLEW_W-1:0] cfg_dvid_fast;
+  wire [8*EVR_ITOT_W-1:0] cfg_ph_add;
+  wire [8*EVR_ITOT_W-1:0] cfg_ph_drop;
+  wire [EVR_FAULT_W-1:0] cfg_fault_mode;
+  wire [15:0] cfg_hiccup_wait;
+  wire [3:0] cfg_hiccup_retries;
+  wire [3:0] cfg_tlm_window;
+  wire [EVR_ERR_W-1:0] cfg_tre_apply_level;
+  wire [EVR_ERR_W-1:0] cfg_tre_apply_slope;
+  wire [EVR_ERR_W-1:0] cfg_tre_release_level;
+  wire [EVR_ERR_W-1:0] cfg_tre_release_slope;
+  wire [EVR_ERR_W-1:0] cfg_tre_exit_apply;
+  wire [EVR_ERR_W-1:0] cfg_tre_exit_release;
+  wire [11:0] cfg_tre_time_apply;
+  wire [11:0] cfg_tre_time_release;
+  wire [11:0] cfg_tre_blank;
+  wire cfg_tre_en;
+  wire [15:0] cfg_rpr_guard;
+  wire [15:0] cfg_rpr_width;
+  wire [7:0] cfg_rpr_fine;
+  wire [7:0] cfg_rpr_reject;
+  wire [11:0] cfg_rpr_relock;
+  wire cfg_rpr_en;
+  wire [EVR_SCOEF_W-1:0] cfg_skp_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_skp_up;
+  wire [EVR_SCOEF_W-1:0] cfg_ski_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_ski_up;
+  wire [EVR_SCOEF_W-1:0] cfg_skd_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_skd_up;
+  wire [EVR_SCOEF_W-1:0] cfg_salpha_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_salpha_up;
+  wire [EVR_SCOEF_W-1:0] cfg_skaw_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_skaw_up;
+  wire regs_recompute;
+  wire [EVR_COEF_W-1:0] cfg_next_kp;
+  wire [EVR_LIMIT_W-1:0] cfg_next_imax;
+  wire [EVR_LIMIT_W-1:0] cfg_next_imin;
+  wire [EVR_SCOEF_W-1:0] cfg_next_skp_lo;
+  wire [EVR_SCOEF_W-1:0] cfg_next_skp_up;
+  wire regs_cfg_fault;
+  wire regs_scrub_repair;
+  wire regs_tlm_rd;
+  wire regs_tlm_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // inputs from units that are not built yet
+  wire rpr_lock = 1'b0;
+  wire rpr_tmr_err = 1'b0;
+  wire rpr_violation = 1'b0;
+  wire rpr_reject = 1'b0;
+  wire rpr_rollback_evt = 1'b0;
+  wire tre_active = 1'b0;
+  wire tre_warn = 1'b0;
+  wire [3:0] prot_hiccup_count = 4'd0;
+  wire [EVR_DATA_W-1:0] tlm_rdata = {EVR_DATA_W{1'b0}};
+
   // unit outputs
   wire adc_upd;
   wire adc_upd_s0;
@@ -234,6 +297,8 @@ module evr_top #(
       .pslverr(pslverr),
       .adc_upd_i(adc_upd),
       .bank_count_i(phmgr_count),
+      .rpr_lock_i(rpr_lock),
+      .tre_active_i(tre_active),
       .prot_run_i(prot_run),
       .prot_pgood_i(prot_pgood),
       .prot_enable_i(prot_enable),
@@ -241,10 +306,16 @@ module evr_top #(
       .prot_discharge_i(prot_discharge),
       .prot_fault_i(prot_fault),
       .prot_phase_fault_i(prot_phase_fault),
-      .prot_warn_i(prot_warn),
+      .prot_warn_i({1'b0, prot_warn}),
+      .prot_hiccup_count_i(prot_hiccup_count),
       .prot_tmr_err_i(prot_tmr_err),
       .phmgr_tmr_err_i(phmgr_tmr_err),
       .ref_tmr_err_i(ref_tmr_err),
+      .rpr_tmr_err_i(rpr_tmr_err),
+      .rpr_violation_i(rpr_violation),
+      .rpr_reject_i(rpr_reject),
+      .rpr_rollback_evt_i(rpr_rollback_evt),
+      .tre_warn_i(tre_warn),
       .phmgr_count_i(phmgr_count),
       .phmgr_mask_i(phmgr_mask),
       .adc_cause_i(adc_cause),
@@ -259,10 +330,15 @@ module evr_top #(
       .ref_value_i(ref_value),
       .pid_duty_i(pid_duty_s6),
       .pid_vld_i(pid_vld_s6),
+      .tlm_rdata_i(tlm_rdata),
       .regs_en_o(regs_en),
       .regs_fault_clr_o(regs_fault_clr),
       .regs_phase_fault_clr_o(regs_phase_fault_clr),
       .regs_commit_o(regs_commit),
+      .regs_cfg_fault_o(regs_cfg_fault),
+      .regs_scrub_repair_o(regs_scrub_repair),
+      .regs_tlm_rd_o(regs_tlm_rd),
+      .regs_tlm_clear_o(regs_tlm_clear),
       .irq_o(irq_o),
       .cfg_vid_o(cfg_vid),
       .cfg_dvid_slew_o(cfg_dvid_slew),
@@ -306,6 +382,34 @@ module evr_top #(
       .cfg_bal_limit_o(cfg_bal_limit),
       .cfg_bal_gain_o(cfg_bal_gain),
       .cfg_de_o(cfg_de),
+      .cfg_manage_o(cfg_manage),
+      .cfg_rotate_o(cfg_rotate),
+      .cfg_dwell_o(cfg_dwell),
+      .cfg_rotate_time_o(cfg_rotate_time),
+      .cfg_ph_filter_o(cfg_ph_filter),
+      .cfg_dvid_fast_o(cfg_dvid_fast),
+      .cfg_ph_add_o(cfg_ph_add),
+      .cfg_ph_drop_o(cfg_ph_drop),
+      .cfg_fault_mode_o(cfg_fault_mode),
+      .cfg_hiccup_wait_o(cfg_hiccup_wait),
+      .cfg_hiccup_retries_o(cfg_hiccup_retries),
+      .cfg_tlm_window_o(cfg_tlm_window),
+      .cfg_tre_apply_level_o(cfg_tre_apply_level),
+      .cfg_tre_apply_slope_o(cfg_tre_apply_slope),
+      .cfg_tre_release_level_o(cfg_tre_release_level),
+      .cfg_tre_release_slope_o(cfg_tre_release_slope),
+      .cfg_tre_exit_apply_o(cfg_tre_exit_apply),
+      .cfg_tre_exit_release_o(cfg_tre_exit_release),
+      .cfg_tre_time_apply_o(cfg_tre_time_apply),
+      .cfg_tre_time_release_o(cfg_tre_time_release),
+      .cfg_tre_blank_o(cfg_tre_blank),
+      .cfg_tre_en_o(cfg_tre_en),
+      .cfg_rpr_guard_o(cfg_rpr_guard),
+      .cfg_rpr_width_o(cfg_rpr_width),
+      .cfg_rpr_fine_o(cfg_rpr_fine),
+      .cfg_rpr_reject_o(cfg_rpr_reject),
+      .cfg_rpr_relock_o(cfg_rpr_relock),
+      .cfg_rpr_en_o(cfg_rpr_en),
       .cfg_kp_o(cfg_kp),
       .cfg_ki_o(cfg_ki),
       .cfg_kd_o(cfg_kd),
@@ -314,7 +418,23 @@ module evr_top #(
       .cfg_imax_o(cfg_imax),
       .cfg_imin_o(cfg_imin),
       .cfg_umax_o(cfg_umax),
-      .cfg_umin_o(cfg_umin)
+      .cfg_umin_o(cfg_umin),
+      .cfg_skp_lo_o(cfg_skp_lo),
+      .cfg_skp_up_o(cfg_skp_up),
+      .cfg_ski_lo_o(cfg_ski_lo),
+      .cfg_ski_up_o(cfg_ski_up),
+      .cfg_skd_lo_o(cfg_skd_lo),
+      .cfg_skd_up_o(cfg_skd_up),
+      .cfg_salpha_lo_o(cfg_salpha_lo),
+      .cfg_salpha_up_o(cfg_salpha_up),
+      .cfg_skaw_lo_o(cfg_skaw_lo),
+      .cfg_skaw_up_o(cfg_skaw_up),
+      .regs_recompute_o(regs_recompute),
+      .cfg_next_kp_o(cfg_next_kp),
+      .cfg_next_imax_o(cfg_next_imax),
+      .cfg_next_imin_o(cfg_next_imin),
+      .cfg_next_skp_lo_o(cfg_next_skp_lo),
+      .cfg_next_skp_up_o(cfg_next_skp_up)
   );
 
   evr_adc_if #(
