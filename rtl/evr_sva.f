@@ -6,6 +6,8 @@ rtl/sva/evr_adc_if_track_chk.sv
 rtl/sva/evr_ref_chk.sv
 rtl/sva/evr_pid_chk.sv
 rtl/sva/evr_regs_chk.sv
+rtl/sva/evr_regs_cfg_chk.sv
+rtl/sva/evr_regs_scrub_chk.sv
 rtl/sva/evr_dpwm_chk.sv
 rtl/sva/evr_dpwm_ch_chk.sv
 rtl/sva/evr_bal_chk.sv

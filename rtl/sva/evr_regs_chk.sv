@@ -1,44 +1,35 @@
-module evr_regs_chk #(
-    parameter integer GLOBAL_BITS = 32,
-    parameter integer BANK_BITS = 32,
-    parameter integer SET_BITS = 32,
-    parameter integer DERIVED_BITS = 32
-) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    bus_rst_n,
-    input wire                    psel,
-    input wire                    penable,
-    input wire                    pwrite,
-    input wire [            11:0] paddr,
-    input wire [            31:0] pwdata,
-    input wire [            31:0] prdata,
-    input wire                    pready,
-    input wire                    pslverr,
-    input wire                    adc_upd_i,
-    input wire                    regs_commit_o,
-    input wire                    pending,
-    input wire                    dirty,
-    input wire                    cfg_space,
-    input wire                    write_ok,
-    input wire                    shadow_write,
-    input wire [ GLOBAL_BITS-1:0] shadow_global,
-    input wire [ GLOBAL_BITS-1:0] active_global,
-    input wire [ GLOBAL_BITS-1:0] applied_global,
-    input wire [    SET_BITS-1:0] shadow_bank,
-    input wire [    SET_BITS-1:0] active_bank,
-    input wire [   BANK_BITS-1:0] applied_bank,
-    input wire [DERIVED_BITS-1:0] derived_coef
+module evr_regs_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        bus_rst_n,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire [11:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [31:0] prdata,
+    input wire        pready,
+    input wire        pslverr,
+    input wire        adc_upd_i,
+    input wire        tre_active_i,
+    input wire        regs_commit_o,
+    input wire        commit_land,
+    input wire        pending,
+    input wire        dirty,
+    input wire        cfg_space,
+    input wire        write_ok,
+    input wire        read_ok,
+    input wire        shadow_write,
+    input wire        regs_tlm_rd_o,
+    input wire [31:0] tlm_rdata_i,
+    input wire        regs_scrub_repair_o,
+    input wire        regs_cfg_fault_o
 );
 
-  wire landing = adc_upd_i && pending;
+  wire landing = commit_land;
   wire setup = psel && !penable;
   wire access = psel && penable;
-  wire clean = !dirty && !pending && !shadow_write;
   wire [12:0] request = {pwrite, paddr};
-  wire [GLOBAL_BITS+SET_BITS-1:0] shadow_set = {shadow_global, shadow_bank};
-  wire [GLOBAL_BITS+SET_BITS-1:0] active_set = {active_global, active_bank};
-  wire [GLOBAL_BITS+BANK_BITS-1:0] applied_set = {applied_global, applied_bank};
 
   // apb3 protocol, zero wait states
   a_pready :
@@ -77,21 +68,15 @@ module evr_regs_chk #(
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |-> !write_ok);
 
-  // commit atomicity
-  a_applied_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) !adc_upd_i |=> $stable(applied_set));
+  // commit control
+  a_landing_when_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) landing |-> pending && adc_upd_i);
 
-  a_active_at_landing :
-  assert property (@(posedge clk) disable iff (!rst_n) !landing |=> $stable(active_set));
+  a_no_landing_in_override :
+  assert property (@(posedge clk) disable iff (!rst_n) landing |-> !tre_active_i);
 
-  a_derived_at_landing :
-  assert property (@(posedge clk) disable iff (!rst_n) !landing |=> $stable(derived_coef));
-
-  a_landing_copies_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) landing |=> active_set == $past(shadow_set));
-
-  a_shadow_held_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pending |=> $stable(shadow_set));
+  a_override_holds_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) pending && tre_active_i |=> pending);
 
   a_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) landing |=> regs_commit_o && !pending);
@@ -99,21 +84,23 @@ module evr_regs_chk #(
   a_commit_after_landing :
   assert property (@(posedge clk) disable iff (!rst_n) regs_commit_o |-> $past(landing));
 
-  // a clean shadow set follows the active set
-  a_clean_refresh :
-  assert property (@(posedge clk) disable iff (!rst_n) clean |=> shadow_set == $past(active_set));
-
   a_write_marks_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write |=> dirty);
 
+  // telemetry reads and scrub pulses
+  a_tlm_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tlm_rd_o |-> read_ok && prdata == tlm_rdata_i);
+
+  a_scrub_pulse_not_at_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      landing |-> !regs_scrub_repair_o && !regs_cfg_fault_o);
+
+  a_repair_or_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) !(regs_scrub_repair_o && regs_cfg_fault_o));
+
 endmodule
 
-bind evr_regs evr_regs_chk #(
-    .GLOBAL_BITS(GLOBAL_WORDS * EVR_DATA_W),
-    .BANK_BITS(BANK_BITS),
-    .SET_BITS(EVR_BANK_SETS * BANK_BITS),
-    .DERIVED_BITS(DERIVED_WORDS * EVR_DATA_W)
-) u_regs_chk (
+bind evr_regs evr_regs_chk u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
     .bus_rst_n(bus_rst_n),
@@ -126,17 +113,17 @@ bind evr_regs evr_regs_chk #(
     .pready(pready),
     .pslverr(pslverr),
     .adc_upd_i(adc_upd_i),
+    .tre_active_i(tre_active_i),
     .regs_commit_o(regs_commit_o),
+    .commit_land(commit_land),
     .pending(pending),
     .dirty(dirty),
     .cfg_space(cfg_space),
     .write_ok(write_ok),
+    .read_ok(read_ok),
     .shadow_write(shadow_write),
-    .shadow_global(shadow_global),
-    .active_global(active_global),
-    .applied_global(applied_global),
-    .shadow_bank(shadow_bank),
-    .active_bank(active_bank),
-    .applied_bank(applied_bank),
-    .derived_coef(derived_coef)
+    .regs_tlm_rd_o(regs_tlm_rd_o),
+    .tlm_rdata_i(tlm_rdata_i),
+    .regs_scrub_repair_o(regs_scrub_repair_o),
+    .regs_cfg_fault_o(regs_cfg_fault_o)
 );
