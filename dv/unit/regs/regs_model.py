@@ -125,7 +125,47 @@ CFG_OUTPUTS = {
     "cfg_adc_repeat_o": ("ADC_REPEAT", 0, "ADC_REPEAT_W"),
     "cfg_integ_start_o": ("INTEG_START", 0, "LIMIT_W"),
     "cfg_installed_o": ("PHASE_CFG", "PHASE_CFG_INSTALLED_LSB", "PHASES"),
+    "cfg_balance_o": ("PHASE_CFG", "PHASE_CFG_BALANCE_LSB", 1),
+    "cfg_diode_o": ("PHASE_CFG", "PHASE_CFG_DIODE_LSB", 1),
+    "cfg_bal_limit_o": ("BAL", "BAL_LIMIT_LSB", "BAL_LIMIT_W"),
+    "cfg_bal_gain_o": ("BAL", "BAL_GAIN_LSB", 4),
+    "cfg_de_o": ("DE", 0, "IPH_W"),
+    "cfg_manage_o": ("PHASE_CFG", "PHASE_CFG_MANAGE_LSB", 1),
+    "cfg_rotate_o": ("PHASE_CFG", "PHASE_CFG_ROTATE_LSB", 1),
+    "cfg_dwell_o": ("PH_TIMING", "PH_TIMING_DWELL_LSB", 16),
+    "cfg_rotate_time_o": ("PH_TIMING", "PH_TIMING_ROTATE_LSB", 16),
+    "cfg_ph_filter_o": ("PH_FILTER", 0, 4),
+    "cfg_dvid_fast_o": ("DVID_FAST", 0, "SLEW_W"),
+    "cfg_fault_mode_o": ("FAULT_MODE", 0, "FAULT_W"),
+    "cfg_hiccup_wait_o": ("HICCUP", "HICCUP_WAIT_LSB", "HICCUP_WAIT_W"),
+    "cfg_hiccup_retries_o": ("HICCUP", "HICCUP_RETRIES_LSB", 4),
+    "cfg_tre_apply_level_o": ("TRE_APPLY", "TRE_LEVEL_LSB", 9),
+    "cfg_tre_apply_slope_o": ("TRE_APPLY", "TRE_SLOPE_LSB", 9),
+    "cfg_tre_release_level_o": ("TRE_RELEASE", "TRE_LEVEL_LSB", 9),
+    "cfg_tre_release_slope_o": ("TRE_RELEASE", "TRE_SLOPE_LSB", 9),
+    "cfg_tre_exit_apply_o": ("TRE_EXIT", "TRE_EXIT_APPLY_LSB", 9),
+    "cfg_tre_exit_release_o": ("TRE_EXIT", "TRE_EXIT_RELEASE_LSB", 9),
+    "cfg_tre_time_apply_o": ("TRE_TIME", "TRE_TIME_APPLY_LSB", 12),
+    "cfg_tre_time_release_o": ("TRE_TIME", "TRE_TIME_RELEASE_LSB", 12),
+    "cfg_tre_blank_o": ("TRE_CFG", "TRE_CFG_BLANK_LSB", 12),
+    "cfg_tre_en_o": ("TRE_CFG", "TRE_CFG_EN_LSB", 1),
+    "cfg_rpr_guard_o": ("RPR_GUARD", "RPR_GUARD_GUARD_LSB", 16),
+    "cfg_rpr_width_o": ("RPR_GUARD", "RPR_GUARD_WIDTH_LSB", 16),
+    "cfg_rpr_fine_o": ("RPR_CFG", "RPR_CFG_FINE_LSB", 8),
+    "cfg_rpr_reject_o": ("RPR_CFG", "RPR_CFG_REJECT_LSB", 8),
+    "cfg_rpr_relock_o": ("RPR_CFG", "RPR_CFG_RELOCK_LSB", 12),
+    "cfg_rpr_en_o": ("RPR_CFG", "RPR_CFG_EN_LSB", 1),
 }
+# shadow-channel pairs of the applied bank: port -> (coefficient, upper half)
+SHADOW_OUTPUTS = {
+    f"cfg_s{word.lower()}_{half}_o": (word, half == "up")
+    for word in SHADOW_COEF_WORDS
+    for half in ("lo", "up")
+}
+NEXT_OUTPUTS = ("regs_recompute_o", "cfg_next_kp_o", "cfg_next_imax_o", "cfg_next_imin_o",
+                "cfg_next_skp_lo_o", "cfg_next_skp_up_o")
+# outputs that follow the inputs of the same clock
+LIVE_OUTPUTS = ("regs_tlm_rd_o", "regs_scrub_repair_o", "regs_cfg_fault_o")
 BANK_OUTPUTS = {
     "cfg_kp_o": "KP",
     "cfg_ki_o": "KI",
@@ -139,7 +179,8 @@ BANK_OUTPUTS = {
 }
 
 # registered control outputs checked every clock besides the cfg ports
-CONTROL_OUTPUTS = ("regs_en_o", "regs_fault_clr_o", "regs_phase_fault_clr_o", "regs_commit_o", "irq_o")
+CONTROL_OUTPUTS = ("regs_en_o", "regs_fault_clr_o", "regs_phase_fault_clr_o", "regs_commit_o", "irq_o",
+                   "regs_tlm_clear_o", "cfg_tlm_window_o", "cfg_ph_add_o", "cfg_ph_drop_o")
 
 INPUTS = (
     "rst_n",
@@ -151,6 +192,8 @@ INPUTS = (
     "pwdata",
     "adc_upd_i",
     "bank_count_i",
+    "rpr_lock_i",
+    "tre_active_i",
     "prot_run_i",
     "prot_pgood_i",
     "prot_enable_i",
@@ -159,9 +202,15 @@ INPUTS = (
     "prot_fault_i",
     "prot_phase_fault_i",
     "prot_warn_i",
+    "prot_hiccup_count_i",
     "prot_tmr_err_i",
     "phmgr_tmr_err_i",
     "ref_tmr_err_i",
+    "rpr_tmr_err_i",
+    "rpr_violation_i",
+    "rpr_reject_i",
+    "rpr_rollback_evt_i",
+    "tre_warn_i",
     "phmgr_count_i",
     "phmgr_mask_i",
     "adc_cause_i",
@@ -176,7 +225,27 @@ INPUTS = (
     "ref_value_i",
     "pid_duty_i",
     "pid_vld_i",
+    "tlm_rdata_i",
 )
+
+# configuration signature
+SIG_POLY = 0x04C1_1DB7
+SIG_SEED = 0xFFFF_FFFF
+GLOBAL_WORDS = 44
+
+
+def misr(words):
+    """Signature of a list of 32-bit words, as the specification defines it."""
+    state = SIG_SEED
+    for word in words:
+        feedback = SIG_POLY if state >> 31 else 0
+        state = ((state << 1) & WORD) ^ feedback ^ (word & WORD)
+    return state
+
+
+def step_misr(state, word):
+    feedback = SIG_POLY if state >> 31 else 0
+    return ((state << 1) & WORD) ^ feedback ^ (word & WORD)
 
 
 def ones(width):
@@ -267,13 +336,11 @@ class RegsModel:
         for address, (_, _, mask, reset) in self.bank_words.items():
             self.committed[address] = (None, mask, reset)
 
-        # read-only addresses that read 0 for now
-        self.zero_words = {self.addr("HICCUP_COUNT")}
-        for address in range(self.addr("TLM_CTRL") + 4, self.addr("LOCKS") + 4, 4):
-            self.zero_words.add(address)
+        # telemetry data, read through tlm_rdata_i
+        self.tlm_words = set(range(self.addr("TLM_CTRL") + 4, self.addr("LOCKS") + 4, 4))
         log_span = self.k("LOG_ENTRIES") * self.k("LOG_STRIDE")
-        for address in range(self.addr("LOG_BASE"), self.addr("LOG_BASE") + log_span, 4):
-            self.zero_words.add(address)
+        self.tlm_words |= set(range(self.addr("LOG_BASE"), self.addr("LOG_BASE") + log_span, 4))
+        self.zero_words = self.tlm_words
         # derived shadow coefficients: address -> bank word address; the derated set's words
         # fall in the log window, which keeps them
         self.derived_words = {}
@@ -289,6 +356,7 @@ class RegsModel:
         live_names = (
             "ID", "BUILD", "CTRL", "COMMIT", "STATUS", "FAULT", "WARN", "IRQ_FAULT_EN", "IRQ_WARN_EN",
             "PHASE_FAULT", "ADC_CAUSE", "ERR", "VOUT", "VIN", "IOUT", "TEMP", "DAC", "DUTY", "REF", "TLM_CTRL",
+            "HICCUP_COUNT",
         )
         self.live_words = {self.addr(name): name for name in live_names}
         self.mapped = (
@@ -296,6 +364,19 @@ class RegsModel:
         )
         self.cfg_first = self.addr("CFG_BASE")
         self.cfg_last = self.addr("CFG_LAST")
+
+        # sets in signature order: a key is a committed address or ("pair", bank, index)
+        self.sets = [sorted(self.global_words)]
+        for bank in range(self.k("BANK_SETS")):
+            words = [self.addr("BANK_BASE") + self.k("BANK_STRIDE") * bank + self.k(f"BANK_{w}_OFS")
+                     for w in BANK_FIELDS]
+            if self.has_rpr:
+                words += [("pair", bank, index) for index in range(len(SHADOW_COEF_WORDS))]
+            self.sets.append(words)
+        self.pass_words = [key for words in self.sets for key in words]
+        self.set_of = {key: number for number, words in enumerate(self.sets) for key in words}
+        self.pair_address = {("pair", bank, index): self.addr("SHADOW_COEF") + SHADOW_COEF_STRIDE * bank + 4 * index
+                             for bank in range(self.k("BANK_SETS")) for index in range(len(SHADOW_COEF_WORDS))}
 
         self.warn_mask = ones(self.k("WARN_W"))
         self.fault_mask = ones(self.k("FAULT_W"))
@@ -305,10 +386,23 @@ class RegsModel:
 
     def reset(self):
         self.shadow = {a: reset for a, (_, _, reset) in self.committed.items()}
-        self.active = dict(self.shadow)
-        self.derived = {a: self.derive(self.active[main]) for a, main in self.derived_words.items()}
+        image = self.image()
+        self.copy_a = dict(image)
+        self.copy_b = dict(image)
+        self.sig = [misr(image[key] for key in words) for words in self.sets]
+        self.clean_sig = list(self.sig)
+        self.clean_image = dict(image)
         self.applied_global = {a: self.global_words[a][2] for a in self.global_words}
-        self.applied_bank = {word: self.k(f"BANK_{word}_RESET") & ones(self.k(w)) for word, w in BANK_FIELDS.items()}
+        bank0 = self.sets[1]
+        self.next_bank = [image[key] for key in bank0]
+        self.applied_bank = list(self.next_bank)
+        self.select = 0
+        self.next_set = 0
+        self.applied_set = 0
+        self.edge1 = 0
+        self.edge2 = 0
+        self.landed = 0
+        self.recompute = 0
         self.pending = 0
         self.dirty = 0
         self.en = (self.k("CTRL_RESET") >> self.k("CTRL_EN_LSB")) & 1
@@ -321,8 +415,30 @@ class RegsModel:
         self.tlm_ctrl = self.k("TLM_CTRL_RESET") & self.tlm_window_mask
         self.fault_clr = 0
         self.phase_fault_clr = 0
+        self.tlm_clear = 0
         self.commit_pulse = 0
         self.irq = 0
+        # scrubber: walk, read stage, compaction stage and decision
+        self.walk = 0
+        self.read_stage = None
+        self.fold = None
+        self.misr_a = SIG_SEED
+        self.misr_b = SIG_SEED
+        self.decision = None
+        self.repairs = 0
+        self.faults = 0
+
+    def image(self):
+        """Every set word as a commit of the present shadow set would load it."""
+        image = {}
+        for key in self.pass_words:
+            if isinstance(key, tuple):
+                _, bank, index = key
+                main = self.addr("BANK_BASE") + self.k("BANK_STRIDE") * bank + self.k(f"BANK_{SHADOW_COEF_WORDS[index]}_OFS")
+                image[key] = self.derive(self.shadow[main])
+            else:
+                image[key] = self.shadow[key]
+        return image
 
     # decode
 
@@ -355,10 +471,14 @@ class RegsModel:
         c = self.k
         if address in self.committed:
             return self.shadow[address]
-        if address in self.zero_words:
-            return 0
+        if address in self.tlm_words:
+            return inputs["tlm_rdata_i"]
         if address in self.derived_words:
-            return self.derived[address] if self.has_rpr else 0
+            if not self.has_rpr:
+                return 0
+            bank = (address - self.addr("SHADOW_COEF")) // SHADOW_COEF_STRIDE
+            index = (address - self.addr("SHADOW_COEF")) % SHADOW_COEF_STRIDE // 4
+            return self.copy_a[("pair", bank, index)]
         if address in self.iph_words:
             k = self.iph_words[address]
             return sign_extend(inputs["adc_iph_i"] >> (c("IPH_W") * k), c("IPH_W"))
@@ -382,6 +502,8 @@ class RegsModel:
                 | (inputs["prot_enable_i"] << c("STATUS_ENABLE_LSB"))
                 | (inputs["prot_uvlo_i"] << c("STATUS_UVLO_LSB"))
                 | (self.pending << c("STATUS_PENDING_LSB"))
+                | (inputs["rpr_lock_i"] << c("STATUS_LOCK_LSB"))
+                | (inputs["tre_active_i"] << c("STATUS_OVERRIDE_LSB"))
                 | (inputs["prot_discharge_i"] << c("STATUS_DISCHARGE_LSB"))
                 | (inputs["phmgr_count_i"] << c("STATUS_COUNT_LSB"))
                 | (inputs["phmgr_mask_i"] << c("STATUS_MASK_LSB"))
@@ -416,6 +538,8 @@ class RegsModel:
             return inputs["ref_value_i"]
         if name == "TLM_CTRL":
             return self.tlm_ctrl
+        if name == "HICCUP_COUNT":
+            return inputs["prot_hiccup_count_i"]
         raise KeyError(hex(address))
 
     def derive(self, main):
@@ -428,20 +552,57 @@ class RegsModel:
             return 0
         return min(count, self.k("BANKS")) - 1
 
-    def outputs(self):
+    def landing(self, inputs):
+        return bool(inputs["adc_upd_i"] and self.pending and not inputs["tre_active_i"])
+
+    def outputs(self, inputs=None):
         values = {
             "regs_en_o": self.en,
             "regs_fault_clr_o": self.fault_clr,
             "regs_phase_fault_clr_o": self.phase_fault_clr,
             "regs_commit_o": self.commit_pulse,
+            "regs_tlm_clear_o": self.tlm_clear,
+            "cfg_tlm_window_o": self.tlm_ctrl >> self.k("TLM_CTRL_WINDOW_LSB"),
             "irq_o": self.irq,
         }
         for port, (register, lsb, width) in CFG_OUTPUTS.items():
             word = self.applied_global[self.addr(register)]
             values[port] = (word >> self.k(lsb)) & ones(self.k(width))
+        add = drop = 0
+        for n in range(self.k("PH_THRESH_WORDS")):
+            word = self.applied_global[self.addr("PH_THRESH") + 4 * n]
+            add |= ((word >> self.k("PH_THRESH_ADD_LSB")) & ones(PH_THRESH_FIELD_W)) << (PH_THRESH_FIELD_W * n)
+            drop |= ((word >> self.k("PH_THRESH_DROP_LSB")) & ones(PH_THRESH_FIELD_W)) << (PH_THRESH_FIELD_W * n)
+        values["cfg_ph_add_o"] = add
+        values["cfg_ph_drop_o"] = drop
+        names = list(BANK_FIELDS)
         for port, word in BANK_OUTPUTS.items():
-            values[port] = self.applied_bank[word]
+            values[port] = self.applied_bank[names.index(word)]
+        scoef = ones(self.k("SCOEF_W"))
+        for port, (word, upper) in SHADOW_OUTPUTS.items():
+            pair = self.applied_bank[len(names) + SHADOW_COEF_WORDS.index(word)] if self.has_rpr else 0
+            values[port] = (pair >> (SHADOW_COEF_UPPER_LSB if upper else 0)) & scoef
+        values["regs_recompute_o"] = self.recompute
+        values["cfg_next_kp_o"] = self.next_bank[names.index("KP")]
+        values["cfg_next_imax_o"] = self.next_bank[names.index("IMAX")]
+        values["cfg_next_imin_o"] = self.next_bank[names.index("IMIN")]
+        pair = self.next_bank[len(names)] if self.has_rpr else 0
+        values["cfg_next_skp_lo_o"] = pair & scoef
+        values["cfg_next_skp_up_o"] = (pair >> SHADOW_COEF_UPPER_LSB) & scoef
+        if inputs is not None:
+            landing = self.landing(inputs) if inputs["rst_n"] else False
+            decision = self.decision
+            repair = decision is not None and decision[0] in ("a", "b", "sig")
+            fault = decision is not None and decision[0] == "fault"
+            values["regs_scrub_repair_o"] = int(repair and not landing)
+            values["regs_cfg_fault_o"] = int(fault and not landing)
+            access = inputs["psel"] and inputs["penable"] and inputs["bus_rst_n"] and inputs["rst_n"]
+            values["regs_tlm_rd_o"] = int(bool(
+                access and not inputs["pwrite"] and not self.refused(inputs) and inputs["paddr"] in self.tlm_words))
         return values
+
+    def set_last(self, number):
+        return len(self.sets[number]) - 1
 
     # one rising edge
 
@@ -454,24 +615,75 @@ class RegsModel:
         write = access and inputs["pwrite"] and not self.refused(inputs)
         address = inputs["paddr"]
         data = inputs["pwdata"]
-        landing = inputs["adc_upd_i"] and self.pending
+        landing = self.landing(inputs)
+        upd = inputs["adc_upd_i"]
         shadow_write = write and address in self.committed and self.committed[address][1] != 0
-
-        # applied registers take the active set as it stood before this edge
-        if inputs["adc_upd_i"]:
-            for a in self.applied_global:
-                self.applied_global[a] = self.active[a]
-            bank = self.bank_select(inputs["bank_count_i"])
-            for a, (s, word, _, _) in self.bank_words.items():
-                if s == bank:
-                    self.applied_bank[word] = self.active[a]
-
-        old_active = dict(self.active)
-        if landing:
-            self.active = dict(self.shadow)
-            self.derived = {a: self.derive(self.shadow[main]) for a, main in self.derived_words.items()}
+        outputs = self.outputs(inputs)
+        old_a = dict(self.copy_a)
+        old_b = dict(self.copy_b)
+        old_sig = list(self.sig)
+        # the shadow signature follows the stored one while the shadow set is clean, and then
+        # changes by the signature of each change of the shadow set
         if not self.dirty and not self.pending:
-            self.shadow = old_active
+            self.clean_sig = list(old_sig)
+            self.clean_image = self.image()
+
+        # applied global words at edge 0, from the copies before the edge
+        if upd:
+            for a in self.applied_global:
+                if old_a[a] == old_b[a]:
+                    self.applied_global[a] = old_a[a]
+
+        # applied bank words load the next words, next words at edge 2, selection at edge 1
+        old_applied_bank = list(self.applied_bank)
+        old_applied_set = self.applied_set
+        old_select = self.select
+        if upd and not inputs["tre_active_i"]:
+            self.applied_bank = list(self.next_bank)
+            self.applied_set = self.next_set
+        if self.edge2:
+            words = self.sets[1 + old_select]
+            self.next_bank = [old_a[key] if old_a[key] == old_b[key] else old_applied_bank[index]
+                              for index, key in enumerate(words)]
+            self.next_set = old_select
+        if self.edge1:
+            self.select = c("DERATED_SET") if inputs["rpr_lock_i"] else self.bank_select(inputs["bank_count_i"])
+        if upd:
+            self.recompute = 0
+            self.landed = int(landing)
+        elif self.edge2:
+            self.recompute = int(old_select != old_applied_set or self.landed)
+        self.edge2 = self.edge1
+        self.edge1 = int(bool(upd))
+
+        # scrubber, all stages from the state before the edge
+        self.step_scrub(landing, old_a, old_b, old_sig)
+
+        # copies and signatures: a landing wins over a rewrite
+        if landing:
+            image = self.image()
+            self.copy_a = dict(image)
+            self.copy_b = dict(image)
+            self.sig = [
+                self.clean_sig[number] ^ misr(image[key] for key in words)
+                ^ misr(self.clean_image[key] for key in words)
+                for number, words in enumerate(self.sets)
+            ]
+        elif self.applied_decision is not None:
+            kind, number, data_word = self.applied_decision
+            for key in self.sets[number]:
+                if kind == "a":
+                    self.copy_a[key] = old_b[key]
+                elif kind == "b":
+                    self.copy_b[key] = old_a[key]
+            if kind == "sig":
+                self.sig[number] = data_word
+
+        # shadow refresh where the copies agree, writes win
+        if not self.dirty and not self.pending:
+            for a in self.shadow:
+                if old_a[a] == old_b[a]:
+                    self.shadow[a] = old_a[a]
         if shadow_write:
             self.shadow[address] = data & self.committed[address][1]
 
@@ -490,6 +702,7 @@ class RegsModel:
             self.en = (data >> c("CTRL_EN_LSB")) & 1
         self.fault_clr = data & self.fault_mask if write and address == self.addr("FAULT") else 0
         self.phase_fault_clr = data & ones(self.phases) if write and address == self.addr("PHASE_FAULT") else 0
+        self.tlm_clear = int(bool(write and address == self.addr("TLM_CTRL") and (data >> c("TLM_CTRL_CLEAR_LSB")) & 1))
 
         # interrupt from the status before this edge
         self.irq = int(
@@ -503,10 +716,19 @@ class RegsModel:
         event = inputs["adc_warn_i"] << c("WARN_ERR_REPEAT_LSB")
         event |= (inputs["prot_warn_i"] & 1) << c("WARN_OT_LSB")
         event |= ((inputs["prot_warn_i"] >> 1) & 1) << c("WARN_UVLO_LSB")
-        if inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or inputs["ref_tmr_err_i"] or tmr_upset:
+        event |= ((inputs["prot_warn_i"] >> 2) & 1) << c("WARN_HICCUP_LSB")
+        event |= outputs["regs_scrub_repair_o"] << c("WARN_SCRUB_LSB")
+        event |= inputs["rpr_violation_i"] << c("WARN_VIOLATION_LSB")
+        event |= inputs["rpr_reject_i"] << c("WARN_REJECT_LSB")
+        event |= inputs["rpr_rollback_evt_i"] << c("WARN_ROLLBACK_LSB")
+        event |= inputs["tre_warn_i"] << c("WARN_TRANSIENT_LSB")
+        if (inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or inputs["ref_tmr_err_i"]
+                or inputs["rpr_tmr_err_i"] or tmr_upset):
             event |= 1 << c("WARN_TMR_LSB")
         clear = data & self.warn_mask if write and address == self.addr("WARN") else 0
         self.warn = (self.warn & ~clear) | event
+        self.repairs += outputs["regs_scrub_repair_o"]
+        self.faults += outputs["regs_cfg_fault_o"]
 
         adc_fault = (inputs["prot_fault_i"] >> c("FAULT_ADC_LSB")) & 1
         if self.adc_fault_before and not adc_fault:
@@ -519,10 +741,57 @@ class RegsModel:
         if write and address == self.addr("TLM_CTRL"):
             self.tlm_ctrl = data & self.tlm_window_mask
 
+    def step_scrub(self, landing, old_a, old_b, old_sig):
+        """One edge of the scrubber. Word k of the pass is read at one edge, compacted at the
+        next, compared at the one after, and its set is rewritten at the third."""
+        # the decision registered at the last edge acts at this one
+        self.applied_decision = None
+        if self.decision is not None and self.decision[0] in ("a", "b", "sig"):
+            self.applied_decision = self.decision
+        decision = None
+        if self.fold is not None and self.fold["last"] and not landing:
+            number = self.fold["set"]
+            stored = old_sig[number]
+            a_good = self.misr_a == stored
+            b_good = self.misr_b == stored
+            if a_good and not b_good:
+                decision = ("b", number, self.misr_a)
+            elif b_good and not a_good:
+                decision = ("a", number, self.misr_a)
+            elif not a_good and not b_good:
+                decision = ("sig", number, self.misr_a) if self.misr_a == self.misr_b else ("fault", number, 0)
+        fold = None
+        if self.read_stage is not None:
+            read = self.read_stage
+            self.misr_a = misr([read["a"]]) if read["first"] else step_misr(self.misr_a, read["a"])
+            self.misr_b = misr([read["b"]]) if read["first"] else step_misr(self.misr_b, read["b"])
+            if not landing:
+                fold = {"last": read["last"], "set": read["set"]}
+        read_stage = None
+        key = self.pass_words[self.walk]
+        number = self.set_of[key]
+        first = self.sets[number].index(key) == 0
+        last = self.sets[number].index(key) == self.set_last(number)
+        if not landing:
+            read_stage = {"a": old_a[key], "b": old_b[key], "first": first, "last": last, "set": number}
+        self.walk = 0 if landing or self.walk == len(self.pass_words) - 1 else self.walk + 1
+        self.decision = decision
+        self.fold = fold
+        self.read_stage = read_stage
+
     # test helpers
 
     def upset_shadow(self, address, value):
         self.shadow[address] = value
+
+    def upset_copy(self, key, copy, value):
+        (self.copy_a if copy == "a" else self.copy_b)[key] = value
+
+    def upset_signature(self, number, value):
+        self.sig[number] = value
+
+    def upset_applied(self, address, value):
+        self.applied_global[address] = value
 
     def readable_addresses(self):
         return sorted(self.mapped)

@@ -12,6 +12,9 @@ from regs_model import (
     CFG_OUTPUTS,
     CONTROL_OUTPUTS,
     INPUTS,
+    LIVE_OUTPUTS,
+    NEXT_OUTPUTS,
+    SHADOW_OUTPUTS,
     SHADOW_COEF_STRIDE,
     SHADOW_COEF_WORDS,
     RegsModel,
@@ -31,7 +34,8 @@ def bench_parameters():
 
 
 PARAMS = bench_parameters()
-OUTPUTS = CONTROL_OUTPUTS + tuple(CFG_OUTPUTS) + tuple(BANK_OUTPUTS)
+OUTPUTS = (CONTROL_OUTPUTS + tuple(CFG_OUTPUTS) + tuple(BANK_OUTPUTS) + tuple(SHADOW_OUTPUTS) + NEXT_OUTPUTS
+           + LIVE_OUTPUTS)
 
 
 class Bench:
@@ -51,6 +55,7 @@ class Bench:
         self.cycle = 0
         self.reads_checked = 0
         self.tmr_upset = False
+        self.deposits = []
         self.widths = {name: len(handle) for name, handle in self.inputs.items()}
 
     async def start(self):
@@ -78,11 +83,18 @@ class Bench:
         model = self.model
         while True:
             await FallingEdge(self.dut.clk)
+            # deposits land after the falling edge, in the DUT and in the model alike
+            if self.deposits:
+                for handle, value, apply in self.deposits:
+                    handle.value = value
+                    apply()
+                self.deposits = []
+                await Timer(100, unit="ps")
             inputs = self.read_inputs()
             if not inputs["rst_n"]:
                 model.reset()
             expected = dict(zip(("pready", "pslverr", "prdata"), model.response(inputs)))
-            expected.update(model.outputs())
+            expected.update(model.outputs(inputs))
             for name in ("pready", "pslverr", "prdata"):
                 self.check(name, getattr(self.dut, name), expected[name], inputs)
             for name, handle in self.outputs.items():
@@ -109,6 +121,12 @@ class Bench:
 
     async def settle(self):
         """Wait until the model has stepped over every edge seen so far."""
+        await FallingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+
+    async def deposit(self, handle, value, apply):
+        """Flip a state bit after the next falling edge, in the DUT and the model."""
+        self.deposits.append((handle, value, apply))
         await FallingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
 
@@ -154,6 +172,11 @@ class Bench:
         data, error = await self.access(address)
         assert error == int(expect_error), f"read {address:#05x}: pslverr {error}, expected {int(expect_error)}"
         return data
+
+    async def frame(self, length=16):
+        """One update boundary followed by the rest of a frame."""
+        await self.update()
+        await self.clocks(length - 1)
 
     async def update(self):
         """One update boundary: adc_upd_i high for the next clock."""
@@ -221,8 +244,10 @@ async def test_reset_values(dut):
         assert value == model.read(address, idle), f"{address:#05x} reads {value:#x}"
     for address, (_, _, reset) in model.global_words.items():
         assert (await master.read(address)) == reset
+    expected = model.outputs()
     for name, handle in bench.outputs.items():
-        assert int(handle.value) == model.outputs()[name], name
+        if name in expected:
+            assert int(handle.value) == expected[name], name
     assert int(dut.cfg_vid_o.value) == model.k("VID_RESET")
     assert int(dut.cfg_kp_o.value) == model.k("BANK_KP_RESET")
     await bench.settle()
@@ -396,7 +421,7 @@ async def test_shadow_coefficients(dut):
 
 @cocotb.test()
 async def test_bank_select(dut):
-    """The applied bank follows bank_count_i at each update."""
+    """The set chosen at edge 1 from the count, or set 8 in lock, is applied at the next edge 0."""
     bench = Bench(dut)
     await bench.start()
     model = bench.model
@@ -408,19 +433,19 @@ async def test_bank_select(dut):
         await bench.write(base + stride * bank + model.k("BANK_KP_OFS"), values[bank])
         await bench.write(base + stride * bank + model.k("BANK_UMAX_OFS"), 0xFFFF - bank)
     await bench.write(model.addr("COMMIT"), 1)
-    await bench.update()
-    for count in [1, 2, 3, 4, 5, 6, 7, 8, 0, 9, 15, 3, 8]:
+    await bench.frame()
+    for count, lock in [(1, 0), (2, 0), (3, 0), (4, 0), (5, 0), (6, 0), (7, 0), (8, 0), (0, 0), (9, 0),
+                        (15, 0), (3, 1), (0, 1), (8, 0), (2, 1)]:
         dut.bank_count_i.value = count
-        await bench.update()
+        dut.rpr_lock_i.value = lock
+        await bench.frame()
+        await bench.frame()
         await FallingEdge(dut.clk)
-        bank = 0 if count == 0 else min(count, model.k("BANKS")) - 1
-        assert bench.out("cfg_kp_o") == values[bank], f"count {count}"
+        bank = model.k("DERATED_SET") if lock else (0 if count == 0 else min(count, model.k("BANKS")) - 1)
+        assert bench.out("cfg_kp_o") == values[bank], f"count {count}, lock {lock}"
         assert bench.out("cfg_umax_o") == 0xFFFF - bank
         await RisingEdge(dut.clk)
-        # a change of the count alone does nothing until the next update
-        dut.bank_count_i.value = (count + 1) % 16
-        await bench.clocks(3)
-        assert bench.out("cfg_kp_o") == values[bank]
+    dut.rpr_lock_i.value = 0
     await bench.settle()
 
 
@@ -757,7 +782,7 @@ async def test_upsets(dut):
     # dirty: an upset in another word stays and is committed
     await bench.write(vid, 321)
     flipped = model.k("UV_RESET") ^ 0x4
-    dut.g_global[uv_index].shadow_q.value = flipped
+    dut.u_cfg.g_global[uv_index].u_word.g_shadow.shadow_q.value = flipped
     model.upset_shadow(uv, flipped)
     await bench.clocks(4)
     assert await bench.read(uv) == flipped
@@ -784,4 +809,441 @@ async def test_upsets(dut):
     await bench.update()
     await FallingEdge(dut.clk)
     assert bench.out("regs_commit_o") == 0
+    await bench.settle()
+
+
+# handles of the storage behind a set word
+
+def word_scope(dut, model, key):
+    number = model.set_of[key]
+    if number == 0:
+        return dut.u_cfg.g_global[sorted(model.global_words).index(key)]
+    return dut.u_cfg.g_set[number - 1].g_word[model.sets[number].index(key)]
+
+
+def copy_handle(dut, model, key, copy):
+    word = word_scope(dut, model, key).u_word
+    return (word.u_copy_a if copy == "a" else word.u_copy_b).q
+
+
+def signature_handle(dut, number):
+    return dut.u_cfg.u_sig.g_set[number].u_sig.q
+
+
+def word_mask(model, key):
+    if isinstance(key, tuple):
+        scoef = ones(model.k("SCOEF_W"))
+        return scoef | (scoef << 16)
+    return model.committed[key][1]
+
+
+def flip(model, key, value, rng):
+    bits = [bit for bit in range(32) if word_mask(model, key) >> bit & 1]
+    return value ^ (1 << rng.choice(bits))
+
+
+def copy_keys(model):
+    """Every word that has a mask, in pass order."""
+    return [key for key in model.pass_words if word_mask(model, key)]
+
+
+async def wait_for(bench, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"{what} not seen within {limit} clocks")
+
+
+async def frames_until(bench, condition, limit, what):
+    """Updates every 16 clocks until the condition holds."""
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.frame()
+    raise AssertionError(f"{what} not seen within {limit} frames")
+
+
+def pass_frames(model):
+    """Frames that cover two passes: an upset in a word that the walk has just read is found at
+    the end of the next pass of its set."""
+    return (2 * len(model.pass_words) + 8) // 16 + 2
+
+
+@cocotb.test()
+async def test_scrub_single_copy(dut):
+    """An upset in one copy of any word of any set is rewritten from the other copy and counted,
+    and the applied registers keep their values meanwhile."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    await bench.write(model.addr("IRQ_WARN_EN"), 1 << model.k("WARN_SCRUB_LSB"))
+    applied_vid = bench.out("cfg_vid_o")
+    by_set = [[key for key in words if word_mask(model, key)] for words in model.sets]
+    rounds = max(len(words) for words in by_set)
+    checked = 0
+    for round_index in range(rounds):
+        targets = []
+        for number, words in enumerate(by_set):
+            if round_index >= len(words):
+                continue
+            key = words[round_index]
+            copy = "a" if (round_index + number) % 2 == 0 else "b"
+            old = (model.copy_a if copy == "a" else model.copy_b)[key]
+            value = flip(model, key, old, rng)
+            bench.deposits.append(
+                (copy_handle(dut, model, key, copy), value,
+                 lambda key=key, copy=copy, value=value: model.upset_copy(key, copy, value)))
+            targets.append(key)
+        before = model.repairs
+        await frames_until(bench, lambda: model.repairs - before >= len(targets), pass_frames(model),
+                           f"repair of round {round_index}")
+        await bench.clocks(4)
+        assert model.repairs - before == len(targets), "a repair was counted twice"
+        for key in targets:
+            handle_a = int(copy_handle(dut, model, key, "a").value)
+            handle_b = int(copy_handle(dut, model, key, "b").value)
+            assert handle_a == handle_b == model.copy_a[key], f"{key} not repaired"
+            checked += 1
+    assert checked == len(copy_keys(model))
+    assert bench.out("cfg_vid_o") == applied_vid
+    assert await bench.read(model.addr("WARN")) & (1 << model.k("WARN_SCRUB_LSB"))
+    assert bench.out("irq_o") == 1
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_scrub_signature(dut):
+    """An upset in a stored signature is rewritten, one repair per set; a second pass finds
+    nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    # committed values different from reset
+    for address in rng.sample(sorted(model.committed), 30):
+        await bench.write(address, rng.getrandbits(32))
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.frame()
+    for number in range(len(model.sets)):
+        assert int(signature_handle(dut, number).value) == model.sig[number], f"signature of set {number}"
+    before = model.repairs
+    for number in range(len(model.sets)):
+        value = model.sig[number] ^ (1 << rng.randrange(32))
+        bench.deposits.append((signature_handle(dut, number), value,
+                               lambda number=number, value=value: model.upset_signature(number, value)))
+    await frames_until(bench, lambda: model.repairs - before >= len(model.sets), pass_frames(model),
+                       "signature rewrites")
+    await bench.frame()
+    for number in range(len(model.sets)):
+        assert int(signature_handle(dut, number).value) == model.sig[number]
+    before = model.repairs
+    await bench.clocks(2 * len(model.pass_words))
+    assert model.repairs == before, "a clean pass counted a repair"
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_scrub_fault(dut):
+    """Both copies upset differently raise the configuration fault every pass and rewrite
+    nothing; equal upsets in both copies rewrite the signature; a commit restores the set."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    keys = copy_keys(model)
+    key = rng.choice([k for k in keys if model.set_of[k] == 0 and bin(word_mask(model, k)).count("1") > 1])
+    good = model.copy_a[key]
+    bits = [bit for bit in range(32) if word_mask(model, key) >> bit & 1]
+    bit_a, bit_b = rng.sample(bits, 2)
+    bench.deposits.append((copy_handle(dut, model, key, "a"), good ^ (1 << bit_a),
+                           lambda: model.upset_copy(key, "a", good ^ (1 << bit_a))))
+    bench.deposits.append((copy_handle(dut, model, key, "b"), good ^ (1 << bit_b),
+                           lambda: model.upset_copy(key, "b", good ^ (1 << bit_b))))
+    # a bank word with the same upset in both copies
+    other = rng.choice([k for k in keys if model.set_of[k] == 5])
+    same = flip(model, other, model.copy_a[other], rng)
+    bench.deposits.append((copy_handle(dut, model, other, "a"), same,
+                           lambda: model.upset_copy(other, "a", same)))
+    bench.deposits.append((copy_handle(dut, model, other, "b"), same,
+                           lambda: model.upset_copy(other, "b", same)))
+    before_repairs = model.repairs
+    await frames_until(bench, lambda: model.faults >= 2, 2 * pass_frames(model), "two fault pulses")
+    assert model.repairs - before_repairs == 1, "only the signature of the bank set is rewritten"
+    assert int(copy_handle(dut, model, key, "a").value) != int(copy_handle(dut, model, key, "b").value)
+
+    # the clean shadow word kept the good value, so a commit restores the global set
+    assert await bench.read(key) == good
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.frame()
+    faults = model.faults
+    await bench.clocks(2 * len(model.pass_words))
+    assert model.faults == faults, "the fault stayed after the commit"
+    assert int(copy_handle(dut, model, key, "a").value) == good
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_commit_restarts_pass(dut):
+    """A landing restarts the pass, overwrites an upset that the walk had not reached, and wins
+    over a rewrite at its own edge."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    last_set = model.sets[-1]
+    key = rng.choice([k for k in last_set if word_mask(model, k)])
+    await wait_for(bench, lambda: model.walk == 2, 2 * len(model.pass_words), "start of a pass")
+    value = flip(model, key, model.copy_b[key], rng)
+    bench.deposits.append((copy_handle(dut, model, key, "b"), value,
+                           lambda: model.upset_copy(key, "b", value)))
+    await bench.write(model.addr("COMMIT"), 1)
+    before = model.repairs
+    await bench.update()
+    await bench.clocks(2)
+    assert model.walk < 5, "the landing did not restart the pass"
+    await bench.clocks(len(model.pass_words) + 8)
+    assert model.repairs == before, "the landing did not restore the upset copy"
+    assert int(copy_handle(dut, model, key, "b").value) == model.copy_a[key]
+
+    # landing at the edge of a rewrite
+    target = rng.choice([k for k in model.sets[0] if word_mask(model, k)])
+    value = flip(model, target, model.copy_a[target], rng)
+    await bench.deposit(copy_handle(dut, model, target, "a"), value,
+                        lambda: model.upset_copy(target, "a", value))
+    await bench.write(model.addr("COMMIT"), 1)
+    before = model.repairs
+    await wait_for(bench, lambda: model.decision is not None and model.decision[0] in ("a", "b", "sig"),
+                   2 * len(model.pass_words), "a rewrite")
+    dut.adc_upd_i.value = 1
+    await RisingEdge(dut.clk)
+    dut.adc_upd_i.value = 0
+    await bench.clocks(2)
+    assert model.repairs == before, "a rewrite at the landing edge was counted"
+    assert model.pending == 0
+    assert int(copy_handle(dut, model, target, "a").value) == int(copy_handle(dut, model, target, "b").value)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_applied_keeps_value(dut):
+    """An applied word whose copies differ keeps its value at edge 0 until the scrubber has
+    rewritten the bad copy."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    vid = model.addr("VID")
+    kp0 = model.addr("BANK_BASE") + model.k("BANK_KP_OFS")
+    await bench.write(vid, 1111)
+    await bench.write(kp0, 4321)
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.frame()
+    await bench.frame()
+    assert bench.out("cfg_vid_o") == 1111 and bench.out("cfg_kp_o") == 4321
+    await wait_for(bench, lambda: model.walk == 50, 2 * len(model.pass_words), "the walk past the global set")
+    await bench.deposit(copy_handle(dut, model, vid, "a"), 1112, lambda: model.upset_copy(vid, "a", 1112))
+    await bench.deposit(copy_handle(dut, model, kp0, "b"), 4320, lambda: model.upset_copy(kp0, "b", 4320))
+    for _ in range(4):
+        await bench.frame()
+        assert bench.out("cfg_vid_o") == 1111, "the applied word took a copy that differs"
+        assert bench.out("cfg_kp_o") == 4321
+    before = model.repairs
+    await frames_until(bench, lambda: model.repairs - before >= 2, pass_frames(model), "both rewrites")
+    await bench.frame()
+    assert bench.out("cfg_vid_o") == 1111 and bench.out("cfg_kp_o") == 4321
+    assert model.copy_a[vid] == model.copy_b[vid] == 1111
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_override_holds_commit(dut):
+    """While tre_active is high at edge 0 the applied bank words hold and a pending commit waits;
+    both land at the first edge 0 with it low."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    for bank in range(4):
+        await bench.write(base + stride * bank + model.k("BANK_KP_OFS"), 100 + bank)
+    await bench.write(model.addr("COMMIT"), 1)
+    dut.bank_count_i.value = 1
+    await bench.frame()
+    await bench.frame()
+    assert bench.out("cfg_kp_o") == 100
+    await bench.write(model.addr("VID"), 700)
+    await bench.write(base + model.k("BANK_KP_OFS"), 200)
+    dut.tre_active_i.value = 1
+    await bench.write(model.addr("COMMIT"), 1)
+    dut.bank_count_i.value = 4
+    for _ in range(5):
+        await bench.frame()
+        assert await bench.read(model.addr("COMMIT")) == 1, "the commit landed during the override"
+        assert bench.out("cfg_kp_o") == 100, "the bank changed during the override"
+        assert await bench.read(model.addr("STATUS")) & (1 << model.k("STATUS_OVERRIDE_LSB"))
+    dut.tre_active_i.value = 0
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert model.pending == 0 and bench.out("cfg_kp_o") == 103, "bank and commit did not land together"
+    assert bench.out("cfg_vid_o") != 700
+    await RisingEdge(dut.clk)
+    await bench.clocks(15)
+    await bench.frame()
+    assert bench.out("cfg_vid_o") == 700
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_recompute(dut):
+    """regs_recompute rises at edge 2 before an edge 0 that changes the set or after a landing,
+    with the next values of KP, IMAX, IMIN and the shadow pair of KP."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    kp = {}
+    for bank in range(model.k("BANK_SETS")):
+        kp[bank] = rng.getrandbits(18)
+        await bench.write(base + stride * bank + model.k("BANK_KP_OFS"), kp[bank])
+        await bench.write(base + stride * bank + model.k("BANK_IMAX_OFS"), 5000 + bank)
+        await bench.write(base + stride * bank + model.k("BANK_IMIN_OFS"), 0x3FFFF - bank)
+    await bench.write(model.addr("COMMIT"), 1)
+    dut.bank_count_i.value = 1
+    await bench.frame()
+    await bench.frame()
+    await bench.frame()
+    seen = []
+    for count in (1, 3, 3, 6, 6, 6):
+        dut.bank_count_i.value = count
+        await bench.update()
+        flags = []
+        for _ in range(15):
+            await FallingEdge(dut.clk)
+            flags.append(bench.out("regs_recompute_o"))
+            await RisingEdge(dut.clk)
+        changed = any(flags)
+        seen.append(changed)
+        if changed:
+            assert flags[:2] == [0, 0] and all(flags[2:]), f"recompute timing {flags}"
+            bank = count - 1
+            assert bench.out("cfg_next_kp_o") == kp[bank]
+            assert bench.out("cfg_next_imax_o") == 5000 + bank
+            assert bench.out("cfg_next_imin_o") == 0x3FFFF - bank
+            pair = shadow_coefficients(kp[bank], 18, 10) if PARAMS["HAS_RPR"] else 0
+            assert bench.out("cfg_next_skp_lo_o") == pair & 0x3FF
+            assert bench.out("cfg_next_skp_up_o") == pair >> 16
+    assert seen == [False, True, False, True, False, False], seen
+    # a landing with the set unchanged
+    await bench.write(base + stride * 5 + model.k("BANK_KP_OFS"), 77)
+    await bench.write(model.addr("COMMIT"), 1)
+    await bench.update()
+    await bench.clocks(3)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_recompute_o") == 1 and bench.out("cfg_next_kp_o") == 77
+    await RisingEdge(dut.clk)
+    await bench.clocks(12)
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("cfg_kp_o") == 77
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_telemetry_port(dut):
+    """Telemetry reads pass tlm_rdata, the clear bit pulses, and the live status sources read back."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    for address in sorted(model.tlm_words):
+        value = rng.getrandbits(32)
+        dut.tlm_rdata_i.value = value
+        assert await bench.read(address) == value, f"{address:#05x}"
+    dut.tlm_rdata_i.value = 0xDEAD_BEEF
+    assert await bench.read(model.addr("TLM_CTRL")) == model.k("TLM_CTRL_RESET")
+    clear = 1 << model.k("TLM_CTRL_CLEAR_LSB")
+    await bench.write(model.addr("TLM_CTRL"), clear | 5)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_tlm_clear_o") == 1 and bench.out("cfg_tlm_window_o") == 5
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_tlm_clear_o") == 0
+    await RisingEdge(dut.clk)
+    await bench.write(model.addr("TLM_CTRL"), 6)
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_tlm_clear_o") == 0
+    await RisingEdge(dut.clk)
+
+    dut.prot_hiccup_count_i.value = 11
+    dut.rpr_lock_i.value = 1
+    dut.tre_active_i.value = 1
+    assert await bench.read(model.addr("HICCUP_COUNT")) == 11
+    status = await bench.read(model.addr("STATUS"))
+    assert status & (1 << model.k("STATUS_LOCK_LSB")) and status & (1 << model.k("STATUS_OVERRIDE_LSB"))
+    dut.rpr_lock_i.value = 0
+    dut.tre_active_i.value = 0
+    sources = {
+        "rpr_violation_i": "VIOLATION", "rpr_reject_i": "REJECT", "rpr_rollback_evt_i": "ROLLBACK",
+        "tre_warn_i": "TRANSIENT", "rpr_tmr_err_i": "TMR",
+    }
+    for name, bit in sources.items():
+        await bench.write(model.addr("WARN"), 0xFFFF_FFFF)
+        bench.pulse_after_edge(name, 1)
+        await bench.clocks(2)
+        assert await bench.read(model.addr("WARN")) == 1 << model.k(f"WARN_{bit}_LSB"), name
+    await bench.write(model.addr("WARN"), 0xFFFF_FFFF)
+    bench.pulse_after_edge("prot_warn_i", 4)
+    await bench.clocks(2)
+    assert await bench.read(model.addr("WARN")) == 1 << model.k("WARN_HICCUP_LSB")
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_shadow_refresh_deposit(dut):
+    """An upset deposited into a clean shadow word is refreshed from copy A at the next edge."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    keys = [k for k in copy_keys(model) if not isinstance(k, tuple)]
+    for key in rng.sample(keys, 12):
+        value = flip(model, key, model.shadow[key], rng)
+        shadow = word_scope(dut, model, key).u_word.g_shadow.shadow_q
+        await bench.deposit(shadow, value, lambda key=key, value=value: model.upset_shadow(key, value))
+        await FallingEdge(dut.clk)
+        assert int(shadow.value) == model.copy_a[key], f"{key:#05x} not refreshed in one clock"
+        await RisingEdge(dut.clk)
+        assert await bench.read(key) == model.copy_a[key]
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_applied_limit_deposit(dut):
+    """An upset deposited into an applied limit register (UV, OT, UVLO) lasts one update."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    cases = (("UV", "cfg_uv_limit_o", 0x000), ("OT", "cfg_ot_limit_o", 0x001), ("UVLO", "cfg_uvlo_off_o", 0x3FF))
+    for register, port, upset in cases:
+        address = model.addr(register)
+        index = sorted(model.global_words).index(address)
+        handle = dut.u_cfg.g_global[index].applied_q
+        good = model.applied_global[address]
+        value = (good & ~ones(12)) | upset
+        await bench.update()
+        await bench.deposit(handle, value, lambda address=address, value=value: model.upset_applied(address, value))
+        await FallingEdge(dut.clk)
+        assert bench.out(port) == upset & ones(len(bench.outputs[port])), f"{register} deposit not seen"
+        await RisingEdge(dut.clk)
+        await bench.clocks(12)
+        assert bench.out(port) == upset & ones(len(bench.outputs[port]))
+        await bench.update()
+        await FallingEdge(dut.clk)
+        assert model.applied_global[address] == good
+        assert bench.out(port) == (good >> 0) & ones(len(bench.outputs[port])), f"{register} not reloaded"
+        await RisingEdge(dut.clk)
+        await bench.clocks(14)
     await bench.settle()
