@@ -944,10 +944,15 @@ the register value after the last word.
        0x700 + 0x20 b
      - 14 (9 in the minimal build)
 
-The block keeps the signature of every shadow set current as the shadow set
-is written, so the signatures are ready when the commit lands. After a
-landing the stored signature of each set equals the signature of the words
-committed to it.
+The block keeps a signature of every shadow set, so the signatures are ready
+when the commit lands. While the shadow set is refreshed it takes the stored
+signature, and each shadow write then changes it by exactly what the write
+changes in the signature of its set (a write to KP, KI, KD, ALPHA or KAW also
+changes the derived pair). After a landing the stored signature of each set
+therefore equals the signature of the words committed to it. The exception
+is a derived pair whose two copies held the same wrong value: the landing
+derives the pair afresh, and the next pass rewrites the signature as one
+repair.
 
 While no shadow write is waiting for a commit and no commit is pending, every
 shadow word is rewritten each clock from copy A where copy A equals copy B,
@@ -1030,8 +1035,9 @@ first edge after the landing edge, and the results of words read before the
 landing are dropped. After reset the pass starts as after a landing at the
 edge that releases the core.
 
-A word whose copies differ keeps its applied value until the scrubber
-rewrites the bad copy, which is at most one pass and three clocks later.
+An upset is found at the end of the first pass over its set that starts
+after it, so a word whose copies differ keeps its applied value for at most
+two passes and three clocks.
 
 Deposited upsets
 ----------------
@@ -1613,10 +1619,10 @@ Concurrent requests
      - the applied registers load from the copies as they stood before the
        edge, so a word whose copies differed keeps its applied value for
        that update
-   * - a commit landing at the edge of a scrub rewrite, in any set
+   * - a commit landing at the edge of a scrub rewrite or fault, in any set
      - the landing wins: the copies and signatures take the committed
-       values, the rewrite is dropped, no repair is pulsed and the pass
-       restarts
+       values, the rewrite is dropped, neither ``regs_scrub_repair`` nor
+       ``regs_cfg_fault`` is pulsed, and the pass restarts
    * - a shadow write in a clock in which the clean shadow set is refreshed
      - the write wins, and the set stops being refreshed until a commit lands
    * - ``rpr_lock`` and a bank change at one edge 1
