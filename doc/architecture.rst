@@ -36,9 +36,11 @@ Units
      - Job
      - Main state
    * - evr_regs
-     - APB3 slave, shadow, active and applied configuration, commit, status,
+     - APB3 slave, shadow and active configuration in two copies with a
+       signature per set, commit, scrub, applied registers, status,
        interrupt
-     - shadow set, active set, applied registers, sticky status
+     - shadow set, copies A and B, signatures, applied and next registers,
+       scrub position, sticky status
    * - evr_adc_if
      - frame timer, conversion starts, capture, timeout, tag, cross-check,
        repetition and range checks, total current
@@ -329,14 +331,40 @@ Configuration path
 ==================
 
 Software writes the shadow set and then ``COMMIT``. The commit lands at the
-next edge 0, when the active set loads the whole shadow set in one clock. At
-every edge 0 the applied registers load from the active set as it stood before
-that edge, taking the global words and the nine words of the bank that the
-phase count selects. A commit therefore reaches every consumer exactly one
-update after it lands, and no 8:1 bank multiplexer sits in front of a
-multiplier. While no software write awaits a commit, the shadow set is
-refreshed from the active set every clock, so an upset in it cannot be
-committed later.
+next edge 0, when copy A, copy B and the signature of every set load in one
+clock. Each stored word sits in an ``evr_regs_word`` instance, which holds the
+shadow word and the two copies, and each copy and each signature is its own
+``evr_regs_copy`` instance kept by synthesis as a separate hierarchy, so the
+copies cannot be merged. ``evr_regs_cfg`` holds the ten sets (the global set
+and banks 0 to 8, each bank with the derived shadow-channel pairs of its
+coefficients), the applied registers and the next-value registers.
+``evr_regs_sig`` keeps the stored signatures and a signature of the shadow
+set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself holds the
+bus decode, the triplicated commit flags, the live registers and the read
+multiplexer.
+
+The signature of the shadow set is not computed by a walk after ``COMMIT``,
+because a walk of 44 words for the global set does not fit between a late
+``COMMIT`` and the next edge 0. The MISR is linear, so a shadow write instead
+adds the change of its word, advanced by the number of words that follow it
+in the set. The advance is a product with a power of the companion matrix,
+formed from six constant stages selected by the bits of the shift, one clock
+after the write. ``COMMIT`` takes at least two clocks after the last write, so
+the signature is always ready at the landing.
+
+At every edge 0 the applied global words load copy A where the copies agree.
+The bank words take one more stage: the set is chosen at edge 1 from
+``phmgr_bank`` and ``rpr_lock``, the next words are taken at edge 2 with the
+same rule, and edge 0 loads them. ``cfg_next_*`` are these next words, so the
+compensators recompute their integrators from exactly the values that the
+next edge 0 loads, and no 9:1 set multiplexer sits in front of a multiplier.
+While no software write awaits a commit, the shadow set is refreshed from copy
+A where the copies agree, so an upset in it cannot be committed later.
+
+The scrubber reads one word of each copy per clock through a 170:1
+multiplexer, compacts the two copies in two MISRs, compares them with the
+stored signature at the end of each set, and rewrites a whole copy or the
+signature one clock after the comparison.
 
 Protection
 ==========

@@ -64,7 +64,10 @@ are also in the known-issues list of the README.
      - high
      - Applied registers load each word only where copy A equals copy B and
        reload every update.
-     - not yet written (copy B and the scrubber are not built)
+     - ``regs::test_applied_keeps_value``,
+       ``regs::test_scrub_single_copy``, ``regs::test_scrub_signature``,
+       ``regs::test_applied_limit_deposit``; the top-level no-trip run is
+       not yet written
    * - DR-06
      - In saturation the lower shadow channel subtracts a rounded-down
        command, ends above the main, and the pair is rejected on every later
@@ -151,7 +154,10 @@ are also in the known-issues list of the README.
      - Each copy is its own ``evr_tmr_copy`` instance marked to keep its
        hierarchy.
      - ``make synth`` counts three full copies in all 25 TMR registers of
-       the netlist; an upset test on the netlist is not yet written
+       the netlist; copy A, copy B and each signature of the configuration
+       are ``evr_regs_copy`` instances kept the same way, which the netlist
+       check does not count yet; an upset test on the netlist is not yet
+       written
    * - DR-16
      - An upset in the high bits of the held reference moves the DAC by
        hundreds of millivolts. The error, both shadow channels and the ADC
@@ -168,9 +174,9 @@ are also in the known-issues list of the README.
      - high
      - While no software write awaits a commit the shadow set is refreshed
        from the active set every clock. The write flag is triplicated.
-     - not yet written: the bound checker of evr_regs flags a deposited
-       shadow upset in the clock it is made, so a deposit test needs that
-       assertion to allow the one clock before the refresh
+     - ``regs::test_shadow_refresh_deposit``; the bound checker compares
+       the shadow set at the falling edge, so a deposit after a falling edge
+       is refreshed before it is checked
    * - DR-18
      - An upset in an applied UV limit register trips UVP on the next sample
        and latches a healthy rail off. UVLO and over-temperature have the
@@ -178,8 +184,10 @@ are also in the known-issues list of the README.
      - high
      - UVP, over-temperature and UVLO need at least two consecutive samples,
        which span two updates, while an applied-register upset lasts one.
-     - the two-sample minimum by ``prot::test_detection_counts``; a
-       deposit into an applied limit register is not yet written
+     - the two-sample minimum by ``prot::test_detection_counts``; one
+       update of a deposited UV, OT and UVLO limit by
+       ``regs::test_applied_limit_deposit``; the top-level no-trip run is not
+       yet written
    * - DR-19
      - An OVP discharge holds every low side on with no end, the output
        inductance rings with the capacitance, and the phase current passes

@@ -1042,12 +1042,24 @@ two passes and three clocks.
 Deposited upsets
 ----------------
 
-The bound checker allows the deposits of the unit and top-level upset tests.
-A shadow word of a clean set may differ from copy A for one clock, because a
-deposit lands between two edges, and it must equal copy A of the previous
-clock at the next edge. An applied word may differ from copy A after a
-deposit until the next edge 0 at which it loads. Copy A, copy B and a stored
-signature may differ after a deposit until the scrubber rewrites them.
+The bound checker allows the deposits of the unit and top-level upset tests
+when they are made after a falling edge of ``clk``, because it compares the
+shadow, applied and next words at the falling edge after the edge that loads
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deposit into
+     - Allowed
+   * - a shadow word of a clean set
+     - differs from copy A until the next rising edge, which refreshes it
+   * - an applied word
+     - made in the clock after edge 0, it lasts until the next edge 0, which
+       reloads it
+   * - copy A, copy B or a stored signature
+     - differs until the scrubber rewrites it; not in the clock of a landing
+       or a rewrite of its set
 
 Other rules
 -----------

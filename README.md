@@ -36,7 +36,7 @@ single 333 MHz clock on ASAP7.
 
 | Unit | Built now |
 | --- | --- |
-| `evr_regs` | APB3 slave with zero wait states; shadow set, active set and applied registers for the global set, eight banks and the derated set; atomic commit at an update boundary; clean-shadow refresh; status, write-one-to-clear, interrupt; error answers during core reset |
+| `evr_regs` | APB3 slave with zero wait states; shadow set and two active copies of the global set, eight banks and the derated set, with the derived shadow-channel pairs and a 32-bit signature per set; atomic commit at an update boundary, held during a transient override; continuous scrub that rewrites a bad copy or signature and raises the configuration fault; applied registers that load only agreeing copies, with the set chosen from the bank select or lock and the next values for the recompute; clean-shadow refresh; status, write-one-to-clear, interrupt, telemetry read port; error answers during core reset |
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts, tag matching with recovery from lost conversions, error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
 | `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; bit exact to the specification |
@@ -100,14 +100,14 @@ weakness found, with its reason.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
-- Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
+- Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
 - Not measured: the phase-switch target (needs phase management) and the upset target of 300 single-bit upsets (needs the shadow and the campaign).
 - Mutants: `make mutants` runs 22 of the 30 rows (the other 8 belong to units not built) and 4 survive, each a changed reset value of a register that is written before it is read: M06 (`evr_adc_if`), M14 (`evr_phmgr`), M19 (`evr_bal`) and M21 (`evr_dpwm`). M21 was shown equivalent by a two-phase miter proof outside the repository, not by eqy or mcy. With four survivors and two waivers allowed, the target fails, so it is not part of `make ci` yet. Its rows keep their old text, and a row's line number follows that text when lines above it move.
-- Coverage: `evr_regs` reaches 42% of its line points because the constant functions that build its mask and reset tables are counted as lines that never run. The 90% gate is not applied yet.
-- The design review cases DR-17 (an upset deposited into a clean shadow word) and DR-18 (an upset deposited into an applied limit register) have no deposit test yet. The bound checker of evr_regs flags a shadow deposit in the clock it is made.
-- DR-15: synthesis keeps the TMR copies, but it merges other duplicated storage: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. The coming copy B and the shadow coefficients must be kept apart the same way as the TMR copies.
+- Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
+- DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
+- DR-15: synthesis keeps the TMR copies, but it merged other duplicated storage in the last run: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. Copy A, copy B, the derived pairs and each signature are now separate `evr_regs_copy` instances marked to keep their hierarchy, but `make synth` has not been run on them and its netlist check does not count them yet.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
