@@ -156,8 +156,8 @@ module evr_regs_cfg #(
 
   // global set
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] shadow_global;
-  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] active_global;
-  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] spare_global;
+  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_a_global;
+  wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_b_global;
 
   genvar g;
   generate
@@ -198,16 +198,16 @@ module evr_regs_cfg #(
         end
       end
 
-      assign active_global[g*EVR_DATA_W+:EVR_DATA_W] = copy_a;
-      assign spare_global[g*EVR_DATA_W+:EVR_DATA_W] = copy_b;
+      assign copy_a_global[g*EVR_DATA_W+:EVR_DATA_W] = copy_a;
+      assign copy_b_global[g*EVR_DATA_W+:EVR_DATA_W] = copy_b;
       assign applied_global_o[g*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
     end
   endgenerate
 
   // bank sets, each with the derived shadow-channel pairs of its coefficients
   wire [EVR_BANK_SETS*EVR_BANK_WORDS*EVR_DATA_W-1:0] shadow_bank;
-  wire [EVR_BANK_SETS*SET_BITS-1:0] active_bank;
-  wire [EVR_BANK_SETS*SET_BITS-1:0] spare_bank;
+  wire [EVR_BANK_SETS*SET_BITS-1:0] copy_a_bank;
+  wire [EVR_BANK_SETS*SET_BITS-1:0] copy_b_bank;
 
   genvar s;
   genvar w;
@@ -249,8 +249,8 @@ module evr_regs_cfg #(
             .repair_a_i(repair_a_i[s+1]),
             .repair_b_i(repair_b_i[s+1]),
             .shadow_o(shadow),
-            .copy_a_o(active_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W]),
-            .copy_b_o(spare_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W])
+            .copy_a_o(copy_a_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W]),
+            .copy_b_o(copy_b_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W])
         );
 
         if (w < EVR_BANK_WORDS) begin : g_shadow
@@ -260,8 +260,8 @@ module evr_regs_cfg #(
     end
   endgenerate
 
-  assign copy_a_o = {active_bank, active_global};
-  assign copy_b_o = {spare_bank, spare_global};
+  assign copy_a_o = {copy_a_bank, copy_a_global};
+  assign copy_b_o = {copy_b_bank, copy_b_global};
 
   // signatures and the signature of the shadow set
   // the shadow signatures are read by the bound checker only
@@ -328,7 +328,7 @@ module evr_regs_cfg #(
           for (pair_word = 0; pair_word < DERIVED; pair_word = pair_word + 1) begin
             if (derived_set_i == pair_set[BANK_SET_W-1:0] &&
                 derived_word_i == pair_word[DERIVED_WORD_W-1:0]) begin
-              pair = active_bank[(pair_set*SET_WORDS+EVR_BANK_WORDS+pair_word)*EVR_DATA_W+:EVR_DATA_W];
+              pair = copy_a_bank[(pair_set*SET_WORDS+EVR_BANK_WORDS+pair_word)*EVR_DATA_W+:EVR_DATA_W];
             end
           end
         end
@@ -385,8 +385,8 @@ module evr_regs_cfg #(
     select_b = 0;
     for (read_set = 0; read_set < EVR_BANK_SETS; read_set = read_set + 1) begin
       if (select_q == read_set[BANK_SET_W-1:0]) begin
-        select_a = active_bank[read_set*SET_BITS+:SET_BITS];
-        select_b = spare_bank[read_set*SET_BITS+:SET_BITS];
+        select_a = copy_a_bank[read_set*SET_BITS+:SET_BITS];
+        select_b = copy_b_bank[read_set*SET_BITS+:SET_BITS];
       end
     end
   end
