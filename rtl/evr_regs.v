@@ -163,18 +163,18 @@ module evr_regs #(
 
   // field widths that the include does not name
   localparam integer PROT_WARN_W = 3;
-  localparam integer HICCUP_COUNT_W = 4;
-  localparam integer HICCUP_RETRIES_W = 4;
-  localparam integer PH_TIMING_W = 16;
-  localparam integer PH_FILTER_W = 4;
+  localparam integer HICCUP_COUNT_W = EVR_HICCUP_COUNT_W;
+  localparam integer HICCUP_RETRIES_W = EVR_HICCUP_RETRIES_W;
+  localparam integer PH_TIMING_W = EVR_PH_TIMING_DWELL_W;
+  localparam integer PH_FILTER_W = EVR_PH_FILTER_W;
   localparam integer PH_THRESH_W = EVR_ITOT_W;
   localparam integer TRE_LEVEL_W = EVR_ERR_W;
-  localparam integer TRE_TIME_W = 12;
-  localparam integer TRE_BLANK_W = 12;
-  localparam integer RPR_GUARD_W = 16;
-  localparam integer RPR_FINE_W = 8;
-  localparam integer RPR_REJECT_W = 8;
-  localparam integer RPR_RELOCK_W = 12;
+  localparam integer TRE_TIME_W = EVR_TRE_TIME_APPLY_W;
+  localparam integer TRE_BLANK_W = EVR_TRE_CFG_BLANK_W;
+  localparam integer RPR_GUARD_W = EVR_RPR_GUARD_GUARD_W;
+  localparam integer RPR_FINE_W = EVR_RPR_CFG_FINE_W;
+  localparam integer RPR_REJECT_W = EVR_RPR_CFG_REJECT_W;
+  localparam integer RPR_RELOCK_W = EVR_RPR_CFG_RELOCK_W;
   localparam integer SHADOW_COEF_STRIDE = 32;
   localparam integer SHADOW_COEF_WORDS = EVR_DERIVED_WORDS;
   localparam integer SHADOW_COEF_LOWER_LSB = 0;

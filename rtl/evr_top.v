@@ -153,31 +153,31 @@ module evr_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_manage;
   wire cfg_rotate;
-  wire [15:0] cfg_dwell;
-  wire [15:0] cfg_rotate_time;
-  wire [3:0] cfg_ph_filter;
+  wire [EVR_PH_TIMING_DWELL_W-1:0] cfg_dwell;
+  wire [EVR_PH_TIMING_ROTATE_W-1:0] cfg_rotate_time;
+  wire [EVR_PH_FILTER_W-1:0] cfg_ph_filter;
   wire [EVR_SLEW_W-1:0] cfg_dvid_fast;
-  wire [8*EVR_ITOT_W-1:0] cfg_ph_add;
-  wire [8*EVR_ITOT_W-1:0] cfg_ph_drop;
+  wire [EVR_PH_THRESH_WORDS*EVR_ITOT_W-1:0] cfg_ph_add;
+  wire [EVR_PH_THRESH_WORDS*EVR_ITOT_W-1:0] cfg_ph_drop;
   wire [EVR_FAULT_W-1:0] cfg_fault_mode;
-  wire [15:0] cfg_hiccup_wait;
-  wire [3:0] cfg_hiccup_retries;
-  wire [3:0] cfg_tlm_window;
+  wire [EVR_HICCUP_WAIT_W-1:0] cfg_hiccup_wait;
+  wire [EVR_HICCUP_RETRIES_W-1:0] cfg_hiccup_retries;
+  wire [EVR_TLM_CTRL_WINDOW_W-1:0] cfg_tlm_window;
   wire [EVR_ERR_W-1:0] cfg_tre_apply_level;
   wire [EVR_ERR_W-1:0] cfg_tre_apply_slope;
   wire [EVR_ERR_W-1:0] cfg_tre_release_level;
   wire [EVR_ERR_W-1:0] cfg_tre_release_slope;
   wire [EVR_ERR_W-1:0] cfg_tre_exit_apply;
   wire [EVR_ERR_W-1:0] cfg_tre_exit_release;
-  wire [11:0] cfg_tre_time_apply;
-  wire [11:0] cfg_tre_time_release;
-  wire [11:0] cfg_tre_blank;
+  wire [EVR_TRE_TIME_APPLY_W-1:0] cfg_tre_time_apply;
+  wire [EVR_TRE_TIME_RELEASE_W-1:0] cfg_tre_time_release;
+  wire [EVR_TRE_CFG_BLANK_W-1:0] cfg_tre_blank;
   wire cfg_tre_en;
-  wire [15:0] cfg_rpr_guard;
-  wire [15:0] cfg_rpr_width;
-  wire [7:0] cfg_rpr_fine;
-  wire [7:0] cfg_rpr_reject;
-  wire [11:0] cfg_rpr_relock;
+  wire [EVR_RPR_GUARD_GUARD_W-1:0] cfg_rpr_guard;
+  wire [EVR_RPR_GUARD_WIDTH_W-1:0] cfg_rpr_width;
+  wire [EVR_RPR_CFG_FINE_W-1:0] cfg_rpr_fine;
+  wire [EVR_RPR_CFG_REJECT_W-1:0] cfg_rpr_reject;
+  wire [EVR_RPR_CFG_RELOCK_W-1:0] cfg_rpr_relock;
   wire cfg_rpr_en;
   wire [EVR_SCOEF_W-1:0] cfg_skp_lo;
   wire [EVR_SCOEF_W-1:0] cfg_skp_up;
@@ -209,7 +209,7 @@ module evr_top #(
   wire rpr_rollback_evt = 1'b0;
   wire tre_active = 1'b0;
   wire tre_warn = 1'b0;
-  wire [3:0] prot_hiccup_count = 4'd0;
+  wire [EVR_HICCUP_COUNT_W-1:0] prot_hiccup_count = {EVR_HICCUP_COUNT_W{1'b0}};
   wire [EVR_DATA_W-1:0] tlm_rdata = {EVR_DATA_W{1'b0}};
 
   // unit outputs

@@ -302,3 +302,18 @@ localparam [EVR_ADDR_W-1:0] EVR_SHADOW_COEF_ADDR = 12'h700;
 localparam integer EVR_PH_THRESH_WORDS = 8;
 localparam integer EVR_PH_THRESH_ADD_STEP = 240;
 localparam integer EVR_PH_THRESH_HYST = 80;
+
+// field widths of the applied outputs
+localparam integer EVR_HICCUP_COUNT_W = 4;
+localparam integer EVR_HICCUP_RETRIES_W = 4;
+localparam integer EVR_PH_TIMING_DWELL_W = 16;
+localparam integer EVR_PH_TIMING_ROTATE_W = 16;
+localparam integer EVR_PH_FILTER_W = 4;
+localparam integer EVR_TRE_TIME_APPLY_W = 12;
+localparam integer EVR_TRE_TIME_RELEASE_W = 12;
+localparam integer EVR_TRE_CFG_BLANK_W = 12;
+localparam integer EVR_RPR_GUARD_GUARD_W = 16;
+localparam integer EVR_RPR_GUARD_WIDTH_W = 16;
+localparam integer EVR_RPR_CFG_FINE_W = 8;
+localparam integer EVR_RPR_CFG_REJECT_W = 8;
+localparam integer EVR_RPR_CFG_RELOCK_W = 12;
