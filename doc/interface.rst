@@ -440,7 +440,9 @@ The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
 after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
-``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
+``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), the
+transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
+``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
 
@@ -452,9 +454,16 @@ wins:
 
 #. run state not SOFT_START, REGULATE or SOFT_STOP: the start value
 #. shadow rollback (from the shadow midpoint)
-#. transient hand-back preset
+#. transient hand-back preset (``tre_handback`` high with ``adc_upd``)
+#. hold during a transient override (``tre_active`` high with ``adc_upd``)
 #. bank-switch or commit recompute for continuity
 #. normal accumulate
+
+The integrator, the shadow integrators, the phase manager's moves and a
+pending commit all sample ``tre_active`` in the clock in which ``adc_upd`` is
+high. An override that starts on update S is therefore seen by updates S + 1
+to H - 1, where H is the hand-back update, and not by S or H. Update S
+accumulates its own sample before the override starts.
 
 A commit requested by software lands at edge 0 of the next update, or, while
 a transient override is active, at edge 0 of the hand-back update. The
@@ -656,7 +665,9 @@ Overrides apply in this priority:
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
-#. transient all-on or all-off: all-on fires shed phases too
+#. transient all-on or all-off from evr_tre: all-on fires every installed,
+   healthy phase that may switch, shed phases included, and all-off
+   tri-states every phase (see Transient overrides)
 #. phase shed: tri-state from the next period start
 #. the normal duty
 
@@ -712,6 +723,44 @@ switch-off that arrives in a pulse's last high clock, which is already
 decided, changes neither that pulse nor its fine code. With both balance
 flags high the tri-state flag rules. ``dpwm_load`` is the command strobe delayed by
 one clock.
+
+Transient overrides
+-------------------
+
+While ``tre_allon`` is high, a channel is fired by all-on when its phase is
+installed and not faulted, no kill is present, switching is allowed, its
+balance off flag is low, and that flag has not tri-stated it since its last
+period start. The active mask does not matter, so shed phases fire too. A
+fired channel that is low rises at the end of the first clock in which it has
+been low for at least MIN_OFF clocks, without waiting for its period start,
+and a pulse that is already high continues unless its last high clock has
+been decided. While the channel is fired, neither its duty word nor the period
+end ends the pulse. The cycle-by-cycle end flag still does, as in normal
+operation: the pulse ends no earlier than MIN_ON, the channel stays low for
+MIN_OFF clocks and then rises again. A period start while the channel is fired
+steps the dither accumulator and takes the offset, the mask and the run
+permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high
+in every clock that follows a clock in which the channel was fired.
+
+When a channel stops being fired (``tre_allon`` falls, or one of the
+conditions above fails), a pulse that was high while it was fired ends at the
+later of the next clock and MIN_ON clocks high, with fine code 0. The channel
+is then in the state it would have had without the override. A phase that is
+active for its period keeps ``pwm_en_o`` high (low side on) until its next
+period start, and an inactive one is tri-stated one clock after ``pwm_o``
+falls. The channel switches normally from its next period start, where a rise
+that comes less than MIN_OFF clocks after the last falling edge waits as
+usual. No second pulse follows in the period in which the override ended.
+
+While ``tre_alloff`` is high every channel behaves as when switching stops:
+it becomes inactive at once, a pulse in progress ends at the later of the
+next clock and MIN_ON clocks high with fine code 0, ``pwm_en_o`` falls one
+clock after ``pwm_o``, and the channel stays inactive until its first period
+start at which ``tre_alloff`` is low.
+
+The override inputs come from flops, so with the error code captured at edge
+0 of update S, a fired channel that has been low long enough rises at edge 2
+and an all-off takes effect from edge 2.
 
 Phase manager
 =============
@@ -1352,8 +1401,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] APPLY maximum clocks, [27:16] RELEASE maximum clocks
    * - 0x184
      - TRE_CFG
-     - 64
-     - [11:0] BLANK updates after hand-back, [16] EN
+     - 0x5000040
+     - [11:0] BLANK updates after hand-back, [16] EN, [31:24] GAIN preset
+       gain, 1/256 duty LSB per total current code
    * - 0x188
      - RPR_GUARD
      - 0x8000040
@@ -1504,16 +1554,152 @@ integrator from the shadow midpoint. The voter state is triplicated.
 Transient engine
 ================
 
-In the default build and in REGULATE only, evr_tre compares every error
-sample with ``TRE_APPLY.LEVEL`` and the two-sample change e[n] - e[n-2] with
-``TRE_APPLY.SLOPE``. A larger undershoot fires every enabled, healthy phase
-for at most ``TRE_TIME.APPLY`` clocks. An overshoot past ``TRE_RELEASE``
-tri-states them all for at most ``TRE_TIME.RELEASE`` clocks. Each override
-ends early when the error comes back inside its exit level. A phase still
-honours its current limit and minimum off-time. The integrators hold during
-the override. At hand-back the main and shadow integrators are preset from the
-charge delivered during the event, measured from the current samples, and
-``TRE_CFG.BLANK`` updates of blanking follow.
+In the default build, evr_tre watches every error sample for a load step and
+overrides the PWM until the compensator can take over. A large undershoot
+fires every phase (all-on) and a large overshoot tri-states every phase
+(all-off). The override ends when the error comes back inside an exit level,
+or after a set number of clocks, and on the next update the loop resumes with
+its integrator preset from the charge that the phases delivered during the
+event.
+
+Detection
+---------
+
+The comparisons are registered at edge 1 of every update, with e[n] the error
+code captured at edge 0 and e[n-2] the code of two updates earlier. All
+operands are taken as exact integers (the error codes signed, the fields
+unsigned), so no comparison wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Event
+   * - e[n] > ``TRE_APPLY.LEVEL``
+     - apply by level (all-on)
+   * - e[n] - e[n-2] > ``TRE_APPLY.SLOPE``
+     - apply by slope (all-on)
+   * - -e[n] > ``TRE_RELEASE.LEVEL``
+     - release by level (all-off)
+   * - e[n-2] - e[n] > ``TRE_RELEASE.SLOPE``
+     - release by slope (all-off)
+
+An event starts on update S when one of the conditions holds for its sample
+and, in the clock before edge 1, the run state is REGULATE, ``TRE_CFG.EN`` is
+set, no override is in progress or waiting for its hand-back, and blanking is
+over. The two level conditions exclude each other, and so do the two slope
+conditions. When a level condition and the slope condition of the other
+event hold together, the level condition decides. The previous codes e[n-1]
+and e[n-2] are kept on every update, whatever the run state, and reset to 0.
+
+Override
+--------
+
+The override starts at edge 1 of update S, so ``tre_allon`` or ``tre_alloff``
+is high from the clock after it. With T equal to ``TRE_TIME.APPLY`` for
+all-on and ``TRE_TIME.RELEASE`` for all-off (0 acts as 1), the override ends
+at the first of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - Rule
+   * - timeout
+     - the override has been high for T clocks
+   * - exit
+     - at edge 1 of a later update m, all-on ends when e[m] <=
+       ``TRE_EXIT.APPLY`` and all-off ends when -e[m] <= ``TRE_EXIT.RELEASE``
+   * - abort
+     - in a clock of the override the run state is not REGULATE or
+       ``TRE_CFG.EN`` is clear
+
+The override output is low from the clock after the edge that ends it, so it
+is high for at most T clocks. The exit check starts with the update after S,
+so an override started by its slope condition lasts at least until edge 1 of
+update S + 1 even when e[S] is already inside the exit level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Behaviour
+   * - ``tre_allon``, ``tre_alloff``
+     - the override, to the PWM
+   * - ``tre_active``
+     - high exactly while ``tre_allon`` or ``tre_alloff`` is high;
+       ``STATUS.OVERRIDE``
+   * - ``tre_apply``
+     - high in the first clock of an all-on override, so that the phase
+       manager brings in every healthy phase
+   * - ``tre_warn``
+     - high in the first clock of every override; sets ``WARN.TRANSIENT``
+   * - ``tre_handback``
+     - high together with ``adc_upd`` in the clock before edge 0 of the
+       hand-back update
+   * - ``tre_preset``
+     - the integrator preset, valid while ``tre_handback`` is high
+
+The hand-back update H is the first update whose ``adc_upd`` clock comes
+after the last clock of the override. Every update from S + 1 to H - 1 sees
+``tre_active`` high in its ``adc_upd`` clock and H sees it low. The units that
+sample ``tre_active`` with ``adc_upd`` therefore apply the override to exactly
+the updates S + 1 to H - 1 (see Ordering on one update). Every override hands
+back, whichever way it ended.
+
+Hand-back preset
+----------------
+
+The preset is the integrator held through the override plus a term that
+follows the change of the average total current over the event. With
+itot[m] the total current loaded at edge 0 of update m, I the value of
+``pid_integ`` in the clock of ``tre_handback`` and G the field
+``TRE_CFG.GAIN``:
+
+.. code-block:: text
+
+   d[m]   = itot[m] - itot[S]                 14-bit signed, m = S+1 .. H-1
+   Q      = d[S+1] + ... + d[H-1]             22-bit signed
+   k      = H - 1 - S                         number of samples, 0 to 256
+   R[k]   = floor(65536 / k + 1/2), R[0] = 0  17-bit unsigned, constant table
+   a      = (Q * R[k]) >>> 16                 15-bit signed
+   preset = sat36(I + ((a * G) << 8))         Q20.16, duty LSB
+
+The shift rounds toward minus infinity and ``sat36`` saturates to the 36-bit
+signed range. The count k stops at 256 and later samples are not added, which
+cannot happen while updates are 16 clocks apart, because T is at most 4095. A
+sample is added at edge 1 of its update, and the preset is formed within five
+clocks of the last one.
+
+G / 256 is the change of the steady integrator in duty LSB per total current
+code. A buck whose duty rises with load only through the resistance R of each
+of N phases needs G = 256 x 0.125 A x R x t / (N x Vnom x 23.4375 ps), with t
+the switching period and Vnom the nominal input voltage. The reset value of 5
+fits 0.3 mOhm, eight phases, 12 V and 1248 ns.
+
+evr_pid writes the preset into the integrator on update H, clamped to the
+integrator limits like every integrator write, and each shadow channel takes
+it in its own rounding.
+
+Blanking and special cases
+--------------------------
+
+No override starts on the hand-back update or on the ``TRE_CFG.BLANK``
+updates after it.
+
+A shutdown fault leaves REGULATE at the edge of its latch, so an override in
+progress ends one clock later, while the fault kill has already stopped the
+PWM. A change of run state out of REGULATE (soft stop, UVLO, hiccup) ends an
+override the same way. The hand-back still follows, and where the run state
+does not run the loop the start value outranks the preset. A phase fault,
+a phase OCP or a phase removal does not end an override, and the PWM keeps the
+removed phase off. ``TRE_CFG.EN`` can only change through a commit, which
+waits for the hand-back, so a disable takes effect after the override in
+normal operation. An applied ``EN`` that is seen clear during an override (for
+example after an upset of the applied register) aborts it.
+
+Reset clears the override, the hand-back request, the blanking count, the
+stored samples and the preset.
 
 Current balance
 ===============

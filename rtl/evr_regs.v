@@ -219,6 +219,7 @@ module evr_regs #(
   localparam integer TRE_LEVEL_W = EVR_ERR_W;
   localparam integer TRE_TIME_W = 12;
   localparam integer TRE_BLANK_W = 12;
+  localparam integer TRE_GAIN_W = 8;
   localparam integer RPR_GUARD_W = 16;
   localparam integer RPR_FINE_W = 8;
   localparam integer RPR_REJECT_W = 8;
@@ -360,7 +361,8 @@ module evr_regs #(
                                           field(EVR_TRE_TIME_RELEASE_LSB, TRE_TIME_W)) : 0;
           EVR_TRE_CFG_ADDR:
           global_mask = (HAS_TRE != 0) ?
-              (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1)) : 0;
+              (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1) |
+               field(EVR_TRE_CFG_GAIN_LSB, TRE_GAIN_W)) : 0;
           EVR_RPR_GUARD_ADDR:
           global_mask = (HAS_RPR != 0) ? (field(EVR_RPR_GUARD_GUARD_LSB, RPR_GUARD_W) |
                                           field(EVR_RPR_GUARD_WIDTH_LSB, RPR_GUARD_W)) : 0;
