@@ -194,3 +194,10 @@ bal_2ph_TEST := dv/unit/bal/test_bal.py
 bal_2ph_PARAMS := PHASES=2
 bal_2ph_SEED := 37
 bal_2ph_RANDOM_INIT := 1
+
+BENCHES += tre
+tre_TOP := evr_tre
+tre_FILES := +incdir+rtl/include rtl/evr_tre_recip_rom.v rtl/evr_tre.v
+tre_TEST := dv/unit/tre/test_tre.py
+tre_SEED := 41
+tre_RANDOM_INIT := 1

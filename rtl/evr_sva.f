@@ -9,3 +9,4 @@ rtl/sva/evr_regs_chk.sv
 rtl/sva/evr_dpwm_chk.sv
 rtl/sva/evr_dpwm_ch_chk.sv
 rtl/sva/evr_bal_chk.sv
+rtl/sva/evr_tre_chk.sv

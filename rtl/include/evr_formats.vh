@@ -63,3 +63,13 @@ localparam integer EVR_SINTEG_W = 20;
 // phase angles, 1/N in 16 fraction bits
 localparam integer EVR_INVN_W = 17;
 localparam integer EVR_INVN_FRAC = 16;
+
+// transient engine: override time, blanking, preset gain, sample count
+localparam integer EVR_TRE_TIME_W = 12;
+localparam integer EVR_TRE_BLANK_W = 12;
+localparam integer EVR_TRE_GAIN_W = 8;
+localparam integer EVR_TRE_COUNT_W = 9;
+localparam integer EVR_TRE_COUNT_MAX = 256;
+localparam integer EVR_TRE_RECIP_W = 17;
+localparam integer EVR_TRE_RECIP_FRAC = 16;
+localparam integer EVR_TRE_GAIN_SHIFT = 8;
