@@ -17,6 +17,8 @@ module evr_dpwm #(
     phase_fault_i,
     bal_end_i,
     bal_off_i,
+    tre_allon_i,
+    tre_alloff_i,
     pwm_o,
     pwm_en_o,
     fine_o,
@@ -47,6 +49,8 @@ module evr_dpwm #(
   input wire [PHASES-1:0] phase_fault_i;
   input wire [PHASES-1:0] bal_end_i;
   input wire [PHASES-1:0] bal_off_i;
+  input wire tre_allon_i;
+  input wire tre_alloff_i;
   output wire [PHASES-1:0] pwm_o;
   output wire [PHASES-1:0] pwm_en_o;
   output wire [PHASES*EVR_FINE_W-1:0] fine_o;
@@ -134,6 +138,8 @@ module evr_dpwm #(
           .lowside_i(lowside_i[k]),
           .bal_end_i(bal_end_i[k]),
           .bal_off_i(bal_off_i[k]),
+          .allon_i(tre_allon_i),
+          .alloff_i(tre_alloff_i),
           .pwm_o(pwm_o[k]),
           .pwm_en_o(pwm_en_o[k]),
           .fine_o(fine_o[k*EVR_FINE_W+:EVR_FINE_W])

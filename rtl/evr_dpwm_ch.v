@@ -18,6 +18,8 @@ module evr_dpwm_ch (
     lowside_i,
     bal_end_i,
     bal_off_i,
+    allon_i,
+    alloff_i,
     pwm_o,
     pwm_en_o,
     fine_o
@@ -51,6 +53,8 @@ module evr_dpwm_ch (
   input wire lowside_i;
   input wire bal_end_i;
   input wire bal_off_i;
+  input wire allon_i;
+  input wire alloff_i;
   output wire pwm_o;
   output wire pwm_en_o;
   output wire [EVR_FINE_W-1:0] fine_o;
@@ -67,6 +71,8 @@ module evr_dpwm_ch (
   reg [EVR_FINE_W-1:0] fine_q;
   reg [EVR_DITHER_W-1:0] dither_acc_q;
   reg dither_carry_q;
+  reg held_off_q;
+  reg fired_pulse_q;
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
@@ -92,6 +98,8 @@ module evr_dpwm_ch (
   wire [EVR_FINE_W-1:0] end_fine;
   wire stop_hard;
   wire go;
+  wire held_off;
+  wire fired;
   wire stopping;
   wire cut;
   wire run;
@@ -131,15 +139,20 @@ module evr_dpwm_ch (
 
   // soft overrides end a pulse at min-on
   // a switch-off or tri-state is held for the rest of the pulse, the current limit only while high
-  assign go = switch_i & ~bal_off_i;
+  assign go = switch_i & ~bal_off_i & ~alloff_i;
   assign stopping = ~go | stopping_q;
   assign cut = stopping | bal_end_i;
 
+  // transient all-on fires shed phases too, but not a channel that was stopped in this period
+  assign held_off = ~go | stop_hard | (held_off_q & ~start);
+  assign fired = allon_i & ~held_off & ~stopping_q;
+
   // trailing edge, decided one clock ahead so that fine_o is ready in the last high clock
+  // a fired pulse ends only on the current limit, and once all-on is over it ends at min-on
   assign high_next = high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
-  assign end_request = (high_next >= coarse_on) | at_limit | cut;
-  assign end_exact = (high_next == coarse_on) & ~at_limit & ~cut;
+  assign end_request = fired ? bal_end_i : ((high_next >= coarse_on) | at_limit | cut | fired_pulse_q);
+  assign end_exact = (high_next == coarse_on) & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
   assign last_next = min_on_met & end_request;
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
@@ -148,14 +161,15 @@ module evr_dpwm_ch (
   assign run = go & mask_i & ~stop_hard;
   assign rise_request = start ? run : (pending_q & go);
   assign low_ready = low_count_q >= min_off_i;
-  assign rise = rise_request & window_ok & low_ready & duty_ok;
+  assign rise = fired ? low_ready : (rise_request & window_ok & low_ready & duty_ok);
 
   // next state
   assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : rise);
   // the low count is zero during a pulse, so a period that starts under it waits as well
-  assign pending_next = ~stop_hard & rise_request & window_ok & ~low_ready;
+  // a period start under all-on requests no rise of its own
+  assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
-  assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q));
+  assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q | fired));
   assign low_count_next = pwm_next ? {EVR_MINTIME_W{1'b0}} :
       pwm_q ? {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1} :
       (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;
@@ -171,6 +185,8 @@ module evr_dpwm_ch (
       pending_q <= 1'b0;
       active_q <= 1'b0;
       enable_q <= 1'b0;
+      held_off_q <= 1'b0;
+      fired_pulse_q <= 1'b0;
     end else begin
       pwm_q <= pwm_next;
       stopping_q <= pwm_next & stopping;
@@ -181,8 +197,10 @@ module evr_dpwm_ch (
         fine_q <= end_fine;
       end
       pending_q <= pending_next;
-      active_q  <= active_next;
-      enable_q  <= enable_next;
+      active_q <= active_next;
+      enable_q <= enable_next;
+      held_off_q <= held_off;
+      fired_pulse_q <= pwm_next & (fired | fired_pulse_q);
     end
   end
 

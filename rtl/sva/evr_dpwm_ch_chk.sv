@@ -13,6 +13,8 @@ module evr_dpwm_ch_chk #(
     input wire                 switch_i,
     input wire                 bal_end_i,
     input wire                 bal_off_i,
+    input wire                 allon_i,
+    input wire                 alloff_i,
     input wire [MINTIME_W-1:0] min_on_i,
     input wire [MINTIME_W-1:0] min_off_i
 );
@@ -36,6 +38,13 @@ module evr_dpwm_ch_chk #(
   logic              soft_off;
   logic              cut;
   logic              cut_due;
+  logic              hard;
+  logic              held_q;
+  logic              held;
+  logic              fired;
+  logic              fired_prev_q;
+  logic              end_prev_q;
+  logic              allon_prev_q;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -49,6 +58,10 @@ module evr_dpwm_ch_chk #(
       min_on_prev_q  <= '0;
       min_on_prev2_q <= '0;
       min_off_prev_q <= '0;
+      held_q         <= 1'b0;
+      fired_prev_q   <= 1'b0;
+      end_prev_q     <= 1'b0;
+      allon_prev_q   <= 1'b0;
     end else begin
       high_run_q     <= pwm_o ? high_run_q + 1'b1 : '0;
       low_run_q      <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
@@ -59,15 +72,24 @@ module evr_dpwm_ch_chk #(
       min_on_prev_q  <= HIGH_W'(min_on_i);
       min_on_prev2_q <= min_on_prev_q;
       min_off_prev_q <= LOW_W'(min_off_i);
+      held_q         <= held;
+      fired_prev_q   <= fired;
+      end_prev_q     <= bal_end_i;
+      allon_prev_q   <= allon_i;
     end
   end
 
   assign rose = pwm_o & ~pwm_prev_q;
   assign fell_normally = ~pwm_o & pwm_prev_q & ~stop_prev_q;
   assign phase_off = (fault_i | ~installed_i) & ~kill_i;
-  assign soft_off = ~switch_i | bal_off_i;
+  assign soft_off = ~switch_i | bal_off_i | alloff_i;
   assign cut = soft_off | stop_seen_q | bal_end_i;
   assign cut_due = cut & pwm_o & (high_run_q + HIGH_W'(2) >= HIGH_W'(min_on_i));
+
+  // all-on fires a channel that nothing has stopped since its last period start
+  assign hard = kill_i | fault_i | ~installed_i;
+  assign held = soft_off | hard | (held_q & ~start);
+  assign fired = allon_i & ~held & ~stop_seen_q;
 
   // minimum on-time unless a kill or a phase fault ended the pulse
   a_min_on :
@@ -77,9 +99,9 @@ module evr_dpwm_ch_chk #(
   a_min_off :
   assert property (@(posedge clk) disable iff (!rst_n) rose |-> low_run_q >= min_off_prev_q);
 
-  // one rising edge per channel period
+  // one rising edge per channel period, except for the pulses that all-on fires
   a_one_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) rose |-> !rise_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rose && !allon_prev_q |-> !rise_seen_q);
 
   // no high side without the power stage enabled
   a_enabled :
@@ -91,7 +113,7 @@ module evr_dpwm_ch_chk #(
   a_kill_enable :
   assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(lowside_i));
 
-  // faulted or missing phase
+  // faulted or missing phase, all-on included
   a_phase_off :
   assert property (@(posedge clk) disable iff (!rst_n) phase_off |=> !pwm_o && !pwm_en_o);
 
@@ -106,6 +128,17 @@ module evr_dpwm_ch_chk #(
   // a new rise in the second clock is allowed when the pulse had already ended
   a_cut_end :
   assert property (@(posedge clk) disable iff (!rst_n) cut_due |-> ##2 (!pwm_o || !pwm_prev_q));
+
+  // all-on: a fired channel rises once MIN_OFF has passed, holds its pulse until the current
+  // limit, and keeps the stage enabled
+  a_allon_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fired && !pwm_o && low_run_q + 1'b1 >= LOW_W'(min_off_i) |=> pwm_o);
+  a_allon_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fired_prev_q && !end_prev_q && fired && pwm_o |=> pwm_o);
+  a_allon_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) fired |=> pwm_en_o);
 
 endmodule
 
@@ -124,6 +157,8 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .switch_i(switch_i),
     .bal_end_i(bal_end_i),
     .bal_off_i(bal_off_i),
+    .allon_i(allon_i),
+    .alloff_i(alloff_i),
     .min_on_i(min_on_i),
     .min_off_i(min_off_i)
 );

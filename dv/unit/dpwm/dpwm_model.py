@@ -35,6 +35,8 @@ class Inputs:
     fault: list
     bal_end: list
     bal_off: list
+    allon: bool = False
+    alloff: bool = False
 
 
 @dataclass
@@ -53,6 +55,8 @@ class Channel:
     rise_time: int = 0
     fall_time: int = None
     rise_duty: int = 0
+    held_off: bool = False
+    fired_pulse: bool = False
 
 
 class DpwmModel:
@@ -156,7 +160,7 @@ class DpwmModel:
         t = self.time
         duty = self.duty[k]
         hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
-        go = inputs.switch and not inputs.bal_off[k]
+        go = inputs.switch and not inputs.bal_off[k] and not inputs.alloff
         run = go and inputs.mask[k] and not hard
         # a switch-off or tri-state seen during a pulse holds for the rest of it,
         # the current limit counts only while it is high
@@ -164,6 +168,8 @@ class DpwmModel:
             stopping = "stop_end"
         elif inputs.bal_off[k]:
             stopping = "off_end"
+        elif inputs.alloff:
+            stopping = "alloff_end"
         else:
             stopping = ch.stopping
         cut = stopping or ("limit_cut_end" if inputs.bal_end[k] else None)
@@ -181,6 +187,12 @@ class DpwmModel:
         else:
             target = self.live_offset(ch.offset)
         distance = (target - self.count) % self.period or self.period
+
+        # all-on fires a channel that has not been stopped since its last period start
+        ch.held_off = not go or hard or (ch.held_off and not start)
+        fired = inputs.allon and not ch.held_off and not ch.stopping
+        if fired and not inputs.mask[k]:
+            self.note("shed_fired")
 
         carry = ch.carry
         if start:
@@ -201,6 +213,7 @@ class DpwmModel:
             ch.waiting = False
             ch.active = False
             ch.enable = bool(inputs.kill and inputs.lowside[k])
+            ch.fired_pulse = False
             return
 
         request = run if start else (ch.waiting and go)
@@ -214,18 +227,36 @@ class DpwmModel:
                 ch.fall_time = t + 1
             else:
                 clocks_next = t + 1 - ch.rise_time + 1
-                self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, cut)
+                if fired:
+                    if inputs.bal_end[k]:
+                        self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, "allon_limit_end")
+                elif ch.fired_pulse:
+                    self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, cut or "allon_end")
+                else:
+                    self.plan_end(ch, duty, carry, clocks_next, distance, min_on, min_off, cut)
                 ch.stopping = stopping
-            # the rise of a period that starts during the pulse waits for the minimum off-time
-            ch.waiting = request and distance - min_off >= min_on
+            # the rise of a period that starts during the pulse waits for the minimum off-time,
+            # and a period start under all-on requests none
+            ch.waiting = request and distance - min_off >= min_on and not fired
             if start and request:
-                self.note("start_while_high")
+                self.note("start_while_fired" if fired else "start_while_high")
         else:
             low_clocks = None if ch.fall_time is None else t - ch.fall_time + 1
             low_ok = low_clocks is None or low_clocks >= min_off
             window = distance - min_off
             ch.waiting = False
-            if request and window >= min_on:
+            if fired:
+                if low_ok:
+                    ch.high = True
+                    ch.last = False
+                    ch.rise_time = t + 1
+                    ch.rise_duty = duty
+                    self.note("allon_rise")
+                    if inputs.bal_end[k]:
+                        self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, "allon_limit_end")
+                else:
+                    self.note("allon_waits")
+            elif request and window >= min_on:
                 if not low_ok:
                     ch.waiting = True
                     self.note("rise_waits")
@@ -244,4 +275,5 @@ class DpwmModel:
             elif request:
                 self.note("skip_window")
 
-        ch.enable = ch.active or ch.high or was_high
+        ch.fired_pulse = ch.high and (fired or ch.fired_pulse)
+        ch.enable = ch.active or ch.high or was_high or fired

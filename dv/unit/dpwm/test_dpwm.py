@@ -115,6 +115,8 @@ class Bench:
             "phase_fault_i": pack(inp.fault, 1),
             "bal_end_i": pack(inp.bal_end, 1),
             "bal_off_i": pack(inp.bal_off, 1),
+            "tre_allon_i": int(inp.allon),
+            "tre_alloff_i": int(inp.alloff),
         }
         for name, value in values.items():
             if self.driven.get(name) != value:
@@ -857,3 +859,196 @@ async def test_balance_random(dut):
 
     await bench.run(STRETCH * 60 * 416, stimulus)
     bench.require(["limit_cut_end", "off_end", "rise_under_limit", "idle_offset", "duty_end", "min_on_end", "skip_duty"])
+
+
+def fired_phases(inputs):
+    return [inputs.installed[k] and not inputs.fault[k] for k in range(PHASES)]
+
+
+@cocotb.test()
+async def test_allon(dut):
+    """All-on at several points of the period: every installed, healthy phase
+    fires, shed ones too, the end flag still cuts pulses, and each channel
+    resumes at its own period start once all-on is over."""
+    period, min_on, min_off = 416, 10, 10
+    word = (60 << 7) | (9 << 2)
+    offsets = slot_offsets(period)
+    bench = Bench(dut, 31)
+    await bench.start()
+    bench.inputs.mask = [k % 3 != 1 for k in range(PHASES)]
+    bench.inputs.fault = [k == PHASES - 1 and PHASES > 2 for k in range(PHASES)]
+    bench.inputs.installed = [k != PHASES - 2 or PHASES == 2 for k in range(PHASES)]
+    bench.load([word] * PHASES)
+    await bench.run(2 * period)
+
+    for start_shift, length in ((0, 150), (37, 600), (205, 40), (411, 3), (123, 1)):
+        while (bench.time - 1) % period != start_shift:
+            await bench.clock()
+        begin = bench.time
+        cut_phase = 0
+        marks = [len(bench.pulses[k]) for k in range(PHASES)]
+
+        def during(b):
+            b.inputs.bal_end[cut_phase] = b.time - begin in (30, 31, 32, 200)
+
+        bench.inputs.allon = True
+        await bench.run(length, during)
+        bench.inputs.allon = False
+        bench.inputs.bal_end = [False] * PHASES
+        end = bench.time
+        await bench.run(2 * period)
+
+        fired = fired_phases(bench.inputs)
+        for k in range(PHASES):
+            where = f"all-on from clock {begin} for {length}, channel {k}"
+            pulses = bench.pulses[k][marks[k]:]
+            if not fired[k]:
+                assert not pulses and not any(bench.enable_at(k, c) for c in range(begin, bench.time)), (
+                    f"{where}: output on a faulted or missing phase"
+                )
+                continue
+            # high by MIN_OFF + 2 clocks into all-on, whatever the channel was doing
+            if length > min_off + 2:
+                probe = begin + min_off + 2
+                assert any(p.rise <= probe < p.rise + p.clocks for p in pulses), f"{where}: low in clock {probe}"
+            for pulse in pulses:
+                assert pulse.clocks >= min_on, f"{where}: pulse of {pulse.clocks} clocks at {pulse.rise}"
+
+            # after all-on a shed phase stays off, and an active one rises at its own offset, the
+            # first time after MIN_OFF at the latest
+            later = [p.rise for p in pulses if p.rise > end]
+            if not bench.inputs.mask[k]:
+                assert not later, f"{where}: shed phase switched after all-on at {later}"
+                continue
+            assert later, f"{where}: no pulse after all-on"
+            last = [p for p in pulses if p.rise <= end][-1]
+            first = max(first_start(offsets[k], period, end) + 1, last.rise + last.clocks + min_off)
+            assert later[0] == first, f"{where}: first rise after all-on at {later[0]}, expected {first}"
+            late = [(counter_at(rise - 1, period) - offsets[k]) % period for rise in later[1:]]
+            assert all(d == 0 for d in late), f"{where}: rises {later} after all-on"
+            gaps = [b - a for a, b in zip(later[1:], later[2:])]
+            assert all(gap == period for gap in gaps), f"{where}: rises after all-on {later}"
+    bench.require(["allon_rise", "allon_end", "allon_limit_end", "shed_fired", "start_while_fired"])
+
+
+@cocotb.test()
+async def test_alloff(dut):
+    """All-off at several points of the pulse: the pulse ends at the later of
+    the next clock and MIN_ON with fine code 0, every phase is tri-stated, and
+    switching resumes at each channel's first period start after it."""
+    period, min_on = 416, 10
+    coarse, fine = 150, 20
+    word = (coarse << 7) | (fine << 2)
+    offsets = slot_offsets(period)
+    bench = Bench(dut, 32)
+    await bench.start()
+    bench.load([word] * PHASES)
+    await bench.run(2 * period)
+    for delay, length in ((0, 1), (4, 30), (min_on - 2, 100), (60, 500), (coarse - 2, 5), (coarse - 1, 2)):
+        window = {"begin": None, "armed": bench.time}
+
+        def stimulus(b):
+            pulse = b.open_pulse[0]
+            if window["begin"] is None and pulse is not None and pulse.rise > window["armed"]:
+                if b.time - pulse.rise == delay:
+                    window["begin"] = b.time
+            begin = window["begin"]
+            b.inputs.alloff = begin is not None and b.time < begin + length
+
+        while window["begin"] is None or bench.time < window["begin"] + length:
+            await bench.clock(stimulus)
+        bench.inputs.alloff = False
+        begin = window["begin"]
+        end = begin + length
+        await bench.run(2 * period)
+        cut = next(pulse for pulse in bench.pulses[0] if pulse.rise == begin - delay)
+        want = cut_pulse(delay, coarse, fine, min_on, held=True)
+        assert (cut.clocks, cut.fine) == want, f"all-off {delay} clocks in: pulse {cut.clocks}, {cut.fine}, expected {want}"
+        for k in range(PHASES):
+            where = f"all-off at clock {begin} for {length}, channel {k}"
+            fall_limit = begin + max(2, min_on)
+            enabled = [c for c in range(fall_limit + 1, end + 1) if bench.enable_at(k, c)]
+            assert not enabled, f"{where}: pwm_en_o high at clocks {enabled[:4]}"
+            rises = [r for r in bench.rises(k) if r > begin]
+            first = first_start(offsets[k], period, end)
+            assert rises and rises[0] == first + 1, f"{where}: first rise {rises[:1]}, expected {first + 1}"
+    bench.require(["alloff_end"])
+
+
+@cocotb.test()
+async def test_transient_random(dut):
+    """All-on and all-off windows at random, with the balance flags, mask,
+    faults, kills, switch-offs and duty moving as well."""
+    bench = Bench(dut, 33)
+    await bench.start()
+    bench.load([(120 << 7) | (5 << 2) | 1] * PHASES)
+    override_rng = random.Random(34)
+
+    def stimulus(b):
+        inp = b.inputs
+        rng = b.rng
+        if inp.allon or inp.alloff:
+            if override_rng.random() < 1 / 120:
+                inp.allon = inp.alloff = False
+        elif override_rng.random() < 1 / 900:
+            if override_rng.random() < 0.6:
+                inp.allon = True
+            else:
+                inp.alloff = True
+        for k in range(PHASES):
+            if inp.bal_end[k]:
+                inp.bal_end[k] = rng.random() >= 1 / 6
+            elif rng.random() < 1 / 400:
+                inp.bal_end[k] = True
+            if inp.bal_off[k]:
+                inp.bal_off[k] = rng.random() >= 1 / 20
+            elif rng.random() < 1 / 3000:
+                inp.bal_off[k] = True
+        if rng.random() < 1 / 16:
+            b.load([random_duty(rng, max(inp.period, 32), max(inp.min_on, 1), max(inp.min_off, 1)) for _ in range(PHASES)])
+        if rng.random() < 1 / 400:
+            k = rng.randrange(PHASES)
+            inp.mask[k] = not inp.mask[k]
+        if rng.random() < 1 / 1500:
+            order = list(range(PHASES))
+            rng.shuffle(order)
+            inp.offset = slot_offsets(max(inp.period, 32), order)
+        if rng.random() < 1 / 4000:
+            inp.switch = not inp.switch
+        elif not inp.switch and rng.random() < 1 / 300:
+            inp.switch = True
+        if inp.kill and rng.random() < 1 / 20:
+            inp.kill = False
+        elif rng.random() < 1 / 8000:
+            inp.kill = True
+            inp.lowside = [rng.random() < 0.5 for _ in range(PHASES)]
+        if rng.random() < 1 / 1500:
+            k = rng.randrange(PHASES)
+            inp.fault[k] = not inp.fault[k]
+        if rng.random() < 1 / 3000:
+            k = rng.randrange(PHASES)
+            inp.installed[k] = not inp.installed[k]
+        if rng.random() < 1 / 3000:
+            inp.min_on = rng.choice([3, 10, 20])
+            inp.min_off = rng.choice([3, 10, 20])
+        if rng.random() < 1 / 3000:
+            inp.period = rng.choice([416, 352, 256, 120])
+
+    await bench.run(STRETCH * 60 * 416, stimulus)
+    await bench.run_until(
+        [
+            "allon_rise",
+            "allon_waits",
+            "allon_end",
+            "allon_limit_end",
+            "alloff_end",
+            "shed_fired",
+            "start_while_fired",
+            "kill_end",
+            "fault_end",
+            "off_end",
+            "stop_end",
+        ],
+        3 * STRETCH * 60 * 416,
+        stimulus,
+    )
