@@ -14,6 +14,8 @@ rtl/evr_pid.v
 rtl/evr_bal.v
 rtl/evr_phmgr.v
 rtl/evr_prot.v
+rtl/evr_tre_recip_rom.v
+rtl/evr_tre.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v
 rtl/evr_top.v

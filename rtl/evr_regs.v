@@ -88,6 +88,17 @@ module evr_regs #(
     cfg_bal_limit_o,
     cfg_bal_gain_o,
     cfg_de_o,
+    cfg_tre_apply_level_o,
+    cfg_tre_apply_slope_o,
+    cfg_tre_release_level_o,
+    cfg_tre_release_slope_o,
+    cfg_tre_exit_apply_o,
+    cfg_tre_exit_release_o,
+    cfg_tre_time_apply_o,
+    cfg_tre_time_release_o,
+    cfg_tre_blank_o,
+    cfg_tre_en_o,
+    cfg_tre_gain_o,
     cfg_kp_o,
     cfg_ki_o,
     cfg_kd_o,
@@ -197,6 +208,17 @@ module evr_regs #(
   output wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_bal_gain_o;
   output wire [EVR_IPH_W-1:0] cfg_de_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_apply_level_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_apply_slope_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_release_level_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_release_slope_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_exit_apply_o;
+  output wire [EVR_ERR_W-1:0] cfg_tre_exit_release_o;
+  output wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_apply_o;
+  output wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_release_o;
+  output wire [EVR_TRE_BLANK_W-1:0] cfg_tre_blank_o;
+  output wire cfg_tre_en_o;
+  output wire [EVR_TRE_GAIN_W-1:0] cfg_tre_gain_o;
 
   // applied bank
   output wire [EVR_COEF_W-1:0] cfg_kp_o;
@@ -999,6 +1021,18 @@ module evr_regs #(
   assign cfg_bal_limit_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
   assign cfg_bal_gain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_GAIN_LSB+:EVR_COUNT_W];
   assign cfg_de_o = applied_global[global_bit(EVR_DE_ADDR)+:EVR_IPH_W];
+
+  assign cfg_tre_apply_level_o = applied_global[global_bit(EVR_TRE_APPLY_ADDR)+EVR_TRE_LEVEL_LSB+:EVR_ERR_W];
+  assign cfg_tre_apply_slope_o = applied_global[global_bit(EVR_TRE_APPLY_ADDR)+EVR_TRE_SLOPE_LSB+:EVR_ERR_W];
+  assign cfg_tre_release_level_o = applied_global[global_bit(EVR_TRE_RELEASE_ADDR)+EVR_TRE_LEVEL_LSB+:EVR_ERR_W];
+  assign cfg_tre_release_slope_o = applied_global[global_bit(EVR_TRE_RELEASE_ADDR)+EVR_TRE_SLOPE_LSB+:EVR_ERR_W];
+  assign cfg_tre_exit_apply_o = applied_global[global_bit(EVR_TRE_EXIT_ADDR)+EVR_TRE_EXIT_APPLY_LSB+:EVR_ERR_W];
+  assign cfg_tre_exit_release_o = applied_global[global_bit(EVR_TRE_EXIT_ADDR)+EVR_TRE_EXIT_RELEASE_LSB+:EVR_ERR_W];
+  assign cfg_tre_time_apply_o = applied_global[global_bit(EVR_TRE_TIME_ADDR)+EVR_TRE_TIME_APPLY_LSB+:EVR_TRE_TIME_W];
+  assign cfg_tre_time_release_o = applied_global[global_bit(EVR_TRE_TIME_ADDR)+EVR_TRE_TIME_RELEASE_LSB+:EVR_TRE_TIME_W];
+  assign cfg_tre_blank_o = applied_global[global_bit(EVR_TRE_CFG_ADDR)+EVR_TRE_CFG_BLANK_LSB+:EVR_TRE_BLANK_W];
+  assign cfg_tre_en_o = applied_global[global_bit(EVR_TRE_CFG_ADDR)+EVR_TRE_CFG_EN_LSB];
+  assign cfg_tre_gain_o = applied_global[global_bit(EVR_TRE_CFG_ADDR)+EVR_TRE_CFG_GAIN_LSB+:EVR_TRE_GAIN_W];
 
   assign cfg_kp_o = applied_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];
   assign cfg_ki_o = applied_bank[EVR_BANK_KI_OFS*8+:EVR_COEF_W];

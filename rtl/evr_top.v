@@ -148,6 +148,17 @@ module evr_top #(
   wire [EVR_LIMIT_W-1:0] cfg_imin;
   wire [EVR_CMD_W-1:0] cfg_umax;
   wire [EVR_CMD_W-1:0] cfg_umin;
+  wire [EVR_ERR_W-1:0] cfg_tre_apply_level;
+  wire [EVR_ERR_W-1:0] cfg_tre_apply_slope;
+  wire [EVR_ERR_W-1:0] cfg_tre_release_level;
+  wire [EVR_ERR_W-1:0] cfg_tre_release_slope;
+  wire [EVR_ERR_W-1:0] cfg_tre_exit_apply;
+  wire [EVR_ERR_W-1:0] cfg_tre_exit_release;
+  wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_apply;
+  wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_release;
+  wire [EVR_TRE_BLANK_W-1:0] cfg_tre_blank;
+  wire cfg_tre_en;
+  wire [EVR_TRE_GAIN_W-1:0] cfg_tre_gain;
 
   // unit outputs
   wire adc_upd;
@@ -208,6 +219,14 @@ module evr_top #(
   wire [3:0] phmgr_count;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
   wire phmgr_tmr_err;
+
+  wire tre_allon;
+  wire tre_alloff;
+  wire tre_active;
+  wire tre_apply;
+  wire tre_warn;
+  wire tre_handback;
+  wire [EVR_INTEG_W-1:0] tre_preset;
 
   // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
@@ -306,6 +325,17 @@ module evr_top #(
       .cfg_bal_limit_o(cfg_bal_limit),
       .cfg_bal_gain_o(cfg_bal_gain),
       .cfg_de_o(cfg_de),
+      .cfg_tre_apply_level_o(cfg_tre_apply_level),
+      .cfg_tre_apply_slope_o(cfg_tre_apply_slope),
+      .cfg_tre_release_level_o(cfg_tre_release_level),
+      .cfg_tre_release_slope_o(cfg_tre_release_slope),
+      .cfg_tre_exit_apply_o(cfg_tre_exit_apply),
+      .cfg_tre_exit_release_o(cfg_tre_exit_release),
+      .cfg_tre_time_apply_o(cfg_tre_time_apply),
+      .cfg_tre_time_release_o(cfg_tre_time_release),
+      .cfg_tre_blank_o(cfg_tre_blank),
+      .cfg_tre_en_o(cfg_tre_en),
+      .cfg_tre_gain_o(cfg_tre_gain),
       .cfg_kp_o(cfg_kp),
       .cfg_ki_o(cfg_ki),
       .cfg_kd_o(cfg_kd),
@@ -437,6 +467,47 @@ module evr_top #(
       .bal_off_o(bal_off)
   );
 
+  // transient engine
+  generate
+    if (EVR_HAS_TRE != 0) begin : g_tre
+      evr_tre u_tre (
+          .clk(clk),
+          .rst_n(rst_core_n),
+          .upd_i(adc_upd),
+          .err_s0_i(adc_err_s0),
+          .regulate_i(prot_regulate),
+          .itot_i(adc_itot),
+          .pid_integ_i(pid_integ),
+          .cfg_tre_apply_level_i(cfg_tre_apply_level),
+          .cfg_tre_apply_slope_i(cfg_tre_apply_slope),
+          .cfg_tre_release_level_i(cfg_tre_release_level),
+          .cfg_tre_release_slope_i(cfg_tre_release_slope),
+          .cfg_tre_exit_apply_i(cfg_tre_exit_apply),
+          .cfg_tre_exit_release_i(cfg_tre_exit_release),
+          .cfg_tre_time_apply_i(cfg_tre_time_apply),
+          .cfg_tre_time_release_i(cfg_tre_time_release),
+          .cfg_tre_blank_i(cfg_tre_blank),
+          .cfg_tre_en_i(cfg_tre_en),
+          .cfg_tre_gain_i(cfg_tre_gain),
+          .tre_allon_o(tre_allon),
+          .tre_alloff_o(tre_alloff),
+          .tre_active_o(tre_active),
+          .tre_apply_o(tre_apply),
+          .tre_warn_o(tre_warn),
+          .tre_handback_o(tre_handback),
+          .tre_preset_o(tre_preset)
+      );
+    end else begin : g_no_tre
+      assign tre_allon = 1'b0;
+      assign tre_alloff = 1'b0;
+      assign tre_active = 1'b0;
+      assign tre_apply = 1'b0;
+      assign tre_warn = 1'b0;
+      assign tre_handback = 1'b0;
+      assign tre_preset = {EVR_INTEG_W{1'b0}};
+    end
+  endgenerate
+
   evr_phmgr #(
       .PHASES(N)
   ) u_phmgr (
@@ -531,6 +602,8 @@ module evr_top #(
       .phase_fault_i(prot_phase_fault),
       .bal_end_i(bal_end),
       .bal_off_i(bal_off),
+      .tre_allon_i(tre_allon),
+      .tre_alloff_i(tre_alloff),
       .pwm_o(pwm_o),
       .pwm_en_o(pwm_en_o),
       .fine_o(fine_o),

@@ -12,3 +12,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
+
+// transient nets whose consumers (integrator hold and preset, phase moves, commit hold, status)
+// are not built yet, and the transient fields, which only evr_tre reads and the minimal build leaves out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_active'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_apply'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_warn'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_handback'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_preset'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_tre_*"
