@@ -727,11 +727,13 @@ one clock.
 Transient overrides
 -------------------
 
-While ``tre_allon`` is high, a channel is fired by all-on when its phase is
-installed and not faulted, no kill is present, switching is allowed, its
-balance off flag is low, and that flag has not tri-stated it since its last
-period start. The active mask does not matter, so shed phases fire too. A
-fired channel that is low rises at the end of the first clock in which it has
+While ``tre_allon`` is high, a channel is fired by all-on unless it has been
+stopped since its last period start. A channel is stopped in every clock in
+which a kill, a phase fault, a phase that is not installed, a switch-off, its
+balance off flag or ``tre_alloff`` is present, and it stays stopped until a
+period start at which none of them is present. A pulse that a switch-off or a
+balance tri-state is already ending is not fired either. The active mask does
+not matter, so shed phases fire too. A fired channel that is low rises at the end of the first clock in which it has
 been low for at least MIN_OFF clocks, without waiting for its period start,
 and a pulse that is already high continues unless its last high clock has
 been decided. While the channel is fired, neither its duty word nor the period
@@ -1653,8 +1655,9 @@ Hand-back preset
 The preset is the integrator held through the override plus a term that
 follows the change of the average total current over the event. With
 itot[m] the total current loaded at edge 0 of update m, I the value of
-``pid_integ`` in the clock of ``tre_handback`` and G the field
-``TRE_CFG.GAIN``:
+``pid_integ`` after edge 3 of update H - 1 (the integrator held through the
+override) and G the field ``TRE_CFG.GAIN`` as applied at edge 0 of update
+H - 1:
 
 .. code-block:: text
 
