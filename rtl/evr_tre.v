@@ -42,6 +42,13 @@ module evr_tre (
   localparam integer PRESET_SUM_W = EVR_INTEG_W + 1;
   localparam integer BLANK_CNT_W = EVR_TRE_BLANK_W + 1;
 
+  // override state
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_W-1:0] STATE_ALLON = 2'd1;
+  localparam [STATE_W-1:0] STATE_ALLOFF = 2'd2;
+  localparam [STATE_W-1:0] STATE_WAIT = 2'd3;
+
   localparam [EVR_TRE_TIME_W-1:0] TIME_ONE = {{(EVR_TRE_TIME_W - 1) {1'b0}}, 1'b1};
   localparam [EVR_TRE_COUNT_W-1:0] COUNT_LAST = EVR_TRE_COUNT_MAX[EVR_TRE_COUNT_W-1:0];
   localparam signed [EVR_INTEG_W-1:0] INTEG_HIGH = {1'b0, {(EVR_INTEG_W - 1) {1'b1}}};
@@ -78,12 +85,10 @@ module evr_tre (
   reg [EVR_ERR_W-1:0] err_prev1_q;
   reg [EVR_ERR_W-1:0] err_prev2_q;
 
-  reg allon_q;
-  reg alloff_q;
-  reg active_q;
+  reg [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_next;
   reg apply_q;
   reg warn_q;
-  reg waiting_q;
   reg [EVR_TRE_TIME_W-1:0] remaining_q;
   reg [BLANK_CNT_W-1:0] blank_q;
 
@@ -115,6 +120,10 @@ module evr_tre (
   wire release_by_level;
   wire release_by_slope;
   wire fire_apply;
+  wire allon;
+  wire alloff;
+  wire active;
+  wire waiting;
   wire fire_release;
   wire armed;
   wire start_on;
@@ -151,7 +160,7 @@ module evr_tre (
       sample_q <= 1'b0;
     end else begin
       upd_s0_q <= upd_i;
-      sample_q <= upd_i & active_q;
+      sample_q <= upd_i & active;
     end
   end
 
@@ -190,7 +199,12 @@ module evr_tre (
   assign fire_release = release_by_level | (release_by_slope & ~apply_by_level);
 
   // override start, end and hand-back
-  assign armed = upd_s0_q & regulate_i & cfg_tre_en_i & ~active_q & ~waiting_q &
+  assign allon = state_q == STATE_ALLON;
+  assign alloff = state_q == STATE_ALLOFF;
+  assign active = allon | alloff;
+  assign waiting = state_q == STATE_WAIT;
+
+  assign armed = upd_s0_q & regulate_i & cfg_tre_en_i & (state_q == STATE_IDLE) &
       (blank_q == {BLANK_CNT_W{1'b0}});
   assign start_on = armed & fire_apply;
   assign start_off = armed & fire_release;
@@ -200,33 +214,50 @@ module evr_tre (
       cfg_tre_time_release_i;
 
   assign timeout = remaining_q == TIME_ONE;
-  assign exit_on = allon_q & upd_s0_q & ~(err_now > exit_apply);
-  assign exit_off = alloff_q & upd_s0_q & ~(err_neg > exit_release);
+  assign exit_on = allon & upd_s0_q & ~(err_now > exit_apply);
+  assign exit_off = alloff & upd_s0_q & ~(err_neg > exit_release);
   assign abort = ~regulate_i | ~cfg_tre_en_i;
-  assign finish = active_q & (timeout | exit_on | exit_off | abort);
-  assign handback = waiting_q & upd_i;
+  assign finish = active & (timeout | exit_on | exit_off | abort);
+  assign handback = waiting & upd_i;
+
+  always @(*) begin
+    state_next = state_q;
+    case (state_q)
+      STATE_IDLE: begin
+        if (start_on) begin
+          state_next = STATE_ALLON;
+        end else if (start_off) begin
+          state_next = STATE_ALLOFF;
+        end
+      end
+      STATE_ALLON, STATE_ALLOFF: begin
+        if (finish) begin
+          state_next = STATE_WAIT;
+        end
+      end
+      default: begin
+        if (upd_i) begin
+          state_next = STATE_IDLE;
+        end
+      end
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allon_q <= 1'b0;
-      alloff_q <= 1'b0;
-      active_q <= 1'b0;
+      state_q <= STATE_IDLE;
       apply_q <= 1'b0;
       warn_q <= 1'b0;
-      waiting_q <= 1'b0;
       remaining_q <= {EVR_TRE_TIME_W{1'b0}};
     end else begin
-      allon_q <= start_on | (allon_q & ~finish);
-      alloff_q <= start_off | (alloff_q & ~finish);
-      active_q <= start_on | start_off | (active_q & ~finish);
+      state_q <= state_next;
       apply_q <= start_on;
-      warn_q <= start_on | start_off;
-      waiting_q <= finish | (waiting_q & ~upd_i);
+      warn_q  <= start_on | start_off;
       if (start_on) begin
         remaining_q <= time_apply;
       end else if (start_off) begin
         remaining_q <= time_release;
-      end else if (active_q) begin
+      end else if (active) begin
         remaining_q <= remaining_q - 1'b1;
       end
     end
@@ -301,9 +332,9 @@ module evr_tre (
     end
   end
 
-  assign tre_allon_o = allon_q;
-  assign tre_alloff_o = alloff_q;
-  assign tre_active_o = active_q;
+  assign tre_allon_o = allon;
+  assign tre_alloff_o = alloff;
+  assign tre_active_o = active;
   assign tre_apply_o = apply_q;
   assign tre_warn_o = warn_q;
   assign tre_handback_o = handback;

@@ -16,7 +16,7 @@ module evr_tre_chk #(
     input wire               tre_apply_o,
     input wire               tre_warn_o,
     input wire               tre_handback_o,
-    input wire               waiting_q,
+    input wire               waiting,
     input wire [BLANK_W-1:0] blank_q
 );
 
@@ -66,7 +66,7 @@ module evr_tre_chk #(
   a_start_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_s0_q && !tre_active_o |=> !start || $past(
-      regulate_i && cfg_tre_en_i && !waiting_q && blank_q == '0
+      regulate_i && cfg_tre_en_i && !waiting && blank_q == '0
   ));
   a_start_only_edge1 :
   assert property (@(posedge clk) disable iff (!rst_n) !upd_s0_q |=> !start);
@@ -110,6 +110,6 @@ bind evr_tre evr_tre_chk #(
     .tre_apply_o(tre_apply_o),
     .tre_warn_o(tre_warn_o),
     .tre_handback_o(tre_handback_o),
-    .waiting_q(waiting_q),
+    .waiting(waiting),
     .blank_q(blank_q)
 );

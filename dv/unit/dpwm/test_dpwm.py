@@ -1052,3 +1052,37 @@ async def test_transient_random(dut):
         3 * STRETCH * 60 * 416,
         stimulus,
     )
+
+
+@cocotb.test()
+async def test_allon_stopped(dut):
+    """A phase fault, a balance tri-state or a kill during all-on keeps the
+    channel low until its next period start, where all-on fires it again."""
+    period = 416
+    offsets = slot_offsets(period)
+    bench = Bench(dut, 35)
+    await bench.start()
+    bench.load([(60 << 7) | (3 << 2)] * PHASES)
+    await bench.run(2 * period)
+    fault_phase, off_phase = 0, PHASES - 1
+    begin = bench.time
+    causes = []
+
+    def stimulus(b):
+        t = b.time - begin
+        b.inputs.fault[fault_phase] = 100 <= t < 105
+        b.inputs.bal_off[off_phase] = 180 <= t < 186
+        b.inputs.kill = 700 <= t < 703
+
+    bench.inputs.allon = True
+    await bench.run(3 * period, stimulus)
+    bench.inputs.allon = False
+    await bench.run(period)
+    causes = [(fault_phase, begin + 105, [fault_phase]), (off_phase, begin + 186, [off_phase]),
+              (None, begin + 703, list(range(PHASES)))]
+    for _, clear, channels in causes:
+        for k in channels:
+            start = first_start(offsets[k], period, clear)
+            high = [c for c in range(clear, start + 1) if (bench.trace[c][0] >> k) & 1]
+            assert not high, f"channel {k}: high at clocks {high[:4]} after the cause cleared at {clear}"
+            assert (bench.trace[start + 1][0] >> k) & 1, f"channel {k}: not fired after its period start {start}"
