@@ -733,19 +733,20 @@ which a kill, a phase fault, a phase that is not installed, a switch-off, its
 balance off flag or ``tre_alloff`` is present, and it stays stopped until a
 period start at which none of them is present. A pulse that a switch-off or a
 balance tri-state is already ending is not fired either. The active mask does
-not matter, so shed phases fire too. A fired channel that is low rises at the end of the first clock in which it has
-been low for at least MIN_OFF clocks, without waiting for its period start,
-and a pulse that is already high continues unless its last high clock has
-been decided. While the channel is fired, neither its duty word nor the period
-end ends the pulse. The cycle-by-cycle end flag still does, as in normal
-operation: the pulse ends no earlier than MIN_ON, the channel stays low for
-MIN_OFF clocks and then rises again. A period start while the channel is fired
-steps the dither accumulator and takes the offset, the mask and the run
-permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high
-in every clock that follows a clock in which the channel was fired.
+not matter, so shed phases fire too. A fired channel that is low rises at the
+end of the first clock in which it has been low for at least MIN_OFF clocks,
+without waiting for its period start, and a pulse that is already high
+continues unless its last high clock has been decided. While the channel is
+fired, neither its duty word nor the period end ends the pulse. The cycle-by-
+cycle end flag still does, as in normal operation: the pulse ends no earlier
+than MIN_ON, the channel stays low for MIN_OFF clocks and then rises again. A
+period start while the channel is fired steps the dither accumulator and takes
+the offset, the mask and the run permission as usual, but it requests no rise
+of its own. ``pwm_en_o`` is high in every clock that follows a clock in which
+the channel was fired.
 
-When a channel stops being fired (``tre_allon`` falls, or one of the
-conditions above fails), a pulse that was high while it was fired ends at the
+When a channel stops being fired (``tre_allon`` falls, or the channel is
+stopped), a pulse that was high while it was fired ends at the
 later of the next clock and MIN_ON clocks high, with fine code 0. The channel
 is then in the state it would have had without the override. A phase that is
 active for its period keeps ``pwm_en_o`` high (low side on) until its next
@@ -760,9 +761,8 @@ next clock and MIN_ON clocks high with fine code 0, ``pwm_en_o`` falls one
 clock after ``pwm_o``, and the channel stays inactive until its first period
 start at which ``tre_alloff`` is low.
 
-The override inputs come from flops, so with the error code captured at edge
-0 of update S, a fired channel that has been low long enough rises at edge 2
-and an all-off takes effect from edge 2.
+The override starts at edge 1 of update S, so a fired channel that has been
+low long enough rises at edge 2, and an all-off takes effect from edge 2.
 
 Phase manager
 =============
@@ -1629,13 +1629,14 @@ update S + 1 even when e[S] is already inside the exit level.
    * - ``tre_allon``, ``tre_alloff``
      - the override, to the PWM
    * - ``tre_active``
-     - high exactly while ``tre_allon`` or ``tre_alloff`` is high;
-       ``STATUS.OVERRIDE``
+     - high exactly while ``tre_allon`` or ``tre_alloff`` is high, and read
+       as ``STATUS.OVERRIDE``
    * - ``tre_apply``
      - high in the first clock of an all-on override, so that the phase
        manager brings in every healthy phase
    * - ``tre_warn``
-     - high in the first clock of every override; sets ``WARN.TRANSIENT``
+     - high in the first clock of every override, which sets
+       ``WARN.TRANSIENT``
    * - ``tre_handback``
      - high together with ``adc_upd`` in the clock before edge 0 of the
        hand-back update
