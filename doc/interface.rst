@@ -737,13 +737,13 @@ not matter, so shed phases fire too. A fired channel that is low rises at the
 end of the first clock in which it has been low for at least MIN_OFF clocks,
 without waiting for its period start, and a pulse that is already high
 continues unless its last high clock has been decided. While the channel is
-fired, neither its duty word nor the period end ends the pulse. The cycle-by-
-cycle end flag still does, as in normal operation: the pulse ends no earlier
-than MIN_ON, the channel stays low for MIN_OFF clocks and then rises again. A
-period start while the channel is fired steps the dither accumulator and takes
-the offset, the mask and the run permission as usual, but it requests no rise
-of its own. ``pwm_en_o`` is high in every clock that follows a clock in which
-the channel was fired.
+fired, neither its duty word nor the period end ends the pulse. The
+cycle-by-cycle end flag still does, as in normal operation: the pulse ends no
+earlier than MIN_ON, the channel stays low for MIN_OFF clocks and then rises
+again. A period start while the channel is fired steps the dither accumulator
+and takes the offset, the mask and the run permission as usual, but it
+requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
+a clock in which the channel was fired.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
 stopped), a pulse that was high while it was fired ends at the
