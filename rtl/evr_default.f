@@ -27,6 +27,8 @@ rtl/evr_phmgr.v
 rtl/evr_prot_hiccup.v
 rtl/evr_prot_seq.v
 rtl/evr_prot.v
+rtl/evr_tre_recip_rom.v
+rtl/evr_tre.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v
 rtl/evr_top.v

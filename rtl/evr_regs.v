@@ -123,6 +123,7 @@ module evr_regs #(
     cfg_tre_time_release_o,
     cfg_tre_blank_o,
     cfg_tre_en_o,
+    cfg_tre_gain_o,
     cfg_rpr_guard_o,
     cfg_rpr_width_o,
     cfg_rpr_fine_o,
@@ -333,6 +334,7 @@ module evr_regs #(
   output wire [TRE_TIME_W-1:0] cfg_tre_time_release_o;
   output wire [TRE_BLANK_W-1:0] cfg_tre_blank_o;
   output wire cfg_tre_en_o;
+  output wire [EVR_TRE_GAIN_W-1:0] cfg_tre_gain_o;
   output wire [RPR_GUARD_W-1:0] cfg_rpr_guard_o;
   output wire [RPR_GUARD_W-1:0] cfg_rpr_width_o;
   output wire [RPR_FINE_W-1:0] cfg_rpr_fine_o;
@@ -871,6 +873,9 @@ module evr_regs #(
       EVR_TRE_CFG_ADDR
   )+EVR_TRE_CFG_BLANK_LSB+:TRE_BLANK_W];
   assign cfg_tre_en_o = applied_global[global_bit(EVR_TRE_CFG_ADDR)+EVR_TRE_CFG_EN_LSB];
+  assign cfg_tre_gain_o = applied_global[global_bit(
+      EVR_TRE_CFG_ADDR
+  )+EVR_TRE_CFG_GAIN_LSB+:EVR_TRE_GAIN_W];
   assign cfg_rpr_guard_o = applied_global[global_bit(
       EVR_RPR_GUARD_ADDR
   )+EVR_RPR_GUARD_GUARD_LSB+:RPR_GUARD_W];

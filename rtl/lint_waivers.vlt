@@ -24,3 +24,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_warn'*"
 // shadow outputs whose consumers (the main's rollback, the fault latches, status and telemetry)
 // take them when those units are wired to the shadow, and the voted command, which tests read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_*"
+// transient nets whose consumers (integrator hold and preset, phase moves, commit hold, status)
+// are not built yet, and the transient fields, which only evr_tre reads and the minimal build leaves out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_active'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_apply'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_warn'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_handback'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_preset'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_tre_*"

@@ -108,7 +108,8 @@ function [EVR_DATA_W-1:0] global_mask;
                                         field(EVR_TRE_TIME_RELEASE_LSB, TRE_TIME_W)) : 0;
         EVR_TRE_CFG_ADDR:
         global_mask = (HAS_TRE != 0) ?
-            (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1)) : 0;
+            (field(EVR_TRE_CFG_BLANK_LSB, TRE_BLANK_W) | field(EVR_TRE_CFG_EN_LSB, 1) |
+             field(EVR_TRE_CFG_GAIN_LSB, EVR_TRE_GAIN_W)) : 0;
         EVR_RPR_GUARD_ADDR:
         global_mask = (HAS_RPR != 0) ? (field(EVR_RPR_GUARD_GUARD_LSB, RPR_GUARD_W) |
                                         field(EVR_RPR_GUARD_WIDTH_LSB, RPR_GUARD_W)) : 0;
