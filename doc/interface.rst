@@ -1119,7 +1119,7 @@ Telemetry
      - IOUT_PEAK
      - RO
      - 0
-     - highest total current since clear, sign-extended
+     - [12:0] highest total current since clear, sign-extended
    * - 0x098
      - POUT_PEAK
      - RO
@@ -1134,7 +1134,8 @@ Telemetry
      - ENERGY_HI
      - RO
      - 0
-     - energy accumulator bits [47:32]; reading ENERGY_LO latches this half
+     - [15:0] energy accumulator bits [47:32] as latched by the last read of
+       ENERGY_LO
    * - 0x0A4
      - TIMESTAMP
      - RO
@@ -1194,14 +1195,128 @@ Telemetry
      - LOG_CAUSE[i]
      - RO
      - 0
-     - [10:0] FAULT bits that latched, [23:16] PHASE_FAULT bits
+     - [10:0] FAULT bits that latched, [23:16] PHASE_FAULT bits that latched
 
-The energy accumulator adds Vout code x Itot code once per update into a
-fractional pre-accumulator of 24 bits whose carry increments the 48-bit
-register, so one register LSB is 2^24 x 62.5 uJ/s x 48 ns. At 360 W it wraps
-after more than a year. The counters saturate at all ones. A read of a
-counter in the clock in which it increments returns the value before the
-increment.
+Samples and pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+Every update feeds the telemetry, whatever the run state. At edge 1 the
+telemetry takes V, the Vout code held in the clock after edge 0, and I, the
+total current Itot loaded at edge 0. The power product is P = V x I, and a
+negative I gives P = 0, so P is an unsigned 24-bit value. The registers move
+at these edges of the update:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registers
+   * - 0
+     - ``TIMESTAMP``
+   * - 2
+     - ``VOUT_PEAK``, ``IOUT_PEAK``
+   * - 3
+     - ``VOUT_AVG``, ``IOUT_AVG``, ``POUT_PEAK``, energy pre-accumulator
+   * - 4
+     - ``POUT_AVG``, energy register
+
+Averages
+~~~~~~~~
+
+The averages are block averages. A window starts at the first update after
+reset or clear, and each later window starts at the update after the last one
+closed. The window length k is taken from ``TLM_CTRL.WINDOW`` at the first
+update of the window, so a change of ``WINDOW`` applies from the next window.
+Every value from 0 to 15 is valid. When the 2^k-th sample of a window has
+been summed, each average loads the sum of the window shifted right by k,
+which rounds toward minus infinity (an arithmetic shift for the current). An
+average holds its value until the next window closes and reads 0 until the
+first window after reset or clear has closed.
+
+Peaks
+~~~~~
+
+The first update after reset or clear loads each peak, and every later update
+loads the sample where it is larger. Vout and power compare unsigned and the
+current compares signed, so ``IOUT_PEAK`` can be negative. A peak reads 0
+until its first update.
+
+Energy
+~~~~~~
+
+At edge 3 of every update P is added into a 24-bit fractional
+pre-accumulator. Its carry, at most one per update, increments the 48-bit
+energy register at edge 4. One register LSB is therefore 2^24 x 62.5 uJ/s x
+48 ns, about 50.3 mJ, and at 360 W the register wraps after more than a
+year. Because P is never negative, reverse current adds nothing and the
+energy never decreases. The register wraps at 2^48.
+
+A read of ``ENERGY_LO`` returns bits [31:0] and copies bits [47:32] into the
+half that ``ENERGY_HI`` returns, in the same clock, so a read of ``ENERGY_LO``
+followed by ``ENERGY_HI`` gives one consistent 48-bit value. ``ENERGY_HI``
+reads 0 until the first read of ``ENERGY_LO``.
+
+Clear
+~~~~~
+
+A write of one to ``TLM_CTRL.CLEAR`` takes effect at the edge that ends its
+access phase. It sets the averages, the peaks, the window, the
+pre-accumulator, the energy register and the latched ``ENERGY_HI`` half to 0.
+An update contributes after the clear only if its edge 0 is at or after that
+edge. Updates whose edge 0 came earlier are dropped from every register they
+had not yet reached. ``TIMESTAMP``, the fault log and the counters are cleared
+only by reset.
+
+Fault log
+~~~~~~~~~
+
+``TIMESTAMP`` counts edge 0 of every update from reset and wraps at 2^32.
+The log holds 16 entries. In every clock in which one or more ``FAULT`` or
+``PHASE_FAULT`` bits latch, one entry is written at the next edge into the
+slot that ``LOG_STATUS`` names. It holds the bits that latched in that clock
+and the ``TIMESTAMP`` value that a read in that clock returns. Faults that
+latch in one clock therefore share one entry, and faults in consecutive
+clocks take one entry each. The slot then steps by one, from 15 back to 0,
+and the entry count steps up to 16. Once 16 entries are written each new
+entry overwrites the oldest. An entry that has not been written since reset
+reads 0.
+
+Upset and event counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counter is 32 bits wide, steps by one at every edge that samples its
+source high, and stops at 0xFFFFFFFF. A mismatch that persists for several
+clocks therefore counts once per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+   * - ``UPSET_PROT``
+     - a TMR register of evr_prot disagrees with its copies
+   * - ``UPSET_PHMGR``
+     - a TMR register of evr_phmgr disagrees with its copies
+   * - ``UPSET_RPR``
+     - a TMR register of the shadow voter disagrees with its copies
+   * - ``SCRUB_REPAIRS``
+     - the scrubber rewrote a copy or a signature
+   * - ``VIOLATIONS``
+     - a main command lay outside valid bounds
+   * - ``REJECTIONS``
+     - a bound pair was rejected
+   * - ``ROLLBACKS``
+     - the main integrator was rolled back
+   * - ``LOCKS``
+     - the loop entered lock
+
+In the minimal build the shadow sources are absent, and ``UPSET_RPR``,
+``VIOLATIONS``, ``REJECTIONS``, ``ROLLBACKS`` and ``LOCKS`` read 0.
+
+Every telemetry register is read from its present value, so a read in the
+clock in which a register changes returns the value before the change. This
+holds for the averages, peaks, energy, ``TIMESTAMP``, ``LOG_STATUS``, the log
+entries and the counters.
 
 Committed global set
 --------------------
@@ -1452,6 +1567,15 @@ Concurrent requests
        active set of the new bank
    * - a read of a counter or live sample in the clock it changes
      - returns the value before the change
+   * - a read of ``ENERGY_LO`` in the clock in which the energy increments
+     - returns the low half before the increment and latches the high half
+       before it
+   * - ``TLM_CTRL.CLEAR`` while an update is in the telemetry pipeline
+     - the update is dropped, and one whose edge 0 is the clear edge counts
+   * - a fault latching in the clock before edge 0
+     - its log entry carries ``TIMESTAMP`` before the increment
+   * - a read of a log slot in the clock in which it is written
+     - returns the entry before the write
    * - a fault and a commit on one update
      - the fault acts at once, and the commit still lands
    * - a clear of a shutdown fault with enable high

@@ -16,4 +16,9 @@ rtl/evr_phmgr.v
 rtl/evr_prot.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v
+rtl/evr_ram16.v
+rtl/evr_tlm_meter.v
+rtl/evr_tlm_log.v
+rtl/evr_tlm_counter.v
+rtl/evr_tlm.v
 rtl/evr_top.v

@@ -9,3 +9,7 @@ rtl/sva/evr_regs_chk.sv
 rtl/sva/evr_dpwm_chk.sv
 rtl/sva/evr_dpwm_ch_chk.sv
 rtl/sva/evr_bal_chk.sv
+rtl/sva/evr_tlm_chk.sv
+rtl/sva/evr_tlm_meter_chk.sv
+rtl/sva/evr_tlm_log_chk.sv
+rtl/sva/evr_tlm_counter_chk.sv

@@ -61,6 +61,7 @@ module evr_top #(
   `include "evr_formats.vh"
   `include "evr_states.vh"
   `include "evr_regmap.vh"
+  `include "evr_tlm.vh"
 
   localparam integer N = EVR_PHASES;
 
@@ -208,6 +209,20 @@ module evr_top #(
   wire [3:0] phmgr_count;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
   wire phmgr_tmr_err;
+
+  // nets from units that are not built yet, held low
+  wire regs_tlm_rd = 1'b0;
+  wire regs_tlm_clear = 1'b0;
+  wire [EVR_WINDOW_W-1:0] cfg_tlm_window = EVR_TLM_CTRL_RESET[EVR_TLM_CTRL_WINDOW_LSB+:EVR_WINDOW_W];
+  wire regs_scrub_repair = 1'b0;
+  wire [EVR_FAULT_W-1:0] prot_fault_evt = {EVR_FAULT_W{1'b0}};
+  wire [N-1:0] prot_phase_fault_evt = {N{1'b0}};
+  wire rpr_tmr_err = 1'b0;
+  wire rpr_violation = 1'b0;
+  wire rpr_reject = 1'b0;
+  wire rpr_rollback_evt = 1'b0;
+  wire rpr_lock_evt = 1'b0;
+  wire [EVR_DATA_W-1:0] tlm_rdata;
 
   // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
@@ -535,6 +550,31 @@ module evr_top #(
       .pwm_en_o(pwm_en_o),
       .fine_o(fine_o),
       .dpwm_load_o(dpwm_load)
+  );
+
+  evr_tlm #(
+      .PHASES(N)
+  ) u_tlm (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .vout_i(adc_vout),
+      .itot_i(adc_itot),
+      .paddr_i(paddr),
+      .tlm_rd_i(regs_tlm_rd),
+      .tlm_clear_i(regs_tlm_clear),
+      .cfg_window_i(cfg_tlm_window),
+      .fault_evt_i(prot_fault_evt),
+      .phase_fault_evt_i(prot_phase_fault_evt),
+      .prot_tmr_err_i(prot_tmr_err),
+      .phmgr_tmr_err_i(phmgr_tmr_err),
+      .rpr_tmr_err_i(rpr_tmr_err),
+      .scrub_repair_i(regs_scrub_repair),
+      .rpr_violation_i(rpr_violation),
+      .rpr_reject_i(rpr_reject),
+      .rpr_rollback_i(rpr_rollback_evt),
+      .rpr_lock_i(rpr_lock_evt),
+      .tlm_rdata_o(tlm_rdata)
   );
 
   assign pgood_o = prot_pgood;

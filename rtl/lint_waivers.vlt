@@ -12,3 +12,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 
 // the commit strobe has no consumer until the bank-switch recompute is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
+
+// a window sum shifted right by its length fits the sample width, so its upper bits are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'vout_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'iout_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'pout_mean'*"
+
+// telemetry read data has no reader until the bus decode serves the telemetry addresses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tlm_rdata'*"
