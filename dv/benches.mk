@@ -194,3 +194,22 @@ bal_2ph_TEST := dv/unit/bal/test_bal.py
 bal_2ph_PARAMS := PHASES=2
 bal_2ph_SEED := 37
 bal_2ph_RANDOM_INIT := 1
+
+BENCHES += tlm
+tlm_TOP := evr_tlm
+tlm_FILES := +incdir+rtl/include rtl/evr_ram16.v rtl/evr_tlm_meter.v rtl/evr_tlm_log.v \
+  rtl/evr_tlm_counter.v rtl/evr_tlm.v
+tlm_TEST := dv/unit/tlm/test_tlm.py
+tlm_PARAMS := PHASES=8
+tlm_SEED := 41
+tlm_RANDOM_INIT := 1
+tlm_TIMEOUT := 1500
+
+BENCHES += tlm_2ph
+tlm_2ph_TOP := evr_tlm
+tlm_2ph_FILES := $(tlm_FILES)
+tlm_2ph_TEST := dv/unit/tlm/test_tlm.py
+tlm_2ph_PARAMS := PHASES=2
+tlm_2ph_SEED := 43
+tlm_2ph_RANDOM_INIT := 1
+tlm_2ph_TIMEOUT := 1500
