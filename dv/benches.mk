@@ -36,7 +36,8 @@ targets_min_TIMEOUT := 1500
 
 BENCHES += adc_if
 adc_if_TOP := evr_adc_if
-adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v rtl/evr_adc_if.v
+adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v \
+  rtl/evr_adc_if_frame.v rtl/evr_adc_if_iph.v rtl/evr_adc_if.v
 adc_if_TEST := dv/unit/adc_if/test_adc_if.py
 adc_if_PARAMS := PHASES=8
 adc_if_DEFINES :=

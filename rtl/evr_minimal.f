@@ -7,6 +7,8 @@ rtl/evr_regs.v
 rtl/evr_adc_if_track.v
 rtl/evr_adc_if_repeat.v
 rtl/evr_adc_if_xchk.v
+rtl/evr_adc_if_frame.v
+rtl/evr_adc_if_iph.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v

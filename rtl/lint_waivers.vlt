@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'pout_mean'*"
 
 // telemetry read data has no reader until the bus decode serves the telemetry addresses
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tlm_rdata'*"
+
+// the frame count is observed by the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_adc_if.v" -match "*'frame_count'*"

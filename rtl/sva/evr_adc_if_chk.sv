@@ -167,7 +167,7 @@ bind evr_adc_if evr_adc_if_chk #(
 ) u_adc_if_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .frame_q(frame_q),
+    .frame_q(frame_count),
     .adc_err_start_o(adc_err_start_o),
     .adc_vout_start_o(adc_vout_start_o),
     .adc_vin_start_o(adc_vin_start_o),

@@ -112,6 +112,5 @@ weakness found, with its reason.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
-- `rtl/evr_adc_if.v` holds about 660 lines, just past the split guideline.
 - A few field names of `rtl/include/evr_regmap.vh` differ from the specification's (`PWM_MIN` ON and OFF for MIN_ON and MIN_OFF, `DUTY_LIMIT` MIN and MAX for DMIN and DMAX). The header check maps them.
 - The Python virtual environment is rebuilt when `dv/requirements.txt` is newer than its stamp, which disturbs make runs that share it.
