@@ -1,35 +1,57 @@
 module evr_bal #(
     parameter integer PHASES = 8
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 upd_i,
-    input  wire [         15:0] cmd_duty_i,
-    input  wire                 cmd_vld_i,
-    input  wire [PHASES*10-1:0] iph_i,
-    input  wire                 iph_vld_i,
-    input  wire [          2:0] iph_tag_i,
-    input  wire [   PHASES-1:0] phase_mask_i,
-    input  wire [          3:0] phase_count_i,
-    input  wire                 cfg_balance_i,
-    input  wire                 cfg_diode_i,
-    input  wire [          5:0] cfg_bal_limit_i,
-    input  wire [          3:0] cfg_bal_gain_i,
-    input  wire [          9:0] cfg_ocp_phase_limit_i,
-    input  wire [          9:0] cfg_ocp_neg_i,
-    input  wire [          9:0] cfg_de_i,
-    output reg  [PHASES*16-1:0] bal_duty_o,
-    output reg                  bal_vld_o,
-    output reg  [   PHASES-1:0] bal_end_o,
-    output reg  [   PHASES-1:0] bal_off_o
+    clk,
+    rst_n,
+    upd_i,
+    cmd_duty_i,
+    cmd_vld_i,
+    iph_i,
+    iph_vld_i,
+    iph_tag_i,
+    phase_mask_i,
+    phase_count_i,
+    cfg_balance_i,
+    cfg_diode_i,
+    cfg_bal_limit_i,
+    cfg_bal_gain_i,
+    cfg_ocp_phase_limit_i,
+    cfg_ocp_neg_i,
+    cfg_de_i,
+    bal_duty_o,
+    bal_vld_o,
+    bal_end_o,
+    bal_off_o
 );
 
   `include "evr_formats.vh"
   `include "evr_regmap.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire upd_i;
+  input wire [EVR_DUTY_W-1:0] cmd_duty_i;
+  input wire cmd_vld_i;
+  input wire [PHASES*EVR_IPH_W-1:0] iph_i;
+  input wire iph_vld_i;
+  input wire [EVR_TAG_W-1:0] iph_tag_i;
+  input wire [PHASES-1:0] phase_mask_i;
+  input wire [EVR_STATUS_COUNT_W-1:0] phase_count_i;
+  input wire cfg_balance_i;
+  input wire cfg_diode_i;
+  input wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_i;
+  input wire [EVR_COUNT_W-1:0] cfg_bal_gain_i;
+  input wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_i;
+  input wire [EVR_IPH_W-1:0] cfg_ocp_neg_i;
+  input wire [EVR_IPH_W-1:0] cfg_de_i;
+  output reg [PHASES*EVR_DUTY_W-1:0] bal_duty_o;
+  output reg bal_vld_o;
+  output reg [PHASES-1:0] bal_end_o;
+  output reg [PHASES-1:0] bal_off_o;
+
   localparam integer N = PHASES;
   localparam integer IPH_W = EVR_IPH_W;
-  localparam integer COUNT_W = 4;
+  localparam integer COUNT_W = EVR_STATUS_COUNT_W;
 
   // filtered current, current code with FILTER_FRAC fraction bits
   localparam integer FILTER_FRAC = 8;
@@ -47,7 +69,7 @@ module evr_bal #(
 
   // trim in 1/1024 of the command
   localparam integer LIMIT_W = EVR_BAL_LIMIT_W;
-  localparam integer GAIN_W = 4;
+  localparam integer GAIN_W = EVR_COUNT_W;
   localparam integer TRIM_W = LIMIT_W + 1;
   localparam integer TRIM_MAX = 61;
   localparam integer SCALE_SHIFT = 10;
