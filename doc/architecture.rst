@@ -64,6 +64,10 @@ Units
      - period counter, eight trailing-edge channels with fine code and
        dither, minimum times, overrides
      - counter, per-channel duty, timing and accumulator
+   * - evr_tlm
+     - averages, peaks, energy, fault log, upset and event counters,
+       telemetry read data
+     - window sums, pre-accumulator, 48-bit energy, 16-entry log, counters
    * - evr_top
      - instances, reset synchronizers, build options
      - none of its own
@@ -72,8 +76,10 @@ Shared cells sit behind wrappers in their own files: ``evr_rst_sync`` for the
 core reset, ``evr_sync2`` for the enable pin and for ``presetn``, and
 ``evr_tmr_reg``, which holds three copies (each its own ``evr_tmr_copy``
 instance, so synthesis cannot merge them), votes them per bit, rewrites every
-copy with the voted value each clock and flags a mismatch. No SRAM macro is
-used. The configuration is kept in flops because it is read at every update.
+copy with the voted value each clock and flags a mismatch. The fault log sits
+behind ``evr_ram16``, a 16-word wrapper with one write port and an
+asynchronous read port that maps to flops. No SRAM macro is used. The
+configuration is kept in flops because it is read at every update.
 
 Unit interfaces
 ===============
@@ -324,6 +330,28 @@ divide operator is used. The slot offsets use a constant table of 1/N.
 
 When the shadow voter is added it takes edge 7, the balance stage moves to
 edge 8 and the PWM load to edge 9, one clock inside the limit of ten.
+
+Telemetry
+=========
+
+evr_tlm runs its own short pipeline beside the main one, off ``adc_upd``. It
+takes Vout and Itot at edge 1, forms the 12 by 12 bit power product at edge 2
+(a negative current gives zero, so only the magnitude bits enter the
+multiplier), adds it into the 39-bit window sum and the 24-bit
+pre-accumulator at edge 3, and increments the 48-bit energy register with the
+carry at edge 4. Each of these stages holds one multiply or one add. The
+averages are the window sums shifted by k, so no divider is needed, and the
+window length is latched at the first update of each window. Because the frame
+timer spaces updates 16 clocks apart, one update has left the pipeline before
+the next enters it.
+
+The fault log writes one entry per clock with a latch event into the slot
+named by a 4-bit ring pointer. Its entries are not reset. A slot at or above
+the entry count reads zero, which gives the reset value of the registers
+without clearing the array. Each counter is its own ``evr_tlm_counter``
+instance with a 32-bit saturating increment. The read data is a mux on
+``paddr`` in the access phase, and a read of ``ENERGY_LO`` copies the high
+half into a holding register for the following read of ``ENERGY_HI``.
 
 Configuration path
 ==================

@@ -131,7 +131,8 @@ are also in the known-issues list of the README.
      - medium
      - A fractional pre-accumulator and a 48-bit register whose LSB keeps it
        from wrapping within a year at 360 W.
-     - not yet written (evr_tlm is not built)
+     - ``tlm::test_energy`` (3000 updates near full power against the model,
+       the high half latched across a carry into bit 32, the wrap at 2^48)
    * - DR-14
      - A drop from four to three phases lands just after a leading edge and
        tri-states the phase after 6 ns, below the minimum on-time. Rotation

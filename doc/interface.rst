@@ -1225,8 +1225,9 @@ Averages
 
 The averages are block averages. A window starts at the first update after
 reset or clear, and each later window starts at the update after the last one
-closed. The window length k is taken from ``TLM_CTRL.WINDOW`` at the first
-update of the window, so a change of ``WINDOW`` applies from the next window.
+closed. The window length k is taken from ``TLM_CTRL.WINDOW`` at edge 2 of
+the first update of the window, so a change of ``WINDOW`` applies from the
+next window.
 Every value from 0 to 15 is valid. When the 2^k-th sample of a window has
 been summed, each average loads the sum of the window shifted right by k,
 which rounds toward minus infinity (an arithmetic shift for the current). An

@@ -44,6 +44,7 @@ single 333 MHz clock on ASAP7.
 | `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; glitch-free period, offset and mask changes; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO with hysteresis, ADC fault; latches and clear rules; power good; all state triplicated |
 | `evr_phmgr` | fixed phases from the installed mask, faulted phases removed, slot offsets from the 1/N table; state triplicated |
+| `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log, eight saturating upset and event counters |
 | `evr_top` | both build options, reset synchronizers, enable-pin synchronizer |
 
 ## Measured results
@@ -96,7 +97,7 @@ weakness found, with its reason.
 
 - Not built: `evr_rpr` (reduced-precision shadow, bound check, vote, rollback and lock). It is the next step after phase management; the minimal build is therefore the same logic as the default build for now.
 - Not built: `evr_tre` (transient engine with all-on, all-off and the integrator preset at hand-back).
-- Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
+- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
