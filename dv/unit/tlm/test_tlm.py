@@ -147,6 +147,9 @@ class Bench:
         self.clocks += count
         self.inputs = idle
 
+    def any_sample(self):
+        return self.rng.randrange(VOUT_MAX + 1), self.rng.randrange(ITOT_MIN, ITOT_MAX + 1)
+
     def random_inputs(self, upd, **changes):
         rng = self.rng
         inputs = replace(
@@ -177,8 +180,11 @@ class Bench:
                 await self.skip(frame - 2)
 
 
+METER_REGISTERS = (VOUT_AVG, IOUT_AVG, POUT_AVG, VOUT_PEAK, IOUT_PEAK, POUT_PEAK)
+
+
 def meter_registers(model):
-    return {address: model.read(address) for address in (VOUT_AVG, IOUT_AVG, POUT_AVG, VOUT_PEAK, IOUT_PEAK, POUT_PEAK)}
+    return {address: model.read(address) for address in METER_REGISTERS}
 
 
 @cocotb.test()
@@ -241,11 +247,8 @@ async def test_averages_short_windows(dut):
     """Block averages for k = 0 to 12, with rounding toward minus infinity."""
     bench = Bench(dut)
     await bench.start()
-    rng = bench.rng
     for k in range(13):
-        await window_run(
-            bench, k, 2 if k < 10 else 1, lambda: (rng.randrange(VOUT_MAX + 1), rng.randrange(ITOT_MIN, ITOT_MAX + 1)), quick=k >= 10
-        )
+        await window_run(bench, k, 2 if k < 10 else 1, bench.any_sample, quick=k >= 10)
         closed = meter_registers(bench.model)
         assert closed[VOUT_AVG] != 0, f"k {k}: no Vout average after the window closed"
 
@@ -297,7 +300,7 @@ async def test_peaks(dut):
     await bench.frames(20, full=True, sample=lambda: (rng.randrange(100, 200), rng.randrange(ITOT_MIN, -1)))
     assert bench.model.read(IOUT_PEAK) >> 31 == 1, "all-negative current must leave a negative peak"
     assert bench.model.read(POUT_PEAK) == 0
-    await bench.frames(20, full=True, sample=lambda: (rng.randrange(VOUT_MAX + 1), rng.randrange(ITOT_MIN, ITOT_MAX + 1)))
+    await bench.frames(20, full=True, sample=bench.any_sample)
     for clock in range(6):
         await bench.cycle(bench.random_inputs(int(clock == 0), clear=int(clock == 3), rd=0), full=True)
     assert bench.model.read(VOUT_PEAK) == 0
@@ -315,7 +318,10 @@ async def test_energy(dut):
     def sample():
         nonlocal total
         vout = rng.randrange(VOUT_MAX - 200, VOUT_MAX + 1)
-        itot = rng.randrange(ITOT_MAX - 400, ITOT_MAX + 1) if rng.random() < 0.9 else rng.randrange(ITOT_MIN, 0)
+        if rng.random() < 0.9:
+            itot = rng.randrange(ITOT_MAX - 400, ITOT_MAX + 1)
+        else:
+            itot = rng.randrange(ITOT_MIN, 0)
         total += vout * max(itot, 0)
         return vout, itot
 
@@ -358,9 +364,13 @@ async def test_clear(dut):
     bench = Bench(dut)
     await bench.start()
     rng = bench.rng
+
+    def positive():
+        return rng.randrange(VOUT_MAX + 1), rng.randrange(ITOT_MAX)
+
     await bench.frames(8, frame=FAST_FRAME)
     for offset in range(-1, 7):
-        await bench.frames(6, frame=FAST_FRAME, sample=lambda: (rng.randrange(VOUT_MAX + 1), rng.randrange(0, ITOT_MAX)))
+        await bench.frames(6, frame=FAST_FRAME, sample=positive)
         for clock in range(FAST_FRAME + 6):
             inputs = bench.random_inputs(int(clock == 1), clear=int(clock == offset + 1), rd=0)
             await bench.cycle(inputs, full=True)
@@ -378,9 +388,11 @@ async def test_log(dut):
     # one fault, then a fault and phase faults together, then three clocks in a row
     await bench.frames(2)
     await bench.cycle(bench.random_inputs(0, fault=1 << 3, addr=log_address(0)), full=True)
-    await bench.cycle(bench.random_inputs(0, fault=0x401, phase_fault=all_phases & 0x81, addr=log_address(1, True)), full=True)
+    both = bench.random_inputs(0, fault=0x401, phase_fault=all_phases & 0x81, addr=log_address(1, True))
+    await bench.cycle(both, full=True)
     for index in range(3):
-        await bench.cycle(bench.random_inputs(0, phase_fault=1 << (index % PHASES), addr=log_address(2 + index)), full=True)
+        phase = 1 << (index % PHASES)
+        await bench.cycle(bench.random_inputs(0, phase_fault=phase, addr=log_address(2 + index)), full=True)
 
     # a fault in the clock before edge 0 is stamped before the count
     await bench.cycle(bench.random_inputs(1, fault=1 << 5, addr=TIMESTAMP), full=True)
@@ -429,7 +441,11 @@ async def test_counters(dut):
         handle = bench.dut.g_counter[index].u_counter.count_q
         value = COUNTER_TOP - 2
         bench.model.counters[name] = value
-        await bench.cycle(bench.random_inputs(0, addr=address), deposit=lambda h=handle, v=value: setattr(h, "value", v))
+
+        def deposit(handle=handle, value=value):
+            handle.value = value
+
+        await bench.cycle(bench.random_inputs(0, addr=address), deposit=deposit)
         for _ in range(5):
             await bench.cycle(bench.random_inputs(0, events={source: 1}, addr=address))
         await bench.cycle(bench.random_inputs(0, addr=address), full=True)
