@@ -17,23 +17,30 @@ module evr_tlm_chk #(
   a_upd_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) upd_i |=> !upd_i [* 3]);
 
+  // values held before the last edge
+  reg [TIME_W-1:0] time_past;
+  reg [HALF_W-1:0] energy_top_past;
+  reg [HALF_W-1:0] energy_hi_past;
+
+  always @(posedge clk) begin
+    time_past <= time_q;
+    energy_top_past <= energy[ENERGY_W-1:ENERGY_W-HALF_W];
+    energy_hi_past <= energy_hi_q;
+  end
+
   // update counter
   a_time_step :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_i |=> time_q == $past(time_q) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) upd_i |=> time_q == time_past + 1'b1);
   a_time_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !upd_i |=> $stable(time_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !upd_i |=> time_q == time_past);
 
   // latched high half of the energy
   a_energy_hi_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (energy_lo_read && !tlm_clear_i) |=> energy_hi_q == $past(
-      energy[ENERGY_W-1:ENERGY_W-HALF_W]
-  ));
+      (energy_lo_read && !tlm_clear_i) |=> energy_hi_q == energy_top_past);
   a_energy_hi_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!energy_lo_read && !tlm_clear_i) |=> $stable(
-      energy_hi_q
-  ));
+      (!energy_lo_read && !tlm_clear_i) |=> energy_hi_q == energy_hi_past);
   a_energy_hi_clear :
   assert property (@(posedge clk) disable iff (!rst_n) tlm_clear_i |=> energy_hi_q == '0);
 

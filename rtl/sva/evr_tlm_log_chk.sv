@@ -10,25 +10,33 @@ module evr_tlm_log_chk #(
     input wire [COUNT_W-1:0] count_q
 );
 
+  localparam [COUNT_W-1:0] FULL = ENTRIES[COUNT_W-1:0];
+
+  // values held before the last edge
+  reg [ SLOT_W-1:0] slot_past;
+  reg [COUNT_W-1:0] count_past;
+
+  always @(posedge clk) begin
+    slot_past  <= slot_q;
+    count_past <= count_q;
+  end
+
   // ring pointer and entry count
   a_slot_step :
-  assert property (@(posedge clk) disable iff (!rst_n) write |=> slot_q == $past(slot_q) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) write |=> slot_q == slot_past + 1'b1);
   a_slot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !write |=> $stable(slot_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !write |=> slot_q == slot_past);
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write && count_q != ENTRIES) |=> count_q == $past(
-      count_q
-  ) + 1'b1);
+      (write && count_q != FULL) |=> count_q == count_past + 1'b1);
   a_count_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (!write || count_q == ENTRIES) |=> $stable(
-      count_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!write || count_q == FULL) |=> count_q == count_past);
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= FULL);
   a_slot_follows_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_q != ENTRIES |-> slot_q == count_q[SLOT_W-1:0]);
+      count_q != FULL |-> slot_q == count_q[SLOT_W-1:0]);
 
 endmodule
 

@@ -35,15 +35,34 @@ module evr_tlm_meter_chk #(
 
   wire [COUNT_W-1:0] window_length = COUNT_W'(1) << window_k_q;
 
+  // values held before the last edge
+  reg take_s0_past;
+  reg take_s1_past;
+  reg take_s2_past;
+  reg take_s3_past;
+  reg [VOUT_W-1:0] vout_peak_past;
+  reg [ITOT_W-1:0] iout_peak_past;
+  reg [POWER_W-1:0] pout_peak_past;
+
+  always @(posedge clk) begin
+    take_s0_past   <= upd_i;
+    take_s1_past   <= upd_s0_q && !clear_i;
+    take_s2_past   <= upd_s1_q && !clear_i;
+    take_s3_past   <= upd_s2_q && !clear_i;
+    vout_peak_past <= vout_peak_q;
+    iout_peak_past <= iout_peak_q;
+    pout_peak_past <= pout_peak_q;
+  end
+
   // stage strobes, and a clear drops every update already past edge 0
   a_s0 :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_q == $past(upd_i));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_q == take_s0_past);
   a_s1 :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s1_q == $past(upd_s0_q && !clear_i));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s1_q == take_s1_past);
   a_s2 :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s2_q == $past(upd_s1_q && !clear_i));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s2_q == take_s2_past);
   a_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s3_q == $past(upd_s2_q && !clear_i));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s3_q == take_s3_past);
 
   // negative current gives no power
   a_power_negative :
@@ -74,20 +93,16 @@ module evr_tlm_meter_chk #(
   // peaks only rise until a clear
   a_vout_peak_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (vi_peak_loaded_q && !clear_i) |=> vout_peak_q >= $past(
-      vout_peak_q
-  ));
+      (vi_peak_loaded_q && !clear_i) |=> vout_peak_q >= vout_peak_past);
   a_iout_peak_rises :
   assert property (@(posedge clk) disable iff (!rst_n) (vi_peak_loaded_q && !clear_i) |=> $signed(
       iout_peak_q
   ) >= $signed(
-      $past(iout_peak_q)
+      iout_peak_past
   ));
   a_pout_peak_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (p_peak_loaded_q && !clear_i) |=> pout_peak_q >= $past(
-      pout_peak_q
-  ));
+      (p_peak_loaded_q && !clear_i) |=> pout_peak_q >= pout_peak_past);
 
   // the current average reads zero until the first window closes, while its peak may be
   // negative, so the signed bound starts at that close
