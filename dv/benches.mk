@@ -36,7 +36,8 @@ targets_min_TIMEOUT := 1500
 
 BENCHES += adc_if
 adc_if_TOP := evr_adc_if
-adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v rtl/evr_adc_if.v
+adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v \
+  rtl/evr_adc_if_frame.v rtl/evr_adc_if_iph.v rtl/evr_adc_if.v
 adc_if_TEST := dv/unit/adc_if/test_adc_if.py
 adc_if_PARAMS := PHASES=8
 adc_if_DEFINES :=
@@ -202,3 +203,22 @@ tre_FILES := +incdir+rtl/include rtl/evr_tre_recip_rom.v rtl/evr_tre.v
 tre_TEST := dv/unit/tre/test_tre.py
 tre_SEED := 41
 tre_RANDOM_INIT := 1
+
+BENCHES += tlm
+tlm_TOP := evr_tlm
+tlm_FILES := +incdir+rtl/include rtl/evr_ram16.v rtl/evr_tlm_meter.v rtl/evr_tlm_log.v \
+  rtl/evr_tlm_counter.v rtl/evr_tlm.v
+tlm_TEST := dv/unit/tlm/test_tlm.py
+tlm_PARAMS := PHASES=8
+tlm_SEED := 41
+tlm_RANDOM_INIT := 1
+tlm_TIMEOUT := 1500
+
+BENCHES += tlm_2ph
+tlm_2ph_TOP := evr_tlm
+tlm_2ph_FILES := $(tlm_FILES)
+tlm_2ph_TEST := dv/unit/tlm/test_tlm.py
+tlm_2ph_PARAMS := PHASES=2
+tlm_2ph_SEED := 43
+tlm_2ph_RANDOM_INIT := 1
+tlm_2ph_TIMEOUT := 1500

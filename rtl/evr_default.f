@@ -12,6 +12,8 @@ rtl/evr_regs.v
 rtl/evr_adc_if_track.v
 rtl/evr_adc_if_repeat.v
 rtl/evr_adc_if_xchk.v
+rtl/evr_adc_if_frame.v
+rtl/evr_adc_if_iph.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
@@ -31,4 +33,9 @@ rtl/evr_tre_recip_rom.v
 rtl/evr_tre.v
 rtl/evr_dpwm_ch.v
 rtl/evr_dpwm.v
+rtl/evr_ram16.v
+rtl/evr_tlm_meter.v
+rtl/evr_tlm_log.v
+rtl/evr_tlm_counter.v
+rtl/evr_tlm.v
 rtl/evr_top.v

@@ -32,3 +32,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_warn'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_handback'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_preset'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_tre_*"
+// a window sum shifted right by its length fits the sample width, so its upper bits are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'vout_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'iout_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'pout_mean'*"
+
+// telemetry read data has no reader until the bus decode serves the telemetry addresses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tlm_rdata'*"
+
+// the frame count is observed by the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_adc_if.v" -match "*'frame_count'*"

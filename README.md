@@ -44,6 +44,8 @@ single 333 MHz clock on ASAP7.
 | `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; glitch-free period, offset and mask changes; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO with hysteresis, ADC fault; latches and clear rules; power good; all state triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; fixed phases with management off; state triplicated |
+| `evr_phmgr` | fixed phases from the installed mask, faulted phases removed, slot offsets from the 1/N table; state triplicated |
+| `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log, eight saturating upset and event counters |
 | `evr_top` | both build options, reset synchronizers, enable-pin synchronizer |
 
 ## Measured results
@@ -99,6 +101,8 @@ weakness found, with its reason.
 - Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
 - `top_random::test_phase_offsets` fails: the top-level model presents a change of the installed phases at the old timing (N + 3 clocks after it) instead of staging it at the next edge 0 and presenting it with its bank one update later. The model's phase manager has not yet been brought to the specification.
 - Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
+- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
+- Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
@@ -113,6 +117,5 @@ weakness found, with its reason.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
-- `rtl/evr_adc_if.v` holds about 660 lines, just past the split guideline.
 - A few field names of `rtl/include/evr_regmap.vh` differ from the specification's (`PWM_MIN` ON and OFF for MIN_ON and MIN_OFF, `DUTY_LIMIT` MIN and MAX for DMIN and DMAX). The header check maps them.
 - The Python virtual environment is rebuilt when `dv/requirements.txt` is newer than its stamp, which disturbs make runs that share it.
