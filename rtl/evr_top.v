@@ -3,59 +3,42 @@ module evr_top #(
     parameter integer EVR_HAS_RPR = 1,
     parameter integer EVR_HAS_TRE = 1
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    presetn,
-
-    // apb3 slave
-    input  wire                    psel,
-    input  wire                    penable,
-    input  wire                    pwrite,
-    input  wire [11:0]             paddr,
-    input  wire [31:0]             pwdata,
-    output wire [31:0]             prdata,
-    output wire                    pready,
-    output wire                    pslverr,
-
-    input  wire                    en_pin_i,
-
-    // error adc
-    output wire                    adc_err_start_o,
-    input  wire [8:0]              adc_err_code_i,
-    input  wire                    adc_err_valid_i,
-
-    // vout adc
-    output wire                    adc_vout_start_o,
-    input  wire [11:0]             adc_vout_code_i,
-    input  wire                    adc_vout_valid_i,
-
-    // vin adc
-    output wire                    adc_vin_start_o,
-    input  wire [9:0]              adc_vin_code_i,
-    input  wire                    adc_vin_valid_i,
-
-    // phase-current adc
-    output wire                    adc_iph_start_o,
-    output wire [2:0]              adc_iph_sel_o,
-    input  wire [9:0]              adc_iph_code_i,
-    input  wire [2:0]              adc_iph_tag_i,
-    input  wire                    adc_iph_valid_i,
-
-    // temperature adc
-    output wire                    adc_temp_start_o,
-    input  wire [9:0]              adc_temp_code_i,
-    input  wire                    adc_temp_valid_i,
-
-    output wire [11:0]             dac_code_o,
-
-    // power stages and delay cells
-    output wire [EVR_PHASES-1:0]   pwm_o,
-    output wire [EVR_PHASES-1:0]   pwm_en_o,
-    output wire [5*EVR_PHASES-1:0] fine_o,
-
-    output wire                    pgood_o,
-    output wire                    irq_o,
-    output wire                    fault_n_o
+    clk,
+    rst_n,
+    presetn,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    en_pin_i,
+    adc_err_start_o,
+    adc_err_code_i,
+    adc_err_valid_i,
+    adc_vout_start_o,
+    adc_vout_code_i,
+    adc_vout_valid_i,
+    adc_vin_start_o,
+    adc_vin_code_i,
+    adc_vin_valid_i,
+    adc_iph_start_o,
+    adc_iph_sel_o,
+    adc_iph_code_i,
+    adc_iph_tag_i,
+    adc_iph_valid_i,
+    adc_temp_start_o,
+    adc_temp_code_i,
+    adc_temp_valid_i,
+    dac_code_o,
+    pwm_o,
+    pwm_en_o,
+    fine_o,
+    pgood_o,
+    irq_o,
+    fault_n_o
 );
 
   `include "evr_formats.vh"
@@ -63,6 +46,53 @@ module evr_top #(
   `include "evr_regmap.vh"
 
   localparam integer N = EVR_PHASES;
+  localparam integer ADC_WARN_W = 8;
+  localparam integer PROT_WARN_W = 3;
+  localparam integer PH_LEVELS_W = EVR_PH_THRESH_WORDS * EVR_ITOT_W;
+
+  // clock, resets, apb3
+  input wire clk;
+  input wire rst_n;
+  input wire presetn;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [EVR_ADDR_W-1:0] paddr;
+  input wire [EVR_DATA_W-1:0] pwdata;
+  output wire [EVR_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  input wire en_pin_i;
+
+  // converters
+  output wire adc_err_start_o;
+  input wire [EVR_ERR_W-1:0] adc_err_code_i;
+  input wire adc_err_valid_i;
+  output wire adc_vout_start_o;
+  input wire [EVR_VOUT_W-1:0] adc_vout_code_i;
+  input wire adc_vout_valid_i;
+  output wire adc_vin_start_o;
+  input wire [EVR_VIN_W-1:0] adc_vin_code_i;
+  input wire adc_vin_valid_i;
+  output wire adc_iph_start_o;
+  output wire [EVR_TAG_W-1:0] adc_iph_sel_o;
+  input wire [EVR_IPH_W-1:0] adc_iph_code_i;
+  input wire [EVR_TAG_W-1:0] adc_iph_tag_i;
+  input wire adc_iph_valid_i;
+  output wire adc_temp_start_o;
+  input wire [EVR_TEMP_W-1:0] adc_temp_code_i;
+  input wire adc_temp_valid_i;
+  output wire [EVR_DAC_W-1:0] dac_code_o;
+
+  // power stages and delay cells
+  output wire [N-1:0] pwm_o;
+  output wire [N-1:0] pwm_en_o;
+  output wire [N*EVR_FINE_W-1:0] fine_o;
+
+  output wire pgood_o;
+  output wire irq_o;
+  output wire fault_n_o;
 
   // resets and enable pin
   wire rst_core_n;
@@ -96,7 +126,7 @@ module evr_top #(
       .q_o(en_pin_sync)
   );
 
-  // applied configuration
+  // applied global set
   wire [EVR_DAC_W-1:0] cfg_vid;
   wire [EVR_SLEW_W-1:0] cfg_dvid_slew;
   wire [EVR_SLEW_W-1:0] cfg_ss_slew;
@@ -139,26 +169,14 @@ module evr_top #(
   wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit;
   wire [EVR_COUNT_W-1:0] cfg_bal_gain;
   wire [EVR_IPH_W-1:0] cfg_de;
-  wire [EVR_COEF_W-1:0] cfg_kp;
-  wire [EVR_COEF_W-1:0] cfg_ki;
-  wire [EVR_COEF_W-1:0] cfg_kd;
-  wire [EVR_COEF_W-1:0] cfg_alpha;
-  wire [EVR_COEF_W-1:0] cfg_kaw;
-  wire [EVR_LIMIT_W-1:0] cfg_imax;
-  wire [EVR_LIMIT_W-1:0] cfg_imin;
-  wire [EVR_CMD_W-1:0] cfg_umax;
-  wire [EVR_CMD_W-1:0] cfg_umin;
-
-  // applied fields, scrub and telemetry nets whose consumer units are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_manage;
   wire cfg_rotate;
   wire [EVR_PH_TIMING_DWELL_W-1:0] cfg_dwell;
   wire [EVR_PH_TIMING_ROTATE_W-1:0] cfg_rotate_time;
   wire [EVR_PH_FILTER_W-1:0] cfg_ph_filter;
   wire [EVR_SLEW_W-1:0] cfg_dvid_fast;
-  wire [EVR_PH_THRESH_WORDS*EVR_ITOT_W-1:0] cfg_ph_add;
-  wire [EVR_PH_THRESH_WORDS*EVR_ITOT_W-1:0] cfg_ph_drop;
+  wire [PH_LEVELS_W-1:0] cfg_ph_add;
+  wire [PH_LEVELS_W-1:0] cfg_ph_drop;
   wire [EVR_FAULT_W-1:0] cfg_fault_mode;
   wire [EVR_HICCUP_WAIT_W-1:0] cfg_hiccup_wait;
   wire [EVR_HICCUP_RETRIES_W-1:0] cfg_hiccup_retries;
@@ -169,16 +187,28 @@ module evr_top #(
   wire [EVR_ERR_W-1:0] cfg_tre_release_slope;
   wire [EVR_ERR_W-1:0] cfg_tre_exit_apply;
   wire [EVR_ERR_W-1:0] cfg_tre_exit_release;
-  wire [EVR_TRE_TIME_APPLY_W-1:0] cfg_tre_time_apply;
-  wire [EVR_TRE_TIME_RELEASE_W-1:0] cfg_tre_time_release;
-  wire [EVR_TRE_CFG_BLANK_W-1:0] cfg_tre_blank;
+  wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_apply;
+  wire [EVR_TRE_TIME_W-1:0] cfg_tre_time_release;
+  wire [EVR_TRE_BLANK_W-1:0] cfg_tre_blank;
   wire cfg_tre_en;
+  wire [EVR_TRE_GAIN_W-1:0] cfg_tre_gain;
   wire [EVR_RPR_GUARD_GUARD_W-1:0] cfg_rpr_guard;
   wire [EVR_RPR_GUARD_WIDTH_W-1:0] cfg_rpr_width;
   wire [EVR_RPR_CFG_FINE_W-1:0] cfg_rpr_fine;
   wire [EVR_RPR_CFG_REJECT_W-1:0] cfg_rpr_reject;
   wire [EVR_RPR_CFG_RELOCK_W-1:0] cfg_rpr_relock;
   wire cfg_rpr_en;
+
+  // applied bank, shadow words and the values of the next load
+  wire [EVR_COEF_W-1:0] cfg_kp;
+  wire [EVR_COEF_W-1:0] cfg_ki;
+  wire [EVR_COEF_W-1:0] cfg_kd;
+  wire [EVR_COEF_W-1:0] cfg_alpha;
+  wire [EVR_COEF_W-1:0] cfg_kaw;
+  wire [EVR_LIMIT_W-1:0] cfg_imax;
+  wire [EVR_LIMIT_W-1:0] cfg_imin;
+  wire [EVR_CMD_W-1:0] cfg_umax;
+  wire [EVR_CMD_W-1:0] cfg_umin;
   wire [EVR_SCOEF_W-1:0] cfg_skp_lo;
   wire [EVR_SCOEF_W-1:0] cfg_skp_up;
   wire [EVR_SCOEF_W-1:0] cfg_ski_lo;
@@ -195,24 +225,18 @@ module evr_top #(
   wire [EVR_LIMIT_W-1:0] cfg_next_imin;
   wire [EVR_SCOEF_W-1:0] cfg_next_skp_lo;
   wire [EVR_SCOEF_W-1:0] cfg_next_skp_up;
+
+  // register unit
+  wire regs_en;
+  wire [EVR_FAULT_W-1:0] regs_fault_clr;
+  wire [N-1:0] regs_phase_fault_clr;
+  wire regs_commit;
   wire regs_cfg_fault;
   wire regs_scrub_repair;
   wire regs_tlm_rd;
   wire regs_tlm_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // inputs from units that are not built yet
-  wire rpr_lock = 1'b0;
-  wire rpr_tmr_err = 1'b0;
-  wire rpr_violation = 1'b0;
-  wire rpr_reject = 1'b0;
-  wire rpr_rollback_evt = 1'b0;
-  wire tre_active = 1'b0;
-  wire tre_warn = 1'b0;
-  wire [EVR_HICCUP_COUNT_W-1:0] prot_hiccup_count = {EVR_HICCUP_COUNT_W{1'b0}};
-  wire [EVR_DATA_W-1:0] tlm_rdata = {EVR_DATA_W{1'b0}};
-
-  // unit outputs
+  // converters
   wire adc_upd;
   wire adc_upd_s0;
   wire [EVR_ERR_W-1:0] adc_err_s0;
@@ -227,32 +251,60 @@ module evr_top #(
   wire [EVR_TAG_W-1:0] adc_iph_tag;
   wire [EVR_ITOT_W-1:0] adc_itot;
   wire [EVR_ADC_CAUSE_W-1:0] adc_cause;
-  wire [7:0] adc_warn;
+  wire [ADC_WARN_W-1:0] adc_warn;
 
+  // reference
   wire [EVR_DAC_W-1:0] ref_dac;
   wire [EVR_REF_W-1:0] ref_value;
   wire ref_at_target;
   wire ref_at_zero;
   wire ref_tmr_err;
 
+  // main compensator
   wire [EVR_DUTY_W-1:0] pid_duty_s6;
   wire pid_vld_s6;
   wire [EVR_INTEG_W-1:0] pid_integ;
   wire [EVR_DSTATE_W-1:0] pid_dstate;
   wire [EVR_SATERR_W-1:0] pid_saterr;
 
+  // shadow and vote
+  wire [EVR_DUTY_W-1:0] rpr_duty_s7;
+  wire rpr_vld_s7;
+  wire rpr_rollback;
+  wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
+  wire rpr_lock;
+  wire rpr_violation;
+  wire rpr_reject;
+  wire rpr_rollback_evt;
+  wire rpr_lock_evt;
+  wire rpr_stop;
+  wire rpr_tmr_err;
+
+  // transient engine
+  wire tre_allon;
+  wire tre_alloff;
+  wire tre_active;
+  wire tre_apply;
+  wire tre_warn;
+  wire tre_handback;
+  wire [EVR_INTEG_W-1:0] tre_preset;
+
+  // balance stage and pwm
   wire [N*EVR_DUTY_W-1:0] bal_duty;
   wire bal_vld;
   wire [N-1:0] bal_end;
   wire [N-1:0] bal_off;
-
   wire dpwm_load;
 
-  wire regs_en;
-  wire [EVR_FAULT_W-1:0] regs_fault_clr;
-  wire [N-1:0] regs_phase_fault_clr;
-  wire regs_commit;
+  // phase manager
+  wire [EVR_PH_COUNT_W-1:0] phmgr_bank;
+  wire [EVR_PH_COUNT_W-1:0] phmgr_count;
+  wire [N-1:0] phmgr_mask;
+  wire [N*EVR_COARSE_W-1:0] phmgr_offset;
+  wire phmgr_no_phase;
+  wire phmgr_tmr_err;
 
+  // protection
   wire [EVR_RUN_W-1:0] prot_run;
   wire [EVR_RAMP_W-1:0] prot_ramp;
   wire prot_loop_run;
@@ -266,60 +318,18 @@ module evr_top #(
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
   wire [N-1:0] prot_phase_fault;
-  wire [2:0] prot_warn;
   wire [EVR_FAULT_W-1:0] prot_fault_evt;
   wire [N-1:0] prot_phase_fault_evt;
-  wire [EVR_COUNT_W-1:0] prot_hiccup_count;
+  wire [EVR_HICCUP_COUNT_W-1:0] prot_hiccup_count;
+  wire [PROT_WARN_W-1:0] prot_warn;
   wire prot_tmr_err;
 
-  wire [EVR_DUTY_W-1:0] rpr_duty_s7;
-  wire rpr_vld_s7;
-  wire rpr_rollback;
-  wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
-  wire rpr_lock;
-  wire rpr_violation;
-  wire rpr_reject;
-  wire rpr_rollback_evt;
-  wire rpr_lock_evt;
-  wire rpr_stop;
-  wire rpr_tmr_err;
+  // telemetry
+  wire [EVR_DATA_W-1:0] tlm_rdata;
 
   // command into the balance stage: the vote, or the main command without it
   wire [EVR_DUTY_W-1:0] vote_duty;
   wire vote_vld;
-
-  wire [N-1:0] phmgr_mask;
-  wire [EVR_PH_COUNT_W-1:0] phmgr_count;
-  wire [EVR_PH_COUNT_W-1:0] phmgr_bank;
-  wire [N*EVR_COARSE_W-1:0] phmgr_offset;
-  wire phmgr_no_phase;
-  wire phmgr_tmr_err;
-
-  // phase-management fields, held at their reset values until evr_regs applies them
-  wire cfg_manage = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_MANAGE_LSB];
-  wire cfg_rotate = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_ROTATE_LSB];
-  wire [EVR_PH_TIMER_W-1:0] cfg_dwell = EVR_PH_TIMING_RESET[EVR_PH_TIMING_DWELL_LSB+:EVR_PH_TIMER_W];
-  wire [EVR_PH_TIMER_W-1:0] cfg_rotate_time =
-      EVR_PH_TIMING_RESET[EVR_PH_TIMING_ROTATE_LSB+:EVR_PH_TIMER_W];
-  wire [EVR_PH_FILTER_W-1:0] cfg_ph_filter = EVR_PH_FILTER_RESET[EVR_PH_FILTER_W-1:0];
-  wire [EVR_SLEW_W-1:0] cfg_dvid_fast = EVR_DVID_FAST_RESET[EVR_SLEW_W-1:0];
-  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_add;
-  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_drop;
-
-  // transient engine nets, low until evr_tre drives them
-  wire tre_apply = 1'b0;
-  wire tre_active = 1'b0;
-
-  genvar level;
-  generate
-    for (level = 0; level < EVR_PH_LEVELS; level = level + 1) begin : g_ph_level
-      localparam integer ADD_RESET = EVR_PH_THRESH_ADD_STEP * (level + 1);
-      localparam integer DROP_RESET = (level == 0) ? 0 :
-          EVR_PH_THRESH_ADD_STEP * level - EVR_PH_THRESH_HYST;
-      assign cfg_ph_add[level*EVR_ITOT_W+:EVR_ITOT_W] = ADD_RESET[EVR_ITOT_W-1:0];
-      assign cfg_ph_drop[level*EVR_ITOT_W+:EVR_ITOT_W] = DROP_RESET[EVR_ITOT_W-1:0];
-    end
-  endgenerate
 
   // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
@@ -329,7 +339,7 @@ module evr_top #(
   assign cmd_vld = bal_vld;
 
   evr_regs #(
-      .PHASES(N),
+      .PHASES (N),
       .HAS_RPR(EVR_HAS_RPR),
       .HAS_TRE(EVR_HAS_TRE)
   ) u_regs (
@@ -453,6 +463,7 @@ module evr_top #(
       .cfg_tre_time_release_o(cfg_tre_time_release),
       .cfg_tre_blank_o(cfg_tre_blank),
       .cfg_tre_en_o(cfg_tre_en),
+      .cfg_tre_gain_o(cfg_tre_gain),
       .cfg_rpr_guard_o(cfg_rpr_guard),
       .cfg_rpr_width_o(cfg_rpr_width),
       .cfg_rpr_fine_o(cfg_rpr_fine),
@@ -561,12 +572,12 @@ module evr_top #(
       .err_s0_i(adc_err_s0),
       .run_i(prot_loop_run),
       .vin_i(adc_vin),
-      .tre_active_i(1'b0),
-      .tre_handback_i(1'b0),
-      .tre_preset_i({EVR_INTEG_W{1'b0}}),
+      .tre_active_i(tre_active),
+      .tre_handback_i(tre_handback),
+      .tre_preset_i(tre_preset),
       .rpr_rollback_i(rpr_rollback),
       .rpr_rollback_integ_i(rpr_rollback_integ),
-      .regs_recompute_i(1'b0),
+      .regs_recompute_i(regs_recompute),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
       .cfg_kd_i(cfg_kd),
@@ -581,9 +592,9 @@ module evr_top #(
       .cfg_ff_en_i(cfg_ff_en),
       .cfg_dmin_i(cfg_dmin),
       .cfg_dmax_i(cfg_dmax),
-      .cfg_next_kp_i({EVR_COEF_W{1'b0}}),
-      .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
-      .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
+      .cfg_next_kp_i(cfg_next_kp),
+      .cfg_next_imax_i(cfg_next_imax),
+      .cfg_next_imin_i(cfg_next_imin),
       .pid_duty_s6_o(pid_duty_s6),
       .pid_vld_s6_o(pid_vld_s6),
       .pid_integ_o(pid_integ),
@@ -591,7 +602,6 @@ module evr_top #(
       .pid_saterr_o(pid_saterr)
   );
 
-  // reduced-precision shadow and vote
   generate
     if (EVR_HAS_RPR != 0) begin : g_rpr
       // the shadow forms the feed-forward factor again from the same inputs,
@@ -609,16 +619,16 @@ module evr_top #(
           .pid_vld_s6_i(pid_vld_s6),
           .pid_integ_i(pid_integ),
           .pid_dstate_i(pid_dstate),
-          .cfg_skp_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_skp_up_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_ski_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_ski_up_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_skd_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_skd_up_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_salpha_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_salpha_up_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_skaw_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_skaw_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skp_lo_i(cfg_skp_lo),
+          .cfg_skp_up_i(cfg_skp_up),
+          .cfg_ski_lo_i(cfg_ski_lo),
+          .cfg_ski_up_i(cfg_ski_up),
+          .cfg_skd_lo_i(cfg_skd_lo),
+          .cfg_skd_up_i(cfg_skd_up),
+          .cfg_salpha_lo_i(cfg_salpha_lo),
+          .cfg_salpha_up_i(cfg_salpha_up),
+          .cfg_skaw_lo_i(cfg_skaw_lo),
+          .cfg_skaw_up_i(cfg_skaw_up),
           .cfg_imax_i(cfg_imax),
           .cfg_imin_i(cfg_imin),
           .cfg_umax_i(cfg_umax),
@@ -628,21 +638,21 @@ module evr_top #(
           .cfg_ff_en_i(cfg_ff_en),
           .cfg_dmin_i(cfg_dmin),
           .cfg_dmax_i(cfg_dmax),
-          .cfg_rpr_guard_i(16'd0),
-          .cfg_rpr_width_i(16'd0),
-          .cfg_rpr_fine_i(8'd0),
-          .cfg_rpr_reject_i(8'd0),
-          .cfg_rpr_relock_i(12'd0),
-          .cfg_rpr_en_i(1'b0),
-          .regs_recompute_i(1'b0),
-          .cfg_next_skp_lo_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_next_skp_up_i({EVR_SCOEF_W{1'b0}}),
-          .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
-          .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
+          .cfg_rpr_guard_i(cfg_rpr_guard),
+          .cfg_rpr_width_i(cfg_rpr_width),
+          .cfg_rpr_fine_i(cfg_rpr_fine),
+          .cfg_rpr_reject_i(cfg_rpr_reject),
+          .cfg_rpr_relock_i(cfg_rpr_relock),
+          .cfg_rpr_en_i(cfg_rpr_en),
+          .regs_recompute_i(regs_recompute),
+          .cfg_next_skp_lo_i(cfg_next_skp_lo),
+          .cfg_next_skp_up_i(cfg_next_skp_up),
+          .cfg_next_imax_i(cfg_next_imax),
+          .cfg_next_imin_i(cfg_next_imin),
           .regs_commit_i(regs_commit),
-          .tre_active_i(1'b0),
-          .tre_handback_i(1'b0),
-          .tre_preset_i({EVR_INTEG_W{1'b0}}),
+          .tre_active_i(tre_active),
+          .tre_handback_i(tre_handback),
+          .tre_preset_i(tre_preset),
           .rpr_duty_s7_o(rpr_duty_s7),
           .rpr_vld_s7_o(rpr_vld_s7),
           .rpr_rollback_o(rpr_rollback),
@@ -672,6 +682,46 @@ module evr_top #(
       assign rpr_tmr_err = 1'b0;
       assign vote_duty = pid_duty_s6;
       assign vote_vld = pid_vld_s6;
+    end
+  endgenerate
+
+  generate
+    if (EVR_HAS_TRE != 0) begin : g_tre
+      evr_tre u_tre (
+          .clk(clk),
+          .rst_n(rst_core_n),
+          .upd_i(adc_upd),
+          .err_s0_i(adc_err_s0),
+          .regulate_i(prot_regulate),
+          .itot_i(adc_itot),
+          .pid_integ_i(pid_integ),
+          .cfg_tre_apply_level_i(cfg_tre_apply_level),
+          .cfg_tre_apply_slope_i(cfg_tre_apply_slope),
+          .cfg_tre_release_level_i(cfg_tre_release_level),
+          .cfg_tre_release_slope_i(cfg_tre_release_slope),
+          .cfg_tre_exit_apply_i(cfg_tre_exit_apply),
+          .cfg_tre_exit_release_i(cfg_tre_exit_release),
+          .cfg_tre_time_apply_i(cfg_tre_time_apply),
+          .cfg_tre_time_release_i(cfg_tre_time_release),
+          .cfg_tre_blank_i(cfg_tre_blank),
+          .cfg_tre_en_i(cfg_tre_en),
+          .cfg_tre_gain_i(cfg_tre_gain),
+          .tre_allon_o(tre_allon),
+          .tre_alloff_o(tre_alloff),
+          .tre_active_o(tre_active),
+          .tre_apply_o(tre_apply),
+          .tre_warn_o(tre_warn),
+          .tre_handback_o(tre_handback),
+          .tre_preset_o(tre_preset)
+      );
+    end else begin : g_no_tre
+      assign tre_allon = 1'b0;
+      assign tre_alloff = 1'b0;
+      assign tre_active = 1'b0;
+      assign tre_apply = 1'b0;
+      assign tre_warn = 1'b0;
+      assign tre_handback = 1'b0;
+      assign tre_preset = {EVR_INTEG_W{1'b0}};
     end
   endgenerate
 
@@ -758,7 +808,7 @@ module evr_top #(
       .phase_mask_i(phmgr_mask),
       .fault_clr_i(regs_fault_clr),
       .phase_fault_clr_i(regs_phase_fault_clr),
-      .regs_cfg_fault_i(1'b0),
+      .regs_cfg_fault_i(regs_cfg_fault),
       .rpr_lock_evt_i(rpr_lock_evt),
       .rpr_stop_i(rpr_stop),
       .phmgr_no_phase_i(phmgr_no_phase),
@@ -780,10 +830,10 @@ module evr_top #(
       .cfg_uvlo_count_i(cfg_uvlo_count),
       .cfg_pg_window_i(cfg_pg_window),
       .cfg_pg_delay_i(cfg_pg_delay),
-      .cfg_manage_i(1'b0),
-      .cfg_fault_mode_i({EVR_FAULT_W{1'b0}}),
-      .cfg_hiccup_wait_i({EVR_HICCUP_WAIT_W{1'b0}}),
-      .cfg_hiccup_retries_i({EVR_COUNT_W{1'b0}}),
+      .cfg_manage_i(cfg_manage),
+      .cfg_fault_mode_i(cfg_fault_mode),
+      .cfg_hiccup_wait_i(cfg_hiccup_wait),
+      .cfg_hiccup_retries_i(cfg_hiccup_retries),
       .prot_run_o(prot_run),
       .prot_ramp_o(prot_ramp),
       .prot_loop_run_o(prot_loop_run),
@@ -823,10 +873,38 @@ module evr_top #(
       .phase_fault_i(prot_phase_fault),
       .bal_end_i(bal_end),
       .bal_off_i(bal_off),
+      .tre_allon_i(tre_allon),
+      .tre_alloff_i(tre_alloff),
       .pwm_o(pwm_o),
       .pwm_en_o(pwm_en_o),
       .fine_o(fine_o),
       .dpwm_load_o(dpwm_load)
+  );
+
+  // the lock pulse of the voter also marks a persistent rejection, which leaves the lock flag low
+  evr_tlm #(
+      .PHASES(N)
+  ) u_tlm (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .upd_i(adc_upd),
+      .vout_i(adc_vout),
+      .itot_i(adc_itot),
+      .paddr_i(paddr),
+      .tlm_rd_i(regs_tlm_rd),
+      .tlm_clear_i(regs_tlm_clear),
+      .cfg_window_i(cfg_tlm_window),
+      .fault_evt_i(prot_fault_evt),
+      .phase_fault_evt_i(prot_phase_fault_evt),
+      .prot_tmr_err_i(prot_tmr_err),
+      .phmgr_tmr_err_i(phmgr_tmr_err),
+      .rpr_tmr_err_i(rpr_tmr_err),
+      .scrub_repair_i(regs_scrub_repair),
+      .rpr_violation_i(rpr_violation),
+      .rpr_reject_i(rpr_reject),
+      .rpr_rollback_i(rpr_rollback_evt),
+      .rpr_lock_i(rpr_lock_evt & rpr_lock),
+      .tlm_rdata_o(tlm_rdata)
   );
 
   assign pgood_o = prot_pgood;

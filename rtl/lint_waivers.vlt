@@ -6,39 +6,31 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // the synchronizer's output flop drives the asynchronous reset of the core, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*rtl/evr_rst_sync.v" -match "*"
 
-// observation nets that the testbench reads by name (main integrator, pwm load strobe)
+// observation nets that the testbench reads by name (main integrator, pwm load strobe,
+// saturation error)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_integ'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
-
-// the commit strobe has no consumer until the bank-switch recompute is built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
-
-// compensator state, protection events and the hiccup count wait for the shadow, telemetry and
-// register units that read them
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_saterr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_fault_evt'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_phase_fault_evt'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_hiccup_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_warn'*"
-// shadow outputs whose consumers (the main's rollback, the fault latches, status and telemetry)
-// take them when those units are wired to the shadow, and the voted command, which tests read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_*"
-// transient nets whose consumers (integrator hold and preset, phase moves, commit hold, status)
-// are not built yet, and the transient fields, which only evr_tre reads and the minimal build leaves out
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_active'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_apply'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_warn'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_handback'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tre_preset'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_tre_*"
+
+// the voted command, which the testbench reads by name, and the shadow nets of the minimal
+// build, whose consumers are tied off there
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_duty_s7'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_vld_s7'*"
+
 // a window sum shifted right by its length fits the sample width, so its upper bits are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'vout_mean'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'iout_mean'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_tlm_meter.v" -match "*'pout_mean'*"
 
-// telemetry read data has no reader until the bus decode serves the telemetry addresses
-lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'tlm_rdata'*"
-
 // the frame count is observed by the bound checker only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_adc_if.v" -match "*'frame_count'*"
+
+// fields and nets read only by the shadow or the transient engine, which the minimal build
+// leaves out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_tre_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_rpr_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_s*_lo'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_s*_up'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_next_skp_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"

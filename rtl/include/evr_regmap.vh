@@ -309,7 +309,6 @@ localparam integer EVR_HICCUP_COUNT_W = 4;
 localparam integer EVR_HICCUP_RETRIES_W = 4;
 localparam integer EVR_PH_TIMING_DWELL_W = 16;
 localparam integer EVR_PH_TIMING_ROTATE_W = 16;
-localparam integer EVR_PH_FILTER_W = 4;
 localparam integer EVR_TRE_TIME_APPLY_W = 12;
 localparam integer EVR_TRE_TIME_RELEASE_W = 12;
 localparam integer EVR_TRE_CFG_BLANK_W = 12;
