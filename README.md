@@ -97,7 +97,7 @@ weakness found, with its reason.
 
 - Not built: `evr_rpr` (reduced-precision shadow, bound check, vote, rollback and lock). It is the next step after phase management; the minimal build is therefore the same logic as the default build for now.
 - Not built: `evr_tre` (transient engine with all-on, all-off and the integrator preset at hand-back).
-- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
+- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top. Because no output depends on the unit yet, synthesis of `evr_top` removes it, so `make synth` does not time it.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
