@@ -341,9 +341,11 @@ multiplier), adds it into the 39-bit window sum and the 24-bit
 pre-accumulator at edge 3, and increments the 48-bit energy register with the
 carry at edge 4. Each of these stages holds one multiply or one add. The
 averages are the window sums shifted by k, so no divider is needed, and the
-window length is latched at the first update of each window. Because the frame
-timer spaces updates 16 clocks apart, one update has left the pipeline before
-the next enters it.
+window length is latched at the first update of each window. Every stage
+register holds the work of one update, and the window length travels with
+the last update of a window to the power average, so updates in consecutive
+clocks (an error conversion that answers late followed by one that answers
+early) are summed correctly.
 
 The fault log writes one entry per clock with a latch event into the slot
 named by a 4-bit ring pointer. Its entries are not reset. A slot at or above

@@ -57,6 +57,7 @@ module evr_tlm_meter (
   reg first_s2_q;
   reg last_s2_q;
   reg last_s3_q;
+  reg [EVR_WINDOW_W-1:0] window_k_s3_q;
 
   // sums and averages
   reg [VSUM_W-1:0] vsum_q;
@@ -104,7 +105,7 @@ module evr_tlm_meter (
   // averages round toward minus infinity
   wire [VSUM_W-1:0] vout_mean = vsum_q >> window_k_q;
   wire signed [ISUM_W-1:0] iout_mean = $signed(isum_q) >>> window_k_q;
-  wire [PSUM_W-1:0] pout_mean = psum_q >> window_k_q;
+  wire [PSUM_W-1:0] pout_mean = psum_q >> window_k_s3_q;
 
   // peaks
   wire vout_higher = ~vi_peak_loaded_q | (vout_s1_q > vout_peak_q);
@@ -193,6 +194,7 @@ module evr_tlm_meter (
       preacc_q <= {EVR_PREACC_W{1'b0}};
       carry_s3_q <= 1'b0;
       last_s3_q <= 1'b0;
+      window_k_s3_q <= {EVR_WINDOW_W{1'b0}};
     end else if (clear_i) begin
       vout_avg_q <= {EVR_VOUT_W{1'b0}};
       iout_avg_q <= {EVR_ITOT_W{1'b0}};
@@ -202,6 +204,7 @@ module evr_tlm_meter (
       preacc_q <= {EVR_PREACC_W{1'b0}};
       carry_s3_q <= 1'b0;
       last_s3_q <= 1'b0;
+      window_k_s3_q <= {EVR_WINDOW_W{1'b0}};
     end else if (upd_s2_q) begin
       if (last_s2_q) begin
         vout_avg_q <= vout_mean[EVR_VOUT_W-1:0];
@@ -212,9 +215,10 @@ module evr_tlm_meter (
       if (pout_higher) begin
         pout_peak_q <= power_s2_q;
       end
-      preacc_q   <= preacc_sum[EVR_PREACC_W-1:0];
+      preacc_q <= preacc_sum[EVR_PREACC_W-1:0];
       carry_s3_q <= preacc_sum[EVR_PREACC_W];
-      last_s3_q  <= last_s2_q;
+      last_s3_q <= last_s2_q;
+      window_k_s3_q <= window_k_q;
     end
   end
 

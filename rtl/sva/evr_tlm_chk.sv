@@ -13,10 +13,6 @@ module evr_tlm_chk #(
     input wire [  HALF_W-1:0] energy_hi_q
 );
 
-  // the frame timer spaces updates, and the telemetry pipeline needs four clocks
-  a_upd_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_i |=> !upd_i [* 3]);
-
   // values held before the last edge
   reg [TIME_W-1:0] time_past;
   reg [HALF_W-1:0] energy_top_past;

@@ -453,6 +453,26 @@ async def test_counters(dut):
 
 
 @cocotb.test()
+async def test_close_updates(dut):
+    """Updates one to six clocks apart, with short windows that change length and clears."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    gap = 0
+    for clock in range(4000):
+        upd = int(gap == 0)
+        gap = rng.randrange(6) if upd else gap - 1
+        inputs = bench.random_inputs(upd)
+        inputs.vout, inputs.itot = bench.any_sample()
+        if rng.random() < 0.05:
+            inputs.window = rng.randrange(4)
+        if rng.random() < 0.004:
+            inputs.clear = 1
+            inputs.rd = 0
+        await bench.cycle(inputs, full=(clock % 53 == 0))
+
+
+@cocotb.test()
 async def test_random(dut):
     """Everything at once on a fixed seed: updates, clears, window changes, faults and events."""
     bench = Bench(dut)

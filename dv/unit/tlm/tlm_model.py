@@ -84,6 +84,7 @@ class Update:
     power: int = 0
     last: bool = False
     first_power: bool = False
+    window_k: int = 0
     carry: int = 0
 
 
@@ -200,14 +201,15 @@ class TlmModel:
             self.window_fill += 1
             self.vsum += update.vout
             self.isum += update.itot
+            update.window_k = self.window_k
             update.last = self.window_fill == (1 << self.window_k)
             if update.last:
                 self.window_first = True
             update.first_power = self.window_fill == 1
         elif edge == 3:
             if update.last:
-                self.vout_avg = self.vsum >> self.window_k
-                self.iout_avg = self.isum >> self.window_k
+                self.vout_avg = self.vsum >> update.window_k
+                self.iout_avg = self.isum >> update.window_k
             if update.first_power:
                 self.psum = 0
             self.psum += update.power
@@ -217,5 +219,5 @@ class TlmModel:
             self.preacc = total & ((1 << PREACC_W) - 1)
         elif edge == 4:
             if update.last:
-                self.pout_avg = self.psum >> self.window_k
+                self.pout_avg = self.psum >> update.window_k
             self.energy = (self.energy + update.carry) & ((1 << ENERGY_W) - 1)
