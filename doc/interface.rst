@@ -1227,12 +1227,11 @@ The averages are block averages. A window starts at the first update after
 reset or clear, and each later window starts at the update after the last one
 closed. The window length k is taken from ``TLM_CTRL.WINDOW`` at edge 2 of
 the first update of the window, so a change of ``WINDOW`` applies from the
-next window.
-Every value from 0 to 15 is valid. When the 2^k-th sample of a window has
-been summed, each average loads the sum of the window shifted right by k,
-which rounds toward minus infinity (an arithmetic shift for the current). An
-average holds its value until the next window closes and reads 0 until the
-first window after reset or clear has closed.
+next window. Every value from 0 to 15 is valid. When the 2^k-th sample of a
+window has been summed, each average loads the sum of the window shifted
+right by k, which rounds toward minus infinity (an arithmetic shift for the
+current). An average holds its value until the next window closes and reads
+0 until the first window after reset or clear has closed.
 
 Peaks
 ~~~~~
@@ -1248,9 +1247,9 @@ Energy
 At edge 3 of every update P is added into a 24-bit fractional
 pre-accumulator. Its carry, at most one per update, increments the 48-bit
 energy register at edge 4. One register LSB is therefore 2^24 x 62.5 uJ/s x
-48 ns, about 50.3 mJ, and at 360 W the register wraps after more than a
-year. Because P is never negative, reverse current adds nothing and the
-energy never decreases. The register wraps at 2^48.
+48 ns, about 50.3 uJ, and at 360 W the register wraps after more than a
+year. Because P is never negative, reverse current adds nothing, and the
+register only counts up until it wraps at 2^48.
 
 A read of ``ENERGY_LO`` returns bits [31:0] and copies bits [47:32] into the
 half that ``ENERGY_HI`` returns, in the same clock, so a read of ``ENERGY_LO``
