@@ -164,6 +164,7 @@ regs_TEST := dv/unit/regs/test_regs.py
 regs_PARAMS := PHASES=8 HAS_RPR=1 HAS_TRE=1
 regs_SEED := 31
 regs_RANDOM_INIT := 1
+regs_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += regs_minimal
 regs_minimal_TOP := evr_regs
@@ -172,6 +173,7 @@ regs_minimal_TEST := dv/unit/regs/test_regs.py
 regs_minimal_PARAMS := PHASES=8 HAS_RPR=0 HAS_TRE=0
 regs_minimal_SEED := 32
 regs_minimal_RANDOM_INIT := 1
+regs_minimal_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += regs_2ph
 regs_2ph_TOP := evr_regs
@@ -180,6 +182,7 @@ regs_2ph_TEST := dv/unit/regs/test_regs.py
 regs_2ph_PARAMS := PHASES=2 HAS_RPR=1 HAS_TRE=1
 regs_2ph_SEED := 33
 regs_2ph_RANDOM_INIT := 1
+regs_2ph_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += bal
 bal_TOP := evr_bal
