@@ -49,15 +49,26 @@ ci: lint test elab
 include tools/tools.mk
 include tools/synth.mk
 
-# python environment
-venv: $(VENV_STAMP)
+# python environment. The stamp holds a copy of the requirements it was built from, and the
+# environment is rebuilt only where that copy differs, because a checkout or a copy of the tree
+# gives dv/requirements.txt a new time and an environment shared by several trees must not be
+# rebuilt under a running bench.
+VENV_REQUIREMENTS := $(VENV)/requirements.txt
 
-$(VENV_STAMP): dv/requirements.txt
+.PHONY: venv-check
+venv: venv-check $(VENV_STAMP)
+
+venv-check:
+	@if [ -f $(VENV_STAMP) ] && ! cmp -s dv/requirements.txt $(VENV_REQUIREMENTS); then \
+	  echo "python environment $(VENV) is out of date, rebuilding"; rm -f $(VENV_STAMP); fi
+
+$(VENV_STAMP):
 	@$(HOST_PYTHON) -c 'import sys; sys.exit(sys.version_info[:2] < (3, 11))' || \
 	  { echo "error: $(HOST_PYTHON) is older than Python 3.11"; exit 1; }
 	rm -rf $(VENV)
 	$(HOST_PYTHON) -m venv $(VENV)
 	$(VENV_BIN)/python -m pip install --disable-pip-version-check --no-input --quiet -r dv/requirements.txt
+	cp dv/requirements.txt $(VENV_REQUIREMENTS)
 	$(VENV_BIN)/python -m pip freeze > $@
 
 check-tools:
