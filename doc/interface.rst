@@ -1092,12 +1092,13 @@ Transient events and DVID
 -------------------------
 
 After an all-in request the full set is announced at the first edge 0 where
-the all-in rule applies and is presented at the next edge 0. For a DVID
-ramp the full bank lands there too. For a transient event, evr_regs keeps
-the applied bank registers while ``tre_active`` is high, so the full-count
-bank lands at the hand-back update, while the mask and offsets follow the
-normal present. The all-on of the transient engine fires every healthy phase
-in the meantime. Phases are shed again by current after the dwell.
+the all-in rule applies and is presented at the next edge 0, and the
+full-count bank lands on that same update, for a DVID ramp and for a
+transient event alike. During a transient override the compensators hold, so
+the one recompute of that bank switch replaces the held integrator and the
+command stays continuous at the hand-back. The all-on of the transient engine
+fires every healthy phase in the meantime. Phases are shed again by current
+after the dwell.
 
 Run state and MANAGE
 --------------------
@@ -1429,10 +1430,12 @@ from one selected set and load through a next-value register.
    count of 0 takes bank 0 and a count above 8 takes bank 7.
 #. At edge 2 each next word loads copy A of the selected set where copy A
    equals copy B, and otherwise the applied word that it will replace.
-#. At the next edge 0 the applied bank words load the next words, unless
-   ``tre_active`` is high in the clock before that edge. Then they keep their
-   values, and a pending commit also waits, so both land at the hand-back
-   update, which is the first edge 0 with ``tre_active`` low.
+#. At the next edge 0 the applied bank words load the next words.
+
+A pending commit waits while ``tre_active`` is high in the clock before an
+edge 0 and lands at the hand-back update, which is the first edge 0 with
+``tre_active`` low. A bank change does not wait, so an add or a drop lands on
+the same update as its bank switch also during an override.
 
 ``regs_recompute`` rises at edge 2 of an update when the selected set differs
 from the set that the applied bank words came from, or when a commit landed at

@@ -535,7 +535,6 @@ module evr_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .adc_upd_i(adc_upd_i),
-      .tre_active_i(tre_active_i),
       .rpr_lock_i(rpr_lock_i),
       .bank_count_i(bank_count_i),
       .write_i(write_ok),

@@ -5,7 +5,6 @@ module evr_regs_cfg #(
     clk,
     rst_n,
     adc_upd_i,
-    tre_active_i,
     rpr_lock_i,
     bank_count_i,
     write_i,
@@ -80,7 +79,6 @@ module evr_regs_cfg #(
   input wire clk;
   input wire rst_n;
   input wire adc_upd_i;
-  input wire tre_active_i;
   input wire rpr_lock_i;
   input wire [EVR_STATUS_COUNT_W-1:0] bank_count_i;
 
@@ -416,7 +414,7 @@ module evr_regs_cfg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           applied_q <= RESET;
-        end else if (adc_upd_i && !tre_active_i) begin
+        end else if (adc_upd_i) begin
           applied_q <= next_q;
         end
       end
@@ -437,7 +435,7 @@ module evr_regs_cfg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_set_q <= 0;
-    end else if (adc_upd_i && !tre_active_i) begin
+    end else if (adc_upd_i) begin
       applied_set_q <= next_set_q;
     end
   end

@@ -8,7 +8,6 @@ module evr_regs_cfg_chk #(
     input wire                                             clk,
     input wire                                             rst_n,
     input wire                                             adc_upd_i,
-    input wire                                             tre_active_i,
     input wire                                             write_i,
     input wire                                             refresh_i,
     input wire                                             land_i,
@@ -52,7 +51,7 @@ module evr_regs_cfg_chk #(
 
   always @(posedge clk) begin
     loaded_q <= rst_n && adc_upd_i;
-    bank_loaded_q <= rst_n && adc_upd_i && !tre_active_i;
+    bank_loaded_q <= rst_n && adc_upd_i;
     next_loaded_q <= rst_n && edge2_q;
     clean_q <= rst_n && refresh_i && !write_i && !land_i;
     global_a_q <= copy_a_o[GLOBAL_BITS-1:0];
@@ -100,7 +99,7 @@ module evr_regs_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !adc_upd_i |=> $stable(applied_global_o));
 
   a_bank_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !(adc_upd_i && !tre_active_i) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !adc_upd_i |=> $stable(
       applied_bank_o
   ));
 
@@ -116,9 +115,6 @@ module evr_regs_cfg_chk #(
 
   a_landing_signatures :
   assert property (@(posedge clk) disable iff (!rst_n) land_i |=> sig_o == $past(shadow_sig));
-
-  a_no_landing_in_override :
-  assert property (@(posedge clk) disable iff (!rst_n) land_i |-> !tre_active_i);
 
   genvar s;
   generate
@@ -169,7 +165,6 @@ bind evr_regs_cfg evr_regs_cfg_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .adc_upd_i(adc_upd_i),
-    .tre_active_i(tre_active_i),
     .write_i(write_i),
     .refresh_i(refresh_i),
     .land_i(land_i),

@@ -638,7 +638,7 @@ class RegsModel:
         old_applied_bank = list(self.applied_bank)
         old_applied_set = self.applied_set
         old_select = self.select
-        if upd and not inputs["tre_active_i"]:
+        if upd:
             self.applied_bank = list(self.next_bank)
             self.applied_set = self.next_set
         if self.edge2:

@@ -1058,8 +1058,8 @@ async def test_applied_keeps_value(dut):
 
 @cocotb.test()
 async def test_override_holds_commit(dut):
-    """While tre_active is high at edge 0 the applied bank words hold and a pending commit waits;
-    both land at the first edge 0 with it low."""
+    """While tre_active is high at edge 0 a pending commit waits and lands at the first edge 0
+    with it low, while a bank change still reaches the applied bank words."""
     bench = Bench(dut)
     await bench.start()
     model = bench.model
@@ -1080,12 +1080,12 @@ async def test_override_holds_commit(dut):
     for _ in range(5):
         await bench.frame()
         assert await bench.read(model.addr("COMMIT")) == 1, "the commit landed during the override"
-        assert bench.out("cfg_kp_o") == 100, "the bank changed during the override"
         assert await bench.read(model.addr("STATUS")) & (1 << model.k("STATUS_OVERRIDE_LSB"))
+    assert bench.out("cfg_kp_o") == 103, "the bank change waited for the end of the override"
     dut.tre_active_i.value = 0
     await bench.update()
     await FallingEdge(dut.clk)
-    assert model.pending == 0 and bench.out("cfg_kp_o") == 103, "bank and commit did not land together"
+    assert model.pending == 0, "the commit did not land at the first edge 0 after the override"
     assert bench.out("cfg_vid_o") != 700
     await RisingEdge(dut.clk)
     await bench.clocks(15)
