@@ -137,6 +137,12 @@ class Env:
         self.updates = []
         self.commands = []
         self.phase_commands = []
+        self.voted = []
+        self.transient = []
+        parameters = bench_parameters()
+        self.has_rpr = bool(parameters.get("EVR_HAS_RPR", 1))
+        self.has_tre = bool(parameters.get("EVR_HAS_TRE", 1))
+        self.missing_nets = []
         self.errors_fed = []
         self.loads = []
         self.run_trace = []
@@ -297,10 +303,43 @@ class Env:
                 self.phase_commands.append((clock, duties))
             if read_int(dut.dpwm_load) == 1:
                 self.loads.append(clock)
+            if self.has_rpr:
+                self._sample_voted(clock)
+            if self.has_tre:
+                self._sample_transient(clock)
             run = read_int(dut.prot_run)
             if run != self.run_state or not self.run_trace:
                 self.run_trace.append((clock, run))
                 self.run_state = run
+
+    def _internal(self, name):
+        handle = getattr(self.dut, name, None)
+        if handle is None and name not in self.missing_nets:
+            self.missing_nets.append(name)
+        return handle
+
+    def _sample_voted(self, clock):
+        valid = self._internal("rpr_vld_s7")
+        duty = self._internal("rpr_duty_s7")
+        if valid is not None and duty is not None and read_int(valid) == 1:
+            self.voted.append((clock, read_int(duty)))
+
+    def _sample_transient(self, clock):
+        """tre_active per clock, kept as its changes."""
+        active = self._internal("tre_active")
+        if active is None:
+            return
+        level = read_int(active)
+        if not self.transient or self.transient[-1][1] != level:
+            self.transient.append((clock, level))
+
+    def transient_at(self, clock):
+        level = 0
+        for when, value in self.transient:
+            if when > clock:
+                break
+            level = value
+        return level
 
     def run_at(self, clock):
         """prot_run as held in the given clock."""
@@ -359,30 +398,31 @@ class Env:
 
 class LoopCheck:
     """Replays the recorded stimulus into the model in edge order and compares
-    every main command (pid_duty_s6 on pid_vld_s6) and every trimmed phase
-    command (cmd_duty on cmd_vld) with it.
+    every main command (pid_duty_s6 on pid_vld_s6), the integrator beside it,
+    and every trimmed phase command (cmd_duty on cmd_vld) with it.
 
     The run state is taken from prot_run as held before edge 0, where the
-    compensator samples it, so this check covers the loop and the
-    configuration path, not the sequencer. The specification gives no
-    equation for the integrator recompute at a commit or bank switch, so on
-    the two updates after a commit lands and on the two after the applied bank
-    changes, the model takes the integrator from pid_integ and checks the
-    rest of the command against it. The balance filters of an update take the
-    current samples registered up to its edge 0, which its edge 1 sees."""
+    compensator samples it, so this check covers the loop, the phase manager,
+    the transient engine and the configuration path, not the sequencer. The
+    balance filters of an update take the current samples registered up to
+    its edge 0, which its edge 1 sees."""
 
     LATENCY = evr_model.COMMAND_EDGE
-    TRIM_LATENCY = evr_model.TRIM_EDGE
+    VOTE_LATENCY = evr_model.COMMAND_EDGE + 1
 
     def __init__(self, env, model, since_edge=0):
         self.env = env
         self.model = model
         self.since_edge = since_edge
+        # the vote adds one edge in front of the balance stage
+        self.TRIM_LATENCY = evr_model.TRIM_EDGE + (1 if env.has_rpr else 0)
         self.results = []
         self.trim_results = []
         self.mismatches = []
-        self.overrides = []
+        self.writers = {}
         self.recompute_edges = []
+        self.handback_edges = []
+        self.phase_rules = []
         self.apb_mismatches = []
 
     def _events(self, until_edge):
@@ -422,16 +462,11 @@ class LoopCheck:
             until_edge = env.clock - self.TRIM_LATENCY - 2
         commands = {clock: (duty, integ) for clock, duty, integ in env.commands}
         phase_commands = dict(env.phase_commands)
+        voted = dict(env.voted)
         strobes = sorted(clock for clock, _, _ in env.commands)
         trim_strobes = sorted(phase_commands)
         balance_edge = None
-        landed_at = None
-        switched_at = None
-        update_index = 0
         current_edge = None
-        release = self._release_edge()
-        if release is not None:
-            model.release(release)
         for edge, _, kind, payload in self._events(until_edge):
             if current_edge is not None and edge != current_edge:
                 model.end_edge()
@@ -446,31 +481,38 @@ class LoopCheck:
             elif kind == "IPH":
                 code, tag, asked = payload
                 if tag == asked:
-                    model.sample(f"IPH{tag}", code - 1024 if code >= 512 else code, edge)
+                    value = code - 1024 if code >= 512 else code
+                    model.sample(f"IPH{tag}", value, edge)
+                    model.on_phase_current(tag, value, edge, env.run_at(edge - 1))
             elif kind in ("VOUT", "TEMP"):
                 model.sample(kind, payload[0], edge)
             elif kind == "edge0":
                 e = payload
                 run = env.run_at(edge - 1)
                 observed = commands.get(edge + self.LATENCY)
-                override = None
-                if evr_model.phases_to_bank(model.phmgr.count) != model.regs.bank_select:
-                    switched_at = update_index
-                recompute = (landed_at is not None and update_index - landed_at <= 1) or \
-                    (switched_at is not None and update_index - switched_at <= 1)
-                if recompute and observed is not None and observed[1] is not None:
-                    override = observed[1]
-                    self.overrides.append((edge, "recompute"))
+                duty = model.update(e, run, run, edge=edge)
+                if env.has_tre and not env.missing_nets and bool(env.transient_at(edge - 1)) != model.hold:
+                    self.mismatches.append((edge, e, duty, None,
+                                            f"tre_active {env.transient_at(edge - 1)} in the adc_upd clock, "
+                                            f"expected {int(model.hold)}"))
+                self.writers[model.writer] = self.writers.get(model.writer, 0) + 1
+                if model.writer == "recompute":
                     self.recompute_edges.append(edge)
-                pending_before = model.regs.pending
-                duty = model.update(e, run, run, integ_override=override, edge=edge)
-                if pending_before and not model.regs.pending:
-                    landed_at = update_index
+                elif model.writer == "hand-back":
+                    self.handback_edges.append(edge)
+                if model.phase_rule is not None:
+                    self.phase_rules.append((edge, model.phase_rule, model.phmgr.mask, model.phmgr.bank))
                 self.results.append(((edge, e, duty, model.pid.integ), observed))
                 if observed is None:
                     self.mismatches.append((edge, e, duty, None, self._strobe_note(strobes, edge, self.LATENCY)))
-                elif observed[0] != duty or (override is None and observed[1] != model.pid.integ):
-                    self.mismatches.append((edge, e, duty, observed, f"integ expected {model.pid.integ}"))
+                elif observed[0] != duty or observed[1] != model.pid.integ:
+                    self.mismatches.append((edge, e, duty, observed,
+                                            f"integ expected {model.pid.integ}, writer {model.writer}"
+                                            f"{', hold' if model.hold else ''}"))
+                if env.has_rpr:
+                    vote = voted.get(edge + self.VOTE_LATENCY)
+                    if vote != duty:
+                        self.mismatches.append((edge, e, duty, vote, "rpr_duty_s7 on rpr_vld_s7"))
                 trimmed = phase_commands.get(edge + self.TRIM_LATENCY)
                 self.trim_results.append((edge, duty, model.phase_duty, trimmed))
                 if trimmed is None:
@@ -479,11 +521,12 @@ class LoopCheck:
                 elif trimmed != model.phase_duty:
                     self.mismatches.append((edge, e, model.phase_duty, trimmed, "cmd_duty per phase"))
                 balance_edge = edge
-                update_index += 1
         if current_edge is not None:
             model.end_edge()
         if balance_edge is not None:
             model.balance_update()
+        for name in env.missing_nets:
+            self.mismatches.append((None, None, None, None, f"net {name} not found in evr_top"))
         for clock, names in env.unknown[:1]:
             self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
         return self.mismatches
@@ -499,14 +542,6 @@ class LoopCheck:
         near = [clock - edge for clock in strobes if edge <= clock < edge + evr_model.FRAME]
         seen = f"seen {near[0]} edges after it" if near else "none within the frame"
         return f"no {name} strobe {latency} edges after edge 0, {seen}"
-
-    def _release_edge(self):
-        """The edge at which the core left the reset that the check starts after."""
-        env = self.env
-        rises = [clock for clock, value in env.pin_history["rst_n"] if value == 1 and clock + 2 <= self.since_edge + 2]
-        if not rises:
-            return None
-        return rises[-1] + 2
 
     def _transfer(self, transfer, edge):
         model = self.model

@@ -144,7 +144,8 @@ class Config:
 # main compensator
 
 class Compensator:
-    """The main PID, bit exact to the specification's equations."""
+    """The main PID, bit exact to the specification's equations, with the
+    integrator writers and the transient hold."""
 
     def __init__(self):
         self.reset()
@@ -155,36 +156,54 @@ class Compensator:
         self.e_prev = 0
         self.s_prev = 0
         self.u = 0
+        self.uc = 0
         self.ui = 0
         self.duty = 0
+        self.recompute = 0
 
-    def update(self, e, coeffs, f, dmin, dmax, running, integ_start, integ_override=None):
+    def update(self, e, coeffs, f, dmin, dmax, running, integ_start, base=None, hold=False):
+        """One update. base is the integrator base of a writer (rollback,
+        hand-back or recompute), which also zeroes the anti-windup input;
+        None accumulates on the previous integrator. hold leaves out the Ki
+        and Kaw terms and keeps the derivative state."""
         c = coeffs
         de = e - self.e_prev
         p = (c.kp * e) << 10
-        if running:
-            d = saturate(((c.alpha * self.dstate) >> 17) + ((c.kd * de) << 10), 34)
-            if integ_override is None:
-                i = clamp(self.integ + ((c.ki * e) << 2) + ((c.kaw * self.s_prev) << 2), c.imin << 16, c.imax << 16)
-            else:
-                i = integ_override
-        else:
+        if not running:
             d = 0
             i = clamp(integ_start << 16, c.imin << 16, c.imax << 16)
+        else:
+            start = self.integ if base is None else base
+            anti_windup = self.s_prev if base is None else 0
+            if hold:
+                d = self.dstate
+                i = clamp(start, c.imin << 16, c.imax << 16)
+            else:
+                d = saturate(((c.alpha * self.dstate) >> 17) + ((c.kd * de) << 10), 34)
+                i = clamp(start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2), c.imin << 16, c.imax << 16)
         u = p + i + d
-        uc = min(max(u, c.umin << 16), c.umax << 16)
+        uc = clamp(u, c.umin << 16, c.umax << 16)
         s = saturate((uc - u) >> 16, 18) if running else 0
         ui = uc >> 16
         uf = uc >> 14
-        duty = min(max((uf * f) >> 16, dmin), dmax)
+        duty = clamp((uf * f) >> 16, dmin, dmax)
         self.e_prev = e
         self.integ = i
         self.dstate = d
         self.s_prev = s
         self.u = u
+        self.uc = uc
         self.ui = ui
         self.duty = duty
         return duty
+
+    def continuity(self, e, next_coeffs):
+        """R[n] from this update's clamped sum and derivative state, with the
+        Kp and integrator limits that the next edge 0 loads."""
+        c = next_coeffs
+        value = self.uc - ((c.kp * e) << 10) - self.dstate
+        self.recompute = clamp(value, c.imin << 16, c.imax << 16)
+        return self.recompute
 
 
 def float_response(errors, kp, ki, kd, alpha, integ0=0.0, e_prev=0, dstate0=0.0):
@@ -255,41 +274,284 @@ def effective_period(value):
     return max(value, 32)
 
 
+def phases_of(mask, phases=8):
+    return [k for k in range(phases) if mask >> k & 1]
+
+
+def mask_of(slots):
+    mask = 0
+    for phase in slots:
+        mask |= 1 << phase
+    return mask
+
+
+class PhaseInputs:
+    """What the phase manager samples at an edge 0, as held before it."""
+
+    def __init__(self, cfg, run, faulted, tre_active=False, ref_value=0):
+        self.installed = cfg.get("PHASE_CFG", "INSTALLED")
+        self.manage = bool(cfg.get("PHASE_CFG", "MANAGE"))
+        self.rotate = bool(cfg.get("PHASE_CFG", "ROTATE"))
+        self.dwell = cfg.get("PH_TIMING", "DWELL")
+        self.rotate_limit = cfg.get("PH_TIMING", "ROTATE")
+        self.filter_shift = cfg.get("PH_FILTER", "PH_FILTER")
+        self.thresholds = [None] + [
+            (signed(cfg.word(f"PH_THRESH{n}") & 0x1FFF, 13), signed(cfg.word(f"PH_THRESH{n}") >> 16 & 0x1FFF, 13))
+            for n in range(1, 9)
+        ]
+        self.run = run
+        self.faulted = faulted
+        self.tre_active = tre_active
+        self.dvid_up = (run == RUN_REGULATE and ref_value < cfg.get("VID", "VID") << 16
+                        and cfg.word("DVID_SLEW") > cfg.word("DVID_FAST"))
+
+
 class PhaseManager:
-    """Active mask, count and offsets at fixed phases. A change of the
-    installed or faulted phases is presented at the first edge 0 that comes at
-    least N + 3 clocks after it."""
+    """Active set, slots, bank select, dwell, rotation and the current filter,
+    stepped at each edge 0 and at edges 1 and 2 of each update."""
 
     def __init__(self, phases=8):
         self.phases = phases
-        self.mask = 0
-        self.count = 0
-        self.target = None
-        self.changed_at = None
+        self.slots = []
+        self.staged = None
+        self.bank = 0
+        self.dwell = 0
+        self.rotate_timer = 0
+        self.pointer = phases - 1
+        self.state = 0
+        self.request = False
+        self.dvid_flag = False
+        self.last_rule = None
 
     @property
-    def delay(self):
-        return self.phases + 3
+    def mask(self):
+        return mask_of(self.slots)
 
-    def change(self, installed, faulted, edge):
-        """Installed or faulted phases that change at the given edge."""
-        target = installed & ~faulted & ((1 << self.phases) - 1)
-        if target != self.target:
-            self.target = target
-            self.changed_at = edge
+    @property
+    def count(self):
+        return len(self.slots)
 
-    def edge0(self, installed, faulted, edge=None):
-        if edge is None:
-            self.target = installed & ~faulted & ((1 << self.phases) - 1)
-            self.changed_at = None
+    def healthy(self, inputs):
+        return inputs.installed & ~inputs.faulted & ((1 << self.phases) - 1)
+
+    def flags(self, inputs):
+        count = self.count
+        if count == 0 or count >= len(inputs.thresholds):
+            return False, False
+        add, drop = inputs.thresholds[count]
+        level = self.state >> 15
+        return level > add, level < drop
+
+    def _stage(self, slots, rule):
+        self.staged = list(slots)
+        self.bank = len(slots)
+        self.last_rule = rule
+
+    def edge0(self, inputs):
+        """One edge 0. Returns the rule that acted, or None."""
+        running = inputs.run == RUN_REGULATE
+        add_flag, drop_flag = self.flags(inputs)
+        healthy = self.healthy(inputs)
+        active = self.mask
+        idle = healthy & ~active
+        dvid_start = inputs.dvid_up and not self.dvid_flag
+        self.dvid_flag = inputs.dvid_up
+        if dvid_start:
+            self.request = True
+        rotation_due = self.rotate_timer + 1 >= inputs.rotate_limit
+        rule = None
+        presented = False
+
+        if self.staged is not None:
+            self.slots = self.staged
+            self.staged = None
+            self.bank = self.count
+            presented = True
+            rule = "present"
+        elif not inputs.manage or not running:
+            target = phases_of(healthy, self.phases)
+            if target != self.slots:
+                self._stage(target, "fixed")
+                rule = "fixed"
+        elif active & ~healthy and idle:
+            leaving = phases_of(active & ~healthy, self.phases)[0]
+            entering = phases_of(idle, self.phases)[0]
+            slots = [entering if phase == leaving else phase for phase in self.slots]
+            self._stage(slots, "replace")
+            rule = "replace"
+        elif active & ~healthy:
+            self._stage(phases_of(active & healthy, self.phases), "fault drop")
+            rule = "fault drop"
+        elif self.request:
+            self.request = False
+            if healthy != active:
+                self._stage(phases_of(healthy, self.phases), "all-in")
+            rule = "all-in"
+        elif (not inputs.tre_active and self.dwell >= inputs.dwell and (add_flag or self.count == 0)
+              and self.count < bin(healthy).count("1")):
+            entering = phases_of(idle, self.phases)[0]
+            self._stage(phases_of(active | 1 << entering, self.phases), "add")
+            rule = "add"
+        elif not inputs.tre_active and self.dwell >= inputs.dwell and drop_flag and self.count > 1:
+            leaving = self.slots[self.count - 1]
+            self._stage(phases_of(active & ~(1 << leaving), self.phases), "drop")
+            rule = "drop"
+        elif not inputs.tre_active and rotation_due and inputs.manage and inputs.rotate:
+            rule = "rotate"
+            if self.count >= 1 and idle:
+                order = [(self.pointer + 1 + step) % self.phases for step in range(self.phases)]
+                leaving = next(phase for phase in order if active >> phase & 1)
+                after = [(leaving + 1 + step) % self.phases for step in range(self.phases)]
+                entering = next(phase for phase in after if idle >> phase & 1)
+                slots = [entering if phase == leaving else phase for phase in self.slots]
+                self._stage(slots, "rotate")
+                self.pointer = leaving
+
+        if not inputs.manage or not running:
+            self.request = False
+        if presented or not running:
+            self.dwell = 0
         else:
-            self.change(installed, faulted, edge - FRAME)
-        if self.changed_at is None or edge is None or edge - self.changed_at >= self.delay:
-            self.mask = self.target
-            self.count = bin(self.mask).count("1")
+            self.dwell = min(self.dwell + 1, 65535)
+        if not inputs.manage or not inputs.rotate or not running or rule == "rotate":
+            self.rotate_timer = 0
+        else:
+            self.rotate_timer = min(self.rotate_timer + 1, 65535)
+        return rule
+
+    def filter(self, itot, shift):
+        """Edges 1 and 2 of an update, with Itot as loaded at its edge 0."""
+        difference = (itot << 15) - self.state
+        self.state = self.state + (difference >> shift)
+
+    def all_in_request(self):
+        self.request = True
 
     def offsets(self, period):
-        return slot_offsets(self.mask, effective_period(period), self.phases)
+        period = effective_period(period)
+        count = self.count
+        if count == 0:
+            return {}
+        return {phase: (slot * period * offset_fraction(count)) >> 16 for slot, phase in enumerate(self.slots)}
+
+
+# transient engine
+
+TRE_SAMPLES_MAX = 256
+
+
+def tre_reciprocal(count):
+    if count == 0:
+        return 0
+    return (2 * 65536 + count) // (2 * count)
+
+
+def tre_gain(cfg):
+    """TRE_CFG.GAIN, preset gain in 1/256 duty LSB per total current code."""
+    register = MAP.by_name["TRE_CFG"]
+    if any(item.name == "GAIN" for item in register.fields):
+        return cfg.get("TRE_CFG", "GAIN")
+    return cfg.word("TRE_CFG") >> 24 & 0xFF
+
+
+class TransientEngine:
+    """Detection, override span, hand-back and preset, stepped once per
+    update at its edge 1 with the edges of edge 0 known, so the override's
+    clock span follows the specification's timing."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.e1 = 0
+        self.e2 = 0
+        self.kind = None
+        self.first_clock = None
+        self.last_clock = None
+        self.start_update = None
+        self.itot_start = 0
+        self.total = 0
+        self.samples = 0
+        self.handback_due = False
+        self.blank = 0
+        self.events = []
+
+    def active_in(self, clock):
+        """tre_active in the given clock, the one between edge clock and edge
+        clock + 1."""
+        if self.first_clock is None:
+            return False
+        return self.first_clock <= clock <= self.last_clock
+
+    def sample_edge0(self, edge):
+        """Sampled in the adc_upd clock before edge 0 of an update: the hold
+        and the hand-back. Returns (hold, handback)."""
+        hold = self.active_in(edge - 1)
+        handback = self.handback_due and not hold
+        return hold, handback
+
+    def edge1(self, update, edge, e, itot, cfg, run, hold, handback, integ_before):
+        """Edge 1 of update `update` whose edge 0 is `edge`, with hold and
+        handback as sample_edge0 gave them. Returns the integrator preset on
+        the hand-back update, else None."""
+        preset = None
+        if handback:
+            count = min(self.samples, TRE_SAMPLES_MAX)
+            average = (self.total * tre_reciprocal(count)) >> 16
+            preset = saturate(integ_before + ((average * tre_gain(cfg)) << 8), 36)
+            self.events.append(("handback", update, edge, self.kind, self.samples, self.total, preset))
+            self.handback_due = False
+            self.first_clock = None
+            self.last_clock = None
+            self.kind = None
+            self.blank = cfg.get("TRE_CFG", "BLANK")
+        elif hold:
+            if self.samples < TRE_SAMPLES_MAX:
+                self.total += itot - self.itot_start
+                self.samples += 1
+            if self.last_clock > edge:
+                if run != RUN_REGULATE or not cfg.get("TRE_CFG", "EN"):
+                    self.last_clock = edge
+                elif self.kind == "on" and e <= cfg.get("TRE_EXIT", "APPLY"):
+                    self.last_clock = edge
+                elif self.kind == "off" and -e <= cfg.get("TRE_EXIT", "RELEASE"):
+                    self.last_clock = edge
+        elif self.blank:
+            self.blank -= 1
+        elif run == RUN_REGULATE and cfg.get("TRE_CFG", "EN"):
+            kind = self._detect(e, cfg)
+            if kind is not None:
+                self.kind = kind
+                self.first_clock = edge + 1
+                self.last_clock = edge + self.limit(cfg)
+                self.start_update = update
+                self.itot_start = itot
+                self.total = 0
+                self.samples = 0
+                self.handback_due = True
+                self.events.append(("start", update, edge, kind))
+        self.e2 = self.e1
+        self.e1 = e
+        return preset
+
+    def limit(self, cfg):
+        name = "APPLY" if self.kind == "on" else "RELEASE"
+        return max(cfg.get("TRE_TIME", name), 1)
+
+    def _detect(self, e, cfg):
+        apply_level = e > cfg.get("TRE_APPLY", "LEVEL")
+        release_level = -e > cfg.get("TRE_RELEASE", "LEVEL")
+        apply_slope = e - self.e2 > cfg.get("TRE_APPLY", "SLOPE")
+        release_slope = self.e2 - e > cfg.get("TRE_RELEASE", "SLOPE")
+        if apply_level:
+            return "on"
+        if release_level:
+            return "off"
+        if apply_slope:
+            return "on"
+        if release_slope:
+            return "off"
+        return None
 
 
 def pulse_on_time(duty, period, min_on, min_off):
@@ -719,6 +981,7 @@ class RegisterFile:
         self.shadow_coef = {}
         self._derive_shadow_coefficients()
         self.bank_select = 0
+        self.applied_bank = {word: self.active[self.map.bank_addr(0, word)] for word in BANK_WORDS}
         self.applied = self._view(self.applied_words, self.bank_select)
 
     def _derive_shadow_coefficients(self):
@@ -747,20 +1010,32 @@ class RegisterFile:
         self.reset()
 
     # the update boundary
-    def edge0(self, bank_before):
+    def edge0(self, bank, hold=False):
         """Applied registers load from the active set as it stood before this
-        edge, then a pending commit lands. Returns True when one landed."""
+        edge, the bank words from the set selected at edge 1 of the last
+        update, then a pending commit lands. While a transient override is
+        seen at this edge the bank words keep their values and the commit
+        waits. Returns True when a commit landed."""
         self.applied_words = dict(self.active)
-        self.bank_select = bank_before
-        self.applied = self._view(self.applied_words, bank_before)
+        if not hold:
+            self.bank_select = bank
+            self.applied_bank = {word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS}
+        named = {register.name: self.active[address] for address, register in self.committed.items()
+                 if register.group == "committed"}
+        named.update(self.applied_bank)
+        self.applied = Config(named)
         landed = False
-        if self.pending:
+        if self.pending and not hold:
             self.active = dict(self.shadow)
             self._derive_shadow_coefficients()
             self.pending = False
             self.waiting = False
             landed = True
         return landed
+
+    def next_bank(self, bank):
+        """The bank words that the next edge 0 loads from the selected set."""
+        return Coefficients({word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS})
 
     def is_shadow(self, address):
         return address in self.committed
@@ -806,6 +1081,12 @@ class Controller:
     """Transaction-level model of evr_top, advanced per update for the loop and
     per sample or APB transfer for everything else."""
 
+    # The hold of a transient override and the continuity recompute meet when
+    # a bank change is announced during an override. The compensator's text
+    # lets the recompute supply the base with the Ki and Kaw terms left out,
+    # and the transient engine's text ranks the hold above the recompute.
+    hold_outranks_recompute = False
+
     def __init__(self, phases=8, has_rpr=True, has_tre=True):
         self.phases = phases
         self.regs = RegisterFile(phases, has_rpr, has_tre)
@@ -836,6 +1117,13 @@ class Controller:
         self.iph = [0] * self.phases
         self.duty = 0
         self.en_pin = False
+        self.tre = TransientEngine()
+        self.recompute_pending = False
+        self.phase_fault_edges = {}
+        self.phase_rule = None
+        self.writer = None
+        self.hold = False
+        self.landed = False
 
     @property
     def enable(self):
@@ -845,49 +1133,91 @@ class Controller:
         total = sum(self.iph[k] for k in range(self.phases) if self.phmgr.mask >> k & 1)
         return saturate(total, 13)
 
-    def release(self, edge):
-        """The edge at which the core left reset, for the phase manager's
-        first presentation."""
-        cfg = self.regs.applied
-        self.phmgr.change(cfg.get("PHASE_CFG", "INSTALLED"), self.prot.phase_faults, edge)
+    def phase_faults_at(self, edge):
+        """PHASE_FAULT as held in the clock before the given edge."""
+        if edge is None:
+            return self.prot.phase_faults
+        mask = 0
+        for phase, latched in self.phase_fault_edges.items():
+            if latched < edge and self.prot.phase_faults >> phase & 1:
+                mask |= 1 << phase
+        return mask
 
-    def edge0(self, run_before, edge=None):
-        """Everything clocked at edge 0 except the error capture. Returns the
-        applied configuration for this update and whether a commit landed.
+    def on_phase_current(self, phase, code, edge, run):
+        """A current sample registered at the given edge, judged by the phase
+        OCP at the next one."""
+        self.prot.run = run
+        if self.prot.on_iph(phase, code, self.regs.applied) == "PHASE_OCP":
+            self.phase_fault_edges[phase] = edge + 1
 
-        The reference and the phase manager step on the applied values held
-        before the edge. The feed-forward factor takes the Vin code held at
-        the previous edge 0 with the feed-forward settings applied from this
-        edge, so a commit reaches it together with the coefficients."""
-        cfg_before = self.regs.applied
-        bank_before = phases_to_bank(self.phmgr.count)
-        self.phmgr.edge0(cfg_before.get("PHASE_CFG", "INSTALLED"), self.prot.phase_faults, edge)
-        self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
-                      cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
-        landed = self.regs.edge0(bank_before)
-        cfg = self.regs.applied
-        if self.vin_at_edge0 is not None:
-            self.factor = ff_factor(self.vin_at_edge0, cfg.get("FF", "VIN_NOM"), cfg.get("FF", "EN"))
-        self.vin_at_edge0 = self.vin_code
-        return cfg, landed
-
-    def update(self, e, run_before, run_compute=None, integ_override=None, edge=None):
+    def update(self, e, run_before, run_compute=None, edge=None):
         """One update from its error code. run_before is the run state before
         edge 0 (it steps the reference), run_compute the one the integrator
         sees (both are sampled at edge 0). Itot loads at edge 0 from the samples
         held before it over the phases active before it. With the edge of edge
         0 given, the live registers follow the pipeline: ERR, REF and IOUT at
         edge 0, DAC at edge 2 and DUTY once the command strobe has been
-        registered. Returns the duty word."""
+        registered. Returns the duty word.
+
+        The bank words load from the set selected at edge 1 of the previous
+        update, and the integrator writer and the transient hold are decided
+        from what was held before this edge 0."""
         if run_compute is None:
             run_compute = run_before
-        self.itot = self.sum_itot()
-        cfg, _ = self.edge0(run_before, edge)
-        self.ref.load_dac(self.itot, cfg.get("LOADLINE", "LOADLINE"), run_before)
-        duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
-                               cfg.integ_start, integ_override)
-        self.updates += 1
         if edge is None:
+            edge = FRAME * (self.updates + 1)
+            timed = False
+        else:
+            timed = True
+        self.itot = self.sum_itot()
+        hold, handback = (False, False)
+        if self.regs.has_tre:
+            hold, handback = self.tre.sample_edge0(edge)
+        cfg_before = self.regs.applied
+        selected = phases_to_bank(self.phmgr.bank)
+        inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value)
+        self.phase_rule = self.phmgr.edge0(inputs)
+        self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
+                      cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
+        landed = self.regs.edge0(selected, hold)
+        self.landed = landed
+        cfg = self.regs.applied
+        if self.vin_at_edge0 is not None:
+            self.factor = ff_factor(self.vin_at_edge0, cfg.get("FF", "VIN_NOM"), cfg.get("FF", "EN"))
+        self.vin_at_edge0 = self.vin_code
+        self.ref.load_dac(self.itot, cfg.get("LOADLINE", "LOADLINE"), run_before)
+
+        # integrator writer
+        preset = None
+        if self.regs.has_tre:
+            events = len(self.tre.events)
+            preset = self.tre.edge1(self.updates, edge, e, self.itot, cfg, run_compute, hold, handback,
+                                    self.pid.integ)
+            started = self.tre.events[events:]
+            if started and started[0][0] == "start" and started[0][3] == "on":
+                self.phmgr.all_in_request()
+        base = None
+        self.writer = "accumulate"
+        if run_compute not in RUNNING:
+            self.writer = "start"
+        elif preset is not None:
+            base = preset
+            self.writer = "hand-back"
+        elif self.recompute_pending and not (hold and self.hold_outranks_recompute):
+            base = self.pid.recompute
+            self.writer = "recompute"
+        self.hold = hold
+        duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
+                               cfg.integ_start, base, hold)
+        self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
+
+        # continuity recompute for the next edge 0
+        selected = phases_to_bank(self.phmgr.bank)
+        self.recompute_pending = selected != self.regs.bank_select or landed
+        self.pid.continuity(e, self.regs.next_bank(selected))
+
+        self.updates += 1
+        if not timed:
             self.latest["ERR"] = e
             self.latest["REF"] = self.ref.value
             self.latest["IOUT"] = self.itot

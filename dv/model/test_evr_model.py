@@ -284,18 +284,157 @@ def test_dac_load_line():
 
 # phase offsets and pulses
 
-def test_phase_change_presented_after_n_plus_three_clocks():
+def phase_inputs(run=m.RUN_REGULATE, faulted=0, tre_active=False, ref_value=1500 << 16, **words):
+    regs = m.RegisterFile()
+    named = dict(regs.applied.words)
+    for name, value in words.items():
+        named[name] = value
+    return m.PhaseInputs(m.Config(named), run, faulted, tre_active, ref_value)
+
+
+def managed(**fields):
+    word = MAP.reset("PHASE_CFG")
+    word = MAP.put("PHASE_CFG", "MANAGE", 1, word)
+    for name, value in fields.items():
+        word = MAP.put("PHASE_CFG", name.upper(), value, word)
+    return word
+
+
+def test_phase_set_staged_then_presented_after_reset():
     pm = m.PhaseManager(8)
-    pm.change(0xFF, 0, 100)
-    pm.edge0(0xFF, 0, 105)
-    assert pm.mask == 0
-    pm.edge0(0xFF, 0, 121)
-    assert pm.mask == 0xFF and pm.count == 8
-    pm.change(0xFF, 0x08, 125)
-    pm.edge0(0xFF, 0x08, 135)
-    assert pm.mask == 0xFF
-    pm.edge0(0xFF, 0x08, 151)
-    assert pm.mask == 0xF7 and pm.count == 7
+    inputs = phase_inputs(run=m.RUN_OFF)
+    assert pm.edge0(inputs) == "fixed"
+    assert pm.mask == 0 and pm.bank == 8
+    assert pm.edge0(inputs) == "present"
+    assert pm.mask == 0xFF and pm.count == 8 and pm.bank == 8
+    assert pm.edge0(inputs) is None
+    faulted = phase_inputs(run=m.RUN_OFF, faulted=0x08)
+    assert pm.edge0(faulted) == "fixed" and pm.mask == 0xFF and pm.bank == 7
+    assert pm.edge0(faulted) == "present" and pm.mask == 0xF7 and pm.count == 7
+
+
+def settle_filter(pm, amps, shift=4, updates=200):
+    for _ in range(updates):
+        pm.filter(int(amps * 8), shift)
+
+
+def test_drop_after_dwell_from_highest_slot_and_add_lowest_idle():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (20833 << 16) | 3
+    inputs = phase_inputs(PHASE_CFG=managed(), PH_TIMING=timing)
+    settle_filter(pm, 5.0)
+    rules = [pm.edge0(inputs) for _ in range(4)]
+    # the dwell counts from 0 at REGULATE entry, so the first drop waits three edges
+    assert rules == [None, None, None, "drop"], rules
+    assert pm.bank == 7 and pm.count == 8
+    assert pm.edge0(inputs) == "present" and pm.mask == 0x7F
+    # light load sheds to one phase and stops there
+    for _ in range(200):
+        pm.edge0(inputs)
+    assert pm.mask == 0x01 and pm.count == 1
+    # 70 A is above ADD[1] (30 A) and ADD[2] (60 A) but below ADD[3] (90 A)
+    settle_filter(pm, 70.0)
+    for _ in range(40):
+        pm.edge0(inputs)
+    assert pm.mask == 0x07 and pm.count == 3
+
+
+def test_no_move_during_transient_and_all_in_request():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    inputs = phase_inputs(PHASE_CFG=managed(), PH_TIMING=(20833 << 16) | 1)
+    settle_filter(pm, 2.0)
+    for _ in range(40):
+        pm.edge0(inputs)
+    assert pm.count == 1
+    held = phase_inputs(PHASE_CFG=managed(), PH_TIMING=(20833 << 16) | 1, tre_active=True)
+    settle_filter(pm, 200.0)
+    for _ in range(5):
+        assert pm.edge0(held) is None
+    pm.all_in_request()
+    assert pm.edge0(held) == "all-in" and pm.bank == 8 and pm.count == 1
+    assert pm.edge0(held) == "present" and pm.mask == 0xFF
+
+
+def test_dvid_start_requests_all_phases_once():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (20833 << 16) | 1
+    steady = phase_inputs(PHASE_CFG=managed(), PH_TIMING=timing)
+    settle_filter(pm, 2.0)
+    for _ in range(40):
+        pm.edge0(steady)
+    assert pm.count == 1
+    slow = phase_inputs(PHASE_CFG=managed(), PH_TIMING=timing, VID=1600, DVID_SLEW=125829)
+    assert pm.edge0(slow) is None
+    fast = phase_inputs(PHASE_CFG=managed(), PH_TIMING=timing, VID=1600, DVID_SLEW=125830)
+    assert pm.edge0(fast) == "all-in" and pm.bank == 8
+    assert pm.edge0(fast) == "present" and pm.count == 8
+    # the ramp is still running, so no second request; light load sheds again
+    assert pm.edge0(fast) is None
+    assert pm.edge0(fast) == "drop"
+
+
+def test_faulted_phase_replaced_in_its_slot():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b1011))
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (20833 << 16) | 1
+    inputs = phase_inputs(PHASE_CFG=managed(installed=0b1011), PH_TIMING=timing)
+    settle_filter(pm, 40.0)
+    for _ in range(10):
+        pm.edge0(inputs)
+    assert pm.slots == [0, 1]
+    faulted = phase_inputs(PHASE_CFG=managed(installed=0b1011), PH_TIMING=timing, faulted=0b0001)
+    assert pm.edge0(faulted) == "replace" and pm.bank == 2
+    assert pm.edge0(faulted) == "present"
+    assert pm.slots == [3, 1] and pm.count == 2
+    assert pm.offsets(416) == {3: 0, 1: 208}
+    # with no idle phase left the count drops through an announce
+    both = phase_inputs(PHASE_CFG=managed(installed=0b1011), PH_TIMING=timing, faulted=0b0011)
+    assert pm.edge0(both) == "fault drop" and pm.bank == 1 and pm.count == 2
+    assert pm.edge0(both) == "present" and pm.slots == [3]
+
+
+def test_rotation_swaps_in_place_and_walks_the_phases():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (4 << 16) | 1
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    settle_filter(pm, 40.0)
+    for _ in range(30):
+        pm.edge0(inputs)
+    assert pm.count == 2
+    served = set()
+    rules = []
+    for _ in range(200):
+        rule = pm.edge0(inputs)
+        rules.append(rule)
+        served |= set(pm.slots)
+        assert pm.count == 2
+    assert served == set(range(8))
+    assert rules.count("rotate") >= 30
+    assert "rotate" not in [rule for rule, before in zip(rules[1:], rules) if before == "rotate"]
+
+
+def test_filter_follows_itot_with_its_shift():
+    pm = m.PhaseManager(8)
+    pm.filter(100, 0)
+    assert pm.state >> 15 == 100
+    pm.filter(0, 1)
+    assert pm.state >> 15 == 50
+    pm.filter(-50, 2)
+    assert pm.state == (50 << 15) + ((-100 << 15) >> 2)
 
 
 def test_offsets_use_ceiling_reciprocal():
@@ -327,13 +466,13 @@ def test_commit_lands_at_edge0_and_applies_one_update_later():
     assert c.transfer(True, MAP.addr("VID"), 1000) == (None, False)
     assert c.transfer(True, MAP.addr("COMMIT"), 1) == (None, False)
     assert c.transfer(False, MAP.addr("COMMIT")) == (1, False)
-    cfg, landed = c.edge0(m.RUN_OFF)
-    assert landed
-    assert cfg.get("VID", "VID") == 1500
+    c.update(0, m.RUN_OFF)
+    assert c.landed
+    assert c.regs.applied.get("VID", "VID") == 1500
     assert c.transfer(False, MAP.addr("COMMIT")) == (0, False)
-    cfg, landed = c.edge0(m.RUN_OFF)
-    assert not landed
-    assert cfg.get("VID", "VID") == 1000
+    c.update(0, m.RUN_OFF)
+    assert not c.landed
+    assert c.regs.applied.get("VID", "VID") == 1000
 
 
 def test_shadow_write_refused_while_pending():
@@ -347,7 +486,7 @@ def test_shadow_write_refused_while_pending():
     assert c.transfer(True, MAP.addr("COMMIT"), 1) == (None, False)
     # a transfer ending at the landing edge is evaluated while still pending
     assert c.transfer(True, vid, 800) == (0, True)
-    c.edge0(m.RUN_OFF)
+    c.update(0, m.RUN_OFF)
     assert c.transfer(True, vid, 700) == (None, False)
 
 
@@ -698,3 +837,176 @@ def test_balance_trim_clamped_and_saturated():
     bal.stored = [500, -500]
     assert bal.trimmed(65535, 0b11, cfg) == [65535, (65535 * (1024 - 61)) >> 10]
     assert bal.trimmed(65535, 0b01, cfg) == [65535, 65535]
+
+
+# integrator writers and continuity
+
+def test_recompute_keeps_the_command_with_a_new_kp():
+    pid = m.Compensator()
+    old = bank(kp=9000, ki=0, kd=0, kaw=0, umax=60000)
+    new = bank(kp=20000, ki=0, kd=0, kaw=0, umax=60000)
+    pid.integ = 8000 << 16
+    before = pid.update(12, old, 16384, 0, 65535, True, 0)
+    base = pid.continuity(12, new)
+    assert base == pid.uc - ((20000 * 12) << 10) - pid.dstate
+    after = pid.update(12, new, 16384, 0, 65535, True, 0, base=base)
+    assert after == before and pid.u == pid.uc
+
+
+def test_recompute_takes_the_clamped_sum_and_new_limits():
+    pid = m.Compensator()
+    old = bank(kp=9000, ki=0, kd=0, kaw=0, umax=20000)
+    pid.integ = 18000 << 16
+    pid.update(40, old, 16384, 0, 65535, True, 0)
+    assert pid.u > pid.uc == 20000 << 16
+    new = bank(kp=9000, ki=0, kd=0, kaw=0, umax=20000, imax=10000)
+    assert pid.continuity(40, new) == 10000 << 16
+    wide = bank(kp=9000, ki=0, kd=0, kaw=0, umax=20000, imax=131071)
+    assert pid.continuity(40, wide) == (20000 << 16) - ((9000 * 40) << 10)
+
+
+def test_written_base_drops_the_anti_windup_term():
+    c = bank(kp=0, kd=0, ki=1000, kaw=16000, umax=1000)
+    pid = m.Compensator()
+    pid.integ = 5000 << 16
+    pid.update(10, c, 16384, 0, 65535, True, 0)
+    first = (5000 << 16) + ((1000 * 10) << 2)
+    assert pid.s_prev == ((1000 << 16) - first) >> 16 == -4001
+    base = 3000 << 16
+    pid.update(10, c, 16384, 0, 65535, True, 0, base=base)
+    second = base + ((1000 * 10) << 2)
+    assert pid.integ == second
+    assert pid.s_prev == ((1000 << 16) - second) >> 16 == -2001
+    pid.update(10, c, 16384, 0, 65535, True, 0)
+    assert pid.integ == second + ((1000 * 10) << 2) + ((16000 * -2001) << 2)
+
+
+def test_hold_keeps_integrator_and_derivative():
+    c = bank(kaw=1638)
+    pid = m.Compensator()
+    pid.integ = 3000 << 16
+    pid.update(20, c, 16384, 0, 65535, True, 0)
+    integ, dstate = pid.integ, pid.dstate
+    pid.update(90, c, 16384, 0, 65535, True, 0, hold=True)
+    assert pid.integ == integ and pid.dstate == dstate and pid.e_prev == 90
+    assert pid.u == ((c.kp * 90) << 10) + integ + dstate
+    pid.update(90, c, 16384, 0, 65535, False, 100, hold=True)
+    assert pid.integ == 100 << 16 and pid.dstate == 0
+
+
+def regulating_controller(updates=3):
+    c = m.Controller()
+    for _ in range(updates):
+        c.update(0, m.RUN_REGULATE)
+    return c
+
+
+def test_commit_of_new_kp_is_continuous_in_the_controller():
+    c = regulating_controller()
+    c.vin_sample(600)
+    # let the derivative state of the step decay, so the recompute stays
+    # inside the integrator limits
+    for _ in range(150):
+        c.update(6, m.RUN_REGULATE)
+    c.transfer(True, MAP.bank_addr(7, "KP"), 4000)
+    c.transfer(True, MAP.addr("COMMIT"), 1)
+    duties = []
+    writers = []
+    for _ in range(4):
+        duties.append(c.update(6, m.RUN_REGULATE))
+        writers.append(c.writer)
+    # lands on the first, recomputes for the second, which applies the new Kp
+    assert writers == ["accumulate", "recompute", "accumulate", "accumulate"]
+    assert c.regs.applied.bank().kp == 4000
+    ki_step = ((c.regs.applied.bank().ki * 6) << 2) >> 14
+    steps = [after - before for before, after in zip(duties, duties[1:])]
+    assert all(0 <= step <= ki_step + 4 for step in steps), duties
+
+
+def test_bank_change_selects_the_announced_set():
+    c = m.Controller()
+    for bank_index, kp in ((7, 2000), (6, 40000)):
+        c.transfer(True, MAP.bank_addr(bank_index, "KP"), kp)
+    c.transfer(True, MAP.addr("COMMIT"), 1)
+    for _ in range(4):
+        c.update(0, m.RUN_OFF)
+    assert c.phmgr.count == 8 and c.regs.applied.bank().kp == 2000
+    c.prot.phase_faults = 0x80
+    c.phase_fault_edges[7] = 0
+    c.update(0, m.RUN_OFF)
+    assert c.phase_rule == "fixed" and c.recompute_pending
+    assert c.regs.applied.bank().kp == 2000
+    c.update(0, m.RUN_OFF)
+    assert c.phmgr.count == 7 and c.regs.applied.bank().kp == 40000
+
+
+# transient engine
+
+def tre_config(**words):
+    regs = m.RegisterFile()
+    named = dict(regs.applied.words)
+    named.update(regs.applied_bank)
+    named["TRE_CFG"] = MAP.put("TRE_CFG", "EN", 1, MAP.reset("TRE_CFG")) | (5 << 24)
+    named.update(words)
+    return m.Config(named)
+
+
+def run_tre(errors, itots, cfg, start_edge=1000):
+    tre = m.TransientEngine()
+    results = []
+    integ = 7000 << 16
+    for index, (e, itot) in enumerate(zip(errors, itots)):
+        edge = start_edge + 16 * index
+        hold, handback = tre.sample_edge0(edge)
+        preset = tre.edge1(index, edge, e, itot, cfg, m.RUN_REGULATE, hold, handback, integ)
+        results.append((hold, handback, preset))
+    return tre, results
+
+
+def test_apply_by_level_exits_and_hands_back_with_preset():
+    cfg = tre_config()
+    errors = [0, 0, 50, 60, 30, 5, 0, 0]
+    itots = [100, 100, 100, 300, 500, 600, 600, 600]
+    tre, results = run_tre(errors, itots, cfg)
+    holds = [hold for hold, _, _ in results]
+    handbacks = [handback for _, handback, _ in results]
+    # starts on update 2, held on 3 to 5 (exit at edge 1 of update 5), hand-back on 6
+    assert holds == [False, False, False, True, True, True, False, False]
+    assert handbacks == [False] * 6 + [True, False]
+    total = (300 - 100) + (500 - 100) + (600 - 100)
+    average = (total * ((2 * 65536 + 3) // 6)) >> 16
+    assert results[6][2] == (7000 << 16) + ((average * 5) << 8)
+    assert tre.events[0][:4] == ("start", 2, 1032, "on")
+
+
+def test_override_times_out_after_its_clocks():
+    cfg = tre_config(TRE_TIME=(100 << 16) | 40)
+    errors = [0, 0, 200, 200, 200, 200, 200, 200]
+    tre, results = run_tre(errors, [0] * 8, cfg)
+    # high in clocks 1033 to 1072, so updates 3 and 4 hold and 5 hands back
+    assert [hold for hold, _, _ in results] == [False, False, False, True, True, False, False, False]
+    assert results[5][1] and results[5][2] == 7000 << 16
+
+
+def test_release_by_slope_and_blanking():
+    cfg = tre_config(TRE_CFG=MAP.put("TRE_CFG", "EN", 1, 3))
+    errors = [0, 20, 5, -10, 0, 0, -50, -50, -50, -50]
+    tre, results = run_tre(errors, [80] * 10, cfg)
+    starts = [event for event in tre.events if event[0] == "start"]
+    assert starts[0][1:4] == (3, 1048, "off")
+    # a slope start lasts at least until edge 1 of the next update, which exits
+    assert [hold for hold, _, _ in results][:6] == [False, False, False, False, True, False]
+    assert results[5][1]
+    # blanking of three updates after the hand-back on update 5
+    assert len(starts) == 2 and starts[1][1] == 9
+
+
+def test_no_detection_outside_regulate_or_disabled():
+    cfg = tre_config(TRE_CFG=MAP.reset("TRE_CFG") & ~(1 << 16))
+    tre, results = run_tre([0, 0, 200, 200], [0] * 4, cfg)
+    assert not tre.events
+    tre = m.TransientEngine()
+    enabled = tre_config()
+    for index, e in enumerate((0, 0, 200, 200)):
+        tre.edge1(index, 16 * index, e, 0, enabled, m.RUN_SOFT_START, False, False, 0)
+    assert not tre.events

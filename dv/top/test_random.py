@@ -31,10 +31,9 @@ async def regulate(dut, writes=()):
 
 
 def check_loop(env, dut, since=0):
-    check = LoopCheck(env, evr_model.Controller(), since)
+    check = LoopCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre), since)
     check.run()
-    dut._log.info(f"{len(check.results)} updates checked, integrator taken from pid_integ on "
-                  f"{len(check.overrides)} ({sorted(set(kind for _, kind in check.overrides))}), "
+    dut._log.info(f"{len(check.results)} updates checked, integrator writers {check.writers}, "
                   f"{check.trimmed_updates} with a nonzero balance trim")
     assert not check.mismatches and not check.apb_mismatches, \
         f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
@@ -256,7 +255,8 @@ async def test_phase_offsets(dut):
         await commit(env, [(m.addr("PHASE_CFG"), word), (m.addr("PWM_PERIOD"), period)])
         await check_offsets(env, dut, installed, period)
     check = check_loop(env, dut)
-    dut._log.info(f"integrator taken from pid_integ at edges {check.recompute_edges}")
+    assert check.recompute_edges, "no continuity recompute seen across the bank changes"
+    dut._log.info(f"continuity recompute at edges {check.recompute_edges}")
 
 
 async def regulating_constant(dut):
