@@ -194,3 +194,45 @@ bal_2ph_TEST := dv/unit/bal/test_bal.py
 bal_2ph_PARAMS := PHASES=2
 bal_2ph_SEED := 37
 bal_2ph_RANDOM_INIT := 1
+
+# phase management on the plant: the phase-switch target and rotation
+BENCHES += phases
+phases_TOP := evr_top
+phases_FILES := rtl/evr_default.f
+phases_TEST := dv/top/test_phases.py
+phases_SEED := 41
+phases_TIMEOUT := 1500
+
+BENCHES += phases_min
+phases_min_TOP := evr_top
+phases_min_FILES := rtl/evr_minimal.f
+phases_min_TEST := dv/top/test_phases.py
+phases_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+phases_min_SEED := 42
+phases_min_TIMEOUT := 1500
+
+# phase OCP with management, a fast upward DVID from one phase, and a DVID
+# ramp that crosses the drop levels during a load release
+BENCHES += phase_events
+phase_events_TOP := evr_top
+phase_events_FILES := rtl/evr_default.f
+phase_events_TEST := dv/top/test_phase_events.py
+phase_events_SEED := 45
+phase_events_TIMEOUT := 1500
+
+BENCHES += phase_events_min
+phase_events_min_TOP := evr_top
+phase_events_min_FILES := rtl/evr_minimal.f
+phase_events_min_TEST := dv/top/test_phase_events.py
+phase_events_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+phase_events_min_SEED := 46
+phase_events_min_TIMEOUT := 1500
+
+# transient engine: the load-step target from eight and from one phase, and a
+# commit during an override
+BENCHES += transient
+transient_TOP := evr_top
+transient_FILES := rtl/evr_default.f
+transient_TEST := dv/top/test_transient.py
+transient_SEED := 43
+transient_TIMEOUT := 1500

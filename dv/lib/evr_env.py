@@ -8,6 +8,7 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly
 import evr_model
 import regmap
 from apb import ApbMaster
+from pins import CURRENT_LSB, DAC_LSB, ERROR_LSB, TEMPERATURE_LSB, TEMPERATURE_ZERO, VIN_LSB, VOUT_LSB, quantize
 
 CLOCK_NS = 3
 
@@ -122,6 +123,8 @@ class Env:
         self.vin_code = 600
         self.temp_code = 260
         self.iph_codes = [40] * phases
+        self.iph_source = None
+        self.plant = None
         self.frame_error = 0
 
         # observed outputs of the current clock
@@ -249,10 +252,32 @@ class Env:
             self._tick = Event()
             tick.set()
 
+    def attach_plant(self, plant):
+        """Converters answer from the buck plant, which the power stages and
+        delay cells drive every clock, as on the board."""
+        self.plant = plant
+        self.fine_word = 0
+        self.vout_trace = []
+        self.err_default = lambda env: quantize((env.dac_code * DAC_LSB - env.plant.vout) / ERROR_LSB, -256, 255)
+        self.vout_source = lambda env: quantize(env.plant.vout / VOUT_LSB, 0, 4095)
+        self.vin_code = lambda env: quantize(env.plant.vin / VIN_LSB, 0, 1023)
+        self.temp_code = lambda env: quantize((env.plant.temperature - TEMPERATURE_ZERO) / TEMPERATURE_LSB, 0, 1023)
+        self.iph_source = lambda env, phase: quantize(env.plant.current[phase] / CURRENT_LSB, -512, 511)
+
+    def _step_plant(self):
+        dut = self.dut
+        pwm = read_int(dut.pwm_o) or 0
+        enable = read_int(dut.pwm_en_o) or 0
+        if pwm:
+            self.fine_word = read_int(dut.fine_o) or 0
+        self.vout_trace.append(self.plant.step(pwm, enable, self.fine_word))
+
     def _sample(self, clock):
         dut = self.dut
         dac = read_int(dut.dac_code_o)
         self.dac_code = dac if dac is not None else 0
+        if self.plant is not None:
+            self._step_plant()
 
         if read_int(dut.adc_err_start_o) == 1:
             if self.err_script:
@@ -274,7 +299,12 @@ class Env:
             self.temp.start(clock, code)
         if read_int(dut.adc_iph_start_o) == 1:
             phase = read_int(dut.adc_iph_sel_o)
-            code = self.iph_codes[phase] if phase is not None and phase < self.phases else 0
+            if phase is None or phase >= self.phases:
+                code = 0
+            elif self.iph_source is not None:
+                code = self.iph_source(self, phase)
+            else:
+                code = self.iph_codes[phase]
             self.iph.start(clock, code, phase if phase is not None else 0)
 
         pwm = read_int(dut.pwm_o)
@@ -422,6 +452,8 @@ class LoopCheck:
         self.writers = {}
         self.recompute_edges = []
         self.handback_edges = []
+        self.landing_edges = []
+        self.saturated = []
         self.phase_rules = []
         self.apb_mismatches = []
 
@@ -500,6 +532,10 @@ class LoopCheck:
                     self.recompute_edges.append(edge)
                 elif model.writer == "hand-back":
                     self.handback_edges.append(edge)
+                if model.landed:
+                    self.landing_edges.append(edge)
+                if model.pid.u != model.pid.uc:
+                    self.saturated.append((edge, 1 if model.pid.u > model.pid.uc else -1))
                 if model.phase_rule is not None:
                     self.phase_rules.append((edge, model.phase_rule, model.phmgr.mask, model.phmgr.bank))
                 self.results.append(((edge, e, duty, model.pid.integ), observed))

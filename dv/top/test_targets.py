@@ -1,196 +1,43 @@
-import json
-import os
-from pathlib import Path
-
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
-from cocotbext.apb import ApbBus, ApbMaster
 
-from pins import CLOCK_PS, VOUT_LSB, Board, make_reader
-from plant import CLOCK_PERIOD, BuckPlant, load_step
+import evr_model
+from evr_env import Env, LoopCheck, bring_up, commit, read_signed
+from pins import CLOCK_PS, VOUT_LSB
+from plant import CLOCK_PERIOD, BuckPlant, Waveform, load_step
+from plant_rig import MAP, MAX_SLEW, MINIMAL, Rig, clocks_for, microseconds
+from plant_rig import write_result as write_bench_result
 
-# the minimal build writes its figures beside the default build's
-MINIMAL = "EVR_HAS_RPR=0" in os.environ.get("EVR_BENCH_PARAMS", "").split()
-RESULTS_DIR = Path(__file__).resolve().parents[2] / "build" / "targets"
-if MINIMAL:
-    RESULTS_DIR = RESULTS_DIR / "minimal"
-MAKE_TARGET = "make test BENCH=targets_min" if MINIMAL else "make test BENCH=targets"
+BENCH = "targets_min" if MINIMAL else "targets"
+MAKE_TARGET = f"make test BENCH={BENCH}"
 
 # registers and reset values, from the register map
-CTRL = 0x008
-COMMIT = 0x00C
-SS_SLEW = 0x108
-SD_SLEW = 0x10C
-VID_RESET = 1500
-SS_SLEW_RESET = 31457
-OV_LIMIT_RESET = 1800
-PGOOD_WINDOW_RESET = 60
-PGOOD_DELAY_RESET = 104
-PWM_PERIOD_RESET = 416
-MIN_ON_RESET = 10
-MIN_OFF_RESET = 10
-FRAME = 16
+CTRL = MAP.addr("CTRL")
+COMMIT = MAP.addr("COMMIT")
+SS_SLEW = MAP.addr("SS_SLEW")
+SD_SLEW = MAP.addr("SD_SLEW")
+VID_RESET = MAP.reset("VID")
+SS_SLEW_RESET = MAP.reset("SS_SLEW")
+OV_LIMIT_RESET = MAP.get("OV", "LIMIT", MAP.reset("OV"))
+PGOOD_WINDOW_RESET = MAP.get("PGOOD", "WINDOW", MAP.reset("PGOOD"))
+PGOOD_DELAY_RESET = MAP.get("PGOOD", "DELAY", MAP.reset("PGOOD"))
+PWM_PERIOD_RESET = MAP.reset("PWM_PERIOD")
+MIN_ON_RESET = MAP.get("PWM_MIN", "MIN_ON", MAP.reset("PWM_MIN"))
+MIN_OFF_RESET = MAP.get("PWM_MIN", "MIN_OFF", MAP.reset("PWM_MIN"))
+FRAME = MAP.const("FRAME_LEN")
 
 # targets from the requirements
 LOAD_STEP_LIMIT = 45e-3
 SETTLE_TIME = 30e-6
 SETTLE_BAND = 0.01
 LATENCY_LIMIT = 10
+# the vote adds one edge to the default build
+BUILD_LATENCY = 8 if MINIMAL else 9
 
 SETPOINT = VID_RESET * VOUT_LSB
 
 
-def clocks_for(seconds):
-    return int(round(seconds / CLOCK_PERIOD))
-
-
 def write_result(name, figures):
-    RESULTS_DIR.mkdir(parents=True, exist_ok=True)
-    path = RESULTS_DIR / f"{name}.json"
-    path.write_text(json.dumps(figures, indent=2, sort_keys=True) + "\n")
-    return path
-
-
-class Recorder:
-    """Per-clock observer of the output, status pins and the PWM load strobe."""
-
-    def __init__(self, dut):
-        self.unknown = []
-        self._pgood = make_reader(dut.pgood_o, self.unknown.append)
-        self._fault_n = make_reader(dut.fault_n_o, self.unknown.append)
-        self._load = make_reader(dut.dpwm_load, self.unknown.append)
-        self.vout_max = -1.0
-        self.vout_max_clock = None
-        self.pgood = 0
-        self.pgood_edges = []
-        self.fault_low = []
-        self.load_clocks = []
-        self.window_start = None
-        self.window_settle = None
-        self.window_peak = 0.0
-        self.window_peak_clock = None
-        self.settle_peak = 0.0
-        self.settle_peak_clock = None
-
-    def watch_step(self, start_clock, settle_clock):
-        self.window_start = start_clock
-        self.window_settle = settle_clock
-        self.window_peak = 0.0
-        self.settle_peak = 0.0
-
-    def __call__(self, board):
-        clock = board.clock
-        vout = board.plant.vout
-        if vout > self.vout_max:
-            self.vout_max = vout
-            self.vout_max_clock = clock
-
-        pgood = self._pgood()
-        if pgood != self.pgood:
-            self.pgood_edges.append((clock, pgood))
-            self.pgood = pgood
-        if not self._fault_n():
-            self.fault_low.append(clock)
-        if self._load():
-            self.load_clocks.append(clock)
-
-        if self.window_start is not None and clock >= self.window_start:
-            deviation = abs(vout - SETPOINT)
-            if deviation > self.window_peak:
-                self.window_peak = deviation
-                self.window_peak_clock = clock
-            if clock >= self.window_settle and deviation > self.settle_peak:
-                self.settle_peak = deviation
-                self.settle_peak_clock = clock
-
-
-class Rig:
-    def __init__(self, dut, plant):
-        self.dut = dut
-        self.plant = plant
-        self.board = Board(dut, plant)
-        self.recorder = Recorder(dut)
-        self.board.observers.append(self.recorder)
-        self.apb = None
-
-    async def bring_up(self):
-        dut = self.dut
-        Clock(dut.clk, 3, unit="ns", impl="gpi").start()
-        dut.rst_n.value = 0
-        dut.presetn.value = 0
-        dut.en_pin_i.value = 1
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.pwrite.value = 0
-        dut.paddr.value = 0
-        dut.pwdata.value = 0
-
-        # outputs come from a random state until the core reset is seen, so
-        # the board and its checks start at the first edge in reset
-        while True:
-            await RisingEdge(dut.clk)
-            if dut.rst_n.value.is_resolvable and int(dut.rst_n.value) == 0:
-                break
-        self.board.start()
-        await ClockCycles(dut.clk, 10)
-        dut.rst_n.value = 1
-        dut.presetn.value = 1
-        await ClockCycles(dut.clk, 10)
-        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
-
-    async def write(self, address, value):
-        await self.apb.write(address, value)
-
-    async def read(self, address):
-        data = await self.apb.read(address)
-        if isinstance(data, bytes):
-            return int.from_bytes(data, "little")
-        return int(data)
-
-    async def run(self, seconds):
-        await Timer(clocks_for(seconds) * 3, unit="ns")
-
-    async def run_until(self, condition, limit_seconds, step_seconds=1e-6):
-        """Run until condition() holds, checked every step, or the limit passes."""
-        waited = 0.0
-        while waited < limit_seconds:
-            if condition():
-                return True
-            await self.run(step_seconds)
-            waited += step_seconds
-        return condition()
-
-    async def status_report(self):
-        """STATUS, FAULT, WARN and ADC_CAUSE as read over APB, for messages."""
-        names = {"STATUS": 0x010, "FAULT": 0x014, "WARN": 0x018, "ADC_CAUSE": 0x028}
-        values = {name: await self.read(address) for name, address in names.items()}
-        return " ".join(f"{name}=0x{value:x}" for name, value in values.items())
-
-    def check_interface(self):
-        """Known outputs and ADC starts within the converters' rules."""
-        findings = []
-        board = self.board
-        if board.unknown_reads:
-            findings.append(f"X or Z on outputs: {sorted(board.unknown_ports)}")
-        if self.recorder.unknown:
-            findings.append(f"X or Z on observed nets: {len(self.recorder.unknown)} reads")
-        for clock, message in board.protocol_errors:
-            findings.append(f"ADC protocol at clock {clock}: {message}")
-        return findings
-
-    def check_pulses(self, since):
-        """Pulse rules of the PWM section; returns a list of findings."""
-        findings = self.check_interface()
-        monitor = self.board.monitor
-        for clock, phase in monitor.high_while_disabled:
-            findings.append(f"pwm_o[{phase}] high while pwm_en_o[{phase}] low at clock {clock}")
-        for pulse in monitor.short_pulses(MIN_ON_RESET * CLOCK_PS, since):
-            findings.append(f"pulse shorter than MIN_ON: {pulse}")
-        for before, after, off_ps in monitor.short_gaps(MIN_OFF_RESET * CLOCK_PS, since):
-            findings.append(f"low time {off_ps} ps below MIN_OFF between {before} and {after}")
-        findings += period_findings(monitor, since)
-        return findings
+    return write_bench_result(BENCH, name, figures)
 
 
 def period_findings(monitor, since):
@@ -417,6 +264,7 @@ async def test_update_latency(dut):
     assert not missing, f"no PWM load within a frame of the error valid at clocks {missing[:5]}"
     assert max(latencies) <= LATENCY_LIMIT, f"latency up to {max(latencies)} clocks"
     assert len(set(latencies)) == 1, f"latency varies: {sorted(set(latencies))}"
+    assert latencies[0] == BUILD_LATENCY, f"latency {latencies[0]} clocks, the build takes {BUILD_LATENCY}"
     findings = rig.check_interface()
     assert not findings, "\n".join(findings[:10] + [await rig.status_report()])
 
@@ -461,7 +309,7 @@ async def test_pulse_rules(dut):
     assert rig.board.monitor.rise_clock == [None] * plant.phases, "pwm_o still high after soft stop"
 
     on_times = [pulse.on_ps for pulse in pulses]
-    findings = rig.check_pulses(since=enable_clock)
+    findings = rig.check_pulses(since=enable_clock) + period_findings(rig.board.monitor, enable_clock)
     figures = {
         "make_target": MAKE_TARGET,
         "pulses": len(pulses),
@@ -475,3 +323,140 @@ async def test_pulse_rules(dut):
     dut._log.info(f"pulses: {figures}")
     summary = [f"{len(findings)} findings in all", await rig.status_report()]
     assert not findings, "\n".join(findings[:10] + summary)
+
+
+# saturation and recovery, on the plant with every command against the model
+
+class IntegratorWatch:
+    """pid_integ in every clock against the integrator limits in force."""
+
+    def __init__(self, imin, imax):
+        self.low = imin << 16
+        self.high = imax << 16
+        self.outside = []
+        self.peak = None
+        self.trough = None
+
+    def __call__(self, env, clock):
+        value = read_signed(env.dut.pid_integ, 36)
+        if value is None:
+            self.outside.append((clock, None))
+            return
+        self.peak = value if self.peak is None else max(self.peak, value)
+        self.trough = value if self.trough is None else min(self.trough, value)
+        if not self.low <= value <= self.high and len(self.outside) < 20:
+            self.outside.append((clock, value))
+
+
+def bank_word(word):
+    return MAP.get(f"BANK_{word}", word, MAP.reset(f"BANK_{word}"))
+
+
+async def plant_env(dut, plant, writes):
+    env = Env(dut)
+    env.attach_plant(plant)
+    watch = IntegratorWatch(bank_word("IMIN"), bank_word("IMAX"))
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, [(MAP.addr("ADC_CFG"), MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG")))]
+                   + list(writes))
+    env.hooks.append(watch)
+    return env, watch
+
+
+def command_check(env, dut):
+    check = LoopCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre))
+    check.run()
+    assert not check.mismatches and not check.apb_mismatches, \
+        f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
+    return check
+
+
+def recovery(env, start, target, band):
+    """Clock after start from which the output stays within band of target."""
+    trace = env.vout_trace
+    last_out = None
+    for clock in range(start, len(trace)):
+        if abs(trace[clock] - target) > band:
+            last_out = clock
+    if last_out is None:
+        return start
+    return last_out + 1 if last_out + 1 < len(trace) else None
+
+
+@cocotb.test()
+async def test_saturation_overload(dut):
+    """A 0 to 250 A step against an output clamp set 8% above the nominal duty
+    holds the command at UMAX, and the release holds it at UMIN. The output
+    returns to the band, every command matches the model and the integrator
+    stays within its clamp in every clock."""
+    umax = 3600
+    plant = BuckPlant(vout=0.0, load=Waveform.steps(0.0, [(150e-6, 250.0, 1e9), (230e-6, 0.0, 1e9)]))
+    bank = MAP.bank_addr(7, "UMAX")
+    env, watch = await plant_env(dut, plant, [(bank, umax)])
+    await env.until(lambda: env.clock * CLOCK_PERIOD > 320e-6, clocks_for(400e-6), "the end of the run")
+
+    check = command_check(env, dut)
+    band = SETTLE_BAND * SETPOINT
+    after_step = recovery(env, clocks_for(150e-6), SETPOINT, band)
+    after_release = recovery(env, clocks_for(230e-6), SETPOINT, band)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "umax": umax,
+        "updates_checked": len(check.results),
+        "updates_at_umax": sum(1 for _, side in check.saturated if side > 0),
+        "updates_at_umin": sum(1 for _, side in check.saturated if side < 0),
+        "integrator_peak": watch.peak,
+        "integrator_trough": watch.trough,
+        "integrator_outside_clamp": len(watch.outside),
+        "back_in_band_after_step_us": microseconds(after_step - clocks_for(150e-6)) if after_step else None,
+        "back_in_band_after_release_us": microseconds(after_release - clocks_for(230e-6)) if after_release else None,
+    }
+    write_result("saturation_overload", figures)
+    dut._log.info(f"saturation overload: {figures}")
+    assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
+    assert figures["updates_at_umax"] and figures["updates_at_umin"], "the commands did not reach both output limits"
+    assert after_step is not None and after_step < clocks_for(230e-6), "output never returned to the band under load"
+    assert after_release is not None, "output never returned to the band after the release"
+    assert env.fault_n == 1, "a fault latched"
+
+
+@cocotb.test()
+async def test_saturation_dvid_step(dut):
+    """A DVID step down from 0.75 V to 0.5 V and back at the fastest slew drives
+    the command to UMIN; the output follows back into the band, every command
+    matches the model and the integrator stays within its clamp."""
+    low_vid = 1000
+    plant = BuckPlant(vout=0.0, load=10.0)
+    uv = MAP.put("UV", "LIMIT", 600, MAP.reset("UV"))
+    env, watch = await plant_env(dut, plant, [(MAP.addr("DVID_SLEW"), MAX_SLEW), (MAP.addr("UV"), uv)])
+    await env.clocks(clocks_for(20e-6))
+    down = env.clock
+    await commit(env, [(MAP.addr("VID"), low_vid)])
+    await env.clocks(clocks_for(60e-6))
+    up = env.clock
+    await commit(env, [(MAP.addr("VID"), VID_RESET)])
+    await env.clocks(clocks_for(60e-6))
+
+    check = command_check(env, dut)
+    band = SETTLE_BAND * SETPOINT
+    low_target = low_vid * VOUT_LSB
+    at_low = recovery(env, down, low_target, SETTLE_BAND * low_target)
+    at_high = recovery(env, up, SETPOINT, band)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "updates_checked": len(check.results),
+        "updates_at_umin": sum(1 for _, side in check.saturated if side < 0),
+        "integrator_peak": watch.peak,
+        "integrator_trough": watch.trough,
+        "integrator_outside_clamp": len(watch.outside),
+        "in_band_after_down_us": microseconds(at_low - down) if at_low else None,
+        "in_band_after_up_us": microseconds(at_high - up) if at_high else None,
+    }
+    write_result("saturation_dvid", figures)
+    dut._log.info(f"saturation dvid: {figures}")
+    assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
+    assert figures["updates_at_umin"], "the down step never held the command at its lower limit"
+    assert at_low is not None and at_low < up, "output never settled at 0.5 V"
+    assert at_high is not None, "output never returned to 0.75 V"
+    assert env.fault_n == 1, "a fault latched"

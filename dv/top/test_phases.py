@@ -1,0 +1,158 @@
+import cocotb
+
+from pins import CLOCK_PS
+from plant import BuckPlant, Waveform
+from plant_rig import (
+    DWELL_UPDATES,
+    MAP,
+    MIN_OFF_RESET,
+    MIN_ON_RESET,
+    MINIMAL,
+    PERIOD_RESET,
+    SETPOINT,
+    Rig,
+    ph_timing,
+    phase_cfg,
+    clocks_for,
+    count_changes,
+    second_pulses,
+    write_result,
+)
+
+BENCH = "phases_min" if MINIMAL else "phases"
+MAKE_TARGET = f"make test BENCH={BENCH}"
+
+# targets from the requirements
+MOVE_LIMIT = 8e-3
+RAMP_LOW = 5.0
+RAMP_HIGH = 300.0
+
+# the dwell is shortened from 100 us to 20 us so that both ramps fit the
+# bench time; the move at each add or drop does not depend on it
+ROTATE_UPDATES = 200
+BEFORE_MOVE = 5e-6
+AFTER_MOVE = 15e-6
+
+
+def move_figures(rig, changes):
+    """Output move at each add or drop: the largest distance from the mean of
+    the 5 us before it, within 15 us after it or until the next change."""
+    recorder = rig.recorder
+    moves = []
+    for index, (clock, before, after) in enumerate(changes):
+        window = recorder.vout_between(clock - clocks_for(BEFORE_MOVE), clock)
+        if not window:
+            continue
+        baseline = sum(window) / len(window)
+        end = clock + clocks_for(AFTER_MOVE)
+        if index + 1 < len(changes):
+            end = min(end, changes[index + 1][0])
+        following = recorder.vout_between(clock, end)
+        worst = max(abs(v - baseline) for v in following)
+        moves.append({"clock": clock, "from": before, "to": after, "move_mv": round(worst * 1e3, 3),
+                      "load_a": round(rig.plant.load_wave.value(clock * 3e-9), 1)})
+    return moves
+
+
+@cocotb.test()
+async def test_phase_switch_ramp(dut):
+    """5 to 300 A and back with phase management on: every add and drop moves
+    the output by no more than 8 mV."""
+    ramp_time = 480e-6
+    start = 200e-6
+    plant = BuckPlant(vout=0.0, load=Waveform([
+        (0.0, RAMP_LOW), (start, RAMP_LOW), (start + ramp_time, RAMP_HIGH),
+        (start + ramp_time + 20e-6, RAMP_HIGH), (start + 2 * ramp_time + 20e-6, RAMP_LOW),
+    ]))
+    rig = Rig(dut, plant, keep_vout=True)
+    await rig.bring_up()
+    await rig.commit([
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("PHASE_CFG"), phase_cfg()),
+        (MAP.addr("PH_TIMING"), ph_timing()),
+    ])
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    shed_clock = rig.clock
+    status = await rig.read(MAP.addr("STATUS"))
+    await rig.run(start + 2 * ramp_time + 60e-6 - rig.clock * 3e-9)
+    end_status = await rig.read(MAP.addr("STATUS"))
+    report = await rig.status_report()
+
+    ramp_clock = clocks_for(start)
+    changes = count_changes(rig.recorder, shed_clock, PERIOD_RESET)
+    ramp_changes = [change for change in changes if change[0] >= ramp_clock]
+    moves = move_figures(rig, ramp_changes)
+    adds = [move for move in moves if move["to"] > move["from"]]
+    drops = [move for move in moves if move["to"] < move["from"]]
+    worst = max(moves, key=lambda move: move["move_mv"]) if moves else None
+    findings = rig.check_pulses(shed_clock) + second_pulses(rig.board.monitor, shed_clock)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "limit_mv": MOVE_LIMIT * 1e3,
+        "moves": len(moves),
+        "adds": len(adds),
+        "drops": len(drops),
+        "worst": worst,
+        "every_move": moves,
+        "count_at_regulate": MAP.get("STATUS", "COUNT", status),
+        "count_at_end": MAP.get("STATUS", "COUNT", end_status),
+        "dwell_updates": DWELL_UPDATES,
+        "rule_findings": len(findings),
+        "target_met": bool(moves) and worst["move_mv"] <= MOVE_LIMIT * 1e3,
+    }
+    write_result(BENCH, "phase_switch", figures)
+    dut._log.info(f"phase switch: {len(moves)} moves ({len(adds)} adds, {len(drops)} drops), worst {worst}")
+    dut._log.info(f"every move: {moves}")
+
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
+    assert len(adds) >= 7 and len(drops) >= 7, f"not every count passed: {changes}; {report}"
+    assert MAP.get("STATUS", "COUNT", end_status) == 1, f"count at 5 A: {report}"
+    assert worst["move_mv"] <= MOVE_LIMIT * 1e3, f"a phase change moved the output {worst}"
+    assert not findings, "\n".join(findings[:10])
+
+
+@cocotb.test()
+async def test_rotation_long_run(dut):
+    """Rotation at 40 A over a long run: every installed phase takes a share,
+    no second pulse in a period, no pulse below MIN_ON, no PWM high on a
+    disabled stage."""
+    plant = BuckPlant(vout=0.0, load=40.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.commit([
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("PHASE_CFG"), phase_cfg(rotate=1)),
+        (MAP.addr("PH_TIMING"), ph_timing(dwell=100, rotate=ROTATE_UPDATES)),
+    ])
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    since = rig.clock + clocks_for(40e-6)
+    await rig.run(300e-6)
+    report = await rig.status_report()
+    status = await rig.read(MAP.addr("STATUS"))
+
+    monitor = rig.board.monitor
+    shares = [sum(1 for pulse in monitor.pulses[phase] if pulse.rise >= since) for phase in range(plant.phases)]
+    total = sum(shares)
+    changes = count_changes(rig.recorder, since, PERIOD_RESET)
+    masks = sorted({mask for clock, mask in rig.recorder.enable_changes if clock >= since and mask})
+    findings = rig.check_pulses(since) + second_pulses(monitor, since)
+    deviation = max(abs(plant.vout - SETPOINT), 0.0)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "pulses_per_phase": shares,
+        "count": MAP.get("STATUS", "COUNT", status),
+        "enable_masks_seen": len(masks),
+        "count_changes": len(changes),
+        "rule_findings": len(findings),
+        "min_on_ps": MIN_ON_RESET * CLOCK_PS,
+        "min_off_ps": MIN_OFF_RESET * CLOCK_PS,
+        "vout_end_deviation_mv": round(deviation * 1e3, 3),
+    }
+    write_result(BENCH, "rotation", figures)
+    dut._log.info(f"rotation: {figures}")
+
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
+    assert MAP.get("STATUS", "COUNT", status) == 2, f"count at 40 A: {report}"
+    assert all(share >= total // 40 for share in shares), f"a phase took no share: {shares}"
+    assert not changes, f"the count changed during rotation: {changes[:5]}"
+    assert not findings, "\n".join(findings[:10])

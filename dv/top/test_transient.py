@@ -1,0 +1,148 @@
+import cocotb
+
+import evr_model
+from evr_env import Env, LoopCheck, bring_up
+from plant import BuckPlant, load_step
+from plant_rig import MAP, SETPOINT, Rig, clocks_for, microseconds, write_result
+
+BENCH = "transient"
+MAKE_TARGET = f"make test BENCH={BENCH}"
+
+# targets from the requirements
+LOAD_STEP_LIMIT = 45e-3
+SETTLE_TIME = 30e-6
+SETTLE_BAND = 0.01
+STEP_HIGH = 150.0
+STEP_SLEW = 1.0
+
+
+def tre_enabled(word=None):
+    word = MAP.reset("TRE_CFG") if word is None else word
+    return MAP.put("TRE_CFG", "EN", 1, word)
+
+
+def phase_cfg(manage):
+    return MAP.put("PHASE_CFG", "MANAGE", manage, MAP.reset("PHASE_CFG"))
+
+
+def transient_warned(warn):
+    return bool(warn >> MAP.lsb("WARN", "TRANSIENT") & 1)
+
+
+async def load_step_run(dut, name, manage):
+    plant = BuckPlant(vout=0.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    writes = [
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("TRE_CFG"), tre_enabled()),
+        (MAP.addr("PHASE_CFG"), phase_cfg(manage)),
+    ]
+    if manage:
+        # a 20 us dwell sheds to one phase within the bench time
+        writes.append((MAP.addr("PH_TIMING"), MAP.put("PH_TIMING", "DWELL", 416, MAP.reset("PH_TIMING"))))
+    await rig.commit(writes)
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    await rig.run(20e-6 if not manage else 180e-6)
+    status = await rig.read(MAP.addr("STATUS"))
+    count_before = MAP.get("STATUS", "COUNT", status)
+    await rig.write(MAP.addr("WARN"), 0xFFFFFFFF)
+
+    step_time = (rig.clock + 100) * 3e-9
+    plant.load_wave = load_step(step_time, 0.0, STEP_HIGH, STEP_SLEW)
+    step_clock = clocks_for(step_time)
+    rig.recorder.watch_step(step_clock, step_clock + clocks_for(SETTLE_TIME))
+    await rig.run(SETTLE_TIME + 20e-6)
+    warn = await rig.read(MAP.addr("WARN"))
+    status = await rig.read(MAP.addr("STATUS"))
+    report = await rig.status_report()
+
+    recorder = rig.recorder
+    all_on = next((clock for clock, mask in recorder.enable_changes if clock >= step_clock and mask == 0xFF), None)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "count_before_step": count_before,
+        "count_after": MAP.get("STATUS", "COUNT", status),
+        "load_step_a": STEP_HIGH,
+        "slew_a_per_ns": STEP_SLEW,
+        "peak_deviation_mv": round(recorder.window_peak * 1e3, 3),
+        "peak_after_us": microseconds(recorder.window_peak_clock - step_clock) if recorder.window_peak_clock else None,
+        "deviation_after_30us_mv": round(recorder.settle_peak * 1e3, 3),
+        "limit_mv": LOAD_STEP_LIMIT * 1e3,
+        "settle_band_mv": SETTLE_BAND * SETPOINT * 1e3,
+        "all_stages_enabled_after_us": microseconds(all_on - step_clock) if all_on else None,
+        "transient_warned": transient_warned(warn),
+        "target_met": recorder.window_peak <= LOAD_STEP_LIMIT and recorder.settle_peak <= SETTLE_BAND * SETPOINT,
+    }
+    write_result(BENCH, name, figures)
+    dut._log.info(f"{name}: {figures}")
+
+    findings = rig.check_pulses(step_clock - clocks_for(10e-6))
+    assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}; {report}"
+    assert transient_warned(warn), f"no transient event on the step; {report}"
+    assert recorder.window_peak <= LOAD_STEP_LIMIT, f"output moved {recorder.window_peak * 1e3:.2f} mV"
+    assert recorder.settle_peak <= SETTLE_BAND * SETPOINT, \
+        f"output {recorder.settle_peak * 1e3:.2f} mV away at clock {recorder.settle_peak_clock}, 30 us after the step"
+    assert not findings, "\n".join(findings[:10])
+    return figures
+
+
+@cocotb.test()
+async def test_load_step_from_eight_phases(dut):
+    """0 to 150 A at 1 A/ns with the transient engine on and eight fixed
+    phases: within 45 mV, and within 1% after 30 us."""
+    await load_step_run(dut, "load_step_eight", manage=0)
+
+
+@cocotb.test()
+async def test_load_step_from_one_phase(dut):
+    """The same step after phase management has shed to one phase: the apply
+    event brings in every healthy phase at once."""
+    figures = await load_step_run(dut, "load_step_one", manage=1)
+    assert figures["count_before_step"] == 1, f"not shed to one phase before the step: {figures}"
+    assert figures["all_stages_enabled_after_us"] is not None, "all phases never enabled after the step"
+
+
+@cocotb.test()
+async def test_commit_during_override(dut):
+    """A commit written during an all-on override waits and lands at the
+    hand-back update. Every command, the hand-back preset and the recompute
+    after the landing are checked against the model."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    m = env.map
+    await env.start()
+    await env.release_resets()
+    timing = MAP.put("TRE_TIME", "APPLY", 1200, MAP.reset("TRE_TIME"))
+    await bring_up(env, [
+        (m.addr("ADC_CFG"), m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))),
+        (m.addr("TRE_CFG"), tre_enabled()),
+        (m.addr("TRE_TIME"), timing),
+    ])
+    env.err_default = lambda env: 2
+    await env.clocks(40 * 16)
+
+    # the load rises with the undershoot, so the preset has a charge to follow
+    rise = env.clock + 16
+    env.iph_source = lambda env, phase: 40 if env.clock < rise else 40 + min(120, (env.clock - rise) // 8)
+    env.err_script.extend([70, 80, 60, 50, 40, 30, 25, 20, 15, 12, 10, 9] + [4] * 8)
+    await env.write_ok(m.bank_addr(7, "KP"), 2600)
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    await env.write_ok(m.addr("COMMIT"), 1)
+    pending_during = []
+    while env.transient_at(env.clock) == 1:
+        pending_during.append(await env.read_ok(m.addr("COMMIT")))
+    await env.clocks(6 * 16)
+    assert pending_during and all(pending_during), f"COMMIT.PENDING during the override: {pending_during}"
+    assert await env.read_ok(m.addr("COMMIT")) == 0, "the commit never landed"
+
+    check = LoopCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre))
+    check.run()
+    dut._log.info(f"{len(check.results)} updates, writers {check.writers}, hand-back at {check.handback_edges}, "
+                  f"recompute at {check.recompute_edges}")
+    assert not check.mismatches and not check.apb_mismatches, \
+        f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
+    assert len(check.handback_edges) == 1, f"hand-backs at {check.handback_edges}"
+    handback = check.handback_edges[0]
+    assert check.recompute_edges and check.recompute_edges[0] == handback + 16, \
+        f"recompute at {check.recompute_edges}, hand-back at {handback}"
