@@ -358,6 +358,9 @@ async def plant_env(dut, plant, writes):
     watch = IntegratorWatch(bank_word("IMIN"), bank_word("IMAX"))
     await env.start()
     await env.release_resets()
+    # the check starts at the release, because the registers may start from a
+    # random state and pulse a converter before the reset
+    env.check_since = env.pin_history["rst_n"][-1][0]
     await bring_up(env, [(MAP.addr("ADC_CFG"), MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG")))]
                    + list(writes))
     env.hooks.append(watch)
@@ -365,7 +368,7 @@ async def plant_env(dut, plant, writes):
 
 
 def command_check(env, dut):
-    check = LoopCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre))
+    check = LoopCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre), env.check_since)
     check.run()
     assert not check.mismatches and not check.apb_mismatches, \
         f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
