@@ -144,6 +144,13 @@ top_random_FILES := rtl/evr_default.f
 top_random_TEST := dv/top/test_random.py
 top_random_SEED := 11
 
+BENCHES += top_random_min
+top_random_min_TOP := evr_top
+top_random_min_FILES := rtl/evr_minimal.f
+top_random_min_TEST := dv/top/test_random.py
+top_random_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_random_min_SEED := 12
+
 # the software header against the register include and the specification
 PYTEST_BENCHES += header
 header_DIR := dv/scripts/check_header.py

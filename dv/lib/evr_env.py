@@ -28,6 +28,23 @@ def read_int(handle):
     return int(value)
 
 
+def fast_reader(handle):
+    """A reader of the handle that takes the simulator's bit string directly,
+    several times faster than building a LogicArray; None for X or Z."""
+    raw = getattr(handle, "_handle", None)
+    fetch = getattr(raw, "get_signal_val_binstr", None)
+    if fetch is None:
+        return lambda: read_int(handle)
+
+    def read():
+        try:
+            return int(fetch(), 2)
+        except ValueError:
+            return None
+
+    return read
+
+
 def read_signed(handle, width):
     value = read_int(handle)
     if value is None:
@@ -146,6 +163,7 @@ class Env:
         self.has_rpr = bool(parameters.get("EVR_HAS_RPR", 1))
         self.has_tre = bool(parameters.get("EVR_HAS_TRE", 1))
         self.missing_nets = []
+        self._readers = {}
         self.errors_fed = []
         self.loads = []
         self.run_trace = []
@@ -265,21 +283,19 @@ class Env:
         self.iph_source = lambda env, phase: quantize(env.plant.current[phase] / CURRENT_LSB, -512, 511)
 
     def _step_plant(self):
-        dut = self.dut
-        pwm = read_int(dut.pwm_o) or 0
-        enable = read_int(dut.pwm_en_o) or 0
+        pwm = self._read("pwm_o") or 0
+        enable = self._read("pwm_en_o") or 0
         if pwm:
-            self.fine_word = read_int(dut.fine_o) or 0
+            self.fine_word = self._read("fine_o") or 0
         self.vout_trace.append(self.plant.step(pwm, enable, self.fine_word))
 
     def _sample(self, clock):
-        dut = self.dut
-        dac = read_int(dut.dac_code_o)
+        dac = self._read("dac_code_o")
         self.dac_code = dac if dac is not None else 0
         if self.plant is not None:
             self._step_plant()
 
-        if read_int(dut.adc_err_start_o) == 1:
+        if self._read("adc_err_start_o") == 1:
             if self.err_script:
                 code = self.err_script.popleft()
             else:
@@ -287,18 +303,18 @@ class Env:
             self.frame_error = code
             due = self.err.start(clock, code)
             self.errors_fed.append((clock + 1, code, due))
-        if read_int(dut.adc_vout_start_o) == 1:
+        if self._read("adc_vout_start_o") == 1:
             code = self.vout_script.popleft() if self.vout_script else self.vout_source(self)
             code = max(0, min(4095, int(code)))
             self.vout.start(clock, code)
-        if read_int(dut.adc_vin_start_o) == 1:
+        if self._read("adc_vin_start_o") == 1:
             code = self.vin_code(self) if callable(self.vin_code) else self.vin_code
             self.vin.start(clock, code)
-        if read_int(dut.adc_temp_start_o) == 1:
+        if self._read("adc_temp_start_o") == 1:
             code = self.temp_code(self) if callable(self.temp_code) else self.temp_code
             self.temp.start(clock, code)
-        if read_int(dut.adc_iph_start_o) == 1:
-            phase = read_int(dut.adc_iph_sel_o)
+        if self._read("adc_iph_start_o") == 1:
+            phase = self._read("adc_iph_sel_o")
             if phase is None or phase >= self.phases:
                 code = 0
             elif self.iph_source is not None:
@@ -307,11 +323,11 @@ class Env:
                 code = self.iph_codes[phase]
             self.iph.start(clock, code, phase if phase is not None else 0)
 
-        pwm = read_int(dut.pwm_o)
-        pwm_en = read_int(dut.pwm_en_o)
-        fault_n = read_int(dut.fault_n_o)
-        irq = read_int(dut.irq_o)
-        pgood = read_int(dut.pgood_o)
+        pwm = self._read("pwm_o")
+        pwm_en = self._read("pwm_en_o")
+        fault_n = self._read("fault_n_o")
+        irq = self._read("irq_o")
+        pgood = self._read("pgood_o")
         pins = (pwm, pwm_en, fault_n, irq, pgood)
         if (None in pins or dac is None) and len(self.unknown) < 100:
             names = [name for name, value in zip(("pwm_o", "pwm_en_o", "fault_n_o", "irq_o", "pgood_o", "dac_code_o"),
@@ -322,25 +338,42 @@ class Env:
         self.pwm, self.pwm_en, self.fault_n, self.irq, self.pgood = pins
 
         if self.observe_internal:
-            if read_int(dut.adc_upd) == 1:
+            if self._read("adc_upd") == 1:
                 self.updates.append(clock + 1)
-            if read_int(dut.pid_vld_s6) == 1:
-                integ = read_signed(dut.pid_integ, 36)
-                self.commands.append((clock, read_int(dut.pid_duty_s6), integ))
-            if read_int(dut.cmd_vld) == 1:
-                word = read_int(dut.cmd_duty)
+            if self._read("pid_vld_s6") == 1:
+                integ = self._read("pid_integ")
+                if integ is not None and integ >> 35:
+                    integ -= 1 << 36
+                self.commands.append((clock, self._read("pid_duty_s6"), integ))
+            if self._read("cmd_vld") == 1:
+                word = self._read("cmd_duty")
                 duties = None if word is None else [word >> (16 * k) & 0xFFFF for k in range(self.phases)]
                 self.phase_commands.append((clock, duties))
-            if read_int(dut.dpwm_load) == 1:
+            if self._read("dpwm_load") == 1:
                 self.loads.append(clock)
             if self.has_rpr:
                 self._sample_voted(clock)
             if self.has_tre:
                 self._sample_transient(clock)
-            run = read_int(dut.prot_run)
+            run = self._read("prot_run")
             if run != self.run_state or not self.run_trace:
                 self.run_trace.append((clock, run))
                 self.run_state = run
+
+    def _read(self, name):
+        reader = self._readers.get(name)
+        if reader is None:
+            reader = fast_reader(getattr(self.dut, name))
+            self._readers[name] = reader
+        return reader()
+
+    def read_net(self, name, signed_width=None):
+        """An internal net of evr_top that the specification lets the
+        testbench read, through a cached fast reader."""
+        value = self._read(name)
+        if value is not None and signed_width and value >> (signed_width - 1):
+            value -= 1 << signed_width
+        return value
 
     def _internal(self, name):
         handle = getattr(self.dut, name, None)
@@ -466,8 +499,8 @@ class LoopCheck:
         for transfer in env.apb.log:
             if self.since_edge <= transfer.edge <= until_edge:
                 events.append((transfer.edge, 0, "apb", transfer))
-        for edge, code, due in env.errors_fed:
-            if due is not None and self.since_edge <= due <= until_edge:
+        for start, code, due in env.errors_fed:
+            if due is not None and start >= self.since_edge and due <= until_edge:
                 events.append((due, 1, "edge0", code))
         for adc in env.adcs:
             for edge, code, tag, asked in adc.valids:
@@ -561,8 +594,8 @@ class LoopCheck:
             model.end_edge()
         if balance_edge is not None:
             model.balance_update()
-        for name in env.missing_nets:
-            self.mismatches.append((None, None, None, None, f"net {name} not found in evr_top"))
+        for name in reversed(env.missing_nets):
+            self.mismatches.insert(0, (None, None, None, None, f"net {name} not found in evr_top"))
         for clock, names in env.unknown[:1]:
             self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
         return self.mismatches

@@ -153,6 +153,7 @@ async def test_rotation_long_run(dut):
 
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
     assert MAP.get("STATUS", "COUNT", status) == 2, f"count at 40 A: {report}"
-    assert all(share >= total // 40 for share in shares), f"a phase took no share: {shares}"
+    # a fair share is one eighth; every phase must have at least half of it
+    assert all(share >= total // 16 for share in shares), f"a phase took too small a share: {shares}"
     assert not changes, f"the count changed during rotation: {changes[:5]}"
     assert not findings, "\n".join(findings[:10])

@@ -299,3 +299,55 @@ async def test_balance_trim(dut):
     await env.clocks(16 * 80)
     check = check_loop(env, dut)
     assert check.trimmed_updates > 40, f"trims nonzero on only {check.trimmed_updates} updates"
+
+
+@cocotb.test()
+async def test_commit_while_regulating(dut):
+    """New coefficients committed while regulating reach the compensator one
+    update after the landing, with the integrator recomputed in between so
+    that the command does not step."""
+    env = await regulating_constant(dut)
+    m = env.map
+    env.err_default = lambda env: 3 if env.clock // 256 % 2 else 5
+    rng = random.Random(17)
+    for _ in range(4):
+        await env.clocks(16 * 30)
+        await commit(env, [
+            (bank_address(env, "KP"), rng.randint(1500, 6000)),
+            (bank_address(env, "KI"), rng.randint(2000, 12000)),
+            (bank_address(env, "KD"), rng.randint(10000, 40000)),
+        ])
+    await env.clocks(16 * 30)
+    check = check_loop(env, dut)
+    assert len(check.recompute_edges) == 4, f"recompute at {check.recompute_edges}"
+    assert [edge + 16 for edge in check.landing_edges[-4:]] == check.recompute_edges, \
+        f"landings {check.landing_edges}, recompute {check.recompute_edges}"
+
+
+@cocotb.test()
+async def test_commit_on_bank_switch(dut):
+    """A commit that lands on the update that announces a bank switch: both
+    reach the applied registers on the next update, from the new active set
+    of the new bank, and the command stays continuous."""
+    env = await regulating_constant(dut)
+    m = env.map
+    env.err_default = lambda env: 4
+    await env.clocks(16 * 10)
+    installed = 0b01111111
+    await commit(env, [(m.addr("PHASE_CFG"), m.put("PHASE_CFG", "INSTALLED", installed, m.reset("PHASE_CFG")))])
+    landed = env.updates[-1]
+    # the installed mask is applied one update after the landing and staged
+    # one update later, so a commit requested in the frame after the applied
+    # load lands on the announce
+    await env.until(lambda: env.updates[-1] >= landed + 16, 64, "the applied load")
+    await env.clocks(1)
+    await env.write_ok(m.bank_addr(6, "KP"), 5000)
+    await env.write_ok(m.bank_addr(6, "KI"), 9000)
+    await env.write_ok(m.addr("COMMIT"), 1)
+    await env.clocks(16 * 20)
+    check = check_loop(env, dut)
+    announces = [edge for edge, rule, _, _ in check.phase_rules if rule == "fixed"]
+    both = sorted(set(announces) & set(check.landing_edges))
+    dut._log.info(f"announces {announces}, landings {check.landing_edges}, recompute {check.recompute_edges}")
+    assert both, f"no landing on an announce: announces {announces}, landings {check.landing_edges}"
+    assert both[-1] + 16 in check.recompute_edges

@@ -1,7 +1,7 @@
 import cocotb
 
 import evr_model
-from evr_env import Env, LoopCheck, bring_up, commit, read_signed
+from evr_env import Env, LoopCheck, bring_up, commit
 from pins import CLOCK_PS, VOUT_LSB
 from plant import CLOCK_PERIOD, BuckPlant, Waveform, load_step
 from plant_rig import MAP, MAX_SLEW, MINIMAL, Rig, clocks_for, microseconds
@@ -338,7 +338,7 @@ class IntegratorWatch:
         self.trough = None
 
     def __call__(self, env, clock):
-        value = read_signed(env.dut.pid_integ, 36)
+        value = env.read_net("pid_integ", 36)
         if value is None:
             self.outside.append((clock, None))
             return
@@ -348,14 +348,11 @@ class IntegratorWatch:
             self.outside.append((clock, value))
 
 
-def bank_word(word):
-    return MAP.get(f"BANK_{word}", word, MAP.reset(f"BANK_{word}"))
-
-
 async def plant_env(dut, plant, writes):
     env = Env(dut)
     env.attach_plant(plant)
-    watch = IntegratorWatch(bank_word("IMIN"), bank_word("IMAX"))
+    limits = evr_model.RegisterFile().applied.bank()
+    watch = IntegratorWatch(limits.imin, limits.imax)
     await env.start()
     await env.release_resets()
     # the check starts at the release, because the registers may start from a
@@ -375,16 +372,24 @@ def command_check(env, dut):
     return check
 
 
-def recovery(env, start, target, band):
-    """Clock after start from which the output stays within band of target."""
+def recovery(env, start, end, target, band):
+    """Clock between start and end from which the output stays within band of
+    target until end, or None."""
     trace = env.vout_trace
+    end = min(end, len(trace))
     last_out = None
-    for clock in range(start, len(trace)):
+    for clock in range(start, end):
         if abs(trace[clock] - target) > band:
             last_out = clock
     if last_out is None:
         return start
-    return last_out + 1 if last_out + 1 < len(trace) else None
+    return last_out + 1 if last_out + 1 < end else None
+
+
+def vout_profile(env, step):
+    """The output every step seconds, in mV, for the record."""
+    stride = clocks_for(step)
+    return [round(value * 1e3, 1) for value in env.vout_trace[::stride]]
 
 
 @cocotb.test()
@@ -398,11 +403,12 @@ async def test_saturation_overload(dut):
     bank = MAP.bank_addr(7, "UMAX")
     env, watch = await plant_env(dut, plant, [(bank, umax)])
     await env.until(lambda: env.clock * CLOCK_PERIOD > 320e-6, clocks_for(400e-6), "the end of the run")
+    report = [await env.read_ok(MAP.addr(name)) for name in ("STATUS", "FAULT", "PHASE_FAULT")]
 
     check = command_check(env, dut)
     band = SETTLE_BAND * SETPOINT
-    after_step = recovery(env, clocks_for(150e-6), SETPOINT, band)
-    after_release = recovery(env, clocks_for(230e-6), SETPOINT, band)
+    after_step = recovery(env, clocks_for(150e-6), clocks_for(230e-6), SETPOINT, band)
+    after_release = recovery(env, clocks_for(230e-6), env.clock, SETPOINT, band)
     figures = {
         "make_target": MAKE_TARGET,
         "umax": umax,
@@ -414,12 +420,15 @@ async def test_saturation_overload(dut):
         "integrator_outside_clamp": len(watch.outside),
         "back_in_band_after_step_us": microseconds(after_step - clocks_for(150e-6)) if after_step else None,
         "back_in_band_after_release_us": microseconds(after_release - clocks_for(230e-6)) if after_release else None,
+        "status_fault_phase_fault": [hex(value) for value in report],
+        "run_states": env.run_trace[-6:],
+        "vout_every_5us_mv": vout_profile(env, 5e-6),
     }
     write_result("saturation_overload", figures)
     dut._log.info(f"saturation overload: {figures}")
     assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
     assert figures["updates_at_umax"] and figures["updates_at_umin"], "the commands did not reach both output limits"
-    assert after_step is not None and after_step < clocks_for(230e-6), "output never returned to the band under load"
+    assert after_step is not None, "output never returned to the band under load"
     assert after_release is not None, "output never returned to the band after the release"
     assert env.fault_n == 1, "a fault latched"
 
@@ -440,12 +449,13 @@ async def test_saturation_dvid_step(dut):
     up = env.clock
     await commit(env, [(MAP.addr("VID"), VID_RESET)])
     await env.clocks(clocks_for(60e-6))
+    report = [await env.read_ok(MAP.addr(name)) for name in ("STATUS", "FAULT", "PHASE_FAULT")]
 
     check = command_check(env, dut)
     band = SETTLE_BAND * SETPOINT
     low_target = low_vid * VOUT_LSB
-    at_low = recovery(env, down, low_target, SETTLE_BAND * low_target)
-    at_high = recovery(env, up, SETPOINT, band)
+    at_low = recovery(env, down, up, low_target, SETTLE_BAND * low_target)
+    at_high = recovery(env, up, env.clock, SETPOINT, band)
     figures = {
         "make_target": MAKE_TARGET,
         "updates_checked": len(check.results),
@@ -455,11 +465,14 @@ async def test_saturation_dvid_step(dut):
         "integrator_outside_clamp": len(watch.outside),
         "in_band_after_down_us": microseconds(at_low - down) if at_low else None,
         "in_band_after_up_us": microseconds(at_high - up) if at_high else None,
+        "status_fault_phase_fault": [hex(value) for value in report],
+        "run_states": env.run_trace[-6:],
+        "vout_every_5us_mv": vout_profile(env, 5e-6),
     }
     write_result("saturation_dvid", figures)
     dut._log.info(f"saturation dvid: {figures}")
     assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
     assert figures["updates_at_umin"], "the down step never held the command at its lower limit"
-    assert at_low is not None and at_low < up, "output never settled at 0.5 V"
+    assert at_low is not None, "output never settled at 0.5 V"
     assert at_high is not None, "output never returned to 0.75 V"
     assert env.fault_n == 1, "a fault latched"
