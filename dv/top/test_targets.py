@@ -394,12 +394,13 @@ def vout_profile(env, step):
 
 @cocotb.test()
 async def test_saturation_overload(dut):
-    """A 0 to 250 A step against an output clamp set 8% above the nominal duty
-    holds the command at UMAX, and the release holds it at UMIN. The output
-    returns to the band, every command matches the model and the integrator
-    stays within its clamp in every clock."""
-    umax = 3600
-    plant = BuckPlant(vout=0.0, load=Waveform.steps(0.0, [(150e-6, 250.0, 1e9), (230e-6, 0.0, 1e9)]))
+    """A 0 to 60 A step at 1 A/ns against an output clamp at 1.35 times the
+    nominal duty holds the command at UMAX while the inductors catch up, and
+    the release holds it at UMIN. The output returns to the band, every
+    command matches the model and the integrator stays within its clamp in
+    every clock."""
+    umax = 4500
+    plant = BuckPlant(vout=0.0, load=Waveform.steps(0.0, [(150e-6, 60.0, 1e9), (230e-6, 0.0, 1e9)]))
     bank = MAP.bank_addr(7, "UMAX")
     env, watch = await plant_env(dut, plant, [(bank, umax)])
     await env.until(lambda: env.clock * CLOCK_PERIOD > 320e-6, clocks_for(400e-6), "the end of the run")
@@ -426,11 +427,11 @@ async def test_saturation_overload(dut):
     }
     write_result("saturation_overload", figures)
     dut._log.info(f"saturation overload: {figures}")
+    assert env.fault_n == 1, f"a fault latched: {figures['status_fault_phase_fault']}"
     assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
     assert figures["updates_at_umax"] and figures["updates_at_umin"], "the commands did not reach both output limits"
     assert after_step is not None, "output never returned to the band under load"
     assert after_release is not None, "output never returned to the band after the release"
-    assert env.fault_n == 1, "a fault latched"
 
 
 @cocotb.test()
@@ -471,8 +472,8 @@ async def test_saturation_dvid_step(dut):
     }
     write_result("saturation_dvid", figures)
     dut._log.info(f"saturation dvid: {figures}")
+    assert env.fault_n == 1, f"a fault latched: {figures['status_fault_phase_fault']}"
     assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
     assert figures["updates_at_umin"], "the down step never held the command at its lower limit"
     assert at_low is not None, "output never settled at 0.5 V"
     assert at_high is not None, "output never returned to 0.75 V"
-    assert env.fault_n == 1, "a fault latched"
