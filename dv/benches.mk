@@ -132,11 +132,25 @@ top_resets_rand_TEST := dv/top/test_resets.py
 top_resets_rand_SEED := 13
 top_resets_rand_RANDOM_INIT := 1
 
+BENCHES += top_resets_min
+top_resets_min_TOP := evr_top
+top_resets_min_FILES := rtl/evr_minimal.f
+top_resets_min_TEST := dv/top/test_resets.py
+top_resets_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_resets_min_SEED := 8
+
 BENCHES += top_prot
 top_prot_TOP := evr_top
 top_prot_FILES := rtl/evr_default.f
 top_prot_TEST := dv/top/test_prot_top.py
 top_prot_SEED := 9
+
+BENCHES += top_prot_min
+top_prot_min_TOP := evr_top
+top_prot_min_FILES := rtl/evr_minimal.f
+top_prot_min_TEST := dv/top/test_prot_top.py
+top_prot_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_prot_min_SEED := 10
 
 BENCHES += top_random
 top_random_TOP := evr_top

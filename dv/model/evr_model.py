@@ -474,6 +474,7 @@ class TransientEngine:
         self.samples = 0
         self.handback_due = False
         self.blank = 0
+        self.gain = 0
         self.events = []
 
     def active_in(self, clock):
@@ -498,7 +499,7 @@ class TransientEngine:
         if handback:
             count = min(self.samples, TRE_SAMPLES_MAX)
             average = (self.total * tre_reciprocal(count)) >> 16
-            preset = saturate(integ_before + ((average * tre_gain(cfg)) << 8), 36)
+            preset = saturate(integ_before + ((average * self.gain) << 8), 36)
             self.events.append(("handback", update, edge, self.kind, self.samples, self.total, preset))
             self.handback_due = False
             self.first_clock = None
@@ -506,6 +507,7 @@ class TransientEngine:
             self.kind = None
             self.blank = cfg.get("TRE_CFG", "BLANK")
         elif hold:
+            self.gain = tre_gain(cfg)
             if self.samples < TRE_SAMPLES_MAX:
                 self.total += itot - self.itot_start
                 self.samples += 1
@@ -529,6 +531,7 @@ class TransientEngine:
                 self.total = 0
                 self.samples = 0
                 self.handback_due = True
+                self.gain = tre_gain(cfg)
                 self.events.append(("start", update, edge, kind))
         self.e2 = self.e1
         self.e1 = e

@@ -64,8 +64,10 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
 | Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
 
-The phase-switch target and the upset target need units that are not built
-yet and were not measured.
+The phase-switch target (`make test BENCH=phases`), the load-step target
+with the transient engine from eight and from one phase
+(`make test BENCH=transient`) and the upset target need units that are not
+built yet and were not measured.
 
 ## Building and testing
 
@@ -99,6 +101,8 @@ weakness found, with its reason.
 - Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
+- The top-level tests of phase management (`phases`, `phase_events` and their minimal builds), of the transient engine (`transient`), of the continuity recompute (`top_random`, `top_random_min`), and every loop check of the default build, which expects the vote of `evr_rpr` (the voted command `rpr_duty_s7` and the balance stage one edge later), fail until those units are in the top. Each is listed in `dv/known_failures.txt`.
+- The specification gives two priorities where a transient hold meets a continuity recompute (a bank change announced during an override). The compensator's text keeps the recompute as the writer with the Ki and Kaw terms left out, and the transient engine's text ranks the hold above the recompute. The reference model follows the compensator's text.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
