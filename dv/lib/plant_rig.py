@@ -265,14 +265,16 @@ def count_changes(recorder, since, settle):
     """Changes of the number of enabled stages that hold for at least settle
     clocks, as (clock, count before, count after). Taken at the ports, so a
     rotation, which keeps the count, is not one."""
-    counts = []
+    runs = []
     for clock, mask in recorder.enable_changes:
         if mask is None:
             continue
-        counts.append((clock, bin(mask).count("1")))
+        count = bin(mask).count("1")
+        if not runs or runs[-1][1] != count:
+            runs.append((clock, count))
     stable = []
-    for index, (clock, count) in enumerate(counts):
-        end = counts[index + 1][0] if index + 1 < len(counts) else None
+    for index, (clock, count) in enumerate(runs):
+        end = runs[index + 1][0] if index + 1 < len(runs) else None
         if end is not None and end - clock < settle:
             continue
         if stable and stable[-1][1] == count:
