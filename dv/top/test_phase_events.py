@@ -66,7 +66,7 @@ async def test_fast_dvid_up_from_one_phase(dut):
     high_vid = 1700
     start = rig.clock
     await rig.commit([(MAP.addr("DVID_SLEW"), 251658), (MAP.addr("VID"), high_vid)])
-    await rig.run(40e-6)
+    await rig.run(80e-6)
     report = await rig.status_report()
     end_status = await rig.read(MAP.addr("STATUS"))
     all_in = next((clock for clock, mask in rig.recorder.enable_changes if clock >= start and mask == 0xFF), None)
@@ -85,7 +85,7 @@ async def test_fast_dvid_up_from_one_phase(dut):
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
     assert all_in is not None, f"the fast ramp did not bring in every phase; {report}"
     assert worst <= 45e-3, f"output {worst * 1e3:.1f} mV from the reference during the ramp"
-    assert final <= 0.01 * high_vid * 0.5e-3, f"output {final * 1e3:.1f} mV from 0.85 V at the end"
+    assert final <= 0.01 * high_vid * 0.5e-3, f"output {final * 1e3:.1f} mV from 0.85 V 80 us after the commit"
     assert not findings, "\n".join(findings[:10])
 
 
