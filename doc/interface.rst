@@ -413,7 +413,8 @@ an update, so each one is applied on exactly one update.
        landing commit loaded; reference stepped
    * - 1
      - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s[n-1] and
-       alpha·D[n-1]; integrator room to its limits; rail and range flags
+       alpha·D[n-1]; shadow products; integrator room to its limits; rail
+       and range flags
    * - 2
      - integrator increment, derivative partial sums, output-clamp room;
        feed-forward factor; DAC code loaded
@@ -424,17 +425,27 @@ an update, so each one is applied on exactly one update.
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
-     - duty sum and duty clamp: main command loaded
+     - duty sum and duty clamp: main command loaded; shadow bounds loaded
    * - 7
-     - per-phase balance trim
+     - shadow vote: voted command loaded
    * - 8
-     - PWM registers loaded (edge 9 once the shadow vote is added)
+     - per-phase balance trim
+   * - 9
+     - PWM registers loaded
+
+The table is that of the default build. The minimal build has no vote, so
+its balance trim is at edge 7 and its PWM load at edge 8. The balance stage
+loads its trimmed command at the edge after the command strobe it receives,
+which is ``rpr_vld_s7`` in the default build and ``pid_vld_s6`` in the
+minimal build. The shadow's own stages are listed under "Reduced-precision
+shadow".
 
 The latency from the error valid strobe to the PWM register load is measured
 at the top as the number of clock edges from the edge that samples
 ``adc_err_valid_i`` high to the edge that loads the PWM registers, which is
 the edge before the internal strobe ``u_dpwm.dpwm_load_o`` is first seen high.
-The limit is ten clocks.
+The limit is ten clocks. The default build takes nine and the minimal build
+eight.
 
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
@@ -448,13 +459,16 @@ Ordering on one update
 ----------------------
 
 The integrator has several writers. On one update the first that applies
-wins:
+supplies the integrator, as set out under Integrator writers:
 
 #. run state not SOFT_START, REGULATE or SOFT_STOP: the start value
-#. shadow rollback (from the shadow midpoint)
+#. shadow rollback requested during the previous frame
 #. transient hand-back preset
 #. bank-switch or commit recompute for continuity
-#. normal accumulate
+#. the previous integrator with the normal accumulate
+
+A transient override suppresses the accumulate of writers 2 to 5 but does not
+change which of them applies.
 
 A commit requested by software lands at edge 0 of the next update, or, while
 a transient override is active, at edge 0 of the hand-back update. The
@@ -469,32 +483,131 @@ Main compensator
 
 The compensator is bit exact to the following equations. All shifts are
 arithmetic and round toward minus infinity. ``sat_k`` saturates to the k-bit
-signed range.
+signed range, and clamp(x, lo, hi) is min(max(x, lo), hi), which gives hi
+when lo exceeds hi.
 
 .. code-block:: text
 
    de[n] = e[n] - e[n-1]
    P[n]  = (Kp * e[n]) << 10
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   I[n]  = clamp(I[n-1] + ((Ki * e[n]) << 2) + ((Kaw * s[n-1]) << 2),
+   I[n]  = clamp(B[n] + ((Ki * e[n]) << 2) + ((Kaw * w[n]) << 2),
                  IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
-   uc[n] = min(max(u[n], UMIN << 16), UMAX << 16)
+   uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
    s[n]  = sat18((uc[n] - u[n]) >>> 16)
    uf[n] = uc[n] >>> 14
-   duty[n] = min(max((uf[n] * f) >> 16, DMIN), DMAX)
+   duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
-Two fraction bits of the clamped sum reach the feed-forward multiply, so the
-rounding error of the duty stays below 2 LSB for every factor up to 4.0.
-e[n-1] is updated on every update and resets to 0. If UMIN exceeds UMAX the
-output clamp gives UMAX, and likewise for DMIN and DMAX and for the
-integrator limits. While the run state is not SOFT_START, REGULATE or
-SOFT_STOP, an update sets I[n] to ``INTEG_START`` << 16 clamped to the
-integrator limits, and D[n] and s[n] to zero.
+On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
+input w[n] is s[n-1]. The integrator writers below replace both. Two fraction
+bits of the clamped sum reach the feed-forward multiply, so the rounding error
+of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
+every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
+UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
 Out of saturation the path is linear, with the transfer function
 Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from e to u. The duty
 stays within 2 LSB of a float64 evaluation of it, times f/16384.
+
+Integrator writers
+------------------
+
+The writer of update n is chosen at its edge 0 from the inputs held in the
+clock of ``adc_upd``. The first row that applies decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Applies when
+     - Effect on update n
+   * - start value
+     - the run state is not SOFT_START, REGULATE or SOFT_STOP
+     - I[n] = clamp(INTEG_START << 16, IMIN << 16, IMAX << 16), D[n] = 0,
+       s[n] = 0, no accumulate
+   * - shadow rollback
+     - a rollback request is pending
+     - B[n] = the requested value, w[n] = 0
+   * - transient hand-back
+     - ``tre_handback`` is high
+     - B[n] = ``tre_preset``, w[n] = 0
+   * - continuity recompute
+     - ``regs_recompute`` is high
+     - B[n] = R[n-1], w[n] = 0
+   * - accumulate
+     - none of the above
+     - B[n] = I[n-1], w[n] = s[n-1]
+
+A pulse on ``rpr_rollback`` records a rollback request together with the
+value on ``rpr_rollback_integ`` in the same clock. The request is taken at the
+next edge 0, which includes the edge 0 right after a pulse in the clock of
+``adc_upd``, and a later pulse before that edge replaces the value. A request
+that loses to the start value is dropped. ``rpr_rollback_integ`` and
+``tre_preset`` are 36-bit signed values in the integrator format. Every base
+passes through the integrator clamp, so I[n] stays within the limits whatever
+value a writer supplies. The saturation error s[n-1] belongs to a command that
+was formed from another integrator, so it is not carried into a written base.
+
+Transient hold
+--------------
+
+While ``tre_active`` is high in the clock of ``adc_upd``, update n holds the
+loop state. The writer is still chosen as above, but the Ki and Kaw terms are
+left out, so I[n] = clamp(B[n], IMIN << 16, IMAX << 16), and the derivative
+state is kept, D[n] = D[n-1]. The start value outranks the hold. The previous
+error e[n-1] is still updated, so the first update after the override sees
+the difference from the last sample taken during it.
+
+The command of a held update is formed as usual from P[n], the held I[n] and
+D[n], the output clamp and the feed-forward factor, and s[n] is computed from
+it. The PWM does not use that command while the override lasts, but the shadow
+voter checks it like any other.
+
+Continuity recompute
+--------------------
+
+A commit or a bank change reaches the applied registers at edge 0 of the
+update after the one that announces it. When the next edge 0 will load the
+bank registers from another set or from a commit, evr_regs raises
+``regs_recompute`` from edge 2 of the announcing update n to its last clock
+and presents the values that will be loaded on ``cfg_next_kp``,
+``cfg_next_imax`` and ``cfg_next_imin`` (Kp', IMAX' and IMIN' below). In
+the spare clocks of that frame evr_pid forms
+
+.. code-block:: text
+
+   R[n] = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n], IMIN' << 16, IMAX' << 16)
+
+and update n+1, if no writer above applies, takes B[n+1] = R[n] with
+w[n+1] = 0. The anti-windup input is zero because uc[n] already holds the
+output clamp. The derivative state D[n] is kept. Every term has 16 fraction
+bits and only left shifts occur, so R[n] is exact. With the same error on both
+updates and R[n] inside the new limits, u[n+1] - uc[n] is the new integral
+step plus the change of the derivative state, as on an update without a
+switch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Recompute work
+   * - 4 of update n
+     - the low 14 bits of u[n] are kept beside the output-clamp operands
+   * - 5
+     - uc[n] - D[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that
+       clock
+   * - 6
+     - room from uc[n] - D[n] to IMAX' << 16 and to IMIN' << 16
+   * - 7
+     - R[n] with its clamp, ``cfg_next_imax`` and ``cfg_next_imin`` as held in
+       the clocks before edges 6 and 7
+   * - 0 of update n+1
+     - B[n+1] chosen, ``regs_recompute`` sampled in the clock of ``adc_upd``
+
+R[n] is formed on every update, and it is used only when ``regs_recompute``
+is high in the clock of ``adc_upd``. ``cfg_next_*`` must therefore be valid
+from the clock before edge 5 until edge 7.
 
 Feed-forward
 ------------
@@ -516,11 +629,40 @@ then formed with the ``FF`` settings applied for the present update. f is
 16384 for the first update after reset, when no Vin code has been taken yet.
 Table indexes 60 to 63 are never addressed.
 
-The integrator and the derivative state load at edge 3, the previous error
-at edge 1 and the saturation error at edge 5, so ``pid_integ`` changes at
-edge 3. The run state and the Vin code are sampled at edge 0. The command
-``pid_duty_s6`` loads at edge 6 and ``pid_vld_s6`` is high in the clock after
-it. The command is 0 from reset until the first update reaches edge 6.
+Outputs
+-------
+
+The previous error loads at edge 1. The run state, the Vin code and the
+writer inputs are sampled at edge 0. Every output below is 0 from reset until
+the first update loads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - Content
+     - Loads at
+   * - ``pid_integ``
+     - 36
+     - I[n], signed Q20.16
+     - edge 3
+   * - ``pid_dstate``
+     - 34
+     - D[n], signed Q18.16
+     - edge 3
+   * - ``pid_saterr``
+     - 18
+     - s[n], signed duty LSB
+     - edge 5
+   * - ``pid_duty_s6``
+     - 16
+     - duty[n]
+     - edge 6
+   * - ``pid_vld_s6``
+     - 1
+     - high for one clock after the edge that loads ``pid_duty_s6``
+     - edge 6
 
 Reference
 =========
@@ -716,32 +858,208 @@ one clock.
 Phase manager
 =============
 
-The active mask is the installed mask (``PHASE_CFG.INSTALLED``) less the
-faulted phases, and the count is the number of active phases. The count is
-also the bank select: bank b serves b + 1 phases. Slot s, from 0 to count - 1,
-holds the s-th active phase in index order, and its offset is
-(s x P x R[count]) >> 16 coarse steps, with R[n] = ceil(65536 / n). The count,
-the mask and the offsets change together, at edge 0 of an update. A change
-of the installed mask, of the faulted phases or of the period is presented at
-the first edge 0 that comes at least N + 3 clocks after it, once the offsets
-are computed. Phases outside the mask have offset 0. With no phase active the
-count is 0 and the applied registers take bank 0.
+The phase manager chooses the phases that switch, places them in the slots
+of the interleave and selects the coefficient bank. A set is an active mask
+together with a slot for each phase in it. The count is the number of active
+phases, and bank b serves b + 1 phases. With no phase active the count is 0
+and the applied registers take bank 0.
 
-With phase management enabled (``PHASE_CFG.MANAGE``), the manager filters the
-total current with a first-order filter of shift ``PH_FILTER``, compares it
-with the add level of the present count and the drop level, and moves one
-phase at a time after ``PH_TIMING.DWELL`` updates at the present count. It
-holds these moves while a transient override is active. It announces a change
-one update ahead, and the new count, mask and offsets take effect together on
-the update after the announce, which is also when the new bank is applied.
-Rotation (``PHASE_CFG.ROTATE``) swaps one active phase for an idle one every
-``PH_TIMING.ROTATE`` updates, with the count unchanged. A transient apply
-event, or the start of an upward DVID ramp with a slew above ``DVID_FAST``,
-brings in every healthy phase at once without dwell. A faulted phase is
-removed at once and replaced in its slot by an idle healthy phase, so the
-count and the bank stay the same. Only when no idle healthy phase is left
-does the count drop, with the bank following through the normal announce, and
-when no healthy phase is left the rail shuts down (``FAULT.NO_PHASE``).
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``phmgr_mask``
+     - the active mask of the presented set
+   * - ``phmgr_count``
+     - the number of phases in ``phmgr_mask``, also ``STATUS.COUNT``
+   * - ``phmgr_offset``
+     - the offset of each phase in coarse steps, 0 outside the mask
+   * - ``phmgr_bank``
+     - the count of the set that the next edge 0 applies (bank select)
+   * - ``phmgr_no_phase``
+     - high while no phase is installed and healthy
+   * - ``phmgr_tmr_err``
+     - high in the clock after a copy of a triplicated register differed
+
+The healthy mask H is ``PHASE_CFG.INSTALLED`` less the phases whose
+``PHASE_FAULT`` bit is set, and the idle mask I is H less the active mask M.
+``phmgr_no_phase`` is registered every clock from H = 0.
+
+Slots and offsets
+-----------------
+
+Slot s, from 0 to count - 1, has the offset (s x P x R[count]) >> 16 coarse
+steps, with P the ``PWM_PERIOD`` field as applied and R[n] = ceil(65536 / n).
+A set that the manager builds anew puts its phases in slots in index order,
+so the k-th active phase counted from index 0 takes slot k. Two changes work
+in place instead and keep the count: the replacement of a faulted phase and
+rotation. In both, one phase leaves the mask, one idle phase enters it, and
+the entering phase takes the slot and the offset of the leaving one. After
+them the slots no longer follow index order.
+
+The offsets are computed in the background from the staged set (or, with
+none, from the presented set) and P. The result is ready at an edge 0 when
+that input was the same at this edge and at each of the two edges before it,
+which is always the case for updates 16 clocks apart. Before the first
+edge after reset the input counts as all zero. At an edge 0 with no set staged, a ready result replaces the presented
+offsets, so a change of P reaches them at the first edge 0 that comes three
+or more clocks after it. An in-place change works on the offsets as replaced
+at that edge.
+
+Staging and presenting
+----------------------
+
+Every change of the outputs happens at edge 0. A change of the count always
+goes through an announce. At the edge 0 of the announce the manager stages
+the new set and sets ``phmgr_bank`` to its count. At the next edge 0 the
+staged set is presented: mask, count and offsets change together, and evr_regs
+loads the applied bank registers from the bank that ``phmgr_bank`` selected
+before that edge. The new bank and the new count therefore reach the loop at
+the same edge, and the frame in between is used to recompute the integrators.
+A new set that keeps the count is staged and presented the same way, with
+``phmgr_bank`` unchanged. ``phmgr_bank`` equals ``phmgr_count`` except from an
+announce to its present.
+If the offsets of a staged set are not ready at the next edge 0, the present
+waits for the first edge 0 at which they are.
+
+A removal by shedding or rotation reaches each channel at its next period
+start in evr_dpwm, so a pulse in progress ends normally. A faulted phase is
+tri-stated by evr_dpwm directly from the protection unit, before the manager
+removes it.
+
+Decision at edge 0
+------------------
+
+At each edge 0 the manager takes the first of the following rules that
+applies. Inputs are taken as sampled at that edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+     - Action
+   * - present
+     - a set is staged
+     - if its offsets are ready, present it, else wait; nothing else happens
+       at this edge
+   * - fixed
+     - ``PHASE_CFG.MANAGE`` clear, or the run state is not REGULATE
+     - the target is H in index order; stage it if it differs from the
+       presented set in mask or in a slot
+   * - replace
+     - a phase of M is not in H, and I is not empty
+     - in place: the lowest-index such phase leaves and the lowest-index
+       phase of I enters
+   * - fault drop
+     - a phase of M is not in H, and I is empty
+     - stage the phases of M that are in H, in index order
+   * - all-in
+     - an all-in request is pending
+     - stage H in index order if it differs from M; the request is cleared
+   * - add
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the add flag set or the
+       count 0, and the count below the number of phases in H
+     - stage M plus the lowest-index phase of I, in index order
+   * - drop
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the drop flag set and
+       the count above 1
+     - stage M less the phase in the highest slot (count - 1), in index
+       order
+   * - rotate
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low and a rotation due
+     - in place, if the count is 1 or more and I is not empty: the leaving
+       phase is the first phase of M after the rotation pointer in cyclic
+       index order, and the entering phase is the first phase of I after the
+       leaving one; the pointer takes the index of the leaving phase. The
+       rotation timer restarts whether or not a swap took place
+
+Moves by current therefore stop at one phase and at the number of healthy
+phases, move one phase per announce, and hold while a transient override is
+active. An all-in request outranks a move by current. A rotation never
+lands on an edge that presents or stages a set, and a rotation that is due
+then is made at the next edge 0 where no higher rule applies.
+
+Timers and flags
+----------------
+
+All of these are triplicated and reset to 0, except the rotation pointer,
+which resets to N - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Rule
+   * - dwell count D
+     - 16
+     - at each edge 0: 0 if a set is presented at that edge or the run
+       state is not REGULATE, else D + 1, saturating at 65535
+   * - rotation timer T
+     - 16
+     - at each edge 0: 0 if ``MANAGE`` or ``ROTATE`` is clear or the run
+       state is not REGULATE, 0 when the rotate rule applies, else T + 1,
+       saturating. A rotation is due when T + 1 >= ``PH_TIMING.ROTATE``
+   * - rotation pointer
+     - log2 N
+     - index of the phase that last left by rotation
+   * - filter difference X
+     - 29
+     - at each edge that follows an edge 0: (Itot << 15) - S, with Itot as
+       loaded at that edge 0
+   * - filter state S
+     - 28
+     - at each edge that follows by two an edge 0: S + (X >>> ``PH_FILTER``)
+   * - add and drop flags
+     - 1, 1
+     - every clock: Y > ADD[n] and Y < DROP[n] of ``PH_THRESH[n]``, with
+       n the presented count and Y = S >>> 15; both 0 for n = 0
+   * - all-in request
+     - 1
+     - set by a ``tre_apply`` pulse or a DVID start; cleared at an edge 0
+       where the all-in rule applies, and at every edge 0 where ``MANAGE``
+       is clear or the run state is not REGULATE
+   * - DVID flag U
+     - 1
+     - at each edge 0: the up condition as sampled there
+
+S holds the filtered total current in two's complement with 15 fraction
+bits, and the shifts are arithmetic, rounding toward minus infinity. The add
+and drop levels are 13-bit two's complement total current codes like Itot.
+A shift of 0 follows Itot exactly.
+
+The up condition is run state REGULATE, ``ref_value`` below ``VID`` << 16
+and ``DVID_SLEW`` above ``DVID_FAST``, all as applied. A DVID start is an
+edge 0 at which the up condition holds and U is 0, so an upward ramp that is
+fast enough requests all phases once, at the edge 0 that follows the one
+at which the new ``VID`` is applied. A ``tre_apply`` pulse sampled at an edge 0 and a DVID
+start at an edge 0 are both served at that edge if the all-in rule applies
+there.
+
+Transient events and DVID
+-------------------------
+
+After an all-in request the full set is announced at the first edge 0 where
+the all-in rule applies and is presented at the next edge 0. For a DVID
+ramp the full bank lands there too. For a transient event, evr_regs keeps
+the applied bank registers while ``tre_active`` is high, so the full-count
+bank lands at the hand-back update, while the mask and offsets follow the
+normal present. The all-on of the transient engine fires every healthy phase
+in the meantime. Phases are shed again by current after the dwell.
+
+Run state and MANAGE
+--------------------
+
+Outside REGULATE, and with ``MANAGE`` clear, every installed healthy phase
+switches in index order, so soft start, soft stop and a restart after hiccup
+run with the fixed set. A change of ``MANAGE`` takes effect at the next
+edge 0. Clearing it stages the fixed set if it differs from the presented
+one, and setting it starts from the presented set, with moves after the
+dwell. With ``MANAGE`` clear a phase OCP also latches ``FAULT.PHASE_OCP``.
+After reset the presented set is empty, the first edge 0 stages the fixed
+set and the second one presents it.
 
 Protection and sequencing
 =========================
@@ -749,6 +1067,15 @@ Protection and sequencing
 The run-state sequencer and every fault latch are held in triplicated
 registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
 ``CTRL.EN``.
+
+Every ``FAULT`` bit except ``RPR`` is a shutdown bit, and while any shutdown
+bit is set the PWM is killed. OVP, UVP, OCP and OT are hiccup bits while their
+``FAULT_MODE`` bit is set. Every other shutdown bit, and those four with their
+mode bit clear, are latching bits. In every clock the run state is decided
+first by the bits as they stand after that clock's events and clears: FAULT
+while a latching bit is set, otherwise HICCUP while a hiccup bit is set,
+otherwise the sequencing below. A commit that changes ``FAULT_MODE`` while a
+bit is set therefore moves the rail between FAULT and HICCUP.
 
 .. list-table::
    :header-rows: 1
@@ -758,7 +1085,7 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
      - Condition
    * - OFF
      - SOFT_START
-     - enable high, no UVLO, no shutdown fault latched
+     - enable high, no UVLO
    * - SOFT_START
      - REGULATE
      - reference equal to the target
@@ -773,23 +1100,22 @@ registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
      - UVLO, at once
    * - any
      - FAULT
-     - a shutdown fault latches (in latch mode)
+     - a latching bit is set
    * - any
      - HICCUP
-     - a shutdown fault latches in hiccup mode
+     - a hiccup bit is set and no latching bit
    * - HICCUP
-     - SOFT_START
-     - ``HICCUP.WAIT`` updates have passed, the retry count is below
-       ``HICCUP.RETRIES`` and the fault condition is gone
-   * - FAULT
+     - SOFT_START or OFF
+     - end of the hiccup wait (see Hiccup)
+   * - FAULT, HICCUP
      - OFF
-     - no shutdown fault latched any longer
+     - no shutdown bit set any longer
 
 The loop runs (the integrator accumulates) and the phases switch in
 SOFT_START, REGULATE and SOFT_STOP. ``STATUS.RUN`` encodes the states as OFF
 0, SOFT_START 1, REGULATE 2, SOFT_STOP 3, HICCUP 4 and FAULT 5. The
-unused codes 6 and 7 leave to OFF on the next clock, or to FAULT if a
-shutdown fault is latched.
+unused codes 6 and 7 leave to OFF on the next clock, unless a shutdown bit
+sends the rail to FAULT or HICCUP.
 
 Every count below is of consecutive samples of the ADC concerned. A count
 field below its minimum acts as the minimum.
@@ -818,9 +1144,10 @@ field below its minimum acts as the minimum.
      - a phase's sample > ``OCP_PHASE.LIMIT`` for ``OCP_PHASE.COUNT`` of its
        samples (min 1)
      - running states
-     - the phase is removed and its ``PHASE_FAULT`` bit set; with phase
-       management off (fixed phases) this also latches ``FAULT.PHASE_OCP``;
-       with it on, a rail fault only if no healthy phase is left
+     - the phase is removed and its ``PHASE_FAULT`` bit set. With
+       ``PHASE_CFG.MANAGE`` clear this also latches ``FAULT.PHASE_OCP``.
+       With it set there is no rail fault, and ``FAULT.NO_PHASE`` follows
+       only when no healthy phase is left
    * - over-temperature
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
        ``WARN.OT`` above ``OT.WARN``
@@ -836,19 +1163,21 @@ field below its minimum acts as the minimum.
      - always
      - tri-state; latch
    * - configuration
-     - both active copies and the signature disagree
+     - both active copies and the signature of a set disagree
+       (``regs_cfg_fault``)
      - always
      - tri-state; latch
    * - RPR
-     - lock raised by the shadow voter
-     - REGULATE
-     - fault raised, ``fault_n_o`` low, regulation continues on the shadow
+     - lock entered by the shadow voter (``rpr_lock_evt``)
+     - always
+     - ``FAULT.RPR`` set, ``fault_n_o`` low, regulation continues on the
+       shadow; not a shutdown bit
    * - RPR stop
-     - persistent rejection while locked
-     - REGULATE
+     - persistent rejection while locked (``rpr_stop``)
+     - always
      - tri-state; latch
    * - no phase
-     - no healthy phase left
+     - no healthy phase left (``phmgr_no_phase`` high)
      - running states
      - tri-state; latch
 
@@ -890,15 +1219,87 @@ inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
 the clock of the sample.
 
 The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
-ends when a Vout sample is below ``OV_END``, when OVP is cleared, or when
-another shutdown fault latches, and it does not restart before OVP is cleared
-and trips again. Only phases in the active mask hold their low side on,
+ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
+end of a hiccup wait), or when another shutdown fault other than
+``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
+trips again. Only phases in the active mask hold their low side on,
 because only they get fresh current samples. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
-Hiccup waits ``HICCUP.WAIT`` updates and restarts with soft start, up to
-``HICCUP.RETRIES`` times, after which the fault latches and ``FAULT.RETRY``
-is set.
+The voter raises ``rpr_lock_evt`` and ``rpr_stop`` only in REGULATE, and the
+protection unit sets their bits in whatever state the pulse arrives.
+
+Hiccup
+------
+
+A hiccup bit trips by the same detection as in latch mode. Its ``FAULT`` bit
+sets, the PWM is killed and, for OVP, the low-side discharge starts. If
+``HICCUP_COUNT`` is below ``HICCUP.RETRIES`` at the trip, the rail enters
+HICCUP. Otherwise ``FAULT.RETRY``, a latching bit, sets at the same edge and
+the rail latches in FAULT. A ``HICCUP.RETRIES`` of 0 therefore makes the
+first trip latch, as in latch mode but with ``FAULT.RETRY`` set.
+
+While the rail is in HICCUP the hiccup bits stay set, the PWM stays killed
+and the reference is held at zero. The wait ends at the first clock in which
+both of these hold:
+
+* at least ``HICCUP.WAIT`` update strobes (``adc_upd``) have come in earlier
+  clocks of this stay in HICCUP, so that with a wait of 0 the wait can end in
+  the first clock in HICCUP
+* the latest Vout sample is at or below ``OV.LIMIT`` and the latest
+  temperature sample at or below ``OT.LIMIT``, counting a sample whose
+  strobe is in that clock
+
+UVP and total OCP cannot be judged with the rail off, so they add no
+condition. Both samples count as below their limits from reset until the
+first one arrives.
+
+At the edge that ends the wait every hiccup bit clears. With enable high and
+no UVLO the rail restarts: the run state becomes SOFT_START, ``HICCUP_COUNT``
+increments (saturating at 15) and ``WARN.HICCUP`` is pulsed. Otherwise the
+run state becomes OFF and the count is unchanged. A fault in the soft start
+of a retry, or at any later time, trips again under the same rule, so the
+rail makes ``HICCUP.RETRIES`` restarts before it latches. A hiccup bit that
+trips while the rail is already in HICCUP (only OT is armed there) sets its
+bit without restarting the wait, and with the count at the limit it latches.
+
+``HICCUP_COUNT`` counts restarts since it was last cleared, and a successful
+retry does not clear it. A write of one to ``FAULT.OVP``, ``UVP``, ``OCP``,
+``OT`` or ``RETRY`` that is accepted (enable low) clears the count, as does
+reset. Once every set hiccup bit has been cleared this way, HICCUP ends at
+once and the rail goes to OFF.
+
+Event outputs
+-------------
+
+These nets of ``evr_top`` feed the fault log and the status registers. The
+three event nets are registered pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - Content
+   * - ``prot_fault_evt``
+     - 11
+     - bit i high in the clock after the edge at which ``FAULT`` bit i went
+       from 0 to 1
+   * - ``prot_phase_fault_evt``
+     - N
+     - bit k high in the clock after the edge at which ``PHASE_FAULT`` bit k
+       went from 0 to 1
+   * - ``prot_warn``
+     - 3
+     - high in the clock after the edge at which the temperature crossed
+       above ``OT.WARN`` [0], UVLO set [1], or the rail restarted from
+       HICCUP [2]
+   * - ``prot_hiccup_count``
+     - 4
+     - ``HICCUP_COUNT``
+
+A bit that is set again in the clock of its own clear does not go through 0
+and gives no event.
 
 Configuration
 =============
@@ -1356,7 +1757,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] BLANK updates after hand-back, [16] EN
    * - 0x188
      - RPR_GUARD
-     - 0x8000040
+     - 0xC000040
      - [15:0] GUARD duty LSB, [31:16] WIDTH limit duty LSB
    * - 0x18C
      - RPR_CFG
@@ -1464,42 +1865,560 @@ Concurrent requests
 Reduced-precision shadow
 ========================
 
-In the default build, evr_rpr runs two shadow compensators (lower and upper)
-with 10-bit coefficients and 20-bit integrators in interval arithmetic. The
-shadow coefficients are the main ones without their 8 lowest bits, rounded
-down for the lower channel and up for the upper, and the shadow integrator is
-the main integrator without its 16 lowest bits. The bounds are the lower
-channel's command minus ``RPR_GUARD.GUARD`` and the upper channel's command
-plus the guard. The voter acts at edge 6.
+In the default build, evr_rpr checks every main command against two shadow
+compensators, the lower and the upper channel. Each is a complete
+compensator with 10-bit coefficients, a 20-bit integrator, its own derivative
+filter, anti-windup, output clamp, feed-forward and duty clamp. The two
+channels compute in interval arithmetic, so that in a fault-free run the
+main command lies between the lower channel's command and the upper
+channel's command. A guard widens that interval into the bounds, and the
+voter passes the main command while it lies inside them. The method is
+reduced-precision redundancy, with the main compensator as the exact module
+and the two channels as the approximate modules.
+
+Shadow formats
+--------------
+
+All shadow quantities are integers. The state and the command are in duty
+LSB at the nominal Vin, like the main quantities without their 16 fraction
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - SKP, SKD (``cfg_skp_lo``, ``cfg_skp_up``, ``cfg_skd_lo``,
+       ``cfg_skd_up``)
+     - 10
+     - signed, 4 duty LSB per error LSB (Q12.6 without 8 low bits)
+   * - SKI, SKAW
+     - 10
+     - signed Q4.6
+   * - SALPHA
+     - 10
+     - signed Q1.9
+   * - integrator I_x
+     - 20
+     - signed, held between IMIN and IMAX
+   * - derivative state D_x
+     - 19
+     - signed, held between -2^17 and 2^17
+   * - saturation error s_x
+     - 18
+     - signed
+   * - sum u_x
+     - 21
+     - signed
+   * - command duty_x
+     - 16
+     - duty word
+   * - bounds L, U
+     - 18
+     - signed duty word
+
+The shadow coefficients are derived at commit by evr_regs, as given under
+"Coefficient banks", and reach evr_rpr as applied registers at the same edge
+0 as the main coefficients of the same set. The lower word of a coefficient K
+is floor(K / 256) and the upper word is ceil(K / 256), held at 511. The
+limits IMIN, IMAX, UMIN, UMAX, DMIN and DMAX are integers in duty LSB or duty
+words, which is the precision of the shadow, so both channels use the main
+applied limits as they are.
+
+Channel arithmetic
+------------------
+
+The subscript x names the channel (lo or up). Every shift is arithmetic.
+Each product takes the coefficient word by the sign of its own operand, and
+each rounding goes toward minus infinity in the lower channel and toward plus
+infinity in the upper channel:
+
+.. code-block:: text
+
+   pick_lo(C, v) = C_lo if v >= 0, else C_up
+   pick_up(C, v) = C_up if v >= 0, else C_lo
+   rnd_lo(a, k)  = a >>> k
+   rnd_up(a, k)  = -((-a) >>> k)
+
+On update n, with e = e[n], ep the previous error of the channel, s_x the
+saturation error held by the channel and B_x the integrator base (see
+"Integrator writers"):
+
+.. code-block:: text
+
+   de      = e - ep
+   P_x     = 4 * pick_x(SKP, e) * e
+   D_x[n]  = clamp(rnd_x(pick_x(SALPHA, D_x[n-1]) * D_x[n-1], 9)
+                   + 4 * pick_x(SKD, de) * de,  -2^17, 2^17)
+   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, 6)
+                   + rnd_x(pick_x(SKAW, s_x) * s_x, 6),  IMIN, IMAX)
+   u_x     = P_x + I_x[n] + D_x[n]
+   uc_x    = clamp(u_x, UMIN, UMAX)
+   duty_x  = clamp(rnd_x(uc_x * f, 14), DMIN, DMAX)
+
+   m_lo    = P_up + I_lo[n] + D_up[n]
+   m_up    = P_lo + I_up[n] + D_lo[n]
+   s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
+
+clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
+as in the main. Each product is formed exactly and rounded once. The
+saturation error of a channel comes from a mixed sum m_x of its own
+integrator and the other channel's P and D, because the anti-windup subtracts
+P and D. f is the main's feed-forward factor. evr_rpr forms it
+again from the Vin code and the ``FF`` settings by the rule under
+"Feed-forward", at the same edges as the main, so an upset in the main's
+factor shows as a violation.
+
+ep is set to e at edge 1 of every update. While the run state is not
+SOFT_START, REGULATE or SOFT_STOP at edge 0, the update sets
+I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
+errors it produces are 0. u_x, uc_x and duty_x are still formed from these
+values, as in the main.
+
+Integrator writers
+------------------
+
+Each channel mirrors every integrator writer of the main in its own
+arithmetic. The writer is chosen at edge 0 of update n+1 from the inputs
+sampled there, and the first that applies wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition at edge 0
+     - Update n+1 in both channels
+   * - ``run_i`` low
+     - start value as above, no accumulate
+   * - ``rpr_rollback_o`` high
+     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels, s_x taken as 0
+   * - ``tre_handback_i`` high
+     - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
+       upper one held at 2^19 - 1, s_x taken as 0
+   * - ``regs_recompute_i`` was high at edge 3 of update n
+     - B_x = R_x, s_x taken as 0
+   * - none
+     - B_x = I_x[n-1]
+
+While ``tre_active_i`` is high at edge 0 (a transient override), the writer
+is chosen as above but the SKI and SKAW terms are left out, so
+I_x[n] = clamp(B_x, IMIN, IMAX), and D_x[n] = D_x[n-1]. The start value
+outranks this hold. The saturation errors are formed from the held state as
+on any other update.
+
+On a recompute the channels form, in the frame of update n, the integrator
+that keeps the command continuous under the next applied registers. Each
+subtracted term is taken from the other channel:
+
+.. code-block:: text
+
+   P'_x = 4 * pick_x(SKP', e[n]) * e[n]
+   R_lo = clamp(uc_lo[n] - P'_up - D_up[n], IMIN', IMAX')
+   R_up = clamp(uc_up[n] - P'_lo - D_lo[n], IMIN', IMAX')
+
+SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
+IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
+The main does the same with R = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n],
+IMIN' << 16, IMAX' << 16).
+
+Re-anchor
+---------
+
+A re-anchor loads both channels from the main state of the same update, each
+with its own rounding. I and D are sampled at edge 4, the edge at which the
+main forms u from them, and the channels load at edge 8:
+
+.. code-block:: text
+
+   I_lo = clamp(pid_integ >>> 16, IMIN, IMAX)
+   I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
+   D_lo = pid_dstate >>> 16
+   D_up = -((-pid_dstate) >>> 16)
+   s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
+   ep   = e[n]
+
+m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
+loaded I_x and D_x, and s_x is 0 while the run state does not run the loop.
+The main's own saturation error is not copied, and neither is main state
+that changes after edge 4, because an upset there has not reached the voted
+command. It is caught on the next update instead of being carried into both
+channels.
+
+In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x
+and ep are copied as they stand at edge 8.
+
+Bounds and vote
+---------------
+
+At edge 6 the bounds, the midpoint of the two channel commands, the two
+rejection flags and the half-width flag are registered:
+
+.. code-block:: text
+
+   L        = duty_lo - GUARD
+   U        = duty_up + GUARD
+   mid      = (duty_lo + duty_up) >> 1
+   inverted = L > U
+   wide     = U - L > WIDTH
+   half     = U - L > WIDTH >> 1
+
+At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
+voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
+wide. m is inside when L <= m <= U, and close when in addition
+abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the
+fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
+applies decides:
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Action
-   * - bounds inverted, or wider than ``RPR_GUARD.WIDTH``
-     - reject the pair, pass the main command, re-anchor both channels from
-       the main, ``WARN.REJECT``
-   * - rejection on more than ``RPR_CFG.REJECT`` consecutive updates
-     - ``FAULT.RPR``
-   * - main inside the bounds
-     - pass the main command
-   * - main outside valid bounds
-     - pass the midpoint, ``WARN.VIOLATION``
-   * - three consecutive violations
-     - main integrator loaded from the midpoint of the shadow integrators,
-       ``WARN.ROLLBACK``
-   * - violations again within ``RPR_CFG.RELOCK`` updates after two
-       rollbacks
-     - lock: command from the shadow midpoint with the derated set,
-       ``FAULT.RPR``, ``STATUS.LOCK``, regulation continues
-   * - main inside the bounds and within ``RPR_CFG.FINE`` of the midpoint
-     - re-anchor both channels from the main
+     - Command
+     - Also
+   * - rejected
+     - m
+     - ``WARN.REJECT``, re-anchor both channels
+   * - inside
+     - m
+     - re-anchor both channels if close, or if U - L > WIDTH >> 1
+   * - outside, with the rollback count at 2 and the relock window open
+     - mid
+     - ``WARN.VIOLATION``, enter lock
+   * - outside
+     - mid
+     - ``WARN.VIOLATION``, the third consecutive one requests a rollback
+       with ``WARN.ROLLBACK``
 
-In lock a rejected pair holds the last command and re-anchors the channel
-farther from it from the other channel, and rejection that persists in lock
-latches ``FAULT.RPR_STOP``. Lock ends only with a commit, which loads the main
-integrator from the shadow midpoint. The voter state is triplicated.
+The voter keeps four counts, all in triplicated registers together with the
+lock flag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Width
+     - Rule at each vote
+   * - violation run
+     - 2
+     - +1 on a violation, 0 on any other vote. It returns to 0 when it
+       reaches 3, at the rollback
+   * - rejection run
+     - 9
+     - +1 on a rejection, saturating at 511, 0 on any other vote
+   * - rollback count
+     - 2
+     - +1 on a rollback, saturating at 2. 0 on any other vote that leaves
+       the relock window at 0
+   * - relock window
+     - 12
+     - RELOCK on a rollback, otherwise 1 less while above 0
+
+The relock window is open while it is above 0 before the vote, so a
+violation enters lock only in the RELOCK votes after the second rollback. A
+RELOCK of 0 never lets the rollback count reach 2, so it turns lock off. When
+the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
+(``rpr_lock_evt``), or ``FAULT.RPR_STOP`` (``rpr_stop``) in lock.
+
+A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
+so it is high from the vote to the clock in which ``adc_upd`` starts the next
+update, and the main takes it at that edge 0. ``rpr_rollback_integ`` is
+((I_lo + I_up) >>> 1) << 16, with the channel integrators as they stand at
+edge 6, and it holds until the next request. The main uses it as the base of
+its next update, and both channels do the same, so the next update of the
+main is again inside the bounds.
+
+Lock
+----
+
+The vote that enters lock passes mid, sets ``rpr_lock`` at edge 7 and raises
+``FAULT.RPR``. It clears the violation run, the rollback count and the relock
+window. evr_regs then applies the derated set 8 through the normal announce:
+the recompute frame is the next update, and set 8 reaches the main and both
+channels one update later.
+
+In lock the main is not trusted, so it is not compared and no channel is
+re-anchored from it. Each vote passes mid, except that a rejected pair holds
+the previous ``rpr_duty_s7`` (the command C), raises ``WARN.REJECT`` and
+re-anchors the channel farther from C from the other channel. The upper
+channel is farther when abs(duty_up - C) > abs(duty_lo - C), and the lower
+channel otherwise.
+
+Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
+``regs_commit`` is high, after the edge 0 at which the commit landed, so
+evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
+state and all four counts clear at that edge 1. The vote of that update is
+made as outside lock, and it also requests a rollback without
+``WARN.ROLLBACK``, so the main integrator restarts from the shadow midpoint.
+A commit that lands on the update whose vote enters lock does not end that
+lock, because the exit is decided at edge 1, before the vote.
+
+With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
+pulse, requests no rollback, holds the four counts at 0 and the lock flag
+clear, and re-anchors both channels on every update.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Work in evr_rpr
+   * - 0
+     - run, hold and the writer decided; base B_x loaded; Vin code and
+       reciprocal for f
+   * - 1
+     - products of both channels; integrator room to its limits; ep
+   * - 2
+     - I_x and D_x written, with the clamp compares beside the adds; room
+       from P_x to the output limits; f
+   * - 3
+     - u_x, m_x and their room to the output limits; P'_x
+   * - 4
+     - uc_x and s_x written; duty product pieces; main I and D sampled for
+       a re-anchor
+   * - 5
+     - duty_x with its clamp compares beside the sum; R_x; room of the
+       anchored mixed sum
+   * - 6
+     - L, U, mid, inverted, wide; anchored s_x
+   * - 7
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock
+   * - 8
+     - re-anchor
+
+``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
+five event pulses are high in the same clock. ``rpr_lock`` and
+``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also falls on lock
+exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
+update reaches edge 7, and every count, flag and channel register resets to
+0.
+
+Ports of evr_rpr
+----------------
+
+The unit is instantiated as ``g_rpr.u_rpr`` in ``evr_top`` and its nets follow
+"Unit interfaces" in the architecture. Inputs marked with an edge are sampled
+there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``upd_i``
+     - in
+     - 1
+     - ``adc_upd``, high in the clock before edge 0
+   * - ``upd_s0_i``
+     - in
+     - 1
+     - ``adc_upd_s0``, high in the clock after edge 0
+   * - ``err_s0_i``
+     - in
+     - 9
+     - error code e[n], captured at edge 0
+   * - ``run_i``
+     - in
+     - 1
+     - ``prot_loop_run``, edge 0
+   * - ``vin_i``
+     - in
+     - 10
+     - ``adc_vin``, edge 0
+   * - ``pid_duty_s6_i``, ``pid_vld_s6_i``
+     - in
+     - 16, 1
+     - main command and its strobe, edge 7
+   * - ``pid_integ_i``, ``pid_dstate_i``
+     - in
+     - 36, 34
+     - main integrator and derivative state after the update, edge 4
+   * - ``cfg_skp_lo_i``, ``cfg_skp_up_i``, and the same for SKI, SKD,
+       SALPHA, SKAW
+     - in
+     - 10 each
+     - applied shadow coefficients
+   * - ``cfg_imax_i``, ``cfg_imin_i``, ``cfg_integ_start_i``
+     - in
+     - 18 each
+     - applied integrator limits and start value
+   * - ``cfg_umax_i``, ``cfg_umin_i``, ``cfg_dmax_i``, ``cfg_dmin_i``
+     - in
+     - 16 each
+     - applied output and duty limits
+   * - ``cfg_vin_nom_i``, ``cfg_ff_en_i``
+     - in
+     - 10, 1
+     - applied ``FF`` fields
+   * - ``cfg_rpr_guard_i``, ``cfg_rpr_width_i``
+     - in
+     - 16, 16
+     - applied ``RPR_GUARD`` fields
+   * - ``cfg_rpr_fine_i``, ``cfg_rpr_reject_i``, ``cfg_rpr_relock_i``,
+       ``cfg_rpr_en_i``
+     - in
+     - 8, 8, 12, 1
+     - applied ``RPR_CFG`` fields
+   * - ``regs_recompute_i``
+     - in
+     - 1
+     - recompute frame, edge 3
+   * - ``cfg_next_skp_lo_i``, ``cfg_next_skp_up_i``
+     - in
+     - 10, 10
+     - next SKP words, edge 3
+   * - ``cfg_next_imax_i``, ``cfg_next_imin_i``
+     - in
+     - 18, 18
+     - next integrator limits, edge 5
+   * - ``regs_commit_i``
+     - in
+     - 1
+     - high in the clock after the edge 0 at which a commit lands, edge 1
+   * - ``tre_active_i``, ``tre_handback_i``, ``tre_preset_i``
+     - in
+     - 1, 1, 36
+     - override in progress, hand-back and preset, edge 0
+   * - ``rpr_duty_s7_o``, ``rpr_vld_s7_o``
+     - out
+     - 16, 1
+     - voted command and its strobe
+   * - ``rpr_rollback_o``, ``rpr_rollback_integ_o``
+     - out
+     - 1, 36
+     - rollback request and the integrator it loads
+   * - ``rpr_lock_o``
+     - out
+     - 1
+     - lock, ``STATUS.LOCK``
+   * - ``rpr_violation_o``, ``rpr_reject_o``, ``rpr_rollback_evt_o``
+     - out
+     - 1 each
+     - pulses for ``WARN.VIOLATION``, ``WARN.REJECT``, ``WARN.ROLLBACK``
+       and their counters
+   * - ``rpr_lock_evt_o``
+     - out
+     - 1
+     - pulse for ``FAULT.RPR``: entry into lock, or persistent rejection
+       outside lock
+   * - ``rpr_stop_o``
+     - out
+     - 1
+     - pulse for ``FAULT.RPR_STOP``: persistent rejection in lock
+   * - ``rpr_tmr_err_o``
+     - out
+     - 1
+     - high in the clock after a clock in which the copies of the voter
+       state differ
+
+Why the bounds hold
+-------------------
+
+In a fault-free run, after a re-anchor or from reset, the main's exact
+state lies inside the channels' states: I_lo <= I / 2^16 <= I_up, likewise for
+D, the previous error is the same, and each channel's anti-windup term bounds
+the main's. One update keeps this, term by term:
+
+* For an exact operand (e, de) the lower word minimizes C x v over C in
+  [C_lo, C_up], and K / 256 lies in that range. For a channel's own operand
+  (D_x, s_x) and a coefficient of 0 or more, the product grows with the
+  operand, so the lower channel's operand gives the lower product.
+* Rounding toward minus infinity only lowers the lower channel, toward plus
+  infinity only raises the upper. An integer below a value is also below the
+  main's rounding of that value to 2^-16, because that rounding is the
+  largest multiple of 2^-16 below it.
+* Clamps and saturation are monotone, with the same limits as the main, so
+  they keep the order.
+* The anti-windup makes the integrator update a function
+  g = I + Kaw x s(P + I + D) of the previous update, where s(u) is
+  clamp(u) - u. For Kaw of 1 or less, g rises with I and falls with P and D,
+  so its lowest value takes the lowest I and the highest P and D, which is
+  the mixed sum m_lo. With the lower channel's own u, s_lo would lie above
+  the main's s in saturation and the pair would invert. With the upper
+  channel's whole u, each integrator would be driven by the other one's and
+  the pair would part by a factor of 1 + Kaw on every update in saturation.
+  With m_x the width contracts by 1 - Kaw in saturation instead.
+* The recompute subtracts P' and D, so its lowest value takes the highest
+  P' and D, which are the upper channel's.
+* uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
+  floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
+
+Every writer puts the same value into the main and the channels (start,
+rollback) or a value that keeps the order (recompute, and the main's value
+with each channel's rounding for hand-back and re-anchor), and the written
+bases take the anti-windup input as 0. The order therefore holds across events,
+and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
+upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
+with an interval operand needs the other channel's operand), a KAW above 1.0,
+and the main's rounding of s toward minus infinity, which can put the lower
+integrator up to about one duty LSB above the main in saturation. Because the
+integer state rounds outward on every update without a re-anchor, the width
+grows while the main stays away from the midpoint. This happens at the rails
+and in saturation, where the coefficient words sit unevenly around K and the
+main stays off the midpoint by more than FINE. A pair that has grown past half
+of WIDTH with the main inside it is therefore re-anchored, so that the growth
+ends before the width limit, where a rejection would pass the main without a
+check. A pair is still rejected when it passes the width limit within one
+update, as after an upset in a channel.
+
+Reset settings
+--------------
+
+A pair that was re-anchored on the update before is at most about this wide
+at the nominal Vin, in duty words:
+
+.. code-block:: text
+
+   2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
+
+The reset P and D words differ by one (4 duty LSB per error LSB), and every
+other term adds one rounding step. On the 0 to 150 A step at 1 A/ns the output
+stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
+the error change by at most about 6 LSB per update, which gives about 350 duty
+words. The update after a recompute counts P and D twice, once in the
+recomputed base and once in its own sum, so its pair is wider by about 4
+abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
+fault-free pair, about 2500, which comes on leaving saturation at the ADC rail.
+There the P words differ by up to 1024, and the integrators, which parted
+behind the output clamp, differ by about as much again. Its half (1536) is the
+width at which the growth of updates without a re-anchor is cut back. The reset GUARD
+of 64 is margin only, since the intervals hold the main exactly. A FINE of 16
+keeps steady regulation re-anchoring on every update, where the main sits
+within a few duty words of the midpoint.
+
+Testbench nets
+--------------
+
+The testbench may read or deposit these nets of ``evr_top``. The unit sits in
+the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Content
+   * - ``rpr_duty_s7``, ``rpr_vld_s7``
+     - voted command and its strobe
+   * - ``g_rpr.u_rpr.u_lower.integ``, ``g_rpr.u_rpr.u_upper.integ``
+     - channel integrators I_lo and I_up
+   * - ``g_rpr.u_rpr.u_lower.dstate``, ``g_rpr.u_rpr.u_upper.dstate``
+     - channel derivative states
+   * - ``g_rpr.u_rpr.u_lower.saterr``, ``g_rpr.u_rpr.u_upper.saterr``
+     - channel saturation errors
+   * - ``g_rpr.u_rpr.u_lower.duty_o``, ``g_rpr.u_rpr.u_upper.duty_o``
+     - channel commands, loaded at edge 5
+   * - ``g_rpr.u_rpr.u_vote.bound_lo``, ``g_rpr.u_rpr.u_vote.bound_up``
+     - bounds L and U, loaded at edge 6
+   * - ``g_rpr.u_rpr.u_vote.u_state``
+     - the voter's triplicated state (``evr_tmr_reg``, 27 bits): [26] lock,
+       [25:24] violation run, [23:15] rejection run, [14:13] rollback count,
+       [12:1] relock window, [0] rollback owed on lock exit
+
+A deposit into a channel integrator after edge 2 is carried into the next
+update.
 
 Transient engine
 ================

@@ -54,7 +54,7 @@ adc_if_2ph_RANDOM_INIT := 1
 
 BENCHES += pid
 pid_TOP := evr_pid
-pid_FILES := +incdir+rtl/include rtl/evr_recip_rom.v rtl/evr_pid.v
+pid_FILES := +incdir+rtl/include rtl/evr_recip_rom.v rtl/evr_pid_writer.v rtl/evr_pid.v
 pid_TEST := dv/unit/pid/test_pid.py
 pid_SEED := 23
 pid_RANDOM_INIT := 1
@@ -76,7 +76,7 @@ dpwm_2ph_SEED := 29
 dpwm_2ph_RANDOM_INIT := 1
 BENCHES += prot
 prot_TOP := evr_prot
-prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot.v
+prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot_hiccup.v rtl/evr_prot_seq.v rtl/evr_prot.v
 prot_TEST := dv/unit/prot/test_prot.py
 prot_PARAMS := PHASES=8
 prot_SEED := 21
@@ -92,7 +92,7 @@ prot_2ph_RANDOM_INIT := 1
 
 BENCHES += phmgr
 phmgr_TOP := evr_phmgr
-phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr.v
+phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr_filter.v rtl/evr_phmgr_offset.v rtl/evr_phmgr.v
 phmgr_TEST := dv/unit/phmgr/test_phmgr.py
 phmgr_PARAMS := PHASES=8
 phmgr_SEED := 23

@@ -175,6 +175,8 @@ module evr_top #(
   wire [EVR_DUTY_W-1:0] pid_duty_s6;
   wire pid_vld_s6;
   wire [EVR_INTEG_W-1:0] pid_integ;
+  wire [EVR_DSTATE_W-1:0] pid_dstate;
+  wire [EVR_SATERR_W-1:0] pid_saterr;
 
   wire [N*EVR_DUTY_W-1:0] bal_duty;
   wire bal_vld;
@@ -201,13 +203,60 @@ module evr_top #(
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
   wire [N-1:0] prot_phase_fault;
-  wire [1:0] prot_warn;
+  wire [2:0] prot_warn;
+  wire [EVR_FAULT_W-1:0] prot_fault_evt;
+  wire [N-1:0] prot_phase_fault_evt;
+  wire [EVR_COUNT_W-1:0] prot_hiccup_count;
   wire prot_tmr_err;
 
+  wire [EVR_DUTY_W-1:0] rpr_duty_s7;
+  wire rpr_vld_s7;
+  wire rpr_rollback;
+  wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
+  wire rpr_lock;
+  wire rpr_violation;
+  wire rpr_reject;
+  wire rpr_rollback_evt;
+  wire rpr_lock_evt;
+  wire rpr_stop;
+  wire rpr_tmr_err;
+
+  // command into the balance stage: the vote, or the main command without it
+  wire [EVR_DUTY_W-1:0] vote_duty;
+  wire vote_vld;
+
   wire [N-1:0] phmgr_mask;
-  wire [3:0] phmgr_count;
+  wire [EVR_PH_COUNT_W-1:0] phmgr_count;
+  wire [EVR_PH_COUNT_W-1:0] phmgr_bank;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
+  wire phmgr_no_phase;
   wire phmgr_tmr_err;
+
+  // phase-management fields, held at their reset values until evr_regs applies them
+  wire cfg_manage = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_MANAGE_LSB];
+  wire cfg_rotate = EVR_PHASE_CFG_RESET[EVR_PHASE_CFG_ROTATE_LSB];
+  wire [EVR_PH_TIMER_W-1:0] cfg_dwell = EVR_PH_TIMING_RESET[EVR_PH_TIMING_DWELL_LSB+:EVR_PH_TIMER_W];
+  wire [EVR_PH_TIMER_W-1:0] cfg_rotate_time =
+      EVR_PH_TIMING_RESET[EVR_PH_TIMING_ROTATE_LSB+:EVR_PH_TIMER_W];
+  wire [EVR_PH_FILTER_W-1:0] cfg_ph_filter = EVR_PH_FILTER_RESET[EVR_PH_FILTER_W-1:0];
+  wire [EVR_SLEW_W-1:0] cfg_dvid_fast = EVR_DVID_FAST_RESET[EVR_SLEW_W-1:0];
+  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_add;
+  wire [EVR_PH_LEVELS*EVR_ITOT_W-1:0] cfg_ph_drop;
+
+  // transient engine nets, low until evr_tre drives them
+  wire tre_apply = 1'b0;
+  wire tre_active = 1'b0;
+
+  genvar level;
+  generate
+    for (level = 0; level < EVR_PH_LEVELS; level = level + 1) begin : g_ph_level
+      localparam integer ADD_RESET = EVR_PH_THRESH_ADD_STEP * (level + 1);
+      localparam integer DROP_RESET = (level == 0) ? 0 :
+          EVR_PH_THRESH_ADD_STEP * level - EVR_PH_THRESH_HYST;
+      assign cfg_ph_add[level*EVR_ITOT_W+:EVR_ITOT_W] = ADD_RESET[EVR_ITOT_W-1:0];
+      assign cfg_ph_drop[level*EVR_ITOT_W+:EVR_ITOT_W] = DROP_RESET[EVR_ITOT_W-1:0];
+    end
+  endgenerate
 
   // trimmed command to the pwm, one word per phase
   wire [N*EVR_DUTY_W-1:0] cmd_duty;
@@ -233,7 +282,7 @@ module evr_top #(
       .pready(pready),
       .pslverr(pslverr),
       .adc_upd_i(adc_upd),
-      .bank_count_i(phmgr_count),
+      .bank_count_i(phmgr_bank),
       .prot_run_i(prot_run),
       .prot_pgood_i(prot_pgood),
       .prot_enable_i(prot_enable),
@@ -241,7 +290,7 @@ module evr_top #(
       .prot_discharge_i(prot_discharge),
       .prot_fault_i(prot_fault),
       .prot_phase_fault_i(prot_phase_fault),
-      .prot_warn_i(prot_warn),
+      .prot_warn_i(prot_warn[1:0]),
       .prot_tmr_err_i(prot_tmr_err),
       .phmgr_tmr_err_i(phmgr_tmr_err),
       .ref_tmr_err_i(ref_tmr_err),
@@ -392,6 +441,12 @@ module evr_top #(
       .err_s0_i(adc_err_s0),
       .run_i(prot_loop_run),
       .vin_i(adc_vin),
+      .tre_active_i(1'b0),
+      .tre_handback_i(1'b0),
+      .tre_preset_i({EVR_INTEG_W{1'b0}}),
+      .rpr_rollback_i(rpr_rollback),
+      .rpr_rollback_integ_i(rpr_rollback_integ),
+      .regs_recompute_i(1'b0),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
       .cfg_kd_i(cfg_kd),
@@ -406,10 +461,99 @@ module evr_top #(
       .cfg_ff_en_i(cfg_ff_en),
       .cfg_dmin_i(cfg_dmin),
       .cfg_dmax_i(cfg_dmax),
+      .cfg_next_kp_i({EVR_COEF_W{1'b0}}),
+      .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
+      .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
       .pid_duty_s6_o(pid_duty_s6),
       .pid_vld_s6_o(pid_vld_s6),
-      .pid_integ_o(pid_integ)
+      .pid_integ_o(pid_integ),
+      .pid_dstate_o(pid_dstate),
+      .pid_saterr_o(pid_saterr)
   );
+
+  // reduced-precision shadow and vote
+  generate
+    if (EVR_HAS_RPR != 0) begin : g_rpr
+      // the shadow forms the feed-forward factor again from the same inputs,
+      // so it is kept apart from the main to stop synthesis from sharing them
+      (* keep_hierarchy = "yes" *)
+      evr_rpr u_rpr (
+          .clk(clk),
+          .rst_n(rst_core_n),
+          .upd_i(adc_upd),
+          .upd_s0_i(adc_upd_s0),
+          .err_s0_i(adc_err_s0),
+          .run_i(prot_loop_run),
+          .vin_i(adc_vin),
+          .pid_duty_s6_i(pid_duty_s6),
+          .pid_vld_s6_i(pid_vld_s6),
+          .pid_integ_i(pid_integ),
+          .pid_dstate_i(pid_dstate),
+          .cfg_skp_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skp_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_ski_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_ski_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skd_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skd_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_salpha_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_salpha_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skaw_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_skaw_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_imax_i(cfg_imax),
+          .cfg_imin_i(cfg_imin),
+          .cfg_umax_i(cfg_umax),
+          .cfg_umin_i(cfg_umin),
+          .cfg_integ_start_i(cfg_integ_start),
+          .cfg_vin_nom_i(cfg_vin_nom),
+          .cfg_ff_en_i(cfg_ff_en),
+          .cfg_dmin_i(cfg_dmin),
+          .cfg_dmax_i(cfg_dmax),
+          .cfg_rpr_guard_i(16'd0),
+          .cfg_rpr_width_i(16'd0),
+          .cfg_rpr_fine_i(8'd0),
+          .cfg_rpr_reject_i(8'd0),
+          .cfg_rpr_relock_i(12'd0),
+          .cfg_rpr_en_i(1'b0),
+          .regs_recompute_i(1'b0),
+          .cfg_next_skp_lo_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_next_skp_up_i({EVR_SCOEF_W{1'b0}}),
+          .cfg_next_imax_i({EVR_LIMIT_W{1'b0}}),
+          .cfg_next_imin_i({EVR_LIMIT_W{1'b0}}),
+          .regs_commit_i(regs_commit),
+          .tre_active_i(1'b0),
+          .tre_handback_i(1'b0),
+          .tre_preset_i({EVR_INTEG_W{1'b0}}),
+          .rpr_duty_s7_o(rpr_duty_s7),
+          .rpr_vld_s7_o(rpr_vld_s7),
+          .rpr_rollback_o(rpr_rollback),
+          .rpr_rollback_integ_o(rpr_rollback_integ),
+          .rpr_lock_o(rpr_lock),
+          .rpr_violation_o(rpr_violation),
+          .rpr_reject_o(rpr_reject),
+          .rpr_rollback_evt_o(rpr_rollback_evt),
+          .rpr_lock_evt_o(rpr_lock_evt),
+          .rpr_stop_o(rpr_stop),
+          .rpr_tmr_err_o(rpr_tmr_err)
+      );
+
+      assign vote_duty = rpr_duty_s7;
+      assign vote_vld  = rpr_vld_s7;
+    end else begin : g_no_rpr
+      assign rpr_duty_s7 = {EVR_DUTY_W{1'b0}};
+      assign rpr_vld_s7 = 1'b0;
+      assign rpr_rollback = 1'b0;
+      assign rpr_rollback_integ = {EVR_INTEG_W{1'b0}};
+      assign rpr_lock = 1'b0;
+      assign rpr_violation = 1'b0;
+      assign rpr_reject = 1'b0;
+      assign rpr_rollback_evt = 1'b0;
+      assign rpr_lock_evt = 1'b0;
+      assign rpr_stop = 1'b0;
+      assign rpr_tmr_err = 1'b0;
+      assign vote_duty = pid_duty_s6;
+      assign vote_vld = pid_vld_s6;
+    end
+  endgenerate
 
   evr_bal #(
       .PHASES(N)
@@ -417,8 +561,8 @@ module evr_top #(
       .clk(clk),
       .rst_n(rst_core_n),
       .upd_i(adc_upd),
-      .cmd_duty_i(pid_duty_s6),
-      .cmd_vld_i(pid_vld_s6),
+      .cmd_duty_i(vote_duty),
+      .cmd_vld_i(vote_vld),
       .iph_i(adc_iph),
       .iph_vld_i(adc_iph_vld),
       .iph_tag_i(adc_iph_tag),
@@ -443,12 +587,29 @@ module evr_top #(
       .clk(clk),
       .rst_n(rst_core_n),
       .upd_i(adc_upd),
+      .regulate_i(prot_regulate),
+      .itot_i(adc_itot),
       .cfg_installed_i(cfg_installed),
+      .cfg_manage_i(cfg_manage),
+      .cfg_rotate_i(cfg_rotate),
+      .cfg_dwell_i(cfg_dwell),
+      .cfg_rotate_time_i(cfg_rotate_time),
+      .cfg_ph_filter_i(cfg_ph_filter),
+      .cfg_ph_add_i(cfg_ph_add),
+      .cfg_ph_drop_i(cfg_ph_drop),
+      .cfg_dvid_fast_i(cfg_dvid_fast),
+      .cfg_dvid_slew_i(cfg_dvid_slew),
+      .cfg_vid_i(cfg_vid),
+      .ref_value_i(ref_value),
       .cfg_period_i(cfg_period),
       .phase_fault_i(prot_phase_fault),
-      .phmgr_mask_o(phmgr_mask),
+      .tre_apply_i(tre_apply),
+      .tre_active_i(tre_active),
+      .phmgr_bank_o(phmgr_bank),
       .phmgr_count_o(phmgr_count),
+      .phmgr_mask_o(phmgr_mask),
       .phmgr_offset_o(phmgr_offset),
+      .phmgr_no_phase_o(phmgr_no_phase),
       .phmgr_tmr_err_o(phmgr_tmr_err)
   );
 
@@ -477,6 +638,10 @@ module evr_top #(
       .phase_mask_i(phmgr_mask),
       .fault_clr_i(regs_fault_clr),
       .phase_fault_clr_i(regs_phase_fault_clr),
+      .regs_cfg_fault_i(1'b0),
+      .rpr_lock_evt_i(rpr_lock_evt),
+      .rpr_stop_i(rpr_stop),
+      .phmgr_no_phase_i(phmgr_no_phase),
       .cfg_ov_limit_i(cfg_ov_limit),
       .cfg_ov_count_i(cfg_ov_count),
       .cfg_ov_end_i(cfg_ov_end),
@@ -495,6 +660,10 @@ module evr_top #(
       .cfg_uvlo_count_i(cfg_uvlo_count),
       .cfg_pg_window_i(cfg_pg_window),
       .cfg_pg_delay_i(cfg_pg_delay),
+      .cfg_manage_i(1'b0),
+      .cfg_fault_mode_i({EVR_FAULT_W{1'b0}}),
+      .cfg_hiccup_wait_i({EVR_HICCUP_WAIT_W{1'b0}}),
+      .cfg_hiccup_retries_i({EVR_COUNT_W{1'b0}}),
       .prot_run_o(prot_run),
       .prot_ramp_o(prot_ramp),
       .prot_loop_run_o(prot_loop_run),
@@ -508,6 +677,9 @@ module evr_top #(
       .prot_discharge_o(prot_discharge),
       .prot_fault_o(prot_fault),
       .prot_phase_fault_o(prot_phase_fault),
+      .prot_fault_evt_o(prot_fault_evt),
+      .prot_phase_fault_evt_o(prot_phase_fault_evt),
+      .prot_hiccup_count_o(prot_hiccup_count),
       .prot_warn_o(prot_warn),
       .prot_tmr_err_o(prot_tmr_err)
   );
