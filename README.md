@@ -102,7 +102,7 @@ weakness found, with its reason.
 - `top_random::test_phase_offsets` fails: the top-level model presents a change of the installed phases at the old timing (N + 3 clocks after it) instead of staging it at the next edge 0 and presenting it with its bank one update later. The model's phase manager has not yet been brought to the specification.
 - Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
-- The top-level tests of phase management (`phases`, `phase_events` and their minimal builds), of the transient engine (`transient`), of the continuity recompute (`top_random`, `top_random_min`), and every loop check of the default build, which expects the vote of `evr_rpr` (the voted command `rpr_duty_s7` and the balance stage one edge later), fail until those units are in the top. Each is listed in `dv/known_failures.txt`.
+- The top-level tests of phase management (`phases`, `phase_events` and their minimal builds), of the transient engine (`transient`) and of the continuity recompute at a commit or bank change (`top_random`, `top_regs`, `top_resets` and their other builds) fail until the top drives the phase manager's configuration from the applied registers, `evr_tre` is in the top, and `evr_regs` raises `regs_recompute`. Each is listed in `dv/known_failures.txt`.
 - The specification gives two priorities where a transient hold meets a continuity recompute (a bank change announced during an override). The compensator's text keeps the recompute as the writer with the Ki and Kaw terms left out, and the transient engine's text ranks the hold above the recompute. The reference model follows the compensator's text.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
