@@ -1084,10 +1084,9 @@ class Controller:
     """Transaction-level model of evr_top, advanced per update for the loop and
     per sample or APB transfer for everything else."""
 
-    # The hold of a transient override and the continuity recompute meet when
-    # a bank change is announced during an override. The compensator's text
-    # lets the recompute supply the base with the Ki and Kaw terms left out,
-    # and the transient engine's text ranks the hold above the recompute.
+    # the compensator's text keeps the recompute as the writer during a
+    # transient hold, and the transient engine's text ranks the hold above it.
+    # They differ only when a bank change is announced during an override.
     hold_outranks_recompute = False
 
     def __init__(self, phases=8, has_rpr=True, has_tre=True):

@@ -1010,3 +1010,15 @@ def test_no_detection_outside_regulate_or_disabled():
     for index, e in enumerate((0, 0, 200, 200)):
         tre.edge1(index, 16 * index, e, 0, enabled, m.RUN_SOFT_START, False, False, 0)
     assert not tre.events
+
+
+def test_recompute_base_under_hold_leaves_out_the_integral_step():
+    c = bank(kaw=1638)
+    pid = m.Compensator()
+    pid.integ = 4000 << 16
+    pid.update(30, c, 16384, 0, 65535, True, 0)
+    dstate = pid.dstate
+    base = pid.continuity(30, bank(kp=9000, kaw=1638))
+    pid.update(60, c, 16384, 0, 65535, True, 0, base=base, hold=True)
+    assert pid.integ == m.clamp(base, c.imin << 16, c.imax << 16)
+    assert pid.dstate == dstate
