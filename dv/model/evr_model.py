@@ -308,7 +308,9 @@ class PhaseInputs:
 
 class PhaseManager:
     """Active set, slots, bank select, dwell, rotation and the current filter,
-    stepped at each edge 0 and at edges 1 and 2 of each update."""
+    stepped at each edge 0 and at edges 1 and 2 of each update. A set built
+    anew is staged and presented at the next edge 0; a replacement or a
+    rotation changes the presented set in place at its own edge 0."""
 
     def __init__(self, phases=8):
         self.phases = phases
@@ -341,6 +343,11 @@ class PhaseManager:
         add, drop = inputs.thresholds[count]
         level = self.state >> 15
         return level > add, level < drop
+
+    def _swap(self, leaving, entering):
+        """An in-place change of the presented set at this edge: the entering
+        phase takes the slot of the leaving one and the count stays."""
+        self.slots = [entering if phase == leaving else phase for phase in self.slots]
 
     def _stage(self, slots, rule):
         self.staged = list(slots)
@@ -376,8 +383,7 @@ class PhaseManager:
         elif active & ~healthy and idle:
             leaving = phases_of(active & ~healthy, self.phases)[0]
             entering = phases_of(idle, self.phases)[0]
-            slots = [entering if phase == leaving else phase for phase in self.slots]
-            self._stage(slots, "replace")
+            self._swap(leaving, entering)
             rule = "replace"
         elif active & ~healthy:
             self._stage(phases_of(active & healthy, self.phases), "fault drop")
@@ -403,8 +409,7 @@ class PhaseManager:
                 leaving = next(phase for phase in order if active >> phase & 1)
                 after = [(leaving + 1 + step) % self.phases for step in range(self.phases)]
                 entering = next(phase for phase in after if idle >> phase & 1)
-                slots = [entering if phase == leaving else phase for phase in self.slots]
-                self._stage(slots, "rotate")
+                self._swap(leaving, entering)
                 self.pointer = leaving
 
         if not inputs.manage or not running:

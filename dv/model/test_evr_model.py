@@ -394,8 +394,8 @@ def test_faulted_phase_replaced_in_its_slot():
         pm.edge0(inputs)
     assert pm.slots == [0, 1]
     faulted = phase_inputs(PHASE_CFG=managed(installed=0b1011), PH_TIMING=timing, faulted=0b0001)
-    assert pm.edge0(faulted) == "replace" and pm.bank == 2
-    assert pm.edge0(faulted) == "present"
+    # in place at this edge: no announce, the bank stays
+    assert pm.edge0(faulted) == "replace" and pm.bank == 2 and pm.staged is None
     assert pm.slots == [3, 1] and pm.count == 2
     assert pm.offsets(416) == {3: 0, 1: 208}
     # with no idle phase left the count drops through an announce
@@ -424,7 +424,8 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
         assert pm.count == 2
     assert served == set(range(8))
     assert rules.count("rotate") >= 30
-    assert "rotate" not in [rule for rule, before in zip(rules[1:], rules) if before == "rotate"]
+    # a rotation is in place, so it never waits for a present
+    assert "present" not in rules
 
 
 def test_filter_follows_itot_with_its_shift():
@@ -1022,3 +1023,71 @@ def test_recompute_base_under_hold_leaves_out_the_integral_step():
     pid.update(60, c, 16384, 0, 65535, True, 0, base=base, hold=True)
     assert pid.integ == m.clamp(base, c.imin << 16, c.imax << 16)
     assert pid.dstate == dstate
+
+
+# the phase manager against the clock-level model of its unit bench
+
+def clock_level_model():
+    import sys
+    from pathlib import Path
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "phmgr"))
+    from phmgr_model import PhmgrModel
+    return PhmgrModel(8)
+
+
+class StubInputs:
+    pass
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_phase_manager_agrees_with_the_clock_level_model(seed):
+    rng = random.Random(seed)
+    mine = m.PhaseManager(8)
+    theirs = clock_level_model()
+    adds = [240 * n for n in range(1, 9)]
+    drops = [max(0, 240 * (n - 1) - 80) for n in range(1, 9)]
+    itot, fault, tre, rotate = 100, 0, 0, seed % 2
+    run, ref, vid, slew = m.RUN_OFF, 0, 1500, 62915
+    rules = set()
+    for update in range(2000):
+        roll = rng.random()
+        if roll < 0.05:
+            itot = rng.randint(0, 2400)
+        elif roll < 0.3:
+            itot = max(0, min(4095, itot + rng.randint(-60, 60)))
+        if rng.random() < 0.003:
+            fault |= 1 << rng.randrange(8)
+        if rng.random() < 0.002:
+            fault = 0
+        if update == 20:
+            run = m.RUN_REGULATE
+        if rng.random() < 0.01:
+            tre = 1 - tre
+        if rng.random() < 0.004:
+            vid, slew = rng.choice((1400, 1500, 1600)), rng.choice((62915, 251658))
+        apply_pulse = tre and rng.random() < 0.1
+
+        inputs = StubInputs()
+        inputs.installed, inputs.manage, inputs.rotate = 0xFF, True, bool(rotate)
+        inputs.dwell, inputs.rotate_limit, inputs.filter_shift = 30, 40, 2
+        inputs.thresholds = [None] + list(zip(adds, drops))
+        inputs.run, inputs.faulted, inputs.tre_active = run, fault, bool(tre)
+        inputs.dvid_up = run == m.RUN_REGULATE and ref < vid << 16 and slew > 125829
+        rules.add(mine.edge0(inputs))
+        mine.filter(itot, 2)
+        if apply_pulse:
+            mine.all_in_request()
+        clock = dict(upd=1, period=416, add=adds, drop=drops, filter=2, itot=itot, installed=0xFF, fault=fault,
+                     regulate=run == m.RUN_REGULATE, manage=1, ref=ref, vid=vid, slew=slew, fast=125829,
+                     tre_apply=0, tre_active=tre, dwell=30, rotate=rotate, rotate_time=40)
+        theirs.step(clock)
+        for index in range(15):
+            theirs.step(dict(clock, upd=0, tre_apply=int(apply_pulse and index == 1)))
+        if run == m.RUN_REGULATE:
+            ref = m.toward(ref, vid << 16, slew)
+
+        seen = theirs.outputs()
+        order = [k for _, k in sorted((theirs.slots[k], k) for k in range(8) if seen["mask"] >> k & 1)]
+        assert (seen["mask"], seen["count"], seen["bank"], order) == (mine.mask, mine.count, mine.bank, mine.slots), \
+            f"update {update}: clock-level {seen}, this model {mine.slots} bank {mine.bank}"
+    assert {"add", "drop", "all-in", "present"} <= rules
