@@ -976,7 +976,7 @@ class RegisterFile:
         self.reset()
 
     def reset(self):
-        self.shadow = {address: register.reset for address, register in self.committed.items()}
+        self.shadow = {address: self._reset_value(register) for address, register in self.committed.items()}
         self.active = dict(self.shadow)
         self.applied_words = dict(self.shadow)
         self.pending = False
@@ -991,6 +991,14 @@ class RegisterFile:
         self.bank_select = 0
         self.applied_bank = {word: self.active[self.map.bank_addr(0, word)] for word in BANK_WORDS}
         self.applied = self._view(self.applied_words, self.bank_select)
+
+    def _reset_value(self, register):
+        """Registers of a unit that the build leaves out read 0."""
+        if register.name.startswith("RPR_") and not self.has_rpr:
+            return 0
+        if register.name.startswith("TRE_") and not self.has_tre:
+            return 0
+        return register.reset
 
     def _derive_shadow_coefficients(self):
         for bank in range(regmap.BANK_SETS):

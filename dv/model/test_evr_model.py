@@ -1091,3 +1091,13 @@ def test_phase_manager_agrees_with_the_clock_level_model(seed):
         assert (seen["mask"], seen["count"], seen["bank"], order) == (mine.mask, mine.count, mine.bank, mine.slots), \
             f"update {update}: clock-level {seen}, this model {mine.slots} bank {mine.bank}"
     assert {"add", "drop", "all-in", "present"} <= rules
+
+
+def test_registers_of_left_out_units_read_zero():
+    minimal = m.Controller(has_rpr=False, has_tre=False)
+    for name in ("TRE_CFG", "TRE_TIME", "RPR_CFG", "RPR_GUARD"):
+        assert minimal.transfer(False, MAP.addr(name)) == (0, False)
+        minimal.transfer(True, MAP.addr(name), 0x12345)
+        assert minimal.transfer(False, MAP.addr(name)) == (0, False)
+    default = m.Controller()
+    assert default.transfer(False, MAP.addr("TRE_TIME")) == (MAP.reset("TRE_TIME"), False)
