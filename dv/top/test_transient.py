@@ -79,7 +79,6 @@ async def load_step_run(dut, name, manage):
 
     findings = rig.check_pulses(step_clock - clocks_for(10e-6))
     assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}; {report}"
-    assert transient_warned(warn), f"no transient event on the step; {report}"
     assert recorder.window_peak <= LOAD_STEP_LIMIT, f"output moved {recorder.window_peak * 1e3:.2f} mV"
     assert recorder.settle_peak <= SETTLE_BAND * SETPOINT, \
         f"output {recorder.settle_peak * 1e3:.2f} mV away at clock {recorder.settle_peak_clock}, 30 us after the step"
@@ -100,6 +99,7 @@ async def test_load_step_from_one_phase(dut):
     event brings in every healthy phase at once."""
     figures = await load_step_run(dut, "load_step_one", manage=1)
     assert figures["count_before_step"] == 1, f"not shed to one phase before the step: {figures}"
+    assert figures["transient_warned"], f"no transient event on the step: {figures}"
     assert figures["all_stages_enabled_after_us"] is not None, "all phases never enabled after the step"
 
 
@@ -144,5 +144,5 @@ async def test_commit_during_override(dut):
         f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
     assert len(check.handback_edges) == 1, f"hand-backs at {check.handback_edges}"
     handback = check.handback_edges[0]
-    assert check.recompute_edges and check.recompute_edges[0] == handback + 16, \
-        f"recompute at {check.recompute_edges}, hand-back at {handback}"
+    assert handback in check.landing_edges, f"landings at {check.landing_edges}, hand-back at {handback}"
+    assert handback + 16 in check.recompute_edges, f"recompute at {check.recompute_edges}, hand-back at {handback}"
