@@ -28,7 +28,10 @@ RAMP_LOW = 5.0
 RAMP_HIGH = 300.0
 
 # the dwell is shortened from 100 us to 20 us so that both ramps fit the
-# bench time; the move at each add or drop does not depend on it
+# bench time, and the balance gain is raised from 8 to 6 so that the current
+# of an added phase is shared out within that dwell as it is within the
+# default one. Otherwise one phase reaches the phase OCP limit near 210 A.
+BALANCE_GAIN = 6
 ROTATE_UPDATES = 200
 BEFORE_MOVE = 5e-6
 AFTER_MOVE = 15e-6
@@ -70,6 +73,7 @@ async def test_phase_switch_ramp(dut):
         (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
         (MAP.addr("PHASE_CFG"), phase_cfg()),
         (MAP.addr("PH_TIMING"), ph_timing()),
+        (MAP.addr("BAL"), MAP.put("BAL", "GAIN", BALANCE_GAIN, MAP.reset("BAL"))),
     ])
     assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
     shed_clock = rig.clock
@@ -97,6 +101,7 @@ async def test_phase_switch_ramp(dut):
         "count_at_regulate": MAP.get("STATUS", "COUNT", status),
         "count_at_end": MAP.get("STATUS", "COUNT", end_status),
         "dwell_updates": DWELL_UPDATES,
+        "balance_gain": BALANCE_GAIN,
         "rule_findings": len(findings),
         "target_met": bool(moves) and worst["move_mv"] <= MOVE_LIMIT * 1e3,
     }
