@@ -66,8 +66,10 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
 | Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
 
-The phase-switch target and the upset target need units that are not built
-yet and were not measured.
+The phase-switch target (`make test BENCH=phases`), the load-step target
+with the transient engine from eight and from one phase
+(`make test BENCH=transient`) and the upset target need units that are not
+built yet and were not measured.
 
 ## Building and testing
 
@@ -104,6 +106,8 @@ weakness found, with its reason.
 - `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
+- The top-level tests of phase management (`phases`, `phase_events` and their minimal builds), of the transient engine (`transient`) and of the continuity recompute at a commit or bank change (`top_random`, `top_regs`, `top_resets` and their other builds) fail until the top drives the phase manager's configuration from the applied registers, `evr_tre` is in the top, and `evr_regs` raises `regs_recompute`. Each is listed in `dv/known_failures.txt`.
+- The specification gives two priorities where a transient hold meets a continuity recompute (a bank change announced during an override). The compensator's text keeps the recompute as the writer with the Ki and Kaw terms left out, and the transient engine's text ranks the hold above the recompute. The reference model follows the compensator's text.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
