@@ -1030,12 +1030,11 @@ class RegisterFile:
         """Applied registers load from the active set as it stood before this
         edge, the bank words from the set selected at edge 1 of the last
         update, then a pending commit lands. While a transient override is
-        seen at this edge the bank words keep their values and the commit
-        waits. Returns True when a commit landed."""
+        seen at this edge the commit waits, and a bank change does not.
+        Returns True when a commit landed."""
         self.applied_words = dict(self.active)
-        if not hold:
-            self.bank_select = bank
-            self.applied_bank = {word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS}
+        self.bank_select = bank
+        self.applied_bank = {word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS}
         named = {register.name: self.active[address] for address, register in self.committed.items()
                  if register.group == "committed"}
         named.update(self.applied_bank)
