@@ -4,11 +4,13 @@ Estuary-VR architecture
 
 Estuary-VR regulates one core rail through up to eight interleaved buck
 phases. Every 16 clocks the error ADC delivers one sample, and within ten
-clocks of that sample the main compensator has produced a duty command that
-sits in the PWM registers. The supervisory state of the protection unit and
-the phase manager is triplicated and voted per bit. The configuration is held
-as a shadow set for software and an active set for the loop, and the loop
-reads only applied registers that reload from the active set once per update.
+clocks of that sample the main compensator has produced a duty command,
+checked it against a reduced-precision shadow, and loaded it into the PWM
+registers. The supervisory state of the protection unit, the phase manager
+and the shadow voter is triplicated and voted per bit. The configuration is
+held as a shadow set for software and an active set in two copies with a
+signature per set, which a scrubber compares continuously, and the loop reads
+only applied registers that reload from agreeing copies once per update.
 
 .. code-block:: text
 
@@ -16,15 +18,18 @@ reads only applied registers that reload from the active set once per update.
    APB  <------> | evr_regs|---------------->| all units                  |
                  +---------+                 +----------------------------+
                       ^ status                     |
-   ADC pins --> evr_adc_if --e--> evr_pid --duty--> evr_dpwm --> pwm, en, fine
-                 |  |  |             ^                 ^  ^
-                 |  |  +--Itot--> evr_ref --> DAC      |  |
-                 |  +--Vout, Vin, T, I --> evr_prot ---+  |  kill, low side
-                 +--------------------------> evr_phmgr---+  mask, offsets
+   ADC pins --> evr_adc_if --e--> evr_pid --> evr_rpr --> evr_bal --> evr_dpwm --> pwm, en, fine
+                 |  |  |   |         ^  rollback   ^                  ^ ^  ^
+                 |  |  |   +-----> evr_tre --------+-- hold, preset   | |  | all-on, all-off
+                 |  |  +--Itot--> evr_ref --> DAC                     | |  |
+                 |  +--Vout, Vin, T, I --> evr_prot ------------------+ |  kill, low side
+                 +--------------------------> evr_phmgr ----------------+  mask, offsets, bank
+   events --> evr_tlm --> read data --> evr_regs
 
-The shadow compensator (evr_rpr) sits between evr_pid and the PWM, the
-current-balance stage (evr_bal) in front of evr_dpwm, the transient engine
-(evr_tre) beside evr_pid, and telemetry (evr_tlm) beside evr_regs.
+The shadow compensator (evr_rpr) and its voter sit between evr_pid and the
+current-balance stage (evr_bal), the transient engine (evr_tre) beside
+evr_pid, and telemetry (evr_tlm) beside evr_regs. The minimal build leaves
+out evr_rpr and evr_tre.
 
 Units
 =====
@@ -49,11 +54,25 @@ Units
      - reference ramps, DVID slew, load line, DAC code
      - reference with 16 fraction bits
    * - evr_pid
-     - main compensator, anti-windup, clamps, Vin feed-forward
-     - 36-bit integrator, derivative state, previous error, saturation error
+     - main compensator, anti-windup, clamps, Vin feed-forward, integrator
+       writers (start value, rollback, hand-back preset, continuity
+       recompute), transient hold
+     - 36-bit integrator, derivative state, previous error, saturation error,
+       pending rollback
+   * - evr_rpr
+     - two reduced-precision shadow channels in interval arithmetic, bounds,
+       bound check, vote, rollback, lock
+     - channel integrators, derivative states and errors, triplicated voter
+       state
    * - evr_phmgr
-     - active mask, count, slot offsets from the 1/N table
-     - triplicated mask, count and offsets
+     - phase count from the filtered total current with hysteresis and
+       dwell, announce on the bank select, slot offsets from the 1/N table,
+       rotation, faulted-phase replacement, all-in
+     - triplicated mask, count, staged set, offsets, timers, filter
+   * - evr_tre
+     - load-step detection from the error level and slope, all-on and
+       all-off overrides, hand-back preset from the charge delivered
+     - override state, timers, charge sum, blanking count
    * - evr_prot
      - run-state sequencer, fault detection and latches, OVP discharge,
        power good
@@ -183,11 +202,17 @@ Compensator, shadow and vote
      - 16, 1
      - evr_rpr
      - main command after edge 6 and its strobe
-   * - ``pid_integ``, ``pid_dstate``, ``pid_saterr``
-     - 36, 34, 18
+   * - ``pid_integ``, ``pid_dstate``
+     - 36, 34
+     - evr_rpr, evr_tre
+     - main integrator and derivative state, sampled at edge 4 for a
+       re-anchor; the shadow forms the anchored saturation error itself, so
+       ``pid_saterr`` is an observation net only
+   * - ``adc_upd_s0``, ``prot_loop_run``, ``regs_commit``
+     - 1 each
      - evr_rpr
-     - main integrator, derivative state and saturation error, for
-       re-anchoring
+     - the clock after edge 0, the loop run state, and the clock after an
+       edge 0 at which a commit landed (lock exit)
    * - ``rpr_duty_s7``, ``rpr_vld_s7``
      - 16, 1
      - evr_bal
@@ -208,7 +233,9 @@ Compensator, shadow and vote
      - 1 each
      - evr_regs, evr_prot, evr_tlm
      - pulses for the ``WARN`` bits, ``FAULT.RPR``, ``FAULT.RPR_STOP`` and
-       the counters
+       the counters. ``rpr_lock_evt`` marks lock entry and persistent
+       rejection alike, so ``LOCKS`` counts it only together with
+       ``rpr_lock``
    * - ``rpr_tmr_err``
      - 1
      - evr_regs, evr_tlm
@@ -313,9 +340,12 @@ one update sees one configuration.
      - duty sum and clamp, main command
      - evr_pid
    * - 7
+     - shadow vote: voted command
+     - evr_rpr
+   * - 8
      - per-phase balance trim
      - evr_bal
-   * - 8
+   * - 9
      - PWM registers loaded
      - evr_dpwm
 
@@ -330,8 +360,45 @@ result. The reciprocal of Vin comes from a 61-entry constant table with
 linear interpolation, recomputed once per frame off the update path. No
 divide operator is used. The slot offsets use a constant table of 1/N.
 
-When the shadow voter is added it takes edge 7, the balance stage moves to
-edge 8 and the PWM load to edge 9, one clock inside the limit of ten.
+The shadow channels compute beside the main from edge 1 and have their
+bounds ready at edge 6, so the vote costs one edge and the latency is nine
+clocks in the default build, one inside the limit of ten. The minimal build
+has no vote, so its balance trim is at edge 7 and its PWM load at edge 8.
+
+Shadow and vote
+===============
+
+evr_rpr holds two compensators with 10-bit coefficients and 20-bit
+integrators, the lower channel rounding toward minus infinity and the upper
+toward plus infinity. Each product takes its coefficient word by the sign of
+its own operand, and a subtracted term comes from the other channel, so the
+main command lies between the two channel commands in a fault-free run. Each
+channel forms its own feed-forward factor from the Vin code through its own
+instance of the reciprocal table, and the unit is kept as its own hierarchy
+so that synthesis cannot share that path with the main. The voter state (the
+violation and rejection runs, the rollback count, the relock window and the
+lock flag) is one ``evr_tmr_reg``. A rollback is a request that the main takes
+as the base of its next accumulate, and lock selects the derated set through
+the bank select of evr_regs, so it reaches every compensator through the
+normal recompute frame.
+
+Phase management and the transient engine
+==========================================
+
+evr_phmgr decides at every edge 0 and stages a new set one update ahead. The
+staged count drives the bank select, so evr_regs loads the new bank at the
+edge 0 that presents the new mask and offsets, and the compensators
+recompute their integrators in the frame between. Rotation and the
+replacement of a faulted phase work in place and keep the count. The offsets
+come from a two-stage pipeline (period times 1/count, then one multiply per
+slot) instead of a walk over the phases.
+
+evr_tre compares each error sample with its apply and release levels and
+with the two-sample slope at edge 1. An override drives the all-on or all-off
+input of every PWM channel, holds the integrators and the phase manager's
+moves, and makes a pending commit wait. The hand-back preset adds the gain
+times the mean change of the total current over the event to the integrator
+held at its start, with the mean taken through a constant table of 1/k.
 
 Telemetry
 =========
