@@ -2415,9 +2415,17 @@ rejection flags and the half-width flag are registered:
    L        = duty_lo - GUARD
    U        = duty_up + GUARD
    mid      = (duty_lo + duty_up) >> 1
+   limit    = (WIDTH x f) >> 14
    inverted = L > U
-   wide     = U - L > WIDTH
-   half     = U - L > WIDTH >> 1
+   wide     = U - L > limit
+   half     = U - L > limit >> 1
+
+WIDTH is a width at the nominal Vin. The channel commands and their
+difference scale with the feed-forward factor f, so the limit is scaled by
+the same factor. f is the shadow's own factor of the update, and the limit
+is registered at edge 3. The guard is not scaled, so a factor below
+16384 x 2 GUARD / WIDTH (683 with the reset fields), which only a ``VIN_NOM``
+far below the input gives, makes every pair wide.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
@@ -2530,7 +2538,7 @@ Timing
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f
    * - 3
-     - u_x, m_x and their room to the output limits; P'_x
+     - u_x, m_x and their room to the output limits; P'_x; width limit
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
        a re-anchor
@@ -2713,13 +2721,15 @@ with an interval operand needs the other channel's operand), a KAW above 1.0,
 and the main's rounding of s toward minus infinity, which can put the lower
 integrator up to about one duty LSB above the main in saturation. Because the
 integer state rounds outward on every update without a re-anchor, the width
-grows while the main stays away from the midpoint. This happens at the rails
-and in saturation, where the coefficient words sit unevenly around K and the
-main stays off the midpoint by more than FINE. A pair that has grown past half
-of WIDTH with the main inside it is therefore re-anchored, so that the growth
-ends before the width limit, where a rejection would pass the main without a
-check. A pair is still rejected when it passes the width limit within one
-update, as after an upset in a channel.
+grows while the main stays away from the midpoint. This happens in
+saturation, where the integrators part behind the output clamp, and while a
+large error is held without saturation, where the integrator pair grows by
+about abs(e) / 64 per update because the SKI words sit unevenly around K. In
+both cases the main stays off the midpoint by more than FINE. A pair that has
+grown past half the limit with the main inside it is therefore re-anchored, so
+that the growth ends before the width limit, where a rejection would pass the
+main without a check. A pair is still rejected when it passes the width limit
+within one update, as after an upset in a channel.
 
 Reset settings
 --------------
@@ -2738,13 +2748,16 @@ the error change by at most about 6 LSB per update, which gives about 350 duty
 words. The update after a recompute counts P and D twice, once in the
 recomputed base and once in its own sum, so its pair is wider by about 4
 abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
-fault-free pair, about 2500, which comes on leaving saturation at the ADC rail.
-There the P words differ by up to 1024, and the integrators, which parted
-behind the output clamp, differ by about as much again. Its half (1536) is the
-width at which the growth of updates without a re-anchor is cut back. The reset GUARD
-of 64 is margin only, since the intervals hold the main exactly. A FINE of 16
-keeps steady regulation re-anchoring on every update, where the main sits
-within a few duty words of the midpoint.
+fault-free pair, about 2500, which comes on leaving saturation at the ADC
+rail. There the P words differ by up to 1024, and the integrators, which
+parted behind the output clamp, differ by about as much again. Half the limit
+(1536 at the nominal Vin) is the width at which the growth of updates without
+a re-anchor is cut back. Below the nominal Vin the pair and the limit grow
+together. In a brown-out the Vin code falls toward 0 and f saturates at 65535,
+so the P words alone part by 4080 duty words at the error rail, against a
+limit of 12287. The reset GUARD of 64 is margin only, since the intervals hold
+the main exactly. A FINE of 16 keeps steady regulation re-anchoring on every
+update, where the main sits within a few duty words of the midpoint.
 
 Testbench nets
 --------------

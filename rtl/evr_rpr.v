@@ -80,6 +80,8 @@ module evr_rpr (
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
   localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
   localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
+  localparam integer WPROD_W = GUARD_W + EVR_FF_W;
+  localparam integer LIMIT_W = WPROD_W - EVR_FF_FRAC;
 
   input wire clk;
   input wire rst_n;
@@ -271,6 +273,21 @@ module evr_rpr (
     end
   end
 
+  // width limit, scaled by the factor like the pair
+  reg  [LIMIT_W-1:0] width_limit_s3;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_limit_s3 <= {LIMIT_W{1'b0}};
+    end else if (vld_s2) begin
+      width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recip_next <= {EVR_RECIP_W{1'b0}};
@@ -443,7 +460,7 @@ module evr_rpr (
       .integ_lo_i(lo_integ),
       .integ_up_i(up_integ),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
-      .cfg_rpr_width_i(cfg_rpr_width_i),
+      .width_limit_i(width_limit_s3),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .cfg_rpr_reject_i(cfg_rpr_reject_i),
       .cfg_rpr_relock_i(cfg_rpr_relock_i),

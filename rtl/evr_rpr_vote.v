@@ -11,7 +11,7 @@ module evr_rpr_vote (
     integ_lo_i,
     integ_up_i,
     cfg_rpr_guard_i,
-    cfg_rpr_width_i,
+    width_limit_i,
     cfg_rpr_fine_i,
     cfg_rpr_reject_i,
     cfg_rpr_relock_i,
@@ -41,6 +41,7 @@ module evr_rpr_vote (
   localparam integer BOUND_W = EVR_DUTY_W + 2;
   localparam integer PAIR_W = EVR_DUTY_W + 1;
   localparam integer FLAG_W = BOUND_W + 2;
+  localparam integer LIMIT_W = GUARD_W + EVR_FF_W - EVR_FF_FRAC;
 
   // voter counts
   localparam integer VRUN_W = 2;
@@ -63,7 +64,7 @@ module evr_rpr_vote (
   input wire [EVR_SINTEG_W-1:0] integ_lo_i;
   input wire [EVR_SINTEG_W-1:0] integ_up_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
-  input wire [GUARD_W-1:0] cfg_rpr_width_i;
+  input wire [LIMIT_W-1:0] width_limit_i;
   input wire [FINE_W-1:0] cfg_rpr_fine_i;
   input wire [REJECT_W-1:0] cfg_rpr_reject_i;
   input wire [RELOCK_W-1:0] cfg_rpr_relock_i;
@@ -115,7 +116,7 @@ module evr_rpr_vote (
   wire signed [FLAG_W-1:0] lo_wide = {{(FLAG_W - EVR_DUTY_W) {1'b0}}, duty_lo_i};
   wire signed [FLAG_W-1:0] up_wide = {{(FLAG_W - EVR_DUTY_W) {1'b0}}, duty_up_i};
   wire signed [FLAG_W-1:0] guard_wide = {{(FLAG_W - GUARD_W) {1'b0}}, cfg_rpr_guard_i};
-  wire signed [FLAG_W-1:0] width_wide = {{(FLAG_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+  wire signed [FLAG_W-1:0] width_wide = {{(FLAG_W - LIMIT_W) {1'b0}}, width_limit_i};
   wire signed [FLAG_W-1:0] fine_wide = {{(FLAG_W - FINE_W) {1'b0}}, cfg_rpr_fine_i};
 
   assign bound_lo_sum = lo_wide - guard_wide;
