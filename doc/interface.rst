@@ -2357,8 +2357,10 @@ sampled there, and the first that applies wins:
    * - none
      - B_x = I_x[n-1]
 
-While ``tre_active_i`` is high at edge 0 (a transient override), the writer
-is chosen as above but the SKI and SKAW terms are left out, so
+While ``tre_active_i`` is high at edge 0 (a transient override), the update
+holds the channel state by the rule of the main. The writer is still chosen
+by the table, so a rollback or a recompute that falls on a held update is
+taken as on any other. Only the SKI and SKAW terms are left out, so
 I_x[n] = clamp(B_x, IMIN, IMAX), and D_x[n] = D_x[n-1]. The start value
 outranks this hold. The saturation errors are formed from the held state as
 on any other update.

@@ -2,10 +2,13 @@ module evr_rpr_chan_chk (
     input wire               clk,
     input wire               rst_n,
     input wire               vld_s1_i,
+    input wire               run_s0_i,
+    input wire               hold_s0_i,
     input wire               anchor_main_i,
     input wire               anchor_copy_i,
     input wire        [17:0] cfg_imax_i,
     input wire        [17:0] cfg_imin_i,
+    input wire signed [19:0] base,
     input wire signed [19:0] integ,
     input wire signed [18:0] dstate
 );
@@ -39,16 +42,43 @@ module evr_rpr_chan_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       written |-> (dstate >= -19'sd131072 && dstate <= 19'sd131072));
 
+  // a held update takes its writer's base, clamped, and keeps the derivative
+  reg held;
+  reg signed [19:0] base_q;
+  reg signed [18:0] dstate_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      base_q <= 20'sd0;
+      dstate_q <= 19'sd0;
+    end else begin
+      held <= vld_s1_i && run_s0_i && hold_s0_i && !anchor_main_i && !anchor_copy_i;
+      base_q <= base;
+      dstate_q <= dstate;
+    end
+  end
+
+  wire signed [19:0] base_clamped = (imin > imax || base_q > integ_max) ? integ_max :
+      (base_q < integ_min) ? integ_min : base_q;
+
+  a_hold_takes_base :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> integ == base_clamped);
+  a_hold_keeps_dstate :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> dstate == dstate_q);
+
 endmodule
 
 bind evr_rpr_chan evr_rpr_chan_chk u_rpr_chan_chk (
     .clk(clk),
     .rst_n(rst_n),
     .vld_s1_i(vld_s1_i),
+    .run_s0_i(run_s0_i),
+    .hold_s0_i(hold_s0_i),
     .anchor_main_i(anchor_main_i),
     .anchor_copy_i(anchor_copy_i),
     .cfg_imax_i(cfg_imax_i),
     .cfg_imin_i(cfg_imin_i),
+    .base(base),
     .integ(integ),
     .dstate(dstate)
 );
