@@ -2417,17 +2417,16 @@ rejection flags and the half-width flag are registered:
    L        = duty_lo - GUARD
    U        = duty_up + GUARD
    mid      = (duty_lo + duty_up) >> 1
-   limit    = (WIDTH x f) >> 14
+   limit    = (WIDTH x max(f, 16384)) >> 14
    inverted = L > U
    wide     = U - L > limit
    half     = U - L > limit >> 1
 
-WIDTH is a width at the nominal Vin. The channel commands and their
-difference scale with the feed-forward factor f, so the limit is scaled by
-the same factor. f is the shadow's own factor of the update, and the limit
-is registered at edge 3. The guard is not scaled, so a factor below
-16384 x 2 GUARD / WIDTH (683 with the reset fields), which only a ``VIN_NOM``
-far below the input gives, makes every pair wide.
+WIDTH is a width at the nominal Vin. Below the nominal Vin the channel
+commands and their difference grow with the feed-forward factor f, so the
+limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
+the guard and the rounding steps of the pair do not shrink with f. f is the
+shadow's own factor of the update, and the limit is registered at edge 3.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
@@ -2754,12 +2753,12 @@ fault-free pair, about 2500, which comes on leaving saturation at the ADC
 rail. There the P words differ by up to 1024, and the integrators, which
 parted behind the output clamp, differ by about as much again. Half the limit
 (1536 at the nominal Vin) is the width at which the growth of updates without
-a re-anchor is cut back. Below the nominal Vin the pair and the limit grow
-together. In a brown-out the Vin code falls toward 0 and f saturates at 65535,
-so the P words alone part by 4080 duty words at the error rail, against a
-limit of 12287. The reset GUARD of 64 is margin only, since the intervals hold
-the main exactly. A FINE of 16 keeps steady regulation re-anchoring on every
-update, where the main sits within a few duty words of the midpoint.
+a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
+saturates at 65535, so the P words alone part by 4080 duty words at the error
+rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
+the intervals hold the main exactly. A FINE of 16 keeps steady regulation
+re-anchoring on every update, where the main sits within a few duty words of
+the midpoint.
 
 Testbench nets
 --------------

@@ -273,11 +273,14 @@ module evr_rpr (
     end
   end
 
-  // width limit, scaled by the factor like the pair
-  reg  [LIMIT_W-1:0] width_limit_s3;
+  // width limit, scaled by the factor like the pair but never below the
+  // field, because the guard and the rounding steps do not shrink with f
+  reg  [ LIMIT_W-1:0] width_limit_s3;
+
+  wire [EVR_FF_W-1:0] width_factor = (|factor_s2[EVR_FF_W-1:EVR_FF_FRAC]) ? factor_s2 : FF_ONE;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s2;
+  wire [ WPROD_W-1:0] width_prod = cfg_rpr_width_i * width_factor;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
