@@ -2359,8 +2359,10 @@ sampled there, and the first that applies wins:
    * - none
      - B_x = I_x[n-1]
 
-While ``tre_active_i`` is high at edge 0 (a transient override), the writer
-is chosen as above but the SKI and SKAW terms are left out, so
+While ``tre_active_i`` is high at edge 0 (a transient override), the update
+holds the channel state by the rule of the main. The writer is still chosen
+by the table, so a rollback or a recompute that falls on a held update is
+taken as on any other. Only the SKI and SKAW terms are left out, so
 I_x[n] = clamp(B_x, IMIN, IMAX), and D_x[n] = D_x[n-1]. The start value
 outranks this hold. The saturation errors are formed from the held state as
 on any other update.
@@ -2417,9 +2419,16 @@ rejection flags and the half-width flag are registered:
    L        = duty_lo - GUARD
    U        = duty_up + GUARD
    mid      = (duty_lo + duty_up) >> 1
+   limit    = (WIDTH x max(f, 16384)) >> 14
    inverted = L > U
-   wide     = U - L > WIDTH
-   half     = U - L > WIDTH >> 1
+   wide     = U - L > limit
+   half     = U - L > limit >> 1
+
+WIDTH is a width at the nominal Vin. Below the nominal Vin the channel
+commands and their difference grow with the feed-forward factor f, so the
+limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
+the guard and the rounding steps of the pair do not shrink with f. f is the
+shadow's own factor of the update, and the limit is registered at edge 3.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
@@ -2532,7 +2541,7 @@ Timing
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f
    * - 3
-     - u_x, m_x and their room to the output limits; P'_x
+     - u_x, m_x and their room to the output limits; P'_x; width limit
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
        a re-anchor
@@ -2715,13 +2724,15 @@ with an interval operand needs the other channel's operand), a KAW above 1.0,
 and the main's rounding of s toward minus infinity, which can put the lower
 integrator up to about one duty LSB above the main in saturation. Because the
 integer state rounds outward on every update without a re-anchor, the width
-grows while the main stays away from the midpoint. This happens at the rails
-and in saturation, where the coefficient words sit unevenly around K and the
-main stays off the midpoint by more than FINE. A pair that has grown past half
-of WIDTH with the main inside it is therefore re-anchored, so that the growth
-ends before the width limit, where a rejection would pass the main without a
-check. A pair is still rejected when it passes the width limit within one
-update, as after an upset in a channel.
+grows while the main stays away from the midpoint. This happens in
+saturation, where the integrators part behind the output clamp, and while a
+large error is held without saturation, where the integrator pair grows by
+about abs(e) / 64 per update because the SKI words sit unevenly around K. In
+both cases the main stays off the midpoint by more than FINE. A pair that has
+grown past half the limit with the main inside it is therefore re-anchored, so
+that the growth ends before the width limit, where a rejection would pass the
+main without a check. A pair is still rejected when it passes the width limit
+within one update, as after an upset in a channel.
 
 Reset settings
 --------------
@@ -2740,13 +2751,16 @@ the error change by at most about 6 LSB per update, which gives about 350 duty
 words. The update after a recompute counts P and D twice, once in the
 recomputed base and once in its own sum, so its pair is wider by about 4
 abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
-fault-free pair, about 2500, which comes on leaving saturation at the ADC rail.
-There the P words differ by up to 1024, and the integrators, which parted
-behind the output clamp, differ by about as much again. Its half (1536) is the
-width at which the growth of updates without a re-anchor is cut back. The reset GUARD
-of 64 is margin only, since the intervals hold the main exactly. A FINE of 16
-keeps steady regulation re-anchoring on every update, where the main sits
-within a few duty words of the midpoint.
+fault-free pair, about 2500, which comes on leaving saturation at the ADC
+rail. There the P words differ by up to 1024, and the integrators, which
+parted behind the output clamp, differ by about as much again. Half the limit
+(1536 at the nominal Vin) is the width at which the growth of updates without
+a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
+saturates at 65535, so the P words alone part by 4080 duty words at the error
+rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
+the intervals hold the main exactly. A FINE of 16 keeps steady regulation
+re-anchoring on every update, where the main sits within a few duty words of
+the midpoint.
 
 Testbench nets
 --------------
