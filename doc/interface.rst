@@ -1277,8 +1277,9 @@ trips again. Only phases in the active mask hold their low side on,
 because only they get fresh current samples. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
-The voter raises ``rpr_lock_evt`` and ``rpr_stop`` only in REGULATE, and the
-protection unit sets their bits in whatever state the pulse arrives.
+The voter checks every update whatever the run state, so a lock entered in
+soft start raises ``rpr_lock_evt`` as well, and the protection unit sets the
+``RPR`` and ``RPR_STOP`` bits in whatever state the pulse arrives.
 
 Hiccup
 ------
