@@ -194,3 +194,43 @@ bal_2ph_TEST := dv/unit/bal/test_bal.py
 bal_2ph_PARAMS := PHASES=2
 bal_2ph_SEED := 37
 bal_2ph_RANDOM_INIT := 1
+
+# hiccup sequencing, configuration upsets and telemetry at the top level
+BENCHES += top_hiccup
+top_hiccup_TOP := evr_top
+top_hiccup_FILES := rtl/evr_default.f
+top_hiccup_TEST := dv/top/test_hiccup_top.py
+top_hiccup_SEED := 41
+
+BENCHES += top_hiccup_min
+top_hiccup_min_TOP := evr_top
+top_hiccup_min_FILES := rtl/evr_minimal.f
+top_hiccup_min_TEST := dv/top/test_hiccup_top.py
+top_hiccup_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_hiccup_min_SEED := 42
+
+BENCHES += top_config
+top_config_TOP := evr_top
+top_config_FILES := rtl/evr_default.f
+top_config_TEST := dv/top/test_config_top.py
+top_config_SEED := 43
+
+BENCHES += top_config_min
+top_config_min_TOP := evr_top
+top_config_min_FILES := rtl/evr_minimal.f
+top_config_min_TEST := dv/top/test_config_top.py
+top_config_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_config_min_SEED := 44
+
+BENCHES += top_tlm
+top_tlm_TOP := evr_top
+top_tlm_FILES := rtl/evr_default.f
+top_tlm_TEST := dv/top/test_tlm_top.py
+top_tlm_SEED := 45
+
+BENCHES += top_tlm_min
+top_tlm_min_TOP := evr_top
+top_tlm_min_FILES := rtl/evr_minimal.f
+top_tlm_min_TEST := dv/top/test_tlm_top.py
+top_tlm_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+top_tlm_min_SEED := 46
