@@ -62,9 +62,10 @@ class ConfigImage:
     """Copy A, copy B and the stored signature of every set, as words that a
     read of each address returns, with the scrub pass over them."""
 
-    def __init__(self, has_rpr=True, regmap_=MAP):
+    def __init__(self, has_rpr=True, has_tre=True, regmap_=MAP):
         self.map = regmap_
         self.has_rpr = has_rpr
+        self.has_tre = has_tre
         self.addresses = [list(range(GLOBAL_FIRST, GLOBAL_LAST + 4, 4))]
         for bank in range(BANK_SETS):
             words = [regmap_.bank_addr(bank, name) for name in BANK_WORDS]
@@ -76,9 +77,14 @@ class ConfigImage:
         self.copy_b = [list(words) for words in self.copy_a]
         self.stored = [signature(words) for words in self.copy_a]
 
+    def left_out(self, address):
+        """A register of a unit that the build leaves out reads 0."""
+        name = self.map.register_at(address).name
+        return (not self.has_rpr and name.startswith("RPR_")) or (not self.has_tre and name.startswith("TRE_"))
+
     def _reset(self, address):
         register = self.map.register_at(address)
-        if register is None:
+        if register is None or self.left_out(address):
             return 0
         return register.reset & register.mask
 
@@ -108,7 +114,8 @@ class ConfigImage:
         for address, value in writes:
             number, index = self.locate(address)
             register = self.map.register_at(address)
-            self.copy_a[number][index] = value & register.mask
+            if not self.left_out(address):
+                self.copy_a[number][index] = value & register.mask
         self._derive(self.copy_a)
         self.copy_b = [list(words) for words in self.copy_a]
         self.stored = [signature(words) for words in self.copy_a]

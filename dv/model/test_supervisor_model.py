@@ -42,12 +42,17 @@ def test_signature_sees_one_bit():
 
 def test_sets_and_pass_length():
     default = s.ConfigImage(True)
-    minimal = s.ConfigImage(False)
+    minimal = s.ConfigImage(False, False)
     assert [len(words) for words in default.addresses] == [44] + [14] * 9
     assert [len(words) for words in minimal.addresses] == [44] + [9] * 9
     assert default.pass_length == 170 and minimal.pass_length == 125
     assert default.addresses[0][0] == 0x100 and default.addresses[0][-1] == 0x1AC
     assert default.locate(0x124) == (0, 9)
+    # the shadow and transient registers of the global set enter as 0 in the minimal build
+    rpr_cfg = default.locate(s.MAP.addr("RPR_CFG"))
+    tre_cfg = default.locate(s.MAP.addr("TRE_CFG"))
+    assert default.copy_a[0][rpr_cfg[1]] != 0 and minimal.copy_a[0][rpr_cfg[1]] == 0
+    assert default.copy_a[0][tre_cfg[1]] != 0 and minimal.copy_a[0][tre_cfg[1]] == 0
 
 
 @pytest.mark.parametrize("coefficient,lower,upper", [

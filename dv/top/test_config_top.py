@@ -6,6 +6,7 @@ from evr_env import MAX_SLEW, Env, LoopCheck, bench_parameters, bring_up, read_i
 
 PARAMS = bench_parameters()
 HAS_RPR = bool(PARAMS.get("EVR_HAS_RPR", 1))
+HAS_TRE = bool(PARAMS.get("EVR_HAS_TRE", 1))
 FRAME = 16
 # eight fixed phases select bank 7, which is set 8 of the pass
 ACTIVE_BANK = 7
@@ -131,7 +132,7 @@ async def regulating(dut, writes=()):
     adc_cfg = m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))
     await bring_up(env, [(m.addr("ADC_CFG"), adc_cfg)] + list(writes))
     await env.write_ok(m.addr("WARN"), 0x3FFFF)
-    image = supervisor_model.ConfigImage(HAS_RPR)
+    image = supervisor_model.ConfigImage(HAS_RPR, HAS_TRE)
     image.commit([(m.addr("SS_SLEW"), MAX_SLEW), (m.addr("ADC_CFG"), adc_cfg)] + list(writes))
     return env, image
 
@@ -251,7 +252,7 @@ async def test_kp_copy_upsets_never_reach_loop(dut):
     m = env.map
     adc_cfg = m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))
     await bring_up(env, [(m.addr("ADC_CFG"), adc_cfg)])
-    image = supervisor_model.ConfigImage(HAS_RPR)
+    image = supervisor_model.ConfigImage(HAS_RPR, HAS_TRE)
     image.commit([(m.addr("SS_SLEW"), MAX_SLEW), (m.addr("ADC_CFG"), adc_cfg)])
     number, index = image.locate(m.bank_addr(ACTIVE_BANK, "KP"))
     good = image.copy_a[number][index]

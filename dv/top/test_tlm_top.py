@@ -10,6 +10,7 @@ from plant import BuckPlant
 
 PARAMS = bench_parameters()
 HAS_RPR = bool(PARAMS.get("EVR_HAS_RPR", 1))
+HAS_TRE = bool(PARAMS.get("EVR_HAS_TRE", 1))
 FRAME = 16
 UPDATE_SECONDS = FRAME * 3e-9
 # one power code is 0.5 mV x 0.125 A
@@ -441,7 +442,7 @@ async def test_upset_counters(dut):
             assert (await env.read_ok(m.addr("WARN"))) & (1 << m.lsb("WARN", "TMR")), "WARN.TMR not set"
 
     # a scrub repair and reads around its increment
-    image = supervisor_model.ConfigImage(HAS_RPR)
+    image = supervisor_model.ConfigImage(HAS_RPR, HAS_TRE)
     address = m.addr("DE")
     number, index = image.locate(address)
     await commit(env, [])
