@@ -12,7 +12,12 @@ rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid_writer.v
 rtl/evr_pid.v
+rtl/evr_rpr_chan.v
+rtl/evr_rpr_vote.v
+rtl/evr_rpr.v
 rtl/evr_bal.v
+rtl/evr_phmgr_filter.v
+rtl/evr_phmgr_offset.v
 rtl/evr_phmgr.v
 rtl/evr_prot_hiccup.v
 rtl/evr_prot_seq.v

@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_fault_evt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_phase_fault_evt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_hiccup_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'prot_warn'*"
+// shadow outputs whose consumers (the main's rollback, the fault latches, status and telemetry)
+// take them when those units are wired to the shadow, and the voted command, which tests read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_*"
