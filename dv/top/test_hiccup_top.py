@@ -242,10 +242,17 @@ async def test_hiccup_uvp_enable_low(dut):
     await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, 20000, "REGULATE after the retry")
     assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 1
 
-    # enable low in the clock of the trip: the wait ends into OFF
+    differences = replay(env, watch, model, start, env.clock)
+    assert not differences, "\n".join(differences)
+
+    # enable low while the rail waits: the wait ends into OFF
     hiccup = m.put("HICCUP", "WAIT", 6, m.put("HICCUP", "RETRIES", retries, m.reset("HICCUP")))
     await commit(env, [(m.addr("HICCUP"), hiccup)])
-    model.wait = 6
+    await env.clocks(FRAME * 2)
+    count = model.count
+    model = supervisor_model.Hiccup(model.fault_mode, 6, retries, model.ov_limit, model.ot_limit)
+    model.count = count
+    start = env.clock
     env.vout_source = lambda env: limit - 50 if env.run_state == evr_model.RUN_REGULATE else env.dac_code
     await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 6, "the second UVP hiccup")
     await env.write_ok(m.addr("CTRL"), 0)
@@ -304,3 +311,36 @@ async def test_hiccup_retries_zero_and_latch_mode(dut):
     assert env.run_state == evr_model.RUN_FAULT
     assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OVP"), "OVP in latch mode set more bits"
     assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 0
+
+
+@cocotb.test()
+async def test_hiccup_ot_during_wait(dut):
+    """Over-temperature, armed in HICCUP, trips while the rail waits after a
+    total OCP: its bit sets without restarting the wait, the wait also needs
+    the temperature back at or below the OT limit, and the restart clears
+    both bits."""
+    wait, retries = 8, 3
+    mode = (1 << supervisor_model.HICCUP_MODE_BITS["OCP"]) | (1 << supervisor_model.HICCUP_MODE_BITS["OT"])
+    env, watch, model = await hiccup_env(dut, mode, wait, retries)
+    m = env.map
+    limit = m.get("OT", "LIMIT", m.reset("OT"))
+    start = env.clock
+    env.iph_codes = [360] * 8
+    await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 6, "the OCP hiccup")
+    entered = env.clock
+    env.iph_codes = [40] * 8
+    await env.clocks(FRAME * 2)
+    env.temp_code = limit + 1
+    await env.until(lambda: any(value & bit(env, "FAULT", "OT") for _, value in watch.fault_events),
+                    FRAME * 5, "over-temperature in HICCUP")
+    env.temp_code = 260
+    await env.until(lambda: env.run_state == evr_model.RUN_SOFT_START, FRAME * (wait + 4), "the restart")
+    restart = env.clock
+    strobes = [edge for edge in env.updates if entered <= edge - 1 < restart - 1]
+    dut._log.info(f"HICCUP at {entered}, restart at {restart} after {len(strobes)} update strobes")
+    await env.clocks(FRAME * 2)
+    assert await env.read_ok(m.addr("FAULT")) == 0, "a hiccup bit stayed set after the restart"
+    assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 1
+    differences = replay(env, watch, model, start, env.clock)
+    assert not differences, "\n".join(differences)
+    check_killed(env, start, restart, "OT during the hiccup wait")
