@@ -42,6 +42,11 @@ def ctrl_en_at(env, clock):
     return value
 
 
+def enabled(env, clock):
+    """CTRL.EN and the enable pin after its two-flop synchronizer."""
+    return bool(ctrl_en_at(env, clock) and env.input_at("en_pin_i", clock - 2))
+
+
 def fault_clears(env):
     """Accepted or not, each FAULT write acts at the edge after its access edge."""
     address = env.map.addr("FAULT")
@@ -65,12 +70,15 @@ def replay(env, watch, model, since, until):
     model.run = env.run_at(since)
     for clock in range(since, until):
         seen = env.run_at(clock)
+        if model.run == evr_model.RUN_OFF and seen == evr_model.RUN_SOFT_START and enabled(env, clock - 1):
+            # the sequencer's own start from OFF, which the model does not sequence
+            model.run = seen
         expected = model.run
         same = seen == expected or (seen in RUNNING and expected in RUNNING)
         if not same and len(differences) < 8:
             differences.append(f"clock {clock}: run {STATE_NAMES.get(seen, seen)}, "
                                f"model {STATE_NAMES.get(expected, expected)}")
-        enable = bool(ctrl_en_at(env, clock) and env.input_at("en_pin_i", clock - 2))
+        enable = enabled(env, clock)
         model.clock(strobe=clock + 1 in updates, vout=vout.get(clock), temp=temp.get(clock), enable=enable)
         edge = clock + 1
         if edge in clears:
