@@ -360,7 +360,7 @@ async def test_applied_limit_deposits(dut):
     assert env.fault_n == 1, "a deposited applied limit tripped the rail"
     assert await env.read_ok(m.addr("FAULT")) == 0
     assert env.run_state == evr_model.RUN_REGULATE
-    assert [state for _, state in env.run_trace if _ > start] == [], "the run state moved"
+    assert [state for clock, state in env.run_trace if clock > start] == [], "the run state moved"
 
 
 @cocotb.test()
