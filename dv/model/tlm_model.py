@@ -71,7 +71,8 @@ class Telemetry:
         self.energy_lo_reads.append(access_clock)
 
     def add_fault_latch(self, clock, fault_bits, phase_bits):
-        """Bits that latched at the edge that ends the given clock."""
+        """Bits that latched in the given clock, which is the clock after
+        their latch edge, the one in which prot_fault_evt carries them."""
         self.log_events.append((clock, fault_bits, phase_bits))
 
     def add_counter_source(self, name, clock):

@@ -330,8 +330,7 @@ def log_model(env, events):
     for edge0, vout, itot in samples_per_update(env):
         model.add_update(edge0, vout, itot)
     for clock, fault, phase in events:
-        # the event is high in the clock after the latch edge, which ends clock - 1
-        model.add_fault_latch(clock - 1, fault, phase)
+        model.add_fault_latch(clock, fault, phase)
     model.run()
     return model
 
