@@ -467,3 +467,30 @@ async def test_upset_counters(dut):
     if not HAS_RPR:
         for name in ZERO_IN_MINIMAL:
             assert await env.read_ok(m.addr(name)) == 0, f"{name} is not 0 in the minimal build"
+
+
+@cocotb.test()
+async def test_clear_at_update_edge(dut):
+    """A clear whose access edge is an edge 0 keeps the update started there,
+    and a clear one edge later drops it: the peaks, the first window and
+    the energy follow the model in both cases."""
+    env = await started(dut)
+    m = env.map
+    RandomSamples(env, cocotb.RANDOM_SEED + 3)
+    control = m.addr("TLM_CTRL")
+    clear = 1 << m.lsb("TLM_CTRL", "CLEAR")
+    await env.write_ok(control, 1)
+    await env.clocks(FRAME * 4)
+    edges = []
+    for shift in (0, 1):
+        await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
+        edge0 = env.clock + 1 + FRAME
+        go = env.apb.submit(True, control, 1 | clear, access_clock=edge0 - 1 + shift)
+        await go.done.wait()
+        edges.append((edge0, go.edge))
+        await read_round(env, ("VOUT_PEAK", "IOUT_PEAK", "POUT_PEAK", "VOUT_AVG", "ENERGY_LO"), 6)
+    model = build_model(env)
+    checked, mismatches = compare_reads(env, model, ("VOUT_PEAK", "IOUT_PEAK", "POUT_PEAK", "VOUT_AVG", "ENERGY_LO"))
+    dut._log.info(f"clears at edges {[edge for _, edge in edges]}, with edges 0 at {[edge for edge, _ in edges]}")
+    assert edges[0][1] == edges[0][0] and edges[1][1] == edges[1][0] + 1, f"clear edges {edges}"
+    assert not mismatches, "\n".join(mismatches[:12])
