@@ -8,9 +8,8 @@ PARAMS = bench_parameters()
 HAS_RPR = bool(PARAMS.get("EVR_HAS_RPR", 1))
 HAS_TRE = bool(PARAMS.get("EVR_HAS_TRE", 1))
 FRAME = 16
-# eight fixed phases select bank 7, which is set 8 of the pass
+# eight fixed phases select bank 7
 ACTIVE_BANK = 7
-ACTIVE_SET = 1 + ACTIVE_BANK
 
 
 def bit(env, register, name):
@@ -137,7 +136,7 @@ async def regulating(dut, writes=()):
     return env, image
 
 
-async def scrub_case(env, image, probe, number, index, copy, value, what):
+async def scrub_case(env, image, number, index, copy, value, what):
     """Deposits one copy of one word and returns (deposit clock, model
     verdict, verdict edge)."""
     landed = landings(env)[-1]
@@ -175,7 +174,7 @@ async def test_ov_copy_a_upset(dut):
                         "applied": applied_handle(dut, index)})
     repairs_before = await env.read_ok(m.addr("SCRUB_REPAIRS"))
     start = env.clock
-    clock, verdict, edge = await scrub_case(env, image, probe, number, index, "a", bad, "OV copy A")
+    clock, verdict, edge = await scrub_case(env, image, number, index, "a", bad, "OV copy A")
     assert verdict == "rewrite_a"
     assert probe.value_at("copy_a", clock) == bad, "the deposit did not take"
     assert probe.value_at("copy_a", edge - 1) == bad, f"copy A rewritten before edge {edge}"
@@ -208,7 +207,7 @@ async def test_copy_b_and_signature_upsets(dut):
                         "signature": signature_handle(dut, number)})
     repairs_before = await env.read_ok(m.addr("SCRUB_REPAIRS"))
     start = env.clock
-    clock, verdict, edge = await scrub_case(env, image, probe, number, index, "b", good ^ 0x800, "UV copy B")
+    clock, verdict, edge = await scrub_case(env, image, number, index, "b", good ^ 0x800, "UV copy B")
     assert verdict == "rewrite_b"
     assert probe.value_at("copy_b", edge - 1) != good and probe.value_at("copy_b", edge) == good, \
         f"copy B {probe.value_at('copy_b', edge - 1)} then {probe.value_at('copy_b', edge)} at edge {edge}"
@@ -262,7 +261,7 @@ async def test_kp_copy_upsets_never_reach_loop(dut):
     env.err_script.extend(pattern * 60)
     edges = []
     for copy in ("a", "b"):
-        clock, verdict, edge = await scrub_case(env, image, probe, number, index, copy, good ^ 0x3000,
+        clock, verdict, edge = await scrub_case(env, image, number, index, copy, good ^ 0x3000,
                                                 f"KP copy {copy.upper()}")
         assert verdict == ("rewrite_a" if copy == "a" else "rewrite_b")
         edges.append(edge)
