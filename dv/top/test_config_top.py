@@ -390,3 +390,61 @@ async def test_shadow_deposit_refreshed(dut):
         assert await env.read_ok(m.addr("VID")) == good
         assert env.dac_code == good, f"DAC code {env.dac_code} after the commit"
     assert await env.read_ok(m.addr("FAULT")) == 0
+
+
+@cocotb.test()
+async def test_commit_restarts_pass(dut):
+    """A commit that lands while copy A of the OV limit is upset writes both
+    copies from the shadow set, which kept the old limit, so nothing is
+    repaired. The landing restarts the pass, and a later upset in copy B of
+    the UV limit is repaired at the edge that the restarted pass gives."""
+    env, image = await regulating(dut)
+    m = env.map
+    ov_number, ov_index = image.locate(m.addr("OV"))
+    uv_number, uv_index = image.locate(m.addr("UV"))
+    good_ov = image.copy_a[ov_number][ov_index]
+    good_uv = image.copy_b[uv_number][uv_index]
+    probe = Probe(env, {"ov_a": copy_handle(dut, ov_number, ov_index, "a"),
+                        "ov_applied": applied_handle(dut, ov_index),
+                        "uv_b": copy_handle(dut, uv_number, uv_index, "b")})
+    scrubber = supervisor_model.Scrubber(image, landings(env)[-1])
+    start = env.clock
+
+    # the upset right after a verdict on the global set, so the commit lands first
+    verdict = verdict_after(scrubber, ov_number, env.clock + 4)
+    clock = quiet_clock(scrubber, ov_number, ov_index, verdict + 2, set(env.updates))
+    handle = copy_handle(dut, ov_number, ov_index, "a")
+
+    def deposit(env):
+        handle.value = good_ov ^ (1 << 10)
+    env.at(clock, deposit)
+    await env.until_clock(clock + 1)
+    de = m.addr("DE")
+    await env.write_ok(de, 5)
+    await env.write_ok(m.addr("COMMIT"), 1)
+    go = env.apb.log[-1]
+    await env.until(lambda: env.updates[-1] > go.edge, FRAME * 2, "the landing")
+    landed = landings(env)[-1]
+    await env.until_clock(landed + 2)
+    image.commit([(de, 5)])
+    _, missed = scrubber.first_catch(ov_number, ov_index, clock + 1)
+    dut._log.info(f"OV copy A upset in clock {clock}, commit landed at edge {landed}, "
+                  f"the old pass would have repaired it at edge {missed}")
+    assert landed < missed, "the commit did not land before the old pass reached the set"
+    assert probe.value_at("ov_a", landed) == good_ov, "the landing did not rewrite copy A from the shadow set"
+
+    # an upset after the landing, timed by the restarted pass
+    restarted = supervisor_model.Scrubber(image, landed)
+    uv_clock = quiet_clock(restarted, uv_number, uv_index, env.clock + 4, set(env.updates))
+    uv_handle = copy_handle(dut, uv_number, uv_index, "b")
+
+    def upset(env):
+        uv_handle.value = good_uv ^ 0x800
+    env.at(uv_clock, upset)
+    _, edge = restarted.first_catch(uv_number, uv_index, uv_clock + 1)
+    await env.until_clock(edge + 4)
+    assert probe.value_at("uv_b", edge - 1) != good_uv and probe.value_at("uv_b", edge) == good_uv, \
+        f"copy B of UV {probe.value_at('uv_b', edge - 1)} then {probe.value_at('uv_b', edge)} at edge {edge}"
+    assert probe.pulses["repair"] == [edge - 1], f"repair pulses in clocks {probe.pulses['repair']}"
+    assert probe.values_between("ov_applied", start, env.clock) == {good_ov}
+    assert env.fault_n == 1 and await env.read_ok(m.addr("FAULT")) == 0

@@ -103,7 +103,7 @@ weakness found, with its reason.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
 - Failing: `top_hiccup` and `top_hiccup_min`, all five tests (retries and the retry latch on OCP, the wait held by Vout on OVP, enable low at the end of the wait on UVP, RETRIES 0, over-temperature during the wait). `FAULT_MODE` and `HICCUP` do not reach evr_prot at the top, so every fault latches, and `HICCUP_COUNT` and `WARN.HICCUP` are not routed to the registers. With the applied fields forced at the ports of evr_prot, outside the repository, four of them pass on the default build and the OVP test finds the wait ending one clock after the clock of the valid strobe of the first Vout sample at or below `OV.LIMIT`.
-- Failing: `top_config` and `top_config_min`, all six tests (upsets in copy A, copy B and a signature, both copies corrupted, applied limit deposits of DR-18, the shadow deposit of DR-17). The copies, signatures, scrubber and applied registers they deposit into are not in the design yet.
+- Failing: `top_config` and `top_config_min`, all seven tests (upsets in copy A, copy B and a signature, both copies corrupted, applied limit deposits of DR-18, the shadow deposit of DR-17, a commit that restarts the scrub pass). The copies, signatures, scrubber and applied registers they deposit into are not in the design yet.
 - Failing: `top_tlm` and `top_tlm_min`, all seven tests (averages, peaks and clear, reads in the clock of a change, the energy latch, energy on the plant, the fault log, the upset counters, a clear at an update edge). evr_tlm is not in the design, so its registers read 0. With evr_tlm built alone and the telemetry read data, read strobe, clear and window nets driven and read by the testbench outside the repository, every read matched the model except after a clear whose edge is an edge 0, where the update started at that edge is dropped instead of counted.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
