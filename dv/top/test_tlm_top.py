@@ -415,15 +415,20 @@ async def test_fault_log(dut):
 @cocotb.test()
 async def test_upset_counters(dut):
     """A deposit into one copy of a triplicated register of evr_prot counts one
-    in UPSET_PROT, and one of evr_phmgr one in UPSET_PHMGR, each with
-    WARN.TMR. A scrub repair counts in SCRUB_REPAIRS, and reads in the clock
+    in UPSET_PROT, one of evr_phmgr one in UPSET_PHMGR and, in the default
+    build, one of the shadow voter one in UPSET_RPR, each with WARN.TMR. A scrub repair counts in SCRUB_REPAIRS, and reads in the clock
     of its increment and a clock later return the old and the new count. The
     shadow counters read 0 in the minimal build."""
     env = await started(dut)
     m = env.map
     await env.clocks(FRAME * 4)
-    for unit, counter in (("u_prot", "UPSET_PROT"), ("u_phmgr", "UPSET_PHMGR")):
-        registers = find_tmr_registers(getattr(dut, unit))
+    units = [(dut.u_prot, "UPSET_PROT"), (dut.u_phmgr, "UPSET_PHMGR")]
+    if HAS_RPR:
+        # the shadow voter sits in the generate block of the default build
+        units.append((dut.g_rpr.u_rpr, "UPSET_RPR"))
+    for scope, counter in units:
+        unit = scope._name
+        registers = find_tmr_registers(scope)
         assert registers, f"no triplicated register found under {unit}"
         before = await env.read_ok(m.addr(counter))
         for count, register in enumerate(registers[:3], start=1):
