@@ -451,7 +451,9 @@ The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
 after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
-``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), and the
+``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), the
+transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
+``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
 
@@ -469,6 +471,12 @@ supplies the integrator, as set out under Integrator writers:
 
 A transient override suppresses the accumulate of writers 2 to 5 but does not
 change which of them applies.
+
+The integrator, the shadow integrators, the phase manager's moves and a
+pending commit all sample ``tre_active`` in the clock in which ``adc_upd`` is
+high. An override that starts on update S is therefore seen by updates S + 1
+to H - 1, where H is the hand-back update, and not by S or H. Update S
+accumulates its own sample before the override starts.
 
 A commit requested by software lands at edge 0 of the next update, or, while
 a transient override is active, at edge 0 of the hand-back update. The
@@ -798,7 +806,9 @@ Overrides apply in this priority:
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
-#. transient all-on or all-off: all-on fires shed phases too
+#. transient all-on or all-off from evr_tre: all-on fires every installed,
+   healthy phase that may switch, shed phases included, and all-off
+   tri-states every phase (see Transient overrides)
 #. phase shed: tri-state from the next period start
 #. the normal duty
 
@@ -854,6 +864,46 @@ switch-off that arrives in a pulse's last high clock, which is already
 decided, changes neither that pulse nor its fine code. With both balance
 flags high the tri-state flag rules. ``dpwm_load`` is the command strobe delayed by
 one clock.
+
+Transient overrides
+-------------------
+
+While ``tre_allon`` is high, a channel is fired by all-on unless it has been
+stopped since its last period start. A channel is stopped in every clock in
+which a kill, a phase fault, a phase that is not installed, a switch-off, its
+balance off flag or ``tre_alloff`` is present, and it stays stopped until a
+period start at which none of them is present. A pulse that a switch-off or a
+balance tri-state is already ending is not fired either. The active mask does
+not matter, so shed phases fire too. A fired channel that is low rises at the
+end of the first clock in which it has been low for at least MIN_OFF clocks,
+without waiting for its period start, and a pulse that is already high
+continues unless its last high clock has been decided. While the channel is
+fired, neither its duty word nor the period end ends the pulse. The
+cycle-by-cycle end flag still does, as in normal operation: the pulse ends no
+earlier than MIN_ON, the channel stays low for MIN_OFF clocks and then rises
+again. A period start while the channel is fired steps the dither accumulator
+and takes the offset, the mask and the run permission as usual, but it
+requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
+a clock in which the channel was fired.
+
+When a channel stops being fired (``tre_allon`` falls, or the channel is
+stopped), a pulse that was high while it was fired ends at the
+later of the next clock and MIN_ON clocks high, with fine code 0. The channel
+is then in the state it would have had without the override. A phase that is
+active for its period keeps ``pwm_en_o`` high (low side on) until its next
+period start, and an inactive one is tri-stated one clock after ``pwm_o``
+falls. The channel switches normally from its next period start, where a rise
+that comes less than MIN_OFF clocks after the last falling edge waits as
+usual. No second pulse follows in the period in which the override ended.
+
+While ``tre_alloff`` is high every channel behaves as when switching stops:
+it becomes inactive at once, a pulse in progress ends at the later of the
+next clock and MIN_ON clocks high with fine code 0, ``pwm_en_o`` falls one
+clock after ``pwm_o``, and the channel stays inactive until its first period
+start at which ``tre_alloff`` is low.
+
+The override starts at edge 1 of update S, so a fired channel that has been
+low long enough rises at edge 2, and an all-off takes effect from edge 2.
 
 Phase manager
 =============
@@ -1305,44 +1355,211 @@ Configuration
 =============
 
 Software writes the shadow set and then ``COMMIT``. The configuration is one
-global set and nine bank sets (banks 0 to 7 and the derated set 8). Each set
-is held as copy A, copy B and a 32-bit parallel signature of its words. The
-commit computes the signatures in the background and lands at edge 0 of the
-next update, when copies A and B and the signatures load in one clock, except
-that during a transient override it lands at the hand-back update. A write to
-the shadow set while a commit is pending is refused with ``pslverr`` and has
-no effect. A second ``COMMIT`` while one is pending is ignored.
+global set and nine bank sets (banks 0 to 7 and the derated set 8). Every set
+is held as copy A, copy B and a 32-bit parallel signature of its words. In the
+default build each bank set also holds the shadow-channel coefficients derived
+from its KP, KI, KD, ALPHA and KAW words, in both copies and under the same
+signature. The commit lands at edge 0 of the next update, when copies A and B
+and the signatures load in one clock, except that it waits while a transient
+override is active. A write to the shadow set while a commit is pending is
+refused with ``pslverr`` and has no effect. A second ``COMMIT`` while one is
+pending is ignored.
+
+Signature
+---------
+
+The signature of a set is a 32-bit multiple-input signature register (MISR)
+run over the words of the set in order. It starts from the seed 0xFFFFFFFF,
+and each word w steps it as
+
+   s' = ((s << 1) mod 2^32) XOR (s[31] ? 0x04C11DB7 : 0) XOR w
+
+which is the primitive polynomial x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
+x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1. Each word enters as the 32
+bits that a read of its address returns from that set, with every undefined
+bit 0, so a register that a build leaves out enters as 0. The signature is
+the register value after the last word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Words in order
+     - Count
+   * - 0 (global)
+     - 0x100 to 0x1AC in address order (VID to PH_THRESH[8])
+     - 44
+   * - 1 + b (bank b, b = 0 to 8)
+     - KP, KI, KD, ALPHA, KAW, IMAX, IMIN, UMAX, UMIN; then, in the default
+       build, the derived pairs of KP, KI, KD, ALPHA and KAW as read at
+       0x700 + 0x20 b
+     - 14 (9 in the minimal build)
+
+The block keeps a signature of every shadow set, so the signatures are ready
+when the commit lands. While the shadow set is refreshed it takes the stored
+signature, and each shadow write then changes it by exactly what the write
+changes in the signature of its set (a write to KP, KI, KD, ALPHA or KAW also
+changes the derived pair). After a landing the stored signature of each set
+therefore equals the signature of the words committed to it. The exception
+is a derived pair whose two copies held the same wrong value: the landing
+derives the pair afresh, and the next pass rewrites the signature as one
+repair.
+
+While no shadow write is waiting for a commit and no commit is pending, every
+shadow word is rewritten each clock from copy A where copy A equals copy B,
+so an upset in the single-copy shadow set is not carried into a later commit.
+A word whose copies differ keeps its shadow value. The flag that records a
+waiting write is triplicated.
+
+Applied registers
+-----------------
 
 The loop and the protection never read the copies directly. They read applied
-registers, and at every edge 0 each applied register loads its word from copy
-A of the global set or of the selected bank where copy A equals copy B, and
-otherwise keeps its value. An upset in one copy therefore never reaches the
-loop, and an upset in an applied register lasts one update.
+registers. At every edge 0 each applied word of the global set loads copy A
+where copy A equals copy B, and otherwise keeps its value. An upset in one
+copy therefore never reaches the loop, and an upset in an applied register
+lasts one update.
 
-The scrubber walks the sets continuously, compacting each copy into a
-signature one word per clock. Where one copy disagrees with the signature and
-the other agrees, it rewrites the bad copy and counts a repair
-(``WARN.SCRUB``). Where both copies agree and the signature does not, it
-rewrites the signature. Where nothing agrees it raises ``FAULT.CFG``. A commit
-restarts the scrub pass.
+The applied bank words (the nine bank words and, in the default build, the
+derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
+from one selected set and load through a next-value register.
 
-While no shadow write is waiting for a commit and no commit is pending, the
-shadow set is rewritten every clock from copy A, so an upset in the
-single-copy shadow set is not carried into a later commit. The flag that
-records a waiting write is triplicated.
+#. At edge 1 the set for the next edge 0 is selected. It is set 8 while
+   ``rpr_lock`` is high, and otherwise bank ``phmgr_bank`` - 1, where a
+   count of 0 takes bank 0 and a count above 8 takes bank 7.
+#. At edge 2 each next word loads copy A of the selected set where copy A
+   equals copy B, and otherwise the applied word that it will replace.
+#. At the next edge 0 the applied bank words load the next words, unless
+   ``tre_active`` is high in the clock before that edge. Then they keep their
+   values, and a pending commit also waits, so both land at the hand-back
+   update, which is the first edge 0 with ``tre_active`` low.
 
-Reads of committed addresses return the shadow set. While a commit is
-pending every write in 0x100 to 0x7FC is refused, whether or not the address
-is mapped. A ``COMMIT`` written in the clock of an update boundary lands at
-the next boundary. A count above 8 selects bank 7, and the derated set is
-never selected by the count. The commit-pending flag, ``CTRL.EN`` and the
-flag of a waiting shadow write are triplicated, and a mismatch in any of them
-sets ``WARN.TMR``.
+``regs_recompute`` rises at edge 2 of an update when the selected set differs
+from the set that the applied bank words came from, or when a commit landed at
+edge 0 of this update, and it falls at the next edge 0. While it is high,
+``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``, ``cfg_next_skp_lo``
+and ``cfg_next_skp_up`` hold the fields of the next words, which are exactly
+the values that the next edge 0 loads if it is not held. Because applied
+words load from the copies as they stood before edge 0, a commit reaches the
+compensator, the shadow channels and the protection one update after it
+lands, and the compensators recompute their integrators in the update between.
+
+Scrub
+-----
+
+The scrubber reads one word of copy A and one of copy B every clock, walking
+set 0 to set 9 in the word order of the signature and starting again after
+the last word. A pass takes 170 clocks in the default build and 125 in the
+minimal build. Each copy of a set is compacted into its own MISR with the
+seed and step above. When the last word of a set is compacted, the two
+results are compared with the stored signature of the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy A
+     - Copy B
+     - Action
+   * - agrees
+     - agrees
+     - none
+   * - agrees
+     - disagrees
+     - copy B of the whole set is rewritten from copy A, one repair
+   * - disagrees
+     - agrees
+     - copy A of the whole set is rewritten from copy B, one repair
+   * - disagrees, equal to copy B
+     - disagrees, equal to copy A
+     - the stored signature is rewritten, one repair
+   * - disagrees
+     - disagrees, and the copies differ
+     - ``regs_cfg_fault``; nothing is rewritten
+
+A repair pulses ``regs_scrub_repair``, which sets ``WARN.SCRUB`` and counts in
+``SCRUB_REPAIRS``. ``regs_cfg_fault`` latches ``FAULT.CFG`` in the protection
+unit. Word k of the pass (counting from 0 over all sets) is read at the edge
+k + 1 clocks after the pass starts, and the rewrite of a set whose last word is
+read at edge t happens at edge t + 3. Each pulse is high in the clock that
+ends with that edge. A commit landing restarts the pass: word 0 is read at the
+first edge after the landing edge, and the results of words read before the
+landing are dropped. After reset the pass starts as after a landing at the
+edge that releases the core.
+
+An upset is found at the end of the first pass over its set that starts
+after it, so a word whose copies differ keeps its applied value for at most
+two passes and three clocks.
+
+Deposited upsets
+----------------
+
+The bound checker allows the deposits of the unit and top-level upset tests
+when they are made after a falling edge of ``clk``, because it compares the
+shadow, applied and next words at the falling edge after the edge that loads
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deposit into
+     - Allowed
+   * - a shadow word of a clean set
+     - differs from copy A until the next rising edge, which refreshes it
+   * - an applied word
+     - made in the clock after edge 0, it lasts until the next edge 0, which
+       reloads it
+   * - copy A, copy B or a stored signature
+     - differs until the scrubber rewrites it; not in the clock of a landing
+       or a rewrite of its set
+
+Other rules
+-----------
+
+Reads of committed addresses return the shadow set, and reads of the derived
+pairs at 0x700 return copy A. While a commit is pending every write in 0x100
+to 0x7FC is refused, whether or not the address is mapped. A ``COMMIT``
+written in the clock of an update boundary lands at the next boundary. The
+commit-pending flag, ``CTRL.EN`` and the flag of a waiting shadow write are
+triplicated, and a mismatch in any of them sets ``WARN.TMR``.
 
 ``pslverr`` and ``prdata`` are decoded in the access phase, and ``prdata`` is
 0 outside the access phase of a read. A write to ``FAULT`` or
 ``PHASE_FAULT`` reaches the protection unit in the clock after the access
 edge, where it is judged against the enable.
+
+Telemetry and live status
+-------------------------
+
+``regs_tlm_rd`` is high in the access phase of a read of 0x084 to 0x0C8 or
+0xC00 to 0xC7C that is not refused, and ``prdata`` then carries
+``tlm_rdata``. A write with bit 8 set to ``TLM_CTRL`` pulses
+``regs_tlm_clear`` in the clock after the access edge. ``cfg_tlm_window`` is
+``TLM_CTRL.WINDOW``, which is live and not committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register bit
+     - Source
+   * - ``HICCUP_COUNT``
+     - ``prot_hiccup_count``, read live
+   * - ``STATUS.LOCK``
+     - ``rpr_lock``, read live
+   * - ``STATUS.OVERRIDE``
+     - ``tre_active``, read live
+   * - ``WARN.VIOLATION``, ``WARN.REJECT``, ``WARN.ROLLBACK``
+     - pulses ``rpr_violation``, ``rpr_reject``, ``rpr_rollback_evt``
+   * - ``WARN.TRANSIENT``
+     - pulse ``tre_warn``
+   * - ``WARN.HICCUP``
+     - pulse ``prot_warn[2]``
+   * - ``WARN.SCRUB``
+     - pulse ``regs_scrub_repair``
+   * - ``WARN.TMR``
+     - ``rpr_tmr_err``, besides the mismatches of the other triplicated
+       registers
+
+A ``WARN`` bit sets at the edge after the clock of its pulse.
 
 Register map
 ============
@@ -1520,7 +1737,7 @@ Telemetry
      - IOUT_PEAK
      - RO
      - 0
-     - highest total current since clear, sign-extended
+     - [12:0] highest total current since clear, sign-extended
    * - 0x098
      - POUT_PEAK
      - RO
@@ -1535,7 +1752,8 @@ Telemetry
      - ENERGY_HI
      - RO
      - 0
-     - energy accumulator bits [47:32]; reading ENERGY_LO latches this half
+     - [15:0] energy accumulator bits [47:32] as latched by the last read of
+       ENERGY_LO
    * - 0x0A4
      - TIMESTAMP
      - RO
@@ -1595,14 +1813,128 @@ Telemetry
      - LOG_CAUSE[i]
      - RO
      - 0
-     - [10:0] FAULT bits that latched, [23:16] PHASE_FAULT bits
+     - [10:0] FAULT bits that latched, [23:16] PHASE_FAULT bits that latched
 
-The energy accumulator adds Vout code x Itot code once per update into a
-fractional pre-accumulator of 24 bits whose carry increments the 48-bit
-register, so one register LSB is 2^24 x 62.5 uJ/s x 48 ns. At 360 W it wraps
-after more than a year. The counters saturate at all ones. A read of a
-counter in the clock in which it increments returns the value before the
-increment.
+Samples and pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+Every update feeds the telemetry, whatever the run state. At edge 1 the
+telemetry takes V, the Vout code held in the clock after edge 0, and I, the
+total current Itot loaded at edge 0. The power product is P = V x I, and a
+negative I gives P = 0, so P is an unsigned 24-bit value. The registers move
+at these edges of the update:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registers
+   * - 0
+     - ``TIMESTAMP``
+   * - 2
+     - ``VOUT_PEAK``, ``IOUT_PEAK``
+   * - 3
+     - ``VOUT_AVG``, ``IOUT_AVG``, ``POUT_PEAK``, energy pre-accumulator
+   * - 4
+     - ``POUT_AVG``, energy register
+
+Averages
+~~~~~~~~
+
+The averages are block averages. A window starts at the first update after
+reset or clear, and each later window starts at the update after the last one
+closed. The window length k is taken from ``TLM_CTRL.WINDOW`` at edge 2 of
+the first update of the window, so a change of ``WINDOW`` applies from the
+next window. Every value from 0 to 15 is valid. When the 2^k-th sample of a
+window has been summed, each average loads the sum of the window shifted
+right by k, which rounds toward minus infinity (an arithmetic shift for the
+current). An average holds its value until the next window closes and reads
+0 until the first window after reset or clear has closed.
+
+Peaks
+~~~~~
+
+The first update after reset or clear loads each peak, and every later update
+loads the sample where it is larger. Vout and power compare unsigned and the
+current compares signed, so ``IOUT_PEAK`` can be negative. A peak reads 0
+until its first update.
+
+Energy
+~~~~~~
+
+At edge 3 of every update P is added into a 24-bit fractional
+pre-accumulator. Its carry, at most one per update, increments the 48-bit
+energy register at edge 4. One register LSB is therefore 2^24 x 62.5 uJ/s x
+48 ns, about 50.3 uJ, and at 360 W the register wraps after more than a
+year. Because P is never negative, reverse current adds nothing, and the
+register only counts up until it wraps at 2^48.
+
+A read of ``ENERGY_LO`` returns bits [31:0] and copies bits [47:32] into the
+half that ``ENERGY_HI`` returns, in the same clock, so a read of ``ENERGY_LO``
+followed by ``ENERGY_HI`` gives one consistent 48-bit value. ``ENERGY_HI``
+reads 0 until the first read of ``ENERGY_LO``.
+
+Clear
+~~~~~
+
+A write of one to ``TLM_CTRL.CLEAR`` takes effect at the edge that ends its
+access phase. It sets the averages, the peaks, the window, the
+pre-accumulator, the energy register and the latched ``ENERGY_HI`` half to 0.
+An update contributes after the clear only if its edge 0 is at or after that
+edge. Updates whose edge 0 came earlier are dropped from every register they
+had not yet reached. ``TIMESTAMP``, the fault log and the counters are cleared
+only by reset.
+
+Fault log
+~~~~~~~~~
+
+``TIMESTAMP`` counts edge 0 of every update from reset and wraps at 2^32.
+The log holds 16 entries. In every clock in which one or more ``FAULT`` or
+``PHASE_FAULT`` bits latch, one entry is written at the next edge into the
+slot that ``LOG_STATUS`` names. It holds the bits that latched in that clock
+and the ``TIMESTAMP`` value that a read in that clock returns. Faults that
+latch in one clock therefore share one entry, and faults in consecutive
+clocks take one entry each. The slot then steps by one, from 15 back to 0,
+and the entry count steps up to 16. Once 16 entries are written each new
+entry overwrites the oldest. An entry that has not been written since reset
+reads 0.
+
+Upset and event counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counter is 32 bits wide, steps by one at every edge that samples its
+source high, and stops at 0xFFFFFFFF. A mismatch that persists for several
+clocks therefore counts once per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+   * - ``UPSET_PROT``
+     - a TMR register of evr_prot disagrees with its copies
+   * - ``UPSET_PHMGR``
+     - a TMR register of evr_phmgr disagrees with its copies
+   * - ``UPSET_RPR``
+     - a TMR register of the shadow voter disagrees with its copies
+   * - ``SCRUB_REPAIRS``
+     - the scrubber rewrote a copy or a signature
+   * - ``VIOLATIONS``
+     - a main command lay outside valid bounds
+   * - ``REJECTIONS``
+     - a bound pair was rejected
+   * - ``ROLLBACKS``
+     - the main integrator was rolled back
+   * - ``LOCKS``
+     - the loop entered lock
+
+In the minimal build the shadow sources are absent, and ``UPSET_RPR``,
+``VIOLATIONS``, ``REJECTIONS``, ``ROLLBACKS`` and ``LOCKS`` read 0.
+
+Every telemetry register is read from its present value, so a read in the
+clock in which a register changes returns the value before the change. This
+holds for the averages, peaks, energy, ``TIMESTAMP``, ``LOG_STATUS``, the log
+entries and the counters.
 
 Committed global set
 --------------------
@@ -1753,8 +2085,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] APPLY maximum clocks, [27:16] RELEASE maximum clocks
    * - 0x184
      - TRE_CFG
-     - 64
-     - [11:0] BLANK updates after hand-back, [16] EN
+     - 0x5000040
+     - [11:0] BLANK updates after hand-back, [16] EN, [31:24] GAIN preset
+       gain, 1/256 duty LSB per total current code
    * - 0x188
      - RPR_GUARD
      - 0xC000040
@@ -1853,6 +2186,15 @@ Concurrent requests
        active set of the new bank
    * - a read of a counter or live sample in the clock it changes
      - returns the value before the change
+   * - a read of ``ENERGY_LO`` in the clock in which the energy increments
+     - returns the low half before the increment and latches the high half
+       before it
+   * - ``TLM_CTRL.CLEAR`` while an update is in the telemetry pipeline
+     - the update is dropped, and one whose edge 0 is the clear edge counts
+   * - a fault latching in the clock before edge 0
+     - its log entry carries ``TIMESTAMP`` before the increment
+   * - a read of a log slot in the clock in which it is written
+     - returns the entry before the write
    * - a fault and a commit on one update
      - the fault acts at once, and the commit still lands
    * - a clear of a shutdown fault with enable high
@@ -1861,6 +2203,20 @@ Concurrent requests
      - the transfer is dropped with no effect
    * - ``rst_n`` asserted during an access phase
      - the transfer completes with ``pslverr`` and no effect
+   * - a scrub rewrite at an edge 0
+     - the applied registers load from the copies as they stood before the
+       edge, so a word whose copies differed keeps its applied value for
+       that update
+   * - a commit landing at the edge of a scrub rewrite or fault, in any set
+     - the landing wins: the copies and signatures take the committed
+       values, the rewrite is dropped, neither ``regs_scrub_repair`` nor
+       ``regs_cfg_fault`` is pulsed, and the pass restarts
+   * - a shadow write in a clock in which the clean shadow set is refreshed
+     - the write wins, and the set stops being refreshed until a commit lands
+   * - ``rpr_lock`` and a bank change at one edge 1
+     - set 8 is selected
+   * - a read of 0x700 to 0x81C at the edge of a scrub rewrite or a landing
+     - returns copy A as it stood before the edge
 
 Reduced-precision shadow
 ========================
@@ -2423,16 +2779,154 @@ update.
 Transient engine
 ================
 
-In the default build and in REGULATE only, evr_tre compares every error
-sample with ``TRE_APPLY.LEVEL`` and the two-sample change e[n] - e[n-2] with
-``TRE_APPLY.SLOPE``. A larger undershoot fires every enabled, healthy phase
-for at most ``TRE_TIME.APPLY`` clocks. An overshoot past ``TRE_RELEASE``
-tri-states them all for at most ``TRE_TIME.RELEASE`` clocks. Each override
-ends early when the error comes back inside its exit level. A phase still
-honours its current limit and minimum off-time. The integrators hold during
-the override. At hand-back the main and shadow integrators are preset from the
-charge delivered during the event, measured from the current samples, and
-``TRE_CFG.BLANK`` updates of blanking follow.
+In the default build, evr_tre watches every error sample for a load step and
+overrides the PWM until the compensator can take over. A large undershoot
+fires every phase (all-on) and a large overshoot tri-states every phase
+(all-off). The override ends when the error comes back inside an exit level,
+or after a set number of clocks, and on the next update the loop resumes with
+its integrator preset from the charge that the phases delivered during the
+event.
+
+Detection
+---------
+
+The comparisons are registered at edge 1 of every update, with e[n] the error
+code captured at edge 0 and e[n-2] the code of two updates earlier. All
+operands are taken as exact integers (the error codes signed, the fields
+unsigned), so no comparison wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Event
+   * - e[n] > ``TRE_APPLY.LEVEL``
+     - apply by level (all-on)
+   * - e[n] - e[n-2] > ``TRE_APPLY.SLOPE``
+     - apply by slope (all-on)
+   * - -e[n] > ``TRE_RELEASE.LEVEL``
+     - release by level (all-off)
+   * - e[n-2] - e[n] > ``TRE_RELEASE.SLOPE``
+     - release by slope (all-off)
+
+An event starts on update S when one of the conditions holds for its sample
+and, in the clock before edge 1, the run state is REGULATE, ``TRE_CFG.EN`` is
+set, no override is in progress or waiting for its hand-back, and blanking is
+over. The two level conditions exclude each other, and so do the two slope
+conditions. When a level condition and the slope condition of the other
+event hold together, the level condition decides. The previous codes e[n-1]
+and e[n-2] are kept on every update, whatever the run state, and reset to 0.
+
+Override
+--------
+
+The override starts at edge 1 of update S, so ``tre_allon`` or ``tre_alloff``
+is high from the clock after it. With T equal to ``TRE_TIME.APPLY`` for
+all-on and ``TRE_TIME.RELEASE`` for all-off (0 acts as 1), the override ends
+at the first of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - Rule
+   * - timeout
+     - the override has been high for T clocks
+   * - exit
+     - at edge 1 of a later update m, all-on ends when e[m] <=
+       ``TRE_EXIT.APPLY`` and all-off ends when -e[m] <= ``TRE_EXIT.RELEASE``
+   * - abort
+     - in a clock of the override the run state is not REGULATE or
+       ``TRE_CFG.EN`` is clear
+
+The override output is low from the clock after the edge that ends it, so it
+is high for at most T clocks. The exit check starts with the update after S,
+so an override started by its slope condition lasts at least until edge 1 of
+update S + 1 even when e[S] is already inside the exit level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Behaviour
+   * - ``tre_allon``, ``tre_alloff``
+     - the override, to the PWM
+   * - ``tre_active``
+     - high exactly while ``tre_allon`` or ``tre_alloff`` is high, and read
+       as ``STATUS.OVERRIDE``
+   * - ``tre_apply``
+     - high in the first clock of an all-on override, so that the phase
+       manager brings in every healthy phase
+   * - ``tre_warn``
+     - high in the first clock of every override, which sets
+       ``WARN.TRANSIENT``
+   * - ``tre_handback``
+     - high together with ``adc_upd`` in the clock before edge 0 of the
+       hand-back update
+   * - ``tre_preset``
+     - the integrator preset, valid while ``tre_handback`` is high
+
+The hand-back update H is the first update whose ``adc_upd`` clock comes
+after the last clock of the override. Every update from S + 1 to H - 1 sees
+``tre_active`` high in its ``adc_upd`` clock and H sees it low. The units that
+sample ``tre_active`` with ``adc_upd`` therefore apply the override to exactly
+the updates S + 1 to H - 1 (see Ordering on one update). Every override hands
+back, whichever way it ended.
+
+Hand-back preset
+----------------
+
+The preset is the integrator held through the override plus a term that
+follows the change of the average total current over the event. With
+itot[m] the total current loaded at edge 0 of update m, I the value of
+``pid_integ`` after edge 3 of update H - 1 (the integrator held through the
+override) and G the field ``TRE_CFG.GAIN`` as applied at edge 0 of update
+H - 1:
+
+.. code-block:: text
+
+   d[m]   = itot[m] - itot[S]                 14-bit signed, m = S+1 .. H-1
+   Q      = d[S+1] + ... + d[H-1]             22-bit signed
+   k      = H - 1 - S                         number of samples, 0 to 256
+   R[k]   = floor(65536 / k + 1/2), R[0] = 0  17-bit unsigned, constant table
+   a      = (Q * R[k]) >>> 16                 15-bit signed
+   preset = sat36(I + ((a * G) << 8))         Q20.16, duty LSB
+
+The shift rounds toward minus infinity and ``sat36`` saturates to the 36-bit
+signed range. The count k stops at 256 and later samples are not added, which
+cannot happen while updates are 16 clocks apart, because T is at most 4095. A
+sample is added at edge 1 of its update, and the preset is formed within five
+clocks of the last one.
+
+G / 256 is the change of the steady integrator in duty LSB per total current
+code. A buck whose duty rises with load only through the resistance R of each
+of N phases needs G = 256 x 0.125 A x R x t / (N x Vnom x 23.4375 ps), with t
+the switching period and Vnom the nominal input voltage. The reset value of 5
+fits 0.3 mOhm, eight phases, 12 V and 1248 ns.
+
+evr_pid writes the preset into the integrator on update H, clamped to the
+integrator limits like every integrator write, and each shadow channel takes
+it in its own rounding.
+
+Blanking and special cases
+--------------------------
+
+No override starts on the hand-back update or on the ``TRE_CFG.BLANK``
+updates after it.
+
+A shutdown fault leaves REGULATE at the edge of its latch, so an override in
+progress ends one clock later, while the fault kill has already stopped the
+PWM. A change of run state out of REGULATE (soft stop, UVLO, hiccup) ends an
+override the same way. The hand-back still follows, and where the run state
+does not run the loop the start value outranks the preset. A phase fault,
+a phase OCP or a phase removal does not end an override, and the PWM keeps the
+removed phase off. ``TRE_CFG.EN`` can only change through a commit, which
+waits for the hand-back, so a disable takes effect after the override in
+normal operation. An applied ``EN`` that is seen clear during an override (for
+example after an upset of the applied register) aborts it.
+
+Reset clears the override, the hand-back request, the blanking count, the
+stored samples and the preset.
 
 Current balance
 ===============

@@ -8,6 +8,13 @@ rtl/sva/evr_pid_chk.sv
 rtl/sva/evr_rpr_chk.sv
 rtl/sva/evr_rpr_chan_chk.sv
 rtl/sva/evr_regs_chk.sv
+rtl/sva/evr_regs_cfg_chk.sv
+rtl/sva/evr_regs_scrub_chk.sv
 rtl/sva/evr_dpwm_chk.sv
 rtl/sva/evr_dpwm_ch_chk.sv
 rtl/sva/evr_bal_chk.sv
+rtl/sva/evr_tre_chk.sv
+rtl/sva/evr_tlm_chk.sv
+rtl/sva/evr_tlm_meter_chk.sv
+rtl/sva/evr_tlm_log_chk.sv
+rtl/sva/evr_tlm_counter_chk.sv

@@ -254,7 +254,8 @@ localparam [31:0] EVR_TRE_TIME_RESET = {4'd0, 12'd100, 4'd0, 12'd100};
 localparam [EVR_ADDR_W-1:0] EVR_TRE_CFG_ADDR = 12'h184;
 localparam integer EVR_TRE_CFG_BLANK_LSB = 0;
 localparam integer EVR_TRE_CFG_EN_LSB = 16;
-localparam [31:0] EVR_TRE_CFG_RESET = 32'd64;
+localparam integer EVR_TRE_CFG_GAIN_LSB = 24;
+localparam [31:0] EVR_TRE_CFG_RESET = {8'd5, 12'd0, 12'd64};
 localparam [EVR_ADDR_W-1:0] EVR_RPR_GUARD_ADDR = 12'h188;
 localparam integer EVR_RPR_GUARD_GUARD_LSB = 0;
 localparam integer EVR_RPR_GUARD_WIDTH_LSB = 16;
@@ -302,3 +303,17 @@ localparam [EVR_ADDR_W-1:0] EVR_SHADOW_COEF_ADDR = 12'h700;
 localparam integer EVR_PH_THRESH_WORDS = 8;
 localparam integer EVR_PH_THRESH_ADD_STEP = 240;
 localparam integer EVR_PH_THRESH_HYST = 80;
+
+// field widths of the applied outputs
+localparam integer EVR_HICCUP_COUNT_W = 4;
+localparam integer EVR_HICCUP_RETRIES_W = 4;
+localparam integer EVR_PH_TIMING_DWELL_W = 16;
+localparam integer EVR_PH_TIMING_ROTATE_W = 16;
+localparam integer EVR_TRE_TIME_APPLY_W = 12;
+localparam integer EVR_TRE_TIME_RELEASE_W = 12;
+localparam integer EVR_TRE_CFG_BLANK_W = 12;
+localparam integer EVR_RPR_GUARD_GUARD_W = 16;
+localparam integer EVR_RPR_GUARD_WIDTH_W = 16;
+localparam integer EVR_RPR_CFG_FINE_W = 8;
+localparam integer EVR_RPR_CFG_REJECT_W = 8;
+localparam integer EVR_RPR_CFG_RELOCK_W = 12;

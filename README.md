@@ -36,7 +36,7 @@ single 333 MHz clock on ASAP7.
 
 | Unit | Built now |
 | --- | --- |
-| `evr_regs` | APB3 slave with zero wait states; shadow set, active set and applied registers for the global set, eight banks and the derated set; atomic commit at an update boundary; clean-shadow refresh; status, write-one-to-clear, interrupt; error answers during core reset |
+| `evr_regs` | APB3 slave with zero wait states; shadow set and two active copies of the global set, eight banks and the derated set, with the derived shadow-channel pairs and a 32-bit signature per set; atomic commit at an update boundary, held during a transient override; continuous scrub that rewrites a bad copy or signature and raises the configuration fault; applied registers that load only agreeing copies, with the set chosen from the bank select or lock and the next values for the recompute; clean-shadow refresh; status, write-one-to-clear, interrupt, telemetry read port; error answers during core reset |
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts, tag matching with recovery from lost conversions, error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
 | `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; bit exact to the specification |
@@ -44,6 +44,8 @@ single 333 MHz clock on ASAP7.
 | `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; glitch-free period, offset and mask changes; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO with hysteresis, ADC fault; latches and clear rules; power good; all state triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; fixed phases with management off; state triplicated |
+| `evr_phmgr` | fixed phases from the installed mask, faulted phases removed, slot offsets from the 1/N table; state triplicated |
+| `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log, eight saturating upset and event counters |
 | `evr_top` | both build options, reset synchronizers, enable-pin synchronizer |
 
 ## Measured results
@@ -99,23 +101,25 @@ weakness found, with its reason.
 - Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
 - `top_random::test_phase_offsets` fails: the top-level model presents a change of the installed phases at the old timing (N + 3 clocks after it) instead of staging it at the next edge 0 and presenting it with its bank one update later. The model's phase manager has not yet been brought to the specification.
 - Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
+- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
+- Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
 - Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
 - Failing: `top_hiccup` and `top_hiccup_min`, all five tests (retries and the retry latch on OCP, the wait held by Vout on OVP, enable low at the end of the wait on UVP, RETRIES 0, over-temperature during the wait). `FAULT_MODE` and `HICCUP` do not reach evr_prot at the top, so every fault latches, and `HICCUP_COUNT` and `WARN.HICCUP` are not routed to the registers. With the applied fields forced at the ports of evr_prot, outside the repository, four of them pass on the default build and the OVP test finds the wait ending one clock after the clock of the valid strobe of the first Vout sample at or below `OV.LIMIT`.
 - Failing: `top_config` and `top_config_min`, all seven tests (upsets in copy A, copy B and a signature, both copies corrupted, applied limit deposits of DR-18, the shadow deposit of DR-17, a commit that restarts the scrub pass). The copies, signatures, scrubber and applied registers they deposit into are not in the design yet.
 - Failing: `top_tlm` and `top_tlm_min`, all seven tests (averages, peaks and clear, reads in the clock of a change, the energy latch, energy on the plant, the fault log, the upset counters, a clear at an update edge). evr_tlm is not in the design, so its registers read 0. With evr_tlm built alone and the telemetry read data, read strobe, clear and window nets driven and read by the testbench outside the repository, every read matched the model except after a clear whose edge is an edge 0, where the update started at that edge is dropped instead of counted.
+- Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
 - Not measured: the phase-switch target (needs phase management) and the upset target of 300 single-bit upsets (needs the shadow and the campaign).
 - Mutants: `make mutants` runs 22 of the 30 rows (the other 8 belong to units not built) and 4 survive, each a changed reset value of a register that is written before it is read: M06 (`evr_adc_if`), M14 (`evr_phmgr`), M19 (`evr_bal`) and M21 (`evr_dpwm`). M21 was shown equivalent by a two-phase miter proof outside the repository, not by eqy or mcy. With four survivors and two waivers allowed, the target fails, so it is not part of `make ci` yet. Its rows keep their old text, and a row's line number follows that text when lines above it move.
-- Coverage: `evr_regs` reaches 42% of its line points because the constant functions that build its mask and reset tables are counted as lines that never run. The 90% gate is not applied yet.
-- The design review cases DR-17 (an upset deposited into a clean shadow word) and DR-18 (an upset deposited into an applied limit register) have no deposit test yet. The bound checker of evr_regs flags a shadow deposit in the clock it is made.
-- DR-15: synthesis keeps the TMR copies, but it merges other duplicated storage: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. The coming copy B and the shadow coefficients must be kept apart the same way as the TMR copies.
+- Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
+- DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
+- DR-15: synthesis keeps the TMR copies, but it merged other duplicated storage in the last run: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. Copy A, copy B, the derived pairs and each signature are now separate `evr_regs_copy` instances marked to keep their hierarchy, but `make synth` has not been run on them and its netlist check does not count them yet.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
-- `rtl/evr_adc_if.v` holds about 660 lines, just past the split guideline.
 - A few field names of `rtl/include/evr_regmap.vh` differ from the specification's (`PWM_MIN` ON and OFF for MIN_ON and MIN_OFF, `DUTY_LIMIT` MIN and MAX for DMIN and DMAX). The header check maps them.
 - The Python virtual environment is rebuilt when `dv/requirements.txt` is newer than its stamp, which disturbs make runs that share it.
