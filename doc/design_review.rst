@@ -67,8 +67,11 @@ are also in the known-issues list of the README.
        reload every update.
      - ``regs::test_applied_keeps_value``,
        ``regs::test_scrub_single_copy``, ``regs::test_scrub_signature``,
-       ``regs::test_applied_limit_deposit``; the top-level no-trip run is
-       not yet written
+       ``regs::test_applied_limit_deposit``; at the top
+       ``top_config::test_ov_copy_a_upset``,
+       ``top_config::test_copy_b_and_signature_upsets``,
+       ``top_config::test_kp_copy_upsets_never_reach_loop`` and
+       ``top_config::test_both_copies_corrupted``, on both builds
    * - DR-06
      - In saturation the lower shadow channel subtracts a rounded-down
        command, ends above the main, and the pair is rejected on every later
@@ -138,7 +141,9 @@ are also in the known-issues list of the README.
      - A fractional pre-accumulator and a 48-bit register whose LSB keeps it
        from wrapping within a year at 360 W.
      - ``tlm::test_energy`` (3000 updates near full power against the model,
-       the high half latched across a carry into bit 32, the wrap at 2^48)
+       the high half latched across a carry into bit 32, the wrap at 2^48);
+       ``top_tlm::test_energy_on_plant`` against the plant's integral of
+       Vout times the inductor currents
    * - DR-14
      - A drop from four to three phases lands just after a leading edge and
        tri-states the phase after 6 ns, below the minimum on-time. Rotation
@@ -178,9 +183,10 @@ are also in the known-issues list of the README.
      - high
      - While no software write awaits a commit the shadow set is refreshed
        from the active set every clock. The write flag is triplicated.
-     - ``regs::test_shadow_refresh_deposit``; the bound checker compares
-       the shadow set at the falling edge, so a deposit after a falling edge
-       is refreshed before it is checked
+     - ``regs::test_shadow_refresh_deposit`` and
+       ``top_config::test_shadow_deposit_refreshed``; the bound checker
+       compares the shadow set at the falling edge, so a deposit after a
+       falling edge is refreshed before it is checked
    * - DR-18
      - An upset in an applied UV limit register trips UVP on the next sample
        and latches a healthy rail off. UVLO and over-temperature have the
@@ -190,8 +196,8 @@ are also in the known-issues list of the README.
        which span two updates, while an applied-register upset lasts one.
      - the two-sample minimum by ``prot::test_detection_counts``; one
        update of a deposited UV, OT and UVLO limit by
-       ``regs::test_applied_limit_deposit``; the top-level no-trip run is not
-       yet written
+       ``regs::test_applied_limit_deposit``; no trip at the top by
+       ``top_config::test_applied_limit_deposits``
    * - DR-19
      - An OVP discharge holds every low side on with no end, the output
        inductance rings with the capacitance, and the phase current passes

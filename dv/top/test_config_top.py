@@ -268,6 +268,9 @@ async def test_kp_copy_upsets_never_reach_loop(dut):
         assert probe.value_at(f"copy_{copy}", edge) == good, f"copy {copy.upper()} not rewritten at edge {edge}"
     await env.clocks(FRAME * 4)
     check = LoopCheck(env, evr_model.Controller())
+    if HAS_RPR:
+        # the shadow vote adds one clock before the balance stage
+        check.TRIM_LATENCY = LoopCheck.TRIM_LATENCY + 1
     check.run()
     assert not check.mismatches, check.report()
     checked = [result[0][0] for result in check.results if result[1]]

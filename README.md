@@ -98,24 +98,17 @@ weakness found, with its reason.
 
 - Not built: `evr_rpr` (reduced-precision shadow, bound check, vote, rollback and lock). It is the next step after phase management; the minimal build is therefore the same logic as the default build for now.
 - Not built: `evr_tre` (transient engine with all-on, all-off and the integrator preset at hand-back).
-- Not built: `evr_tlm` (averages, peaks, energy, fault log, upset counters). Its registers decode and read 0, and `TLM_CTRL` is read-write.
 - `top_random::test_phase_offsets` fails: the top-level model presents a change of the installed phases at the old timing (N + 3 clocks after it) instead of staging it at the next edge 0 and presenting it with its bank one update later. The model's phase manager has not yet been brought to the specification.
 - Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
-- `evr_tlm` is built and passes its unit bench, but at the top nothing reads `tlm_rdata` yet: the bus decode still answers the telemetry and log addresses with 0, and `TLM_CTRL.CLEAR` does not reach the unit. Its window input is held at the reset value 8, and the fault-event, scrub-repair and shadow nets that feed the log and counters are tied low until those units drive them. Only `UPSET_PROT`, `UPSET_PHMGR`, the averages, peaks, energy and `TIMESTAMP` count at the top.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
-- Not built: hiccup mode. `FAULT_MODE` is stored but every fault latches.
-- Not built: copy B, the signatures and the scrubber of the configuration, so `FAULT.CFG` is never raised and DR-05 is open.
-- Failing: `top_hiccup` and `top_hiccup_min`, all five tests (retries and the retry latch on OCP, the wait held by Vout on OVP, enable low at the end of the wait on UVP, RETRIES 0, over-temperature during the wait). `FAULT_MODE` and `HICCUP` do not reach evr_prot at the top, so every fault latches, and `HICCUP_COUNT` and `WARN.HICCUP` are not routed to the registers. With the applied fields forced at the ports of evr_prot, outside the repository, four of them pass on the default build and the OVP test finds the wait ending one clock after the clock of the valid strobe of the first Vout sample at or below `OV.LIMIT`.
-- Failing: `top_config` and `top_config_min`, all seven tests (upsets in copy A, copy B and a signature, both copies corrupted, applied limit deposits of DR-18, the shadow deposit of DR-17, a commit that restarts the scrub pass). The copies, signatures, scrubber and applied registers they deposit into are not in the design yet.
-- Failing: `top_tlm` and `top_tlm_min`, all seven tests (averages, peaks and clear, reads in the clock of a change, the energy latch, energy on the plant, the fault log, the upset counters, a clear at an update edge). evr_tlm is not in the design, so its registers read 0. With evr_tlm built alone and the telemetry read data, read strobe, clear and window nets driven and read by the testbench outside the repository, every read matched the model except after a clear whose edge is an edge 0, where the update started at that edge is dropped instead of counted.
-- Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
+- `top_hiccup::test_hiccup_ovp_wait_and_clear` fails on both builds: after an OVP trip in hiccup mode the wait ends one clock after the clock that carries the valid strobe of the first Vout sample at or below `OV.LIMIT` (the specification counts that sample in the clock of its strobe).
+- `top_tlm::test_averages_peaks_and_clear` and `top_tlm::test_clear_at_update_edge` fail on both builds: a `TLM_CTRL.CLEAR` whose access edge is the edge 0 of an update drops that update from the peaks, the first window and the energy, where the specification counts it.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
 - Not measured: the phase-switch target (needs phase management) and the upset target of 300 single-bit upsets (needs the shadow and the campaign).
 - Mutants: `make mutants` runs 22 of the 30 rows (the other 8 belong to units not built) and 4 survive, each a changed reset value of a register that is written before it is read: M06 (`evr_adc_if`), M14 (`evr_phmgr`), M19 (`evr_bal`) and M21 (`evr_dpwm`). M21 was shown equivalent by a two-phase miter proof outside the repository, not by eqy or mcy. With four survivors and two waivers allowed, the target fails, so it is not part of `make ci` yet. Its rows keep their old text, and a row's line number follows that text when lines above it move.
 - Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
-- DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
 - DR-15: synthesis keeps the TMR copies, but it merged other duplicated storage in the last run: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. Copy A, copy B, the derived pairs and each signature are now separate `evr_regs_copy` instances marked to keep their hierarchy, but `make synth` has not been run on them and its netlist check does not count them yet.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
