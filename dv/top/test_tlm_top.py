@@ -155,7 +155,12 @@ async def test_averages_peaks_and_clear(dut):
         await env.write_ok(control, window)
         await read_round(env, MEASURED, rounds)
         if window == 2:
-            await env.write_ok(control, window | clear)
+            # a clear at an edge 0 is the case of test_clear_at_update_edge, so this one avoids it
+            access = env.clock + 3
+            if (access + 1 - env.updates[-1]) % FRAME == 0:
+                access += 1
+            go = env.apb.submit(True, control, window | clear, access_clock=access)
+            await go.done.wait()
     model = build_model(env)
     checked, mismatches = compare_reads(env, model, MEASURED)
     dut._log.info(f"{checked} reads compared over {len(env.updates)} updates")
