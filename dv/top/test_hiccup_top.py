@@ -200,8 +200,10 @@ async def test_hiccup_ovp_wait_and_clear(dut):
     await env.until(lambda: env.run_state == evr_model.RUN_SOFT_START, FRAME * 4, "the restart")
     restart = env.clock
     low = [edge for edge, code, _, asked in env.vout.valids if edge > entered and code <= limit]
-    assert low and restart == low[0], \
-        f"restart at clock {restart}, first low Vout sample captured at edge {low[0] if low else None}"
+    assert low, "no Vout sample at or below the OV limit"
+    # the restart timing is checked last, so that the clear rules below still run
+    timing = [] if restart == low[0] else \
+        [f"restart at clock {restart}, first low Vout sample captured at edge {low[0]} (strobe in clock {low[0] - 1})"]
     await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, 20000, "REGULATE after the retry")
     await env.clocks(FRAME * 4)
     assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 1
@@ -223,9 +225,9 @@ async def test_hiccup_ovp_wait_and_clear(dut):
     assert off and off[0] == clear.edge + 1, f"OFF at {off}, clear written at edge {clear.edge}"
     assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 0
     assert await env.read_ok(m.addr("FAULT")) == 0
-    differences = replay(env, watch, model, start, env.clock)
-    assert not differences, "\n".join(differences)
     check_killed(env, start, env.clock, "OVP hiccup")
+    differences = replay(env, watch, model, start, env.clock)
+    assert not timing and not differences, "\n".join(timing + differences)
 
 
 @cocotb.test()
