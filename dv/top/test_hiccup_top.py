@@ -354,3 +354,57 @@ async def test_hiccup_ot_during_wait(dut):
     differences = replay(env, watch, model, start, env.clock)
     assert not differences, "\n".join(differences)
     check_killed(env, start, restart, "OT during the hiccup wait")
+
+
+def landing_edge(env):
+    """The edge 0 at which the last COMMIT write landed."""
+    go = [transfer for transfer in env.apb.log if transfer.write and transfer.address == env.map.addr("COMMIT")][-1]
+    return [edge for edge in env.updates if edge > go.edge][0]
+
+
+@cocotb.test()
+async def test_hiccup_mode_commit_while_set(dut):
+    """A commit of FAULT_MODE while OCP is set moves the rail from FAULT to
+    HICCUP, which then waits and restarts, and a commit that clears the mode
+    bit while the rail waits moves it from HICCUP to FAULT. Each move comes
+    with the applied FAULT_MODE, one update after the landing."""
+    ocp_mode = 1 << supervisor_model.HICCUP_MODE_BITS["OCP"]
+    env, watch, model = await hiccup_env(dut, 0, 3, 2)
+    m = env.map
+    hiccup = m.put("HICCUP", "WAIT", 3, m.put("HICCUP", "RETRIES", 2, m.reset("HICCUP")))
+    env.iph_codes = [360] * 8
+    await env.until(lambda: env.run_state == evr_model.RUN_FAULT, FRAME * 6, "the OCP latch")
+    env.iph_codes = [40] * 8
+    await env.clocks(FRAME * 2)
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OCP")
+
+    # latch to hiccup
+    await commit(env, [(m.addr("FAULT_MODE"), ocp_mode)])
+    landed = landing_edge(env)
+    await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 3, "HICCUP after the mode commit")
+    entered = env.clock
+    await env.until(lambda: env.run_state == evr_model.RUN_SOFT_START, FRAME * 6, "the restart")
+    restart = env.clock
+    strobes = [edge for edge in env.updates if entered <= edge - 1 < restart - 1]
+    dut._log.info(f"commit landed at edge {landed}, HICCUP at {entered}, restart at {restart}")
+    assert landed + FRAME <= entered <= landed + FRAME + 1, \
+        f"HICCUP at clock {entered}, the applied FAULT_MODE loads at edge {landed + FRAME}"
+    assert len(strobes) == 3, f"restart after {len(strobes)} update strobes in HICCUP, WAIT 3"
+    await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, 20000, "REGULATE after the restart")
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 1
+
+    # hiccup to latch
+    await commit(env, [(m.addr("HICCUP"), m.put("HICCUP", "WAIT", 4000, hiccup))])
+    env.iph_codes = [360] * 8
+    await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 6, "the second OCP hiccup")
+    env.iph_codes = [40] * 8
+    await commit(env, [(m.addr("FAULT_MODE"), 0)])
+    landed = landing_edge(env)
+    await env.until(lambda: env.run_state == evr_model.RUN_FAULT, FRAME * 3, "FAULT after the mode commit")
+    moved = env.clock
+    assert landed + FRAME <= moved <= landed + FRAME + 1, \
+        f"FAULT at clock {moved}, the applied FAULT_MODE loads at edge {landed + FRAME}"
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OCP")
+    assert await read_field(env, "HICCUP_COUNT", "HICCUP_COUNT") == 1
+    check_killed(env, entered, env.clock, "FAULT_MODE commits")
