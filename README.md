@@ -103,6 +103,7 @@ weakness found, with its reason.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
 - `top_hiccup::test_hiccup_ovp_wait_and_clear` fails on both builds: after an OVP trip in hiccup mode the wait ends one clock after the clock that carries the valid strobe of the first Vout sample at or below `OV.LIMIT` (the specification counts that sample in the clock of its strobe).
+- The copy-upset tests of `top_config` and `top_config_min` (five each) and `top_tlm::test_upset_counters` on both builds fail only on the bound checker of `evr_regs_word`, whose assertions `a_copy_a_only_loaded` and `a_copy_b_only_loaded` fire on the deposit itself. The specification allows such a deposit after a falling edge, and every check of these tests passes.
 - `top_tlm::test_clear_at_update_edge` fails on both builds: a `TLM_CTRL.CLEAR` whose access edge is the edge 0 of an update drops that update from the peaks, the first window and the energy, where the specification counts it.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
