@@ -8,6 +8,7 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly
 import evr_model
 import regmap
 from apb import ApbMaster
+from pins import CURRENT_LSB, DAC_LSB, ERROR_LSB, TEMPERATURE_LSB, TEMPERATURE_ZERO, VIN_LSB, VOUT_LSB, quantize
 
 CLOCK_NS = 3
 
@@ -25,6 +26,23 @@ def read_int(handle):
     if not value.is_resolvable:
         return None
     return int(value)
+
+
+def fast_reader(handle):
+    """A reader of the handle that takes the simulator's bit string directly,
+    several times faster than building a LogicArray; None for X or Z."""
+    raw = getattr(handle, "_handle", None)
+    fetch = getattr(raw, "get_signal_val_binstr", None)
+    if fetch is None:
+        return lambda: read_int(handle)
+
+    def read():
+        try:
+            return int(fetch(), 2)
+        except ValueError:
+            return None
+
+    return read
 
 
 def read_signed(handle, width):
@@ -122,6 +140,8 @@ class Env:
         self.vin_code = 600
         self.temp_code = 260
         self.iph_codes = [40] * phases
+        self.iph_source = None
+        self.plant = None
         self.frame_error = 0
 
         # observed outputs of the current clock
@@ -137,6 +157,13 @@ class Env:
         self.updates = []
         self.commands = []
         self.phase_commands = []
+        self.voted = []
+        self.transient = []
+        parameters = bench_parameters()
+        self.has_rpr = bool(parameters.get("EVR_HAS_RPR", 1))
+        self.has_tre = bool(parameters.get("EVR_HAS_TRE", 1))
+        self.missing_nets = []
+        self._readers = {}
         self.errors_fed = []
         self.loads = []
         self.run_trace = []
@@ -243,12 +270,32 @@ class Env:
             self._tick = Event()
             tick.set()
 
-    def _sample(self, clock):
-        dut = self.dut
-        dac = read_int(dut.dac_code_o)
-        self.dac_code = dac if dac is not None else 0
+    def attach_plant(self, plant):
+        """Converters answer from the buck plant, which the power stages and
+        delay cells drive every clock, as on the board."""
+        self.plant = plant
+        self.fine_word = 0
+        self.vout_trace = []
+        self.err_default = lambda env: quantize((env.dac_code * DAC_LSB - env.plant.vout) / ERROR_LSB, -256, 255)
+        self.vout_source = lambda env: quantize(env.plant.vout / VOUT_LSB, 0, 4095)
+        self.vin_code = lambda env: quantize(env.plant.vin / VIN_LSB, 0, 1023)
+        self.temp_code = lambda env: quantize((env.plant.temperature - TEMPERATURE_ZERO) / TEMPERATURE_LSB, 0, 1023)
+        self.iph_source = lambda env, phase: quantize(env.plant.current[phase] / CURRENT_LSB, -512, 511)
 
-        if read_int(dut.adc_err_start_o) == 1:
+    def _step_plant(self):
+        pwm = self._read("pwm_o") or 0
+        enable = self._read("pwm_en_o") or 0
+        if pwm:
+            self.fine_word = self._read("fine_o") or 0
+        self.vout_trace.append(self.plant.step(pwm, enable, self.fine_word))
+
+    def _sample(self, clock):
+        dac = self._read("dac_code_o")
+        self.dac_code = dac if dac is not None else 0
+        if self.plant is not None:
+            self._step_plant()
+
+        if self._read("adc_err_start_o") == 1:
             if self.err_script:
                 code = self.err_script.popleft()
             else:
@@ -256,26 +303,31 @@ class Env:
             self.frame_error = code
             due = self.err.start(clock, code)
             self.errors_fed.append((clock + 1, code, due))
-        if read_int(dut.adc_vout_start_o) == 1:
+        if self._read("adc_vout_start_o") == 1:
             code = self.vout_script.popleft() if self.vout_script else self.vout_source(self)
             code = max(0, min(4095, int(code)))
             self.vout.start(clock, code)
-        if read_int(dut.adc_vin_start_o) == 1:
+        if self._read("adc_vin_start_o") == 1:
             code = self.vin_code(self) if callable(self.vin_code) else self.vin_code
             self.vin.start(clock, code)
-        if read_int(dut.adc_temp_start_o) == 1:
+        if self._read("adc_temp_start_o") == 1:
             code = self.temp_code(self) if callable(self.temp_code) else self.temp_code
             self.temp.start(clock, code)
-        if read_int(dut.adc_iph_start_o) == 1:
-            phase = read_int(dut.adc_iph_sel_o)
-            code = self.iph_codes[phase] if phase is not None and phase < self.phases else 0
+        if self._read("adc_iph_start_o") == 1:
+            phase = self._read("adc_iph_sel_o")
+            if phase is None or phase >= self.phases:
+                code = 0
+            elif self.iph_source is not None:
+                code = self.iph_source(self, phase)
+            else:
+                code = self.iph_codes[phase]
             self.iph.start(clock, code, phase if phase is not None else 0)
 
-        pwm = read_int(dut.pwm_o)
-        pwm_en = read_int(dut.pwm_en_o)
-        fault_n = read_int(dut.fault_n_o)
-        irq = read_int(dut.irq_o)
-        pgood = read_int(dut.pgood_o)
+        pwm = self._read("pwm_o")
+        pwm_en = self._read("pwm_en_o")
+        fault_n = self._read("fault_n_o")
+        irq = self._read("irq_o")
+        pgood = self._read("pgood_o")
         pins = (pwm, pwm_en, fault_n, irq, pgood)
         if (None in pins or dac is None) and len(self.unknown) < 100:
             names = [name for name, value in zip(("pwm_o", "pwm_en_o", "fault_n_o", "irq_o", "pgood_o", "dac_code_o"),
@@ -286,21 +338,71 @@ class Env:
         self.pwm, self.pwm_en, self.fault_n, self.irq, self.pgood = pins
 
         if self.observe_internal:
-            if read_int(dut.adc_upd) == 1:
+            if self._read("adc_upd") == 1:
                 self.updates.append(clock + 1)
-            if read_int(dut.pid_vld_s6) == 1:
-                integ = read_signed(dut.pid_integ, 36)
-                self.commands.append((clock, read_int(dut.pid_duty_s6), integ))
-            if read_int(dut.cmd_vld) == 1:
-                word = read_int(dut.cmd_duty)
+            if self._read("pid_vld_s6") == 1:
+                integ = self._read("pid_integ")
+                if integ is not None and integ >> 35:
+                    integ -= 1 << 36
+                self.commands.append((clock, self._read("pid_duty_s6"), integ))
+            if self._read("cmd_vld") == 1:
+                word = self._read("cmd_duty")
                 duties = None if word is None else [word >> (16 * k) & 0xFFFF for k in range(self.phases)]
                 self.phase_commands.append((clock, duties))
-            if read_int(dut.dpwm_load) == 1:
+            if self._read("dpwm_load") == 1:
                 self.loads.append(clock)
-            run = read_int(dut.prot_run)
+            if self.has_rpr:
+                self._sample_voted(clock)
+            if self.has_tre:
+                self._sample_transient(clock)
+            run = self._read("prot_run")
             if run != self.run_state or not self.run_trace:
                 self.run_trace.append((clock, run))
                 self.run_state = run
+
+    def _read(self, name):
+        reader = self._readers.get(name)
+        if reader is None:
+            reader = fast_reader(getattr(self.dut, name))
+            self._readers[name] = reader
+        return reader()
+
+    def read_net(self, name, signed_width=None):
+        """An internal net of evr_top that the specification lets the
+        testbench read, through a cached fast reader."""
+        value = self._read(name)
+        if value is not None and signed_width and value >> (signed_width - 1):
+            value -= 1 << signed_width
+        return value
+
+    def _internal(self, name):
+        handle = getattr(self.dut, name, None)
+        if handle is None and name not in self.missing_nets:
+            self.missing_nets.append(name)
+        return handle
+
+    def _sample_voted(self, clock):
+        valid = self._internal("rpr_vld_s7")
+        duty = self._internal("rpr_duty_s7")
+        if valid is not None and duty is not None and read_int(valid) == 1:
+            self.voted.append((clock, read_int(duty)))
+
+    def _sample_transient(self, clock):
+        """tre_active per clock, kept as its changes."""
+        active = self._internal("tre_active")
+        if active is None:
+            return
+        level = read_int(active)
+        if not self.transient or self.transient[-1][1] != level:
+            self.transient.append((clock, level))
+
+    def transient_at(self, clock):
+        level = 0
+        for when, value in self.transient:
+            if when > clock:
+                break
+            level = value
+        return level
 
     def run_at(self, clock):
         """prot_run as held in the given clock."""
@@ -359,30 +461,33 @@ class Env:
 
 class LoopCheck:
     """Replays the recorded stimulus into the model in edge order and compares
-    every main command (pid_duty_s6 on pid_vld_s6) and every trimmed phase
-    command (cmd_duty on cmd_vld) with it.
+    every main command (pid_duty_s6 on pid_vld_s6), the integrator beside it,
+    and every trimmed phase command (cmd_duty on cmd_vld) with it.
 
     The run state is taken from prot_run as held before edge 0, where the
-    compensator samples it, so this check covers the loop and the
-    configuration path, not the sequencer. The specification gives no
-    equation for the integrator recompute at a commit or bank switch, so on
-    the two updates after a commit lands and on the two after the applied bank
-    changes, the model takes the integrator from pid_integ and checks the
-    rest of the command against it. The balance filters of an update take the
-    current samples registered up to its edge 0, which its edge 1 sees."""
+    compensator samples it, so this check covers the loop, the phase manager,
+    the transient engine and the configuration path, not the sequencer. The
+    balance filters of an update take the current samples registered up to
+    its edge 0, which its edge 1 sees."""
 
     LATENCY = evr_model.COMMAND_EDGE
-    TRIM_LATENCY = evr_model.TRIM_EDGE
+    VOTE_LATENCY = evr_model.COMMAND_EDGE + 1
 
     def __init__(self, env, model, since_edge=0):
         self.env = env
         self.model = model
         self.since_edge = since_edge
+        # the vote adds one edge in front of the balance stage
+        self.TRIM_LATENCY = evr_model.TRIM_EDGE + (1 if env.has_rpr else 0)
         self.results = []
         self.trim_results = []
         self.mismatches = []
-        self.overrides = []
+        self.writers = {}
         self.recompute_edges = []
+        self.handback_edges = []
+        self.landing_edges = []
+        self.saturated = []
+        self.phase_rules = []
         self.apb_mismatches = []
 
     def _events(self, until_edge):
@@ -394,8 +499,8 @@ class LoopCheck:
         for transfer in env.apb.log:
             if self.since_edge <= transfer.edge <= until_edge:
                 events.append((transfer.edge, 0, "apb", transfer))
-        for edge, code, due in env.errors_fed:
-            if due is not None and self.since_edge <= due <= until_edge:
+        for start, code, due in env.errors_fed:
+            if due is not None and start >= self.since_edge and due <= until_edge:
                 events.append((due, 1, "edge0", code))
         for adc in env.adcs:
             for edge, code, tag, asked in adc.valids:
@@ -422,16 +527,11 @@ class LoopCheck:
             until_edge = env.clock - self.TRIM_LATENCY - 2
         commands = {clock: (duty, integ) for clock, duty, integ in env.commands}
         phase_commands = dict(env.phase_commands)
+        voted = dict(env.voted)
         strobes = sorted(clock for clock, _, _ in env.commands)
         trim_strobes = sorted(phase_commands)
         balance_edge = None
-        landed_at = None
-        switched_at = None
-        update_index = 0
         current_edge = None
-        release = self._release_edge()
-        if release is not None:
-            model.release(release)
         for edge, _, kind, payload in self._events(until_edge):
             if current_edge is not None and edge != current_edge:
                 model.end_edge()
@@ -446,31 +546,42 @@ class LoopCheck:
             elif kind == "IPH":
                 code, tag, asked = payload
                 if tag == asked:
-                    model.sample(f"IPH{tag}", code - 1024 if code >= 512 else code, edge)
+                    value = code - 1024 if code >= 512 else code
+                    model.sample(f"IPH{tag}", value, edge)
+                    model.on_phase_current(tag, value, edge, env.run_at(edge - 1))
             elif kind in ("VOUT", "TEMP"):
                 model.sample(kind, payload[0], edge)
             elif kind == "edge0":
                 e = payload
                 run = env.run_at(edge - 1)
                 observed = commands.get(edge + self.LATENCY)
-                override = None
-                if evr_model.phases_to_bank(model.phmgr.count) != model.regs.bank_select:
-                    switched_at = update_index
-                recompute = (landed_at is not None and update_index - landed_at <= 1) or \
-                    (switched_at is not None and update_index - switched_at <= 1)
-                if recompute and observed is not None and observed[1] is not None:
-                    override = observed[1]
-                    self.overrides.append((edge, "recompute"))
+                duty = model.update(e, run, run, edge=edge)
+                if env.has_tre and not env.missing_nets and bool(env.transient_at(edge - 1)) != model.hold:
+                    self.mismatches.append((edge, e, duty, None,
+                                            f"tre_active {env.transient_at(edge - 1)} in the adc_upd clock, "
+                                            f"expected {int(model.hold)}"))
+                self.writers[model.writer] = self.writers.get(model.writer, 0) + 1
+                if model.writer == "recompute":
                     self.recompute_edges.append(edge)
-                pending_before = model.regs.pending
-                duty = model.update(e, run, run, integ_override=override, edge=edge)
-                if pending_before and not model.regs.pending:
-                    landed_at = update_index
+                elif model.writer == "hand-back":
+                    self.handback_edges.append(edge)
+                if model.landed:
+                    self.landing_edges.append(edge)
+                if model.pid.u != model.pid.uc:
+                    self.saturated.append((edge, 1 if model.pid.u > model.pid.uc else -1))
+                if model.phase_rule is not None:
+                    self.phase_rules.append((edge, model.phase_rule, model.phmgr.mask, model.phmgr.bank))
                 self.results.append(((edge, e, duty, model.pid.integ), observed))
                 if observed is None:
                     self.mismatches.append((edge, e, duty, None, self._strobe_note(strobes, edge, self.LATENCY)))
-                elif observed[0] != duty or (override is None and observed[1] != model.pid.integ):
-                    self.mismatches.append((edge, e, duty, observed, f"integ expected {model.pid.integ}"))
+                elif observed[0] != duty or observed[1] != model.pid.integ:
+                    self.mismatches.append((edge, e, duty, observed,
+                                            f"integ expected {model.pid.integ}, writer {model.writer}"
+                                            f"{', hold' if model.hold else ''}"))
+                if env.has_rpr:
+                    vote = voted.get(edge + self.VOTE_LATENCY)
+                    if vote != duty:
+                        self.mismatches.append((edge, e, duty, vote, "rpr_duty_s7 on rpr_vld_s7"))
                 trimmed = phase_commands.get(edge + self.TRIM_LATENCY)
                 self.trim_results.append((edge, duty, model.phase_duty, trimmed))
                 if trimmed is None:
@@ -479,11 +590,12 @@ class LoopCheck:
                 elif trimmed != model.phase_duty:
                     self.mismatches.append((edge, e, model.phase_duty, trimmed, "cmd_duty per phase"))
                 balance_edge = edge
-                update_index += 1
         if current_edge is not None:
             model.end_edge()
         if balance_edge is not None:
             model.balance_update()
+        for name in reversed(env.missing_nets):
+            self.mismatches.insert(0, (None, None, None, None, f"net {name} not found in evr_top"))
         for clock, names in env.unknown[:1]:
             self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
         return self.mismatches
@@ -499,14 +611,6 @@ class LoopCheck:
         near = [clock - edge for clock in strobes if edge <= clock < edge + evr_model.FRAME]
         seen = f"seen {near[0]} edges after it" if near else "none within the frame"
         return f"no {name} strobe {latency} edges after edge 0, {seen}"
-
-    def _release_edge(self):
-        """The edge at which the core left the reset that the check starts after."""
-        env = self.env
-        rises = [clock for clock, value in env.pin_history["rst_n"] if value == 1 and clock + 2 <= self.since_edge + 2]
-        if not rises:
-            return None
-        return rises[-1] + 2
 
     def _transfer(self, transfer, edge):
         model = self.model

@@ -66,8 +66,10 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
 | Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
 
-The phase-switch target and the upset target need units that are not built
-yet and were not measured.
+The phase-switch target (`make test BENCH=phases`), the load-step target
+with the transient engine from eight and from one phase
+(`make test BENCH=transient`) and the upset target need units that are not
+built yet and were not measured.
 
 ## Building and testing
 
@@ -102,6 +104,8 @@ weakness found, with its reason.
 - Phase management is built in `evr_phmgr` but its configuration fields (`PHASE_CFG.MANAGE` and `ROTATE`, `PH_TIMING`, `PH_FILTER`, `DVID_FAST`, `PH_THRESH`) reach it at their reset values, and the transient apply event is tied low, until `evr_regs` and `evr_tre` drive them. `phmgr_no_phase` has no consumer in `evr_prot` yet.
 - Not built: phase management (adding and dropping phases from current, hysteresis, dwell, rotation, replacing a faulted phase, bank switching). With phase management off a phase OCP latches the rail, as specified for fixed phases.
 - Not built: the continuity recompute of the integrator at a commit or bank switch. The command can step when new coefficients are committed while regulating.
+- The top-level tests of phase management (`phases`, `phase_events` and their minimal builds), of the transient engine (`transient`) and of the continuity recompute at a commit or bank change (`top_random`, `top_regs`, `top_resets` and their other builds) fail until the top drives the phase manager's configuration from the applied registers, `evr_tre` is in the top, and `evr_regs` raises `regs_recompute`. Each is listed in `dv/known_failures.txt`.
+- The specification gives two priorities where a transient hold meets a continuity recompute (a bank change announced during an override). The compensator's text keeps the recompute as the writer with the Ki and Kaw terms left out, and the transient engine's text ranks the hold above the recompute. The reference model follows the compensator's text.
 - `top_hiccup::test_hiccup_ovp_wait_and_clear` fails on both builds: after an OVP trip in hiccup mode the wait ends one clock after the clock that carries the valid strobe of the first Vout sample at or below `OV.LIMIT` (the specification counts that sample in the clock of its strobe).
 - The copy-upset tests of `top_config` and `top_config_min` (five each) and `top_tlm::test_upset_counters` on both builds fail only on the bound checker of `evr_regs_word`, whose assertions `a_copy_a_only_loaded` and `a_copy_b_only_loaded` fire on the deposit itself. The specification allows such a deposit after a falling edge, and every check of these tests passes.
 - `top_tlm::test_clear_at_update_edge` fails on both builds: a `TLM_CTRL.CLEAR` whose access edge is the edge 0 of an update drops that update from the peaks, the first window and the energy, where the specification counts it.
