@@ -1299,8 +1299,8 @@ both of these hold:
   clocks of this stay in HICCUP, so that with a wait of 0 the wait can end in
   the first clock in HICCUP
 * the latest Vout sample is at or below ``OV.LIMIT`` and the latest
-  temperature sample at or below ``OT.LIMIT``, counting a sample whose
-  strobe is in that clock
+  temperature sample at or below ``OT.LIMIT``, where a sample counts from
+  the clock after the edge that registers it, as in every other detection
 
 UVP and total OCP cannot be judged with the rail off, so they add no
 condition. Both samples count as below their limits from reset until the

@@ -308,6 +308,7 @@ top_config_TOP := evr_top
 top_config_FILES := rtl/evr_default.f
 top_config_TEST := dv/top/test_config_top.py
 top_config_SEED := 43
+top_config_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += top_config_min
 top_config_min_TOP := evr_top
@@ -315,12 +316,14 @@ top_config_min_FILES := rtl/evr_minimal.f
 top_config_min_TEST := dv/top/test_config_top.py
 top_config_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 top_config_min_SEED := 44
+top_config_min_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += top_tlm
 top_tlm_TOP := evr_top
 top_tlm_FILES := rtl/evr_default.f
 top_tlm_TEST := dv/top/test_tlm_top.py
 top_tlm_SEED := 45
+top_tlm_DEFINES := EVR_COPY_DEPOSITS
 
 BENCHES += top_tlm_min
 top_tlm_min_TOP := evr_top
@@ -328,3 +331,4 @@ top_tlm_min_FILES := rtl/evr_minimal.f
 top_tlm_min_TEST := dv/top/test_tlm_top.py
 top_tlm_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 top_tlm_min_SEED := 46
+top_tlm_min_DEFINES := EVR_COPY_DEPOSITS

@@ -230,15 +230,17 @@ class Hiccup:
 
     def clock(self, strobe=False, vout=None, temp=None, enable=True, uvlo=False):
         """One clock. vout and temp are samples whose valid strobe is in this
-        clock. Returns the run state from the edge that ends the clock."""
-        if vout is not None:
-            self.vout_low = vout <= self.ov_limit
-        if temp is not None:
-            self.temp_low = temp <= self.ot_limit
+        clock; the edge that ends the clock registers them, so they count from
+        the next clock. Returns the run state from the edge that ends the
+        clock."""
         ended = False
         if self.run == RUN_HICCUP and self.strobes >= self.wait and self.vout_low and self.temp_low:
             self.faults &= ~self.hiccup_bits
             ended = True
+        if vout is not None:
+            self.vout_low = vout <= self.ov_limit
+        if temp is not None:
+            self.temp_low = temp <= self.ot_limit
         if strobe and self.run == RUN_HICCUP:
             self.strobes += 1
         if ended:

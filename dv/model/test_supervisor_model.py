@@ -122,11 +122,11 @@ def test_hiccup_wait_counts_earlier_strobes():
 
 def test_hiccup_wait_zero_and_limits():
     model = make_hiccup(wait=0)
+    model.clock(vout=1801, temp=700)
     model.trip("OVP")
-    assert model.clock(vout=1801) == s.RUN_HICCUP
-    assert model.clock(temp=700) == s.RUN_HICCUP
     assert model.clock(vout=1800) == s.RUN_HICCUP
-    assert model.clock(temp=660) == s.RUN_SOFT_START
+    assert model.clock(temp=660) == s.RUN_HICCUP
+    assert model.clock() == s.RUN_SOFT_START
 
 
 def test_hiccup_retries_latch():
