@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that every TMR register of the RTL keeps three full copies in a gate netlist."""
+"""Check that a gate netlist keeps every TMR copy and configuration copy as its own storage."""
 
 import argparse
 import gzip
@@ -9,6 +9,14 @@ import sys
 
 TMR_MODULE = "evr_tmr_reg"
 COPY_NAMES = ("u_copy0", "u_copy1", "u_copy2")
+
+STORAGE_MODULE = "evr_regs_copy"
+WORD_MODULE = "evr_regs_word"
+SIGNATURE_MODULE = "evr_regs_sig"
+SHADOW_MODULE = "evr_rpr"
+WORD_COPIES = {"u_copy_a": "a", "u_copy_b": "b"}
+REQUIRED_ROLES = ["copy_a", "copy_b", "signature"]
+DERIVED_ROLES = ["derived_a", "derived_b"]
 
 VERILOG_KEYWORDS = {
     "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1",
@@ -127,22 +135,46 @@ def leaf_instances(modules, top):
                 yield f"{prefix}{name}", kind
 
 
-def copy_flop_counts(modules, top, flops):
-    """Flip-flops per (register path, copy), from kept copy instances or flat names alike."""
-    copy_re = re.compile(r"^(.*)\.(" + "|".join(COPY_NAMES) + r")\.")
-    counts = {}
+def flop_counts(modules, top, flops, wanted):
+    """Flip-flops below each wanted instance path, from kept modules or flat names alike."""
+    counts = dict.fromkeys(wanted, 0)
     for path, kind in leaf_instances(modules, top):
         if kind not in flops:
             continue
-        match = copy_re.match(path)
-        if match:
-            key = (match.group(1), match.group(2))
-            counts[key] = counts.get(key, 0) + 1
+        parts = path.split(".")
+        for depth in range(1, len(parts)):
+            prefix = ".".join(parts[:depth])
+            if prefix in counts:
+                counts[prefix] += 1
     return counts
 
 
-def tmr_instances(ast_path, top):
-    """(path below the top, WIDTH) of every TMR register in the elaborated RTL."""
+def literal_value(text):
+    """Integer value of a constant as slang prints it, such as 7, 32'd4095 or 20'hfffff."""
+    match = re.fullmatch(r"(?:\d+)?'s?([bodh])([0-9a-fA-F_]+)|(-?\d+)", text.strip())
+    if not match:
+        raise SystemExit(f"error: cannot read the constant '{text}'")
+    if match.group(3) is not None:
+        return int(match.group(3))
+    base = {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(1)]
+    return int(match.group(2).replace("_", ""), base)
+
+
+class Instance:
+    def __init__(self, path, module, parameters, parent):
+        self.path = path
+        self.module = module
+        self.parameters = parameters
+        self.parent = parent
+
+    def parameter(self, name):
+        if name not in self.parameters:
+            raise SystemExit(f"error: no {name} on {self.path} ({self.module})")
+        return literal_value(self.parameters[name])
+
+
+def rtl_instances(ast_path, top):
+    """Every module instance of the elaborated RTL below the top, with its parameters."""
     with open(ast_path, encoding="utf-8") as handle:
         ast = json.load(handle)
 
@@ -173,42 +205,55 @@ def tmr_instances(ast_path, top):
 
     found = []
 
-    def walk(members, prefix):
+    def walk(members, prefix, parent):
         for member in members:
             if not isinstance(member, dict):
                 continue
             kind = member.get("kind")
             if kind == "Instance":
                 body = body_of(member)
-                path = f"{prefix}{member['name']}"
-                if body.get("name") == TMR_MODULE:
-                    width = None
-                    for item in body.get("members", []):
-                        if isinstance(item, dict) and item.get("kind") == "Parameter" \
-                                and item.get("name") == "WIDTH":
-                            width = int(item["value"])
-                    if width is None:
-                        raise SystemExit(f"error: {ast_path}: no WIDTH on {path}")
-                    found.append((path, width))
-                else:
-                    walk(body.get("members", []), path + ".")
+                parameters = {item["name"]: item["value"] for item in body.get("members", [])
+                              if isinstance(item, dict) and item.get("kind") == "Parameter"
+                              and "value" in item}
+                instance = Instance(f"{prefix}{member['name']}", body.get("name"), parameters,
+                                    parent)
+                found.append(instance)
+                walk(body.get("members", []), instance.path + ".", instance)
             elif kind == "GenerateBlock":
                 if member.get("isUninstantiated"):
                     continue
                 name = member.get("name", "")
-                walk(member.get("members", []), f"{prefix}{name}." if name else prefix)
+                walk(member.get("members", []), f"{prefix}{name}." if name else prefix, parent)
             elif kind == "GenerateBlockArray":
                 for block in member.get("members", []):
                     if isinstance(block, dict) and not block.get("isUninstantiated"):
                         index = block.get("constructIndex", 0)
-                        walk(block.get("members", []), f"{prefix}{member['name']}[{index}].")
+                        walk(block.get("members", []), f"{prefix}{member['name']}[{index}].",
+                             parent)
 
     tops = [m for m in ast.get("design", {}).get("members", [])
             if isinstance(m, dict) and m.get("kind") == "Instance" and m.get("name") == top]
     if len(tops) != 1:
         raise SystemExit(f"error: {ast_path}: top {top} not found")
-    walk(body_of(tops[0]).get("members", []), "")
+    walk(body_of(tops[0]).get("members", []), "", None)
     return found
+
+
+def storage_role(instance):
+    """Role of a configuration storage instance and the flip-flops it must keep."""
+    parent = instance.parent
+    width = instance.parameter("WIDTH")
+    if parent is not None and parent.module == WORD_MODULE:
+        # undefined bits of a word have no reader, so synthesis removes their flops
+        kept = bin(parent.parameter("MASK") & ((1 << width) - 1)).count("1")
+        kind = "copy" if parent.parameter("SHADOW") != 0 else "derived"
+        name = instance.path.rsplit(".", 1)[-1]
+        if name not in WORD_COPIES:
+            raise SystemExit(f"error: unexpected storage instance {instance.path}")
+        return f"{kind}_{WORD_COPIES[name]}", kept
+    if parent is not None and parent.module == SIGNATURE_MODULE:
+        return "signature", width
+    raise SystemExit(f"error: {instance.path} is not in a word or the signature unit")
 
 
 def main():
@@ -219,41 +264,96 @@ def main():
     parser.add_argument("--liberty", nargs="+", required=True)
     parser.add_argument("--units", nargs="*", default=[],
                         help="instances of the top that must hold at least one TMR register")
-    parser.add_argument("--report", help="write the table here as well")
+    parser.add_argument("--present", nargs="*", default=[],
+                        help="modules whose every RTL instance must keep flip-flops in the netlist")
+    parser.add_argument("--report", help="write the tables here as well")
     args = parser.parse_args()
 
     flops = liberty_flops(args.liberty)
     if not flops:
         raise SystemExit("error: the Liberty files define no flip-flop")
     modules = parse_netlist(args.netlist)
-    counts = copy_flop_counts(modules, args.top, flops)
-    expected = tmr_instances(args.ast, args.top)
+    instances = rtl_instances(args.ast, args.top)
+    registers = [i for i in instances if i.module == TMR_MODULE]
+    storage = [i for i in instances if i.module == STORAGE_MODULE]
+    units = [i for i in instances if i.module in args.present]
+    wanted = {f"{i.path}.{copy}" for i in registers for copy in COPY_NAMES}
+    wanted |= {i.path for i in storage + units}
+    counts = flop_counts(modules, args.top, flops, wanted)
 
-    lines = [f"{'register':40} {'width':>5} {'copy0':>5} {'copy1':>5} {'copy2':>5}  result"]
+    # TMR registers, three full copies each
+    shown = []
+    details = []
     failures = 0
-    for path, width in sorted(expected):
-        found = [counts.get((path, copy), 0) for copy in COPY_NAMES]
+    shown.append(f"{'register':40} {'width':>5} {'copy0':>5} {'copy1':>5} {'copy2':>5}  result")
+    for register in sorted(registers, key=lambda i: i.path):
+        width = register.parameter("WIDTH")
+        found = [counts[f"{register.path}.{copy}"] for copy in COPY_NAMES]
         good = all(count == width for count in found)
         failures += not good
-        lines.append(f"{path:40} {width:5} {found[0]:5} {found[1]:5} {found[2]:5}  "
+        shown.append(f"{register.path:40} {width:5} {found[0]:5} {found[1]:5} {found[2]:5}  "
                      f"{'ok' if good else 'FAIL'}")
-
     for unit in args.units:
-        if not any(path.startswith(unit + ".") for path, _ in expected):
-            lines.append(f"{unit}: no TMR register found in the RTL  FAIL")
+        if not any(r.path.startswith(unit + ".") for r in registers):
+            shown.append(f"{unit}: no TMR register found in the RTL  FAIL")
             failures += 1
-    if not expected:
-        lines.append("no TMR register found in the RTL  FAIL")
+    if not registers:
+        shown.append("no TMR register found in the RTL  FAIL")
         failures += 1
+    total_bits = sum(r.parameter("WIDTH") for r in registers)
+    shown.append(f"{len(registers)} TMR registers, {total_bits} bits, {3 * total_bits} "
+                 f"flip-flops expected")
 
-    total_bits = sum(width for _, width in expected)
-    lines.append(f"{len(expected)} TMR registers, {total_bits} bits, {3 * total_bits} flip-flops "
-                 f"expected; {failures} failing")
-    text = "\n".join(lines) + "\n"
+    # configuration copies, derived pairs and signatures, each its own storage
+    roles = {}
+    details.append("")
+    details.append(f"{'storage':56} {'role':10} {'bits':>4} {'flops':>5}  result")
+    for instance in sorted(storage, key=lambda i: i.path):
+        role, expected = storage_role(instance)
+        found = counts[instance.path]
+        good = found == expected
+        entry = roles.setdefault(role, [0, 0, 0, []])
+        entry[0] += 1
+        entry[1] += expected
+        entry[2] += found
+        if not good:
+            entry[3].append(f"{instance.path}: {found} flip-flops for {expected} bits")
+        details.append(f"{instance.path:56} {role:10} {expected:4} {found:5}  "
+                       f"{'ok' if good else 'FAIL'}")
+    required = list(REQUIRED_ROLES)
+    if any(i.module == SHADOW_MODULE for i in instances):
+        required += DERIVED_ROLES
+    shown.append("")
+    shown.append(f"{'storage role':14} {'instances':>9} {'bits':>6} {'flops':>6}  result")
+    for role in sorted(set(roles) | set(required)):
+        count, expected, found, bad = roles.get(role, [0, 0, 0, []])
+        good = count > 0 and not bad
+        failures += not good
+        shown.append(f"{role:14} {count:9} {expected:6} {found:6}  "
+                     f"{'ok' if good else 'FAIL'}")
+        for line in bad:
+            shown.append(f"  {line}  FAIL")
+
+    # units that synthesis must not remove
+    shown.append("")
+    shown.append(f"{'unit':40} {'module':12} {'flops':>6}  result")
+    for module in args.present:
+        matches = [i for i in units if i.module == module]
+        if not matches:
+            shown.append(f"{'-':40} {module:12} {0:6}  FAIL (not in the RTL)")
+            failures += 1
+        for unit in matches:
+            good = counts[unit.path] > 0
+            failures += not good
+            shown.append(f"{unit.path:40} {module:12} {counts[unit.path]:6}  "
+                         f"{'ok' if good else 'FAIL'}")
+
+    shown.append(f"{failures} failing")
+    text = "\n".join(shown) + "\n"
     sys.stdout.write(text)
     if args.report:
         with open(args.report, "w", encoding="utf-8") as handle:
-            handle.write(text)
+            handle.write(text + "\n".join(details) + "\n")
     return 1 if failures else 0
 
 
