@@ -26,6 +26,10 @@ SYNTH_FIGURES := cells flops area_um2 wns_ps tns_ps failing_endpoints
 # units that hold TMR registers
 TMR_UNITS := u_prot u_phmgr u_ref u_regs
 
+# units that must keep their flops in the netlist
+SYNTH_UNITS := evr_regs evr_adc_if evr_ref evr_pid evr_rpr evr_tre evr_bal evr_phmgr evr_prot \
+  evr_dpwm evr_tlm
+
 .PHONY: synth synth-netlist synth-tmr
 
 synth: synth-tmr
@@ -70,16 +74,18 @@ synth-netlist:
 	@awk '$$1 == "wns_ps" {if ($$2 < 0) print "  setup NOT MET: worst slack " $$2 " ps"; \
 	  else print "  setup met: worst slack " $$2 " ps"}' $(SYNTH_DIR)/summary.txt
 
-# the elaborated RTL gives the expected TMR registers and their widths
+# the elaborated RTL gives the expected copies, their widths and the units
 synth-tmr: synth-netlist
 	@slang --quiet --top $(RTL_TOP) $(addprefix -G ,$($(SYNTH_BUILD)_PARAMS)) -f $($(SYNTH_BUILD)_FILES) \
 	  --ast-json $(SYNTH_DIR)/rtl_ast.json > $(SYNTH_DIR)/rtl_ast.log 2>&1 || \
 	  { cat $(SYNTH_DIR)/rtl_ast.log; echo "synth: FAILED (RTL not elaborated)"; exit 1; }
-	@echo "--- TMR copies in the netlist"
+	@echo "--- TMR copies, configuration storage and units in the netlist"
 	@$(HOST_PYTHON) dv/scripts/check_tmr_netlist.py \
 	  --netlist $(SYNTH_DIR)/$(RTL_TOP).v \
 	  --ast $(SYNTH_DIR)/rtl_ast.json \
 	  --top $(RTL_TOP) \
 	  --liberty $(SYNTH_LIBS) \
 	  --units $(TMR_UNITS) \
-	  --report $(SYNTH_DIR)/tmr.rpt || { echo "synth: FAILED (TMR copies merged or removed)"; exit 1; }
+	  --present $(SYNTH_UNITS) \
+	  --report $(SYNTH_DIR)/storage.rpt || \
+	  { echo "synth: FAILED (storage copies merged or removed, or a unit missing)"; exit 1; }
