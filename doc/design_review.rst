@@ -155,13 +155,13 @@ are also in the known-issues list of the README.
        next value, into one flop and the voter into a wire. RTL upset tests,
        the formal proof and equivalence checking all still pass.
      - high
-     - Each copy is its own ``evr_tmr_copy`` instance marked to keep its
-       hierarchy.
-     - ``make synth`` counts three full copies in all 25 TMR registers of
-       the netlist; copy A, copy B and each signature of the configuration
-       are ``evr_regs_copy`` instances kept the same way, which the netlist
-       check does not count yet; an upset test on the netlist is not yet
-       written
+     - Each copy is its own ``evr_tmr_copy`` instance, and each
+       configuration copy and signature its own ``evr_regs_copy``
+       instance, both marked to keep their hierarchy.
+     - ``make synth`` counts three full copies in all 40 TMR registers of
+       the netlist, and one flop per defined bit in copy A, copy B, both
+       copies of every derived pair and every stored signature; an upset
+       test on the netlist is not yet written
    * - DR-16
      - An upset in the high bits of the held reference moves the DAC by
        hundreds of millivolts. The error, both shadow channels and the ADC

@@ -61,8 +61,9 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7498 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period | no finding | 0 findings in 678 pulses | `make test BENCH=targets` |
 | Minimal build, the same four runs | as above | the same figures | `make test BENCH=targets_min` |
-| Setup slack at 3.0 ns, slow corner, ideal clock | 0 ps or more | +32.9 ps, 50,801 cells, 9,834 flops, 8,015 um2 | `make synth` |
-| TMR copies kept by synthesis | three per TMR bit | 25 registers, 419 bits, 1,257 flops | `make synth` |
+| Setup slack at 3.0 ns, slow corner, ideal clock | 0 ps or more | +18.0 ps, 114,050 cells, 19,361 flops, 17,175 um2 | `make synth` |
+| TMR copies kept by synthesis | three per TMR bit | 40 registers, 599 bits, 1,797 flops | `make synth` |
+| Configuration copies kept by synthesis | copy A, copy B, derived pairs and signatures apart | 250 word copies, 90 derived pair copies and 10 signatures, each with one flop per defined bit | `make synth` |
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
 | Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
 
@@ -112,7 +113,7 @@ weakness found, with its reason.
 - Mutants: `make mutants` runs 22 of the 30 rows (the other 8 belong to units not built) and 4 survive, each a changed reset value of a register that is written before it is read: M06 (`evr_adc_if`), M14 (`evr_phmgr`), M19 (`evr_bal`) and M21 (`evr_dpwm`). M21 was shown equivalent by a two-phase miter proof outside the repository, not by eqy or mcy. With four survivors and two waivers allowed, the target fails, so it is not part of `make ci` yet. Its rows keep their old text, and a row's line number follows that text when lines above it move.
 - Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
 - DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
-- DR-15: synthesis keeps the TMR copies, but it merged other duplicated storage in the last run: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. Copy A, copy B, the derived pairs and each signature are now separate `evr_regs_copy` instances marked to keep their hierarchy, but `make synth` has not been run on them and its netlist check does not count them yet.
+- DR-15: synthesis keeps every TMR copy, copy A, copy B, the derived pairs and each signature as separate storage, and `make synth` counts them. Inside `evr_rpr` it still joins 160 register bits of the lower and upper channels that hold equal values, so an upset there moves both bounds together. An upset test on the netlist is not written.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
