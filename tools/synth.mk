@@ -26,9 +26,10 @@ SYNTH_FIGURES := cells flops area_um2 wns_ps tns_ps failing_endpoints
 # units that hold TMR registers
 TMR_UNITS := u_prot u_phmgr u_ref u_regs
 
-# units that must keep their flops in the netlist
-SYNTH_UNITS := evr_regs evr_adc_if evr_ref evr_pid evr_rpr evr_tre evr_bal evr_phmgr evr_prot \
-  evr_dpwm evr_tlm
+# units that must keep their flops in the netlist, by build
+minimal_SYNTH_UNITS := evr_regs evr_adc_if evr_ref evr_pid evr_bal evr_phmgr evr_prot evr_dpwm \
+  evr_tlm
+default_SYNTH_UNITS := $(minimal_SYNTH_UNITS) evr_rpr evr_tre
 
 .PHONY: synth synth-netlist synth-tmr
 
@@ -86,6 +87,6 @@ synth-tmr: synth-netlist
 	  --top $(RTL_TOP) \
 	  --liberty $(SYNTH_LIBS) \
 	  --units $(TMR_UNITS) \
-	  --present $(SYNTH_UNITS) \
+	  --present $($(SYNTH_BUILD)_SYNTH_UNITS) \
 	  --report $(SYNTH_DIR)/storage.rpt || \
 	  { echo "synth: FAILED (storage copies merged or removed, or a unit missing)"; exit 1; }
