@@ -424,6 +424,36 @@ async def test_fault_replacement_in_slot(dut):
 
 
 @cocotb.test()
+async def test_manage_clear_after_replacement(dut):
+    """After a replacement that leaves H in index order, clearing MANAGE stages nothing, so a
+    fault at the next edge 0 is announced at once."""
+    b = await new_bench(dut, **managed())
+    n = b.phases
+    await b.frames(3)
+    await b.frames(4, regulate=1, itot=4000)
+    assert b.out["count"] == n, b.out
+    for _ in range(20):
+        await b.frames(1, itot=240 * (n - 1) - 120)
+        if b.out["count"] == n - 1:
+            break
+    await b.frames(2)
+    assert b.out["mask"] == (1 << (n - 1)) - 1 and b.out["count"] == n - 1, b.out
+    await b.frames(1, fault=1 << (n - 2))
+    await b.frames(1)
+    assert b.out["mask"] == ((1 << (n - 2)) - 1) | (1 << (n - 1)), b.out
+    assert b.out["bank"] == b.out["count"] == n - 1, b.out
+    await b.frames(1, manage=0)
+    assert b.out["bank"] == n - 1, b.out
+    await b.frames(1, fault=(1 << (n - 2)) | (1 << (n - 1)))
+    await b.step()
+    assert b.out["bank"] == n - 2 and b.out["count"] == n - 1, b.out
+    await b.frames(1)
+    await b.step()
+    assert b.out["count"] == n - 2 and b.out["mask"] == (1 << (n - 2)) - 1, b.out
+    check_announce(b.history)
+
+
+@cocotb.test()
 async def test_fault_no_idle(dut):
     """With every healthy phase active a fault drops the count through the announce."""
     b = await new_bench(dut, **managed())
