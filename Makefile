@@ -44,7 +44,7 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
-ci: lint test elab
+ci: lint test elab mutants
 
 include tools/tools.mk
 include tools/synth.mk
@@ -165,24 +165,51 @@ $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	  echo "$*: verilator exit $$(cat sim.status)"
 	@$(VENV_BIN)/python dv/scripts/verilator_results.py $(COV_DIR)/$*
 
-# deliberate one-line faults, each applied to a copy of rtl/ and run against its own bench,
-# next to one run of every such bench on an unchanged copy; run with -j
+# deliberate one-line faults, each applied to a copy of rtl/ and run against its own bench;
+# run with -j. Only the rows of units with a bench in the unit list run, and each bench is
+# judged first on its own run of the unchanged design.
 MUTANT_TABLE := dv/mutants.tsv
+MUTANT_UNITS := dv/mutant_units.txt
 MUTANT_DIR := $(BUILD_DIR)/mutants
-MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE) 2> /dev/null)
-MUTANT_BENCHES := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$9}' $(MUTANT_TABLE) 2> /dev/null | sort -u)
-mutants_script = $(VENV_BIN)/python dv/scripts/mutants.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR)
+MUTANT_ROWS := $(shell awk -F'\t' 'NR == FNR { sub(/\#.*/, ""); split($$0, f, " "); \
+  if (f[4] != "" && f[4] != "-") bench[f[1]] = f[4]; next } \
+  $$1 ~ /^M[0-9]+$$/ && bench[$$2] == $$9 { print $$1, $$9 }' $(MUTANT_UNITS) $(MUTANT_TABLE) 2> /dev/null)
+MUTANT_IDS := $(filter M%,$(MUTANT_ROWS))
+MUTANT_BENCHES := $(sort $(filter-out M%,$(MUTANT_ROWS)))
+mutants_script = $(VENV_BIN)/python dv/scripts/mutants.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR) \
+  --venv $(VENV)
 
-.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))
+# a surviving row with a file in dv/equiv/ is proved equal to the unchanged design from reset
+EQUIV_DIR := $(BUILD_DIR)/equiv
+EQUIV_IDS := $(filter $(MUTANT_IDS),$(basename $(notdir $(wildcard dv/equiv/M*.eqy))))
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))
+.PHONY: mutants equiv $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))
+.PHONY: $(addprefix equiv-,$(EQUIV_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES)) \
+         $(addprefix equiv-,$(EQUIV_IDS))
 	@$(mutants_script) report
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%: | $(VENV_STAMP)
 	@$(mutants_script) run $*
 
-$(addprefix mutant-clean-,$(MUTANT_BENCHES)): mutant-clean-%: | $(VENV_STAMP)
+$(addprefix mutant-clean-,$(MUTANT_BENCHES)): mutant-clean-%: sim-% | $(VENV_STAMP)
 	@$(mutants_script) baseline $*
+
+equiv: $(addprefix equiv-,$(EQUIV_IDS))
+
+# the proof reads the changed copy that the row's run left, and refuses an unchanged one;
+# eqy starts its own make, which must not join this one's job server
+$(addprefix equiv-,$(EQUIV_IDS)): equiv-%: mutant-%
+	@mkdir -p $(EQUIV_DIR)
+	@if diff -rq rtl $(MUTANT_DIR)/$*/rtl > /dev/null; then \
+	  echo "equiv $*: the copy in $(MUTANT_DIR)/$* holds no change"; exit 1; fi
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout -k 30 900 \
+	  eqy -f -j 2 -d $(EQUIV_DIR)/$* dv/equiv/$*.eqy > $(EQUIV_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	grep -E 'DONE|Failed to prove|designs equivalent' $(EQUIV_DIR)/$*.log | sed 's/^EQY [0-9:]* //'; \
+	if [ $$status -ne 0 ]; then echo "equiv $*: FAILED (exit $$status)"; exit 1; fi; \
+	echo "equiv $*: proved"
 
 # proofs at two phases; each property is also a concurrent assertion in rtl/sva/
 FORMAL_DIR := $(BUILD_DIR)/formal

@@ -18,8 +18,9 @@ HEADER = [
     "# copy of rtl/ under build/mutants/, never to the product, and runs against the listed bench,",
     "# which must fail. A row leaves the table only if it does not build or its line is gone.",
     "# A row is control where its fault changes a condition or a state, enable, count, valid, flag",
-    "# or fault signal, and data otherwise. The waiver column holds the reason where a surviving",
-    "# row is accepted (at most two).",
+    "# or fault signal, and data otherwise. A surviving row passes only if dv/equiv/<id>.eqy proves",
+    "# the changed copy equal to the design from reset, or if its waiver column holds the reason",
+    "# it is accepted (at most two rows).",
 ]
 
 # table
@@ -76,38 +77,42 @@ def prepare_copy(folder):
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     for name in ("Makefile", "dv", "tools"):
         (folder / name).symlink_to(ROOT / name)
-    (folder / "build" / "venv").symlink_to(ROOT / "build" / "venv")
 
 
-def run_bench(folder, bench, known_path):
+# the copy uses the environment of the calling make and never rebuilds it
+def run_bench(folder, bench, known_path, venv):
     started = time.monotonic()
     with (folder / "make.log").open("w") as log:
         subprocess.run(
-            ["make", "--no-print-directory", "-C", str(folder), f"sim-{bench}"],
+            ["make", "--no-print-directory", "-C", str(folder), f"VENV={venv}", "-o", f"{venv}/installed.txt",
+             f"sim-{bench}"],
             stdout=log,
             stderr=subprocess.STDOUT,
             env=clean_environment(),
         )
     elapsed = time.monotonic() - started
-    sim = folder / "build" / "sim" / bench
+    return (*judge(folder / "build" / "sim" / bench, bench, known_path), elapsed)
+
+
+def judge(sim, bench, known_path):
     status_text = (sim / "sim.status").read_text().strip() if (sim / "sim.status").is_file() else ""
     status = int(status_text) if status_text.isdigit() else None
     if status in TIMEOUT_STATUS:
-        return "time-out", "the bench hit its wall-clock limit", elapsed
+        return "time-out", "the bench hit its wall-clock limit"
     if not (sim / "cocotb_results.xml").is_file() or not (sim / "results.xml").is_file():
-        return "no-build", "the bench started no test (see make.log and sim.log)", elapsed
+        return "no-build", "the bench started no test (see make.log and sim.log)"
     known, _ = read_known(known_path, {bench})
     cases = read_cases(sim / "results.xml")
     if not cases:
-        return "no-build", "the bench ran no test", elapsed
+        return "no-build", "the bench ran no test"
     failed = [(name, message) for name, outcome, message in cases if outcome == "failed" and (bench, name) not in known]
     if failed:
         name, message = failed[0]
         detail = f"{len(failed)} failed, first {name}: {message}"
-        return "killed", detail[:300], elapsed
+        return "killed", detail[:300]
     listed = sum(1 for name, outcome, _ in cases if outcome == "failed")
     detail = f"{len(cases) - listed} tests passed" + (f", {listed} listed known failures failed" if listed else "")
-    return "survived", detail, elapsed
+    return "survived", detail
 
 
 def write_verdict(folder, verdict, detail, elapsed):
@@ -132,19 +137,20 @@ def run(args):
         indent = original[: len(original) - len(original.lstrip())]
         lines[row["line"] - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
-        verdict, detail, elapsed = run_bench(folder, row["bench"], args.known)
+        verdict, detail, elapsed = run_bench(folder, row["bench"], args.known, args.venv)
         write_verdict(folder, verdict, detail, elapsed)
     print(f"{row['id']}: {(folder / 'verdict.txt').read_text().split(chr(9))[0]}")
     return 0
 
 
+# the bench's own run on the unchanged design, from make test
 def baseline(args):
     folder = args.build / f"clean-{args.bench}"
-    prepare_copy(folder)
-    verdict, detail, elapsed = run_bench(folder, args.bench, args.known)
+    folder.mkdir(parents=True, exist_ok=True)
+    verdict, detail = judge(args.sim / args.bench, args.bench, args.known)
     if verdict == "survived":
         verdict = "passed"
-    write_verdict(folder, verdict, detail, elapsed)
+    write_verdict(folder, verdict, detail, 0)
     print(f"clean {args.bench}: {verdict}")
     return 0
 
@@ -155,6 +161,14 @@ def read_verdict(folder):
         return "not run", 0, "no verdict was written"
     verdict, elapsed, detail = path.read_text().rstrip("\n").split("\t", 2)
     return verdict, int(elapsed), detail
+
+
+def read_status(folder):
+    path = folder / "status"
+    if not path.is_file():
+        return "without a status"
+    words = path.read_text().split()
+    return words[0] if words else "with an empty status"
 
 
 def report(args):
@@ -173,7 +187,16 @@ def report(args):
     waived = 0
     for row in rows:
         verdict, elapsed, detail = read_verdict(args.build / row["id"])
-        if verdict == "survived" and row["waiver"]:
+        proof = args.proofs / f"{row['id']}.eqy"
+        if verdict == "survived" and proof.is_file():
+            status = read_status(args.equiv / row["id"])
+            if status == "PASS":
+                verdict = "equivalent"
+                detail = f"proved equal to the unchanged design from reset by {proof.relative_to(ROOT)}"
+            else:
+                verdict = "unproved"
+                detail = f"{proof.relative_to(ROOT)} ended {status}, which is no proof"
+        elif verdict == "survived" and row["waiver"]:
             verdict = "waived"
             waived += 1
             detail = row["waiver"]
@@ -182,7 +205,7 @@ def report(args):
             f"{row['id']:<5} {row['bench']:<10} {verdict:<10} {elapsed:>5}s  "
             f"{row['file']}:{row['line']} {row['operator']} ({row['class']})  {detail}"
         )
-        if verdict not in ("killed", "waived"):
+        if verdict not in ("killed", "equivalent", "waived"):
             problems.append(f"{row['id']} {verdict}")
     if waived > 2:
         problems.append(f"{waived} rows are waived, at most two may be")
@@ -223,25 +246,30 @@ def main():
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants.tsv")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_failures.txt")
+    parser.add_argument("--venv", type=Path, default=ROOT / "build" / "venv")
     commands = parser.add_subparsers(dest="command", required=True)
 
     command = commands.add_parser("run", help="apply one row to a copy and run its bench")
     command.add_argument("id")
     command.set_defaults(handler=run)
 
-    command = commands.add_parser("baseline", help="run a bench on an unchanged copy")
+    command = commands.add_parser("baseline", help="judge a bench's run on the unchanged design")
     command.add_argument("bench")
+    command.add_argument("--sim", type=Path, default=ROOT / "build" / "sim")
     command.set_defaults(handler=baseline)
 
     command = commands.add_parser("prune", help="remove the rows that did not build or whose line is gone")
     command.set_defaults(handler=prune)
 
-    command = commands.add_parser("report", help="print every verdict and fail unless each row is killed or waived")
+    command = commands.add_parser("report", help="print every verdict and fail unless each row is killed, proved or waived")
+    command.add_argument("--proofs", type=Path, default=ROOT / "dv" / "equiv")
+    command.add_argument("--equiv", type=Path, default=ROOT / "build" / "equiv")
     command.set_defaults(handler=report)
 
     args = parser.parse_args()
     args.table = args.table.resolve()
     args.build = args.build.resolve()
+    args.venv = args.venv.resolve()
     return args.handler(args)
 
 
