@@ -26,6 +26,7 @@ gold-nomatch *iph_code_s1_q*
 gold-nomatch *iph_vld_q*
 gold-match *_o
 gold-match *_q
+gold-match /.*_q\[[0-9]+\]/
 gold-match *_s[0-9]
 
 [strategy pdr]

@@ -25,6 +25,7 @@ gold-nomatch *group_s3*
 gold-nomatch *stage_q*
 gold-match *_o
 gold-match *_q
+gold-match /.*_q\[[0-9]+\]/
 gold-match *_s[0-9]
 
 [strategy pdr]

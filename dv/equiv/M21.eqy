@@ -30,6 +30,7 @@ gold-nomatch *last_q*
 gold-nomatch *fine_q*
 gold-match *_o
 gold-match *_q
+gold-match /.*_q\[[0-9]+\]/
 gold-match *_s[0-9]
 
 [strategy pdr]

@@ -163,12 +163,12 @@ def read_verdict(folder):
     return verdict, int(elapsed), detail
 
 
+# eqy leaves one empty file named after its result in its work folder
 def read_status(folder):
-    path = folder / "status"
-    if not path.is_file():
-        return "without a status"
-    words = path.read_text().split()
-    return words[0] if words else "with an empty status"
+    found = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (folder / name).is_file()]
+    if len(found) != 1:
+        return "without a single result" if found else "without a result"
+    return found[0]
 
 
 def report(args):
