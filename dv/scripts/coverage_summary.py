@@ -9,11 +9,36 @@ from pathlib import Path
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 KINDS = ("line", "branch", "user")
 
+# code that is not logic, named by file and the exact text of the line where its points start
+EXCLUDED = [
+    (
+        "rtl/evr_recip_rom.v",
+        "default: begin",
+        "the table holds entries 0 to 59 and a 10-bit Vin code never addresses 60 to 63, "
+        "so the default arm only completes the decode",
+    ),
+]
 
-def read_points(path):
+
+def excluded_lines(root):
+    """(file, line) of every excluded start line, with its reason; a rule that finds no line is an error"""
+    lines = {}
+    errors = []
+    for name, text, reason in EXCLUDED:
+        path = root / name
+        found = [number for number, raw in enumerate(path.read_text().splitlines(), start=1) if raw.strip() == text]
+        if not found:
+            errors.append(f"exclusion '{text}' matches no line of {name}")
+        for number in found:
+            lines[(name, str(number))] = reason
+    return lines, errors
+
+
+def read_points(path, excluded):
     """hit and total per file and kind, after merging the points of every instance and
-    parameterization that share one source position"""
+    parameterization that share one source position, without the excluded points"""
     merged = {}
+    dropped = defaultdict(set)
     unparsed = []
     for number, raw in enumerate(path.read_text(errors="replace").splitlines(), start=1):
         if not raw or raw.startswith("#"):
@@ -26,6 +51,9 @@ def read_points(path):
         kind = fields.get("t", "")
         if kind not in KINDS or "f" not in fields:
             continue
+        if (fields["f"], fields.get("l")) in excluded:
+            dropped[(fields["f"], fields.get("l"))].add((kind, fields.get("n"), fields.get("o")))
+            continue
         key = (fields["f"], kind, fields.get("l"), fields.get("n"), fields.get("o"))
         merged[key] = merged.get(key, 0) + int(match.group(2))
     points = defaultdict(lambda: defaultdict(lambda: [0, 0]))
@@ -33,7 +61,7 @@ def read_points(path):
         points[name][kind][1] += 1
         if count > 0:
             points[name][kind][0] += 1
-    return points, unparsed
+    return points, dropped, unparsed
 
 
 def read_built(paths):
@@ -59,9 +87,10 @@ def main():
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    points, unparsed = read_points(args.data)
+    excluded, errors = excluded_lines(Path.cwd())
+    points, dropped, unparsed = read_points(args.data, excluded)
     built = read_built(args.built)
-    errors = list(unparsed)
+    errors += unparsed
     rows = []
     totals = {"line": [0, 0], "branch": [0, 0]}
     for name in sorted(args.files):
@@ -96,6 +125,9 @@ def main():
         f"{'total':<28}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
         f"{branch[0]:>7}/{branch[1]:<6}{percent(*branch):>8}"
     )
+    for (name, line), reason in sorted(excluded.items()):
+        count = len(dropped.get((name, line), ()))
+        out.append(f"excluded {name}:{line}, {count} point{'' if count == 1 else 's'}: {reason}")
     missing = [name for name, _, _, note in rows if note == "not built by any bench"]
     if missing:
         out.append(f"{len(missing)} of {len(rows)} files were not built by any bench and are not in the total")
