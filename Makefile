@@ -61,7 +61,7 @@ $(VENV_STAMP): dv/requirements.txt
 	$(VENV_BIN)/python -m pip freeze > $@
 
 check-tools:
-	@for tool in verilator slang sby $(HOST_PYTHON); do \
+	@for tool in verilator slang sby eqy $(HOST_PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
 	done
 
