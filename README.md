@@ -62,7 +62,7 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Setup slack at 3.0 ns, slow corner, ideal clock | 0 ps or more | +32.9 ps, 50,801 cells, 9,834 flops, 8,015 um2 | `make synth` |
 | TMR copies kept by synthesis | three per TMR bit | 25 registers, 419 bits, 1,257 flops | `make synth` |
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 22 rows drawn so far: 19 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 22 rows in the table so far: 19 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
 The phase-switch target and the upset target need units that are not built
 yet and were not measured.
@@ -106,7 +106,7 @@ weakness found, with its reason.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
 - Not measured: the phase-switch target (needs phase management) and the upset target of 300 single-bit upsets (needs the shadow and the campaign).
-- Mutants: 22 of the 30 rows are drawn. The other 8 belong to `evr_rpr`, `evr_tre` and `evr_tlm`, which have no unit bench in `dv/mutant_units.txt` yet. M06 (`evr_adc_if`), M19 (`evr_bal`) and M21 (`evr_dpwm`) survive their benches because each changes the reset value of a register that is written before it is read. eqy proves each changed copy equal to its unit at eight phases, starting from the state that a held reset leaves (`dv/equiv/`, run by `make mutants`), so no row is waived. The proof of M06 took 4.6 minutes in a `make -j2 mutants` run and is the longest step that `make mutants` adds to `make ci`. Rows keep their old text, and a row's line number follows that text when lines above it move.
+- Mutants: 22 of the 30 rows are in the table. The other 8 belong to `evr_rpr`, `evr_tre` and `evr_tlm`, which have no unit bench in `dv/mutant_units.txt` yet. M06 (`evr_adc_if`), M19 (`evr_bal`) and M21 (`evr_dpwm`) survive their benches because each changes the reset value of a register that is written before it is read. eqy proves each changed copy equal to its unit at eight phases, starting from the state that a held reset leaves (`dv/equiv/`, run by `make mutants`), so no row is waived. The proof of M06 took 4.6 minutes in a `make -j2 mutants` run and is the longest step that `make mutants` adds to `make ci`. Rows keep their old text, and a row's line number follows that text when lines above it move.
 - Coverage: `evr_regs` reaches 42% of its line points because the constant functions that build its mask and reset tables are counted as lines that never run. The 90% gate is not applied yet. With the unit benches alone (`make coverage BENCH="adc_if adc_if_2ph bal bal_2ph dpwm dpwm_2ph ref tmr_reg pid"`), every line and branch point of `evr_adc_if`, `evr_bal`, `evr_dpwm`, `evr_ref`, `evr_pid`, `evr_recip_rom` and the TMR register files is hit. One point is excluded, with its reason, in `dv/scripts/coverage_summary.py`: the default arm of `evr_recip_rom`, which no 10-bit Vin code addresses. The full `make coverage` was not rerun after that exclusion.
 - The design review cases DR-17 (an upset deposited into a clean shadow word) and DR-18 (an upset deposited into an applied limit register) have no deposit test yet. The bound checker of evr_regs flags a shadow deposit in the clock it is made.
 - DR-15: synthesis keeps the TMR copies, but it merges other duplicated storage: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. The coming copy B and the shadow coefficients must be kept apart the same way as the TMR copies.
