@@ -65,7 +65,7 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | TMR copies kept by synthesis | three per TMR bit | 40 registers, 599 bits, 1,797 flops | `make synth` |
 | Configuration copies kept by synthesis | copy A, copy B, derived pairs and signatures apart | 250 word copies, 90 derived pair copies and 10 signatures, each with one flop per defined bit | `make synth` |
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
-| Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 22 rows in the table so far: 19 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
 The phase-switch target (`make test BENCH=phases`), the load-step target
 with the transient engine from eight and from one phase
@@ -74,7 +74,7 @@ built yet and were not measured.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint test elab`. `.ci/run`
+The test command is `make ci`, which runs `make lint test elab mutants`. `.ci/run`
 installs what the flow needs (Debian packages and a Python virtual environment
 under `build/venv` from `dv/requirements.txt`) and calls `make ci`.
 
@@ -84,7 +84,8 @@ under `build/venv` from `dv/requirements.txt`) and calls `make ci`.
 | `make test` | every cocotb bench of `dv/benches.mk` on the simulator, with the bound checkers of `rtl/evr_sva.f` compiled in; `make test BENCH=name` runs one |
 | `make elab` | the synthesis tool's lint on both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make coverage` | the same benches under Verilator with line and branch coverage, summary in `build/coverage/summary.txt` |
-| `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench |
+| `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver, summary in `build/mutants/summary.txt` |
+| `make equiv` | the eqy proofs of `dv/equiv/`, each comparing a surviving row's copy with the design from reset |
 | `make synth` | synthesis of the default build at the slow corner, timing and the TMR netlist check |
 
 A test that fails and is listed in `dv/known_failures.txt` is reported but
@@ -117,6 +118,10 @@ weakness found, with its reason.
 - Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
 - DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
 - DR-15: synthesis keeps every TMR copy, copy A, copy B, the derived pairs and each signature as separate storage, and `make synth` counts them. Inside `evr_rpr` it still joins 160 register bits of the lower and upper channels that hold equal values, so an upset there moves both bounds together. An upset test on the netlist is not written.
+- Mutants: 22 of the 30 rows are in the table. The other 8 belong to `evr_rpr`, `evr_tre` and `evr_tlm`, which have no unit bench in `dv/mutant_units.txt` yet. M06 (`evr_adc_if`), M19 (`evr_bal`) and M21 (`evr_dpwm`) survive their benches because each changes the reset value of a register that is written before it is read. eqy proves each changed copy equal to its unit at eight phases, starting from the state that a held reset leaves (`dv/equiv/`, run by `make mutants`), so no row is waived. The proof of M06 took 4.6 minutes in a `make -j2 mutants` run and is the longest step that `make mutants` adds to `make ci`. Rows keep their old text, and a row's line number follows that text when lines above it move.
+- Coverage: `evr_regs` reaches 42% of its line points because the constant functions that build its mask and reset tables are counted as lines that never run. The 90% gate is not applied yet. With the unit benches alone (`make coverage BENCH="adc_if adc_if_2ph bal bal_2ph dpwm dpwm_2ph ref tmr_reg pid"`), every line and branch point of `evr_adc_if`, `evr_bal`, `evr_dpwm`, `evr_ref`, `evr_pid`, `evr_recip_rom` and the TMR register files is hit. One point is excluded, with its reason, in `dv/scripts/coverage_summary.py`: the default arm of `evr_recip_rom`, which no 10-bit Vin code addresses. The full `make coverage` was not rerun after that exclusion.
+- The design review cases DR-17 (an upset deposited into a clean shadow word) and DR-18 (an upset deposited into an applied limit register) have no deposit test yet. The bound checker of evr_regs flags a shadow deposit in the clock it is made.
+- DR-15: synthesis keeps the TMR copies, but it merges other duplicated storage: active coefficient bits with the derived shadow coefficients, and the PWM duty registers with the `DUTY` status register. The coming copy B and the shadow coefficients must be kept apart the same way as the TMR copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. Its trim range of 6% is the requirement's.
 - The reset coefficients leave 4.3 dB of gain-reduction margin with one phase. The one-phase bank needs its own values before phase management is used.
