@@ -31,6 +31,7 @@ CONTROL_WORD = re.compile(
     r"ok|timeout|warn|irq|scrub|repair|fire|apply|wrap|upd)",
     re.I,
 )
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*[!~]\s*rst_n\s*\)")
 SKIP = re.compile(r"^(`|//|module|endmodule|input|output|parameter|localparam|integer|genvar|function|"
                   r"endfunction|generate|endgenerate|for\b|always|initial|case|endcase|default|begin|end\b|"
                   r"else\s*(begin)?$|\)|\.)")
@@ -88,7 +89,15 @@ def main():
                 need[row["class"]] -= 1
         candidates = {}
         for file in unit["files"]:
+            in_reset = False
             for line, text in enumerate((ROOT / file).read_text().splitlines(), start=1):
+                # reset branches hold constants, not logic under test, so they are not drawn
+                if RESET_BRANCH.search(text):
+                    in_reset = True
+                    continue
+                if in_reset:
+                    in_reset = not re.match(r"\s*end\b", text)
+                    continue
                 found = fault(text)
                 if found and (file, line) not in used:
                     candidates[f"{file}:{line}"] = (file, line, text.strip(), *found)
