@@ -182,7 +182,8 @@ async def test_hiccup_ocp_retries(dut):
 async def test_hiccup_ovp_wait_and_clear(dut):
     """OVP in hiccup mode: the wait does not end while Vout stays above the OV
     limit, and ends at the first clock with a low Vout sample once WAIT
-    updates have passed. The retry regulates and keeps HICCUP_COUNT at 1. A
+    updates have passed, counting the sample from the clock after it is
+    registered. The retry regulates and keeps HICCUP_COUNT at 1. A
     second trip is cleared with enable low while the rail waits, which ends
     HICCUP at once and clears the count."""
     wait, retries = 2, 3
@@ -202,7 +203,8 @@ async def test_hiccup_ovp_wait_and_clear(dut):
     low = [edge for edge, code, _, asked in env.vout.valids if edge > entered and code <= limit]
     assert low, "no Vout sample at or below the OV limit"
     # the restart timing is checked last, so that the clear rules below still run
-    timing = [] if restart == low[0] else \
+    # a sample counts from the clock after the edge that registers it, so the restart is one edge later
+    timing = [] if restart == low[0] + 1 else \
         [f"restart at clock {restart}, first low Vout sample captured at edge {low[0]} (strobe in clock {low[0] - 1})"]
     await env.until(lambda: env.run_state == evr_model.RUN_REGULATE, 20000, "REGULATE after the retry")
     await env.clocks(FRAME * 4)
