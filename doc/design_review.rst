@@ -5,6 +5,10 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan and who worked concrete cases through it. A
 second set of cases was later found by reading the plan and the requirements.
+Rows DR-21 to DR-31 come from a review of the changed architecture (the
+shadow, phase management, the transient engine and configuration
+integrity), made from the requirements, the plan and the specification only,
+and from the top-level runs. A row whose fix reads "none yet" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
 yet written" marks a row whose covering test does not exist yet. Those rows
@@ -41,11 +45,12 @@ are also in the known-issues list of the README.
        An upward DVID at 40 mV/us has the same problem.
      - high
      - A transient apply event or a fast upward DVID brings in every healthy
-       phase at once. All-on outranks shed. The full-count bank lands at
-       hand-back, or on the next update for DVID.
-     - ``phmgr::test_allin_transient``, ``phmgr::test_allin_dvid`` for the
-       phase manager; the load step and the DVID run from one phase at the top
-       are not yet written
+       phase at once. All-on outranks shed. The full-count bank lands with
+       the full mask on the next update (DR-22 changed the landing from the
+       hand-back).
+     - ``phmgr::test_allin_transient``, ``phmgr::test_allin_dvid``,
+       ``transient::test_load_step_from_one_phase``,
+       ``phase_events::test_fast_dvid_up_from_one_phase``
    * - DR-04
      - A commit of a new Kp with an unchanged bank select leaves the main on
        the old Kp while the shadows take the new one, and the loop locks with
@@ -56,8 +61,11 @@ are also in the known-issues list of the README.
        every update, so a commit or a bank change reaches every consumer on
        one update, and the frame before it is used for the continuity
        recompute.
-     - ``top_regs::test_commit_atomicity`` (a commit while regulating);
-       a commit during a phase change is not yet written
+     - ``top_regs::test_commit_atomicity``,
+       ``top_random::test_commit_while_regulating``,
+       ``top_random::test_commit_on_bank_switch``,
+       ``rpr::test_dr04_commit_with_bank_switch``; commit atomicity is also
+       proved at two phases by ``make formal`` (job ``commit``)
    * - DR-05
      - An upset in copy A of the OV limit trips OVP long before the scrubber
        reaches it, and an upset in a per-update coefficient register is
@@ -80,7 +88,9 @@ are also in the known-issues list of the README.
      - Interval arithmetic: each product takes its rounded coefficient by the
        sign of its own operand, and a subtracted term is taken from the other
        channel.
-     - not yet written (evr_rpr is not built)
+     - ``rpr::test_dr06_saturation_rounded_terms``,
+       ``rpr::test_saturation_rails``, ``targets::test_saturation_overload``
+       with no violation or rejection
    * - DR-07
      - The sign bit of the upper channel's integrator flips. The bounds stay
        inverted forever because re-anchoring needed the main inside them, so
@@ -88,7 +98,8 @@ are also in the known-issues list of the README.
      - high
      - A rejected pair re-anchors both channels from the main on the same
        update. Persistent rejection raises the RPR fault.
-     - not yet written (evr_rpr is not built)
+     - ``rpr::test_dr07_inverted_bounds_then_main_upset``,
+       ``rpr_top::test_shadow_upset_inverts_bounds``
    * - DR-08
      - With one active phase and seven idle, phase OCP removes the active
        phase, the total current reads zero, no phase is added and the output
@@ -100,8 +111,9 @@ are also in the known-issues list of the README.
        the normal announce. The rail shuts down when none is healthy.
      - ``phmgr::test_fault_replacement``,
        ``phmgr::test_fault_replacement_in_slot``, ``phmgr::test_fault_no_idle``
-       and ``a_count_follows_bank`` of ``evr_phmgr_chk``; the OCP runs at the
-       top are not yet written
+       and ``a_count_follows_bank`` of ``evr_phmgr_chk``;
+       ``phase_events::test_ocp_on_last_active_phase`` and
+       ``phase_events::test_ocp_on_one_of_two_then_none`` at the top
    * - DR-09
      - In lock a shadow upset makes the pair too wide, so the checker passes
        the distrusted main. The lock flags are single copies and leaving lock
@@ -111,7 +123,8 @@ are also in the known-issues list of the README.
        command and repairs the channel farther from it. Persistent rejection
        in lock shuts down. Lock ends by commit, and the RPR fault clears with
        enable high.
-     - not yet written (evr_rpr is not built)
+     - ``rpr::test_dr09_lock_shadow_upset_and_stop``,
+       ``rpr::test_lock_exit_reanchored``
    * - DR-10
      - One current conversion per frame refreshes a phase only every 384 ns
        at eight phases, so under all-on a phase rises 43 A between samples
@@ -217,3 +230,93 @@ are also in the known-issues list of the README.
      - ``regs::test_bus_reset``, ``top_resets::test_bus_reset_mid_regulation``;
        the race itself cannot be shown in RTL simulation, and the
        synchronizer is structural
+   * - DR-21
+     - Under all-on a phase passes the cycle-by-cycle limit and stays above
+       it for about 15 samples while its current falls, and phase OCP uses
+       the same level, so every limited phase latches its ``PHASE_FAULT``
+       and the rail ends in ``FAULT.NO_PHASE``.
+     - high
+     - None yet. The fix is a cycle-by-cycle level of its own below the phase
+       OCP level. The transient engine is off at reset, and the reset levels
+       keep phases well below 50 A in the load-step runs.
+     - not yet written (listed in the README)
+   * - DR-22
+     - The bank was held during a transient override while the recompute
+       flag stayed high, so every held update took the recompute writer and
+       the integrator drifted by the gain difference times the error.
+     - high
+     - A bank change is applied on the update that presents it, also during
+       an override. Only a commit waits for the hand-back.
+     - ``regs::test_override_holds_commit``,
+       ``transient::test_commit_during_override``
+   * - DR-23
+     - An upset in the applied ``ADC_CFG`` word shortens the timeout for the
+       rest of the update, and a timeout has no sample count, so
+       ``FAULT.ADC`` latches. An upset in the applied phase OCP limit can
+       latch ``PHASE_FAULT`` within one update.
+     - high
+     - None yet. The fix is to vote the applied words that feed protection
+       and the ADC checks with both copies at use.
+     - not yet written (listed in the README)
+   * - DR-24
+     - One upset in the main derivative state or previous error gives three
+       violations, a rollback, three more and lock, because a rollback
+       restores only the integrator.
+     - high
+     - None yet. The fix is a rollback of the derivative state and the
+       previous error from the shadow as well.
+     - ``rpr::test_main_dstate_upset`` (listed known failure)
+   * - DR-25
+     - The main and both shadow channels read the same applied limit
+       registers, so an upset in the sign of IMAX drives all three
+       integrators to the same wrong value and no violation is raised.
+     - high
+     - None yet. The fix is a separate applied limit set for the shadow,
+       loaded from copy B.
+     - not yet written (listed in the README)
+   * - DR-26
+     - A bank switch while one word of the new set has differing copies
+       keeps that word of the old bank while its derived shadow pair loads,
+       so the main and the shadow disagree until the scrub repair, which
+       then changes the word without a recompute.
+     - medium
+     - None yet (listed in the README).
+     - not yet written
+   * - DR-27
+     - The specification allows a different latency for each conversion,
+       so two updates can come fewer than nine clocks apart, and the
+       recompute, re-anchor and rollback assume 16.
+     - medium
+     - None yet. The testbench converters answer with a fixed latency per
+       converter (listed in the README).
+     - not yet written
+   * - DR-28
+     - A shadow upset while a software write waits for its commit is
+       committed into both copies, and the first scrub pass takes the
+       signature mismatch as a signature repair.
+     - medium
+     - None yet (listed in the README).
+     - not yet written
+   * - DR-29
+     - The reset apply level of 40 error codes (50 mV) lies above the 45 mV
+       load-step target, so the transient engine fires too late from one
+       phase.
+     - medium
+     - Reset apply level of 20 codes; the minimal build has no all-in on a
+       load step and is run with fixed phases.
+     - ``transient::test_load_step_from_one_phase``
+   * - DR-30
+     - A pair that widens at a low Vin (the feed-forward factor up to four)
+       passes the width limit, so a fault-free brown-out raised
+       ``FAULT.RPR``.
+     - medium
+     - The width limit is scaled by the feed-forward factor below the
+       nominal Vin.
+     - ``top_prot::test_uvlo_brown_out``, ``rpr::test_random_bit_exact``
+   * - DR-31
+     - A lock entered outside REGULATE raised no ``FAULT.RPR`` because the
+       fault pulses were limited to REGULATE.
+     - medium
+     - The voter checks every update and raises the pulses in every run
+       state.
+     - ``rpr::test_main_upset_rollback_and_lock``
