@@ -1,0 +1,430 @@
+"""Reduced-precision shadow: the lower and upper channels, the bounds, the
+voter with its counts, rollback and lock, one call per update."""
+
+from dataclasses import dataclass, field, replace
+
+COEF_W = 10
+INTEG_W = 20
+DSTATE_LIMIT = 1 << 17
+SATERR_W = 18
+BOUND_W = 18
+MAIN_FRACTION = 16
+REJECT_RUN_MAX = 511
+ROLLBACK_COUNT_MAX = 2
+VIOLATION_LIMIT = 3
+FF_ONE = 1 << 14
+FF_MAX = (1 << 16) - 1
+RECIP_VMIN = 64
+RECIP_ENTRIES = 61
+COEFFICIENTS = ("kp", "ki", "kd", "alpha", "kaw")
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat(value, width):
+    return min(max(value, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+def clamp(value, low, high):
+    """min(max(value, low), high): crossed limits give the upper one."""
+    return min(max(value, low), high)
+
+
+def floor_shift(value, bits):
+    return value >> bits
+
+
+def ceil_shift(value, bits):
+    return -((-value) >> bits)
+
+
+def shadow_pair(value):
+    """floor(K / 256) and ceil(K / 256) of a signed 18-bit coefficient, the
+    upper one held at 511."""
+    lower = value >> 8
+    upper = min(-((-value) >> 8), (1 << (COEF_W - 1)) - 1)
+    return lower, upper
+
+
+def _recip_entry(j):
+    divisor = RECIP_VMIN + 16 * j
+    return (2 * (1 << 24) + divisor) // (2 * divisor)
+
+
+RECIP_TABLE = [_recip_entry(j) for j in range(RECIP_ENTRIES)]
+
+
+def reciprocal(vin_code):
+    v = max(vin_code, RECIP_VMIN)
+    j = (v - RECIP_VMIN) >> 4
+    t = (v - RECIP_VMIN) & 15
+    return RECIP_TABLE[j] - (((RECIP_TABLE[j] - RECIP_TABLE[j + 1]) * t) >> 4)
+
+
+@dataclass
+class ShadowConfig:
+    """Applied settings of one update as the shadow sees them. Coefficient
+    pairs are (lower, upper) words, limits are signed integers."""
+
+    kp: tuple = (0, 0)
+    ki: tuple = (0, 0)
+    kd: tuple = (0, 0)
+    alpha: tuple = (0, 0)
+    kaw: tuple = (0, 0)
+    imax: int = 0
+    imin: int = 0
+    integ_start: int = 0
+    umax: int = 0
+    umin: int = 0
+    dmax: int = 0
+    dmin: int = 0
+    vin_nom: int = 0
+    ff_en: int = 0
+    guard: int = 0
+    width: int = 0
+    fine: int = 0
+    reject: int = 0
+    relock: int = 0
+    enable: int = 1
+
+    @classmethod
+    def from_main(cls, main, **rpr):
+        """Shadow settings from main coefficients K (18-bit signed), as the
+        commit derives them, with the limits as they are."""
+        pairs = {name: shadow_pair(getattr(main, name)) for name in COEFFICIENTS}
+        limits = {name: getattr(main, name) for name in ("imax", "imin", "integ_start", "umax", "umin", "dmax", "dmin")}
+        return cls(**pairs, **limits, **rpr)
+
+
+@dataclass
+class UpdateInputs:
+    """Inputs of one update besides the error and the settings."""
+
+    running: bool = True
+    vin: int = 0
+    hold: bool = False
+    handback: int = None
+    recompute: bool = False
+    next_kp: tuple = (0, 0)
+    next_imax: int = 0
+    next_imin: int = 0
+    commit: bool = False
+    main_duty: int = 0
+    main_integ: int = 0
+    main_dstate: int = 0
+    main_saterr: int = 0
+
+
+@dataclass
+class Channel:
+    integ: int = 0
+    dstate: int = 0
+    saterr: int = 0
+    err_prev: int = 0
+
+
+@dataclass
+class ChannelResult:
+    p: int
+    integ: int
+    dstate: int
+    u: int
+    uc: int
+    duty: int
+    recompute: int
+
+
+@dataclass
+class VoteResult:
+    duty: int
+    lower: ChannelResult
+    upper: ChannelResult
+    bound_lo: int
+    bound_up: int
+    mid: int
+    inverted: bool
+    wide: bool
+    case: str
+    violation: bool = False
+    reject: bool = False
+    rollback: bool = False
+    rollback_evt: bool = False
+    lock_evt: bool = False
+    stop: bool = False
+    lock: bool = False
+    rollback_integ: int = 0
+    factor: int = FF_ONE
+    event: str = "accumulate"
+    reanchor: str = None
+    counts: dict = field(default_factory=dict)
+
+
+class ShadowModel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.channels = {"lo": Channel(), "up": Channel()}
+        self.recompute_value = {"lo": 0, "up": 0}
+        self.recompute_pending = False
+        self.rollback_pending = False
+        self.rollback_integ = 0
+        self.vin_prev = None
+        self.duty = 0
+        self.lock = False
+        self.violation_run = 0
+        self.reject_run = 0
+        self.rollback_count = 0
+        self.relock_window = 0
+
+    # arithmetic of one channel
+
+    @staticmethod
+    def pick(pair, channel, operand):
+        lower, upper = pair
+        if channel == "lo":
+            return lower if operand >= 0 else upper
+        return upper if operand >= 0 else lower
+
+    @staticmethod
+    def rnd(channel, value, bits):
+        return floor_shift(value, bits) if channel == "lo" else ceil_shift(value, bits)
+
+    def factor(self, cfg, vin):
+        """f of this update from the Vin code of the previous one."""
+        if cfg.ff_en and self.vin_prev is not None:
+            value = min((cfg.vin_nom * reciprocal(self.vin_prev)) >> 10, FF_MAX)
+        else:
+            value = FF_ONE
+        self.vin_prev = vin
+        return value
+
+    def _channel(self, name, err, cfg, base, windup, event, factor):
+        state = self.channels[name]
+        pick = self.pick
+        rnd = self.rnd
+        p = 4 * pick(cfg.kp, name, err) * err
+        de = err - state.err_prev
+        if event == "start":
+            integ = clamp(cfg.integ_start, cfg.imin, cfg.imax)
+            dstate = 0
+        elif event == "hold":
+            integ = state.integ
+            dstate = state.dstate
+        else:
+            alpha = pick(cfg.alpha, name, state.dstate)
+            dstate = clamp(rnd(name, alpha * state.dstate, 9) + 4 * pick(cfg.kd, name, de) * de,
+                           -DSTATE_LIMIT, DSTATE_LIMIT)
+            integ = clamp(base + rnd(name, pick(cfg.ki, name, err) * err, 6)
+                          + rnd(name, pick(cfg.kaw, name, windup) * windup, 6), cfg.imin, cfg.imax)
+        u = p + integ + dstate
+        uc = clamp(u, cfg.umin, cfg.umax)
+        duty = clamp(rnd(name, uc * factor, 14), cfg.dmin, cfg.dmax)
+        return ChannelResult(p=p, integ=integ, dstate=dstate, u=u, uc=uc, duty=duty, recompute=0)
+
+    def _event(self, inputs):
+        if not inputs.running:
+            return "start"
+        if inputs.hold:
+            return "hold"
+        if self.rollback_pending:
+            return "rollback"
+        if inputs.handback is not None:
+            return "handback"
+        if self.recompute_pending:
+            return "recompute"
+        return "accumulate"
+
+    def _base(self, name, event, inputs):
+        state = self.channels[name]
+        if event == "rollback":
+            return self.rollback_integ >> MAIN_FRACTION, state.saterr
+        if event == "handback":
+            if name == "lo":
+                return floor_shift(inputs.handback, MAIN_FRACTION), state.saterr
+            return min(ceil_shift(inputs.handback, MAIN_FRACTION), (1 << (INTEG_W - 1)) - 1), state.saterr
+        if event == "recompute":
+            return self.recompute_value[name], 0
+        return state.integ, state.saterr
+
+    # one update
+
+    def update(self, err, cfg, inputs):
+        """Update n from edge 0 to edge 8, with the settings applied at its
+        edge 0 and the main's command and state of the same update."""
+        event = self._event(inputs)
+        factor = self.factor(cfg, inputs.vin)
+        self.rollback_pending = False
+        results = {}
+        for name in ("lo", "up"):
+            base, windup = self._base(name, event, inputs)
+            results[name] = self._channel(name, err, cfg, base, windup, event, factor)
+        lower, upper = results["lo"], results["up"]
+
+        # state written at edges 1 to 4
+        for name, result in results.items():
+            state = self.channels[name]
+            state.err_prev = err
+            state.integ = result.integ
+            state.dstate = result.dstate
+        # anti-windup from each channel's own integrator with the other
+        # channel's P and D, because the main's subtracts its P and D
+        mixed = {"lo": upper.p + lower.integ + upper.dstate, "up": lower.p + upper.integ + lower.dstate}
+        for name in ("lo", "up"):
+            saterr = 0 if event == "start" else sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
+            self.channels[name].saterr = saterr
+
+        # recompute for the next update, subtracted terms from the other channel
+        self.recompute_pending = inputs.recompute
+        p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
+        self.recompute_value["lo"] = clamp(lower.uc - p_next["up"] - upper.dstate, inputs.next_imin, inputs.next_imax)
+        self.recompute_value["up"] = clamp(upper.uc - p_next["lo"] - lower.dstate, inputs.next_imin, inputs.next_imax)
+        lower.recompute = self.recompute_value["lo"]
+        upper.recompute = self.recompute_value["up"]
+
+        # bounds at edge 6
+        bound_lo = lower.duty - cfg.guard
+        bound_up = upper.duty + cfg.guard
+        mid = (lower.duty + upper.duty) >> 1
+        inverted = bound_lo > bound_up
+        wide = bound_up - bound_lo > cfg.width
+        midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
+
+        # lock exit at edge 1
+        exiting = inputs.commit and self.lock
+        if exiting:
+            self.lock = False
+            self.violation_run = 0
+            self.reject_run = 0
+            self.rollback_count = 0
+            self.relock_window = 0
+
+        result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
+                            inverted=inverted, wide=wide, case="", factor=factor, event=event)
+        self._vote(result, cfg, inputs, midpoint_integ, exiting)
+        result.lock = self.lock
+        result.rollback_integ = self.rollback_integ
+        result.counts = {
+            "violation_run": self.violation_run,
+            "reject_run": self.reject_run,
+            "rollback_count": self.rollback_count,
+            "relock_window": self.relock_window,
+        }
+        self._reanchor(result, cfg, inputs, err)
+        return result
+
+    def _vote(self, result, cfg, inputs, midpoint_integ, exiting):
+        m = inputs.main_duty
+        if not cfg.enable:
+            result.case = "disabled"
+            result.duty = m
+            self.lock = False
+            self.violation_run = 0
+            self.reject_run = 0
+            self.rollback_count = 0
+            self.relock_window = 0
+            self.duty = m
+            result.reanchor = "both"
+            return
+        rejected = result.inverted or result.wide
+
+        if self.lock:
+            if rejected:
+                result.case = "lock_reject"
+                result.duty = self.duty
+                result.reject = True
+                farther = "up" if abs(result.upper.duty - self.duty) > abs(result.lower.duty - self.duty) else "lo"
+                result.reanchor = farther
+            else:
+                result.case = "lock"
+                result.duty = result.mid
+            self._count_reject(result, cfg, rejected, locked=True)
+            self.duty = result.duty
+            return
+
+        window_open = self.relock_window > 0
+        inside = result.bound_lo <= m <= result.bound_up
+        if rejected:
+            result.case = "reject"
+            result.duty = m
+            result.reject = True
+            result.reanchor = "both"
+            self.violation_run = 0
+            self._step_window()
+        elif inside:
+            result.case = "inside"
+            result.duty = m
+            if abs(m - result.mid) <= cfg.fine:
+                result.case = "close"
+                result.reanchor = "both"
+            self.violation_run = 0
+            self._step_window()
+        elif self.rollback_count == ROLLBACK_COUNT_MAX and window_open:
+            result.case = "lock_entry"
+            result.duty = result.mid
+            result.violation = True
+            result.lock_evt = True
+            self.lock = True
+            self.violation_run = 0
+            self.rollback_count = 0
+            self.relock_window = 0
+        else:
+            result.case = "violation"
+            result.duty = result.mid
+            result.violation = True
+            self.violation_run += 1
+            if self.violation_run == VIOLATION_LIMIT:
+                result.rollback = True
+                result.rollback_evt = True
+                self.violation_run = 0
+                self.rollback_count = min(self.rollback_count + 1, ROLLBACK_COUNT_MAX)
+                self.relock_window = cfg.relock
+            else:
+                self._step_window()
+        self._count_reject(result, cfg, rejected, locked=False)
+        if exiting and not result.rollback:
+            result.rollback = True
+        if result.rollback:
+            self.rollback_pending = True
+            self.rollback_integ = midpoint_integ
+        self.duty = result.duty
+
+    def _step_window(self):
+        if self.relock_window > 0:
+            self.relock_window -= 1
+        if self.relock_window == 0:
+            self.rollback_count = 0
+
+    def _count_reject(self, result, cfg, rejected, locked):
+        if not rejected:
+            self.reject_run = 0
+            return
+        self.reject_run = min(self.reject_run + 1, REJECT_RUN_MAX)
+        if self.reject_run == cfg.reject + 1:
+            if locked:
+                result.stop = True
+            else:
+                result.lock_evt = True
+
+    def _reanchor(self, result, cfg, inputs, err):
+        """Edge 8: from the main state sampled at edge 6, or in lock one
+        channel from the other."""
+        if result.reanchor is None:
+            return
+        lower = self.channels["lo"]
+        upper = self.channels["up"]
+        if result.reanchor == "both":
+            lower.integ = clamp(floor_shift(inputs.main_integ, MAIN_FRACTION), cfg.imin, cfg.imax)
+            upper.integ = clamp(ceil_shift(inputs.main_integ, MAIN_FRACTION), cfg.imin, cfg.imax)
+            lower.dstate = floor_shift(inputs.main_dstate, MAIN_FRACTION)
+            upper.dstate = ceil_shift(inputs.main_dstate, MAIN_FRACTION)
+            lower.saterr = inputs.main_saterr
+            upper.saterr = inputs.main_saterr
+            lower.err_prev = err
+            upper.err_prev = err
+            return
+        source = lower if result.reanchor == "up" else upper
+        self.channels[result.reanchor] = replace(source)
