@@ -194,3 +194,20 @@ bal_2ph_TEST := dv/unit/bal/test_bal.py
 bal_2ph_PARAMS := PHASES=2
 bal_2ph_SEED := 37
 bal_2ph_RANDOM_INIT := 1
+
+BENCHES += rpr
+rpr_TOP := evr_rpr
+rpr_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_rpr_chan.v \
+  rtl/evr_rpr_vote.v rtl/evr_rpr.v
+rpr_TEST := dv/unit/rpr/test_rpr.py
+rpr_SEED := 41
+rpr_RANDOM_INIT := 1
+
+# the shadow at the top level on the plant: fault-free load step and commit, main upset, latency
+BENCHES += rpr_top
+rpr_top_TOP := evr_top
+rpr_top_FILES := rtl/evr_default.f
+rpr_top_TEST := dv/top/test_rpr_top.py
+rpr_top_SEED := 43
+rpr_top_RANDOM_INIT := 1
+rpr_top_TIMEOUT := 900

@@ -158,6 +158,7 @@ class VoteResult:
     rollback_integ: int = 0
     factor: int = FF_ONE
     event: str = "accumulate"
+    hold: bool = False
     reanchor: str = None
     counts: dict = field(default_factory=dict)
 
@@ -202,7 +203,7 @@ class ShadowModel:
         self.vin_prev = vin
         return value
 
-    def _channel(self, name, err, cfg, base, windup, event, factor):
+    def _channel(self, name, err, cfg, base, windup, event, factor, hold):
         state = self.channels[name]
         pick = self.pick
         rnd = self.rnd
@@ -211,8 +212,8 @@ class ShadowModel:
         if event == "start":
             integ = clamp(cfg.integ_start, cfg.imin, cfg.imax)
             dstate = 0
-        elif event == "hold":
-            integ = state.integ
+        elif hold:
+            integ = clamp(base, cfg.imin, cfg.imax)
             dstate = state.dstate
         else:
             alpha = pick(cfg.alpha, name, state.dstate)
@@ -228,8 +229,6 @@ class ShadowModel:
     def _event(self, inputs):
         if not inputs.running:
             return "start"
-        if inputs.hold:
-            return "hold"
         if self.rollback_pending:
             return "rollback"
         if inputs.handback is not None:
@@ -239,13 +238,16 @@ class ShadowModel:
         return "accumulate"
 
     def _base(self, name, event, inputs):
+        """Integrator base and anti-windup input. Like the main, a written
+        base takes no saturation error, because that error belongs to a
+        command formed from another integrator."""
         state = self.channels[name]
         if event == "rollback":
-            return self.rollback_integ >> MAIN_FRACTION, state.saterr
+            return self.rollback_integ >> MAIN_FRACTION, 0
         if event == "handback":
             if name == "lo":
-                return floor_shift(inputs.handback, MAIN_FRACTION), state.saterr
-            return min(ceil_shift(inputs.handback, MAIN_FRACTION), (1 << (INTEG_W - 1)) - 1), state.saterr
+                return floor_shift(inputs.handback, MAIN_FRACTION), 0
+            return min(ceil_shift(inputs.handback, MAIN_FRACTION), (1 << (INTEG_W - 1)) - 1), 0
         if event == "recompute":
             return self.recompute_value[name], 0
         return state.integ, state.saterr
@@ -261,7 +263,7 @@ class ShadowModel:
         results = {}
         for name in ("lo", "up"):
             base, windup = self._base(name, event, inputs)
-            results[name] = self._channel(name, err, cfg, base, windup, event, factor)
+            results[name] = self._channel(name, err, cfg, base, windup, event, factor, inputs.hold)
         lower, upper = results["lo"], results["up"]
 
         # state written at edges 1 to 4
@@ -303,7 +305,8 @@ class ShadowModel:
             self.relock_window = 0
 
         result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
-                            inverted=inverted, wide=wide, case="", factor=factor, event=event)
+                            inverted=inverted, wide=wide, case="", factor=factor, event=event,
+                            hold=inputs.hold and event != "start")
         self._vote(result, cfg, inputs, midpoint_integ, exiting)
         result.lock = self.lock
         result.rollback_integ = self.rollback_integ

@@ -1,0 +1,128 @@
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "rpr"))
+
+from main_model import FF_ONE, MainCompensator, MainConfig, MainInputs  # noqa: E402
+from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair  # noqa: E402
+
+RPR_RESET = {"guard": 64, "width": 2048, "fine": 16, "reject": 4, "relock": 1024, "enable": 1,
+             "vin_nom": 600, "ff_en": 1}
+
+
+class Loop:
+    """The main compensator and the shadow side by side, fault free unless
+    the caller upsets the main."""
+
+    def __init__(self, main_cfg=None, **settings):
+        self.main = MainCompensator()
+        self.shadow = ShadowModel()
+        self.main_cfg = main_cfg or MainConfig()
+        self.cfg = ShadowConfig.from_main(self.main_cfg, **{**RPR_RESET, **settings})
+        self.results = []
+
+    def factor(self, vin):
+        previous = self.shadow.vin_prev
+        if self.cfg.ff_en and previous is not None:
+            return min((self.cfg.vin_nom * reciprocal(previous)) >> 10, 65535)
+        return FF_ONE
+
+    def step(self, err, running=True, vin=600):
+        rollback = self.shadow.rollback_integ if self.shadow.rollback_pending else None
+        main = self.main.update(err, self.main_cfg, MainInputs(running=running, rollback=rollback,
+                                                               factor=self.factor(vin)))
+        vote = self.shadow.update(err, self.cfg, UpdateInputs(
+            running=running, vin=vin, main_duty=main.duty, main_integ=main.integ,
+            main_dstate=main.dstate, main_saterr=main.saterr))
+        self.results.append((err, main, vote))
+        return main, vote
+
+
+def test_shadow_pair():
+    assert shadow_pair(2162) == (8, 9)
+    assert shadow_pair(2048) == (8, 8)
+    assert shadow_pair(-2162) == (-9, -8)
+    assert shadow_pair((1 << 17) - 1) == (511, 511)
+    assert shadow_pair(-(1 << 17)) == (-512, -512)
+    assert ceil_shift(-5, 1) == -2
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_main_inside_channels(seed):
+    """With positive coefficients and Kaw up to 1.0, every fault-free main
+    command lies between the two channel commands, in and out of
+    saturation, so the guard is margin only."""
+    rng = random.Random(seed)
+    cfg = MainConfig(kp=rng.randint(500, 6000), ki=rng.randint(500, 16000), kd=rng.randint(0, 30000),
+                     alpha=rng.randint(0, 127000), kaw=rng.randint(0, 16384), imax=rng.randint(5000, 40000),
+                     imin=rng.randint(-5000, 4000), umax=rng.randint(15000, 50000), umin=rng.randint(0, 3000),
+                     dmax=65535)
+    loop = Loop(cfg)
+    err = 0
+    target = 0
+    loop.step(0, running=False)
+    outside = []
+    for n in range(3000):
+        # the error walks to a new level, often a rail, at most 8 codes per update
+        if rng.random() < 0.01:
+            target = rng.choice((255, -256, rng.randint(-256, 255)))
+        err = max(err - 8, min(err + 8, target)) + rng.randint(-2, 2)
+        err = max(-256, min(255, err))
+        main, vote = loop.step(err, vin=rng.randint(450, 750))
+        if not vote.lower.duty <= main.duty <= vote.upper.duty:
+            outside.append((n, err, vote.lower.duty, main.duty, vote.upper.duty, vote.case))
+    assert not outside, outside[:5]
+    assert any(main.saterr for _, main, _ in loop.results), "no saturation reached"
+
+
+def test_rollback_then_lock():
+    """Three violations roll back, a violation within RELOCK updates of the
+    second rollback locks, and lock passes the midpoint."""
+    loop = Loop()
+    loop.step(0, running=False)
+    for _ in range(20):
+        loop.step(3)
+    for number in range(2):
+        loop.main.integ ^= 1 << 28
+        cases = [loop.step(0)[1] for _ in range(3)]
+        assert [vote.case for vote in cases] == ["violation"] * 3
+        assert cases[-1].rollback and cases[-1].rollback_evt
+        assert cases[-1].rollback_integ == ((cases[-1].lower.integ + cases[-1].upper.integ) >> 1) << 16
+        main, vote = loop.step(0)
+        assert vote.case in ("inside", "close")
+        for _ in range(10):
+            loop.step(1)
+    loop.main.integ ^= 1 << 28
+    main, vote = loop.step(0)
+    assert vote.case == "lock_entry" and vote.lock and vote.lock_evt and vote.violation
+    main, vote = loop.step(0)
+    assert vote.case == "lock" and vote.duty == vote.mid
+
+
+def test_relock_window_expires():
+    """A second rollback after the window has run out starts the count again."""
+    loop = Loop(relock=5)
+    loop.step(0, running=False)
+    for _ in range(10):
+        loop.step(2)
+    for _ in range(3):
+        loop.main.integ ^= 1 << 28
+        for _ in range(3):
+            loop.step(0)
+        for _ in range(10):
+            loop.step(1)
+    assert not loop.shadow.lock
+    assert loop.shadow.rollback_count == 0
+
+
+def test_rejection_run():
+    """A pair wider than WIDTH is rejected, the main passes, and the run
+    raises FAULT.RPR once at REJECT + 1."""
+    loop = Loop(width=0, reject=3)
+    loop.step(0, running=False)
+    votes = [loop.step(1)[1] for _ in range(8)]
+    assert all(vote.case == "reject" for vote in votes)
+    assert [vote.lock_evt for vote in votes] == [False, False, True, False, False, False, False, False]

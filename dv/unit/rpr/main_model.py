@@ -1,0 +1,119 @@
+"""The main compensator with its integrator writers, as the shadow bench drives it."""
+
+from dataclasses import dataclass
+
+INTEG_W = 36
+DSTATE_W = 34
+SATERR_W = 18
+COEF_W = 18
+FF_ONE = 1 << 14
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat(value, width):
+    return min(max(value, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+def clamp(value, low, high):
+    return min(max(value, low), high)
+
+
+@dataclass
+class MainConfig:
+    """Applied main settings of one update, signed where the field is signed."""
+
+    kp: int = 2162
+    ki: int = 6683
+    kd: int = 22954
+    alpha: int = 125823
+    kaw: int = 1638
+    imax: int = 16000
+    imin: int = 0
+    umax: int = 26000
+    umin: int = 0
+    integ_start: int = 0
+    dmin: int = 0
+    dmax: int = 0xCB00
+
+
+@dataclass
+class MainInputs:
+    """What evr_pid samples at edge 0 besides the error."""
+
+    running: bool = True
+    rollback: int = None
+    handback: int = None
+    recompute: bool = False
+    hold: bool = False
+    factor: int = FF_ONE
+
+
+@dataclass
+class MainResult:
+    duty: int
+    integ: int
+    dstate: int
+    saterr: int
+    u: int
+    uc: int
+    writer: str
+
+
+class MainCompensator:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.integ = 0
+        self.dstate = 0
+        self.saterr = 0
+        self.err_prev = 0
+        self.recompute_value = 0
+
+    def update(self, err, cfg, inputs, next_kp=None, next_imax=None, next_imin=None):
+        """Update n. next_* are the values that regs_recompute presents in
+        this update's frame; R[n] is formed from them for update n + 1."""
+        imax = cfg.imax << 16
+        imin = cfg.imin << 16
+        de = err - self.err_prev
+        self.err_prev = err
+        p = (cfg.kp * err) << 10
+
+        if not inputs.running:
+            writer = "start"
+            integ = clamp(cfg.integ_start << 16, imin, imax)
+            dstate = 0
+        else:
+            if inputs.rollback is not None:
+                writer, base, windup = "rollback", inputs.rollback, 0
+            elif inputs.handback is not None:
+                writer, base, windup = "handback", inputs.handback, 0
+            elif inputs.recompute:
+                writer, base, windup = "recompute", self.recompute_value, 0
+            else:
+                writer, base, windup = "accumulate", self.integ, self.saterr
+            if inputs.hold:
+                integ = clamp(base, imin, imax)
+                dstate = self.dstate
+            else:
+                integ = clamp(base + ((cfg.ki * err) << 2) + ((cfg.kaw * windup) << 2), imin, imax)
+                dstate = sat(((cfg.alpha * self.dstate) >> 17) + ((cfg.kd * de) << 10), DSTATE_W)
+
+        u = p + integ + dstate
+        uc = clamp(u, cfg.umin << 16, cfg.umax << 16)
+        saterr = sat((uc - u) >> 16, SATERR_W) if inputs.running else 0
+        duty = clamp(((uc >> 14) * inputs.factor) >> 16, cfg.dmin, cfg.dmax)
+
+        if next_kp is not None:
+            self.recompute_value = clamp(uc - ((next_kp * err) << 10) - dstate, next_imin << 16, next_imax << 16)
+        else:
+            self.recompute_value = clamp(uc - ((cfg.kp * err) << 10) - dstate, imin, imax)
+
+        self.integ = integ
+        self.dstate = dstate
+        self.saterr = saterr
+        return MainResult(duty=duty, integ=integ, dstate=dstate, saterr=saterr, u=u, uc=uc, writer=writer)

@@ -1,0 +1,1047 @@
+import dataclasses
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from main_model import MainCompensator, MainConfig, MainInputs
+from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, reciprocal, shadow_pair, to_signed
+
+CLOCK_NS = 3
+FRAME = 16
+ERR_MIN = -256
+ERR_MAX = 255
+DERATED_SET = 8
+BANKS = 8
+INTEG_W = 36
+SHADOW_INTEG_W = 20
+
+# edges of the update pipeline, counted from edge 0
+RECOMPUTE_EDGE = 2
+MAIN_STATE_EDGE = 3
+SATERR_EDGE = 5
+COMMAND_EDGE = 6
+VOTE_EDGE = 7
+
+LIMIT_FIELDS = {"imax": 18, "imin": 18, "umax": 16, "umin": 16}
+SHADOW_PORTS = {"kp": "skp", "ki": "ski", "kd": "skd", "alpha": "salpha", "kaw": "skaw"}
+OUTPUTS = {
+    "rpr_duty_s7_o": 16,
+    "rpr_vld_s7_o": 1,
+    "rpr_rollback_o": 1,
+    "rpr_rollback_integ_o": INTEG_W,
+    "rpr_lock_o": 1,
+    "rpr_violation_o": 1,
+    "rpr_reject_o": 1,
+    "rpr_rollback_evt_o": 1,
+    "rpr_lock_evt_o": 1,
+    "rpr_stop_o": 1,
+    "rpr_tmr_err_o": 1,
+}
+PULSES = ("rpr_violation_o", "rpr_reject_o", "rpr_rollback_evt_o", "rpr_lock_evt_o", "rpr_stop_o")
+PULSE_FIELDS = {
+    "rpr_violation_o": "violation",
+    "rpr_reject_o": "reject",
+    "rpr_rollback_evt_o": "rollback_evt",
+    "rpr_lock_evt_o": "lock_evt",
+    "rpr_stop_o": "stop",
+}
+
+
+def read(handle):
+    value = handle.value
+    assert value.is_resolvable, f"{handle._path} is {value}"
+    return int(value)
+
+
+def bits(value, width):
+    return value & ((1 << width) - 1)
+
+
+def net(dut, path):
+    """An internal net by its dotted name, or None where the design has none."""
+    handle = dut
+    for name in path.split("."):
+        try:
+            handle = getattr(handle, name)
+        except AttributeError:
+            return None
+    return handle
+
+
+@dataclasses.dataclass
+class Bank:
+    kp: int = 2162
+    ki: int = 6683
+    kd: int = 22954
+    alpha: int = 125823
+    kaw: int = 1638
+    imax: int = 16000
+    imin: int = 0
+    umax: int = 26000
+    umin: int = 0
+
+
+@dataclasses.dataclass
+class Global:
+    integ_start: int = 3300
+    dmin: int = 0
+    dmax: int = 0xCB00
+    vin_nom: int = 600
+    ff_en: int = 1
+    guard: int = 64
+    width: int = 2048
+    fine: int = 16
+    reject: int = 4
+    relock: int = 1024
+    enable: int = 1
+
+
+def derated(bank):
+    """A softer set for lock: half the proportional and derivative gains."""
+    return dataclasses.replace(bank, kp=bank.kp // 2, kd=bank.kd // 2)
+
+
+class Regs:
+    """The applied registers as evr_regs presents them to the shadow: active
+    sets, the bank select, commits, the recompute frame and lock."""
+
+    def __init__(self, global_set=None, banks=None):
+        self.active_global = global_set or Global()
+        self.active_banks = banks or [Bank() for _ in range(BANKS)] + [derated(Bank())]
+        self.bank = BANKS - 1
+        self.applied_global = self.active_global
+        self.applied_set = self.bank
+        self.applied_bank = self.active_banks[self.bank]
+        self.next_set = self.bank
+        self.next_bank = self.applied_bank
+        self.pending = None
+        self.announce = None
+
+    def commit(self, global_set=None, banks=None):
+        """A commit that lands at the next edge 0 that is not held."""
+        self.pending = (global_set or self.active_global, banks or list(self.active_banks))
+
+    def switch(self, bank):
+        """A bank change presented at the next edge 0."""
+        self.announce = bank
+
+    def edge0(self, hold, lock):
+        """Edge 0 and the selection at edges 1 and 2 of one update. Returns
+        (landed, recompute)."""
+        self.applied_global = self.active_global
+        if not hold:
+            self.applied_set = self.next_set
+            self.applied_bank = self.next_bank
+        landed = False
+        if self.pending is not None and not hold:
+            self.active_global, self.active_banks = self.pending
+            self.pending = None
+            landed = True
+        if self.announce is not None:
+            self.bank = self.announce
+            self.announce = None
+        self.next_set = DERATED_SET if lock else self.bank
+        self.next_bank = self.active_banks[self.next_set]
+        recompute = self.next_set != self.applied_set or landed
+        return landed, recompute
+
+    def main_config(self):
+        g = self.applied_global
+        b = self.applied_bank
+        return MainConfig(
+            kp=b.kp, ki=b.ki, kd=b.kd, alpha=b.alpha, kaw=b.kaw, imax=b.imax, imin=b.imin,
+            umax=b.umax, umin=b.umin, integ_start=g.integ_start, dmin=g.dmin, dmax=g.dmax,
+        )
+
+    def shadow_config(self):
+        g = self.applied_global
+        return ShadowConfig.from_main(
+            self.main_config(), vin_nom=g.vin_nom, ff_en=g.ff_en, guard=g.guard, width=g.width,
+            fine=g.fine, reject=g.reject, relock=g.relock, enable=g.enable,
+        )
+
+
+class Record:
+    def __init__(self, err, main, vote, landed, recompute):
+        self.err = err
+        self.main = main
+        self.vote = vote
+        self.landed = landed
+        self.recompute = recompute
+
+
+class Bench:
+    """Drives evr_rpr on the falling edge with the main compensator's nets,
+    the applied registers and the transient inputs, and compares every
+    output with the model in every clock."""
+
+    def __init__(self, dut, seed, global_set=None, banks=None, check_nets=False):
+        self.dut = dut
+        self.check_nets = check_nets
+        self.rng = random.Random(seed)
+        self.model = ShadowModel()
+        self.main = MainCompensator()
+        self.regs = Regs(global_set, banks)
+        self.edges = 0
+        self.events = {}
+        self.expect = {name: 0 for name in OUTPUTS}
+        self.records = []
+        self.internal_checks = 0
+        self.tmr_clock = None
+        self.handback = None
+        self.hold = False
+        self.running = True
+        self.invariant_failures = []
+
+    # pins
+
+    def set_pin(self, name, value, width=None):
+        handle = getattr(self.dut, name)
+        handle.value = bits(value, width or len(handle))
+
+    def drive_config(self):
+        g = self.regs.applied_global
+        b = self.regs.applied_bank
+        for name, width in LIMIT_FIELDS.items():
+            self.set_pin(f"cfg_{name}_i", getattr(b, name), width)
+        for name, port in SHADOW_PORTS.items():
+            lower, upper = shadow_pair(getattr(b, name))
+            self.set_pin(f"cfg_{port}_lo_i", lower, 10)
+            self.set_pin(f"cfg_{port}_up_i", upper, 10)
+        self.set_pin("cfg_integ_start_i", g.integ_start, 18)
+        self.set_pin("cfg_dmin_i", g.dmin, 16)
+        self.set_pin("cfg_dmax_i", g.dmax, 16)
+        self.set_pin("cfg_vin_nom_i", g.vin_nom, 10)
+        self.set_pin("cfg_ff_en_i", g.ff_en, 1)
+        self.set_pin("cfg_rpr_guard_i", g.guard, 16)
+        self.set_pin("cfg_rpr_width_i", g.width, 16)
+        self.set_pin("cfg_rpr_fine_i", g.fine, 8)
+        self.set_pin("cfg_rpr_reject_i", g.reject, 8)
+        self.set_pin("cfg_rpr_relock_i", g.relock, 12)
+        self.set_pin("cfg_rpr_en_i", g.enable, 1)
+
+    def drive_next(self, recompute):
+        bank = self.regs.next_bank
+        self.set_pin("regs_recompute_i", int(recompute), 1)
+        if recompute:
+            lower, upper = shadow_pair(bank.kp)
+            self.set_pin("cfg_next_skp_lo_i", lower, 10)
+            self.set_pin("cfg_next_skp_up_i", upper, 10)
+            self.set_pin("cfg_next_imax_i", bank.imax, 18)
+            self.set_pin("cfg_next_imin_i", bank.imin, 18)
+
+    def noise(self):
+        """Inputs that are sampled at one edge only get random values in
+        every other clock."""
+        rng = self.rng
+        dut = self.dut
+        dut.vin_i.value = rng.getrandbits(10)
+        dut.run_i.value = rng.getrandbits(1)
+        dut.tre_handback_i.value = 0
+        dut.tre_preset_i.value = rng.getrandbits(INTEG_W)
+        if not read(dut.regs_recompute_i):
+            dut.cfg_next_skp_lo_i.value = rng.getrandbits(10)
+            dut.cfg_next_skp_up_i.value = rng.getrandbits(10)
+            dut.cfg_next_imax_i.value = rng.getrandbits(18)
+            dut.cfg_next_imin_i.value = rng.getrandbits(18)
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("upd_i", "upd_s0_i", "err_s0_i", "run_i", "vin_i", "pid_duty_s6_i", "pid_vld_s6_i",
+                     "pid_integ_i", "pid_dstate_i", "pid_saterr_i", "regs_recompute_i", "regs_commit_i",
+                     "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
+                     "cfg_next_imax_i", "cfg_next_imin_i"):
+            getattr(dut, name).value = 0
+        self.drive_config()
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.check_outputs("in reset")
+        dut.rst_n.value = 1
+
+    # checks
+
+    def check_outputs(self, when=None):
+        when = when or f"after edge {self.edges}"
+        for name, width in OUTPUTS.items():
+            seen = read(getattr(self.dut, name))
+            want = bits(self.expect[name], width)
+            if name == "rpr_tmr_err_o" and self.tmr_clock is not None:
+                want = int(self.edges == self.tmr_clock)
+            assert seen == want, f"{name} {seen} != {want} {when}; {self.describe()}"
+
+    def describe(self, index=-1):
+        if not self.records:
+            return "no update yet"
+        record = self.records[index]
+        vote = record.vote
+        main = record.main
+        return (f"update {index % len(self.records)}: e={record.err} main duty {main.duty} integ {main.integ >> 16} "
+                f"writer {main.writer}; {vote.case}, event {vote.event}{' held' if vote.hold else ''}, "
+                f"duty lo {vote.lower.duty} up {vote.upper.duty}, L {vote.bound_lo} U {vote.bound_up}, "
+                f"integ lo {vote.lower.integ} up {vote.upper.integ}, D lo {vote.lower.dstate} "
+                f"up {vote.upper.dstate}, u lo {vote.lower.u} up {vote.upper.u}, counts {vote.counts}")
+
+    def check_internal(self, vote):
+        """Channel state after edge 8 and the bounds, by the names the
+        specification gives to the testbench."""
+        if not self.check_nets:
+            return
+        dut = self.dut
+        where = f"end of update {len(self.records) - 1}; {self.describe()}"
+        expected = {}
+        for name, result in (("lower", vote.lower), ("upper", vote.upper)):
+            state = self.model.channels[name[:2]]
+            expected[f"u_{name}.integ"] = (state.integ, SHADOW_INTEG_W)
+            expected[f"u_{name}.dstate"] = (state.dstate, 19)
+            expected[f"u_{name}.saterr"] = (state.saterr, 18)
+            expected[f"u_{name}.duty"] = (result.duty, 0)
+        expected["u_vote.bound_lo"] = (vote.bound_lo, 18)
+        expected["u_vote.bound_up"] = (vote.bound_up, 18)
+        missing = [path for path in expected if net(dut, path) is None]
+        assert not missing, f"nets named by the specification not found: {missing}"
+        for path, (want, width) in expected.items():
+            raw = read(net(dut, path))
+            seen = to_signed(raw, width) if width else raw
+            assert seen == want, f"{path} {seen} != {want}, {where}"
+        self.internal_checks += 1
+
+    def schedule(self, edge, action):
+        self.events.setdefault(edge, []).append(action)
+
+    def expect_at(self, edge, **values):
+        def action():
+            self.expect.update(values)
+
+        self.schedule(edge, action)
+
+    async def clock(self, noise=True):
+        await FallingEdge(self.dut.clk)
+        self.edges += 1
+        if noise:
+            self.noise()
+        for action in self.events.pop(self.edges, []):
+            action()
+        self.check_outputs()
+
+    # one update
+
+    async def update(self, err, gap=FRAME, running=None, hold=None, handback=None, vin=None, cut=None):
+        """One update: adc_upd in this clock, edge 0 at the next rising edge,
+        then gap - 1 more clocks, or cut clocks in all for an update that a
+        reset ends. Returns its record."""
+        assert gap >= FRAME
+        dut = self.dut
+        rng = self.rng
+        running = self.running if running is None else running
+        hold = self.hold if hold is None else hold
+        vin = rng.randint(500, 700) if vin is None else vin
+        err = max(ERR_MIN, min(ERR_MAX, err))
+        lock_before = self.model.lock
+
+        # edge 0: applied registers, commit, selection
+        landed, recompute = self.regs.edge0(hold, lock_before and not self.exit_pending())
+        main_cfg = self.regs.main_config()
+        shadow_cfg = self.regs.shadow_config()
+        next_bank = self.regs.next_bank
+        next_pair = shadow_pair(next_bank.kp)
+
+        rollback = self.model.rollback_integ if self.model.rollback_pending else None
+        main_inputs = MainInputs(running=running, rollback=rollback, handback=handback,
+                                 recompute=self.model.recompute_pending, hold=hold,
+                                 factor=self.model_factor(shadow_cfg, vin))
+        main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
+        inputs = UpdateInputs(
+            running=running, vin=vin, hold=hold, handback=handback, recompute=recompute,
+            next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
+            main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate, main_saterr=main.saterr,
+        )
+        vote = self.model.update(err, shadow_cfg, inputs)
+        record = Record(err, main, vote, landed, recompute)
+        self.records.append(record)
+
+        dut.upd_i.value = 1
+        dut.run_i.value = int(running)
+        dut.vin_i.value = vin
+        dut.tre_active_i.value = int(hold)
+        dut.tre_handback_i.value = int(handback is not None)
+        if handback is not None:
+            dut.tre_preset_i.value = bits(handback, INTEG_W)
+        edge0 = self.edges + 1
+
+        def at_edge0():
+            dut.upd_i.value = 0
+            dut.upd_s0_i.value = 1
+            dut.err_s0_i.value = bits(err, 9)
+            dut.regs_commit_i.value = int(landed)
+            dut.regs_recompute_i.value = 0
+            self.drive_config()
+
+        def at_edge1():
+            dut.upd_s0_i.value = 0
+            dut.regs_commit_i.value = 0
+
+        def at_recompute():
+            self.drive_next(recompute)
+
+        def at_state():
+            dut.pid_integ_i.value = bits(main.integ, INTEG_W)
+            dut.pid_dstate_i.value = bits(main.dstate, 34)
+
+        def at_saterr():
+            dut.pid_saterr_i.value = bits(main.saterr, 18)
+
+        def at_command():
+            dut.pid_duty_s6_i.value = main.duty
+            dut.pid_vld_s6_i.value = 1
+
+        def at_vote():
+            dut.pid_vld_s6_i.value = 0
+            values = {name: int(getattr(vote, field)) for name, field in PULSE_FIELDS.items()}
+            values.update(rpr_duty_s7_o=vote.duty, rpr_vld_s7_o=1, rpr_lock_o=int(vote.lock),
+                          rpr_rollback_o=int(vote.rollback), rpr_rollback_integ_o=vote.rollback_integ)
+            self.expect.update(values)
+            self.check_invariants(vote, main)
+
+        def after_vote():
+            self.expect.update({name: 0 for name in PULSES}, rpr_vld_s7_o=0)
+
+        self.schedule(edge0, at_edge0)
+        self.expect_at(edge0, rpr_rollback_o=0)
+        self.schedule(edge0 + 1, at_edge1)
+        if lock_before and not self.model.lock and vote.case != "lock_entry":
+            self.expect_at(edge0 + 1, rpr_lock_o=0)
+        self.schedule(edge0 + RECOMPUTE_EDGE, at_recompute)
+        self.schedule(edge0 + MAIN_STATE_EDGE, at_state)
+        self.schedule(edge0 + SATERR_EDGE, at_saterr)
+        self.schedule(edge0 + COMMAND_EDGE, at_command)
+        self.schedule(edge0 + VOTE_EDGE, at_vote)
+        self.schedule(edge0 + VOTE_EDGE + 1, after_vote)
+        self.schedule(edge0 + gap - 1, lambda: self.check_internal(vote))
+
+        await self.clock(noise=False)
+        dut.tre_handback_i.value = 0
+        for _ in range((gap if cut is None else cut) - 1):
+            await self.clock()
+        return record
+
+    def exit_pending(self):
+        """A commit that lands at the coming edge 0 ends lock at edge 1,
+        before evr_regs selects the set for the next update."""
+        return self.regs.pending is not None and not self.hold
+
+    def model_factor(self, cfg, vin):
+        """The main's factor is the shadow's: both take the Vin code of the
+        previous update and the FF settings of this one."""
+        previous = self.model.vin_prev
+        if cfg.ff_en and previous is not None:
+            return min((cfg.vin_nom * reciprocal(previous)) >> 10, 65535)
+        return FF_ONE
+
+    def check_invariants(self, vote, main):
+        """The voter never passes a command outside accepted bounds."""
+        if vote.case in ("reject", "lock_reject", "disabled"):
+            return
+        if not vote.bound_lo <= vote.duty <= vote.bound_up:
+            self.invariant_failures.append((len(self.records) - 1, vote.case, vote.duty, vote.bound_lo, vote.bound_up))
+
+    async def settle(self):
+        for _ in range(FRAME):
+            await self.clock()
+
+    async def reset(self, clocks):
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(100, unit="ps")
+        self.events.clear()
+        self.expect = {name: 0 for name in OUTPUTS}
+        self.check_outputs("in reset")
+        self.model.reset()
+        self.main.reset()
+        self.hold = False
+        # the strobes and the main's nets restart with their units
+        for name in ("upd_i", "upd_s0_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i", "pid_dstate_i",
+                     "pid_saterr_i", "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
+            getattr(self.dut, name).value = 0
+        for _ in range(clocks):
+            await self.clock()
+        self.dut.rst_n.value = 1
+
+    # upsets
+
+    def deposit_channel(self, name, value):
+        """Write a channel integrator between two updates."""
+        handle = self.dut.u_lower.integ if name == "lo" else self.dut.u_upper.integ
+        handle.value = bits(value, SHADOW_INTEG_W)
+        self.model.channels[name].integ = to_signed(value, SHADOW_INTEG_W)
+
+    def deposit_main(self, flip):
+        """Flip bits of the main integrator between two updates, as a
+        deposit into evr_pid would show on pid_integ."""
+        self.main.integ = to_signed(self.main.integ ^ flip, INTEG_W)
+        self.dut.pid_integ_i.value = bits(self.main.integ, INTEG_W)
+
+    # summaries
+
+    def counts(self, since=0):
+        records = self.records[since:]
+        return {
+            "violations": sum(r.vote.violation for r in records),
+            "rejections": sum(r.vote.reject for r in records),
+            "rollbacks": sum(r.vote.rollback_evt for r in records),
+            "locks": sum(r.vote.case == "lock_entry" for r in records),
+            "stops": sum(r.vote.stop for r in records),
+            "lock_evts": sum(r.vote.lock_evt for r in records),
+        }
+
+    def assert_fault_free(self, since=0, what=""):
+        counts = self.counts(since)
+        cases = {}
+        for n, record in enumerate(self.records[since:], since):
+            if record.vote.violation or record.vote.reject:
+                cases.setdefault(record.vote.case, n)
+        details = "; ".join(self.describe(n) for n in list(cases.values())[:2])
+        assert counts["violations"] == 0 and counts["rejections"] == 0, (
+            f"{what}: fault-free run gave {counts}; {details}"
+        )
+        assert not self.invariant_failures, f"{what}: command outside bounds {self.invariant_failures[:3]}"
+
+
+def err_walk(rng, err, step, limit):
+    err += rng.randint(-step, step)
+    if abs(err) > limit:
+        err -= (limit // 4) * (1 if err > 0 else -1)
+    return max(ERR_MIN, min(ERR_MAX, err))
+
+
+async def regulate(bench, count, err=0, step=3, limit=20):
+    """Updates of steady regulation around a small error."""
+    for _ in range(count):
+        err = err_walk(bench.rng, err, step, limit)
+        await bench.update(err)
+    return err
+
+
+async def started(dut, seed, global_set=None, banks=None, check_nets=False):
+    bench = Bench(dut, seed, global_set, banks, check_nets)
+    await bench.start()
+    await bench.update(0, running=False)
+    return bench
+
+
+def tame_bank(rng):
+    """Coefficients around the reset bank, positive as a stable loop has them."""
+    imin = rng.randint(-4000, 4000)
+    umin = rng.randint(0, 2000)
+    return Bank(
+        kp=rng.randint(1000, 4000),
+        ki=rng.randint(2000, 12000),
+        kd=rng.randint(10000, 30000),
+        alpha=rng.randint(100000, 128000),
+        kaw=rng.randint(0, 4000),
+        imax=rng.randint(imin + 8000, 30000),
+        imin=imin,
+        umax=rng.randint(umin + 20000, 40000),
+        umin=umin,
+    )
+
+
+def any_bank(rng):
+    """Every field over its whole range."""
+    return Bank(
+        kp=rng.randint(-(1 << 17), (1 << 17) - 1),
+        ki=rng.randint(-(1 << 17), (1 << 17) - 1),
+        kd=rng.randint(-(1 << 17), (1 << 17) - 1),
+        alpha=rng.randint(-(1 << 17), (1 << 17) - 1),
+        kaw=rng.randint(-(1 << 17), (1 << 17) - 1),
+        imax=rng.randint(-(1 << 17), (1 << 17) - 1),
+        imin=rng.randint(-(1 << 17), (1 << 17) - 1),
+        umax=rng.getrandbits(16),
+        umin=rng.getrandbits(16),
+    )
+
+
+def any_global(rng):
+    return Global(
+        integ_start=rng.randint(-(1 << 17), (1 << 17) - 1),
+        dmin=rng.getrandbits(16),
+        dmax=rng.getrandbits(16),
+        vin_nom=rng.getrandbits(10),
+        ff_en=rng.getrandbits(1),
+        guard=rng.choice((rng.getrandbits(16), rng.randint(0, 200))),
+        width=rng.choice((rng.getrandbits(16), rng.randint(0, 4000))),
+        fine=rng.getrandbits(8),
+        reject=rng.getrandbits(8),
+        relock=rng.choice((0, rng.getrandbits(12), rng.randint(1, 40))),
+        enable=int(rng.random() < 0.9),
+    )
+
+
+@cocotb.test()
+async def test_reset_state(dut):
+    """Every output is zero in reset and stays zero without updates."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    for _ in range(3 * FRAME):
+        await bench.clock()
+
+
+@cocotb.test()
+async def test_testbench_nets(dut):
+    """The channel states, commands and bounds that the specification names
+    for the testbench follow the model through regulation, a commit, a
+    violation, a rollback and a rejection."""
+    bench = await started(dut, 19, check_nets=True)
+    await regulate(bench, 20)
+    bench.regs.commit(banks=[tame_bank(bench.rng) for _ in range(BANKS)] + [derated(Bank())])
+    await regulate(bench, 10)
+    bench.deposit_main(MAIN_UPSET)
+    await regulate(bench, 10)
+    bench.deposit_channel("up", bench.model.channels["up"].integ + 5000)
+    await regulate(bench, 10)
+    await bench.settle()
+    assert bench.internal_checks >= 50, f"{bench.internal_checks} updates checked"
+
+
+@cocotb.test()
+async def test_regulation_fault_free(dut):
+    """Steady regulation at the reset bank and at random tame banks: no
+    violation, no rejection, every output bit exact."""
+    bench = await started(dut, 2)
+    err = await regulate(bench, 150)
+    for _ in range(3):
+        bench.regs.commit(banks=[tame_bank(bench.rng) for _ in range(BANKS)] + [derated(Bank())])
+        err = await regulate(bench, 100, err, step=4, limit=30)
+    await bench.settle()
+    bench.assert_fault_free(what="regulation")
+    closes = sum(r.vote.case == "close" for r in bench.records)
+    assert closes > len(bench.records) // 2, f"re-anchored on only {closes} of {len(bench.records)} updates"
+
+
+RAMP = 6
+MAIN_UPSET = 1 << 28
+
+
+async def hold_rail(bench, code, count):
+    """Walk the error to the code at RAMP codes per update, about what the
+    output capacitor allows, and hold it there."""
+    err = bench.records[-1].err if bench.records else 0
+    while err != code:
+        err = max(err - RAMP, min(err + RAMP, code))
+        await bench.update(err)
+    return [await bench.update(code) for _ in range(count)]
+
+
+@cocotb.test()
+async def test_saturation_rails(dut):
+    """The error held at +255 and at -256 with the reset bank, then
+    recovery: the output clamp and the anti-windup act in the main and in
+    both channels with no violation and no rejection."""
+    bench = await started(dut, 3)
+    await regulate(bench, 20)
+    high = await hold_rail(bench, ERR_MAX, 200)
+    await hold_rail(bench, 0, 60)
+    low = await hold_rail(bench, ERR_MIN, 200)
+    await hold_rail(bench, 0, 80)
+    await bench.settle()
+    assert any(r.main.saterr for r in high), "the output never saturated at +255"
+    assert any(r.main.saterr for r in low), "the output never saturated at -256"
+    bench.assert_fault_free(what="saturation at both rails")
+
+
+@cocotb.test()
+async def test_rail_codes_integrator_clamped(dut):
+    """Error codes at the window rail while the integrator is clamped: +255
+    with the main integrator on IMAX, -256 with it on IMIN."""
+    bench = await started(dut, 4)
+    await regulate(bench, 20)
+    high = await hold_rail(bench, ERR_MAX, 200)
+    clamped_high = [r for r in high if r.main.integ == Bank().imax << 16]
+    assert len(clamped_high) > 20, "the integrator did not reach IMAX"
+
+    # a floor just below the present integrator, so -256 reaches it at once
+    banks = list(bench.regs.active_banks)
+    banks[BANKS - 1] = dataclasses.replace(banks[BANKS - 1], imin=14000)
+    bench.regs.commit(banks=banks)
+    await hold_rail(bench, 0, 4)
+    low = await hold_rail(bench, ERR_MIN, 120)
+    clamped_low = [r for r in low if r.main.integ == 14000 << 16]
+    assert len(clamped_low) > 20, "the integrator did not reach IMIN"
+    await hold_rail(bench, 0, 40)
+    await bench.settle()
+    bench.assert_fault_free(what="rail codes with the integrator clamped")
+
+
+@cocotb.test()
+async def test_dr06_saturation_rounded_terms(dut):
+    """DR-06: e = +200 with the command clamped well below the sum (u about
+    0.40 of full scale against a clamp of 0.25) and an open integrator
+    range, so the anti-windup subtracts a large clamped command. The pair
+    must neither invert nor be rejected, through saturation and recovery."""
+    bank = Bank(kp=9600, ki=4000, kd=8000, alpha=110000, kaw=1638, imax=60000, imin=-20000, umax=16384, umin=0)
+    bench = await started(dut, 5, banks=[bank] * BANKS + [derated(bank)])
+    await regulate(bench, 10)
+    sat = await hold_rail(bench, 200, 150)
+    await hold_rail(bench, 0, 10)
+    clamped = sum(r.main.uc == bank.umax << 16 for r in sat)
+    assert clamped == len(sat), f"the command was clamped on only {clamped} updates at e = +200"
+    peak = max(r.main.u for r in bench.records) / (1 << 16) / 65536
+    assert peak > 0.375, f"the sum peaked at {peak:.3f} of full scale against a clamp of 0.25"
+    await regulate(bench, 100)
+    await bench.settle()
+    inverted = [n for n, r in enumerate(bench.records) if r.vote.inverted]
+    assert not inverted, f"bounds inverted on updates {inverted[:10]}"
+    bench.assert_fault_free(what="DR-06 saturation")
+
+
+@cocotb.test()
+async def test_bank_switch(dut):
+    """Bank changes announced one update ahead, down and up, while
+    regulating: both channels recompute with the other channel's terms and
+    nothing is flagged."""
+    rng = random.Random(6)
+    banks = [tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())]
+    bench = await started(dut, 6, banks=banks)
+    err = await regulate(bench, 40)
+    for bank in (3, 2, 7, 0, 5):
+        bench.regs.switch(bank)
+        err = await regulate(bench, 30, err, step=5, limit=40)
+    await bench.settle()
+    switches = [n for n, r in enumerate(bench.records) if r.recompute]
+    assert len(switches) == 5, f"recompute frames on updates {switches}"
+    bench.assert_fault_free(what="bank switch")
+
+
+@cocotb.test()
+async def test_commit_while_regulating(dut):
+    """Commits of new gains, limits and shadow settings on the bank in use
+    while regulating, with the error moving."""
+    bench = await started(dut, 7)
+    rng = bench.rng
+    err = await regulate(bench, 40)
+    for _ in range(6):
+        banks = list(bench.regs.active_banks)
+        banks[BANKS - 1] = tame_bank(rng)
+        bench.regs.commit(banks=banks)
+        err = await regulate(bench, 25, err, step=6, limit=40)
+    await bench.settle()
+    landed = [n for n, r in enumerate(bench.records) if r.landed]
+    assert len(landed) == 6, f"commits landed on updates {landed}"
+    assert all(bench.records[n].recompute for n in landed), "a landing without its recompute frame"
+    bench.assert_fault_free(what="commit while regulating")
+
+
+@cocotb.test()
+async def test_dr04_commit_with_bank_switch(dut):
+    """DR-04: a commit that lands on the update of an announced bank change,
+    and one that lands on the update after it, so two recompute frames
+    follow each other."""
+    rng = random.Random(8)
+    banks = [tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())]
+    bench = await started(dut, 8, banks=banks)
+    err = await regulate(bench, 40)
+    for bank in (4, 6, 1):
+        new_banks = list(bench.regs.active_banks)
+        new_banks[bank] = tame_bank(rng)
+        bench.regs.switch(bank)
+        bench.regs.commit(banks=new_banks)
+        err = await regulate(bench, 20, err, step=5, limit=40)
+    bench.regs.switch(2)
+    err = await regulate(bench, 1, err)
+    bench.regs.commit(banks=[tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())])
+    err = await regulate(bench, 30, err, step=5, limit=40)
+    await bench.settle()
+    both = [n for n, r in enumerate(bench.records) if r.landed and r.recompute]
+    assert len(both) == 4, f"commit and recompute together on updates {both}"
+    bench.assert_fault_free(what="commit with a bank switch")
+
+
+@cocotb.test()
+async def test_dvid_and_soft_start(dut):
+    """Soft start from the start value with the error falling as the
+    reference ramps, then DVID steps up and down, seen as a steady error
+    while the reference slews."""
+    bench = await started(dut, 9, global_set=Global(integ_start=1500))
+    for _ in range(5):
+        await bench.update(0, running=False)
+    # soft start: the output lags the ramp by a few codes
+    err = 0
+    for n in range(120):
+        err = max(0, min(30, err + bench.rng.randint(-1, 2))) if n < 100 else err_walk(bench.rng, err, 2, 10)
+        await bench.update(err)
+    for offset in (12, -12, 25, -25):
+        for _ in range(60):
+            await bench.update(offset + bench.rng.randint(-2, 2))
+        await regulate(bench, 40)
+    await bench.settle()
+    starts = [r for r in bench.records if r.vote.event == "start"]
+    assert len(starts) >= 5, "no start-value updates"
+    bench.assert_fault_free(what="soft start and DVID")
+
+
+@cocotb.test()
+async def test_handback_preset(dut):
+    """Transient overrides of several lengths: the integrators hold, then
+    the hand-back preset is taken by the main and, in their own rounding,
+    by both channels."""
+    bench = await started(dut, 10)
+    rng = bench.rng
+    err = await regulate(bench, 40)
+    for length in (1, 3, 8, 15):
+        bench.hold = True
+        for _ in range(length):
+            await bench.update(rng.randint(40, 120))
+        bench.hold = False
+        preset = bench.main.integ + (rng.randint(-300, 900) << 16) + rng.getrandbits(16)
+        await bench.update(rng.randint(0, 40), handback=preset)
+        err = await regulate(bench, 30, err)
+    await bench.settle()
+    handbacks = [r for r in bench.records if r.vote.event == "handback"]
+    holds = [r for r in bench.records if r.vote.hold]
+    assert len(handbacks) == 4 and len(holds) == 27, f"{len(handbacks)} hand-backs, {len(holds)} held updates"
+    bench.assert_fault_free(what="hand-back")
+
+
+
+async def until_case(bench, cases, limit, err=0):
+    """Regulate until an update's vote is one of the cases."""
+    for _ in range(limit):
+        err = err_walk(bench.rng, err, 2, 10)
+        record = await bench.update(err)
+        if record.vote.case in cases:
+            return record
+    raise AssertionError(f"no {cases} vote within {limit} updates; {bench.describe()}")
+
+
+@cocotb.test()
+async def test_dr07_inverted_bounds_then_main_upset(dut):
+    """DR-07: the high bit and the sign bit of the upper channel's
+    integrator flip, which inverts the bounds. The pair is rejected and both
+    channels are re-anchored on that update, so a later upset in the main
+    integrator is still caught."""
+    bench = await started(dut, 11)
+    await regulate(bench, 40)
+    upper = bench.model.channels["up"].integ
+    bench.deposit_channel("up", upper ^ (1 << 19) ^ (1 << 18))
+    record = await bench.update(0)
+    assert record.vote.inverted and record.vote.case == "reject", f"deposit gave {bench.describe()}"
+    after = await bench.update(1)
+    assert after.vote.case == "close", f"the pair was not repaired: {bench.describe()}"
+    await regulate(bench, 10)
+
+    before = len(bench.records)
+    bench.deposit_main(MAIN_UPSET)
+    caught = await bench.update(0)
+    assert caught.vote.case == "violation", f"main upset not caught: {bench.describe()}"
+    assert caught.vote.duty == caught.vote.mid != caught.main.duty
+    await regulate(bench, 20)
+    await bench.settle()
+    counts = bench.counts(before)
+    assert counts["rollbacks"] == 1 and counts["rejections"] == 0, counts
+
+
+@cocotb.test()
+async def test_main_upset_rollback_and_lock(dut):
+    """Deposits into the main integrator: each is replaced by the midpoint,
+    three violations roll the integrator back, a violation within RELOCK
+    updates of the second rollback locks the loop onto the shadow with the
+    derated set, and a commit ends lock."""
+    bench = await started(dut, 12)
+    await regulate(bench, 30)
+
+    for number in (1, 2):
+        bench.deposit_main(MAIN_UPSET)
+        votes = [await bench.update(0) for _ in range(3)]
+        assert [r.vote.case for r in votes] == ["violation"] * 3, [r.vote.case for r in votes]
+        assert votes[-1].vote.rollback_evt, "no rollback after three violations"
+        after = await bench.update(0)
+        assert after.main.writer == "rollback", f"the main took {after.main.writer}"
+        assert after.vote.case in ("inside", "close"), f"rollback {number} left {bench.describe()}"
+        await regulate(bench, 20)
+
+    bench.deposit_main(MAIN_UPSET)
+    entry = await bench.update(0)
+    assert entry.vote.case == "lock_entry" and entry.vote.lock_evt, f"no lock: {bench.describe()}"
+    locked = [await bench.update(bench.rng.randint(-5, 5)) for _ in range(6)]
+    assert all(r.vote.case == "lock" for r in locked), [r.vote.case for r in locked]
+    assert bench.regs.applied_set == DERATED_SET, f"lock runs on set {bench.regs.applied_set}"
+    assert locked[-1].vote.duty == locked[-1].vote.mid
+
+    bench.regs.commit()
+    exit_record = await bench.update(0)
+    assert not exit_record.vote.lock and exit_record.vote.rollback and not exit_record.vote.rollback_evt, \
+        f"lock exit: {bench.describe()}"
+    after = await bench.update(0)
+    assert after.main.writer == "rollback"
+    await regulate(bench, 30)
+    await bench.settle()
+    assert bench.regs.applied_set == BANKS - 1
+    counts = bench.counts()
+    assert counts["rollbacks"] == 2 and counts["locks"] == 1 and counts["rejections"] == 0, counts
+    assert bench.counts(len(bench.records) - 30)["violations"] == 0, "violations after lock ended"
+
+
+async def enter_lock(bench):
+    for _ in range(2):
+        bench.deposit_main(MAIN_UPSET)
+        for _ in range(4):
+            await bench.update(0)
+        await regulate(bench, 5)
+    bench.deposit_main(MAIN_UPSET)
+    record = await bench.update(0)
+    assert record.vote.case == "lock_entry", f"no lock: {bench.describe()}"
+    await regulate(bench, 4)
+
+
+@cocotb.test()
+async def test_dr09_lock_shadow_upset_and_stop(dut):
+    """DR-09: in lock an upset channel makes the pair wide; the voter holds
+    the last command and repairs the channel farther from it. A rejection
+    that persists for more than REJECT updates in lock raises the stop."""
+    bench = await started(dut, 13)
+    await regulate(bench, 30)
+    await enter_lock(bench)
+
+    held = bench.records[-1].vote.duty
+    upper = bench.model.channels["up"].integ
+    bench.deposit_channel("up", upper + 3000)
+    record = await bench.update(0)
+    assert record.vote.case == "lock_reject" and record.vote.duty == held, f"lock reject: {bench.describe()}"
+    assert record.vote.reanchor == "up", "the farther channel was not the upset one"
+    repaired = await bench.update(0)
+    assert repaired.vote.case == "lock", f"not repaired: {bench.describe()}"
+
+    reject = bench.regs.applied_global.reject
+    stops = []
+    for _ in range(reject + 3):
+        bench.deposit_channel("up", bench.model.channels["up"].integ + 3000)
+        record = await bench.update(0)
+        assert record.vote.case == "lock_reject", bench.describe()
+        stops.append(record.vote.stop)
+    await bench.settle()
+    assert stops.index(True) == reject and stops.count(True) == 1, f"stop pulses {stops}"
+    assert not any(r.vote.lock_evt for r in bench.records[-reject - 3:]), "FAULT.RPR pulse in lock"
+
+
+@cocotb.test()
+async def test_persistent_rejection(dut):
+    """Outside lock, rejection on more than REJECT consecutive updates raises
+    FAULT.RPR once, and a pair that is accepted again restarts the run."""
+    bench = await started(dut, 14)
+    await regulate(bench, 20)
+    for reject in (4, 0, 9):
+        narrow = dataclasses.replace(bench.regs.active_global, width=0, reject=reject)
+        bench.regs.commit(global_set=narrow)
+        records = [await bench.update(bench.rng.randint(-3, 3)) for _ in range(reject + 6)]
+        rejected = [r.vote.case == "reject" for r in records]
+        events = [n for n, r in enumerate(records) if r.vote.lock_evt]
+        restore = dataclasses.replace(narrow, width=2048)
+        bench.regs.commit(global_set=restore)
+        await regulate(bench, 10)
+        first = rejected.index(True)
+        assert all(rejected[first:]), f"REJECT {reject}: rejections {rejected}"
+        assert events == [first + reject], f"REJECT {reject}: FAULT.RPR pulses on {events}, first rejection {first}"
+    await bench.settle()
+    assert bench.counts()["violations"] == 0
+
+
+@cocotb.test()
+async def test_disabled_voter(dut):
+    """With RPR_CFG.EN clear the main passes even when upset, no pulse is
+    raised, no rollback is requested and both channels follow the main."""
+    bench = await started(dut, 15, global_set=Global(enable=0))
+    await regulate(bench, 20)
+    for _ in range(3):
+        bench.deposit_main(MAIN_UPSET)
+        for _ in range(4):
+            record = await bench.update(0)
+            assert record.vote.duty == record.main.duty
+    await regulate(bench, 20)
+    await bench.settle()
+    assert all(r.vote.case == "disabled" for r in bench.records)
+    assert not any(r.vote.rollback or r.vote.violation for r in bench.records)
+
+
+@cocotb.test()
+async def test_voter_state_upset(dut):
+    """A flip in one copy of the voter's triplicated state is outvoted and
+    shows on rpr_tmr_err_o for one clock."""
+    bench = await started(dut, 16)
+    await regulate(bench, 10)
+    state = bench.dut.u_vote.u_state
+    width = len(state.u_copy0.q)
+    for copy in range(3):
+        for bit in (0, width - 1, bench.rng.randrange(width)):
+            handle = getattr(state, f"u_copy{copy}").q
+            handle.value = read(handle) ^ (1 << bit)
+            bench.tmr_clock = bench.edges + 1
+            await bench.clock()
+            await bench.clock()
+            bench.tmr_clock = None
+            await regulate(bench, 1)
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(what="voter state upset")
+
+
+@cocotb.test()
+async def test_random_bit_exact(dut):
+    """Random settings over their whole range, random errors, run toggling,
+    holds, hand-backs, commits, bank changes, upsets of the main and of the
+    channels, random update spacing, and resets in mid-run."""
+    bench = await started(dut, 17)
+    rng = bench.rng
+    err = 0
+    cases = {}
+    for n in range(900):
+        roll = rng.random()
+        if roll < 0.03:
+            banks = [rng.choice((tame_bank, any_bank))(rng) for _ in range(BANKS + 1)]
+            bench.regs.commit(global_set=rng.choice((Global(), any_global(rng))), banks=banks)
+        elif roll < 0.06:
+            bench.regs.switch(rng.randrange(BANKS))
+        elif roll < 0.09:
+            bench.deposit_main(1 << rng.randrange(16, 34))
+        elif roll < 0.11:
+            name = rng.choice(("lo", "up"))
+            bench.deposit_channel(name, bench.model.channels[name].integ ^ (1 << rng.randrange(SHADOW_INTEG_W)))
+        elif roll < 0.115:
+            await bench.reset(rng.randint(1, 3))
+        bench.running = rng.random() > 0.03
+        if bench.hold:
+            bench.hold = rng.random() < 0.7
+            handback = None if bench.hold else bench.main.integ + rng.randint(-(1 << 26), 1 << 26)
+        else:
+            bench.hold = rng.random() < 0.02 and bench.regs.pending is None
+            handback = None
+        err = rng.randint(ERR_MIN, ERR_MAX) if rng.random() < 0.1 else err_walk(rng, err, 20, 120)
+        gap = FRAME if rng.random() < 0.8 else FRAME + rng.randint(1, 6)
+        record = await bench.update(err, gap=gap, handback=handback)
+        cases[record.vote.case] = cases.get(record.vote.case, 0) + 1
+        for event in (record.vote.event, "hold" if record.vote.hold else None):
+            cases[event] = cases.get(event, 0) + 1
+    await bench.settle()
+    dut._log.info("cases and events: %s", cases)
+    for case in ("close", "inside", "reject", "violation", "hold", "handback", "recompute", "start"):
+        assert cases.get(case), f"no {case} in the random run: {cases}"
+
+
+@cocotb.test()
+async def test_reset_mid_update(dut):
+    """Reset asserted at every point of the pipeline and released into an
+    update in the first clock."""
+    bench = await started(dut, 18)
+    rng = bench.rng
+    for point in range(1, FRAME + 1):
+        await regulate(bench, 3)
+        if point % 4 == 0:
+            bench.deposit_main(MAIN_UPSET)
+            await bench.update(0)
+        await bench.update(rng.randint(-20, 20), cut=point)
+        await bench.reset(rng.randint(1, 3))
+        await bench.update(0, running=False)
+    await regulate(bench, 10)
+    await bench.settle()
