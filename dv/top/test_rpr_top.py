@@ -1,0 +1,346 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+import regmap
+from pins import VOUT_LSB, Board, make_reader
+from plant import CLOCK_PERIOD, BuckPlant, load_step
+
+MAP = regmap.RegMap()
+FRAME = MAP.const("FRAME_LEN")
+MAX_SLEW = (1 << 18) - 1
+VID_RESET = MAP.reset("VID")
+SETPOINT = VID_RESET * VOUT_LSB
+BANK_ALL_PHASES = 7
+
+# limits from the requirements
+LATENCY_LIMIT = 10
+UPSET_MOVE_LIMIT = 20e-3
+RETURN_BAND = 0.01
+RETURN_TIME = 10e-6
+
+# the voted command as the specification names it; the main integrator is
+# deposited through the pid_integ net, the only name given for it
+MAIN_INTEG = "pid_integ"
+VOTED_DUTY = "rpr_duty_s7"
+VOTED_VALID = "rpr_vld_s7"
+
+INTEG_FRACTION = 16
+INTEG_W = 36
+
+RPR_COUNTERS = ("VIOLATIONS", "REJECTIONS", "ROLLBACKS", "LOCKS")
+RPR_WARN = ("VIOLATION", "REJECT", "ROLLBACK")
+RPR_FAULTS = ("RPR", "RPR_STOP")
+
+
+def clocks_for(seconds):
+    return int(round(seconds / CLOCK_PERIOD))
+
+
+def handle_at(dut, path):
+    handle = dut
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return handle
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) & 1 else value
+
+
+class Recorder:
+    """Output voltage, fault pin, main and voted commands and the PWM load strobe, per clock."""
+
+    def __init__(self, dut):
+        self.unknown = []
+        self.fault_n = make_reader(dut.fault_n_o, self.unknown.append)
+        self.pid_valid = make_reader(dut.pid_vld_s6, self.unknown.append)
+        self.pid_duty = make_reader(dut.pid_duty_s6, self.unknown.append)
+        self.voted_valid = make_reader(handle_at(dut, VOTED_VALID), self.unknown.append)
+        self.voted_duty = make_reader(handle_at(dut, VOTED_DUTY), self.unknown.append)
+        self.load = make_reader(dut.dpwm_load, self.unknown.append)
+        self.vout = []
+        self.fault_low = []
+        self.main_commands = []
+        self.voted_commands = []
+        self.load_clocks = []
+
+    def __call__(self, board):
+        clock = board.clock
+        self.vout.append(board.plant.vout)
+        if not self.fault_n():
+            self.fault_low.append(clock)
+        if self.pid_valid():
+            self.main_commands.append((clock, self.pid_duty()))
+        if self.voted_valid():
+            self.voted_commands.append((clock, self.voted_duty()))
+        if self.load():
+            self.load_clocks.append(clock)
+
+    def deviation(self, start, end, reference=SETPOINT):
+        window = self.vout[start:end]
+        return max(abs(value - reference) for value in window)
+
+    def last_outside(self, start, band, reference=SETPOINT):
+        """Last clock from start on with the output outside the band, or None."""
+        last = None
+        for clock in range(start, len(self.vout)):
+            if abs(self.vout[clock] - reference) > band:
+                last = clock
+        return last
+
+
+class Rig:
+    def __init__(self, dut, plant):
+        self.dut = dut
+        self.plant = plant
+        self.board = Board(dut, plant)
+        self.recorder = Recorder(dut)
+        self.board.observers.append(self.recorder)
+        self.apb = None
+
+    async def bring_up(self):
+        dut = self.dut
+        Clock(dut.clk, 3, unit="ns", impl="gpi").start()
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
+        dut.en_pin_i.value = 1
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        dut.paddr.value = 0
+        dut.pwdata.value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value.is_resolvable and int(dut.rst_n.value) == 0:
+                break
+        self.board.start()
+        await ClockCycles(dut.clk, 10)
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
+        await ClockCycles(dut.clk, 10)
+        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
+
+    async def write(self, address, value):
+        await self.apb.write(address, value)
+
+    async def read(self, address):
+        data = await self.apb.read(address)
+        if isinstance(data, bytes):
+            return int.from_bytes(data, "little")
+        return int(data)
+
+    async def commit(self, writes):
+        for address, value in writes:
+            await self.write(address, value)
+        await self.write(MAP.addr("COMMIT"), 1)
+        for _ in range(100):
+            if await self.read(MAP.addr("COMMIT")) == 0:
+                return
+        raise AssertionError("commit still pending after 100 reads")
+
+    async def run(self, seconds):
+        await Timer(clocks_for(seconds) * 3, unit="ns")
+
+    async def regulate(self):
+        """Fast soft start at the reset configuration, then 20 us of regulation."""
+        await self.commit([(MAP.addr("SS_SLEW"), MAX_SLEW)])
+        await self.write(MAP.addr("CTRL"), 1)
+        for _ in range(200):
+            await self.run(1e-6)
+            status = await self.read(MAP.addr("STATUS"))
+            if MAP.get("STATUS", "PGOOD", status):
+                break
+        else:
+            raise AssertionError(f"no power good; {await self.shadow_report()}")
+        await self.run(20e-6)
+
+    async def shadow_report(self):
+        """Status, fault and warning words and the shadow counters, read over APB."""
+        values = {}
+        for name in ("STATUS", "FAULT", "WARN") + RPR_COUNTERS:
+            values[name] = await self.read(MAP.addr(name))
+        return values
+
+    def check_interface(self):
+        findings = []
+        if self.board.unknown_reads:
+            findings.append(f"X or Z on outputs: {sorted(self.board.unknown_ports)}")
+        if self.recorder.unknown:
+            findings.append(f"X or Z on observed nets: {len(self.recorder.unknown)} reads")
+        for clock, message in self.board.protocol_errors:
+            findings.append(f"ADC protocol at clock {clock}: {message}")
+        return findings
+
+
+def warn_bits(word):
+    return {name: MAP.get("WARN", name, word) for name in RPR_WARN}
+
+
+def fault_bits(word):
+    return {name: MAP.get("FAULT", name, word) for name in RPR_FAULTS}
+
+
+def format_report(values):
+    return " ".join(f"{name}=0x{value:x}" for name, value in values.items())
+
+
+@cocotb.test()
+async def test_fault_free_step_and_commit(dut):
+    """A 0 to 150 A step at 1 A/ns and a commit of new coefficients while
+    regulating: no violation, rejection, rollback or lock is counted or
+    flagged, and no shadow fault is raised."""
+    plant = BuckPlant(vout=0.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.regulate()
+    before = await rig.shadow_report()
+
+    step_time = (rig.board.clock + 100) * CLOCK_PERIOD
+    plant.load_wave = load_step(step_time, 0.0, 150.0, 1.0)
+    await rig.run(40e-6)
+    after_step = await rig.shadow_report()
+
+    # stiffer proportional and integral gains on the bank in use
+    kp = MAP.reset("BANK0_KP") * 5 // 4
+    ki = MAP.reset("BANK0_KI") * 3 // 2
+    await rig.commit([
+        (MAP.bank_addr(BANK_ALL_PHASES, "KP"), kp),
+        (MAP.bank_addr(BANK_ALL_PHASES, "KI"), ki),
+    ])
+    await rig.run(30e-6)
+    after_commit = await rig.shadow_report()
+
+    dut._log.info("before step: %s", format_report(before))
+    dut._log.info("after step: %s", format_report(after_step))
+    dut._log.info("after commit: %s", format_report(after_commit))
+    for label, values in (("before the step", before), ("after the step", after_step),
+                          ("after the commit", after_commit)):
+        flagged = {name: value for name, value in warn_bits(values["WARN"]).items() if value}
+        raised = {name: value for name, value in fault_bits(values["FAULT"]).items() if value}
+        counted = {name: values[name] for name in RPR_COUNTERS if values[name]}
+        assert not flagged and not raised and not counted, (
+            f"{label}: WARN {flagged}, FAULT {raised}, counters {counted}; {format_report(values)}"
+        )
+        assert MAP.get("STATUS", "LOCK", values["STATUS"]) == 0, f"{label}: STATUS.LOCK set"
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}"
+    # with no violation every voted command is the main one
+    voted = dict(rig.recorder.voted_commands)
+    main = rig.recorder.main_commands
+    assert main, "no main command seen"
+    missing = [clock for clock, _ in main[:-1] if clock + 1 not in voted]
+    replaced = [(clock, duty, voted[clock + 1]) for clock, duty in main if voted.get(clock + 1, duty) != duty]
+    assert not missing, f"no voted command one clock after the main ones of clocks {missing[:5]}"
+    assert not replaced, f"voted command differs from the main one (clock, main, voted): {replaced[:5]}"
+    findings = rig.check_interface()
+    assert not findings, "\n".join(findings[:10])
+
+
+def pick_integ_bit(integ, imin, imax):
+    """A bit whose flip moves the integrator by at least 2048 duty LSB and
+    keeps it inside its clamp, so the corrupt value survives the next
+    accumulate."""
+    for bit in range(INTEG_W - 2, INTEG_FRACTION + 10, -1):
+        flipped = signed((integ & ((1 << INTEG_W) - 1)) ^ (1 << bit), INTEG_W)
+        if imin << INTEG_FRACTION <= flipped <= imax << INTEG_FRACTION:
+            return bit, flipped
+    raise AssertionError(f"no bit of integrator {integ} flips inside its clamp")
+
+
+@cocotb.test()
+async def test_main_integrator_upset(dut):
+    """A bit flip in the main integrator while regulating at 60 A: the vote
+    replaces the command, the integrator is rolled back, the rail keeps
+    regulating and the output stays within 20 mV and is back within 1% in
+    10 us."""
+    plant = BuckPlant(vout=0.0, load=60.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.regulate()
+    before = await rig.shadow_report()
+    assert not any(before[name] for name in RPR_COUNTERS), f"counts before the upset: {format_report(before)}"
+
+    # deposit in the clock after the main command strobe, after the edge at
+    # which the voter samples the main state for a re-anchor
+    recorder = rig.recorder
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.pid_vld_s6.value):
+            break
+    handle = handle_at(dut, MAIN_INTEG)
+    integ = signed(int(handle.value), INTEG_W)
+    bit, flipped = pick_integ_bit(integ, MAP.reset("BANK0_IMIN"), MAP.reset("BANK0_IMAX"))
+    upset_clock = rig.board.clock
+    handle.value = flipped & ((1 << INTEG_W) - 1)
+    await Timer(100, unit="ps")
+    taken = signed(int(handle.value), INTEG_W)
+    assert taken == flipped, f"the deposit into {MAIN_INTEG} did not take: {taken}, wanted {flipped}"
+    dut._log.info("integrator %d flipped at bit %d to %d in clock %d", integ, bit, flipped, upset_clock)
+    await rig.run(RETURN_TIME + 10e-6)
+    after = await rig.shadow_report()
+    dut._log.info("after the upset: %s", format_report(after))
+
+    rolled_back = signed(int(dut.pid_integ.value), INTEG_W)
+    deviation = recorder.deviation(upset_clock, len(recorder.vout))
+    settled = recorder.last_outside(upset_clock, RETURN_BAND * SETPOINT)
+
+    # the main commands after the upset that the vote replaced
+    main = [(clock, duty) for clock, duty in recorder.main_commands if clock > upset_clock]
+    voted = dict(recorder.voted_commands)
+    replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:6] if voted.get(clock + 1) != duty]
+
+    assert warn_bits(after["WARN"])["VIOLATION"], f"no WARN.VIOLATION; {format_report(after)}"
+    assert warn_bits(after["WARN"])["ROLLBACK"], f"no WARN.ROLLBACK; {format_report(after)}"
+    assert after["VIOLATIONS"] >= 3, f"VIOLATIONS {after['VIOLATIONS']}"
+    assert after["ROLLBACKS"] == 1, f"ROLLBACKS {after['ROLLBACKS']}"
+    assert after["LOCKS"] == 0 and after["REJECTIONS"] == 0, format_report(after)
+    assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
+    assert MAP.get("STATUS", "RUN", after["STATUS"]) == MAP.const("RUN_REGULATE"), "rail left REGULATE"
+    assert len(replaced) >= 3, f"the vote replaced only {replaced} of the first main commands after the upset"
+    assert abs(rolled_back - integ) < abs(flipped - integ) // 2, (
+        f"integrator {rolled_back} after rollback, {integ} before the upset, {flipped} upset"
+    )
+    assert deviation <= UPSET_MOVE_LIMIT, f"output moved {deviation * 1e3:.2f} mV"
+    assert settled is None or settled - upset_clock <= clocks_for(RETURN_TIME), (
+        f"output outside 1% until {(settled - upset_clock) * CLOCK_PERIOD * 1e6:.2f} us after the upset"
+    )
+    assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
+    findings = rig.check_interface()
+    assert not findings, "\n".join(findings[:10])
+
+
+@cocotb.test()
+async def test_latency_with_vote(dut):
+    """Error valid to PWM register load with the vote in the path: at most
+    ten clocks, the same on every update."""
+    plant = BuckPlant(vout=0.0, load=load_step(40e-6, 0.0, 100.0, 1.0))
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.commit([(MAP.addr("SS_SLEW"), MAX_SLEW)])
+    await rig.write(MAP.addr("CTRL"), 1)
+    await rig.run(60e-6)
+
+    loads = rig.recorder.load_clocks
+    assert loads, "dpwm_load never seen high"
+    latencies = []
+    missing = []
+    position = 0
+    for clock, _, _ in rig.board.error_adc.returns:
+        if clock < loads[0]:
+            continue
+        while position < len(loads) and loads[position] <= clock:
+            position += 1
+        if position < len(loads) and loads[position] < clock + FRAME:
+            # valid high in clock d is sampled at edge d + 1; the strobe seen
+            # in clock m follows the load edge m
+            latencies.append(loads[position] - (clock + 1))
+        else:
+            missing.append(clock)
+    dut._log.info("latency: %d updates, %s clocks", len(latencies), sorted(set(latencies)))
+    assert latencies, "no update measured"
+    assert not missing, f"no PWM load within a frame of the error valid at clocks {missing[:5]}"
+    assert max(latencies) <= LATENCY_LIMIT, f"latency up to {max(latencies)} clocks"
+    assert len(set(latencies)) == 1, f"latency varies: {sorted(set(latencies))}"
+    findings = rig.check_interface()
+    assert not findings, "\n".join(findings[:10])
