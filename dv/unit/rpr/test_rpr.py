@@ -319,20 +319,26 @@ class Bench:
         self.schedule(edge, action)
 
     async def clock(self, noise=True):
+        """Drive at the falling edge and check the outputs once the new
+        inputs have settled, so rpr_lock_o is seen to follow regs_commit_i
+        within the clock."""
         await FallingEdge(self.dut.clk)
         self.edges += 1
         if noise:
             self.noise()
         for action in self.events.pop(self.edges, []):
             action()
+        await Timer(1, unit="ps")
         self.check_outputs()
 
     # one update
 
-    async def update(self, err, gap=FRAME, running=None, hold=None, handback=None, vin=None, cut=None):
+    async def update(self, err, gap=FRAME, running=None, hold=None, handback=None, vin=None, cut=None,
+                     main_upset=None):
         """One update: adc_upd in this clock, edge 0 at the next rising edge,
         then gap - 1 more clocks, or cut clocks in all for an update that a
-        reset ends. Returns its record."""
+        reset ends. main_upset (edge, flip) flips bits of the main integrator
+        after that edge of this update. Returns its record."""
         assert gap >= FRAME
         dut = self.dut
         rng = self.rng
@@ -354,10 +360,18 @@ class Bench:
                                  recompute=self.model.recompute_pending, hold=hold,
                                  factor=self.model_factor(shadow_cfg, vin))
         main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
+        upset_integ = None
+        if main_upset is not None:
+            # the command of this update is already formed from the clean value
+            upset_edge, flip = main_upset
+            assert upset_edge >= MAIN_STATE_EDGE + 1, "an upset before edge 4 changes this update's command"
+            self.main.integ = to_signed(self.main.integ ^ flip, INTEG_W)
+            upset_integ = self.main.integ
         inputs = UpdateInputs(
             running=running, vin=vin, hold=hold, handback=handback, recompute=recompute,
             next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
-            main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate, main_saterr=main.saterr,
+            main_duty=main.duty, main_integ=main.integ if upset_integ is None or upset_edge >= COMMAND_EDGE
+            else upset_integ, main_dstate=main.dstate, main_saterr=main.saterr,
         )
         vote = self.model.update(err, shadow_cfg, inputs)
         record = Record(err, main, vote, landed, recompute)
@@ -413,12 +427,14 @@ class Bench:
         self.expect_at(edge0, rpr_rollback_o=0)
         self.schedule(edge0 + 1, at_edge1)
         if lock_before and not self.model.lock and vote.case != "lock_entry":
-            self.expect_at(edge0 + 1, rpr_lock_o=0)
+            self.expect_at(edge0, rpr_lock_o=0)
         self.schedule(edge0 + RECOMPUTE_EDGE, at_recompute)
         self.schedule(edge0 + MAIN_STATE_EDGE, at_state)
         self.schedule(edge0 + SATERR_EDGE, at_saterr)
         self.schedule(edge0 + COMMAND_EDGE, at_command)
         self.schedule(edge0 + VOTE_EDGE, at_vote)
+        if upset_integ is not None:
+            self.schedule(edge0 + upset_edge, lambda: setattr(dut.pid_integ_i, "value", bits(upset_integ, INTEG_W)))
         self.schedule(edge0 + VOTE_EDGE + 1, after_vote)
         self.schedule(edge0 + gap - 1, lambda: self.check_internal(vote))
 
@@ -841,6 +857,26 @@ async def test_dr07_inverted_bounds_then_main_upset(dut):
     await bench.settle()
     counts = bench.counts(before)
     assert counts["rollbacks"] == 1 and counts["rejections"] == 0, counts
+
+
+@cocotb.test()
+async def test_main_upset_before_reanchor(dut):
+    """An upset of the main integrator that lands after edge 4, when the
+    command of the update has been formed, and before the main state is
+    sampled at edge 6. The requirement asks that such an upset is masked or
+    detected within two updates, so a violation must follow."""
+    bench = await started(dut, 20)
+    await regulate(bench, 30)
+    missed = []
+    for edge in (4, 5):
+        record = await bench.update(0, main_upset=(edge, MAIN_UPSET))
+        assert record.vote.case == "close", f"the upset update was not re-anchored: {bench.describe()}"
+        after = [await bench.update(0) for _ in range(2)]
+        if not any(r.vote.violation for r in after):
+            missed.append((edge, [r.vote.case for r in after], bench.describe()))
+        await regulate(bench, 20)
+    await bench.settle()
+    assert not missed, f"upsets after edge 4 copied into both channels and never flagged: {missed}"
 
 
 @cocotb.test()
