@@ -949,6 +949,10 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
     assert record.vote.reanchor == "up", "the farther channel was not the upset one"
     repaired = await bench.update(0)
     assert repaired.vote.case == "lock", f"not repaired: {bench.describe()}"
+    bench.deposit_channel("lo", bench.model.channels["lo"].integ - 3000)
+    record = await bench.update(0)
+    assert record.vote.case == "lock_reject" and record.vote.reanchor == "lo", f"lower upset: {bench.describe()}"
+    await bench.update(0)
 
     reject = bench.regs.applied_global.reject
     stops = []
@@ -960,6 +964,33 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
     await bench.settle()
     assert stops.index(True) == reject and stops.count(True) == 1, f"stop pulses {stops}"
     assert not any(r.vote.lock_evt for r in bench.records[-reject - 3:]), "FAULT.RPR pulse in lock"
+
+
+@cocotb.test()
+async def test_relock_window(dut):
+    """A second rollback after the relock window has run out does not arm
+    lock; two rollbacks inside it do, and the next violation locks."""
+    bench = await started(dut, 21, global_set=Global(relock=12))
+    await regulate(bench, 20)
+
+    async def rollback():
+        bench.deposit_main(MAIN_UPSET)
+        votes = [await bench.update(0) for _ in range(3)]
+        assert votes[-1].vote.rollback_evt, [r.vote.case for r in votes]
+
+    await rollback()
+    await regulate(bench, 14)
+    await rollback()
+    assert bench.model.rollback_count == 1, "the expired window did not clear the rollback count"
+    await regulate(bench, 3)
+    await rollback()
+    assert bench.model.rollback_count == 2 and bench.model.relock_window == 12
+    await regulate(bench, 5)
+    bench.deposit_main(MAIN_UPSET)
+    record = await bench.update(0)
+    assert record.vote.case == "lock_entry", f"no lock inside the window: {bench.describe()}"
+    await regulate(bench, 5)
+    await bench.settle()
 
 
 @cocotb.test()
