@@ -298,13 +298,20 @@ class Bench:
             expected[f"u_{name}.integ"] = (state.integ, SHADOW_INTEG_W)
             expected[f"u_{name}.dstate"] = (state.dstate, 19)
             expected[f"u_{name}.saterr"] = (state.saterr, 18)
-            expected[f"u_{name}.duty"] = (result.duty, 0)
+            expected[f"u_{name}.duty_o"] = (result.duty, 0)
         expected["u_vote.bound_lo"] = (vote.bound_lo, 18)
         expected["u_vote.bound_up"] = (vote.bound_up, 18)
+        # voter state without bit 0, whose clock the specification leaves open
+        model = self.model
+        state = (int(model.lock) << 26 | model.violation_run << 24 | model.reject_run << 15
+                 | model.rollback_count << 13 | model.relock_window << 1)
+        expected["u_vote.u_state.u_copy0.q"] = (state, 0)
         missing = [path for path in expected if net(dut, path) is None]
         assert not missing, f"nets named by the specification not found: {missing}"
         for path, (want, width) in expected.items():
             raw = read(net(dut, path))
+            if path.startswith("u_vote.u_state"):
+                raw &= ~1
             seen = to_signed(raw, width) if width else raw
             assert seen == want, f"{path} {seen} != {want}, {where}"
         self.internal_checks += 1
@@ -607,9 +614,9 @@ async def test_reset_state(dut):
 
 @cocotb.test()
 async def test_testbench_nets(dut):
-    """The channel states, commands and bounds that the specification names
-    for the testbench follow the model through regulation, a commit, a
-    violation, a rollback and a rejection."""
+    """The channel states, commands, bounds and voter state that the
+    specification names for the testbench follow the model through
+    regulation, a commit, a violation, a rollback and a rejection."""
     bench = await started(dut, 19, check_nets=True)
     await regulate(bench, 20)
     bench.regs.commit(banks=[tame_bank(bench.rng) for _ in range(BANKS)] + [derated(Bank())])
@@ -885,7 +892,7 @@ async def test_main_upset_rollback_and_lock(dut):
     three violations roll the integrator back, a violation within RELOCK
     updates of the second rollback locks the loop onto the shadow with the
     derated set, and a commit ends lock."""
-    bench = await started(dut, 12)
+    bench = await started(dut, 12, check_nets=True)
     await regulate(bench, 30)
 
     for number in (1, 2):
@@ -937,7 +944,7 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
     """DR-09: in lock an upset channel makes the pair wide; the voter holds
     the last command and repairs the channel farther from it. A rejection
     that persists for more than REJECT updates in lock raises the stop."""
-    bench = await started(dut, 13)
+    bench = await started(dut, 13, check_nets=True)
     await regulate(bench, 30)
     await enter_lock(bench)
 
@@ -1059,7 +1066,7 @@ async def test_random_bit_exact(dut):
     """Random settings over their whole range, random errors, run toggling,
     holds, hand-backs, commits, bank changes, upsets of the main and of the
     channels, random update spacing, and resets in mid-run."""
-    bench = await started(dut, 17)
+    bench = await started(dut, 17, check_nets=True)
     rng = bench.rng
     err = 0
     cases = {}
