@@ -927,6 +927,28 @@ async def test_main_upset_rollback_and_lock(dut):
     assert bench.counts(len(bench.records) - 30)["violations"] == 0, "violations after lock ended"
 
 
+@cocotb.test()
+async def test_lock_exit_reanchored(dut):
+    """A commit ends lock on an update whose main is back inside the bounds
+    and close to the midpoint, so that vote re-anchors both channels and
+    also requests the exit rollback. The rollback value is the midpoint of
+    the channel integrators at edge 6, for the main and the channels."""
+    bench = await started(dut, 22, check_nets=True)
+    await regulate(bench, 30)
+    await enter_lock(bench)
+    # the upset flipped back, so the main is sound again before the commit
+    bench.deposit_main(MAIN_UPSET)
+    await regulate(bench, 3)
+    bench.regs.commit()
+    exit_record = await bench.update(0)
+    assert exit_record.vote.case == "close" and exit_record.vote.rollback, f"exit vote: {bench.describe()}"
+    after = await bench.update(0)
+    assert after.vote.event == "rollback" and after.main.writer == "rollback"
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=len(bench.records) - 12, what="after the lock exit")
+
+
 async def enter_lock(bench):
     for _ in range(2):
         bench.deposit_main(MAIN_UPSET)
