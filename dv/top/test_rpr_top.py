@@ -277,6 +277,17 @@ async def test_main_integrator_upset(dut):
     taken = signed(int(handle.value), INTEG_W)
     assert taken == flipped, f"the deposit into {MAIN_INTEG} did not take: {taken}, wanted {flipped}"
     dut._log.info("integrator %d flipped at bit %d to %d in clock %d", integ, bit, flipped, upset_clock)
+
+    # the next update must accumulate from the upset value
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.pid_vld_s6.value):
+            break
+    following = signed(int(dut.pid_integ.value), INTEG_W)
+    assert abs(following - flipped) < abs(following - integ), (
+        f"the deposit into {MAIN_INTEG} did not reach the main integrator: {following} on the next update, "
+        f"{integ} before and {flipped} deposited; the specification names no deposit target for it"
+    )
     await rig.run(RETURN_TIME + 10e-6)
     after = await rig.shadow_report()
     dut._log.info("after the upset: %s", format_report(after))
@@ -290,13 +301,8 @@ async def test_main_integrator_upset(dut):
     voted = dict(recorder.voted_commands)
     replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:6] if voted.get(clock + 1) != duty]
 
-    assert warn_bits(after["WARN"])["VIOLATION"], f"no WARN.VIOLATION; {format_report(after)}"
-    assert warn_bits(after["WARN"])["ROLLBACK"], f"no WARN.ROLLBACK; {format_report(after)}"
-    assert after["VIOLATIONS"] >= 3, f"VIOLATIONS {after['VIOLATIONS']}"
-    assert after["ROLLBACKS"] == 1, f"ROLLBACKS {after['ROLLBACKS']}"
-    assert after["LOCKS"] == 0 and after["REJECTIONS"] == 0, format_report(after)
-    assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
-    assert MAP.get("STATUS", "RUN", after["STATUS"]) == MAP.const("RUN_REGULATE"), "rail left REGULATE"
+    dut._log.info("main commands after the upset and the voted ones (clock, main, voted): %s", replaced)
+    dut._log.info("output moved %.2f mV, last outside 1%% at clock %s", deviation * 1e3, settled)
     assert len(replaced) >= 3, f"the vote replaced only {replaced} of the first main commands after the upset"
     assert abs(rolled_back - integ) < abs(flipped - integ) // 2, (
         f"integrator {rolled_back} after rollback, {integ} before the upset, {flipped} upset"
@@ -305,6 +311,13 @@ async def test_main_integrator_upset(dut):
     assert settled is None or settled - upset_clock <= clocks_for(RETURN_TIME), (
         f"output outside 1% until {(settled - upset_clock) * CLOCK_PERIOD * 1e6:.2f} us after the upset"
     )
+    assert MAP.get("STATUS", "RUN", after["STATUS"]) == MAP.const("RUN_REGULATE"), "rail left REGULATE"
+    assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
+    assert warn_bits(after["WARN"])["VIOLATION"], f"no WARN.VIOLATION; {format_report(after)}"
+    assert warn_bits(after["WARN"])["ROLLBACK"], f"no WARN.ROLLBACK; {format_report(after)}"
+    assert after["VIOLATIONS"] >= 3, f"VIOLATIONS {after['VIOLATIONS']}"
+    assert after["ROLLBACKS"] == 1, f"ROLLBACKS {after['ROLLBACKS']}"
+    assert after["LOCKS"] == 0 and after["REJECTIONS"] == 0, format_report(after)
     assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
     findings = rig.check_interface()
     assert not findings, "\n".join(findings[:10])
@@ -326,8 +339,9 @@ async def test_latency_with_vote(dut):
     latencies = []
     missing = []
     position = 0
+    end = rig.board.clock - FRAME
     for clock, _, _ in rig.board.error_adc.returns:
-        if clock < loads[0]:
+        if clock < loads[0] or clock >= end:
             continue
         while position < len(loads) and loads[position] <= clock:
             position += 1
