@@ -323,6 +323,48 @@ async def test_main_integrator_upset(dut):
     assert not findings, "\n".join(findings[:10])
 
 
+UPPER_INTEG = "g_rpr.u_rpr.u_upper.integ"
+SHADOW_INTEG_W = 20
+
+
+@cocotb.test()
+async def test_shadow_upset_inverts_bounds(dut):
+    """DR-07 on the plant: the high bit and the sign bit of the upper
+    channel's integrator flip. The pair is rejected once and repaired, the
+    main command passes throughout and the output does not move."""
+    plant = BuckPlant(vout=0.0, load=60.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.regulate()
+    recorder = rig.recorder
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.pid_vld_s6.value):
+            break
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    handle = handle_at(dut, UPPER_INTEG)
+    before = int(handle.value)
+    handle.value = before ^ (1 << (SHADOW_INTEG_W - 1)) ^ (1 << (SHADOW_INTEG_W - 2))
+    upset_clock = rig.board.clock
+    await rig.run(10e-6)
+    after = await rig.shadow_report()
+    dut._log.info("upper integrator %d upset in clock %d; %s", signed(before, SHADOW_INTEG_W), upset_clock,
+                  format_report(after))
+
+    main = [(clock, duty) for clock, duty in recorder.main_commands if clock > upset_clock - FRAME]
+    voted = dict(recorder.voted_commands)
+    replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:-1] if voted.get(clock + 1) != duty]
+    deviation = recorder.deviation(upset_clock, len(recorder.vout))
+    assert not replaced, f"the vote changed the main command after a shadow upset: {replaced[:5]}"
+    assert deviation <= RETURN_BAND * SETPOINT, f"output moved {deviation * 1e3:.2f} mV"
+    assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
+    assert warn_bits(after["WARN"])["REJECT"] and not warn_bits(after["WARN"])["VIOLATION"], format_report(after)
+    assert after["REJECTIONS"] == 1 and after["VIOLATIONS"] == 0, format_report(after)
+    findings = rig.check_interface()
+    assert not findings, "\n".join(findings[:10])
+
+
 @cocotb.test()
 async def test_latency_with_vote(dut):
     """Error valid to PWM register load with the vote in the path: at most
