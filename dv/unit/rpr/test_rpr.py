@@ -1092,7 +1092,7 @@ async def test_random_bit_exact(dut):
     rng = bench.rng
     err = 0
     cases = {}
-    for n in range(900):
+    for n in range(1500):
         roll = rng.random()
         if roll < 0.03:
             banks = [rng.choice((tame_bank, any_bank))(rng) for _ in range(BANKS + 1)]
@@ -1109,15 +1109,18 @@ async def test_random_bit_exact(dut):
         bench.running = rng.random() > 0.03
         if bench.hold:
             bench.hold = rng.random() < 0.7
-            handback = None if bench.hold else bench.main.integ + rng.randint(-(1 << 26), 1 << 26)
+            handback = rng.choice((bench.main.integ + rng.randint(-(1 << 26), 1 << 26),
+                                   rng.randint(-(1 << 35), (1 << 35) - 1), (1 << 35) - 1, -(1 << 35)))
+            handback = None if bench.hold else handback
         else:
             bench.hold = rng.random() < 0.02 and bench.regs.pending is None
             handback = None
         err = rng.randint(ERR_MIN, ERR_MAX) if rng.random() < 0.1 else err_walk(rng, err, 20, 120)
         gap = FRAME if rng.random() < 0.8 else FRAME + rng.randint(1, 6)
-        record = await bench.update(err, gap=gap, handback=handback)
+        vin = rng.choice((None, None, rng.getrandbits(10), rng.randint(0, 70)))
+        record = await bench.update(err, gap=gap, handback=handback, vin=vin)
         cases[record.vote.case] = cases.get(record.vote.case, 0) + 1
-        for event in (record.vote.event, "hold" if record.vote.hold else None):
+        for event in (record.vote.event, "hold" if record.vote.hold else "run"):
             cases[event] = cases.get(event, 0) + 1
     await bench.settle()
     dut._log.info("cases and events: %s", cases)
