@@ -115,7 +115,6 @@ class UpdateInputs:
     main_duty: int = 0
     main_integ: int = 0
     main_dstate: int = 0
-    main_saterr: int = 0
 
 
 @dataclass
@@ -413,8 +412,8 @@ class ShadowModel:
                 result.lock_evt = True
 
     def _reanchor(self, result, cfg, inputs, err):
-        """Edge 8: from the main state sampled at edge 6, or in lock one
-        channel from the other."""
+        """Edge 8: from the main state sampled at edge 4, where the main
+        formed its sum, or in lock one channel from the other."""
         if result.reanchor is None:
             return
         lower = self.channels["lo"]
@@ -424,8 +423,14 @@ class ShadowModel:
             upper.integ = clamp(ceil_shift(inputs.main_integ, MAIN_FRACTION), cfg.imin, cfg.imax)
             lower.dstate = floor_shift(inputs.main_dstate, MAIN_FRACTION)
             upper.dstate = ceil_shift(inputs.main_dstate, MAIN_FRACTION)
-            lower.saterr = inputs.main_saterr
-            upper.saterr = inputs.main_saterr
+            # anti-windup from the anchored state with this update's P
+            mixed = {"lo": result.upper.p + lower.integ + upper.dstate,
+                     "up": result.lower.p + upper.integ + lower.dstate}
+            for name, state in (("lo", lower), ("up", upper)):
+                if result.event == "start":
+                    state.saterr = 0
+                else:
+                    state.saterr = sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
             lower.err_prev = err
             upper.err_prev = err
             return

@@ -36,7 +36,7 @@ class Loop:
                                                                factor=self.factor(vin)))
         vote = self.shadow.update(err, self.cfg, UpdateInputs(
             running=running, vin=vin, main_duty=main.duty, main_integ=main.integ,
-            main_dstate=main.dstate, main_saterr=main.saterr))
+            main_dstate=main.dstate))
         self.results.append((err, main, vote))
         return main, vote
 

@@ -20,7 +20,7 @@ SHADOW_INTEG_W = 20
 # edges of the update pipeline, counted from edge 0
 RECOMPUTE_EDGE = 2
 MAIN_STATE_EDGE = 3
-SATERR_EDGE = 5
+REANCHOR_EDGE = 4
 COMMAND_EDGE = 6
 VOTE_EDGE = 7
 
@@ -251,7 +251,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("upd_i", "upd_s0_i", "err_s0_i", "run_i", "vin_i", "pid_duty_s6_i", "pid_vld_s6_i",
-                     "pid_integ_i", "pid_dstate_i", "pid_saterr_i", "regs_recompute_i", "regs_commit_i",
+                     "pid_integ_i", "pid_dstate_i", "regs_recompute_i", "regs_commit_i",
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
                      "cfg_next_imax_i", "cfg_next_imin_i"):
             getattr(dut, name).value = 0
@@ -369,16 +369,16 @@ class Bench:
         main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
         upset_integ = None
         if main_upset is not None:
-            # the command of this update is already formed from the clean value
+            # the command and the re-anchor sample of this update are taken
+            # from the clean value at edge 4
             upset_edge, flip = main_upset
-            assert upset_edge >= MAIN_STATE_EDGE + 1, "an upset before edge 4 changes this update's command"
+            assert upset_edge >= REANCHOR_EDGE, "an upset before edge 4 changes this update's command"
             self.main.integ = to_signed(self.main.integ ^ flip, INTEG_W)
             upset_integ = self.main.integ
         inputs = UpdateInputs(
             running=running, vin=vin, hold=hold, handback=handback, recompute=recompute,
             next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
-            main_duty=main.duty, main_integ=main.integ if upset_integ is None or upset_edge >= COMMAND_EDGE
-            else upset_integ, main_dstate=main.dstate, main_saterr=main.saterr,
+            main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate,
         )
         vote = self.model.update(err, shadow_cfg, inputs)
         record = Record(err, main, vote, landed, recompute)
@@ -412,9 +412,6 @@ class Bench:
             dut.pid_integ_i.value = bits(main.integ, INTEG_W)
             dut.pid_dstate_i.value = bits(main.dstate, 34)
 
-        def at_saterr():
-            dut.pid_saterr_i.value = bits(main.saterr, 18)
-
         def at_command():
             dut.pid_duty_s6_i.value = main.duty
             dut.pid_vld_s6_i.value = 1
@@ -437,7 +434,6 @@ class Bench:
             self.expect_at(edge0, rpr_lock_o=0)
         self.schedule(edge0 + RECOMPUTE_EDGE, at_recompute)
         self.schedule(edge0 + MAIN_STATE_EDGE, at_state)
-        self.schedule(edge0 + SATERR_EDGE, at_saterr)
         self.schedule(edge0 + COMMAND_EDGE, at_command)
         self.schedule(edge0 + VOTE_EDGE, at_vote)
         if upset_integ is not None:
@@ -487,7 +483,7 @@ class Bench:
         self.hold = False
         # the strobes and the main's nets restart with their units
         for name in ("upd_i", "upd_s0_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i", "pid_dstate_i",
-                     "pid_saterr_i", "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
+                     "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
             getattr(self.dut, name).value = 0
         for _ in range(clocks):
             await self.clock()
@@ -867,11 +863,11 @@ async def test_dr07_inverted_bounds_then_main_upset(dut):
 
 
 @cocotb.test()
-async def test_main_upset_before_reanchor(dut):
+async def test_main_upset_after_reanchor_sample(dut):
     """An upset of the main integrator that lands after edge 4, when the
-    command of the update has been formed, and before the main state is
-    sampled at edge 6. The requirement asks that such an upset is masked or
-    detected within two updates, so a violation must follow."""
+    command of the update has been formed and the re-anchor has sampled the
+    main state, and before the vote. A close vote must not carry it into the
+    channels, so the next update shows a violation."""
     bench = await started(dut, 20)
     await regulate(bench, 30)
     missed = []
@@ -883,7 +879,7 @@ async def test_main_upset_before_reanchor(dut):
             missed.append((edge, [r.vote.case for r in after], bench.describe()))
         await regulate(bench, 20)
     await bench.settle()
-    assert not missed, f"upsets after edge 4 copied into both channels and never flagged: {missed}"
+    assert not missed, f"upsets after edge 4 not flagged within two updates: {missed}"
 
 
 @cocotb.test()
