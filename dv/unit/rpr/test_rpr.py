@@ -21,6 +21,7 @@ SHADOW_INTEG_W = 20
 RECOMPUTE_EDGE = 2
 MAIN_STATE_EDGE = 3
 REANCHOR_EDGE = 4
+NEXT_LIMIT_EDGE = 4
 COMMAND_EDGE = 6
 VOTE_EDGE = 7
 
@@ -181,6 +182,7 @@ class Bench:
         self.dut = dut
         self.check_nets = check_nets
         self.rng = random.Random(seed)
+        self.noise_rng = random.Random(seed + 1000)
         self.model = ShadowModel()
         self.main = MainCompensator()
         self.regs = Regs(global_set, banks)
@@ -222,30 +224,39 @@ class Bench:
         self.set_pin("cfg_rpr_relock_i", g.relock, 12)
         self.set_pin("cfg_rpr_en_i", g.enable, 1)
 
-    def drive_next(self, recompute):
-        bank = self.regs.next_bank
-        self.set_pin("regs_recompute_i", int(recompute), 1)
-        if recompute:
+    def drive_next(self, bank, recompute, edge):
+        """The recompute inputs in the clock before the edge that samples
+        them: the flag and the next SKP words at edge 3, the next limits at
+        edge 5."""
+        if edge == RECOMPUTE_EDGE:
+            self.set_pin("regs_recompute_i", int(recompute), 1)
+        if not recompute:
+            return
+        if edge == RECOMPUTE_EDGE:
             lower, upper = shadow_pair(bank.kp)
             self.set_pin("cfg_next_skp_lo_i", lower, 10)
             self.set_pin("cfg_next_skp_up_i", upper, 10)
+        else:
             self.set_pin("cfg_next_imax_i", bank.imax, 18)
             self.set_pin("cfg_next_imin_i", bank.imin, 18)
 
     def noise(self):
         """Inputs that are sampled at one edge only get random values in
         every other clock."""
-        rng = self.rng
+        rng = self.noise_rng
         dut = self.dut
         dut.vin_i.value = rng.getrandbits(10)
         dut.run_i.value = rng.getrandbits(1)
         dut.tre_handback_i.value = 0
         dut.tre_preset_i.value = rng.getrandbits(INTEG_W)
-        if not read(dut.regs_recompute_i):
-            dut.cfg_next_skp_lo_i.value = rng.getrandbits(10)
-            dut.cfg_next_skp_up_i.value = rng.getrandbits(10)
-            dut.cfg_next_imax_i.value = rng.getrandbits(18)
-            dut.cfg_next_imin_i.value = rng.getrandbits(18)
+        dut.tre_active_i.value = rng.getrandbits(1)
+        dut.pid_integ_i.value = rng.getrandbits(INTEG_W)
+        dut.pid_dstate_i.value = rng.getrandbits(34)
+        dut.pid_duty_s6_i.value = rng.getrandbits(16)
+        dut.cfg_next_skp_lo_i.value = rng.getrandbits(10)
+        dut.cfg_next_skp_up_i.value = rng.getrandbits(10)
+        dut.cfg_next_imax_i.value = rng.getrandbits(18)
+        dut.cfg_next_imin_i.value = rng.getrandbits(18)
 
     async def start(self):
         dut = self.dut
@@ -406,7 +417,10 @@ class Bench:
             dut.regs_commit_i.value = 0
 
         def at_recompute():
-            self.drive_next(recompute)
+            self.drive_next(next_bank, recompute, RECOMPUTE_EDGE)
+
+        def at_limits():
+            self.drive_next(next_bank, recompute, NEXT_LIMIT_EDGE)
 
         def at_state():
             dut.pid_integ_i.value = bits(main.integ, INTEG_W)
@@ -433,6 +447,7 @@ class Bench:
         if lock_before and not self.model.lock and vote.case != "lock_entry":
             self.expect_at(edge0, rpr_lock_o=0)
         self.schedule(edge0 + RECOMPUTE_EDGE, at_recompute)
+        self.schedule(edge0 + NEXT_LIMIT_EDGE, at_limits)
         self.schedule(edge0 + MAIN_STATE_EDGE, at_state)
         self.schedule(edge0 + COMMAND_EDGE, at_command)
         self.schedule(edge0 + VOTE_EDGE, at_vote)
@@ -762,19 +777,20 @@ async def test_dr04_commit_with_bank_switch(dut):
     banks = [tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())]
     bench = await started(dut, 8, banks=banks)
     err = await regulate(bench, 40)
-    for bank in (4, 6, 1):
+    for bank in (4, 6, 1, 3, 0, 5):
         new_banks = list(bench.regs.active_banks)
         new_banks[bank] = tame_bank(rng)
         bench.regs.switch(bank)
         bench.regs.commit(banks=new_banks)
         err = await regulate(bench, 20, err, step=5, limit=40)
-    bench.regs.switch(2)
-    err = await regulate(bench, 1, err)
-    bench.regs.commit(banks=[tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())])
-    err = await regulate(bench, 30, err, step=5, limit=40)
+    for bank in (2, 7, 4):
+        bench.regs.switch(bank)
+        err = await regulate(bench, 1, err)
+        bench.regs.commit(banks=[tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())])
+        err = await regulate(bench, 30, err, step=5, limit=40)
     await bench.settle()
     both = [n for n, r in enumerate(bench.records) if r.landed and r.recompute]
-    assert len(both) == 4, f"commit and recompute together on updates {both}"
+    assert len(both) == 9, f"commit and recompute together on updates {both}"
     bench.assert_fault_free(what="commit with a bank switch")
 
 
