@@ -1011,7 +1011,7 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
 async def test_relock_window(dut):
     """A second rollback after the relock window has run out does not arm
     lock; two rollbacks inside it do, and the next violation locks."""
-    bench = await started(dut, 21, global_set=Global(relock=12))
+    bench = await started(dut, 21, global_set=Global(relock=12), check_nets=True)
     await regulate(bench, 20)
 
     async def rollback():
@@ -1026,7 +1026,10 @@ async def test_relock_window(dut):
     await regulate(bench, 3)
     await rollback()
     assert bench.model.rollback_count == 2 and bench.model.relock_window == 12
+    # a commit outside lock leaves the counts alone
+    bench.regs.commit()
     await regulate(bench, 5)
+    assert bench.model.rollback_count == 2
     bench.deposit_main(MAIN_UPSET)
     record = await bench.update(0)
     assert record.vote.case == "lock_entry", f"no lock inside the window: {bench.describe()}"
