@@ -689,24 +689,29 @@ async def test_saturation_rails(dut):
 @cocotb.test()
 async def test_rail_codes_integrator_clamped(dut):
     """Error codes at the window rail while the integrator is clamped: +255
-    with the main integrator on IMAX, -256 with it on IMIN."""
-    bench = await started(dut, 4)
-    await regulate(bench, 20)
-    high = await hold_rail(bench, ERR_MAX, 200)
-    clamped_high = [r for r in high if r.main.integ == Bank().imax << 16]
-    assert len(clamped_high) > 20, "the integrator did not reach IMAX"
+    with the main integrator held on IMAX, then, after a reset, -256 with it
+    held on IMIN, each from an integrator that starts on its clamp. The
+    anti-windup gain is 0, so only the clamp holds the integrator."""
+    start = Global().integ_start
+    ceiling = Bank(imax=start, kaw=0)
+    bench = await started(dut, 4, banks=[ceiling] * BANKS + [derated(ceiling)])
+    await regulate(bench, 10, step=1, limit=2)
+    high = await hold_rail(bench, ERR_MAX, 150)
+    await hold_rail(bench, 0, 20)
+    assert all(r.main.integ == start << 16 for r in high), "the integrator left IMAX at +255"
+    bench.assert_fault_free(what="+255 with the integrator on IMAX")
 
-    # a floor just below the present integrator, so -256 reaches it at once
-    banks = list(bench.regs.active_banks)
-    banks[BANKS - 1] = dataclasses.replace(banks[BANKS - 1], imin=14000)
-    bench.regs.commit(banks=banks)
-    await hold_rail(bench, 0, 4)
-    low = await hold_rail(bench, ERR_MIN, 120)
-    clamped_low = [r for r in low if r.main.integ == 14000 << 16]
-    assert len(clamped_low) > 20, "the integrator did not reach IMIN"
-    await hold_rail(bench, 0, 40)
+    since = len(bench.records)
+    await bench.reset(2)
+    floor = Bank(imin=start, kaw=0)
+    bench.regs = Regs(banks=[floor] * BANKS + [derated(floor)])
+    await bench.update(0, running=False)
+    await regulate(bench, 10, step=1, limit=2)
+    low = await hold_rail(bench, ERR_MIN, 150)
+    await hold_rail(bench, 0, 20)
     await bench.settle()
-    bench.assert_fault_free(what="rail codes with the integrator clamped")
+    assert all(r.main.integ == start << 16 for r in low), "the integrator left IMIN at -256"
+    bench.assert_fault_free(since=since, what="-256 with the integrator on IMIN")
 
 
 @cocotb.test()
