@@ -25,6 +25,12 @@ RETURN_TIME = 10e-6
 MAIN_INTEG = "pid_integ"
 VOTED_DUTY = "rpr_duty_s7"
 VOTED_VALID = "rpr_vld_s7"
+VOTER_STATE = "g_rpr.u_rpr.u_vote.u_state.u_copy0.q"
+
+# fields of the voter state
+LOCK_BIT = 26
+VIOLATION_RUN = (24, 2)
+REJECTION_RUN = (15, 9)
 
 INTEG_FRACTION = 16
 INTEG_W = 36
@@ -60,6 +66,8 @@ class Recorder:
         self.voted_valid = make_reader(handle_at(dut, VOTED_VALID), self.unknown.append)
         self.voted_duty = make_reader(handle_at(dut, VOTED_DUTY), self.unknown.append)
         self.load = make_reader(dut.dpwm_load, self.unknown.append)
+        self.voter_state = make_reader(handle_at(dut, VOTER_STATE), self.unknown.append)
+        self.state_seen = {}
         self.vout = []
         self.fault_low = []
         self.main_commands = []
@@ -77,6 +85,11 @@ class Recorder:
             self.voted_commands.append((clock, self.voted_duty()))
         if self.load():
             self.load_clocks.append(clock)
+        state = self.voter_state()
+        for name, (lsb, width) in (("violation run", VIOLATION_RUN), ("rejection run", REJECTION_RUN),
+                                   ("lock", (LOCK_BIT, 1))):
+            if state >> lsb & ((1 << width) - 1) and name not in self.state_seen:
+                self.state_seen[name] = clock
 
     def deviation(self, start, end, reference=SETPOINT):
         window = self.vout[start:end]
@@ -225,6 +238,7 @@ async def test_fault_free_step_and_commit(dut):
         )
         assert MAP.get("STATUS", "LOCK", values["STATUS"]) == 0, f"{label}: STATUS.LOCK set"
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}"
+    assert not rig.recorder.state_seen, f"voter counts left zero (first clock of each): {rig.recorder.state_seen}"
     # with no violation every voted command is the main one
     voted = dict(rig.recorder.voted_commands)
     main = rig.recorder.main_commands
@@ -357,6 +371,8 @@ async def test_shadow_upset_inverts_bounds(dut):
     replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:-1] if voted.get(clock + 1) != duty]
     deviation = recorder.deviation(upset_clock, len(recorder.vout))
     assert not replaced, f"the vote changed the main command after a shadow upset: {replaced[:5]}"
+    seen = recorder.state_seen
+    assert list(seen) == ["rejection run"] and seen["rejection run"] > upset_clock, f"voter counts: {seen}"
     assert deviation <= RETURN_BAND * SETPOINT, f"output moved {deviation * 1e3:.2f} mV"
     assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
     assert warn_bits(after["WARN"])["REJECT"] and not warn_bits(after["WARN"])["VIOLATION"], format_report(after)
