@@ -13,6 +13,8 @@ MAX_SLEW = (1 << 18) - 1
 VID_RESET = MAP.reset("VID")
 SETPOINT = VID_RESET * VOUT_LSB
 BANK_ALL_PHASES = 7
+GUARD = MAP.get("RPR_GUARD", "GUARD", MAP.reset("RPR_GUARD"))
+WIDTH = MAP.get("RPR_GUARD", "WIDTH", MAP.reset("RPR_GUARD"))
 
 # limits from the requirements
 LATENCY_LIMIT = 10
@@ -26,6 +28,9 @@ MAIN_INTEG = "pid_integ"
 VOTED_DUTY = "rpr_duty_s7"
 VOTED_VALID = "rpr_vld_s7"
 VOTER_STATE = "g_rpr.u_rpr.u_vote.u_state.u_copy0.q"
+BOUND_LO = "g_rpr.u_rpr.u_vote.bound_lo"
+BOUND_UP = "g_rpr.u_rpr.u_vote.bound_up"
+BOUND_W = 18
 
 # fields of the voter state
 LOCK_BIT = 26
@@ -67,7 +72,10 @@ class Recorder:
         self.voted_duty = make_reader(handle_at(dut, VOTED_DUTY), self.unknown.append)
         self.load = make_reader(dut.dpwm_load, self.unknown.append)
         self.voter_state = make_reader(handle_at(dut, VOTER_STATE), self.unknown.append)
+        self.bound_lo = make_reader(handle_at(dut, BOUND_LO), self.unknown.append)
+        self.bound_up = make_reader(handle_at(dut, BOUND_UP), self.unknown.append)
         self.state_seen = {}
+        self.bounds = []
         self.vout = []
         self.fault_low = []
         self.main_commands = []
@@ -83,6 +91,8 @@ class Recorder:
             self.main_commands.append((clock, self.pid_duty()))
         if self.voted_valid():
             self.voted_commands.append((clock, self.voted_duty()))
+            # the bounds of this vote and the main command it judged
+            self.bounds.append((clock, signed(self.bound_lo(), BOUND_W), self.pid_duty(), signed(self.bound_up(), BOUND_W)))
         if self.load():
             self.load_clocks.append(clock)
         state = self.voter_state()
@@ -208,6 +218,7 @@ async def test_fault_free_step_and_commit(dut):
     rig = Rig(dut, plant)
     await rig.bring_up()
     await rig.regulate()
+    regulate_clock = rig.board.clock
     before = await rig.shadow_report()
 
     step_time = (rig.board.clock + 100) * CLOCK_PERIOD
@@ -239,6 +250,13 @@ async def test_fault_free_step_and_commit(dut):
         assert MAP.get("STATUS", "LOCK", values["STATUS"]) == 0, f"{label}: STATUS.LOCK set"
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}"
     assert not rig.recorder.state_seen, f"voter counts left zero (first clock of each): {rig.recorder.state_seen}"
+    # the shadow must be working for the counts to mean anything: in
+    # regulation every main command lies inside bounds of a plausible width
+    regulating = [entry for entry in rig.recorder.bounds if entry[0] >= regulate_clock]
+    outside = [entry for entry in regulating if not entry[1] <= entry[2] <= entry[3]]
+    widths = sorted(up - lo for _, lo, _, up in regulating)
+    assert regulating and not outside, f"main commands outside the bounds (clock, L, main, U): {outside[:5]}"
+    assert 2 * GUARD < widths[len(widths) // 2] < WIDTH, f"median bound width {widths[len(widths) // 2]}"
     # with no violation every voted command is the main one
     voted = dict(rig.recorder.voted_commands)
     main = rig.recorder.main_commands
@@ -359,8 +377,11 @@ async def test_shadow_upset_inverts_bounds(dut):
     await FallingEdge(dut.clk)
     handle = handle_at(dut, UPPER_INTEG)
     before = int(handle.value)
-    handle.value = before ^ (1 << (SHADOW_INTEG_W - 1)) ^ (1 << (SHADOW_INTEG_W - 2))
+    upset = before ^ (1 << (SHADOW_INTEG_W - 1)) ^ (1 << (SHADOW_INTEG_W - 2))
+    handle.value = upset
     upset_clock = rig.board.clock
+    await Timer(100, unit="ps")
+    assert int(handle.value) == upset, f"the deposit into {UPPER_INTEG} did not take: {int(handle.value)}"
     await rig.run(10e-6)
     after = await rig.shadow_report()
     dut._log.info("upper integrator %d upset in clock %d; %s", signed(before, SHADOW_INTEG_W), upset_clock,
