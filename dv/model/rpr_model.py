@@ -146,6 +146,7 @@ class VoteResult:
     mid: int
     inverted: bool
     wide: bool
+    half: bool
     case: str
     violation: bool = False
     reject: bool = False
@@ -292,6 +293,7 @@ class ShadowModel:
         mid = (lower.duty + upper.duty) >> 1
         inverted = bound_lo > bound_up
         wide = bound_up - bound_lo > cfg.width
+        half = bound_up - bound_lo > cfg.width >> 1
         midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
 
         # lock exit at edge 1
@@ -304,7 +306,7 @@ class ShadowModel:
             self.relock_window = 0
 
         result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
-                            inverted=inverted, wide=wide, case="", factor=factor, event=event,
+                            inverted=inverted, wide=wide, half=half, case="", factor=factor, event=event,
                             hold=inputs.hold and event != "start")
         self._vote(result, cfg, inputs, midpoint_integ, exiting)
         result.lock = self.lock
@@ -361,6 +363,10 @@ class ShadowModel:
             result.duty = m
             if abs(m - result.mid) <= cfg.fine:
                 result.case = "close"
+                result.reanchor = "both"
+            elif result.half:
+                # a pair past half the width limit is narrowed before it
+                # reaches the limit
                 result.reanchor = "both"
             self.violation_run = 0
             self._step_window()

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "rpr"))
 from main_model import FF_ONE, MainCompensator, MainConfig, MainInputs  # noqa: E402
 from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair  # noqa: E402
 
-RPR_RESET = {"guard": 64, "width": 2048, "fine": 16, "reject": 4, "relock": 1024, "enable": 1,
+RPR_RESET = {"guard": 64, "width": 3072, "fine": 16, "reject": 4, "relock": 1024, "enable": 1,
              "vin_nom": 600, "ff_en": 1}
 
 

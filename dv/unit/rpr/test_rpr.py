@@ -92,7 +92,7 @@ class Global:
     vin_nom: int = 600
     ff_en: int = 1
     guard: int = 64
-    width: int = 2048
+    width: int = 3072
     fine: int = 16
     reject: int = 4
     relock: int = 1024
@@ -904,6 +904,37 @@ async def test_main_upset_after_reanchor_sample(dut):
 
 
 @cocotb.test()
+async def test_main_upset_in_saturation(dut):
+    """An upset of the main integrator while the error sits at +255 and the
+    command is held in the output clamp, where the pair is at its widest.
+    The clamped command does not show the upset, so the vote passes it; the
+    upset must still be flagged within two updates of the clamp releasing
+    the command, when it moves the output."""
+    bank = Bank(umax=18000)
+    bench = await started(dut, 23, banks=[bank] * BANKS + [derated(bank)])
+    await regulate(bench, 10)
+    held = await hold_rail(bench, ERR_MAX, 250)
+    assert all(r.main.uc != r.main.u for r in held[-10:]), "the command is not in the output clamp at +255"
+    upset_at = len(bench.records)
+    bench.deposit_main(1 << 25)
+    await hold_rail(bench, ERR_MAX, 5)
+    await hold_rail(bench, 0, 30)
+    await bench.settle()
+    records = bench.records
+    adopted = next((n for n in range(upset_at, len(records)) if records[n].vote.reanchor == "both"), None)
+    released = next(n for n in range(upset_at, len(records)) if records[n].main.uc == records[n].main.u)
+    flagged = [n for n in range(upset_at, len(records)) if records[n].vote.violation]
+    width = records[upset_at].vote.bound_up - records[upset_at].vote.bound_lo
+    dut._log.info("upset before update %d in a pair %d wide, first re-anchor %s, clamp released by %d, "
+                  "violations on %s", upset_at, width, adopted, released, flagged)
+    assert flagged and flagged[0] <= released + 2, (
+        f"an upset of 512 duty LSB before update {upset_at}, in a pair {width} duty words wide, was not flagged "
+        f"by two updates after the clamp released the command (update {released}); it was taken into both "
+        f"channels by the re-anchor of update {adopted}"
+    )
+
+
+@cocotb.test()
 async def test_main_upset_rollback_and_lock(dut):
     """Deposits into the main integrator: each is replaced by the midpoint,
     three violations roll the integrator back, a violation within RELOCK
@@ -989,13 +1020,13 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
 
     held = bench.records[-1].vote.duty
     upper = bench.model.channels["up"].integ
-    bench.deposit_channel("up", upper + 3000)
+    bench.deposit_channel("up", upper + 6000)
     record = await bench.update(0)
     assert record.vote.case == "lock_reject" and record.vote.duty == held, f"lock reject: {bench.describe()}"
     assert record.vote.reanchor == "up", "the farther channel was not the upset one"
     repaired = await bench.update(0)
     assert repaired.vote.case == "lock", f"not repaired: {bench.describe()}"
-    bench.deposit_channel("lo", bench.model.channels["lo"].integ - 3000)
+    bench.deposit_channel("lo", bench.model.channels["lo"].integ + 6000)
     record = await bench.update(0)
     assert record.vote.case == "lock_reject" and record.vote.reanchor == "lo", f"lower upset: {bench.describe()}"
     await bench.update(0)
@@ -1003,7 +1034,7 @@ async def test_dr09_lock_shadow_upset_and_stop(dut):
     reject = bench.regs.applied_global.reject
     stops = []
     for _ in range(reject + 3):
-        bench.deposit_channel("up", bench.model.channels["up"].integ + 3000)
+        bench.deposit_channel("up", bench.model.channels["up"].integ + 6000)
         record = await bench.update(0)
         assert record.vote.case == "lock_reject", bench.describe()
         stops.append(record.vote.stop)
@@ -1054,7 +1085,7 @@ async def test_persistent_rejection(dut):
         records = [await bench.update(bench.rng.randint(-3, 3)) for _ in range(reject + 6)]
         rejected = [r.vote.case == "reject" for r in records]
         events = [n for n, r in enumerate(records) if r.vote.lock_evt]
-        restore = dataclasses.replace(narrow, width=2048)
+        restore = dataclasses.replace(narrow, width=Global().width)
         bench.regs.commit(global_set=restore)
         await regulate(bench, 10)
         first = rejected.index(True)

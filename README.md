@@ -114,8 +114,7 @@ weakness found, with its reason.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
 - `rtl/evr_adc_if.v` holds about 660 lines, just past the split guideline.
 - A few field names of `rtl/include/evr_regmap.vh` differ from the specification's (`PWM_MIN` ON and OFF for MIN_ON and MIN_OFF, `DUTY_LIMIT` MIN and MAX for DMIN and DMAX). The header check maps them.
-- Shadow: fault-free runs give rejections, where none are allowed. With the error held at +255, on the recovery from a saturation with the anti-windup active, and after a recompute frame, the integrator intervals part while the main stays outside `RPR_CFG.FINE` of the midpoint, so no re-anchor happens until the pair passes `RPR_GUARD.WIDTH` (`rpr::test_saturation_rails`, `test_dr06_saturation_rounded_terms`, `test_bank_switch`). With the integrator held on its clamp at either rail the pair stays accepted. The commit tests pass on their present draws, but they rest on the same re-anchor rule.
-- Shadow: two assertions of its bound checker fail at the first edge after reset from a random initial state (`rpr::test_reset_state`).
+- Shadow: an upset of the main integrator made while the command is in the output clamp is not flagged if it is smaller than the distance by which the channel integrators have parted behind the clamp (about the P words' difference, 1,000 duty LSB at the error rail). The re-anchor takes it into both channels when the clamp releases (`rpr::test_main_upset_in_saturation`).
 - Shadow at the top: `evr_rpr` sits in the command path, but its settings and event pulses are not connected to `evr_regs` and `evr_tlm` yet, so the bounds are two duty words wide, nothing is flagged, and `WARN` and the counters stay 0 (`rpr_top::test_fault_free_step_and_commit`, `test_shadow_upset_inverts_bounds`).
 - Shadow at the top: the upset test of the main integrator cannot deposit its upset, because no deposit target for that register is specified and a deposit into the `pid_integ` net does not reach it (`rpr_top::test_main_integrator_upset`).
 - The Python virtual environment is rebuilt when `dv/requirements.txt` is newer than its stamp, which disturbs make runs that share it.
