@@ -91,6 +91,31 @@ class ShadowConfig:
     enable: int = 1
 
     @classmethod
+    def from_applied(cls, config):
+        """Shadow settings from the applied configuration of the top-level
+        model (its bank view and its global fields)."""
+        bank = config.bank()
+        pairs = {name: shadow_pair(getattr(bank, name)) for name in COEFFICIENTS}
+        return cls(
+            **pairs,
+            imax=bank.imax,
+            imin=bank.imin,
+            integ_start=config.integ_start,
+            umax=bank.umax,
+            umin=bank.umin,
+            dmax=config.dmax,
+            dmin=config.dmin,
+            vin_nom=config.get("FF", "VIN_NOM"),
+            ff_en=config.get("FF", "EN"),
+            guard=config.get("RPR_GUARD", "GUARD"),
+            width=config.get("RPR_GUARD", "WIDTH"),
+            fine=config.get("RPR_CFG", "FINE"),
+            reject=config.get("RPR_CFG", "REJECT"),
+            relock=config.get("RPR_CFG", "RELOCK"),
+            enable=config.get("RPR_CFG", "EN"),
+        )
+
+    @classmethod
     def from_main(cls, main, **rpr):
         """Shadow settings from main coefficients K (18-bit signed), as the
         commit derives them, with the limits as they are."""

@@ -126,3 +126,16 @@ def test_rejection_run():
     votes = [loop.step(1)[1] for _ in range(8)]
     assert all(vote.case == "reject" for vote in votes)
     assert [vote.lock_evt for vote in votes] == [False, False, True, False, False, False, False, False]
+
+
+def test_settings_from_the_top_model():
+    """The reset configuration of the top-level model gives the reset
+    shadow settings and the derived coefficient pairs of the register map."""
+    import evr_model
+
+    config = evr_model.RegisterFile().applied
+    cfg = ShadowConfig.from_applied(config)
+    assert cfg.kp == shadow_pair(2162) and cfg.alpha == shadow_pair(125823)
+    assert (cfg.guard, cfg.fine, cfg.reject, cfg.relock, cfg.enable) == (64, 16, 4, 1024, 1)
+    assert cfg.width == config.get("RPR_GUARD", "WIDTH")
+    assert (cfg.umax, cfg.imax, cfg.dmax) == (26000, 16000, 0xCB00)
