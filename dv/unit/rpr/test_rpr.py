@@ -506,11 +506,13 @@ class Bench:
 
     # upsets
 
-    def deposit_channel(self, name, value):
-        """Write a channel integrator between two updates."""
-        handle = self.dut.u_lower.integ if name == "lo" else self.dut.u_upper.integ
-        handle.value = bits(value, SHADOW_INTEG_W)
-        self.model.channels[name].integ = to_signed(value, SHADOW_INTEG_W)
+    def deposit_channel(self, name, value, field="integ"):
+        """Write a channel integrator, derivative state or saturation error
+        between two updates."""
+        width = {"integ": SHADOW_INTEG_W, "dstate": 19, "saterr": 18}[field]
+        unit = self.dut.u_lower if name == "lo" else self.dut.u_upper
+        getattr(unit, field).value = bits(value, width)
+        setattr(self.model.channels[name], field, to_signed(value, width))
 
     def deposit_main(self, flip):
         """Flip bits of the main integrator between two updates, as a
@@ -1154,7 +1156,9 @@ async def test_random_bit_exact(dut):
             bench.deposit_main(1 << rng.randrange(16, 34))
         elif roll < 0.11:
             name = rng.choice(("lo", "up"))
-            bench.deposit_channel(name, bench.model.channels[name].integ ^ (1 << rng.randrange(SHADOW_INTEG_W)))
+            field, width = rng.choice((("integ", SHADOW_INTEG_W), ("dstate", 19), ("saterr", 18)))
+            value = getattr(bench.model.channels[name], field) ^ (1 << rng.randrange(width))
+            bench.deposit_channel(name, value, field)
         elif roll < 0.115:
             await bench.reset(rng.randint(1, 3))
         bench.running = rng.random() > 0.03
