@@ -1076,6 +1076,28 @@ async def test_relock_window(dut):
 
 
 @cocotb.test()
+async def test_lock_through_saturation(dut):
+    """Locked onto the shadow, the loop rides the error to each rail and
+    back. The channels are not re-anchored from the main in lock, so their
+    pair may grow, but it must never be rejected for long enough to stop
+    the rail."""
+    bench = await started(dut, 24, check_nets=True)
+    await regulate(bench, 20)
+    await enter_lock(bench)
+    since = len(bench.records)
+    await hold_rail(bench, ERR_MAX, 150)
+    await hold_rail(bench, 0, 40)
+    await hold_rail(bench, ERR_MIN, 150)
+    await hold_rail(bench, 0, 40)
+    await bench.settle()
+    records = bench.records[since:]
+    assert all(r.vote.lock for r in records), "lock ended without a commit"
+    counts = bench.counts(since)
+    dut._log.info("in lock through both rails: %s", counts)
+    assert counts["stops"] == 0, f"a fault-free run in lock raised FAULT.RPR_STOP: {counts}"
+
+
+@cocotb.test()
 async def test_persistent_rejection(dut):
     """Outside lock, rejection on more than REJECT consecutive updates raises
     FAULT.RPR once, and a pair that is accepted again restarts the run."""
