@@ -937,6 +937,27 @@ async def test_main_upset_in_saturation(dut):
 
 
 @cocotb.test()
+async def test_main_dstate_upset(dut):
+    """A single upset of a high bit of the main derivative state is a
+    transient fault: it must be caught at once, and it must not lock the
+    loop, which is kept for a persistent fault."""
+    bench = await started(dut, 25)
+    await regulate(bench, 30)
+    since = len(bench.records)
+    bench.main.dstate = to_signed(bench.main.dstate ^ (1 << 30), 34)
+    await regulate(bench, 40)
+    await bench.settle()
+    records = bench.records[since:]
+    cases = [r.vote.case for r in records]
+    dut._log.info("votes after a derivative-state upset: %s", cases[:12])
+    assert records[0].vote.violation, f"the upset was not caught on its first update: {cases[:3]}"
+    assert "lock_entry" not in cases, (
+        f"one derivative-state upset locked the loop on update {cases.index('lock_entry')} after it: rollbacks "
+        f"restore the integrator only, so the decaying derivative state keeps violating: {cases[:8]}"
+    )
+
+
+@cocotb.test()
 async def test_main_upset_rollback_and_lock(dut):
     """Deposits into the main integrator: each is replaced by the midpoint,
     three violations roll the integrator back, a violation within RELOCK
