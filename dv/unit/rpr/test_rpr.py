@@ -17,7 +17,7 @@ BANKS = 8
 INTEG_W = 36
 SHADOW_INTEG_W = 20
 
-# edges of the update pipeline, counted from edge 0
+# edges after which the bench drives each input, counted from edge 0
 RECOMPUTE_EDGE = 2
 MAIN_STATE_EDGE = 3
 REANCHOR_EDGE = 4
