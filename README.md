@@ -116,6 +116,5 @@ weakness found, with its reason.
 - A few field names of `rtl/include/evr_regmap.vh` differ from the specification's (`PWM_MIN` ON and OFF for MIN_ON and MIN_OFF, `DUTY_LIMIT` MIN and MAX for DMIN and DMAX). The header check maps them.
 - Shadow: an upset of the main integrator made while the command is in the output clamp is not flagged if it is smaller than the distance by which the channel integrators have parted behind the clamp (about the P words' difference, 1,000 duty LSB at the error rail). The re-anchor takes it into both channels when the clamp releases (`rpr::test_main_upset_in_saturation`).
 - Shadow: a single upset of a high bit of the main derivative state ends in lock with `FAULT.RPR`, because the rollbacks restore only the integrator and the upset derivative state keeps the main outside the bounds for six updates (`rpr::test_main_dstate_upset`). The output stays protected, but lock is meant for a persistent fault.
-- Shadow at the top: `evr_rpr` sits in the command path, but its settings and event pulses are not connected to `evr_regs` and `evr_tlm` yet, so the bounds are two duty words wide, nothing is flagged, and `WARN` and the counters stay 0 (`rpr_top::test_fault_free_step_and_commit`, `test_shadow_upset_inverts_bounds`).
-- Shadow at the top: the upset test of the main integrator cannot deposit its upset, because no deposit target for that register is specified and a deposit into the `pid_integ` net does not reach it (`rpr_top::test_main_integrator_upset`).
+- Shadow at the top: the upset test of the main integrator cannot deposit its upset, because no deposit target for that register is specified and a deposit into the `pid_integ` net does not reach it (`rpr_top::test_main_integrator_upset`). The bound checker of `evr_pid` also flags such a deposit as a write outside edge 3.
 - The Python virtual environment is rebuilt when `dv/requirements.txt` is newer than its stamp, which disturbs make runs that share it.
