@@ -317,8 +317,8 @@ class ShadowModel:
         bound_up = upper.duty + cfg.guard
         mid = (lower.duty + upper.duty) >> 1
         inverted = bound_lo > bound_up
-        # the width limit is given at the nominal Vin and scales with f
-        limit = (cfg.width * factor) >> 14
+        # the width limit is given at the nominal Vin and grows with f below it
+        limit = (cfg.width * max(factor, FF_ONE)) >> 14
         wide = bound_up - bound_lo > limit
         half = bound_up - bound_lo > limit >> 1
         midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
