@@ -332,3 +332,20 @@ top_tlm_min_TEST := dv/top/test_tlm_top.py
 top_tlm_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 top_tlm_min_SEED := 46
 top_tlm_min_DEFINES := EVR_COPY_DEPOSITS
+
+BENCHES += rpr
+rpr_TOP := evr_rpr
+rpr_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_rpr_chan.v \
+  rtl/evr_rpr_vote.v rtl/evr_rpr.v
+rpr_TEST := dv/unit/rpr/test_rpr.py
+rpr_SEED := 41
+rpr_RANDOM_INIT := 1
+
+# the shadow at the top level on the plant: fault-free load step and commit, main upset, latency
+BENCHES += rpr_top
+rpr_top_TOP := evr_top
+rpr_top_FILES := rtl/evr_default.f
+rpr_top_TEST := dv/top/test_rpr_top.py
+rpr_top_SEED := 43
+rpr_top_RANDOM_INIT := 1
+rpr_top_TIMEOUT := 900
