@@ -2072,7 +2072,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [9:0] diode-emulation current level, phase current code
    * - 0x174
      - TRE_APPLY
-     - 0x180028
+     - 0x180014
      - [8:0] LEVEL error code, [24:16] SLOPE two-sample error change
    * - 0x178
      - TRE_RELEASE
