@@ -777,15 +777,19 @@ PWM
 ===
 
 One period counter runs from 0 to P - 1, with P from ``PWM_PERIOD`` taken
-when the counter wraps (values below 32 act as 32). Channel k starts its
-period when the counter equals its offset. At its period start a channel
-takes its offset, its place in the active mask, and the run permission for
-the coming period. It steps a 2-bit sigma-delta accumulator by the dither
-bits of its duty word, and the carry adds one fine step to that period's
-pulse.
+when the counter wraps (values below 32 act as 32). A counter cycle runs
+from one count of 0 to the next. Channel k starts its period when the counter
+equals its offset. At its period start a channel takes its offset, its place
+in the active mask, and the run permission for the coming period. It steps a
+2-bit sigma-delta accumulator by the dither bits of its duty word, and the
+carry adds one fine step to that period's pulse. The next period starts when
+the counter equals the new offset in the following counter cycle, so a period
+at whose start the offset moves d steps later lasts P + d clocks, and one at
+whose start it moves d steps earlier lasts P - d clocks.
 
 A channel that is active for the period goes high at its period start for an
-on-time of max(min(D, (P - MIN_OFF) x 128), MIN_ON x 128), where D is its
+on-time of max(min(D, (L - MIN_OFF) x 128), MIN_ON x 128), where L is the
+length of the period in clocks (P unless the offset moved), D is its
 duty word with the dither carry. A duty word below MIN_ON x 128 gives no pulse
 in that period. The PWM registers load the command at the edge after the
 command strobe, and a duty update during a pulse moves its trailing edge. If
@@ -827,6 +831,14 @@ first period after activation starts at its own offset. An offset at or
 above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
 the first clock loads P and the counter starts at 0 in the next one.
 
+A period start at which ``pwm_en_o`` is high, or at which the channel becomes
+active, is the only one of the channel in that counter cycle. Until the
+counter is next 0, the counter equalling the channel's offset starts no
+period, even if the channel has been tri-stated by a kill or a phase fault in
+the meantime. A period start at which the channel is and stays inactive does
+not count, so an idle channel whose offset input moves ahead still starts at
+the new offset in the same counter cycle.
+
 A duty word loaded at edge L governs the channel from the following clock.
 The dither accumulator steps at every period start, active or not, and its
 carry holds for the whole period. The skip decision is made at the rising
@@ -838,8 +850,8 @@ last high clock no longer extends the pulse.
 carries the fine code with the dither carry when the pulse ends at its duty
 count, and 0 when the pulse was shortened by the period end, held out to
 MIN_ON, or ended by an override. The last high clock is at least MIN_OFF
-clocks before the next period start, so the longest pulse is P - MIN_OFF
-clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
+clocks before the next period start, so in a period of P clocks the longest
+pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
 waiting rise is kept only while at least MIN_ON clocks would remain before
 the period end less MIN_OFF. Otherwise the period is skipped. MIN_OFF applies
 to every low time of ``pwm_o``, across tri-state, kill and fault too.

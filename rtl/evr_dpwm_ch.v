@@ -30,6 +30,8 @@ module evr_dpwm_ch (
   // on-time in fine steps, one bit wider for the dither carry
   localparam integer ON_W = EVR_COARSE_W + EVR_FINE_W + 1;
   localparam integer HIGH_W = EVR_COARSE_W + 1;
+  // a period whose offset moves later lasts up to two periods
+  localparam integer DISTANCE_W = EVR_COARSE_W + 1;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
   localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
@@ -73,15 +75,17 @@ module evr_dpwm_ch (
   reg dither_carry_q;
   reg held_off_q;
   reg fired_pulse_q;
+  reg began_q;
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
   wire idle;
   wire [EVR_COARSE_W-1:0] offset_now;
+  wire began;
   wire start;
   wire [EVR_COARSE_W-1:0] next_offset;
   wire next_ahead;
-  wire [EVR_COARSE_W-1:0] distance;
+  wire [DISTANCE_W-1:0] distance;
   wire window_ok;
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
@@ -111,6 +115,7 @@ module evr_dpwm_ch (
   wire active_next;
   wire enable_next;
   wire [EVR_MINTIME_W-1:0] low_count_next;
+  wire began_next;
 
   // period start and distance to the next one
   // an offset at or above the period acts as zero, so the channel keeps starting after the
@@ -122,12 +127,18 @@ module evr_dpwm_ch (
   // the offset input every clock and its first period after activation starts at that offset
   assign idle = ~enable_q;
   assign offset_now = idle ? offset_new : offset_held;
-  assign start = counting_i & (count_i == offset_now);
+
+  // one period start per counter cycle once the channel runs
+  // an offset taken at the start may lie ahead in the same cycle, and matching it there again
+  // would give a runt and a second pulse, so the moved period starts in the next cycle
+  assign began = began_q & (count_i != {EVR_COARSE_W{1'b0}});
+  assign start = counting_i & (count_i == offset_now) & ~began;
   assign next_offset = start ? offset_new : offset_now;
-  assign next_ahead = next_offset > count_i;
-  assign distance = next_offset - count_i + (next_ahead ? {EVR_COARSE_W{1'b0}} : period_i);
-  assign window_ok = distance >= window_min_i;
-  assign at_limit = distance <= end_margin_i;
+  assign next_ahead = (next_offset > count_i) & ~start & ~began;
+  assign distance = {1'b0, next_offset} + {1'b0, next_ahead ? {EVR_COARSE_W{1'b0}} : period_i} -
+      {1'b0, count_i};
+  assign window_ok = distance >= {1'b0, window_min_i};
+  assign at_limit = distance <= {1'b0, end_margin_i};
 
   // dither and on-time
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
@@ -173,6 +184,7 @@ module evr_dpwm_ch (
   assign low_count_next = pwm_next ? {EVR_MINTIME_W{1'b0}} :
       pwm_q ? {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1} :
       (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;
+  assign began_next = (start & (enable_q | run)) | began;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,6 +199,7 @@ module evr_dpwm_ch (
       enable_q <= 1'b0;
       held_off_q <= 1'b0;
       fired_pulse_q <= 1'b0;
+      began_q <= 1'b0;
     end else begin
       pwm_q <= pwm_next;
       stopping_q <= pwm_next & stopping;
@@ -201,6 +214,7 @@ module evr_dpwm_ch (
       enable_q <= enable_next;
       held_off_q <= held_off;
       fired_pulse_q <= pwm_next & (fired | fired_pulse_q);
+      began_q <= began_next;
     end
   end
 

@@ -1,9 +1,11 @@
 module evr_dpwm_ch_chk #(
-    parameter integer MINTIME_W = 8
+    parameter integer MINTIME_W = 8,
+    parameter integer COARSE_W  = 9
 ) (
     input wire                 clk,
     input wire                 rst_n,
     input wire                 start,
+    input wire [ COARSE_W-1:0] count_i,
     input wire                 pwm_o,
     input wire                 pwm_en_o,
     input wire                 kill_i,
@@ -45,37 +47,40 @@ module evr_dpwm_ch_chk #(
   logic              fired_prev_q;
   logic              end_prev_q;
   logic              allon_prev_q;
+  logic              enabled_start_q;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      high_run_q     <= '0;
-      low_run_q      <= LOW_MAX;
-      pwm_prev_q     <= 1'b0;
-      stop_seen_q    <= 1'b0;
-      rise_seen_q    <= 1'b0;
-      stop_prev_q    <= 1'b0;
-      min_on_prev_q  <= '0;
-      min_on_prev2_q <= '0;
-      min_off_prev_q <= '0;
-      held_q         <= 1'b0;
-      fired_prev_q   <= 1'b0;
-      end_prev_q     <= 1'b0;
-      allon_prev_q   <= 1'b0;
+      high_run_q      <= '0;
+      low_run_q       <= LOW_MAX;
+      pwm_prev_q      <= 1'b0;
+      stop_seen_q     <= 1'b0;
+      rise_seen_q     <= 1'b0;
+      stop_prev_q     <= 1'b0;
+      min_on_prev_q   <= '0;
+      min_on_prev2_q  <= '0;
+      min_off_prev_q  <= '0;
+      held_q          <= 1'b0;
+      fired_prev_q    <= 1'b0;
+      end_prev_q      <= 1'b0;
+      allon_prev_q    <= 1'b0;
+      enabled_start_q <= 1'b0;
     end else begin
-      high_run_q     <= pwm_o ? high_run_q + 1'b1 : '0;
-      low_run_q      <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
-      pwm_prev_q     <= pwm_o;
-      stop_seen_q    <= pwm_o & (stop_seen_q | soft_off);
-      rise_seen_q    <= start ? 1'b0 : (rise_seen_q | rose);
-      stop_prev_q    <= kill_i | fault_i | ~installed_i;
-      min_on_prev_q  <= HIGH_W'(min_on_i);
-      min_on_prev2_q <= min_on_prev_q;
-      min_off_prev_q <= LOW_W'(min_off_i);
-      held_q         <= held;
-      fired_prev_q   <= fired;
-      end_prev_q     <= bal_end_i;
-      allon_prev_q   <= allon_i;
+      high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
+      low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
+      pwm_prev_q      <= pwm_o;
+      stop_seen_q     <= pwm_o & (stop_seen_q | soft_off);
+      rise_seen_q     <= start ? 1'b0 : (rise_seen_q | rose);
+      stop_prev_q     <= kill_i | fault_i | ~installed_i;
+      min_on_prev_q   <= HIGH_W'(min_on_i);
+      min_on_prev2_q  <= min_on_prev_q;
+      min_off_prev_q  <= LOW_W'(min_off_i);
+      held_q          <= held;
+      fired_prev_q    <= fired;
+      end_prev_q      <= bal_end_i;
+      allon_prev_q    <= allon_i;
+      enabled_start_q <= (start & pwm_en_o) | (enabled_start_q & (count_i != '0));
     end
   end
 
@@ -102,6 +107,10 @@ module evr_dpwm_ch_chk #(
   // one rising edge per channel period, except for the pulses that all-on fires
   a_one_rise :
   assert property (@(posedge clk) disable iff (!rst_n) rose && !allon_prev_q |-> !rise_seen_q);
+
+  // an enabled channel starts one period per counter cycle, whatever its offset did
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
 
   // no high side without the power stage enabled
   a_enabled :
@@ -143,11 +152,13 @@ module evr_dpwm_ch_chk #(
 endmodule
 
 bind evr_dpwm_ch evr_dpwm_ch_chk #(
-    .MINTIME_W(EVR_MINTIME_W)
+    .MINTIME_W(EVR_MINTIME_W),
+    .COARSE_W (EVR_COARSE_W)
 ) u_ch_chk (
     .clk(clk),
     .rst_n(rst_n),
     .start(start),
+    .count_i(count_i),
     .pwm_o(pwm_o),
     .pwm_en_o(pwm_en_o),
     .kill_i(kill_i),

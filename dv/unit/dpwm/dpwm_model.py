@@ -57,6 +57,7 @@ class Channel:
     rise_duty: int = 0
     held_off: bool = False
     fired_pulse: bool = False
+    began: bool = False
 
 
 class DpwmModel:
@@ -179,14 +180,25 @@ class DpwmModel:
             if ch.offset != inputs.offset[k]:
                 self.note("idle_offset")
             ch.offset = inputs.offset[k]
-        start = self.counting and self.count == self.live_offset(ch.offset)
+        # a running channel starts one period per counter cycle, so an offset taken at its
+        # start is reached in the next cycle even when it lies ahead
+        began = ch.began and self.count != 0
+        start = self.counting and self.count == self.live_offset(ch.offset) and not began
+        ch.began = (start and (ch.enable or run)) or began
+        if start and ch.enable and self.live_offset(inputs.offset[k]) > self.count:
+            self.note("offset_later")
+        if began and self.count == self.live_offset(ch.offset):
+            self.note("start_held")
 
         # next period start, counted in clocks from this one
         if start:
             target = self.live_offset(inputs.offset[k])
         else:
             target = self.live_offset(ch.offset)
-        distance = (target - self.count) % self.period or self.period
+        if start or began or target <= self.count:
+            distance = target - self.count + self.period
+        else:
+            distance = target - self.count
 
         # all-on fires a channel that has not been stopped since its last period start
         ch.held_off = not go or hard or (ch.held_off and not start)

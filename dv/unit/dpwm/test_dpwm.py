@@ -1086,3 +1086,86 @@ async def test_allon_stopped(dut):
             high = [c for c in range(clear, start + 1) if (bench.trace[c][0] >> k) & 1]
             assert not high, f"channel {k}: high at clocks {high[:4]} after the cause cleared at {clear}"
             assert (bench.trace[start + 1][0] >> k) & 1, f"channel {k}: not fired after its period start {start}"
+
+
+def manager_offsets(count, period):
+    """Slot offsets as the phase manager computes them, s x P x ceil(65536 / n) >> 16."""
+    step = period * -(-65536 // count)
+    return [(slot * step) >> 16 for slot in range(count)]
+
+
+def check_moved_rises(bench, k, change, old, new, period, coarse, fine):
+    """The channel takes the new offset at its first period start from the change on, and
+    the period that follows runs to the new offset in the next counter cycle."""
+    taken = first_start(old, period, change)
+    following = taken + period + new - old
+    rises = [rise for rise in bench.rises(k) if rise > change]
+    wanted = [taken + 1, following + 1]
+    while wanted[-1] + period < bench.time - coarse - 2:
+        wanted.append(wanted[-1] + period)
+    where = f"channel {k}: offset {old} to {new} in clock {change} (counter {counter_at(change, period)})"
+    assert rises[: len(wanted)] == wanted, f"{where}: rises {rises[:len(wanted) + 1]}, expected {wanted}"
+    pulses = [(p.clocks, p.fine) for p in bench.pulses[k] if p.rise > change]
+    assert pulses and all(p == (coarse, fine) for p in pulses), f"{where}: pulses {pulses}"
+
+
+@cocotb.test()
+async def test_offset_moves(dut):
+    """A slot offset moves later and earlier at points all over the period, as a drop from
+    three phases to two and the add back do: one full pulse per period, with the moved
+    period ending at the new offset in the next counter cycle."""
+    period, min_on, min_off = 416, 10, 10
+    coarse, fine = 60, 12
+    word = (coarse << 7) | (fine << 2)
+    three = manager_offsets(3, period)
+    two = manager_offsets(2, period)
+    bench = Bench(dut, 15)
+    await bench.start()
+    bench.inputs.mask = [k < 2 for k in range(PHASES)]
+    bench.inputs.offset = [0] * PHASES
+    bench.inputs.offset[1] = three[1]
+    bench.load([word] * PHASES)
+    await bench.run(2 * period)
+
+    points = [0, 60, three[1] - 1, three[1], three[1] + 1, three[1] + 30, three[1] + coarse + 1,
+              two[1] - 1, two[1], two[1] + 1, 350, period - 1]
+    for point in points:
+        for old, new in ((three[1], two[1]), (two[1], three[1])):
+            bench.inputs.offset[1] = old
+            await bench.run(2 * period)
+            while bench.model.count != point:
+                await bench.clock()
+            change = bench.time
+            bench.inputs.offset[1] = new
+            await bench.run(3 * period)
+            check_moved_rises(bench, 1, change, old, new, period, coarse, fine)
+    bench.require(["offset_later", "start_held"])
+
+    # a shed phase, fired by all-on, gets its slot while it is fired: it takes the new offset
+    # at the counter zero (its held offset 0) and starts its next period there in the
+    # following counter cycle
+    for new in (20, 104, 300):
+        for length in (156, 316):
+            bench.inputs.mask[1] = False
+            bench.inputs.offset[1] = 0
+            await bench.run(2 * period)
+            while bench.model.count != 300:
+                await bench.clock()
+            fire = bench.time
+            bench.inputs.allon = True
+            await bench.run(50)
+            bench.inputs.mask[1] = True
+            bench.inputs.offset[1] = new
+            await bench.run(length - 50)
+            bench.inputs.allon = False
+            end = bench.time
+            await bench.run(4 * period)
+
+            zero = first_start(0, period, fire)
+            wanted = [zero + period + new + m * period + 1 for m in range(4)]
+            wanted = [rise for rise in wanted if end < rise < bench.time - coarse - 2]
+            where = f"offset {new} given under all-on from clock {fire} for {length}"
+            rises = [rise for rise in bench.rises(1) if rise > end]
+            assert rises[: len(wanted)] == wanted, f"{where}: rises {rises[:4]}, expected {wanted}"
+            pulses = [(p.clocks, p.fine) for p in bench.pulses[1] if p.rise > end]
+            assert all(p == (coarse, fine) for p in pulses), f"{where}: pulses {pulses}"
