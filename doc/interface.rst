@@ -994,7 +994,10 @@ Decision at edge 0
 ------------------
 
 At each edge 0 the manager takes the first of the following rules that
-applies. Inputs are taken as sampled at that edge.
+applies. Inputs are taken as sampled at that edge. An add is wanted when the
+add flag is set or the count is 0, and the count is below the number of
+phases in H. A drop is wanted when the drop flag is set and the count is
+above 1.
 
 .. list-table::
    :header-rows: 1
@@ -1021,16 +1024,15 @@ applies. Inputs are taken as sampled at that edge.
      - an all-in request is pending
      - stage H in index order if it differs from M; the request is cleared
    * - add
-     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the add flag set or the
-       count 0, and the count below the number of phases in H
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL`` and an add wanted
      - stage M plus the lowest-index phase of I, in index order
    * - drop
-     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the drop flag set and
-       the count above 1
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL`` and a drop wanted
      - stage M less the phase in the highest slot (count - 1), in index
        order
    * - rotate
-     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low and a rotation due
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due, and
+       neither an add nor a drop wanted
      - in place, if the count is 1 or more and I is not empty: the leaving
        phase is the first phase of M after the rotation pointer in cyclic
        index order, and the entering phase is the first phase of I after the
@@ -1042,6 +1044,13 @@ phases, move one phase per announce, and hold while a transient override is
 active. An all-in request outranks a move by current. A rotation never
 lands on an edge that presents or stages a set, and a rotation that is due
 then is made at the next edge 0 where no higher rule applies.
+
+A swap in place restarts the dwell as a present does. The leaving phase
+leaves Itot at once while the entering one starts near 0 A, and the dwell
+gives S time to recover from that dip before a move by current. A rotation
+that is due waits while an add or a drop is wanted. Otherwise its swap would
+restart the dwell, and with ``PH_TIMING.ROTATE`` at or below
+``PH_TIMING.DWELL`` the move would never be made.
 
 Timers and flags
 ----------------
@@ -1057,8 +1066,9 @@ which resets to N - 1.
      - Rule
    * - dwell count D
      - 16
-     - at each edge 0: 0 if a set is presented at that edge or the run
-       state is not REGULATE, else D + 1, saturating at 65535
+     - at each edge 0: 0 if a set is presented at that edge, a replacement
+       or rotation swaps a phase at it, or the run state is not REGULATE,
+       else D + 1, saturating at 65535
    * - rotation timer T
      - 16
      - at each edge 0: 0 if ``MANAGE`` or ``ROTATE`` is clear or the run

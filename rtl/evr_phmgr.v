@@ -214,12 +214,17 @@ module evr_phmgr #(
   // moves by current and rotation
   wire managed = cfg_manage_i && regulate_i;
   wire move_allowed = !tre_active_i && (dwell_q >= cfg_dwell_i);
-  wire add_move = move_allowed && (add_flag || (count_q == {COUNT_W{1'b0}})) &&
-      (count_q < healthy_count);
-  wire drop_move = move_allowed && drop_flag && (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  wire add_wanted = (add_flag || (count_q == {COUNT_W{1'b0}})) && (count_q < healthy_count);
+  wire drop_wanted = drop_flag && (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  wire add_move = move_allowed && add_wanted;
+  wire drop_move = move_allowed && drop_wanted;
   wire [TIMER_W:0] timer_next = {1'b0, timer_q} + 1'b1;
   wire rotate_on = cfg_manage_i && cfg_rotate_i && regulate_i;
-  wire rotate_due = rotate_on && !tre_active_i && (timer_next >= {1'b0, cfg_rotate_time_i});
+
+  // a swap restarts the dwell, so a due rotation waits for a wanted move to keep it from
+  // being put off for good when ROTATE is shorter than DWELL
+  wire rotate_due = rotate_on && !tre_active_i && (timer_next >= {1'b0, cfg_rotate_time_i}) &&
+      !add_wanted && !drop_wanted;
 
   // phase in the highest slot
   reg [N-1:0] last_slot;
@@ -332,7 +337,8 @@ module evr_phmgr #(
   wire [STAGED_W-1:0] staged_d = do_stage ? {1'b1, target} :
       do_present ? {STAGED_W{1'b0}} : staged_q;
 
-  wire [TIMER_W-1:0] dwell_d = (do_present || !regulate_i) ? {TIMER_W{1'b0}} :
+  // an in-place swap restarts the dwell too, because the entering phase joins Itot at 0 A
+  wire [TIMER_W-1:0] dwell_d = (do_present || do_swap || !regulate_i) ? {TIMER_W{1'b0}} :
       (dwell_q == TIMER_MAX) ? TIMER_MAX : dwell_q + 1'b1;
   wire [TIMER_W-1:0] timer_d = (!rotate_on || do_rotate) ? {TIMER_W{1'b0}} :
       (timer_q == TIMER_MAX) ? TIMER_MAX : timer_next[TIMER_W-1:0];

@@ -366,8 +366,11 @@ class PhaseManager:
         if dvid_start:
             self.request = True
         rotation_due = self.rotate_timer + 1 >= inputs.rotate_limit
+        add_wanted = (add_flag or self.count == 0) and self.count < bin(healthy).count("1")
+        drop_wanted = drop_flag and self.count > 1
         rule = None
         presented = False
+        swapped = False
 
         if self.staged is not None:
             self.slots = self.staged
@@ -384,6 +387,7 @@ class PhaseManager:
             leaving = phases_of(active & ~healthy, self.phases)[0]
             entering = phases_of(idle, self.phases)[0]
             self._swap(leaving, entering)
+            swapped = True
             rule = "replace"
         elif active & ~healthy:
             self._stage(phases_of(active & healthy, self.phases), "fault drop")
@@ -393,16 +397,16 @@ class PhaseManager:
             if healthy != active:
                 self._stage(phases_of(healthy, self.phases), "all-in")
             rule = "all-in"
-        elif (not inputs.tre_active and self.dwell >= inputs.dwell and (add_flag or self.count == 0)
-              and self.count < bin(healthy).count("1")):
+        elif not inputs.tre_active and self.dwell >= inputs.dwell and add_wanted:
             entering = phases_of(idle, self.phases)[0]
             self._stage(phases_of(active | 1 << entering, self.phases), "add")
             rule = "add"
-        elif not inputs.tre_active and self.dwell >= inputs.dwell and drop_flag and self.count > 1:
+        elif not inputs.tre_active and self.dwell >= inputs.dwell and drop_wanted:
             leaving = self.slots[self.count - 1]
             self._stage(phases_of(active & ~(1 << leaving), self.phases), "drop")
             rule = "drop"
-        elif not inputs.tre_active and rotation_due and inputs.manage and inputs.rotate:
+        elif (not inputs.tre_active and rotation_due and inputs.manage and inputs.rotate
+              and not add_wanted and not drop_wanted):
             rule = "rotate"
             if self.count >= 1 and idle:
                 order = [(self.pointer + 1 + step) % self.phases for step in range(self.phases)]
@@ -410,11 +414,12 @@ class PhaseManager:
                 after = [(leaving + 1 + step) % self.phases for step in range(self.phases)]
                 entering = next(phase for phase in after if idle >> phase & 1)
                 self._swap(leaving, entering)
+                swapped = True
                 self.pointer = leaving
 
         if not inputs.manage or not running:
             self.request = False
-        if presented or not running:
+        if presented or swapped or not running:
             self.dwell = 0
         else:
             self.dwell = min(self.dwell + 1, 65535)

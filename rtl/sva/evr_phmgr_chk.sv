@@ -34,13 +34,13 @@ module evr_phmgr_chk #(
 
   wire managed = cfg_manage_i && regulate_i;
 
-  // updates at the present count in REGULATE, counted from the outputs
+  // updates in REGULATE since the presented set last changed, in place or not
   reg [TIMER_W-1:0] dwell_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dwell_seen <= {TIMER_W{1'b0}};
-    end else if (!$stable(phmgr_count_o)) begin
+    end else if (!$stable(phmgr_count_o) || !$stable(phmgr_mask_o)) begin
       dwell_seen <= (upd_i && regulate_i) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} : {TIMER_W{1'b0}};
     end else if (upd_i) begin
       dwell_seen <= !regulate_i ? {TIMER_W{1'b0}} :

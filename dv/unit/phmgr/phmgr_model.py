@@ -162,7 +162,10 @@ class PhmgrModel:
         clear_request = False
         move_ok = not x["tre_active"] and self.dwell >= x["dwell"]
         rotate_on = x["manage"] and x["rotate"] and x["regulate"]
-        rotate_due = rotate_on and not x["tre_active"] and self.timer + 1 >= x["rotate_time"]
+        add_wanted = (self.add_flag or self.count == 0) and self.count < popcount(healthy)
+        drop_wanted = self.drop_flag and self.count > 1
+        rotate_due = (rotate_on and not x["tre_active"] and self.timer + 1 >= x["rotate_time"]
+                      and not add_wanted and not drop_wanted)
 
         if self.staged is not None:
             present = ready
@@ -183,10 +186,10 @@ class PhmgrModel:
             clear_request = True
             if mask != healthy:
                 stage = healthy
-        elif move_ok and (self.add_flag or self.count == 0) and self.count < popcount(healthy):
+        elif move_ok and add_wanted:
             rule = "add"
             stage = mask | (1 << lowest(idle))
-        elif move_ok and self.drop_flag and self.count > 1:
+        elif move_ok and drop_wanted:
             rule = "drop"
             last = [k for k in range(n) if mask >> k & 1 and self.slots[k] == self.count - 1]
             assert len(last) == 1, (mask, self.slots, self.count)
@@ -202,7 +205,7 @@ class PhmgrModel:
             rule = None
 
         # timers from the state before this edge
-        if present or not x["regulate"]:
+        if present or swap is not None or not x["regulate"]:
             dwell = 0
         else:
             dwell = min(self.dwell + 1, TIMER_MAX)

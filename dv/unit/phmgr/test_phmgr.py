@@ -352,6 +352,35 @@ async def test_dwell_restarts(dut):
 
 
 @cocotb.test()
+async def test_swap_restarts_dwell(dut):
+    """A rotation or a replacement restarts the dwell, so an add that is wanted waits
+    DWELL updates from the swap."""
+    dwell = 20
+    b = await new_bench(dut, **managed(rotate=1, rotate_time=30))
+    await shed_to_one(b)
+    b.x["dwell"] = dwell
+    quiet = b.x["add"][0] - 40
+    for cause in ("rotation", "replacement", "rotation"):
+        await b.frames(3 * dwell, itot=quiet)
+        assert b.out["count"] == 1, b.out
+        if cause == "replacement":
+            await b.frames(2, fault=b.out["mask"])
+        else:
+            mask = b.out["mask"]
+            while b.out["mask"] == mask:
+                await b.frames(1)
+        swap = len(b.history)
+        assert b.history[-1]["count"] == 1 and b.history[-1]["mask"] != b.history[-2]["mask"], b.history[-2:]
+        await b.frames(dwell + 8, itot=b.x["add"][0] + 8, fault=0)
+        announce = next((i for i in range(swap, len(b.history)) if b.history[i]["bank"] == 2), None)
+        assert announce is not None, f"{cause}: no add after the swap"
+        assert announce - swap >= dwell, f"{cause}: add announced {announce - swap} updates after the swap"
+        await b.frames(4 * dwell, itot=-100)
+        assert b.out["count"] == 1, b.out
+    check_announce(b.history)
+
+
+@cocotb.test()
 async def test_rotation(dut):
     """Over a long run every installed phase takes a share; the count never changes."""
     b = await new_bench(dut, **managed(rotate=1, rotate_time=3))
