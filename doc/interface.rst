@@ -777,15 +777,19 @@ PWM
 ===
 
 One period counter runs from 0 to P - 1, with P from ``PWM_PERIOD`` taken
-when the counter wraps (values below 32 act as 32). Channel k starts its
-period when the counter equals its offset. At its period start a channel
-takes its offset, its place in the active mask, and the run permission for
-the coming period. It steps a 2-bit sigma-delta accumulator by the dither
-bits of its duty word, and the carry adds one fine step to that period's
-pulse.
+when the counter wraps (values below 32 act as 32). A counter cycle runs
+from one count of 0 to the next. Channel k starts its period when the counter
+equals its offset. At its period start a channel takes its offset, its place
+in the active mask, and the run permission for the coming period. It steps a
+2-bit sigma-delta accumulator by the dither bits of its duty word, and the
+carry adds one fine step to that period's pulse. The next period starts when
+the counter equals the new offset in the following counter cycle, so a period
+at whose start the offset moves d steps later lasts P + d clocks, and one at
+whose start it moves d steps earlier lasts P - d clocks.
 
 A channel that is active for the period goes high at its period start for an
-on-time of max(min(D, (P - MIN_OFF) x 128), MIN_ON x 128), where D is its
+on-time of max(min(D, (L - MIN_OFF) x 128), MIN_ON x 128), where L is the
+length of the period in clocks (P unless the offset moved), D is its
 duty word with the dither carry. A duty word below MIN_ON x 128 gives no pulse
 in that period. The PWM registers load the command at the edge after the
 command strobe, and a duty update during a pulse moves its trailing edge. If
@@ -827,6 +831,14 @@ first period after activation starts at its own offset. An offset at or
 above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
 the first clock loads P and the counter starts at 0 in the next one.
 
+A period start at which ``pwm_en_o`` is high, or at which the channel becomes
+active, is the only one of the channel in that counter cycle. Until the
+counter is next 0, the counter equalling the channel's offset starts no
+period, even if the channel has been tri-stated by a kill or a phase fault in
+the meantime. A period start at which the channel is and stays inactive does
+not count, so an idle channel whose offset input moves ahead still starts at
+the new offset in the same counter cycle.
+
 A duty word loaded at edge L governs the channel from the following clock.
 The dither accumulator steps at every period start, active or not, and its
 carry holds for the whole period. The skip decision is made at the rising
@@ -838,8 +850,8 @@ last high clock no longer extends the pulse.
 carries the fine code with the dither carry when the pulse ends at its duty
 count, and 0 when the pulse was shortened by the period end, held out to
 MIN_ON, or ended by an override. The last high clock is at least MIN_OFF
-clocks before the next period start, so the longest pulse is P - MIN_OFF
-clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
+clocks before the next period start, so in a period of P clocks the longest
+pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
 waiting rise is kept only while at least MIN_ON clocks would remain before
 the period end less MIN_OFF. Otherwise the period is skipped. MIN_OFF applies
 to every low time of ``pwm_o``, across tri-state, kill and fault too.
@@ -982,7 +994,10 @@ Decision at edge 0
 ------------------
 
 At each edge 0 the manager takes the first of the following rules that
-applies. Inputs are taken as sampled at that edge.
+applies. Inputs are taken as sampled at that edge. An add is wanted when the
+add flag is set or the count is 0, and the count is below the number of
+phases in H. A drop is wanted when the drop flag is set and the count is
+above 1.
 
 .. list-table::
    :header-rows: 1
@@ -1009,16 +1024,15 @@ applies. Inputs are taken as sampled at that edge.
      - an all-in request is pending
      - stage H in index order if it differs from M; the request is cleared
    * - add
-     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the add flag set or the
-       count 0, and the count below the number of phases in H
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL`` and an add wanted
      - stage M plus the lowest-index phase of I, in index order
    * - drop
-     - ``tre_active`` low, D >= ``PH_TIMING.DWELL``, the drop flag set and
-       the count above 1
+     - ``tre_active`` low, D >= ``PH_TIMING.DWELL`` and a drop wanted
      - stage M less the phase in the highest slot (count - 1), in index
        order
    * - rotate
-     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low and a rotation due
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due, and
+       neither an add nor a drop wanted
      - in place, if the count is 1 or more and I is not empty: the leaving
        phase is the first phase of M after the rotation pointer in cyclic
        index order, and the entering phase is the first phase of I after the
@@ -1030,6 +1044,13 @@ phases, move one phase per announce, and hold while a transient override is
 active. An all-in request outranks a move by current. A rotation never
 lands on an edge that presents or stages a set, and a rotation that is due
 then is made at the next edge 0 where no higher rule applies.
+
+A swap in place restarts the dwell as a present does. The leaving phase
+leaves Itot at once while the entering one starts near 0 A, and the dwell
+gives S time to recover from that dip before a move by current. A rotation
+that is due waits while an add or a drop is wanted. Otherwise its swap would
+restart the dwell, and with ``PH_TIMING.ROTATE`` at or below
+``PH_TIMING.DWELL`` the move would never be made.
 
 Timers and flags
 ----------------
@@ -1045,8 +1066,9 @@ which resets to N - 1.
      - Rule
    * - dwell count D
      - 16
-     - at each edge 0: 0 if a set is presented at that edge or the run
-       state is not REGULATE, else D + 1, saturating at 65535
+     - at each edge 0: 0 if a set is presented at that edge, a replacement
+       or rotation swaps a phase at it, or the run state is not REGULATE,
+       else D + 1, saturating at 65535
    * - rotation timer T
      - 16
      - at each edge 0: 0 if ``MANAGE`` or ``ROTATE`` is clear or the run
@@ -2073,7 +2095,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [9:0] diode-emulation current level, phase current code
    * - 0x174
      - TRE_APPLY
-     - 0x180028
+     - 0x180014
      - [8:0] LEVEL error code, [24:16] SLOPE two-sample error change
    * - 0x178
      - TRE_RELEASE
