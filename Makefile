@@ -44,7 +44,7 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 include tools/tools.mk
 include tools/synth.mk

@@ -5,14 +5,14 @@
 # merged, so every direct connection gets an inverter, in both designs alike.
 
 [gold]
-read_verilog -sv -I rtl/include rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v rtl/evr_adc_if.v
+read_verilog -sv -I rtl/include rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v rtl/evr_adc_if_frame.v rtl/evr_adc_if_iph.v rtl/evr_adc_if.v
 chparam -set PHASES 8 evr_adc_if
 prep -flatten -top evr_adc_if
 sim -clock clk -resetn rst_n -rstlen 4 -n 2 -w
 insbuf -buf $_NOT_ A Y
 
 [gate]
-read_verilog -sv -I build/mutants/M06/rtl/include build/mutants/M06/rtl/evr_adc_if_track.v build/mutants/M06/rtl/evr_adc_if_repeat.v build/mutants/M06/rtl/evr_adc_if_xchk.v build/mutants/M06/rtl/evr_adc_if.v
+read_verilog -sv -I build/mutants/M06/rtl/include build/mutants/M06/rtl/evr_adc_if_track.v build/mutants/M06/rtl/evr_adc_if_repeat.v build/mutants/M06/rtl/evr_adc_if_xchk.v build/mutants/M06/rtl/evr_adc_if_frame.v build/mutants/M06/rtl/evr_adc_if_iph.v build/mutants/M06/rtl/evr_adc_if.v
 chparam -set PHASES 8 evr_adc_if
 prep -flatten -top evr_adc_if
 sim -clock clk -resetn rst_n -rstlen 4 -n 2 -w
