@@ -1241,7 +1241,8 @@ field below its minimum acts as the minimum.
      - always
      - tri-state; latch
    * - RPR
-     - lock entered by the shadow voter (``rpr_lock_evt``)
+     - lock entered by the shadow voter, or rejection that persists outside
+       lock (``rpr_lock_evt``)
      - always
      - ``FAULT.RPR`` set, ``fault_n_o`` low, regulation continues on the
        shadow; not a shutdown bit
@@ -1952,7 +1953,8 @@ clocks therefore counts once per clock.
    * - ``ROLLBACKS``
      - the main integrator was rolled back
    * - ``LOCKS``
-     - the loop entered lock
+     - the loop entered lock (``rpr_lock_evt`` together with ``rpr_lock``,
+       so a persistent rejection outside lock is not counted)
 
 In the minimal build the shadow sources are absent, and ``UPSET_RPR``,
 ``VIOLATIONS``, ``REJECTIONS``, ``ROLLBACKS`` and ``LOCKS`` read 0.
