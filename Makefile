@@ -31,7 +31,7 @@ $(error unknown bench $(filter-out $(ALL_BENCHES),$(BENCH)); benches: $(ALL_BENC
 endif
 TEST_BENCHES := $(BENCH)
 else
-TEST_BENCHES := $(ALL_BENCHES)
+TEST_BENCHES := $(filter-out $(SLOW_BENCHES),$(ALL_BENCHES))
 endif
 
 # file lists (.f) and single sources
@@ -40,7 +40,7 @@ source_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 # the test module's own folder and the shared models are importable
 bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$(ROOT)/dv/model
 
-.PHONY: ci lint test elab venv check-tools
+.PHONY: ci lint test elab venv check-tools upsets
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
@@ -83,6 +83,11 @@ test: $(addprefix sim-,$(filter $(BENCHES),$(TEST_BENCHES))) \
       $(addprefix pytest-,$(filter $(PYTEST_BENCHES),$(TEST_BENCHES)))
 	@$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(SIM_DIR) --known $(KNOWN_FAILURES) \
 	  --summary $(SIM_DIR)/summary.txt $(TEST_BENCHES)
+
+# benches outside make test, each with a target of its own
+upsets: sim-upsets
+	@$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(SIM_DIR) --known $(KNOWN_FAILURES) \
+	  --summary $(SIM_DIR)/upsets/summary.txt upsets
 
 $(addprefix pytest-,$(PYTEST_BENCHES)): pytest-%: | $(VENV_STAMP)
 	@rm -rf $(SIM_DIR)/$* && mkdir -p $(SIM_DIR)/$*

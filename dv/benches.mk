@@ -225,3 +225,13 @@ tlm_2ph_PARAMS := PHASES=2
 tlm_2ph_SEED := 43
 tlm_2ph_RANDOM_INIT := 1
 tlm_2ph_TIMEOUT := 1500
+
+# upset campaign against an upset-free twin; it runs for about half an hour,
+# so it has its own target (make upsets) and is left out of make test
+SLOW_BENCHES += upsets
+BENCHES += upsets
+upsets_TOP := evr_upset_tb
+upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+upsets_TEST := dv/top/test_upsets.py
+upsets_SEED := 47
+upsets_TIMEOUT := 7200
