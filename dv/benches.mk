@@ -226,7 +226,7 @@ tlm_2ph_SEED := 43
 tlm_2ph_RANDOM_INIT := 1
 tlm_2ph_TIMEOUT := 1500
 
-# upset campaign against an upset-free twin; it runs for about half an hour,
+# upset campaign against an upset-free twin; it runs for about five minutes,
 # so it has its own target (make upsets) and is left out of make test
 SLOW_BENCHES += upsets
 BENCHES += upsets

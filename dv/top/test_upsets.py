@@ -246,6 +246,9 @@ def pick_targets(widths, rng, count):
     return bits, [bits[rng.randrange(len(bits))] for _ in range(count)]
 
 
+COVERED = ("masked", "masked and flagged", "detected")
+
+
 def classify(watch, detected_in_time):
     if watch.first_difference is None:
         return "masked" if watch.detect_clock is None else "masked and flagged"
@@ -332,10 +335,12 @@ async def test_upset_campaign(dut):
         # follow the upset until the twins agree again or the window ends
         end = watch.deposit_clock + WINDOW
         check = watch.deposit_clock + SETTLE_CHECK
+        warn = 0
         warn_cleared = False
         while twins.clock < end:
             await campaign.run_clocks(max(1, min(check, end) - twins.clock))
             if watch.detect_clock is not None and not warn_cleared and watch.update_deadline is not None:
+                warn |= await campaign.read(WARN)
                 await campaign.write(WARN, WARN_ALL)
                 warn_cleared = True
             if twins.clock >= check:
@@ -345,7 +350,7 @@ async def test_upset_campaign(dut):
                 check = twins.clock + SETTLE_STEP
         twins.watch = None
 
-        warn = await campaign.read(WARN)
+        warn |= await campaign.read(WARN)
         fault = await campaign.read(FAULT)
         counters_after = await campaign.counters()
         counted = {
@@ -388,7 +393,7 @@ async def test_upset_campaign(dut):
             f"upset {index} {name}[{bit}]: {record['outcome']}, {record['deviation_mv']} mV, "
             f"{record['window_clocks']} clocks, {time.monotonic() - started:.0f} s"
         )
-        if record["outcome"] != "masked":
+        if record["outcome"] not in COVERED:
             dut._log.info(f"upset {index}: {record}")
 
         # hand the upset twin the upset-free state and clear what it flagged
@@ -417,7 +422,7 @@ async def test_upset_campaign(dut):
     outcomes = {}
     for record in results:
         outcomes[record["outcome"]] = outcomes.get(record["outcome"], 0) + 1
-    covered = outcomes.get("masked", 0) + outcomes.get("detected", 0)
+    covered = sum(outcomes.get(outcome, 0) for outcome in COVERED)
     fraction = covered / len(results)
     worst = max(results, key=lambda record: record["deviation_mv"])
     slowest = max(results, key=lambda record: record["return_us"])
@@ -425,7 +430,7 @@ async def test_upset_campaign(dut):
         {key: record[key] for key in ("register", "bit", "outcome", "first_difference_by_net", "detect_clocks",
                                       "deviation_mv", "return_us", "warn", "fault")}
         for record in results
-        if record["outcome"] not in ("masked", "detected")
+        if record["outcome"] not in COVERED
     ]
     figures = {
         "make_target": MAKE_TARGET,
@@ -437,10 +442,10 @@ async def test_upset_campaign(dut):
         "masked_or_detected_fraction": round(fraction, 4),
         "masked_or_detected_target": COVERED_TARGET,
         "worst_deviation_mv": worst["deviation_mv"],
-        "worst_deviation_upset": f"{worst['register']}[{worst['bit']}]",
+        "worst_deviation_upset": f"{worst['register']}[{worst['bit']}]" if worst["deviation_mv"] else None,
         "deviation_limit_mv": DEVIATION_LIMIT * 1e3,
         "longest_return_us": slowest["return_us"],
-        "longest_return_upset": f"{slowest['register']}[{slowest['bit']}]",
+        "longest_return_upset": f"{slowest['register']}[{slowest['bit']}]" if slowest["return_us"] else None,
         "return_limit_us": RETURN_LIMIT * 1e6,
         "return_band_mv": RETURN_BAND * 1e3,
         "steady_error_mv": round(steady_mv, 3),

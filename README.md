@@ -64,10 +64,49 @@ All figures are on the plant at 12 V in, 0.75 V out, 100 nH per phase,
 | Setup slack at 3.0 ns, slow corner, ideal clock | 0 ps or more | +32.9 ps, 50,801 cells, 9,834 flops, 8,015 um2 | `make synth` |
 | TMR copies kept by synthesis | three per TMR bit | 25 registers, 419 bits, 1,257 flops | `make synth` |
 | Line and branch coverage | 90% (gate not yet applied) | lines 77.3%, branches 94.8%; every file but `evr_regs` at 98% or more | `make coverage` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.3% (200 masked, 89 masked and flagged, 9 detected, 2 missed) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.41 mV (`u_pid.err_prev` bit 4) | `make upsets` |
+| Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Mutants | every row killed, at most two waived | 22 rows drawn so far: 18 killed, 4 survive | `make mutants` |
 
-The phase-switch target and the upset target need units that are not built
-yet and were not measured.
+The phase-switch target needs units that are not built yet and was not
+measured.
+
+### Upset campaign
+
+`make upsets` runs two copies of `evr_top` side by side in one simulation
+(`dv/top/evr_upset_tb.v`), each on its own plant, with the bus, enable pin and
+resets shared. After soft start the load ramps to 100 A and the loop settles.
+Then one bit at a time is inverted in the second copy, at the end of a clock
+drawn at random within the update. Register and bit are drawn uniformly over
+the 4,345 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+test lists by elaborating the design. The first copy is the upset-free run.
+Its bound checkers stay on, while those of the upset copy are turned off.
+
+| Outcome | Rule |
+| --- | --- |
+| masked | `cmd_duty`, `pwm_o`, `pwm_en_o`, `fine_o`, `dac_code_o`, `pgood_o` and `fault_n_o` equal those of the upset-free copy in every clock of the window |
+| masked and flagged | masked, and a check fired as well (a TMR mismatch or a rejected bound pair) |
+| detected | `irq_o`, enabled for every `FAULT` bit and for `WARN.VIOLATION`, `REJECT`, `ROLLBACK` and `TMR`, is high by edge 0 of the third update after the upset |
+| missed | an output differs and no detection came in time |
+
+The window lasts 12 us, or ends earlier once every register outside
+`evr_tlm` equals its twin and the plants agree. The Vout deviation is taken
+against the upset-free plant, and the return time is the last clock at which
+it exceeds 7.5 mV. The upset copy is then loaded with the whole register state
+and plant of the upset-free copy. A window without a deposit after every 50th
+upset checks that load, and the run fails if the copies part in it. The
+figures for each upset are written to `build/upsets/upsets_each.json`.
+
+Two upsets were missed. Bit 14 of `u_pid.u_writer.base_o`, the integrator
+base, is a fraction bit worth a quarter of a duty LSB. It moves the integrator
+and the command by far less than the guard of the shadow bounds, so no
+violation is raised, and it moved Vout by 0.05 mV. Setting `u_pid.vld_s5`
+between updates gives one extra command strobe. It changes `cmd_duty` for a
+few clocks, while the PWM outputs and Vout stay equal to the upset-free run.
+The register, bit and clock of each upset are fixed by the seed, but the state
+that each one meets depends on the timing of the whole run, so a change to the
+test changes some outcomes.
 
 ## Building and testing
 
@@ -83,6 +122,7 @@ under `build/venv` from `dv/requirements.txt`) and calls `make ci`.
 | `make coverage` | the same benches under Verilator with line and branch coverage, summary in `build/coverage/summary.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench |
 | `make synth` | synthesis of the default build at the slow corner, timing and the TMR netlist check |
+| `make upsets` | the upset campaign, which takes about five minutes and is therefore not part of `make test` or `make ci` |
 
 A test that fails and is listed in `dv/known_failures.txt` is reported but
 does not fail the run. The tool-specific commands are in `tools/`.
@@ -108,7 +148,7 @@ weakness found, with its reason.
 - Not wired: `regs_cfg_fault` has no input on `evr_prot` yet, so `FAULT.CFG` is never raised at the top level. The scrubber and its fault pulse are tested in the `regs` bench.
 - Not run: formal proofs (commit atomicity, fault to PWM off within two clocks, TMR masking) at two phases. The properties exist only as concurrent assertions in the bound checkers.
 - Not run: place and route at both corners, equivalence of the netlist, and a test of the synthesized netlist. The synthesis slack is an estimate with an ideal clock.
-- Not measured: the phase-switch target (needs phase management) and the upset target of 300 single-bit upsets (needs the shadow and the campaign).
+- Not measured: the phase-switch target (needs phase management).
 - Mutants: `make mutants` runs 22 of the 30 rows (the other 8 belong to units not built) and 4 survive, each a changed reset value of a register that is written before it is read: M06 (`evr_adc_if`), M14 (`evr_phmgr`), M19 (`evr_bal`) and M21 (`evr_dpwm`). M21 was shown equivalent by a two-phase miter proof outside the repository, not by eqy or mcy. With four survivors and two waivers allowed, the target fails, so it is not part of `make ci` yet. Its rows keep their old text, and a row's line number follows that text when lines above it move.
 - Coverage: the constant functions that build the mask, reset and signature tables of `evr_regs_cfg` are now excluded from line coverage by pragmas, because they run at elaboration only. `make coverage` has not been run since, and the 90% gate is not applied yet.
 - DR-05 and DR-18 have unit deposit tests in the `regs` bench; the top-level runs that show no trip after such a deposit are not written yet.
