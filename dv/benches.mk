@@ -349,3 +349,13 @@ rpr_top_TEST := dv/top/test_rpr_top.py
 rpr_top_SEED := 43
 rpr_top_RANDOM_INIT := 1
 rpr_top_TIMEOUT := 900
+
+# upset campaign against an upset-free twin; it runs for about five minutes,
+# so it has its own target (make upsets) and is left out of make test
+SLOW_BENCHES += upsets
+BENCHES += upsets
+upsets_TOP := evr_upset_tb
+upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+upsets_TEST := dv/top/test_upsets.py
+upsets_SEED := 47
+upsets_TIMEOUT := 7200

@@ -63,20 +63,58 @@ otherwise.
 | Load step 0 to 150 A at 1 A/ns, eight fixed phases, peak deviation | 45 mV | 36.5 mV (minimal build 35.8 mV) | `make test BENCH=targets` (`targets_min`) |
 | Deviation 30 us after that step | 1% (7.5 mV) | 2.2 mV (minimal build 2.8 mV) | `make test BENCH=targets` (`targets_min`) |
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 38.7 mV, 4.2 mV | `make test BENCH=transient` |
-| Load step with the transient engine on, from one phase | 45 mV | 53.1 mV at the former apply level of 40 codes (missed); 28.7 mV at 20 codes, measured on a branch before the reset level was lowered | `make test BENCH=transient` |
-| Phase add or drop during a 5 to 300 A ramp | 8 mV each | 14 moves; worst 8.74 mV at the 2 to 1 drop, 8.48 mV at 1 to 2, every other 6.1 mV or less (missed) | `make test BENCH=phases` |
+| Load step with the transient engine on, from one phase | 45 mV | 27.0 mV with the reset apply level of 20 codes | `make test BENCH=transient` |
+| Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 10.56 mV at the 2 to 1 drop (missed; minimal build 10.63 mV) | `make test BENCH=phases` (`phases_min`) |
 | ADC-to-PWM latency, every update of a run | 10 clocks | 9 clocks on 1687 of 1687 updates (minimal build 8) | `make test BENCH=targets` (`targets_min`) |
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7502 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 675 pulses | `make test BENCH=targets` |
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench and in `rpr_top::test_fault_free_step_and_commit` | `make test BENCH="rpr rpr_top"` |
-| 300 single-bit upsets in compensator and phase-manager flops | 98% masked or detected within two updates, none past 20 mV, back within 1% in 10 us | UPSET_RESULT | `UPSET_TARGET` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.3% (200 masked, 89 masked and flagged, 9 detected, 2 missed) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.41 mV (`u_pid.err_prev` bit 4) | `make upsets` |
+| Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +18.0 ps; 114,050 cells, 19,361 flops, 17,175 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | -93.3 ps in the `evr_bal` average multiply (missed) | `make synth SYNTH_BUILD=minimal` |
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 40 TMR registers (599 bits, 1,797 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
 | Line and branch coverage | 90% | not measured on the integrated design (see known issues) | `make coverage` |
+
+### Upset campaign
+
+`make upsets` runs two copies of `evr_top` side by side in one simulation
+(`dv/top/evr_upset_tb.v`), each on its own plant, with the bus, enable pin and
+resets shared. After soft start the load ramps to 100 A and the loop settles.
+Then one bit at a time is inverted in the second copy, at the end of a clock
+drawn at random within the update. Register and bit are drawn uniformly over
+the 4,345 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+test lists by elaborating the design. The first copy is the upset-free run.
+Its bound checkers stay on, while those of the upset copy are turned off.
+
+| Outcome | Rule |
+| --- | --- |
+| masked | `cmd_duty`, `pwm_o`, `pwm_en_o`, `fine_o`, `dac_code_o`, `pgood_o` and `fault_n_o` equal those of the upset-free copy in every clock of the window |
+| masked and flagged | masked, and a check fired as well (a TMR mismatch or a rejected bound pair) |
+| detected | `irq_o`, enabled for every `FAULT` bit and for `WARN.VIOLATION`, `REJECT`, `ROLLBACK` and `TMR`, is high by edge 0 of the third update after the upset |
+| missed | an output differs and no detection came in time |
+
+The window lasts 12 us, or ends earlier once every register outside
+`evr_tlm` equals its twin and the plants agree. The Vout deviation is taken
+against the upset-free plant, and the return time is the last clock at which
+it exceeds 7.5 mV. The upset copy is then loaded with the whole register state
+and plant of the upset-free copy. A window without a deposit after every 50th
+upset checks that load, and the run fails if the copies part in it. The
+figures for each upset are written to `build/upsets/upsets_each.json`.
+
+Two upsets were missed. Bit 14 of `u_pid.u_writer.base_o`, the integrator
+base, is a fraction bit worth a quarter of a duty LSB. It moves the integrator
+and the command by far less than the guard of the shadow bounds, so no
+violation is raised, and it moved Vout by 0.05 mV. Setting `u_pid.vld_s5`
+between updates gives one extra command strobe. It changes `cmd_duty` for a
+few clocks, while the PWM outputs and Vout stay equal to the upset-free run.
+The register, bit and clock of each upset are fixed by the seed, but the state
+that each one meets depends on the timing of the whole run, so a change to the
+test changes some outcomes.
 
 ## Building and testing
 
@@ -92,6 +130,7 @@ virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 | `make elab` | the synthesis tool's lint on both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
+| `make upsets` | the upset campaign, which takes about five minutes and is therefore not part of `make test` or `make ci` |
 | `make coverage` | the same benches under Verilator with line and branch coverage, summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
 
@@ -109,9 +148,10 @@ the NumPy plant `dv/model/plant.py` are written from the specification.
 Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason.
 
-- Missed target: a phase move into or out of one phase moves the output by up to 8.74 mV (limit 8 mV), because every bank holds the reset coefficients and bank 0 has no coefficients of its own for one phase. Tests `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` fail and are listed.
+- Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- FAILING_TESTS
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
+- Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
