@@ -372,10 +372,11 @@ evr_rpr holds two compensators with 10-bit coefficients and 20-bit
 integrators, the lower channel rounding toward minus infinity and the upper
 toward plus infinity. Each product takes its coefficient word by the sign of
 its own operand, and a subtracted term comes from the other channel, so the
-main command lies between the two channel commands in a fault-free run. Each
-channel forms its own feed-forward factor from the Vin code through its own
-instance of the reciprocal table, and the unit is kept as its own hierarchy
-so that synthesis cannot share that path with the main. The voter state (the
+main command lies between the two channel commands in a fault-free run. The
+shadow forms its own feed-forward factor from the Vin code through its own
+instance of the reciprocal table, which its two channels share, and the unit
+is kept as its own hierarchy so that synthesis cannot share that path with
+the main. The voter state (the
 violation and rejection runs, the rollback count, the relock window and the
 lock flag) is one ``evr_tmr_reg``. A rollback is a request that the main takes
 as the base of its next accumulate, and lock selects the derated set through
