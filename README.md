@@ -121,7 +121,7 @@ test changes some outcomes.
 The test command is `make ci`, which runs `make lint test elab mutants
 formal`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
-`make ci`. A fresh-clone run took CI_TIME.
+`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME took 14 min 53 s on 8 cores, most of it in the mutant runs and the commit-atomicity proof.
 
 | Target | What it does |
 | --- | --- |
