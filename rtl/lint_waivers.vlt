@@ -12,8 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_integ'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'dpwm_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_saterr'*"
 
-// the voted command, which the testbench reads by name, and the shadow nets of the minimal
-// build, whose consumers are tied off there
+// the voted command and its strobe, which the testbench reads by name and which the minimal
+// build ties to 0
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_duty_s7'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_vld_s7'*"
 
