@@ -359,3 +359,18 @@ upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
 upsets_TEST := dv/top/test_upsets.py
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
+
+# resets in mid-traffic: converter strobes around a core reset, a core reset
+# and a bus reset while a commit is pending
+BENCHES += reset_traffic
+reset_traffic_TOP := evr_top
+reset_traffic_FILES := rtl/evr_default.f
+reset_traffic_TEST := dv/top/test_reset_traffic.py
+reset_traffic_SEED := 55
+
+BENCHES += reset_traffic_min
+reset_traffic_min_TOP := evr_top
+reset_traffic_min_FILES := rtl/evr_minimal.f
+reset_traffic_min_TEST := dv/top/test_reset_traffic.py
+reset_traffic_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+reset_traffic_min_SEED := 56
