@@ -360,6 +360,17 @@ upsets_TEST := dv/top/test_upsets.py
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
 
+# the transient engine against the model on the plant: the load-step target
+# from eight and from one phase, a DVID ramp that crosses the drop levels
+# during an all-off release, a commit and a fault drop during an override,
+# and a shadow upset that inverts the bounds
+BENCHES += transient_loop
+transient_loop_TOP := evr_top
+transient_loop_FILES := rtl/evr_default.f
+transient_loop_TEST := dv/top/test_transient_loop.py
+transient_loop_SEED := 53
+transient_loop_TIMEOUT := 1500
+
 # resets in mid-traffic: converter strobes around a core reset, a core reset
 # and a bus reset while a commit is pending
 BENCHES += reset_traffic

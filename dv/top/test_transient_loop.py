@@ -1,0 +1,345 @@
+import random
+
+import cocotb
+
+import evr_model
+from evr_env import Env, bring_up, fast_reader
+from pins import VOUT_LSB
+from plant import BuckPlant, Waveform, load_step
+from plant_rig import clocks_for, microseconds, write_result
+from top_checks import MAP, IntegratorWatch, PhaseCheck, PinRules
+
+BENCH = "transient_loop"
+MAKE_TARGET = f"make test BENCH={BENCH}"
+STATUS = MAP.addr("STATUS")
+
+# targets from the requirements
+LOAD_STEP_LIMIT = 45e-3
+SETTLE_TIME = 30e-6
+SETTLE_BAND = 0.01
+STEP_HIGH = 150.0
+STEP_SLEW = 1.0
+
+SETPOINT = MAP.reset("VID") * VOUT_LSB
+MAX_SLEW = (1 << 18) - 1
+SHADOW_INTEG_W = 20
+
+
+def quiet():
+    return [(MAP.addr("ADC_CFG"), MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG")))]
+
+
+def engine_on(word=None):
+    word = MAP.reset("TRE_CFG") if word is None else word
+    return [(MAP.addr("TRE_CFG"), MAP.put("TRE_CFG", "EN", 1, word))]
+
+
+def managed(installed=0xFF, dwell=4):
+    word = MAP.put("PHASE_CFG", "INSTALLED", installed, MAP.reset("PHASE_CFG"))
+    word = MAP.put("PHASE_CFG", "MANAGE", 1, word)
+    timing = MAP.put("PH_TIMING", "DWELL", dwell, MAP.reset("PH_TIMING"))
+    return [(MAP.addr("PHASE_CFG"), word), (MAP.addr("PH_TIMING"), timing)]
+
+
+async def scripted(dut, writes=(), currents=None):
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    if currents is not None:
+        env.iph_codes = list(currents)
+    rules = PinRules()
+    env.hooks.append(rules)
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, quiet() + list(writes))
+    return env, rules
+
+
+async def on_plant(dut, plant, writes=()):
+    env = Env(dut)
+    env.attach_plant(plant)
+    rules = PinRules()
+    await env.start()
+    await env.release_resets()
+    since = env.pin_history["rst_n"][-1][0]
+    await bring_up(env, quiet() + [(MAP.addr("SS_SLEW"), MAX_SLEW)] + list(writes))
+    env.hooks.append(rules)
+    return env, rules, since
+
+
+async def poll_status(env, clocks):
+    end = env.clock + clocks
+    words = []
+    while env.clock < end:
+        words.append(await env.read_ok(STATUS))
+    return words
+
+
+def overrides(check):
+    """(kind, start edge, hand-back edge) of every override in the model."""
+    found = []
+    start = None
+    for event in check.model.tre.events:
+        if event[0] == "start":
+            start = event
+        elif event[0] == "handback" and start is not None:
+            found.append((start[3], start[2], event[2]))
+            start = None
+    return found
+
+
+def profile(env, first, stride):
+    return [round(value * 1e3, 1) for value in env.vout_trace[first::stride]]
+
+
+def deviation(env, first, settle):
+    trace = env.vout_trace
+    peak = max(abs(value - SETPOINT) for value in trace[first:])
+    late = max(abs(value - SETPOINT) for value in trace[settle:])
+    late_at = max(range(settle, len(trace)), key=lambda index: abs(trace[index] - SETPOINT))
+    return peak, late, microseconds(late_at - first)
+
+
+async def load_step_against_model(dut, name, manage):
+    plant = BuckPlant(vout=0.0)
+    writes = engine_on()
+    if manage:
+        writes += managed(dwell=416)
+    env, rules, since = await on_plant(dut, plant, writes)
+    await env.until(lambda: env.pgood == 1, clocks_for(100e-6), "power good")
+    watch = IntegratorWatch(*[getattr(evr_model.RegisterFile().applied.bank(), item) for item in ("imin", "imax")])
+    env.hooks.append(watch)
+    words = await poll_status(env, clocks_for(180e-6 if manage else 20e-6))
+    count_before = MAP.get("STATUS", "COUNT", words[-1])
+
+    first = len(env.vout_trace) + 100
+    before = max(abs(value - SETPOINT) for value in env.vout_trace[-clocks_for(5e-6):])
+    plant.load_wave = load_step((plant.clock + 100) * plant.dt, 0.0, STEP_HIGH, STEP_SLEW)
+    words += await poll_status(env, clocks_for(SETTLE_TIME + 20e-6))
+    peak, late, late_at = deviation(env, first, first + clocks_for(SETTLE_TIME))
+    edge_of_first = env.clock - (len(env.vout_trace) - first)
+    phase_faults = await env.read_ok(MAP.addr("PHASE_FAULT"))
+
+    check = PhaseCheck(env, since_edge=since)
+    check.run()
+    events = overrides(check)
+    rules_seen = [(edge, rule) for edge, rule, _, _ in check.phase_rules if edge >= edge_of_first]
+    figures = {
+        "make_target": MAKE_TARGET,
+        "count_before_step": count_before,
+        "count_after": MAP.get("STATUS", "COUNT", words[-1]),
+        "deviation_before_step_mv": round(before * 1e3, 3),
+        "peak_deviation_mv": round(peak * 1e3, 3),
+        "vout_every_2us_mv": profile(env, first - clocks_for(4e-6), clocks_for(2e-6)),
+        "deviation_after_30us_mv": round(late * 1e3, 3),
+        "worst_after_30us_at_us": late_at,
+        "moves_after_step_us": [(rule, microseconds(edge - edge_of_first)) for edge, rule in rules_seen
+                                if rule != "present"],
+        "overrides": events,
+        "phase_faults": phase_faults,
+        "phase_rules_after_step": rules_seen[:12],
+        "updates_checked": len(check.results),
+        "status_reads_checked": len(check.status_reads),
+        "writers": check.writers,
+    }
+    write_result(BENCH, name, figures)
+    dut._log.info(f"{name}: {figures}")
+    check.assert_clean()
+    assert env.fault_n == 1, "a fault latched"
+    assert events and events[0][0] == "on", f"no all-on override on the step: {events}"
+    assert check.writers.get("hand-back"), f"no hand-back preset: {check.writers}"
+    assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
+    assert peak <= LOAD_STEP_LIMIT, f"output moved {peak * 1e3:.2f} mV"
+    assert late <= SETTLE_BAND * SETPOINT, f"output {late * 1e3:.2f} mV away 30 us after the step"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+    return check, events, count_before
+
+
+@cocotb.test()
+async def test_load_step_eight_against_model(dut):
+    """0 to 150 A at 1 A/ns with the transient engine on and eight fixed phases,
+    with every command, hold and hand-back preset against the model: within
+    45 mV, and within 1% after 30 us."""
+    await load_step_against_model(dut, "load_step_eight_model", manage=False)
+
+
+@cocotb.test()
+async def test_load_step_one_against_model(dut):
+    """The same step from one phase: the apply event brings in every healthy
+    phase, the full-count bank lands during the override through one
+    recompute, and the loop follows the model throughout."""
+    check, events, count_before = await load_step_against_model(dut, "load_step_one_model", manage=True)
+    assert count_before == 1, f"not shed to one phase before the step (count {count_before})"
+    _, start, handback = events[0]
+    all_in = [edge for edge, rule, _, _ in check.phase_rules if rule == "all-in" and edge > start]
+    assert all_in and all_in[0] < handback, f"all-in at {all_in}, override {start} to {handback}"
+    assert all_in[0] + 16 in check.recompute_edges, f"recompute {check.recompute_edges}, all-in {all_in[0]}"
+
+
+@cocotb.test()
+async def test_dvid_shed_during_release_override(dut):
+    """A DVID ramp down from 0.75 V to 0.65 V, and a load release from 100 A to
+    10 A during it that starts an all-off override. The filtered current
+    crosses the drop levels while the reference moves: no move is made while
+    the override holds, the drops follow one per dwell while the ramp runs,
+    and every command and presented set follows the model."""
+    release_levels = MAP.put("TRE_RELEASE", "LEVEL", 10, MAP.put("TRE_RELEASE", "SLOPE", 8, 0))
+    plant = BuckPlant(vout=0.0, load=100.0)
+    writes = engine_on() + managed(dwell=104) + [(MAP.addr("TRE_RELEASE"), release_levels)]
+    env, rules, since = await on_plant(dut, plant, writes)
+    words = await poll_status(env, clocks_for(60e-6))
+    assert MAP.get("STATUS", "COUNT", words[-1]) == 4, f"not at four phases at 100 A: {words[-1]:#x}"
+
+    low_vid = 1300
+    slew = 31457
+    await env.write_ok(MAP.addr("DVID_SLEW"), slew)
+    await env.write_ok(MAP.addr("VID"), low_vid)
+    await env.write_ok(MAP.addr("COMMIT"), 1)
+    ramp_from = env.clock
+    release = (plant.clock + clocks_for(4e-6)) * plant.dt
+    plant.load_wave = Waveform.steps(100.0, [(release, 10.0, 1e9)])
+    words += await poll_status(env, clocks_for(50e-6))
+    final = abs(env.vout_trace[-1] - low_vid * VOUT_LSB)
+    trace_from = len(env.vout_trace) - clocks_for(56e-6)
+
+    check = PhaseCheck(env, since_edge=since)
+    check.run()
+    high_ref = MAP.reset("VID") << 16
+    low_ref = low_vid << 16
+
+    def moving(edge):
+        value = check.reference_at(edge)
+        return value is not None and low_ref < value < high_ref
+
+    events = [event for event in overrides(check) if event[1] > ramp_from]
+    drops = [edge for edge, rule, _, _ in check.phase_rules if rule == "drop" and edge > ramp_from]
+    held_moves = [(edge, rule) for edge, rule, _, _ in check.phase_rules
+                  if rule in ("add", "drop") and env.transient_at(edge - 1)]
+    figures = {
+        "make_target": MAKE_TARGET,
+        "overrides": events,
+        "drops": drops,
+        "drops_while_ramping": [edge for edge in drops if moving(edge)],
+        "final_error_mv": round(final * 1e3, 3),
+        "vout_every_2us_mv": profile(env, trace_from, clocks_for(2e-6)),
+        "errors_every_4_updates": [code for clock, code, _ in env.errors_fed if clock > ramp_from][::4],
+        "count_at_end": MAP.get("STATUS", "COUNT", words[-1]),
+        "updates_checked": len(check.results),
+        "status_reads_checked": len(check.status_reads),
+    }
+    write_result(BENCH, "dvid_shed_release", figures)
+    dut._log.info(f"dvid, release and shed: {figures}")
+    check.assert_clean()
+    assert env.fault_n == 1, "a fault latched"
+    assert events and events[0][0] == "off" and moving(events[0][1]), f"no all-off override during the ramp: {events}"
+    assert not held_moves, f"moves by current during an override: {held_moves}"
+    assert len(figures["drops_while_ramping"]) >= 2, f"drops {drops}, while ramping {figures['drops_while_ramping']}"
+    assert all(edge >= events[0][2] for edge in drops), f"a drop before the hand-back at {events[0][2]}: {drops}"
+    assert figures["count_at_end"] == 1, f"count {figures['count_at_end']} at 10 A"
+    assert final <= SETTLE_BAND * low_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.65 V at the end"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_commit_and_fault_drop_during_release(dut):
+    """An all-off override held by a negative error: a commit written during it
+    waits, and a phase OCP during it drops the count from two to one with no
+    idle phase left. The drop and its bank switch land during the override,
+    the commit lands at the hand-back, and every command, the recompute and
+    the hand-back preset follow the model."""
+    release_time = MAP.put("TRE_TIME", "RELEASE", 1500, MAP.reset("TRE_TIME"))
+    writes = managed(installed=0b11) + [(MAP.addr("TRE_TIME"), release_time)] + engine_on()
+    env, rules = await scripted(dut, writes, currents=[200, 200] + [0] * 6)
+    env.err_default = lambda env: 1
+    await env.clocks(16 * 30)
+    words = [await env.read_ok(STATUS)]
+    assert MAP.get("STATUS", "COUNT", words[0]) == 2, f"STATUS {words[0]:#x}"
+
+    env.err_script.extend([-60, -70, -60] + [-30] * 60 + [0] * 10)
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    await env.write_ok(MAP.bank_addr(0, "KP"), 2600)
+    await env.write_ok(MAP.addr("COMMIT"), 1)
+    env.iph_codes[1] = 450
+    while env.transient_at(env.clock) == 1:
+        words.append(await env.read_ok(STATUS))
+    words += await poll_status(env, 16 * 12)
+    phase_faults = await env.read_ok(MAP.addr("PHASE_FAULT"))
+    faults = await env.read_ok(MAP.addr("FAULT"))
+
+    check = PhaseCheck(env)
+    check.run()
+    dut._log.info(f"writers {check.writers}, rules {check.phase_rules}, landings {check.landing_edges}, "
+                  f"recompute {check.recompute_edges}, hand-back {check.handback_edges}")
+    check.assert_clean()
+    events = overrides(check)
+    assert events and events[-1][0] == "off", f"overrides {events}"
+    _, start, handback = events[-1]
+    drops = [edge for edge, rule, _, _ in check.phase_rules if rule == "fault drop"]
+    assert drops and start < drops[0] < handback, f"fault drop at {drops}, override {start} to {handback}"
+    assert drops[0] + 16 in check.recompute_edges, f"recompute {check.recompute_edges}, drop {drops[0]}"
+    assert handback in check.landing_edges, f"landings {check.landing_edges}, hand-back {handback}"
+    assert phase_faults == 0b10 and faults == 0, f"PHASE_FAULT {phase_faults:#x}, FAULT {faults:#x}"
+    assert MAP.get("STATUS", "COUNT", words[-1]) == 1 and MAP.get("STATUS", "MASK", words[-1]) == 1
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+class VoteRecord:
+    """Bounds, main command and voted command of every vote."""
+
+    def __init__(self, dut):
+        vote = dut.g_rpr.u_rpr.u_vote
+        self.bound_lo = fast_reader(vote.bound_lo)
+        self.bound_up = fast_reader(vote.bound_up)
+        self.votes = []
+
+    def __call__(self, env, clock):
+        if env.read_net("rpr_vld_s7") != 1:
+            return
+        self.votes.append((clock, self.bound_lo(), env.read_net("pid_duty_s6"), self.bound_up(),
+                           env.read_net("rpr_duty_s7")))
+
+
+@cocotb.test()
+async def test_shadow_upset_inverts_bounds(dut):
+    """The sign bit and the next bit of the upper channel's integrator flip
+    after the re-anchor of an update. The next pair is inverted (L above U),
+    so it is rejected and the main command passes. The channels are then
+    re-anchored, every later main command lies inside its bounds, and the
+    voted command equals the model's on every update."""
+    env, rules = await scripted(dut)
+    record = VoteRecord(dut)
+    env.hooks.append(record)
+    rng = random.Random(3)
+    env.err_default = lambda env: rng.randint(-3, 3)
+    await env.clocks(16 * 40)
+    edge0 = env.updates[-1]
+    handle = env.dut.g_rpr.u_rpr.u_upper.integ
+    upset_clock = edge0 + 16 + 10
+
+    def deposit(env):
+        before = int(handle.value)
+        handle.value = before ^ (1 << (SHADOW_INTEG_W - 1)) ^ (1 << (SHADOW_INTEG_W - 2))
+
+    env.at(upset_clock, deposit)
+    await env.clocks(16 * 30)
+    counts = {name: await env.read_ok(MAP.addr(name)) for name in ("VIOLATIONS", "REJECTIONS", "ROLLBACKS")}
+    warn = await env.read_ok(MAP.addr("WARN"))
+
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    after = [vote for vote in record.votes if vote[0] > upset_clock]
+
+    def signed(value):
+        return value - (1 << 18) if value >> 17 else value
+
+    inverted = [vote for vote in after if signed(vote[1]) > signed(vote[3])]
+    outside = [vote for vote in after[1:] if not signed(vote[1]) <= vote[2] <= signed(vote[3])]
+    dut._log.info(f"votes after the upset: {after[:4]}, counts {counts}")
+    assert inverted and inverted[0] == after[0], f"the first pair after the upset is not inverted: {after[:3]}"
+    assert len(inverted) == 1, f"more than one inverted pair: {inverted[:4]}"
+    assert after[0][4] == after[0][2], f"the rejected pair did not pass the main command: {after[0]}"
+    assert not outside, f"main commands outside later bounds: {outside[:4]}"
+    assert counts == {"VIOLATIONS": 0, "REJECTIONS": 1, "ROLLBACKS": 0}, counts
+    assert warn >> MAP.lsb("WARN", "REJECT") & 1 and not warn >> MAP.lsb("WARN", "VIOLATION") & 1, f"WARN {warn:#x}"
+    assert env.fault_n == 1
+    assert not rules.findings, "\n".join(rules.findings[:10])
