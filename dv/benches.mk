@@ -360,6 +360,25 @@ upsets_TEST := dv/top/test_upsets.py
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
 
+# loop corners: the error and Vin codes at their rails with the integrator
+# clamped, rotation with a faulted phase, every count on a current ramp with
+# the presented set against the model, and saturation recovery on the plant
+# against the independent closed loop of the tuning script
+BENCHES += loop_corners
+loop_corners_TOP := evr_top
+loop_corners_FILES := rtl/evr_default.f
+loop_corners_TEST := dv/top/test_loop_corners.py
+loop_corners_SEED := 51
+loop_corners_TIMEOUT := 1500
+
+BENCHES += loop_corners_min
+loop_corners_min_TOP := evr_top
+loop_corners_min_FILES := rtl/evr_minimal.f
+loop_corners_min_TEST := dv/top/test_loop_corners.py
+loop_corners_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+loop_corners_min_SEED := 52
+loop_corners_min_TIMEOUT := 1500
+
 # the transient engine against the model on the plant: the load-step target
 # from eight and from one phase, a DVID ramp that crosses the drop levels
 # during an all-off release, a commit and a fault drop during an override,
