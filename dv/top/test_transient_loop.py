@@ -343,3 +343,60 @@ async def test_shadow_upset_inverts_bounds(dut):
     assert warn >> MAP.lsb("WARN", "REJECT") & 1 and not warn >> MAP.lsb("WARN", "VIOLATION") & 1, f"WARN {warn:#x}"
     assert env.fault_n == 1
     assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_shadow_offset_forces_violations(dut):
+    """Both channel integrators are raised by 400 duty LSB after the
+    re-anchor of an update, so the main command falls below the bounds of
+    an accepted pair. The voter passes the midpoint of the channel commands
+    on three votes, requests one rollback, and the main command is inside
+    the bounds again on the next update. No vote of the run passes a
+    command outside an accepted pair."""
+    offset = 400
+    env, rules = await scripted(dut)
+    lower = env.dut.g_rpr.u_rpr.u_lower
+    upper = env.dut.g_rpr.u_rpr.u_upper
+    record = VoteRecord(dut)
+    channel_duty = (fast_reader(lower.duty_o), fast_reader(upper.duty_o))
+    duties = {}
+    env.hooks += [record, lambda env, clock: duties.__setitem__(clock, tuple(read() for read in channel_duty))]
+    rng = random.Random(7)
+    env.err_default = lambda env: rng.randint(-3, 3)
+    await env.clocks(16 * 40)
+    upset_clock = env.updates[-1] + 16 + 10
+
+    def deposit(env):
+        for handle in (lower.integ, upper.integ):
+            value = int(handle.value)
+            handle.value = (value + offset) & ((1 << SHADOW_INTEG_W) - 1)
+
+    env.at(upset_clock, deposit)
+    await env.clocks(16 * 20)
+    counts = {name: await env.read_ok(MAP.addr(name)) for name in ("VIOLATIONS", "REJECTIONS", "ROLLBACKS", "LOCKS")}
+    faults = await env.read_ok(MAP.addr("FAULT"))
+
+    def signed(value):
+        return value - (1 << 18) if value >> 17 else value
+
+    width = MAP.get("RPR_GUARD", "WIDTH", MAP.reset("RPR_GUARD"))
+    passed_outside = []
+    outside = []
+    for clock, low, main, high, voted in record.votes:
+        low, high = signed(low), signed(high)
+        if low > high or high - low > width:
+            continue
+        if not low <= voted <= high:
+            passed_outside.append((clock, low, main, high, voted))
+        if clock > upset_clock and not low <= main <= high:
+            duty_lo, duty_up = duties[clock - 1]
+            outside.append((clock, low, main, high, voted, (duty_lo + duty_up) >> 1))
+    after = [vote for vote in record.votes if vote[0] > upset_clock]
+    dut._log.info(f"votes with the main outside: {outside}, counts {counts}")
+    assert not passed_outside, f"votes that passed a command outside an accepted pair: {passed_outside[:4]}"
+    assert len(outside) == 3 and [vote[0] for vote in outside] == [vote[0] for vote in after[:3]], \
+        f"main outside on {outside}, votes after the upset {after[:5]}"
+    assert all(vote[4] == vote[5] for vote in outside), f"the voter did not pass the midpoint: {outside}"
+    assert counts == {"VIOLATIONS": 3, "REJECTIONS": 0, "ROLLBACKS": 1, "LOCKS": 0}, counts
+    assert faults == 0 and env.fault_n == 1, f"FAULT {faults:#x}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
