@@ -79,7 +79,7 @@ async def test_rail_codes_with_integrator_clamped(dut):
     await env.write_ok(MAP.addr("WARN"), 0xFFFFFFFF)
 
     # the integrator winds up to IMAX at +255, and at -256 the anti-windup
-    # holds it at IMIN; the Vin code sits at its own rail inside the +255 run
+    # holds it at IMIN. The Vin code sits at its own rail inside the +255 run.
     script = [ERR_RAIL_HIGH] * 260 + [0] * 30 + [ERR_RAIL_LOW] * 200 + [0] * 40
     env.err_script.extend(script)
     vin_rail_from = env.clock + 16 * 200
