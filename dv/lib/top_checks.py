@@ -14,6 +14,7 @@ class PhaseCheck(LoopCheck):
     def __init__(self, env, model=None, since_edge=0):
         if model is None:
             model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre)
+            model.run_at = env.run_at
         super().__init__(env, model, since_edge)
         self.status_reads = []
         self.status_mismatches = []

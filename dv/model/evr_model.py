@@ -487,6 +487,18 @@ class TransientEngine:
         self.gain = 0
         self.events = []
 
+    def abort(self, run_at, edge):
+        """Ends the override at the first of its clocks before the given edge
+        in which run_at(clock) is not REGULATE, so that it is low from the
+        clock after. Without a per-clock run state the abort is seen only at
+        the edge 1 of a held update."""
+        if self.first_clock is None:
+            return
+        for clock in range(self.first_clock, min(self.last_clock, edge - 1) + 1):
+            if run_at(clock) != RUN_REGULATE:
+                self.last_clock = clock
+                return
+
     def active_in(self, clock):
         """tre_active in the given clock, the one between edge clock and edge
         clock + 1."""
@@ -1101,6 +1113,10 @@ class Controller:
     """Transaction-level model of evr_top, advanced per update for the loop and
     per sample or APB transfer for everything else."""
 
+    # run state per clock, run_at(clock), for the abort of a transient
+    # override in any clock; None leaves the abort to the updates
+    run_at = None
+
     # the compensator's text keeps the recompute as the writer during a
     # transient hold, and the transient engine's text ranks the hold above it.
     # They differ only when a bank change is announced during an override.
@@ -1191,6 +1207,8 @@ class Controller:
         self.itot = self.sum_itot()
         hold, handback = (False, False)
         if self.regs.has_tre:
+            if self.run_at is not None and timed:
+                self.tre.abort(self.run_at, edge)
             hold, handback = self.tre.sample_edge0(edge)
         cfg_before = self.regs.applied
         selected = phases_to_bank(self.phmgr.bank)
