@@ -400,3 +400,51 @@ async def test_shadow_offset_forces_violations(dut):
     assert counts == {"VIOLATIONS": 3, "REJECTIONS": 0, "ROLLBACKS": 1, "LOCKS": 0}, counts
     assert faults == 0 and env.fault_n == 1, f"FAULT {faults:#x}"
     assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_no_phase_left_during_all_on(dut):
+    """Two installed phases, both carrying a current above the phase OCP level
+    during an all-on override. The first latch drops the count with no idle
+    phase left, the second leaves no healthy phase, so FAULT.NO_PHASE
+    latches, the override ends one clock after the latch, and the hand-back
+    update takes the start value, which outranks the preset. Every command
+    up to the latch and the writers follow the model."""
+    apply_time = MAP.put("TRE_TIME", "APPLY", 1500, MAP.reset("TRE_TIME"))
+    writes = managed(installed=0b11) + [(MAP.addr("TRE_TIME"), apply_time)] + engine_on()
+    env, rules = await scripted(dut, writes, currents=[200, 200] + [0] * 6)
+    events = []
+    env.hooks.append(lambda env, clock: events.append((clock, env.read_net("prot_fault_evt")))
+                     if env.read_net("prot_fault_evt") else None)
+    env.err_default = lambda env: 1
+    await env.clocks(16 * 30)
+
+    env.err_script.extend([70, 60, 50] + [30] * 80)
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    env.iph_codes[0] = 450
+    env.iph_codes[1] = 450
+    await env.until(lambda: env.fault_n == 0, 16 * 16, "a rail fault")
+    await env.clocks(16 * 6)
+    faults = await env.read_ok(MAP.addr("FAULT"))
+    phase_faults = await env.read_ok(MAP.addr("PHASE_FAULT"))
+
+    check = PhaseCheck(env)
+    check.run()
+    no_phase = 1 << MAP.lsb("FAULT", "NO_PHASE")
+    latched = [clock for clock, bits in events if bits & no_phase]
+    dut._log.info(f"fault events {events}, writers {check.writers}, rules {check.phase_rules}, "
+                  f"hand-back {check.handback_edges}, transient {env.transient[-4:]}")
+    check.assert_clean()
+    assert faults == no_phase and phase_faults == 0b11, f"FAULT {faults:#x}, PHASE_FAULT {phase_faults:#x}"
+    assert len(latched) == 1, f"NO_PHASE events {events}"
+    clock = latched[0]
+    assert env.transient_at(clock) == 1 and env.transient_at(clock + 1) == 0, \
+        f"tre_active {env.transient_at(clock)} in the clock after the latch edge and " \
+        f"{env.transient_at(clock + 1)} one clock later"
+    assert any(rule == "fault drop" for _, rule, _, _ in check.phase_rules), check.phase_rules
+    handback = [edge for edge in check.handback_edges if edge > clock]
+    assert not handback, f"a hand-back preset was written after the fault at {handback}"
+    assert check.model.tre.events[-1][0] == "handback", check.model.tre.events[-2:]
+    late = [entry for entry in env.pin_trace if entry[0] > clock + 1 and entry[1]]
+    assert not late, f"pwm_o high after the kill: {late[:3]}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
