@@ -382,8 +382,8 @@ loop_corners_min_TIMEOUT := 1500
 # the transient engine against the model on the plant: the load-step target
 # from eight and from one phase, a DVID ramp that crosses the drop levels
 # during an all-off release, a commit and a fault drop during an override,
-# a shadow upset that inverts the bounds, and a channel offset that puts the
-# main command outside the bounds
+# a shadow upset that inverts the bounds, a channel offset that puts the
+# main command outside the bounds, and no healthy phase left during all-on
 BENCHES += transient_loop
 transient_loop_TOP := evr_top
 transient_loop_FILES := rtl/evr_default.f
