@@ -218,11 +218,13 @@ Compensator, shadow and vote
      - evr_bal
      - voted command after edge 7 and its strobe. In the minimal build the
        main command goes to evr_bal one clock earlier
-   * - ``rpr_rollback``, ``rpr_rollback_integ``
-     - 1, 36
+   * - ``rpr_rollback``, ``rpr_rollback_integ``, ``rpr_rollback_dstate``,
+       ``rpr_rollback_err``
+     - 1, 36, 34, 9
      - evr_pid
-     - integrator load from the shadow midpoint, requested at the vote and
-       applied by the main on the next update
+     - integrator, derivative state and previous error loaded from the shadow
+       midpoint, requested at the vote and applied by the main on the next
+       update
    * - ``rpr_lock``
      - 1
      - evr_regs
@@ -379,7 +381,8 @@ is kept as its own hierarchy so that synthesis cannot share that path with
 the main. The voter state (the
 violation and rejection runs, the rollback count, the relock window and the
 lock flag) is one ``evr_tmr_reg``. A rollback is a request that the main takes
-as the base of its next accumulate, and lock selects the derated set through
+as the base of its next accumulate, together with a derivative state and a
+previous error that replace its own, and lock selects the derated set through
 the bank select of evr_regs, so it reaches every compensator through the
 normal recompute frame.
 

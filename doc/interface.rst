@@ -451,7 +451,9 @@ The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
 after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
-``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), the
+``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator, read only;
+the register that a deposit must reach is named under "Testbench nets" of the
+shadow), the
 transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
 ``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
@@ -536,7 +538,8 @@ clock of ``adc_upd``. The first row that applies decides.
        s[n] = 0, no accumulate
    * - shadow rollback
      - a rollback request is pending
-     - B[n] = the requested value, w[n] = 0
+     - B[n] = the requested integrator, w[n] = 0, and D[n-1] and e[n-1]
+       replaced by the requested derivative state and error
    * - transient hand-back
      - ``tre_handback`` is high
      - B[n] = ``tre_preset``, w[n] = 0
@@ -548,14 +551,24 @@ clock of ``adc_upd``. The first row that applies decides.
      - B[n] = I[n-1], w[n] = s[n-1]
 
 A pulse on ``rpr_rollback`` records a rollback request together with the
-value on ``rpr_rollback_integ`` in the same clock. The request is taken at the
-next edge 0, which includes the edge 0 right after a pulse in the clock of
-``adc_upd``, and a later pulse before that edge replaces the value. A request
-that loses to the start value is dropped. ``rpr_rollback_integ`` and
-``tre_preset`` are 36-bit signed values in the integrator format. Every base
+values on ``rpr_rollback_integ``, ``rpr_rollback_dstate`` and
+``rpr_rollback_err`` in the same clock. The request is taken at the next
+edge 0, which includes the edge 0 right after a pulse in the clock of
+``adc_upd``, and a later pulse before that edge replaces all three values. A
+request that loses to the start value is dropped as a whole.
+``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed values in the
+integrator format, ``rpr_rollback_dstate`` is a 34-bit signed value in the
+derivative-state format and ``rpr_rollback_err`` is an error code. Every base
 passes through the integrator clamp, so I[n] stays within the limits whatever
 value a writer supplies. The saturation error s[n-1] belongs to a command that
 was formed from another integrator, so it is not carried into a written base.
+
+A rollback replaces the derivative state and the previous error together with
+the integrator. The derivative state decays only by alpha per update, so an
+upset in it, or in e[n-1], which the next de[n] carries into it, would keep the
+command outside the shadow bounds for many updates after an integrator-only
+rollback. The replaced D[n-1] and e[n-1] are used by update n as on any other
+update, including the transient hold, which keeps the replaced D[n-1].
 
 Transient hold
 --------------
@@ -2375,7 +2388,8 @@ sampled there, and the first that applies wins:
    * - ``run_i`` low
      - start value as above, no accumulate
    * - ``rpr_rollback_o`` high
-     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels, s_x taken as 0
+     - B_x = (I_lo[n] + I_up[n]) >>> 1 and D_x[n] replaced by
+       (D_lo[n] + D_up[n]) >>> 1 in both channels, s_x taken as 0
    * - ``tre_handback_i`` high
      - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
        upper one held at 2^19 - 1, s_x taken as 0
@@ -2455,11 +2469,28 @@ limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
 the guard and the rounding steps of the pair do not shrink with f. f is the
 shadow's own factor of the update, and the limit is registered at edge 3.
 
+A channel's command is held when its output clamp or its duty clamp sets
+it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
+rnd_x(uc_x f, 14) < DMIN or DMIN > DMAX. A held command does not follow the
+integrator, so while either channel's command is held the voter also checks
+the main integrator I (``pid_integ`` as sampled at edge 4) against the channel
+integrators of the same update:
+
+.. code-block:: text
+
+   held     = held_lo or held_up
+   integ_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD)
+
+Without this check an upset of the main integrator in the output clamp passes
+every vote, and when the clamp releases the command the main can sit inside a
+pair that parted behind the clamp, so the re-anchor takes the upset into both
+channels. The held flags are registered at edge 5 and integ_ok at edge 6.
+
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
-wide. m is inside when L <= m <= U, and close when in addition
-abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the
-fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
+wide. m is inside when L <= m <= U and integ_ok holds, and close when in
+addition abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are
+the fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
 applies decides:
 
 .. list-table::
@@ -2514,11 +2545,23 @@ the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
 
 A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
 so it is high from the vote to the clock in which ``adc_upd`` starts the next
-update, and the main takes it at that edge 0. ``rpr_rollback_integ`` is
-((I_lo + I_up) >>> 1) << 16, with the channel integrators as they stand at
-edge 6, and it holds until the next request. The main uses it as the base of
-its next update, and both channels do the same, so the next update of the
-main is again inside the bounds.
+update, and the main takes it at that edge 0. The rollback values are loaded
+at edge 7 from the channel state as it stands at edge 6 and hold until the
+next request:
+
+.. code-block:: text
+
+   rpr_rollback_integ  = ((I_lo + I_up) >>> 1) << 16
+   rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
+   rpr_rollback_err    = ep of the lower channel
+
+The main uses them as its integrator base, D[n-1] and e[n-1] of the next
+update, and both channels take the same integrator and derivative midpoints,
+so the main state of the next update is the shadow's midpoint state and the
+main is again inside the bounds. The channels keep their own ep, which equals
+the lower channel's in a fault-free run. The saturation of the derivative
+midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
+2^-16 below the channels, and the guard covers it.
 
 Lock
 ----
@@ -2541,7 +2584,8 @@ Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
 evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
 state and all four counts clear at that edge 1. The vote of that update is
 made as outside lock, and it also requests a rollback without
-``WARN.ROLLBACK``, so the main integrator restarts from the shadow midpoint.
+``WARN.ROLLBACK``, so the main integrator, derivative state and previous error
+restart from the shadow.
 A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
@@ -2569,20 +2613,20 @@ Timing
      - u_x, m_x and their room to the output limits; P'_x; width limit
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
-       a re-anchor
+       a re-anchor; main I compared with I_lo - GUARD and I_up + GUARD
    * - 5
-     - duty_x with its clamp compares beside the sum; R_x; room of the
-       anchored mixed sum
+     - duty_x with its clamp compares beside the sum; held_x; R_x; room of
+       the anchored mixed sum
    * - 6
-     - L, U, mid, inverted, wide; anchored s_x
+     - L, U, mid, inverted, wide, integ_ok; anchored s_x
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock
    * - 8
      - re-anchor
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
-five event pulses are high in the same clock. ``rpr_lock`` and
-``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also falls on lock
+five event pulses are high in the same clock. ``rpr_lock`` and the three
+rollback values change at edge 7, and ``rpr_lock`` also falls on lock
 exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
 update reaches edge 7, and every count, flag and channel register resets to
 0.
@@ -2683,6 +2727,10 @@ there.
      - out
      - 1, 36
      - rollback request and the integrator it loads
+   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``
+     - out
+     - 34, 9
+     - derivative state and previous error that the rollback loads
    * - ``rpr_lock_o``
      - out
      - 1
@@ -2739,10 +2787,11 @@ the main's. One update keeps this, term by term:
 * uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
   floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
 
-Every writer puts the same value into the main and the channels (start,
-rollback) or a value that keeps the order (recompute, and the main's value
-with each channel's rounding for hand-back and re-anchor), and the written
-bases take the anti-windup input as 0. The order therefore holds across events,
+Every writer puts the same value into the main and the channels (start, and
+rollback for the integrator and the derivative state) or a value that keeps
+the order (recompute, and the main's value with each channel's rounding for
+hand-back and re-anchor), and the written bases take the anti-windup input as
+0. The order therefore holds across events,
 and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
 upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
 with an interval operand needs the other channel's operand), a KAW above 1.0,
@@ -2783,7 +2832,8 @@ parted behind the output clamp, differ by about as much again. Half the limit
 a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
 saturates at 65535, so the P words alone part by 4080 duty words at the error
 rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
-the intervals hold the main exactly. A FINE of 16 keeps steady regulation
+the intervals hold the main exactly, and it also covers the main's rounding of
+s in the integrator check while a command is held. A FINE of 16 keeps steady regulation
 re-anchoring on every update, where the main sits within a few duty words of
 the midpoint.
 
@@ -2791,7 +2841,9 @@ Testbench nets
 --------------
 
 The testbench may read or deposit these nets of ``evr_top``. The unit sits in
-the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
+the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``. The main
+compensator's state registers are listed with them, and they are present in
+both builds:
 
 .. list-table::
    :header-rows: 1
@@ -2814,9 +2866,20 @@ the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
      - the voter's triplicated state (``evr_tmr_reg``, 27 bits): [26] lock,
        [25:24] violation run, [23:15] rejection run, [14:13] rollback count,
        [12:1] relock window, [0] rollback owed on lock exit
+   * - ``u_pid.integ``
+     - the main integrator register I, 36 bits, signed Q20.16
+   * - ``u_pid.dstate``
+     - the main derivative state register D, 34 bits, signed Q18.16
+   * - ``u_pid.err_prev``
+     - the main previous error e[n-1], 9 bits
 
 A deposit into a channel integrator after edge 2 is carried into the next
-update.
+update. ``pid_integ`` and ``pid_dstate`` are nets driven from ``u_pid.integ``
+and ``u_pid.dstate``, so a deposit into them does not reach the registers. A
+deposit into ``u_pid.integ`` or ``u_pid.dstate`` between edge 4 and the next
+edge 0 leaves the command and the re-anchor sample of that update unchanged
+and is carried into the next update. ``u_pid.err_prev`` is loaded at edge 1, so a deposit there
+after edge 1 reaches the next update.
 
 Transient engine
 ================
