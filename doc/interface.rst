@@ -670,8 +670,9 @@ the first update loads it.
      - edge 3
    * - ``pid_dstate``
      - 34
-     - D[n], signed Q18.16
-     - edge 3
+     - D[n], signed Q18.16; on a rollback update the requested derivative
+       state from edge 0 to edge 3
+     - edge 3, and edge 0 of a rollback update
    * - ``pid_saterr``
      - 18
      - s[n], signed duty LSB
@@ -2472,23 +2473,21 @@ shadow's own factor of the update, and the limit is registered at edge 3.
 A channel's command is held when its output clamp or its duty clamp sets
 it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
 rnd_x(uc_x f, 14) < DMIN or DMIN > DMAX. A held command does not follow the
-integrator, so while either channel's command is held the voter also checks
-the main integrator I (``pid_integ`` as sampled at edge 4) against the channel
-integrators of the same update:
+state, so while either channel's command is held the voter also checks the
+main integrator I and derivative state D (``pid_integ`` and ``pid_dstate`` as
+sampled at edge 4) against the channel state of the same update:
 
 .. code-block:: text
 
    held     = held_lo or held_up
-   integ_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD)
+   state_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD
+                           and D_lo - GUARD <= D / 2^16 <= D_up + GUARD)
 
-Without this check an upset of the main integrator in the output clamp passes
-every vote, and when the clamp releases the command the main can sit inside a
-pair that parted behind the clamp, so the re-anchor takes the upset into both
-channels. The held flags are registered at edge 5 and integ_ok at edge 6.
+The held flags are registered at edge 5, and held and state_ok at edge 6.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
-wide. m is inside when L <= m <= U and integ_ok holds, and close when in
+wide. m is inside when L <= m <= U and state_ok holds, and close when in
 addition abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are
 the fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
 applies decides:
@@ -2504,7 +2503,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close, or if U - L > WIDTH >> 1
+     - re-anchor both channels if close, if U - L > WIDTH >> 1, or if held
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -2512,6 +2511,18 @@ applies decides:
      - mid
      - ``WARN.VIOLATION``, the third consecutive one requests a rollback
        with ``WARN.ROLLBACK``
+
+A held pair is re-anchored on every inside vote, because behind the clamp
+the channel integrators part by about 4 abs(e) plus the spread of the SKI and
+SKAW words, about 1300 duty LSB at the error rail with the reset bank. An
+upset of the main integrator in the clamp would then pass both the command
+check and the state check, and the re-anchor that follows the release of the
+clamp would take it into both channels. Re-anchored on every update, the pair
+parts by one update's step only (about 130 duty LSB at the rail with the
+reset bank), so the state check finds an upset larger than that step and
+GUARD on the first update that uses it. The state check passes on the same
+sample that the re-anchor loads, so a re-anchor never loads a main state
+outside the widened pairs.
 
 The voter keeps four counts, all in triplicated registers together with the
 lock flag:
@@ -2613,12 +2624,13 @@ Timing
      - u_x, m_x and their room to the output limits; P'_x; width limit
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
-       a re-anchor; main I compared with I_lo - GUARD and I_up + GUARD
+       a re-anchor; main I and D compared with the channel pairs widened by
+       GUARD
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
        the anchored mixed sum
    * - 6
-     - L, U, mid, inverted, wide, integ_ok; anchored s_x
+     - L, U, mid, inverted, wide, held, state_ok; anchored s_x
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock
    * - 8
@@ -2833,7 +2845,7 @@ a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
 saturates at 65535, so the P words alone part by 4080 duty words at the error
 rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
 the intervals hold the main exactly, and it also covers the main's rounding of
-s in the integrator check while a command is held. A FINE of 16 keeps steady regulation
+s in the state check while a command is held. A FINE of 16 keeps steady regulation
 re-anchoring on every update, where the main sits within a few duty words of
 the midpoint.
 
