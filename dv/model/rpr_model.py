@@ -9,6 +9,7 @@ DSTATE_LIMIT = 1 << 17
 SATERR_W = 18
 BOUND_W = 18
 MAIN_FRACTION = 16
+MAIN_DSTATE_W = 34
 REJECT_RUN_MAX = 511
 ROLLBACK_COUNT_MAX = 2
 VIOLATION_LIMIT = 3
@@ -159,6 +160,7 @@ class ChannelResult:
     uc: int
     duty: int
     recompute: int
+    held: bool = False
 
 
 @dataclass
@@ -181,6 +183,10 @@ class VoteResult:
     stop: bool = False
     lock: bool = False
     rollback_integ: int = 0
+    rollback_dstate: int = 0
+    rollback_err: int = 0
+    held: bool = False
+    state_ok: bool = True
     factor: int = FF_ONE
     event: str = "accumulate"
     hold: bool = False
@@ -198,6 +204,9 @@ class ShadowModel:
         self.recompute_pending = False
         self.rollback_pending = False
         self.rollback_integ = 0
+        self.rollback_dstate = 0
+        self.rollback_dmid = 0
+        self.rollback_err = 0
         self.vin_prev = None
         self.duty = 0
         self.lock = False
@@ -248,8 +257,12 @@ class ShadowModel:
                           + rnd(name, pick(cfg.kaw, name, windup) * windup, 6), cfg.imin, cfg.imax)
         u = p + integ + dstate
         uc = clamp(u, cfg.umin, cfg.umax)
-        duty = clamp(rnd(name, uc * factor, 14), cfg.dmin, cfg.dmax)
-        return ChannelResult(p=p, integ=integ, dstate=dstate, u=u, uc=uc, duty=duty, recompute=0)
+        raw = rnd(name, uc * factor, 14)
+        duty = clamp(raw, cfg.dmin, cfg.dmax)
+        # crossed limits count as held, whatever the value
+        held = (u > cfg.umax or u < cfg.umin or cfg.umin > cfg.umax
+                or raw > cfg.dmax or raw < cfg.dmin or cfg.dmin > cfg.dmax)
+        return ChannelResult(p=p, integ=integ, dstate=dstate, u=u, uc=uc, duty=duty, recompute=0, held=held)
 
     def _event(self, inputs):
         if not inputs.running:
@@ -285,6 +298,10 @@ class ShadowModel:
         event = self._event(inputs)
         factor = self.factor(cfg, inputs.vin)
         self.rollback_pending = False
+        if event == "rollback":
+            # the derivative midpoint replaces both channels' state at edge 0
+            for name in ("lo", "up"):
+                self.channels[name].dstate = self.rollback_dmid
         results = {}
         for name in ("lo", "up"):
             base, windup = self._base(name, event, inputs)
@@ -322,6 +339,17 @@ class ShadowModel:
         wide = bound_up - bound_lo > limit
         half = bound_up - bound_lo > limit >> 1
         midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
+        midpoint_dstate = (lower.dstate + upper.dstate) >> 1
+        midpoint_err = self.channels["lo"].err_prev
+
+        # while a command is held the main integrator and derivative state
+        # are checked against the channel pairs, widened by the guard
+        held = lower.held or upper.held
+        state_ok = not held or (
+            (lower.integ - cfg.guard) << MAIN_FRACTION <= inputs.main_integ <= (upper.integ + cfg.guard) << MAIN_FRACTION
+            and (lower.dstate - cfg.guard) << MAIN_FRACTION <= inputs.main_dstate
+            <= (upper.dstate + cfg.guard) << MAIN_FRACTION
+        )
 
         # lock exit at edge 1
         exiting = inputs.commit and self.lock
@@ -334,10 +362,12 @@ class ShadowModel:
 
         result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
                             inverted=inverted, wide=wide, half=half, case="", factor=factor, event=event,
-                            hold=inputs.hold and event != "start")
-        self._vote(result, cfg, inputs, midpoint_integ, exiting)
+                            hold=inputs.hold and event != "start", held=held, state_ok=state_ok)
+        self._vote(result, cfg, inputs, (midpoint_integ, midpoint_dstate, midpoint_err), exiting)
         result.lock = self.lock
         result.rollback_integ = self.rollback_integ
+        result.rollback_dstate = self.rollback_dstate
+        result.rollback_err = self.rollback_err
         result.counts = {
             "violation_run": self.violation_run,
             "reject_run": self.reject_run,
@@ -347,7 +377,7 @@ class ShadowModel:
         self._reanchor(result, cfg, inputs, err)
         return result
 
-    def _vote(self, result, cfg, inputs, midpoint_integ, exiting):
+    def _vote(self, result, cfg, inputs, midpoint, exiting):
         m = inputs.main_duty
         if not cfg.enable:
             result.case = "disabled"
@@ -377,7 +407,7 @@ class ShadowModel:
             return
 
         window_open = self.relock_window > 0
-        inside = result.bound_lo <= m <= result.bound_up
+        inside = result.bound_lo <= m <= result.bound_up and result.state_ok
         if rejected:
             result.case = "reject"
             result.duty = m
@@ -391,9 +421,11 @@ class ShadowModel:
             if abs(m - result.mid) <= cfg.fine:
                 result.case = "close"
                 result.reanchor = "both"
-            elif result.half:
+            elif result.half or result.held:
                 # a pair past half the width limit is narrowed before it
-                # reaches the limit
+                # reaches the limit, and a held pair, whose state passed the
+                # check, on every update so that it does not part behind the
+                # clamp
                 result.reanchor = "both"
             self.violation_run = 0
             self._step_window()
@@ -423,8 +455,12 @@ class ShadowModel:
         if exiting and not result.rollback:
             result.rollback = True
         if result.rollback:
+            midpoint_integ, midpoint_dstate, midpoint_err = midpoint
             self.rollback_pending = True
             self.rollback_integ = midpoint_integ
+            self.rollback_dmid = midpoint_dstate
+            self.rollback_dstate = sat(midpoint_dstate << MAIN_FRACTION, MAIN_DSTATE_W)
+            self.rollback_err = midpoint_err
         self.duty = result.duty
 
     def _step_window(self):

@@ -32,8 +32,9 @@ class Loop:
 
     def step(self, err, running=True, vin=600):
         rollback = self.shadow.rollback_integ if self.shadow.rollback_pending else None
-        main = self.main.update(err, self.main_cfg, MainInputs(running=running, rollback=rollback,
-                                                               factor=self.factor(vin)))
+        main = self.main.update(err, self.main_cfg, MainInputs(
+            running=running, rollback=rollback, rollback_dstate=self.shadow.rollback_dstate,
+            rollback_err=self.shadow.rollback_err, factor=self.factor(vin)))
         vote = self.shadow.update(err, self.cfg, UpdateInputs(
             running=running, vin=vin, main_duty=main.duty, main_integ=main.integ,
             main_dstate=main.dstate))
@@ -74,6 +75,8 @@ def test_main_inside_channels(seed):
         main, vote = loop.step(err, vin=rng.randint(450, 750))
         if not vote.lower.duty <= main.duty <= vote.upper.duty:
             outside.append((n, err, vote.lower.duty, main.duty, vote.upper.duty, vote.case))
+        if vote.violation:
+            outside.append((n, err, vote.lower.integ, main.integ >> 16, vote.upper.integ, vote.case))
     assert not outside, outside[:5]
     assert any(main.saterr for _, main, _ in loop.results), "no saturation reached"
 
@@ -139,3 +142,42 @@ def test_settings_from_the_top_model():
     assert (cfg.guard, cfg.fine, cfg.reject, cfg.relock, cfg.enable) == (64, 16, 4, 1024, 1)
     assert cfg.width == config.get("RPR_GUARD", "WIDTH")
     assert (cfg.umax, cfg.imax, cfg.dmax) == (26000, 16000, 0xCB00)
+
+
+@pytest.mark.parametrize("upset", ("dstate", "err_prev"))
+def test_state_upset_one_rollback(upset):
+    """An upset of the main derivative state or previous error is replaced
+    at the rollback together with the integrator, so one rollback ends it
+    and the main is inside the bounds from the next update on."""
+    loop = Loop()
+    loop.step(0, running=False)
+    for _ in range(30):
+        loop.step(3)
+    if upset == "dstate":
+        loop.main.dstate ^= 1 << 30
+    else:
+        loop.main.err_prev ^= -256
+    votes = [loop.step(2)[1] for _ in range(3)]
+    assert [vote.case for vote in votes] == ["violation"] * 3
+    last = votes[-1]
+    assert last.rollback_dstate == ((last.lower.dstate + last.upper.dstate) >> 1) << 16
+    assert last.rollback_err == 2
+    main, vote = loop.step(2)
+    assert vote.event == "rollback" and main.writer == "rollback" and not vote.violation
+    for _ in range(30):
+        main, vote = loop.step(2)
+        assert not vote.violation, vote.case
+
+
+def test_held_integrator_check():
+    """With the command in the output clamp an upset of the main integrator
+    leaves the command unchanged, and the integrator check flags it."""
+    loop = Loop(MainConfig(umax=18000))
+    loop.step(0, running=False)
+    for _ in range(200):
+        main, vote = loop.step(255)
+    assert main.uc != main.u and not vote.violation
+    loop.main.integ ^= 1 << 25
+    main, vote = loop.step(255)
+    assert vote.lower.held or vote.upper.held
+    assert not vote.state_ok and vote.violation and vote.duty == vote.mid

@@ -99,6 +99,7 @@ class PidResult:
     duty_raw: int
     writer: str = "accumulate"
     recompute: int = 0
+    restored: int = None
     clamps: set = field(default_factory=set)
 
 
@@ -115,9 +116,10 @@ class PidModel:
         self.rollback = None
         self.recompute = 0
 
-    def request_rollback(self, value):
-        """A pulse on rpr_rollback: the latest request before an edge 0 wins."""
-        self.rollback = to_signed(value, 36)
+    def request_rollback(self, value, dstate=0, err=0):
+        """A pulse on rpr_rollback with its integrator, derivative state and
+        previous error: the latest request before an edge 0 wins."""
+        self.rollback = (to_signed(value, 36), to_signed(dstate, 34), to_signed(err, 9))
 
     def update(self, err, run, vin_code, cfg, writers=None, next_bank=None):
         """Run update n with error err, the run flag and the Vin code held at
@@ -137,17 +139,23 @@ class PidModel:
         umin = cfg.umin << 16
         clamps = set()
 
+        # the first writer that applies supplies the base; a rollback also
+        # replaces D[n-1] and e[n-1]
+        rollback, self.rollback = self.rollback, None
+        restored = None
+        if run and rollback is not None:
+            _, self.dstate, self.err_prev = rollback
+            restored = self.dstate
+
         de = err - self.err_prev
         self.err_prev = err
 
         p = (kp * err) << 10
 
-        # the first writer that applies supplies the base
-        rollback, self.rollback = self.rollback, None
         if not run:
             writer = "start"
         elif rollback is not None:
-            writer, base = "rollback", rollback
+            writer, base = "rollback", rollback[0]
         elif writers.handback is not None:
             writer, base = "handback", to_signed(writers.handback, 36)
         elif writers.recompute:
@@ -211,6 +219,7 @@ class PidModel:
         return PidResult(
             writer=writer,
             recompute=self.recompute,
+            restored=restored,
             duty=duty,
             integ=integ,
             dstate=dstate,

@@ -46,6 +46,8 @@ class MainInputs:
 
     running: bool = True
     rollback: int = None
+    rollback_dstate: int = 0
+    rollback_err: int = 0
     handback: int = None
     recompute: bool = False
     hold: bool = False
@@ -79,6 +81,10 @@ class MainCompensator:
         this update's frame; R[n] is formed from them for update n + 1."""
         imax = cfg.imax << 16
         imin = cfg.imin << 16
+        if inputs.running and inputs.rollback is not None:
+            # a rollback replaces D[n-1] and e[n-1] along with the base
+            self.dstate = inputs.rollback_dstate
+            self.err_prev = inputs.rollback_err
         de = err - self.err_prev
         self.err_prev = err
         p = (cfg.kp * err) << 10
