@@ -11,6 +11,8 @@ module evr_pid (
     tre_preset_i,
     rpr_rollback_i,
     rpr_rollback_integ_i,
+    rpr_rollback_dstate_i,
+    rpr_rollback_err_i,
     regs_recompute_i,
     cfg_kp_i,
     cfg_ki_i,
@@ -108,6 +110,8 @@ module evr_pid (
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
   input wire rpr_rollback_i;
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
+  input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
+  input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_kp_i;
   input wire [EVR_COEF_W-1:0] cfg_ki_i;
@@ -163,6 +167,9 @@ module evr_pid (
   wire [EVR_INTEG_W-1:0] integ_base;
   wire ki_on;
   wire kaw_on;
+  wire restore;
+  wire [EVR_DSTATE_W-1:0] restore_dstate;
+  wire [EVR_ERR_W-1:0] restore_err;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EVR_INTEG_W-1:0] recompute;
@@ -302,9 +309,22 @@ module evr_pid (
     {(IROOM_W - EVR_INTEG_W) {integ_base[EVR_INTEG_W-1]}}, integ_base
   };
 
+  // a rollback that is not dropped for the start value also replaces D[n-1]
+  // and e[n-1], at the edge 0 that takes its base
+  wire restore_take = upd_i && run_i && restore;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_prev <= {EVR_ERR_W{1'b0}};
+    end else if (restore_take) begin
+      err_prev <= restore_err;
+    end else if (upd_s0_i) begin
+      err_prev <= err;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       kp_e_s1 <= {KE_W{1'b0}};
       ki_e_s1 <= {KE_W{1'b0}};
       kd_e_s1 <= {KE_W{1'b0}};
@@ -322,7 +342,6 @@ module evr_pid (
       u_crossed_s1 <= 1'b0;
       d_crossed_s1 <= 1'b0;
     end else if (upd_s0_i) begin
-      err_prev <= err;
       kp_e_s1 <= $signed(cfg_kp_i) * err;
       ki_e_s1 <= $signed(cfg_ki_i) * err_ki;
       kd_e_s1 <= $signed(cfg_kd_i) * err;
@@ -574,6 +593,8 @@ module evr_pid (
     if (!rst_n) begin
       integ  <= {EVR_INTEG_W{1'b0}};
       dstate <= {EVR_DSTATE_W{1'b0}};
+    end else if (restore_take) begin
+      dstate <= restore_dstate;
     end else if (vld_s2) begin
       integ  <= integ_next;
       dstate <= dstate_next;
@@ -705,6 +726,8 @@ module evr_pid (
       .tre_preset_i(tre_preset_i),
       .rpr_rollback_i(rpr_rollback_i),
       .rpr_rollback_integ_i(rpr_rollback_integ_i),
+      .rpr_rollback_dstate_i(rpr_rollback_dstate_i),
+      .rpr_rollback_err_i(rpr_rollback_err_i),
       .regs_recompute_i(regs_recompute_i),
       .cfg_next_kp_i(cfg_next_kp_i),
       .cfg_next_imax_i(cfg_next_imax_i),
@@ -716,7 +739,10 @@ module evr_pid (
       .base_o(integ_base),
       .ki_on_o(ki_on),
       .kaw_on_o(kaw_on),
-      .recompute_o(recompute)
+      .recompute_o(recompute),
+      .restore_o(restore),
+      .restore_dstate_o(restore_dstate),
+      .restore_err_o(restore_err)
   );
 
 endmodule

@@ -10,6 +10,8 @@ module evr_pid_writer (
     tre_preset_i,
     rpr_rollback_i,
     rpr_rollback_integ_i,
+    rpr_rollback_dstate_i,
+    rpr_rollback_err_i,
     regs_recompute_i,
     cfg_next_kp_i,
     cfg_next_imax_i,
@@ -21,7 +23,10 @@ module evr_pid_writer (
     base_o,
     ki_on_o,
     kaw_on_o,
-    recompute_o
+    recompute_o,
+    restore_o,
+    restore_dstate_o,
+    restore_err_o
 );
 
   `include "evr_formats.vh"
@@ -41,6 +46,8 @@ module evr_pid_writer (
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
   input wire rpr_rollback_i;
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
+  input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
+  input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
@@ -53,10 +60,15 @@ module evr_pid_writer (
   output reg ki_on_o;
   output reg kaw_on_o;
   output reg [EVR_INTEG_W-1:0] recompute_o;
+  output wire restore_o;
+  output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
+  output wire [EVR_ERR_W-1:0] restore_err_o;
 
   // rollback request, held until the next edge 0
   reg rollback_pending;
   reg [EVR_INTEG_W-1:0] rollback_value;
+  reg [EVR_DSTATE_W-1:0] rollback_dstate;
+  reg [EVR_ERR_W-1:0] rollback_err;
 
   // recompute pipeline
   reg signed [EVR_SUM_W-1:0] diff_s5;
@@ -71,14 +83,24 @@ module evr_pid_writer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rollback_pending <= 1'b0;
-      rollback_value   <= {EVR_INTEG_W{1'b0}};
+      rollback_value <= {EVR_INTEG_W{1'b0}};
+      rollback_dstate <= {EVR_DSTATE_W{1'b0}};
+      rollback_err <= {EVR_ERR_W{1'b0}};
     end else if (upd_i) begin
       rollback_pending <= 1'b0;
     end else if (rpr_rollback_i) begin
       rollback_pending <= 1'b1;
-      rollback_value   <= rpr_rollback_integ_i;
+      rollback_value <= rpr_rollback_integ_i;
+      rollback_dstate <= rpr_rollback_dstate_i;
+      rollback_err <= rpr_rollback_err_i;
     end
   end
+
+  // derivative state and previous error of a rollback, written by evr_pid at
+  // the same edge 0 as the base
+  assign restore_o = rollback_take;
+  assign restore_dstate_o = rpr_rollback_i ? rpr_rollback_dstate_i : rollback_dstate;
+  assign restore_err_o = rpr_rollback_i ? rpr_rollback_err_i : rollback_err;
 
   // edge 0: integrator base, first writer that applies
   always @(posedge clk or negedge rst_n) begin

@@ -48,6 +48,8 @@ module evr_rpr (
     rpr_vld_s7_o,
     rpr_rollback_o,
     rpr_rollback_integ_o,
+    rpr_rollback_dstate_o,
+    rpr_rollback_err_o,
     rpr_lock_o,
     rpr_violation_o,
     rpr_reject_o,
@@ -132,6 +134,8 @@ module evr_rpr (
   output wire rpr_vld_s7_o;
   output wire rpr_rollback_o;
   output wire [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
+  output wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_o;
+  output wire [EVR_ERR_W-1:0] rpr_rollback_err_o;
   output wire rpr_lock_o;
   output wire rpr_violation_o;
   output wire rpr_reject_o;
@@ -321,6 +325,11 @@ module evr_rpr (
   wire anchor_main;
   wire anchor_copy_lo;
   wire anchor_copy_up;
+  wire lo_held;
+  wire up_held;
+  wire lo_state_out;
+  wire up_state_out;
+  wire [SDSTATE_W-1:0] rollback_dmid;
   wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
 
   evr_rpr_chan #(
@@ -342,6 +351,7 @@ module evr_rpr (
       .take_preset_i(take_preset),
       .take_recompute_i(take_recompute),
       .rollback_base_i(rollback_base),
+      .rollback_dstate_i(rollback_dmid),
       .preset_i(tre_preset_i),
       .cfg_skp_lo_i(cfg_skp_lo_i),
       .cfg_skp_up_i(cfg_skp_up_i),
@@ -364,6 +374,7 @@ module evr_rpr (
       .cfg_next_skp_up_i(cfg_next_skp_up_i),
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
+      .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .factor_i(factor_s2),
       .other_p_i(up_p),
       .other_integ_i(up_integ),
@@ -383,7 +394,9 @@ module evr_rpr (
       .anchor_dstate_o(lo_anchor_dstate),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
-      .duty_o(lo_duty)
+      .duty_o(lo_duty),
+      .held_o(lo_held),
+      .state_out_o(lo_state_out)
   );
 
   evr_rpr_chan #(
@@ -405,6 +418,7 @@ module evr_rpr (
       .take_preset_i(take_preset),
       .take_recompute_i(take_recompute),
       .rollback_base_i(rollback_base),
+      .rollback_dstate_i(rollback_dmid),
       .preset_i(tre_preset_i),
       .cfg_skp_lo_i(cfg_skp_lo_i),
       .cfg_skp_up_i(cfg_skp_up_i),
@@ -427,6 +441,7 @@ module evr_rpr (
       .cfg_next_skp_up_i(cfg_next_skp_up_i),
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
+      .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .factor_i(factor_s2),
       .other_p_i(lo_p),
       .other_integ_i(lo_integ),
@@ -446,7 +461,9 @@ module evr_rpr (
       .anchor_dstate_o(up_anchor_dstate),
       .p_o(up_p),
       .pnext_o(up_pnext),
-      .duty_o(up_duty)
+      .duty_o(up_duty),
+      .held_o(up_held),
+      .state_out_o(up_state_out)
   );
 
   // bounds and vote
@@ -462,6 +479,13 @@ module evr_rpr (
       .duty_up_i(up_duty),
       .integ_lo_i(lo_integ),
       .integ_up_i(up_integ),
+      .dstate_lo_i(lo_dstate),
+      .dstate_up_i(up_dstate),
+      .ep_lo_i(lo_ep),
+      .held_lo_i(lo_held),
+      .held_up_i(up_held),
+      .state_out_lo_i(lo_state_out),
+      .state_out_up_i(up_state_out),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .width_limit_i(width_limit_s3),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
@@ -472,6 +496,9 @@ module evr_rpr (
       .rpr_vld_s7_o(rpr_vld_s7_o),
       .rpr_rollback_o(rpr_rollback_o),
       .rpr_rollback_integ_o(rpr_rollback_integ_o),
+      .rpr_rollback_dstate_o(rpr_rollback_dstate_o),
+      .rpr_rollback_err_o(rpr_rollback_err_o),
+      .rollback_dmid_o(rollback_dmid),
       .rpr_lock_o(rpr_lock_o),
       .rpr_violation_o(rpr_violation_o),
       .rpr_reject_o(rpr_reject_o),

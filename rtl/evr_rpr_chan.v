@@ -17,6 +17,7 @@ module evr_rpr_chan #(
     take_preset_i,
     take_recompute_i,
     rollback_base_i,
+    rollback_dstate_i,
     preset_i,
     cfg_skp_lo_i,
     cfg_skp_up_i,
@@ -39,6 +40,7 @@ module evr_rpr_chan #(
     cfg_next_skp_up_i,
     cfg_next_imax_i,
     cfg_next_imin_i,
+    cfg_rpr_guard_i,
     factor_i,
     other_p_i,
     other_integ_i,
@@ -58,7 +60,9 @@ module evr_rpr_chan #(
     anchor_dstate_o,
     p_o,
     pnext_o,
-    duty_o
+    duty_o,
+    held_o,
+    state_out_o
 );
 
   `include "evr_formats.vh"
@@ -100,6 +104,8 @@ module evr_rpr_chan #(
   localparam integer DPIECE_W = EVR_CMD_W + FF_PIECE_W;
   localparam integer DTOP_W = EVR_CMD_W + FF_TOP_W;
   localparam integer DPROD_W = EVR_CMD_W + EVR_FF_W + 1;
+  localparam integer GUARD_W = 16;
+  localparam integer ICHECK_W = EVR_SINTEG_W + 2;
 
   localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
   localparam [DPROD_W-1:0] DUTY_ROUND = (UPPER != 0) ? ((1 << EVR_FF_FRAC) - 1) : 0;
@@ -121,6 +127,7 @@ module evr_rpr_chan #(
   input wire take_preset_i;
   input wire take_recompute_i;
   input wire [EVR_SINTEG_W-1:0] rollback_base_i;
+  input wire [SDSTATE_W-1:0] rollback_dstate_i;
   input wire [EVR_INTEG_W-1:0] preset_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
@@ -143,6 +150,7 @@ module evr_rpr_chan #(
   input wire [EVR_SCOEF_W-1:0] cfg_next_skp_up_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
+  input wire [GUARD_W-1:0] cfg_rpr_guard_i;
   input wire [EVR_FF_W-1:0] factor_i;
   input wire [P_W-1:0] other_p_i;
   input wire [EVR_SINTEG_W-1:0] other_integ_i;
@@ -163,6 +171,8 @@ module evr_rpr_chan #(
   output wire [P_W-1:0] p_o;
   output wire [P_W-1:0] pnext_o;
   output reg [EVR_DUTY_W-1:0] duty_o;
+  output reg held_o;
+  output reg state_out_o;
 
   // channel state
   reg signed [EVR_SINTEG_W-1:0] integ;
@@ -208,6 +218,7 @@ module evr_rpr_chan #(
   reg signed [UROOM_W-1:0] aroom_lo_s5;
   reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
   reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
+  reg held_u_s4;
 
   // full-width sums of which only the sign or a slice is kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -225,6 +236,8 @@ module evr_rpr_chan #(
   wire signed [DPROD_W:0] duty_below;
   wire signed [EVR_SINTEG_W+1:0] anchor_above;
   wire signed [EVR_SINTEG_W+1:0] anchor_below;
+  wire signed [ICHECK_W-1:0] integ_room;
+  wire signed [ICHECK_W-1:0] dstate_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // coefficient word by the sign of its operand: the lower channel takes the
@@ -519,11 +532,13 @@ module evr_rpr_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uc_s4 <= {EVR_CMD_W{1'b0}};
+      held_u_s4 <= 1'b0;
       duty_hi_s4 <= {DTOP_W{1'b0}};
       duty_mid_s4 <= {DPIECE_W{1'b0}};
       duty_lo_s4 <= {DPIECE_W{1'b0}};
     end else if (vld_s3_i) begin
       uc_s4 <= uc;
+      held_u_s4 <= u_over || u_under;
       duty_hi_s4 <= uc * factor_s3[EVR_FF_W-1:2*FF_PIECE_W];
       duty_mid_s4 <= uc * factor_s3[2*FF_PIECE_W-1:FF_PIECE_W];
       duty_lo_s4 <= uc * factor_s3[FF_PIECE_W-1:0];
@@ -548,6 +563,14 @@ module evr_rpr_chan #(
   assign duty_above = dmax_edge - duty_hi_term - duty_mid_term - duty_lo_term - duty_round;
   assign duty_below = duty_hi_term + duty_mid_term + duty_lo_term + duty_round - dmin_edge;
   wire duty_crossed = cfg_dmin_i > cfg_dmax_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_o <= 1'b0;
+    end else if (vld_s4_i) begin
+      held_o <= held_u_s4 || duty_above[DPROD_W] || duty_below[DPROD_W] || duty_crossed;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,6 +639,30 @@ module evr_rpr_chan #(
     pid_dstate_i[EVR_DSTATE_W-1], pid_dstate_i[EVR_DSTATE_W-1:EVR_ACC_FRAC]
   };
   wire main_dstate_round = UP && |pid_dstate_i[EVR_ACC_FRAC-1:0];
+
+  // edge 4: main integrator and derivative state against this channel's,
+  // widened by the guard, below them for the lower channel and above them for
+  // the upper
+  wire signed [ICHECK_W-1:0] guard_check = {{(ICHECK_W - GUARD_W) {1'b0}}, cfg_rpr_guard_i};
+  wire signed [ICHECK_W-1:0] main_integ_check = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
+  wire signed [ICHECK_W-1:0] integ_check = {{2{integ[EVR_SINTEG_W-1]}}, integ};
+  wire signed [ICHECK_W-1:0] integ_round_check = {{(ICHECK_W - 1) {1'b0}}, main_integ_round[0]};
+  wire signed [ICHECK_W-1:0] main_dstate_check = {{3{main_dstate[SDSTATE_W-1]}}, main_dstate};
+  wire signed [ICHECK_W-1:0] dstate_check = {{3{dstate[SDSTATE_W-1]}}, dstate};
+  wire signed [ICHECK_W-1:0] dstate_round_check = {{(ICHECK_W - 1) {1'b0}}, main_dstate_round};
+
+  assign integ_room = UP ? integ_check + guard_check - main_integ_check - integ_round_check :
+      main_integ_check - integ_check + guard_check;
+  assign dstate_room = UP ? dstate_check + guard_check - main_dstate_check - dstate_round_check :
+      main_dstate_check - dstate_check + guard_check;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_out_o <= 1'b0;
+    end else if (vld_s3_i) begin
+      state_out_o <= integ_room[ICHECK_W-1] || dstate_room[ICHECK_W-1];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,6 +747,8 @@ module evr_rpr_chan #(
     end else if (anchor_copy_i) begin
       integ  <= other_integ_i;
       dstate <= other_dstate_i;
+    end else if (upd_i && take_rollback_i) begin
+      dstate <= rollback_dstate_i;
     end else if (vld_s1_i) begin
       integ  <= integ_next;
       dstate <= dstate_next;

@@ -10,6 +10,13 @@ module evr_rpr_vote (
     duty_up_i,
     integ_lo_i,
     integ_up_i,
+    dstate_lo_i,
+    dstate_up_i,
+    ep_lo_i,
+    held_lo_i,
+    held_up_i,
+    state_out_lo_i,
+    state_out_up_i,
     cfg_rpr_guard_i,
     width_limit_i,
     cfg_rpr_fine_i,
@@ -20,6 +27,9 @@ module evr_rpr_vote (
     rpr_vld_s7_o,
     rpr_rollback_o,
     rpr_rollback_integ_o,
+    rpr_rollback_dstate_o,
+    rpr_rollback_err_o,
+    rollback_dmid_o,
     rpr_lock_o,
     rpr_violation_o,
     rpr_reject_o,
@@ -42,6 +52,7 @@ module evr_rpr_vote (
   localparam integer PAIR_W = EVR_DUTY_W + 1;
   localparam integer FLAG_W = BOUND_W + 2;
   localparam integer LIMIT_W = GUARD_W + EVR_FF_W - EVR_FF_FRAC;
+  localparam integer SDSTATE_W = EVR_SINTEG_W - 1;
 
   // voter counts
   localparam integer VRUN_W = 2;
@@ -63,6 +74,13 @@ module evr_rpr_vote (
   input wire [EVR_DUTY_W-1:0] duty_up_i;
   input wire [EVR_SINTEG_W-1:0] integ_lo_i;
   input wire [EVR_SINTEG_W-1:0] integ_up_i;
+  input wire [SDSTATE_W-1:0] dstate_lo_i;
+  input wire [SDSTATE_W-1:0] dstate_up_i;
+  input wire [EVR_ERR_W-1:0] ep_lo_i;
+  input wire held_lo_i;
+  input wire held_up_i;
+  input wire state_out_lo_i;
+  input wire state_out_up_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
   input wire [LIMIT_W-1:0] width_limit_i;
   input wire [FINE_W-1:0] cfg_rpr_fine_i;
@@ -73,6 +91,9 @@ module evr_rpr_vote (
   output reg rpr_vld_s7_o;
   output reg rpr_rollback_o;
   output reg [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
+  output wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_o;
+  output reg [EVR_ERR_W-1:0] rpr_rollback_err_o;
+  output reg [SDSTATE_W-1:0] rollback_dmid_o;
   output wire rpr_lock_o;
   output reg rpr_violation_o;
   output reg rpr_reject_o;
@@ -91,6 +112,9 @@ module evr_rpr_vote (
   reg signed [BOUND_W-1:0] band_up;
   reg [EVR_DUTY_W-1:0] mid;
   reg [EVR_SINTEG_W-1:0] integ_mid;
+  reg [SDSTATE_W-1:0] dstate_mid;
+  reg held;
+  reg state_bad;
   reg inverted;
   reg wide;
   reg half_wide;
@@ -107,6 +131,7 @@ module evr_rpr_vote (
   wire signed [FLAG_W-1:0] band_up_sum;
   wire [PAIR_W-1:0] pair_sum;
   wire [EVR_SINTEG_W:0] integ_sum;
+  wire [SDSTATE_W:0] dstate_sum;
   wire signed [PAIR_W:0] lo_from_cmd;
   wire signed [PAIR_W:0] up_from_cmd;
   wire signed [FLAG_W-1:0] pair_from_cmd;
@@ -135,6 +160,8 @@ module evr_rpr_vote (
   assign band_up_sum = lo_wide + up_wide + (fine_wide <<< 1);
   assign integ_sum = {integ_lo_i[EVR_SINTEG_W-1], integ_lo_i} +
       {integ_up_i[EVR_SINTEG_W-1], integ_up_i};
+  assign dstate_sum = {dstate_lo_i[SDSTATE_W-1], dstate_lo_i} +
+      {dstate_up_i[SDSTATE_W-1], dstate_up_i};
 
   // the channel farther from the held command, taken apart by the signs of
   // the two distances so that no absolute value sits in front of a compare
@@ -167,6 +194,9 @@ module evr_rpr_vote (
       band_up <= {BOUND_W{1'b0}};
       mid <= {EVR_DUTY_W{1'b0}};
       integ_mid <= {EVR_SINTEG_W{1'b0}};
+      dstate_mid <= {SDSTATE_W{1'b0}};
+      held <= 1'b0;
+      state_bad <= 1'b0;
       inverted <= 1'b0;
       wide <= 1'b0;
       half_wide <= 1'b0;
@@ -178,6 +208,9 @@ module evr_rpr_vote (
       band_up <= band_up_sum[BOUND_W:1];
       mid <= pair_sum[PAIR_W-1:1];
       integ_mid <= integ_sum[EVR_SINTEG_W:1];
+      dstate_mid <= dstate_sum[SDSTATE_W:1];
+      held <= held_lo_i || held_up_i;
+      state_bad <= (held_lo_i || held_up_i) && (state_out_lo_i || state_out_up_i);
       inverted <= invert_room[FLAG_W-1];
       wide <= width_room[FLAG_W-1];
       half_wide <= half_room[FLAG_W-1];
@@ -197,9 +230,10 @@ module evr_rpr_vote (
   wire [RELOCK_W-1:0] window = state[RELOCK_W:1];
   wire exit_pending = state[0];
 
-  // edge 7: the main command against the bounds
+  // edge 7: the main command against the bounds, and while a command is
+  // held, the main state against the channel state
   wire signed [BOUND_W-1:0] main = {2'b00, pid_duty_s6_i};
-  wire in_bounds = main >= bound_lo && main <= bound_up;
+  wire in_bounds = main >= bound_lo && main <= bound_up && !state_bad;
   wire near_mid = main >= band_lo && main <= band_up;
   wire reject = inverted || wide;
   wire violation = !reject && !in_bounds;
@@ -307,7 +341,8 @@ module evr_rpr_vote (
       rpr_rollback_evt_o <= unlocked_check && rollback;
       rpr_lock_evt_o <= unlocked_check && (lock_enter || (reject && reject_limit));
       rpr_stop_o <= checking && lock && reject && reject_limit;
-      anchor_main_o <= !checking || (!lock && (reject || (in_bounds && (near_mid || half_wide))));
+      anchor_main_o <= !checking ||
+          (!lock && (reject || (in_bounds && (near_mid || half_wide || held))));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
       anchor_copy_up_o <= checking && lock && reject && upper_farther;
     end else begin
@@ -337,12 +372,25 @@ module evr_rpr_vote (
     if (!rst_n) begin
       rpr_rollback_o <= 1'b0;
       rpr_rollback_integ_o <= {EVR_INTEG_W{1'b0}};
+      rollback_dmid_o <= {SDSTATE_W{1'b0}};
+      rpr_rollback_err_o <= {EVR_ERR_W{1'b0}};
     end else if (vote && rollback_request) begin
       rpr_rollback_o <= 1'b1;
       rpr_rollback_integ_o <= {integ_mid, {EVR_ACC_FRAC{1'b0}}};
+      rollback_dmid_o <= dstate_mid;
+      rpr_rollback_err_o <= ep_lo_i;
     end else if (upd_i) begin
       rpr_rollback_o <= 1'b0;
     end
   end
+
+  // derivative midpoint in the main format, saturated: the channel limit of
+  // +2^17 is already one step of 2^-16 past the main's range
+  wire dmid_sign = rollback_dmid_o[SDSTATE_W-1];
+  wire dmid_fits = dmid_sign == rollback_dmid_o[SDSTATE_W-2];
+
+  assign rpr_rollback_dstate_o = dmid_fits ?
+      {rollback_dmid_o[SDSTATE_W-2:0], {EVR_ACC_FRAC{1'b0}}} :
+      {dmid_sign, {(EVR_DSTATE_W - 1) {~dmid_sign}}};
 
 endmodule

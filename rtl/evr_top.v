@@ -272,6 +272,8 @@ module evr_top #(
   wire rpr_vld_s7;
   wire rpr_rollback;
   wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
+  wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate;
+  wire [EVR_ERR_W-1:0] rpr_rollback_err;
   wire rpr_lock;
   wire rpr_violation;
   wire rpr_reject;
@@ -577,6 +579,8 @@ module evr_top #(
       .tre_preset_i(tre_preset),
       .rpr_rollback_i(rpr_rollback),
       .rpr_rollback_integ_i(rpr_rollback_integ),
+      .rpr_rollback_dstate_i(rpr_rollback_dstate),
+      .rpr_rollback_err_i(rpr_rollback_err),
       .regs_recompute_i(regs_recompute),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
@@ -657,6 +661,8 @@ module evr_top #(
           .rpr_vld_s7_o(rpr_vld_s7),
           .rpr_rollback_o(rpr_rollback),
           .rpr_rollback_integ_o(rpr_rollback_integ),
+          .rpr_rollback_dstate_o(rpr_rollback_dstate),
+          .rpr_rollback_err_o(rpr_rollback_err),
           .rpr_lock_o(rpr_lock),
           .rpr_violation_o(rpr_violation),
           .rpr_reject_o(rpr_reject),
@@ -673,6 +679,8 @@ module evr_top #(
       assign rpr_vld_s7 = 1'b0;
       assign rpr_rollback = 1'b0;
       assign rpr_rollback_integ = {EVR_INTEG_W{1'b0}};
+      assign rpr_rollback_dstate = {EVR_DSTATE_W{1'b0}};
+      assign rpr_rollback_err = {EVR_ERR_W{1'b0}};
       assign rpr_lock = 1'b0;
       assign rpr_violation = 1'b0;
       assign rpr_reject = 1'b0;

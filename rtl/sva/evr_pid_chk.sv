@@ -34,6 +34,9 @@ module evr_pid_chk (
     input wire        [35:0] tre_preset_i,
     input wire               rpr_rollback_i,
     input wire        [35:0] rpr_rollback_integ_i,
+    input wire        [33:0] rpr_rollback_dstate_i,
+    input wire        [ 8:0] rpr_rollback_err_i,
+    input wire               run_i,
     input wire               regs_recompute_i,
     input wire        [17:0] cfg_next_kp_i,
     input wire        [17:0] cfg_next_imax_i,
@@ -103,9 +106,29 @@ module evr_pid_chk (
   a_vld_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_o |=> !pid_vld_s6_o);
 
-  // integrator stays inside its clamp
+  // the integrator is written at edge 3 only. The value after an edge is
+  // compared at the falling edge with the one sampled at that edge, so that a
+  // test may deposit into the register after a falling edge.
+  reg history;
+  reg written;
+  reg [35:0] integ_sampled;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= 1'b0;
+      written <= 1'b0;
+      integ_sampled <= 36'd0;
+    end else begin
+      history <= 1'b1;
+      written <= vld_s2;
+      integ_sampled <= pid_integ_o;
+    end
+  end
+
   a_integ_written_at_edge3 :
-  assert property (@(posedge clk) disable iff (!rst_n) !vld_s2 |=> $stable(pid_integ_o));
+  assert property (@(negedge clk) disable iff (!rst_n)
+      (history && !written) |-> pid_integ_o == integ_sampled);
+
+  // integrator stays inside its clamp
   a_integ_in_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (vld_s3 && imin <= imax) |-> (integ >= integ_min && integ <= integ_max));
@@ -115,18 +138,24 @@ module evr_pid_chk (
   // writer inputs sampled with the update strobe
   reg rollback_pending;
   reg [35:0] rollback_value;
+  reg [33:0] rollback_dstate;
+  reg [8:0] rollback_err;
   reg hold;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rollback_pending <= 1'b0;
       rollback_value <= 36'd0;
+      rollback_dstate <= 34'd0;
+      rollback_err <= 9'd0;
       hold <= 1'b0;
     end else if (upd_i) begin
       rollback_pending <= 1'b0;
       hold <= tre_active_i;
     end else if (rpr_rollback_i) begin
       rollback_pending <= 1'b1;
-      rollback_value   <= rpr_rollback_integ_i;
+      rollback_value <= rpr_rollback_integ_i;
+      rollback_dstate <= rpr_rollback_dstate_i;
+      rollback_err <= rpr_rollback_err_i;
     end
   end
 
@@ -134,6 +163,14 @@ module evr_pid_chk (
   wire [35:0] rollback_now = rpr_rollback_i ? rpr_rollback_integ_i : rollback_value;
   wire [35:0] base_expected = rollback_take ? rollback_now : tre_handback_i ? tre_preset_i :
       regs_recompute_i ? recompute : pid_integ_o;
+
+  // a rollback that the start value does not drop replaces D and e[n-1]
+  wire [33:0] rollback_dstate_now = rpr_rollback_i ? rpr_rollback_dstate_i : rollback_dstate;
+  wire [8:0] rollback_err_now = rpr_rollback_i ? rpr_rollback_err_i : rollback_err;
+  a_rollback_restores :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_i && run_i && rollback_take) |=>
+      (pid_dstate_o == $past(rollback_dstate_now) && err_prev == $past(rollback_err_now)));
 
   // the first writer that applies supplies the base
   a_writer_priority :
@@ -246,6 +283,9 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .tre_preset_i(tre_preset_i),
     .rpr_rollback_i(rpr_rollback_i),
     .rpr_rollback_integ_i(rpr_rollback_integ_i),
+    .rpr_rollback_dstate_i(rpr_rollback_dstate_i),
+    .rpr_rollback_err_i(rpr_rollback_err_i),
+    .run_i(run_i),
     .regs_recompute_i(regs_recompute_i),
     .cfg_next_kp_i(cfg_next_kp_i),
     .cfg_next_imax_i(cfg_next_imax_i),

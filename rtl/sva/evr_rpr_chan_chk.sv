@@ -10,7 +10,10 @@ module evr_rpr_chan_chk (
     input wire        [17:0] cfg_imin_i,
     input wire signed [19:0] base,
     input wire signed [19:0] integ,
-    input wire signed [18:0] dstate
+    input wire signed [18:0] dstate,
+    input wire               upd_i,
+    input wire               take_rollback_i,
+    input wire signed [18:0] rollback_dstate_i
 );
 
   wire signed [17:0] imax = cfg_imax_i;
@@ -63,6 +66,11 @@ module evr_rpr_chan_chk (
 
   a_hold_takes_base :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> integ == base_clamped);
+  // a rollback loads the derivative midpoint at its edge 0
+  a_rollback_dstate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_i && take_rollback_i && !anchor_main_i && !anchor_copy_i) |=> dstate == $past(rollback_dstate_i));
+
   a_hold_keeps_dstate :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> dstate == dstate_q);
 
@@ -80,5 +88,8 @@ bind evr_rpr_chan evr_rpr_chan_chk u_rpr_chan_chk (
     .cfg_imin_i(cfg_imin_i),
     .base(base),
     .integ(integ),
-    .dstate(dstate)
+    .dstate(dstate),
+    .upd_i(upd_i),
+    .take_rollback_i(take_rollback_i),
+    .rollback_dstate_i(rollback_dstate_i)
 );

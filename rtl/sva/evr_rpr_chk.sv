@@ -10,6 +10,7 @@ module evr_rpr_chk (
     input wire signed [17:0] bound_up,
     input wire               inverted,
     input wire               wide,
+    input wire               state_bad,
     input wire               lock,
     input wire        [15:0] rpr_duty_s7_o,
     input wire               rpr_vld_s7_o,
@@ -87,6 +88,12 @@ module evr_rpr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (rpr_vld_s7_o && accepted) |-> (voted >= bound_lo && voted <= bound_up));
 
+  // a held command with the main state outside the channel pairs is a
+  // violation outside lock
+  a_held_state_violation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pid_vld_s6_i && cfg_rpr_en_i && !lock && state_bad && !inverted && !wide) |=> rpr_violation_o);
+
   // bounds move only at edge 6
   a_bounds_at_edge6 :
   assert property (@(posedge clk) disable iff (!rst_n) (history && !vld_s5_q) |-> bounds_held);
@@ -159,6 +166,7 @@ bind evr_rpr_vote evr_rpr_chk u_rpr_chk (
     .bound_up(bound_up),
     .inverted(inverted),
     .wide(wide),
+    .state_bad(state_bad),
     .lock(lock),
     .rpr_duty_s7_o(rpr_duty_s7_o),
     .rpr_vld_s7_o(rpr_vld_s7_o),
