@@ -22,9 +22,10 @@ UPSET_MOVE_LIMIT = 20e-3
 RETURN_BAND = 0.01
 RETURN_TIME = 10e-6
 
-# the voted command as the specification names it; the main integrator is
-# deposited through the pid_integ net, the only name given for it
-MAIN_INTEG = "pid_integ"
+# the voted command and the main integrator register as the specification
+# names them; pid_integ is the net that reads the register
+MAIN_INTEG = "u_pid.integ"
+MAIN_INTEG_NET = "pid_integ"
 VOTED_DUTY = "rpr_duty_s7"
 VOTED_VALID = "rpr_vld_s7"
 VOTER_STATE = "g_rpr.u_rpr.u_vote.u_state.u_copy0.q"
@@ -301,6 +302,7 @@ async def test_main_integrator_upset(dut):
         if int(dut.pid_vld_s6.value):
             break
     handle = handle_at(dut, MAIN_INTEG)
+    observed = handle_at(dut, MAIN_INTEG_NET)
     integ = signed(int(handle.value), INTEG_W)
     bit, flipped = pick_integ_bit(integ, MAP.reset("BANK0_IMIN"), MAP.reset("BANK0_IMAX"))
     upset_clock = rig.board.clock
@@ -315,16 +317,16 @@ async def test_main_integrator_upset(dut):
         await FallingEdge(dut.clk)
         if int(dut.pid_vld_s6.value):
             break
-    following = signed(int(dut.pid_integ.value), INTEG_W)
+    following = signed(int(observed.value), INTEG_W)
     assert abs(following - flipped) < abs(following - integ), (
         f"the deposit into {MAIN_INTEG} did not reach the main integrator: {following} on the next update, "
-        f"{integ} before and {flipped} deposited; the specification names no deposit target for it"
+        f"{integ} before and {flipped} deposited"
     )
     await rig.run(RETURN_TIME + 10e-6)
     after = await rig.shadow_report()
     dut._log.info("after the upset: %s", format_report(after))
 
-    rolled_back = signed(int(dut.pid_integ.value), INTEG_W)
+    rolled_back = signed(int(observed.value), INTEG_W)
     deviation = recorder.deviation(upset_clock, len(recorder.vout))
     settled = recorder.last_outside(upset_clock, RETURN_BAND * SETPOINT)
 
@@ -350,6 +352,63 @@ async def test_main_integrator_upset(dut):
     assert after["VIOLATIONS"] >= 3, f"VIOLATIONS {after['VIOLATIONS']}"
     assert after["ROLLBACKS"] == 1, f"ROLLBACKS {after['ROLLBACKS']}"
     assert after["LOCKS"] == 0 and after["REJECTIONS"] == 0, format_report(after)
+    assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
+    findings = rig.check_interface()
+    assert not findings, "\n".join(findings[:10])
+
+
+MAIN_DSTATE = "u_pid.dstate"
+DSTATE_W = 34
+DSTATE_UPSET_BIT = 28
+
+
+@cocotb.test()
+async def test_main_dstate_upset(dut):
+    """A flip of a high bit of the main derivative state while regulating at
+    60 A, worth 4096 duty LSB: the vote replaces the command, one rollback
+    brings back the derivative state with the integrator, and the loop does
+    not lock. The output stays within 20 mV and is back within 1% in 10 us."""
+    plant = BuckPlant(vout=0.0, load=60.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.regulate()
+    before = await rig.shadow_report()
+    assert not any(before[name] for name in RPR_COUNTERS), f"counts before the upset: {format_report(before)}"
+
+    recorder = rig.recorder
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.pid_vld_s6.value):
+            break
+    handle = handle_at(dut, MAIN_DSTATE)
+    dstate = signed(int(handle.value), DSTATE_W)
+    flipped = signed((dstate & ((1 << DSTATE_W) - 1)) ^ (1 << DSTATE_UPSET_BIT), DSTATE_W)
+    upset_clock = rig.board.clock
+    handle.value = flipped & ((1 << DSTATE_W) - 1)
+    await Timer(100, unit="ps")
+    assert signed(int(handle.value), DSTATE_W) == flipped, f"the deposit into {MAIN_DSTATE} did not take"
+    dut._log.info("derivative state %d flipped at bit %d to %d in clock %d", dstate, DSTATE_UPSET_BIT, flipped,
+                  upset_clock)
+    await rig.run(RETURN_TIME + 10e-6)
+    after = await rig.shadow_report()
+    dut._log.info("after the upset: %s", format_report(after))
+
+    deviation = recorder.deviation(upset_clock, len(recorder.vout))
+    settled = recorder.last_outside(upset_clock, RETURN_BAND * SETPOINT)
+    main = [(clock, duty) for clock, duty in recorder.main_commands if clock > upset_clock]
+    voted = dict(recorder.voted_commands)
+    replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:8] if voted.get(clock + 1) != duty]
+    dut._log.info("main commands after the upset and the voted ones (clock, main, voted): %s", replaced)
+    dut._log.info("output moved %.2f mV, last outside 1%% at clock %s", deviation * 1e3, settled)
+    assert len(replaced) == 3, f"the vote replaced {replaced} of the first main commands after the upset"
+    assert after["ROLLBACKS"] == 1 and after["LOCKS"] == 0, format_report(after)
+    assert after["VIOLATIONS"] == 3 and after["REJECTIONS"] == 0, format_report(after)
+    assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
+    assert MAP.get("STATUS", "RUN", after["STATUS"]) == MAP.const("RUN_REGULATE"), "rail left REGULATE"
+    assert deviation <= UPSET_MOVE_LIMIT, f"output moved {deviation * 1e3:.2f} mV"
+    assert settled is None or settled - upset_clock <= clocks_for(RETURN_TIME), (
+        f"output outside 1% until {(settled - upset_clock) * CLOCK_PERIOD * 1e6:.2f} us after the upset"
+    )
     assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
     findings = rig.check_interface()
     assert not findings, "\n".join(findings[:10])

@@ -83,6 +83,9 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        # rollback state values come from a stream of their own, so the
+        # sequences drawn from rng stay as they were
+        self.state_rng = random.Random(seed + 7000)
         self.model = PidModel()
         self.edges = 0
         self.events = {}
@@ -105,6 +108,8 @@ class Bench:
         dut.vin_i.value = 0
         dut.rpr_rollback_i.value = 0
         dut.rpr_rollback_integ_i.value = 0
+        dut.rpr_rollback_dstate_i.value = 0
+        dut.rpr_rollback_err_i.value = 0
         self.drive_writers(Writers())
         self.drive_next(NextBank())
         self.drive_cfg(self.cfg)
@@ -140,13 +145,25 @@ class Bench:
         dut.regs_recompute_i.value = self.rng.getrandbits(1)
         dut.rpr_rollback_i.value = 0
         dut.rpr_rollback_integ_i.value = self.rng.getrandbits(36)
+        dut.rpr_rollback_dstate_i.value = self.state_rng.getrandbits(34)
+        dut.rpr_rollback_err_i.value = self.state_rng.getrandbits(9)
         self.drive_next(NextBank(*(self.rng.getrandbits(18) for _ in range(3))))
 
-    def rollback_pulse(self, value):
-        """A rollback request in this clock, taken at the next edge 0."""
+    def rollback_pulse(self, value, dstate=None, err=None):
+        """A rollback request in this clock, taken at the next edge 0. The
+        derivative state and error are drawn unless given: near the present
+        state, at the limits or anywhere."""
+        rng = self.state_rng
+        if dstate is None:
+            dstate = rng.choice((self.model.dstate + rng.randint(-(1 << 22), 1 << 22), -(1 << 33), (1 << 33) - 1,
+                                 rng.randint(-(1 << 33), (1 << 33) - 1)))
+        if err is None:
+            err = rng.randint(-256, 255)
         self.dut.rpr_rollback_i.value = 1
         self.dut.rpr_rollback_integ_i.value = field(value, 36)
-        self.model.request_rollback(value)
+        self.dut.rpr_rollback_dstate_i.value = field(dstate, 34)
+        self.dut.rpr_rollback_err_i.value = field(err, 9)
+        self.model.request_rollback(value, dstate, err)
 
     def check_reset_outputs(self):
         assert read(self.dut.pid_duty_s6_o) == 0, "duty not zero in reset"
@@ -208,7 +225,9 @@ class Bench:
         dut.run_i.value = run
         dut.vin_i.value = vin
         self.drive_writers(writers)
-        if rollback is not None:
+        if isinstance(rollback, tuple):
+            self.rollback_pulse(*rollback)
+        elif rollback is not None:
             self.rollback_pulse(rollback)
         edge0 = self.edges + 1
         expected = self.model.update(err, run, vin, cfg, writers, next_bank)
@@ -218,6 +237,9 @@ class Bench:
         self.pending_duty[edge0 + DUTY_EDGE] = record
         pulse_at = dict(pulses)
         assert all(0 <= k <= gap - 2 for k in pulse_at), "a pulse outside the frame"
+
+        def load_restored():
+            self.expect_dstate = expected.restored
 
         def load_integ():
             self.expect_integ = expected.integ
@@ -233,6 +255,8 @@ class Bench:
         def drop_vld():
             self.expect_vld = 0
 
+        if expected.restored is not None:
+            self.schedule(edge0, load_restored)
         self.schedule(edge0 + INTEG_EDGE, load_integ)
         self.schedule(edge0 + SATERR_EDGE, load_saterr)
         self.schedule(edge0 + DUTY_EDGE, load_duty)
@@ -915,6 +939,59 @@ async def test_writer_priority(dut):
     check_duties(bench)
     dut._log.info("writer combinations: %d in %d updates, writers %s", len(combos), n, sorted(writers_seen))
     assert len(combos) == 32, f"only {len(combos)} combinations reached"
+
+
+@cocotb.test()
+async def test_rollback_restores_state(dut):
+    """An upset of the derivative state, and one of the previous error, each
+    deposited between two updates and each followed one update later by a
+    rollback that carries the integrator, derivative state and previous error
+    of an upset-free copy of the model. From the update that takes the
+    rollback on, the outputs equal that copy's."""
+    bench = Bench(dut, 15)
+    rng = bench.rng
+    await bench.start()
+    cfg = random_cfg(rng, "tame")
+    same = NextBank(cfg.kp, cfg.imax, cfg.imin)
+    await bench.update(0, 0, cfg, next_bank=same)
+    err = 0
+    for target in ("dstate", "err_prev", "dstate", "err_prev"):
+        for _ in range(10):
+            err = err_walk(rng, err, 10, 60)
+            await bench.update(err, 1, cfg, next_bank=same)
+        clean = copy.deepcopy(bench.model)
+        if target == "dstate":
+            flipped = to_signed(bench.model.dstate ^ (1 << 30), 34)
+            dut.dstate.value = field(flipped, 34)
+            bench.model.dstate = flipped
+            bench.expect_dstate = flipped
+        else:
+            flipped = to_signed(bench.model.err_prev ^ (1 << 8), 9)
+            dut.err_prev.value = field(flipped, 9)
+            bench.model.err_prev = flipped
+
+        # the update that uses the upset, mirrored in the clean copy
+        err = err_walk(rng, err, 10, 60)
+        vin = rng.randint(500, 700)
+        want = clean.update(err, 1, vin, cfg, Writers(), same)
+        upset = await bench.update(err, 1, cfg, vin=vin, next_bank=same)
+        assert upset.expected.dstate != want.dstate, f"the {target} upset did not reach the derivative state"
+
+        state = (clean.integ, clean.dstate, clean.err_prev)
+        clean.request_rollback(*state)
+        for step in range(6):
+            err = err_walk(rng, err, 10, 60)
+            vin = rng.randint(500, 700)
+            want = clean.update(err, 1, vin, cfg, Writers(), same)
+            record = await bench.update(err, 1, cfg, vin=vin, next_bank=same, rollback=state if step == 0 else None)
+            got = record.expected
+            assert (got.integ, got.dstate, got.duty) == (want.integ, want.dstate, want.duty), (
+                f"{target} upset, update {step} after the rollback: integ {got.integ} dstate {got.dstate} duty "
+                f"{got.duty}, upset-free {want.integ} {want.dstate} {want.duty}"
+            )
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
 
 
 @cocotb.test()

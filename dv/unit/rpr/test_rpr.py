@@ -15,6 +15,8 @@ ERR_MAX = 255
 DERATED_SET = 8
 BANKS = 8
 INTEG_W = 36
+DSTATE_W = 34
+ERR_W = 9
 SHADOW_INTEG_W = 20
 
 # edges after which the bench drives each input, counted from edge 0
@@ -32,6 +34,8 @@ OUTPUTS = {
     "rpr_vld_s7_o": 1,
     "rpr_rollback_o": 1,
     "rpr_rollback_integ_o": INTEG_W,
+    "rpr_rollback_dstate_o": DSTATE_W,
+    "rpr_rollback_err_o": ERR_W,
     "rpr_lock_o": 1,
     "rpr_violation_o": 1,
     "rpr_reject_o": 1,
@@ -374,7 +378,8 @@ class Bench:
         next_pair = shadow_pair(next_bank.kp)
 
         rollback = self.model.rollback_integ if self.model.rollback_pending else None
-        main_inputs = MainInputs(running=running, rollback=rollback, handback=handback,
+        main_inputs = MainInputs(running=running, rollback=rollback, rollback_dstate=self.model.rollback_dstate,
+                                 rollback_err=self.model.rollback_err, handback=handback,
                                  recompute=self.model.recompute_pending, hold=hold,
                                  factor=self.model_factor(shadow_cfg, vin))
         main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
@@ -434,7 +439,8 @@ class Bench:
             dut.pid_vld_s6_i.value = 0
             values = {name: int(getattr(vote, field)) for name, field in PULSE_FIELDS.items()}
             values.update(rpr_duty_s7_o=vote.duty, rpr_vld_s7_o=1, rpr_lock_o=int(vote.lock),
-                          rpr_rollback_o=int(vote.rollback), rpr_rollback_integ_o=vote.rollback_integ)
+                          rpr_rollback_o=int(vote.rollback), rpr_rollback_integ_o=vote.rollback_integ,
+                          rpr_rollback_dstate_o=vote.rollback_dstate, rpr_rollback_err_o=vote.rollback_err)
             self.expect.update(values)
             self.check_invariants(vote, main)
 
@@ -952,9 +958,35 @@ async def test_main_dstate_upset(dut):
     dut._log.info("votes after a derivative-state upset: %s", cases[:12])
     assert records[0].vote.violation, f"the upset was not caught on its first update: {cases[:3]}"
     assert "lock_entry" not in cases, (
-        f"one derivative-state upset locked the loop on update {cases.index('lock_entry')} after it: rollbacks "
-        f"restore the integrator only, so the decaying derivative state keeps violating: {cases[:8]}"
+        f"one derivative-state upset locked the loop on update {cases.index('lock_entry')} after it: {cases[:8]}"
     )
+    counts = bench.counts(since)
+    assert counts["rollbacks"] == 1, f"{counts} after one derivative-state upset: {cases[:8]}"
+    rollback_at = next(n for n, r in enumerate(records) if r.vote.rollback_evt)
+    assert records[rollback_at + 1].main.writer == "rollback", bench.describe(since + rollback_at + 1)
+    assert bench.counts(since + rollback_at + 1)["violations"] == 0, f"violations after the rollback: {cases[:8]}"
+
+
+@cocotb.test()
+async def test_main_err_prev_upset(dut):
+    """An upset of the sign bit of the main previous error gives one wrong
+    derivative step, which the derivative state keeps for many updates. The
+    rollback replaces the previous error and the derivative state with the
+    shadow's, so one rollback ends it and the loop does not lock."""
+    bench = await started(dut, 26)
+    await regulate(bench, 30)
+    since = len(bench.records)
+    bench.main.err_prev = to_signed(bench.main.err_prev ^ (1 << 8), 9)
+    await regulate(bench, 40)
+    await bench.settle()
+    records = bench.records[since:]
+    cases = [r.vote.case for r in records]
+    counts = bench.counts(since)
+    assert records[0].vote.violation, f"the upset was not caught on its first update: {cases[:3]}"
+    assert counts["rollbacks"] == 1 and counts["locks"] == 0, f"{counts}: {cases[:8]}"
+    rollback_at = next(n for n, r in enumerate(records) if r.vote.rollback_evt)
+    assert records[rollback_at + 1].main.writer == "rollback", bench.describe(since + rollback_at + 1)
+    assert bench.counts(since + rollback_at + 1)["violations"] == 0, f"violations after the rollback: {cases[:8]}"
 
 
 @cocotb.test()
