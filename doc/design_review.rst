@@ -8,7 +8,7 @@ second set of cases was later found by reading the plan and the requirements.
 Rows DR-21 to DR-31 come from a review of the changed architecture (the
 shadow, phase management, the transient engine and configuration
 integrity), made from the requirements, the plan and the specification only,
-and from the top-level runs. A row whose fix reads "none yet" is open.
+and from the top-level runs. Row DR-32 comes from a unit test of the shadow. A row whose fix reads "none yet" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
 yet written" marks a row whose covering test does not exist yet. Those rows
@@ -263,9 +263,13 @@ are also in the known-issues list of the README.
        violations, a rollback, three more and lock, because a rollback
        restores only the integrator.
      - high
-     - None yet. The fix is a rollback of the derivative state and the
-       previous error from the shadow as well.
-     - ``rpr::test_main_dstate_upset`` (listed known failure)
+     - A rollback also loads the main derivative state (the channel
+       midpoint, saturated to the main format) and the previous error (the
+       lower channel's), and both channels take the same derivative
+       midpoint.
+     - ``rpr::test_main_dstate_upset``, ``rpr::test_main_err_prev_upset``,
+       ``pid::test_rollback_restores_state``,
+       ``rpr_top::test_main_dstate_upset``
    * - DR-25
      - The main and both shadow channels read the same applied limit
        registers, so an upset in the sign of IMAX drives all three
@@ -320,3 +324,16 @@ are also in the known-issues list of the README.
      - The voter checks every update and raises the pulses in every run
        state.
      - ``rpr::test_main_upset_rollback_and_lock``
+   * - DR-32
+     - An upset of 512 duty LSB in the main integrator while the error is at
+       its rail and the command is held in the output clamp leaves the
+       command unchanged. The channel integrators have parted behind the
+       clamp by about 1300 duty LSB, so the upset also lies inside them, and
+       the re-anchor after the clamp releases takes it into both channels.
+     - high
+     - While either channel's command is held, the main integrator and
+       derivative state are checked against the channel pairs widened by
+       GUARD, and every inside vote re-anchors both channels, so the pair
+       parts by one update's step only.
+     - ``rpr::test_main_upset_in_saturation``,
+       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``
