@@ -2556,7 +2556,10 @@ the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
 
 A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
 so it is high from the vote to the clock in which ``adc_upd`` starts the next
-update, and the main takes it at that edge 0. The rollback values are loaded
+update, and the main takes it at that edge 0. The request is held in a
+triplicated register of its own, because it writes the main and both
+channels at once, and an upset of a single flop there would move all three
+to stale values without a violation. The rollback values are loaded
 at edge 7 from the channel state as it stands at edge 6 and hold until the
 next request:
 
@@ -2570,8 +2573,8 @@ The main uses them as its integrator base, D[n-1] and e[n-1] of the next
 update, and both channels take the same integrator and derivative midpoints,
 so the main state of the next update is the shadow's midpoint state and the
 main is again inside the bounds. The channels keep their own ep, which equals
-the lower channel's in a fault-free run. The saturation of the derivative
-midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
+the lower channel's in a fault-free run. In a fault-free run the saturation
+of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
 2^-16 below the channels, and the guard covers it.
 
 Lock
@@ -2765,7 +2768,7 @@ there.
      - out
      - 1
      - high in the clock after a clock in which the copies of the voter
-       state differ
+       state or of the rollback request differ
 
 Why the bounds hold
 -------------------
@@ -2878,6 +2881,9 @@ both builds:
      - the voter's triplicated state (``evr_tmr_reg``, 27 bits): [26] lock,
        [25:24] violation run, [23:15] rejection run, [14:13] rollback count,
        [12:1] relock window, [0] rollback owed on lock exit
+   * - ``g_rpr.u_rpr.u_vote.u_request``
+     - the triplicated rollback request (``evr_tmr_reg``, 1 bit), whose
+       voted value is ``rpr_rollback``
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
