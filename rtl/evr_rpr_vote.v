@@ -89,7 +89,7 @@ module evr_rpr_vote (
   input wire cfg_rpr_en_i;
   output reg [EVR_DUTY_W-1:0] rpr_duty_s7_o;
   output reg rpr_vld_s7_o;
-  output reg rpr_rollback_o;
+  output wire rpr_rollback_o;
   output reg [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
   output wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_o;
   output reg [EVR_ERR_W-1:0] rpr_rollback_err_o;
@@ -222,6 +222,8 @@ module evr_rpr_vote (
   wire [STATE_W-1:0] state;
   reg [STATE_W-1:0] state_next;
   wire state_mismatch;
+  wire request_set;
+  wire request_mismatch;
 
   wire lock = state[STATE_W-1];
   wire [VRUN_W-1:0] vrun = state[STATE_W-2-:VRUN_W];
@@ -363,24 +365,35 @@ module evr_rpr_vote (
       rpr_tmr_err_o <= 1'b0;
     end else begin
       rpr_vld_s7_o  <= vote;
-      rpr_tmr_err_o <= state_mismatch;
+      rpr_tmr_err_o <= state_mismatch || request_mismatch;
     end
   end
 
-  // rollback request, held until the next edge 0 takes it
+  // rollback request, held until the next edge 0 takes it. It writes the main
+  // and both channels at once, so a single upset of it would move all three
+  // together unseen, and it is triplicated for that reason.
+  assign request_set = vote && rollback_request;
+
+  evr_tmr_reg #(
+      .WIDTH(1)
+  ) u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(request_set || upd_i),
+      .d_i(request_set),
+      .q_o(rpr_rollback_o),
+      .mismatch_o(request_mismatch)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rpr_rollback_o <= 1'b0;
       rpr_rollback_integ_o <= {EVR_INTEG_W{1'b0}};
       rollback_dmid_o <= {SDSTATE_W{1'b0}};
       rpr_rollback_err_o <= {EVR_ERR_W{1'b0}};
-    end else if (vote && rollback_request) begin
-      rpr_rollback_o <= 1'b1;
+    end else if (request_set) begin
       rpr_rollback_integ_o <= {integ_mid, {EVR_ACC_FRAC{1'b0}}};
       rollback_dmid_o <= dstate_mid;
       rpr_rollback_err_o <= ep_lo_i;
-    end else if (upd_i) begin
-      rpr_rollback_o <= 1'b0;
     end
   end
 
