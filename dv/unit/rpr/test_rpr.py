@@ -1191,15 +1191,17 @@ async def test_disabled_voter(dut):
 
 @cocotb.test()
 async def test_voter_state_upset(dut):
-    """A flip in one copy of the voter's triplicated state is outvoted and
-    shows on rpr_tmr_err_o for one clock."""
+    """A flip in one copy of the voter's triplicated state, or of the
+    triplicated rollback request, is outvoted and shows on rpr_tmr_err_o for
+    one clock."""
     bench = await started(dut, 16)
     await regulate(bench, 10)
     state = bench.dut.u_vote.u_state
     width = len(state.u_copy0.q)
+    flips = [(state, bit) for bit in (0, width - 1, bench.rng.randrange(width))] + [(bench.dut.u_vote.u_request, 0)]
     for copy in range(3):
-        for bit in (0, width - 1, bench.rng.randrange(width)):
-            handle = getattr(state, f"u_copy{copy}").q
+        for unit, bit in flips:
+            handle = getattr(unit, f"u_copy{copy}").q
             handle.value = read(handle) ^ (1 << bit)
             bench.tmr_clock = bench.edges + 1
             await bench.clock()
