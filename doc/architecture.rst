@@ -241,7 +241,8 @@ Compensator, shadow and vote
    * - ``rpr_tmr_err``
      - 1
      - evr_regs, evr_tlm
-     - mismatch in the voter's triplicated state or rollback request
+     - mismatch in the voter's triplicated state, rollback request or fault
+       pulses
 
 Transient engine
 ----------------
@@ -380,11 +381,11 @@ instance of the reciprocal table, which its two channels share, and the unit
 is kept as its own hierarchy so that synthesis cannot share that path with
 the main. The voter state (the violation and rejection runs, the rollback
 count, the relock window and the lock flag) is one ``evr_tmr_reg``, and the
-rollback request is another. A rollback is a request that the main takes as
-the base of its next accumulate, together with a derivative state and a
-previous error that replace its own, and lock selects the derated set through
-the bank select of evr_regs, so it reaches every compensator through the
-normal recompute frame.
+rollback request and the two fault pulses are two more. A rollback is a
+request that the main takes as the base of its next accumulate, together with
+a derivative state and a previous error that replace its own, and lock
+selects the derated set through the bank select of evr_regs, so it reaches
+every compensator through the normal recompute frame.
 
 Phase management and the transient engine
 ==========================================

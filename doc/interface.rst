@@ -2640,7 +2640,10 @@ Timing
      - re-anchor
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
-five event pulses are high in the same clock. ``rpr_lock`` and the three
+five event pulses are high in the same clock. The two fault pulses
+``rpr_lock_evt`` and ``rpr_stop`` come from a triplicated register, because
+a single upset there would latch a fault, and ``FAULT.RPR_STOP`` stops the
+rail. ``rpr_lock`` and the three
 rollback values change at edge 7, and ``rpr_lock`` also falls on lock
 exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
 update reaches edge 7, and every count, flag and channel register resets to
@@ -2768,7 +2771,7 @@ there.
      - out
      - 1
      - high in the clock after a clock in which the copies of the voter
-       state or of the rollback request differ
+       state, of the rollback request or of the fault pulses differ
 
 Why the bounds hold
 -------------------
@@ -2884,6 +2887,9 @@ both builds:
    * - ``g_rpr.u_rpr.u_vote.u_request``
      - the triplicated rollback request (``evr_tmr_reg``, 1 bit), whose
        voted value is ``rpr_rollback``
+   * - ``g_rpr.u_rpr.u_vote.u_fault``
+     - the triplicated fault pulses (``evr_tmr_reg``, 2 bits): [1]
+       ``rpr_lock_evt``, [0] ``rpr_stop``
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
