@@ -98,8 +98,8 @@ module evr_rpr_vote (
   output reg rpr_violation_o;
   output reg rpr_reject_o;
   output reg rpr_rollback_evt_o;
-  output reg rpr_lock_evt_o;
-  output reg rpr_stop_o;
+  output wire rpr_lock_evt_o;
+  output wire rpr_stop_o;
   output reg rpr_tmr_err_o;
   output reg anchor_main_o;
   output reg anchor_copy_lo_o;
@@ -321,8 +321,6 @@ module evr_rpr_vote (
       rpr_violation_o <= 1'b0;
       rpr_reject_o <= 1'b0;
       rpr_rollback_evt_o <= 1'b0;
-      rpr_lock_evt_o <= 1'b0;
-      rpr_stop_o <= 1'b0;
       anchor_main_o <= 1'b0;
       anchor_copy_lo_o <= 1'b0;
       anchor_copy_up_o <= 1'b0;
@@ -341,8 +339,6 @@ module evr_rpr_vote (
       rpr_violation_o <= unlocked_check && violation;
       rpr_reject_o <= checking && reject;
       rpr_rollback_evt_o <= unlocked_check && rollback;
-      rpr_lock_evt_o <= unlocked_check && (lock_enter || (reject && reject_limit));
-      rpr_stop_o <= checking && lock && reject && reject_limit;
       anchor_main_o <= !checking ||
           (!lock && (reject || (in_bounds && (near_mid || half_wide || held))));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
@@ -351,13 +347,32 @@ module evr_rpr_vote (
       rpr_violation_o <= 1'b0;
       rpr_reject_o <= 1'b0;
       rpr_rollback_evt_o <= 1'b0;
-      rpr_lock_evt_o <= 1'b0;
-      rpr_stop_o <= 1'b0;
       anchor_main_o <= 1'b0;
       anchor_copy_lo_o <= 1'b0;
       anchor_copy_up_o <= 1'b0;
     end
   end
+
+  // the two fault pulses latch faults in evr_prot, and FAULT.RPR_STOP stops
+  // the rail, so they are triplicated like the state they come from
+  wire lock_evt_next = vote && unlocked_check && (lock_enter || (reject && reject_limit));
+  wire stop_next = vote && checking && lock && reject && reject_limit;
+  wire [1:0] fault_pulse;
+  wire fault_mismatch;
+
+  evr_tmr_reg #(
+      .WIDTH(2)
+  ) u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i({lock_evt_next, stop_next}),
+      .q_o(fault_pulse),
+      .mismatch_o(fault_mismatch)
+  );
+
+  assign rpr_lock_evt_o = fault_pulse[1];
+  assign rpr_stop_o = fault_pulse[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,7 +380,7 @@ module evr_rpr_vote (
       rpr_tmr_err_o <= 1'b0;
     end else begin
       rpr_vld_s7_o  <= vote;
-      rpr_tmr_err_o <= state_mismatch || request_mismatch;
+      rpr_tmr_err_o <= state_mismatch || request_mismatch || fault_mismatch;
     end
   end
 

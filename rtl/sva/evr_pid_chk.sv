@@ -170,7 +170,11 @@ module evr_pid_chk (
   a_rollback_restores :
   assert property (@(posedge clk) disable iff (!rst_n)
       (upd_i && run_i && rollback_take) |=>
-      (pid_dstate_o == $past(rollback_dstate_now) && err_prev == $past(rollback_err_now)));
+      (pid_dstate_o == $past(
+      rollback_dstate_now
+  ) && err_prev == $past(
+      rollback_err_now
+  )));
 
   // the first writer that applies supplies the base
   a_writer_priority :

@@ -69,7 +69,9 @@ module evr_rpr_chan_chk (
   // a rollback loads the derivative midpoint at its edge 0
   a_rollback_dstate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (upd_i && take_rollback_i && !anchor_main_i && !anchor_copy_i) |=> dstate == $past(rollback_dstate_i));
+      (upd_i && take_rollback_i && !anchor_main_i && !anchor_copy_i) |=> dstate == $past(
+      rollback_dstate_i
+  ));
 
   a_hold_keeps_dstate :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> dstate == dstate_q);
