@@ -1191,14 +1191,15 @@ async def test_disabled_voter(dut):
 
 @cocotb.test()
 async def test_voter_state_upset(dut):
-    """A flip in one copy of the voter's triplicated state, or of the
-    triplicated rollback request, is outvoted and shows on rpr_tmr_err_o for
-    one clock."""
+    """A flip in one copy of the voter's triplicated state, of the
+    triplicated rollback request or of the triplicated fault pulses is
+    outvoted and shows on rpr_tmr_err_o for one clock."""
     bench = await started(dut, 16)
     await regulate(bench, 10)
     state = bench.dut.u_vote.u_state
     width = len(state.u_copy0.q)
-    flips = [(state, bit) for bit in (0, width - 1, bench.rng.randrange(width))] + [(bench.dut.u_vote.u_request, 0)]
+    flips = [(state, bit) for bit in (0, width - 1, bench.rng.randrange(width))]
+    flips += [(bench.dut.u_vote.u_request, 0), (bench.dut.u_vote.u_fault, 0), (bench.dut.u_vote.u_fault, 1)]
     for copy in range(3):
         for unit, bit in flips:
             handle = getattr(unit, f"u_copy{copy}").q
