@@ -43,7 +43,7 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts, tag matching with recovery from lost conversions, error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
 | `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); transient hold |
-| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each with its own filter, anti-windup, clamps and feed-forward; bounds with guard, rejection of inverted or wide pairs with a width limit scaled by the feed-forward factor, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations, lock with the derated set, re-anchoring; voter state triplicated |
+| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each with its own filter, anti-windup, clamps and feed-forward; bounds with guard, rejection of inverted or wide pairs with a width limit scaled by the feed-forward factor, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations, lock with the derated set, re-anchoring; voter state, rollback request and fault pulses triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope; all-on and all-off overrides with timeout and exit levels; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%; cycle-by-cycle positive and negative limits; diode emulation |
@@ -71,8 +71,8 @@ otherwise.
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 675 pulses | `make test BENCH=targets` |
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench and in `rpr_top::test_fault_free_step_and_commit` | `make test BENCH="rpr rpr_top"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.3% (200 masked, 89 masked and flagged, 9 detected, 2 missed) | `make upsets` |
-| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.41 mV (`u_pid.err_prev` bit 4) | `make upsets` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.0% (214 masked, 77 masked and flagged, 6 detected, 3 missed) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 1.48 mV (`u_pid.alpha_dhh_s1` bit 26) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +18.0 ps; 114,050 cells, 19,361 flops, 17,175 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | -93.3 ps in the `evr_bal` average multiply (missed) | `make synth SYNTH_BUILD=minimal` |
@@ -88,7 +88,7 @@ otherwise.
 resets shared. After soft start the load ramps to 100 A and the loop settles.
 Then one bit at a time is inverted in the second copy, at the end of a clock
 drawn at random within the update. Register and bit are drawn uniformly over
-the 4,345 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+the 4,467 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
 test lists by elaborating the design. The first copy is the upset-free run.
 Its bound checkers stay on, while those of the upset copy are turned off.
 
@@ -107,12 +107,11 @@ and plant of the upset-free copy. A window without a deposit after every 50th
 upset checks that load, and the run fails if the copies part in it. The
 figures for each upset are written to `build/upsets/upsets_each.json`.
 
-Two upsets were missed. Bit 14 of `u_pid.u_writer.base_o`, the integrator
-base, is a fraction bit worth a quarter of a duty LSB. It moves the integrator
-and the command by far less than the guard of the shadow bounds, so no
-violation is raised, and it moved Vout by 0.05 mV. Setting `u_pid.vld_s5`
-between updates gives one extra command strobe. It changes `cmd_duty` for a
-few clocks, while the PWM outputs and Vout stay equal to the upset-free run.
+Three upsets were missed, each a low bit of the main state that moves the
+command by less than the guard of the shadow bounds, so no violation is
+raised: bit 2 of `u_pid.saterr` (0.4 duty LSB through the anti-windup
+gain), bit 19 of `u_pid.dstate` (8 duty LSB) and bit 10 of
+`u_pid.integ` (1/64 duty LSB). None moved Vout by more than 0.36 mV.
 The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
@@ -152,7 +151,8 @@ test, or a weakness found, with its reason.
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below).
-- Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
+- Three of the 300 upsets were missed (see the upset campaign above): low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. Two earlier runs of the campaign during this change, before the rollback request and the fault pulses were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
+- `make synth` was not run after the rollback request and the shadow's fault pulses were triplicated, after the rollback of the derivative state and previous error was added, or after the state check while a command is held was added. The synthesis figures above (slack, cells, TMR registers) are those of the earlier design.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
