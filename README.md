@@ -74,9 +74,9 @@ otherwise.
 | Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.0% (214 masked, 77 masked and flagged, 6 detected, 3 missed) | `make upsets` |
 | Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 1.48 mV (`u_pid.alpha_dhh_s1` bit 26) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +18.0 ps; 114,050 cells, 19,361 flops, 17,175 um2 | `make synth` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -121.6 ps in the `evr_dpwm` fine-code path (missed, see known issues); 114,886 cells, 19,491 flops, 17,340 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | -93.3 ps in the `evr_bal` average multiply (missed) | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 40 TMR registers (599 bits, 1,797 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 42 TMR registers (602 bits, 1,806 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
 | Line and branch coverage | 90% | not measured on the integrated design (see known issues) | `make coverage` |
@@ -152,7 +152,7 @@ test, or a weakness found, with its reason.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below).
 - Three of the 300 upsets were missed (see the upset campaign above): low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. Two earlier runs of the campaign during this change, before the rollback request and the fault pulses were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
-- `make synth` was not run after the rollback request and the shadow's fault pulses were triplicated, after the rollback of the derivative state and previous error was added, or after the state check while a command is held was added. The synthesis figures above (slack, cells, TMR registers) are those of the earlier design.
+- Missed target: setup slack of the default build is -121.6 ps at the slow corner (48 failing endpoints, total -1,840 ps). The worst path runs from the `evr_dpwm` period register to a channel's fine code, and the 20 worst endpoints lie in `evr_dpwm`, `evr_bal` and the signatures of `evr_regs`, none in `evr_pid` or `evr_rpr`. The same flow on the design before the rollback of the derivative state, the held-state check and the triplicated request and fault pulses gives -122.1 ps (6 failing endpoints, total -425 ps), so the +18.0 ps reported earlier was not reproduced, and the change moved the synthesis result of units it did not touch. The minimal build was not synthesized again.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
