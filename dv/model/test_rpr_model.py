@@ -171,7 +171,7 @@ def test_state_upset_one_rollback(upset):
 
 def test_held_integrator_check():
     """With the command in the output clamp an upset of the main integrator
-    leaves the command unchanged, and the integrator check flags it."""
+    leaves the command unchanged, and the state check flags it."""
     loop = Loop(MainConfig(umax=18000))
     loop.step(0, running=False)
     for _ in range(200):
