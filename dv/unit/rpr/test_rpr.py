@@ -943,6 +943,27 @@ async def test_main_upset_in_saturation(dut):
 
 
 @cocotb.test()
+async def test_main_dstate_upset_in_saturation(dut):
+    """An upset of 256 duty LSB in the main derivative state while the
+    command is held in the output clamp: the command does not show it, and
+    the state check must flag it on the first update that uses it, with no
+    re-anchor carrying it into the channels."""
+    bank = Bank(umax=18000)
+    bench = await started(dut, 27, banks=[bank] * BANKS + [derated(bank)])
+    await regulate(bench, 10)
+    held = await hold_rail(bench, ERR_MAX, 250)
+    assert all(r.main.uc != r.main.u for r in held[-10:]), "the command is not in the output clamp at +255"
+    upset_at = len(bench.records)
+    bench.main.dstate = to_signed(bench.main.dstate + (1 << 24), 34)
+    after = await hold_rail(bench, ERR_MAX, 5)
+    await bench.settle()
+    first = after[0]
+    assert first.main.uc != first.main.u, "the upset update left the output clamp"
+    assert first.vote.violation and not first.vote.state_ok, f"not flagged: {bench.describe(upset_at)}"
+    assert first.vote.reanchor is None, "the upset was re-anchored into the channels"
+
+
+@cocotb.test()
 async def test_main_dstate_upset(dut):
     """A single upset of a high bit of the main derivative state is a
     transient fault: it must be caught at once, and it must not lock the
