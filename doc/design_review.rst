@@ -336,4 +336,5 @@ are also in the known-issues list of the README.
        GUARD, and every inside vote re-anchors both channels, so the pair
        parts by one update's step only.
      - ``rpr::test_main_upset_in_saturation``,
+       ``rpr::test_main_dstate_upset_in_saturation``,
        ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``
