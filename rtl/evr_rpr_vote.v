@@ -339,6 +339,8 @@ module evr_rpr_vote (
       rpr_violation_o <= unlocked_check && violation;
       rpr_reject_o <= checking && reject;
       rpr_rollback_evt_o <= unlocked_check && rollback;
+      // a held pair is re-anchored on every inside vote, because behind the
+      // clamp the channel integrators would part far enough to hide an upset
       anchor_main_o <= !checking ||
           (!lock && (reject || (in_bounds && (near_mid || half_wide || held))));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
