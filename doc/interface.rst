@@ -653,7 +653,8 @@ Table indexes 60 to 63 are never addressed.
 Outputs
 -------
 
-The previous error loads at edge 1. The run state, the Vin code and the
+The previous error loads at edge 1, and also at edge 0 of a rollback update,
+which loads the requested error. The run state, the Vin code and the
 writer inputs are sampled at edge 0. Every output below is 0 from reset until
 the first update loads it.
 
