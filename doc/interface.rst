@@ -451,7 +451,9 @@ The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
 after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
-``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator), the
+``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator, read only;
+the register that a deposit must reach is named under "Testbench nets" of the
+shadow), the
 transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
 ``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
@@ -536,7 +538,8 @@ clock of ``adc_upd``. The first row that applies decides.
        s[n] = 0, no accumulate
    * - shadow rollback
      - a rollback request is pending
-     - B[n] = the requested value, w[n] = 0
+     - B[n] = the requested integrator, w[n] = 0, and D[n-1] and e[n-1]
+       replaced by the requested derivative state and error
    * - transient hand-back
      - ``tre_handback`` is high
      - B[n] = ``tre_preset``, w[n] = 0
@@ -548,14 +551,24 @@ clock of ``adc_upd``. The first row that applies decides.
      - B[n] = I[n-1], w[n] = s[n-1]
 
 A pulse on ``rpr_rollback`` records a rollback request together with the
-value on ``rpr_rollback_integ`` in the same clock. The request is taken at the
-next edge 0, which includes the edge 0 right after a pulse in the clock of
-``adc_upd``, and a later pulse before that edge replaces the value. A request
-that loses to the start value is dropped. ``rpr_rollback_integ`` and
-``tre_preset`` are 36-bit signed values in the integrator format. Every base
+values on ``rpr_rollback_integ``, ``rpr_rollback_dstate`` and
+``rpr_rollback_err`` in the same clock. The request is taken at the next
+edge 0, which includes the edge 0 right after a pulse in the clock of
+``adc_upd``, and a later pulse before that edge replaces all three values. A
+request that loses to the start value is dropped as a whole.
+``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed values in the
+integrator format, ``rpr_rollback_dstate`` is a 34-bit signed value in the
+derivative-state format and ``rpr_rollback_err`` is an error code. Every base
 passes through the integrator clamp, so I[n] stays within the limits whatever
 value a writer supplies. The saturation error s[n-1] belongs to a command that
 was formed from another integrator, so it is not carried into a written base.
+
+A rollback replaces the derivative state and the previous error together with
+the integrator. The derivative state decays only by alpha per update, so an
+upset in it, or in e[n-1], which the next de[n] carries into it, would keep the
+command outside the shadow bounds for many updates after an integrator-only
+rollback. The replaced D[n-1] and e[n-1] are used by update n as on any other
+update, including the transient hold, which keeps the replaced D[n-1].
 
 Transient hold
 --------------
@@ -640,7 +653,8 @@ Table indexes 60 to 63 are never addressed.
 Outputs
 -------
 
-The previous error loads at edge 1. The run state, the Vin code and the
+The previous error loads at edge 1, and also at edge 0 of a rollback update,
+which loads the requested error. The run state, the Vin code and the
 writer inputs are sampled at edge 0. Every output below is 0 from reset until
 the first update loads it.
 
@@ -657,8 +671,9 @@ the first update loads it.
      - edge 3
    * - ``pid_dstate``
      - 34
-     - D[n], signed Q18.16
-     - edge 3
+     - D[n], signed Q18.16; on a rollback update the requested derivative
+       state from edge 0 to edge 3
+     - edge 3, and edge 0 of a rollback update
    * - ``pid_saterr``
      - 18
      - s[n], signed duty LSB
@@ -2375,7 +2390,8 @@ sampled there, and the first that applies wins:
    * - ``run_i`` low
      - start value as above, no accumulate
    * - ``rpr_rollback_o`` high
-     - B_x = (I_lo[n] + I_up[n]) >>> 1 in both channels, s_x taken as 0
+     - B_x = (I_lo[n] + I_up[n]) >>> 1 and D_x[n] replaced by
+       (D_lo[n] + D_up[n]) >>> 1 in both channels, s_x taken as 0
    * - ``tre_handback_i`` high
      - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
        upper one held at 2^19 - 1, s_x taken as 0
@@ -2455,11 +2471,26 @@ limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
 the guard and the rounding steps of the pair do not shrink with f. f is the
 shadow's own factor of the update, and the limit is registered at edge 3.
 
+A channel's command is held when its output clamp or its duty clamp sets
+it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
+rnd_x(uc_x f, 14) < DMIN or DMIN > DMAX. A held command does not follow the
+state, so while either channel's command is held the voter also checks the
+main integrator I and derivative state D (``pid_integ`` and ``pid_dstate`` as
+sampled at edge 4) against the channel state of the same update:
+
+.. code-block:: text
+
+   held     = held_lo or held_up
+   state_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD
+                           and D_lo - GUARD <= D / 2^16 <= D_up + GUARD)
+
+The held flags are registered at edge 5, and held and state_ok at edge 6.
+
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
-wide. m is inside when L <= m <= U, and close when in addition
-abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the
-fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
+wide. m is inside when L <= m <= U and state_ok holds, and close when in
+addition abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are
+the fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
 applies decides:
 
 .. list-table::
@@ -2473,7 +2504,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close, or if U - L > WIDTH >> 1
+     - re-anchor both channels if close, if U - L > WIDTH >> 1, or if held
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -2481,6 +2512,18 @@ applies decides:
      - mid
      - ``WARN.VIOLATION``, the third consecutive one requests a rollback
        with ``WARN.ROLLBACK``
+
+A held pair is re-anchored on every inside vote, because behind the clamp
+the channel integrators part by about 4 abs(e) plus the spread of the SKI and
+SKAW words, about 1300 duty LSB at the error rail with the reset bank. An
+upset of the main integrator in the clamp would then pass both the command
+check and the state check, and the re-anchor that follows the release of the
+clamp would take it into both channels. Re-anchored on every update, the pair
+parts by one update's step only (about 130 duty LSB at the rail with the
+reset bank), so the state check finds an upset larger than that step and
+GUARD on the first update that uses it. The state check passes on the same
+sample that the re-anchor loads, so a re-anchor never loads a main state
+outside the widened pairs.
 
 The voter keeps four counts, all in triplicated registers together with the
 lock flag:
@@ -2514,11 +2557,26 @@ the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
 
 A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
 so it is high from the vote to the clock in which ``adc_upd`` starts the next
-update, and the main takes it at that edge 0. ``rpr_rollback_integ`` is
-((I_lo + I_up) >>> 1) << 16, with the channel integrators as they stand at
-edge 6, and it holds until the next request. The main uses it as the base of
-its next update, and both channels do the same, so the next update of the
-main is again inside the bounds.
+update, and the main takes it at that edge 0. The request is held in a
+triplicated register of its own, because it writes the main and both
+channels at once, and an upset of a single flop there would move all three
+to stale values without a violation. The rollback values are loaded
+at edge 7 from the channel state as it stands at edge 6 and hold until the
+next request:
+
+.. code-block:: text
+
+   rpr_rollback_integ  = ((I_lo + I_up) >>> 1) << 16
+   rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
+   rpr_rollback_err    = ep of the lower channel
+
+The main uses them as its integrator base, D[n-1] and e[n-1] of the next
+update, and both channels take the same integrator and derivative midpoints,
+so the main state of the next update is the shadow's midpoint state and the
+main is again inside the bounds. The channels keep their own ep, which equals
+the lower channel's in a fault-free run. In a fault-free run the saturation
+of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
+2^-16 below the channels, and the guard covers it.
 
 Lock
 ----
@@ -2541,7 +2599,8 @@ Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
 evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
 state and all four counts clear at that edge 1. The vote of that update is
 made as outside lock, and it also requests a rollback without
-``WARN.ROLLBACK``, so the main integrator restarts from the shadow midpoint.
+``WARN.ROLLBACK``, so the main integrator, derivative state and previous error
+restart from the shadow.
 A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
@@ -2569,20 +2628,24 @@ Timing
      - u_x, m_x and their room to the output limits; P'_x; width limit
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
-       a re-anchor
+       a re-anchor; main I and D compared with the channel pairs widened by
+       GUARD
    * - 5
-     - duty_x with its clamp compares beside the sum; R_x; room of the
-       anchored mixed sum
+     - duty_x with its clamp compares beside the sum; held_x; R_x; room of
+       the anchored mixed sum
    * - 6
-     - L, U, mid, inverted, wide; anchored s_x
+     - L, U, mid, inverted, wide, held, state_ok; anchored s_x
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock
    * - 8
      - re-anchor
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
-five event pulses are high in the same clock. ``rpr_lock`` and
-``rpr_rollback_integ`` change at edge 7, and ``rpr_lock`` also falls on lock
+five event pulses are high in the same clock. The two fault pulses
+``rpr_lock_evt`` and ``rpr_stop`` come from a triplicated register, because
+a single upset there would latch a fault, and ``FAULT.RPR_STOP`` stops the
+rail. ``rpr_lock`` and the three
+rollback values change at edge 7, and ``rpr_lock`` also falls on lock
 exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
 update reaches edge 7, and every count, flag and channel register resets to
 0.
@@ -2683,6 +2746,10 @@ there.
      - out
      - 1, 36
      - rollback request and the integrator it loads
+   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``
+     - out
+     - 34, 9
+     - derivative state and previous error that the rollback loads
    * - ``rpr_lock_o``
      - out
      - 1
@@ -2705,7 +2772,7 @@ there.
      - out
      - 1
      - high in the clock after a clock in which the copies of the voter
-       state differ
+       state, of the rollback request or of the fault pulses differ
 
 Why the bounds hold
 -------------------
@@ -2739,10 +2806,11 @@ the main's. One update keeps this, term by term:
 * uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
   floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
 
-Every writer puts the same value into the main and the channels (start,
-rollback) or a value that keeps the order (recompute, and the main's value
-with each channel's rounding for hand-back and re-anchor), and the written
-bases take the anti-windup input as 0. The order therefore holds across events,
+Every writer puts the same value into the main and the channels (start, and
+rollback for the integrator and the derivative state) or a value that keeps
+the order (recompute, and the main's value with each channel's rounding for
+hand-back and re-anchor), and the written bases take the anti-windup input as
+0. The order therefore holds across events,
 and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
 upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
 with an interval operand needs the other channel's operand), a KAW above 1.0,
@@ -2783,7 +2851,8 @@ parted behind the output clamp, differ by about as much again. Half the limit
 a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
 saturates at 65535, so the P words alone part by 4080 duty words at the error
 rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
-the intervals hold the main exactly. A FINE of 16 keeps steady regulation
+the intervals hold the main exactly, and it also covers the main's rounding of
+s in the state check while a command is held. A FINE of 16 keeps steady regulation
 re-anchoring on every update, where the main sits within a few duty words of
 the midpoint.
 
@@ -2791,7 +2860,9 @@ Testbench nets
 --------------
 
 The testbench may read or deposit these nets of ``evr_top``. The unit sits in
-the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
+the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``. The main
+compensator's state registers are listed with them, and they are present in
+both builds:
 
 .. list-table::
    :header-rows: 1
@@ -2814,9 +2885,26 @@ the generate block ``g_rpr``, so its nets are under ``g_rpr.u_rpr``:
      - the voter's triplicated state (``evr_tmr_reg``, 27 bits): [26] lock,
        [25:24] violation run, [23:15] rejection run, [14:13] rollback count,
        [12:1] relock window, [0] rollback owed on lock exit
+   * - ``g_rpr.u_rpr.u_vote.u_request``
+     - the triplicated rollback request (``evr_tmr_reg``, 1 bit), whose
+       voted value is ``rpr_rollback``
+   * - ``g_rpr.u_rpr.u_vote.u_fault``
+     - the triplicated fault pulses (``evr_tmr_reg``, 2 bits): [1]
+       ``rpr_lock_evt``, [0] ``rpr_stop``
+   * - ``u_pid.integ``
+     - the main integrator register I, 36 bits, signed Q20.16
+   * - ``u_pid.dstate``
+     - the main derivative state register D, 34 bits, signed Q18.16
+   * - ``u_pid.err_prev``
+     - the main previous error e[n-1], 9 bits
 
 A deposit into a channel integrator after edge 2 is carried into the next
-update.
+update. ``pid_integ`` and ``pid_dstate`` are nets driven from ``u_pid.integ``
+and ``u_pid.dstate``, so a deposit into them does not reach the registers. A
+deposit into ``u_pid.integ`` or ``u_pid.dstate`` between edge 4 and the next
+edge 0 leaves the command and the re-anchor sample of that update unchanged
+and is carried into the next update. ``u_pid.err_prev`` is loaded at edge 1, so a deposit there
+after edge 1 reaches the next update.
 
 Transient engine
 ================

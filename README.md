@@ -42,8 +42,8 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_regs` | APB3 slave with zero wait states; shadow set and two active copies of the global set, eight banks and the derated set, with the derived shadow-channel coefficients and a 32-bit signature per set; atomic commit at an update boundary, which waits during a transient override; continuous scrub that rewrites a bad copy or signature and raises the configuration fault; applied registers that load only agreeing copies, the bank chosen from the bank select or lock, with the next values for the continuity recompute; status, write-one-to-clear, interrupt, telemetry read port |
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts, tag matching with recovery from lost conversions, error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
-| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); transient hold |
-| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each with its own filter, anti-windup, clamps and feed-forward; bounds with guard, rejection of inverted or wide pairs with a width limit scaled by the feed-forward factor, vote, rollback after three violations, lock with the derated set, re-anchoring; voter state triplicated |
+| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); transient hold |
+| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each with its own filter, anti-windup, clamps and feed-forward; bounds with guard, rejection of inverted or wide pairs with a width limit scaled by the feed-forward factor, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations, lock with the derated set, re-anchoring; voter state, rollback request and fault pulses triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope; all-on and all-off overrides with timeout and exit levels; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%; cycle-by-cycle positive and negative limits; diode emulation |
@@ -73,12 +73,12 @@ otherwise.
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Recovery from the output clamp against the independent closed loop of `dv/model/loop_tuning.py`, overload and release | back in the 1% band as predicted | 39.7 us and 2.1 us, predicted 39.3 us and 1.9 us, largest difference 2.9 mV (minimal build 2.1 mV); the DVID windows are not compared because the negative current limit tri-stated stages, which that loop does not model | `make test BENCH=loop_corners` (`loop_corners_min`) |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench and in `rpr_top::test_fault_free_step_and_commit` | `make test BENCH="rpr rpr_top"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.3% (200 masked, 89 masked and flagged, 9 detected, 2 missed) | `make upsets` |
-| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.41 mV (`u_pid.err_prev` bit 4) | `make upsets` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.0% (214 masked, 77 masked and flagged, 6 detected, 3 missed) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 1.48 mV (`u_pid.alpha_dhh_s1` bit 26) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +18.0 ps; 114,050 cells, 19,361 flops, 17,175 um2 | `make synth` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -121.6 ps in the `evr_dpwm` fine-code path (missed, see known issues); 114,886 cells, 19,491 flops, 17,340 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | -93.3 ps in the `evr_bal` average multiply (missed) | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 40 TMR registers (599 bits, 1,797 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 42 TMR registers (602 bits, 1,806 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
 | Line and branch coverage | 90% | not measured on the integrated design (see known issues) | `make coverage` |
@@ -90,7 +90,7 @@ otherwise.
 resets shared. After soft start the load ramps to 100 A and the loop settles.
 Then one bit at a time is inverted in the second copy, at the end of a clock
 drawn at random within the update. Register and bit are drawn uniformly over
-the 4,345 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+the 4,467 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
 test lists by elaborating the design. The first copy is the upset-free run.
 Its bound checkers stay on, while those of the upset copy are turned off.
 
@@ -109,12 +109,11 @@ and plant of the upset-free copy. A window without a deposit after every 50th
 upset checks that load, and the run fails if the copies part in it. The
 figures for each upset are written to `build/upsets/upsets_each.json`.
 
-Two upsets were missed. Bit 14 of `u_pid.u_writer.base_o`, the integrator
-base, is a fraction bit worth a quarter of a duty LSB. It moves the integrator
-and the command by far less than the guard of the shadow bounds, so no
-violation is raised, and it moved Vout by 0.05 mV. Setting `u_pid.vld_s5`
-between updates gives one extra command strobe. It changes `cmd_duty` for a
-few clocks, while the PWM outputs and Vout stay equal to the upset-free run.
+Three upsets were missed, each a low bit of the main state that moves the
+command by less than the guard of the shadow bounds, so no violation is
+raised: bit 2 of `u_pid.saterr` (0.4 duty LSB through the anti-windup
+gain), bit 19 of `u_pid.dstate` (8 duty LSB) and bit 10 of
+`u_pid.integ` (1/64 duty LSB). None moved Vout by more than 0.36 mV.
 The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
@@ -153,20 +152,20 @@ test, or a weakness found, with its reason.
 
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below).
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below).
 - Missed target on one bench: the 0 to 150 A step from one phase with the transient engine on, run on the scripted converters of `dv/lib/evr_env.py` with every command checked against the model, moves the output by up to 37.7 mV, most of it an overshoot when all-on fires the eight phases, and 30 us after the step the output is still 7.98 mV away against 7.5 mV (`make test BENCH=transient_loop`). The `transient` bench, whose converters have other latencies, measures 5.4 mV. The commands equal the model's, so the margin depends on the loop and the engine settings, not on the RTL.
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts an all-off override, and after each hand-back and its 64 blanking updates the error is still past the release level, so eleven all-off overrides and one all-on follow within 50 us. Because all-off tri-states the phases, the low sides cannot pull the output down, and the rail ends 21.9 mV above 0.65 V with five phases active instead of one (`transient_loop::test_dvid_shed_during_release_override`, listed). Every command equals the model's, so this follows from the specified release detection and blanking, which take no account of a falling reference. The run does not separate that from the slow pull-down of the loop between the overrides.
-- Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
+- Three of the 300 upsets were missed (see the upset campaign above): low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. Two earlier runs of the campaign during this change, before the rollback request and the fault pulses were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
+- Missed target: setup slack of the default build is -121.6 ps at the slow corner (48 failing endpoints, total -1,840 ps). The worst path runs from the `evr_dpwm` period register to a channel's fine code, and the 20 worst endpoints lie in `evr_dpwm`, `evr_bal` and the signatures of `evr_regs`, none in `evr_pid` or `evr_rpr`. The same flow on the design before the rollback of the derivative state, the held-state check and the triplicated request and fault pulses gives -122.1 ps (6 failing endpoints, total -425 ps), so the +18.0 ps reported earlier was not reproduced, and the change moved the synthesis result of units it did not touch. The minimal build was not synthesized again.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
-- Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
+- Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main, and on every vote that finds the main inside while a channel command is clamped. The requirement re-anchors only within the fine band. Without the first rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model). Without the second the channel integrators part behind the clamp by about 1300 duty LSB at the error rail, and an upset of the main integrator inside that spread is taken into both channels when the clamp releases (DR-32).
+- While a command is clamped, an upset of the main integrator smaller than one update's spread of the channel integrators plus GUARD (about 130 + 64 duty LSB at the error rail with the reset bank), or of the derivative state smaller than GUARD, passes the state check and is loaded into both channels by the re-anchor of that update. Found by reasoning, not by a test.
 - DR-21: the cycle-by-cycle current limit and phase OCP use one level, so under all-on a limited phase latches its `PHASE_FAULT`. Not fixed; the transient engine is off at reset.
 - DR-23: an upset in an applied `ADC_CFG` or `OCP_PHASE` word can latch `FAULT.ADC` or a phase fault within one update, because those checks have no second sample. Not fixed.
-- DR-24: one upset in the main derivative state or previous error leads to lock, because a rollback restores only the integrator (`rpr::test_main_dstate_upset`, listed).
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- A main-integrator upset while the command is held in the output clamp is copied into the shadow by the re-anchor on release and is never flagged (`rpr::test_main_upset_in_saturation`, listed). The specification names no deposit target for the main integrator at the top, so `rpr_top::test_main_integrator_upset` deposits into a net that does not reach the register (listed).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - `top_tlm::test_clear_at_update_edge` fails on both builds: a `TLM_CTRL.CLEAR` whose access edge is an edge 0 drops that update from the peaks, the first window and the energy, where the specification counts it.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
