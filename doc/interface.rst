@@ -1560,7 +1560,9 @@ Telemetry and live status
 ``regs_tlm_rd`` is high in the access phase of a read of 0x084 to 0x0C8 or
 0xC00 to 0xC7C that is not refused, and ``prdata`` then carries
 ``tlm_rdata``. A write with bit 8 set to ``TLM_CTRL`` pulses
-``regs_tlm_clear`` in the clock after the access edge. ``cfg_tlm_window`` is
+``regs_tlm_clear`` in the clock after the access edge. The telemetry takes
+the pulse as a clear at that access edge, so an update whose edge 0 is the
+access edge still counts. ``cfg_tlm_window`` is
 ``TLM_CTRL.WINDOW``, which is live and not committed.
 
 .. list-table::

@@ -79,7 +79,9 @@ module evr_tlm_meter (
   reg carry_s3_q;
   reg [EVR_ENERGY_W-1:0] energy_q;
 
-  wire take_s1 = upd_s0_q & ~clear_i;
+  // the clear pulse comes in the clock after the clear edge, while an update whose edge 0 is
+  // that edge sits in stage 0, so stage 0 always moves on
+  wire take_s1 = upd_s0_q;
   wire take_s2 = upd_s1_q & ~clear_i;
   wire take_s3 = upd_s2_q & ~clear_i;
 

@@ -46,7 +46,7 @@ module evr_tlm_meter_chk #(
 
   always @(posedge clk) begin
     take_s0_past   <= upd_i;
-    take_s1_past   <= upd_s0_q && !clear_i;
+    take_s1_past   <= upd_s0_q;
     take_s2_past   <= upd_s1_q && !clear_i;
     take_s3_past   <= upd_s2_q && !clear_i;
     vout_peak_past <= vout_peak_q;
@@ -54,7 +54,8 @@ module evr_tlm_meter_chk #(
     pout_peak_past <= pout_peak_q;
   end
 
-  // stage strobes, and a clear drops every update already past edge 0
+  // stage strobes, and a clear drops every update whose edge 0 came before the clear
+  // edge, which is the edge before the pulse
   a_s0 :
   assert property (@(posedge clk) disable iff (!rst_n) upd_s0_q == take_s0_past);
   a_s1 :

@@ -157,8 +157,12 @@ class TlmModel:
         energy_before = self.energy
 
         if inputs.clear:
-            self.flight = [update for update in self.flight if update.edge0 >= now]
+            # the pulse follows the clear edge by one clock, and an update
+            # whose edge 0 is the clear edge still counts
+            self.flight = [update for update in self.flight if update.edge0 >= now - 1]
             self.clear_meter()
+            for update in self.flight:
+                self.step(update, now - update.edge0, inputs)
         else:
             for update in self.flight:
                 self.step(update, now - update.edge0, inputs)
