@@ -236,10 +236,12 @@ are also in the known-issues list of the README.
        the same level, so every limited phase latches its ``PHASE_FAULT``
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
-     - None yet. The fix is a cycle-by-cycle level of its own below the phase
-       OCP level. The transient engine is off at reset, and the reset levels
-       keep phases well below 50 A in the load-step runs.
-     - not yet written (listed in the README)
+     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
+       resets to 45 A against the 50 A phase OCP level.
+     - ``transient::test_allon_limited_phase_keeps_running`` (about 30
+       samples between the two levels under all-on, every pulse cut to
+       MIN_ON, no fault); the end flag against the level in the ``bal``
+       benches
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and

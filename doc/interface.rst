@@ -2033,8 +2033,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [12:0] LIMIT total current code (350 A), [19:16] COUNT
    * - 0x134
      - OCP_PHASE
-     - 0x30190
-     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT
+     - 0x16830190
+     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT, [29:20] CBC
+       cycle-by-cycle limit, phase current code (45 A)
    * - 0x138
      - OCP_NEG
      - 200
@@ -3035,7 +3036,7 @@ Cycle-by-cycle limits and diode emulation
    * - Flag
      - High in the clock after an edge at which the latest sample of phase k
    * - end (``bal_end``)
-     - is above ``OCP_PHASE.LIMIT``, both taken as signed codes
+     - is above ``OCP_PHASE.CBC``, both taken as signed codes
    * - off (``bal_off``)
      - is below -``OCP_NEG``, or, with ``PHASE_CFG.DIODE`` set, below ``DE``
        taken as a signed code
@@ -3046,5 +3047,11 @@ low for an inactive phase and until its first sample after it became active.
 They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
 whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
 off flag is high until its next period start.
+
+``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. Under a transient
+all-on a limited phase still switches at MIN_ON and MIN_OFF, and its current
+can stay above the cycle-by-cycle level for many samples, so with equal
+levels a limited phase would reach its phase OCP count and be removed. The
+reset values leave 5 A between the two levels.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.

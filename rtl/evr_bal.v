@@ -15,7 +15,7 @@ module evr_bal #(
     cfg_diode_i,
     cfg_bal_limit_i,
     cfg_bal_gain_i,
-    cfg_ocp_phase_limit_i,
+    cfg_ocp_phase_cbc_i,
     cfg_ocp_neg_i,
     cfg_de_i,
     bal_duty_o,
@@ -41,7 +41,7 @@ module evr_bal #(
   input wire cfg_diode_i;
   input wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_i;
   input wire [EVR_COUNT_W-1:0] cfg_bal_gain_i;
-  input wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_i;
+  input wire [EVR_IPH_W-1:0] cfg_ocp_phase_cbc_i;
   input wire [EVR_IPH_W-1:0] cfg_ocp_neg_i;
   input wire [EVR_IPH_W-1:0] cfg_de_i;
   output reg [PHASES*EVR_DUTY_W-1:0] bal_duty_o;
@@ -141,7 +141,7 @@ module evr_bal #(
       ({{(ERROR_W - 1) {1'b0}}, 1'b1} << (cfg_bal_gain_i - 1'b1));
 
   // limits for the latest samples
-  wire signed [IPH_W-1:0] end_level = $signed(cfg_ocp_phase_limit_i);
+  wire signed [IPH_W-1:0] end_level = $signed(cfg_ocp_phase_cbc_i);
   wire signed [IPH_W+1:0] neg_level = -$signed({2'b00, cfg_ocp_neg_i});
   wire signed [IPH_W-1:0] de_level = $signed(cfg_de_i);
 

@@ -80,6 +80,7 @@ module evr_regs #(
     cfg_ocp_count_o,
     cfg_ocp_phase_limit_o,
     cfg_ocp_phase_count_o,
+    cfg_ocp_phase_cbc_o,
     cfg_ocp_neg_o,
     cfg_ot_limit_o,
     cfg_ot_warn_o,
@@ -291,6 +292,7 @@ module evr_regs #(
   output wire [EVR_COUNT_W-1:0] cfg_ocp_count_o;
   output wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count_o;
+  output wire [EVR_IPH_W-1:0] cfg_ocp_phase_cbc_o;
   output wire [EVR_IPH_W-1:0] cfg_ocp_neg_o;
   output wire [EVR_TEMP_W-1:0] cfg_ot_limit_o;
   output wire [EVR_TEMP_W-1:0] cfg_ot_warn_o;
@@ -763,6 +765,9 @@ module evr_regs #(
   assign cfg_ocp_phase_count_o = applied_global[global_bit(
       EVR_OCP_PHASE_ADDR
   )+EVR_OCP_PHASE_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ocp_phase_cbc_o = applied_global[global_bit(
+      EVR_OCP_PHASE_ADDR
+  )+EVR_OCP_PHASE_CBC_LSB+:EVR_IPH_W];
   assign cfg_ocp_neg_o = applied_global[global_bit(EVR_OCP_NEG_ADDR)+:EVR_IPH_W];
   assign cfg_ot_limit_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_LIMIT_LSB+:EVR_TEMP_W];
   assign cfg_ot_warn_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_WARN_LSB+:EVR_TEMP_W];

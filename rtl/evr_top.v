@@ -148,6 +148,7 @@ module evr_top #(
   wire [EVR_COUNT_W-1:0] cfg_ocp_count;
   wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit;
   wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count;
+  wire [EVR_IPH_W-1:0] cfg_ocp_phase_cbc;
   wire [EVR_IPH_W-1:0] cfg_ocp_neg;
   wire [EVR_TEMP_W-1:0] cfg_ot_limit;
   wire [EVR_TEMP_W-1:0] cfg_ot_warn;
@@ -420,6 +421,7 @@ module evr_top #(
       .cfg_ocp_count_o(cfg_ocp_count),
       .cfg_ocp_phase_limit_o(cfg_ocp_phase_limit),
       .cfg_ocp_phase_count_o(cfg_ocp_phase_count),
+      .cfg_ocp_phase_cbc_o(cfg_ocp_phase_cbc),
       .cfg_ocp_neg_o(cfg_ocp_neg),
       .cfg_ot_limit_o(cfg_ot_limit),
       .cfg_ot_warn_o(cfg_ot_warn),
@@ -742,7 +744,7 @@ module evr_top #(
       .cfg_diode_i(cfg_diode),
       .cfg_bal_limit_i(cfg_bal_limit),
       .cfg_bal_gain_i(cfg_bal_gain),
-      .cfg_ocp_phase_limit_i(cfg_ocp_phase_limit),
+      .cfg_ocp_phase_cbc_i(cfg_ocp_phase_cbc),
       .cfg_ocp_neg_i(cfg_ocp_neg),
       .cfg_de_i(cfg_de),
       .bal_duty_o(bal_duty),

@@ -625,6 +625,19 @@ class Balance:
         if mask >> phase & 1:
             self.sampled[phase] = True
 
+    @staticmethod
+    def end_flag(code, cfg):
+        """Cycle-by-cycle end flag of a phase whose latest sample is code: above
+        OCP_PHASE.CBC, both signed. Phase OCP uses OCP_PHASE.LIMIT instead."""
+        return signed(code, 10) > signed(cfg.get("OCP_PHASE", "CBC"), 10)
+
+    @staticmethod
+    def off_flag(code, cfg):
+        """Tri-state flag: below -OCP_NEG, or below DE with diode emulation on."""
+        code = signed(code, 10)
+        diode = bool(cfg.get("PHASE_CFG", "DIODE")) and code < signed(cfg.get("DE", "DE"), 10)
+        return code < -cfg.get("OCP_NEG", "OCP_NEG") or diode
+
     def trimmed(self, command, mask, cfg):
         """The command of every phase as loaded at the edge after the command
         strobe, from the trims stored by the previous update."""

@@ -146,3 +146,78 @@ async def test_commit_during_override(dut):
     handback = check.handback_edges[0]
     assert handback in check.landing_edges, f"landings at {check.landing_edges}, hand-back at {handback}"
     assert handback + 16 in check.recompute_edges, f"recompute at {check.recompute_edges}, hand-back at {handback}"
+
+
+def high_runs(env, phase, first, last):
+    """Lengths in clocks of the pulses of one phase that rise and fall inside
+    [first, last]."""
+    runs, rise, level = [], None, 0
+    for clock, pwm, *_ in env.pin_trace:
+        bit = pwm >> phase & 1
+        if bit and not level and first <= clock <= last:
+            rise = clock
+        elif level and not bit and rise is not None and clock <= last:
+            runs.append(clock - rise)
+            rise = None
+        level = bit
+    return runs
+
+
+@cocotb.test()
+async def test_allon_limited_phase_keeps_running(dut):
+    """DR-21: under a long all-on override one phase's current sits between
+    OCP_PHASE.CBC and OCP_PHASE.LIMIT for about 30 of its samples. Its
+    cycle-by-cycle limit cuts every pulse to MIN_ON, and neither its
+    PHASE_FAULT nor any other fault latches."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    m = env.map
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, [
+        (m.addr("ADC_CFG"), m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))),
+        (m.addr("TRE_CFG"), tre_enabled()),
+        (m.addr("TRE_TIME"), MAP.put("TRE_TIME", "APPLY", 1200, MAP.reset("TRE_TIME"))),
+    ])
+    env.err_default = lambda env: 2
+    await env.clocks(20 * 16)
+    await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
+    start = env.clock
+
+    model = evr_model.RegisterFile()
+    cfg = model.applied
+    cbc = cfg.get("OCP_PHASE", "CBC")
+    limit = cfg.get("OCP_PHASE", "LIMIT")
+    limited = (cbc + limit) // 2
+    assert cbc < limit, f"reset CBC {cbc} not below the phase OCP limit {limit}"
+    assert evr_model.Balance.end_flag(limited, cfg), "the model does not limit the stimulus"
+
+    env.iph_source = lambda env, phase: limited if phase == 3 and env.transient_at(env.clock) else 40
+    env.err_script.extend([70] + [60] * 30 + [4] * 8)
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    applied = env.clock
+    await env.until(lambda: env.transient_at(env.clock) == 0, 1300, "the end of the override")
+    released = env.clock
+    await env.clocks(8 * 16)
+
+    protection = evr_model.Protection()
+    protection.run = evr_model.RUN_REGULATE
+    samples = [code for edge, code, tag, asked in env.iph.valids if edge > start and tag == 3]
+    over = [code for code in samples if code == limited]
+    verdicts = [protection.on_iph(3, code, cfg) for code in samples]
+    assert len(over) >= 15, f"only {len(over)} samples of phase 3 between the levels"
+    assert not any(verdicts), "the model removes the phase for this stimulus"
+
+    min_on = m.get("PWM_MIN", "MIN_ON", m.reset("PWM_MIN"))
+    runs = high_runs(env, 3, applied + 16, released - 2)
+    others = high_runs(env, 2, applied + 16, released - 2)
+    dut._log.info(f"all-on from clock {applied} to {released}, {len(over)} samples at {limited}, "
+                  f"phase 3 pulses {runs[:12]}, phase 2 pulses {others[:4]}")
+    assert runs and all(run == min_on for run in runs), f"phase 3 pulses {runs}, expected {min_on} clocks each"
+    assert env.fault_n == 1 and all(entry[3] == 1 for entry in env.pin_trace if entry[0] > start), \
+        "fault_n_o fell under the limited all-on"
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 0
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_REGULATE, f"STATUS {status:#x}"
+    assert m.get("STATUS", "MASK", status) == 0xFF, f"STATUS {status:#x}"

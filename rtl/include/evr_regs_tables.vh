@@ -60,7 +60,7 @@ function [EVR_DATA_W-1:0] global_mask;
         global_mask = field(EVR_OCP_LIMIT_LSB, EVR_ITOT_W) | field(EVR_OCP_COUNT_LSB, EVR_COUNT_W);
         EVR_OCP_PHASE_ADDR:
         global_mask = field(EVR_OCP_PHASE_LIMIT_LSB, EVR_IPH_W) |
-            field(EVR_OCP_PHASE_COUNT_LSB, EVR_COUNT_W);
+            field(EVR_OCP_PHASE_COUNT_LSB, EVR_COUNT_W) | field(EVR_OCP_PHASE_CBC_LSB, EVR_IPH_W);
         EVR_OCP_NEG_ADDR: global_mask = field(0, EVR_IPH_W);
         EVR_OT_ADDR:
         global_mask = field(EVR_OT_LIMIT_LSB, EVR_TEMP_W) | field(EVR_OT_WARN_LSB, EVR_TEMP_W) |

@@ -94,7 +94,7 @@ class Inputs:
     diode: bool = False
     bal_limit: int = 41
     bal_gain: int = 8
-    ocp_limit: int = 400
+    cbc_limit: int = 360
     ocp_neg: int = 200
     de: int = 0
 
@@ -196,7 +196,7 @@ class BalModel:
         self.strobe = [bool(inp.upd)] + self.strobe[:-1]
 
         # cycle-by-cycle flags from the latest samples
-        limit = signed(inp.ocp_limit, IPH_BITS)
+        limit = signed(inp.cbc_limit, IPH_BITS)
         level = signed(inp.de, IPH_BITS)
         for k in range(n):
             sample = inp.iph[k]

@@ -125,7 +125,7 @@ class Bench:
             "cfg_diode_i": int(inp.diode),
             "cfg_bal_limit_i": inp.bal_limit,
             "cfg_bal_gain_i": inp.bal_gain,
-            "cfg_ocp_phase_limit_i": inp.ocp_limit & IPH_MASK,
+            "cfg_ocp_phase_cbc_i": inp.cbc_limit & IPH_MASK,
             "cfg_ocp_neg_i": inp.ocp_neg,
             "cfg_de_i": inp.de & IPH_MASK,
         }
@@ -348,7 +348,7 @@ async def test_random_traffic(dut):
         if rng.random() < 0.03:
             inp.de = rng.choice([0, 0, 8, -8, 40, rng.randrange(IPH_MIN, IPH_MAX + 1)])
         if rng.random() < 0.03:
-            inp.ocp_limit = rng.choice([400, 300, 200, 511, -20, rng.randrange(IPH_MIN, IPH_MAX + 1)])
+            inp.cbc_limit = rng.choice([400, 300, 200, 511, -20, rng.randrange(IPH_MIN, IPH_MAX + 1)])
         if rng.random() < 0.03:
             inp.ocp_neg = rng.choice([200, 100, 0, 1023, rng.randrange(0, 1024)])
         if rng.random() < 0.03:
@@ -367,7 +367,7 @@ async def test_phase_add_and_drop(dut):
     await bench.start()
     inp = bench.inputs
     inp.bal_gain = 6
-    inp.ocp_limit = 100
+    inp.cbc_limit = 100
     inp.diode = True
     inp.de = 20
 
@@ -408,7 +408,7 @@ async def test_free_timing(dut):
             inp.mask = [rng.random() < 0.6 for _ in range(PHASES)]
             inp.count = rng.choice([sum(inp.mask), rng.randrange(16)])
         if rng.random() < 0.01:
-            inp.ocp_limit = rng.randrange(IPH_MIN, IPH_MAX + 1)
+            inp.cbc_limit = rng.randrange(IPH_MIN, IPH_MAX + 1)
             inp.ocp_neg = rng.randrange(1024)
             inp.de = rng.randrange(IPH_MIN, IPH_MAX + 1)
             inp.diode = rng.random() < 0.5
