@@ -257,9 +257,16 @@ are also in the known-issues list of the README.
        ``FAULT.ADC`` latches. An upset in the applied phase OCP limit can
        latch ``PHASE_FAULT`` within one update.
      - high
-     - None yet. The fix is to vote the applied words that feed protection
-       and the ADC checks with both copies at use.
-     - not yet written (listed in the README)
+     - The applied words of ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG``,
+       whose checks can complete within one update, are triplicated and
+       voted per bit, and a copy that differs sets ``WARN.TMR``. Detection
+       timing is unchanged.
+     - ``regs::test_voted_applied_deposit``;
+       ``top_prot::test_applied_word_upsets`` (one copy of each word held at
+       values that every sample violates, no trip, then a phase OCP that
+       latches on time) and ``top_prot::test_timeout_with_upset_copy``
+       (a lost conversion still times out at the committed timeout), on
+       both builds
    * - DR-24
      - One upset in the main derivative state or previous error gives three
        violations, a rollback, three more and lock, because a rollback

@@ -1445,6 +1445,15 @@ where copy A equals copy B, and otherwise keeps its value. An upset in one
 copy therefore never reaches the loop, and an upset in an applied register
 lasts one update.
 
+The applied words of ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG`` are
+triplicated and voted per bit, and each copy is rewritten with the voted
+word at every clock. Their checks can complete within one update (a count
+of 1, several samples of one phase per update, or a timeout), so a single
+upset in one of these applied words would otherwise latch a fault. A copy
+that differs from the other two sets ``WARN.TMR``. The other applied words
+feed checks that need at least two samples, which span two updates, or no
+check that latches.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
@@ -1535,6 +1544,8 @@ them.
    * - an applied word
      - made in the clock after edge 0, it lasts until the next edge 0, which
        reloads it
+   * - one copy of a triplicated applied word
+     - never seen at the output, and rewritten at the next rising edge
    * - copy A, copy B or a stored signature
      - differs until the scrubber rewrites it; not in the clock of a landing
        or a rewrite of its set

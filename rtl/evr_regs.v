@@ -463,6 +463,7 @@ module evr_regs #(
   wire shadow_hit;
   wire shadow_write = write_ok && shadow_hit;
   wire pending_mismatch;
+  wire applied_mismatch;
   wire dirty_mismatch;
   wire en_mismatch;
 
@@ -563,7 +564,8 @@ module evr_regs #(
       .applied_global_o(applied_global),
       .applied_bank_o(applied_bank),
       .next_bank_o(next_bank),
-      .recompute_o(regs_recompute_o)
+      .recompute_o(regs_recompute_o),
+      .applied_mismatch_o(applied_mismatch)
   );
 
   evr_regs_scrub #(
@@ -609,7 +611,7 @@ module evr_regs #(
     warn_event[EVR_WARN_ROLLBACK_LSB] = rpr_rollback_evt_i;
     warn_event[EVR_WARN_TRANSIENT_LSB] = tre_warn_i;
     warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i ||
-        rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch;
+        rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch || applied_mismatch;
   end
 
   wire adc_fault_end = adc_fault_q && !prot_fault_i[EVR_FAULT_ADC_LSB];

@@ -31,7 +31,8 @@ module evr_regs_cfg #(
     applied_global_o,
     applied_bank_o,
     next_bank_o,
-    recompute_o
+    recompute_o,
+    applied_mismatch_o
 );
 
   `include "evr_formats.vh"
@@ -114,8 +115,64 @@ module evr_regs_cfg #(
   output wire [SET_BITS-1:0] applied_bank_o;
   output wire [SET_BITS-1:0] next_bank_o;
   output reg recompute_o;
+  output wire applied_mismatch_o;
 
   `include "evr_regs_tables.vh"
+
+  // a single upset in these applied words could complete a check within one update
+  function voted_word;
+    input [EVR_ADDR_W-1:0] addr;
+    begin
+      voted_word = addr == EVR_OV_ADDR || addr == EVR_OCP_ADDR || addr == EVR_OCP_PHASE_ADDR ||
+          addr == EVR_ADC_CFG_ADDR;
+    end
+  endfunction
+
+  // stored bits of a word, packed from bit 0 and back
+  function integer stored_bits;
+    input [EVR_DATA_W-1:0] mask;
+    integer b;
+    begin
+      stored_bits = 0;
+      for (b = 0; b < EVR_DATA_W; b = b + 1) begin
+        stored_bits = stored_bits + mask[b];
+      end
+    end
+  endfunction
+
+  function [EVR_DATA_W-1:0] pack_bits;
+    input [EVR_DATA_W-1:0] word;
+    input [EVR_DATA_W-1:0] mask;
+    integer b;
+    integer n;
+    begin
+      pack_bits = {EVR_DATA_W{1'b0}};
+      n = 0;
+      for (b = 0; b < EVR_DATA_W; b = b + 1) begin
+        if (mask[b]) begin
+          pack_bits[n] = word[b];
+          n = n + 1;
+        end
+      end
+    end
+  endfunction
+
+  function [EVR_DATA_W-1:0] unpack_bits;
+    input [EVR_DATA_W-1:0] packed_word;
+    input [EVR_DATA_W-1:0] mask;
+    integer b;
+    integer n;
+    begin
+      unpack_bits = {EVR_DATA_W{1'b0}};
+      n = 0;
+      for (b = 0; b < EVR_DATA_W; b = b + 1) begin
+        if (mask[b]) begin
+          unpack_bits[b] = packed_word[n];
+          n = n + 1;
+        end
+      end
+    end
+  endfunction
 
   localparam [EVR_SIG_SETS*EVR_SIG_W-1:0] RESET_SIGNATURES = reset_signatures(0);
   localparam [GLOBAL_WORDS*EVR_DATA_W-1:0] GLOBAL_MASKS = global_masks(0);
@@ -156,6 +213,7 @@ module evr_regs_cfg #(
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] shadow_global;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_a_global;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_b_global;
+  wire [GLOBAL_WORDS-1:0] applied_mismatch;
 
   genvar g;
   generate
@@ -165,7 +223,7 @@ module evr_regs_cfg #(
 
       wire [EVR_DATA_W-1:0] copy_a;
       wire [EVR_DATA_W-1:0] copy_b;
-      reg  [EVR_DATA_W-1:0] applied_q;
+      wire [EVR_DATA_W-1:0] applied_q;
 
       evr_regs_word #(
           .MASK  (MASK),
@@ -186,14 +244,44 @@ module evr_regs_cfg #(
       );
 
       // a word whose copies differ keeps its applied value
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          applied_q <= RESET;
-        end else if (adc_upd_i) begin
-          if (copy_a == copy_b) begin
-            applied_q <= copy_a;
+      if (voted_word(global_addr(g))) begin : g_voted
+        localparam integer STORED = stored_bits(MASK);
+        localparam [EVR_DATA_W-1:0] RESET_PACKED = pack_bits(RESET, MASK);
+
+        wire load = adc_upd_i && copy_a == copy_b;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [EVR_DATA_W-1:0] copy_packed = pack_bits(copy_a, MASK);
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [STORED-1:0] voted;
+
+        evr_tmr_reg #(
+            .WIDTH(STORED),
+            .RESET_VALUE(RESET_PACKED[STORED-1:0])
+        ) u_applied (
+            .clk(clk),
+            .rst_n(rst_n),
+            .en_i(load),
+            .d_i(copy_packed[STORED-1:0]),
+            .q_o(voted),
+            .mismatch_o(applied_mismatch[g])
+        );
+
+        assign applied_q = unpack_bits({{(EVR_DATA_W - STORED) {1'b0}}, voted}, MASK);
+      end else begin : g_single
+        reg [EVR_DATA_W-1:0] single_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            single_q <= RESET;
+          end else if (adc_upd_i) begin
+            if (copy_a == copy_b) begin
+              single_q <= copy_a;
+            end
           end
         end
+
+        assign applied_q = single_q;
+        assign applied_mismatch[g] = 1'b0;
       end
 
       assign copy_a_global[g*EVR_DATA_W+:EVR_DATA_W] = copy_a;
@@ -201,6 +289,8 @@ module evr_regs_cfg #(
       assign applied_global_o[g*EVR_DATA_W+:EVR_DATA_W] = applied_q & MASK;
     end
   endgenerate
+
+  assign applied_mismatch_o = |applied_mismatch;
 
   // bank sets, each with the derived shadow-channel pairs of its coefficients
   wire [EVR_BANK_SETS*EVR_BANK_WORDS*EVR_DATA_W-1:0] shadow_bank;

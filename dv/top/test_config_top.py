@@ -35,7 +35,12 @@ def copy_handle(dut, number, index, copy):
 
 
 def applied_handle(dut, index):
-    return global_word(dut, index).applied_q
+    """The applied register of a single word, or the voted value of a triplicated one."""
+    word = global_word(dut, index)
+    try:
+        return word.g_single.single_q
+    except AttributeError:
+        return word.applied_q
 
 
 def shadow_handle(dut, index):

@@ -666,3 +666,102 @@ async def test_power_good(dut):
     drop = env.clock
     outside = last_valid(env.vout, lambda code: code == 1500 + window + 1, drop)
     assert drop == outside + 1, f"power good dropped in clock {drop}, sample outside captured at edge {outside}"
+
+
+# triplicated applied words: the stored bits of each field, packed from bit 0
+VOTED_FIELDS = {
+    "OV": (("LIMIT", 12), ("COUNT", 4)),
+    "OCP": (("LIMIT", 13), ("COUNT", 4)),
+    "OCP_PHASE": (("LIMIT", 10), ("COUNT", 4), ("CBC", 10)),
+    "ADC_CFG": (("TIMEOUT", 5), ("TAG_LIMIT", 4), ("XCHK_TOL", 8), ("XCHK_COUNT", 4)),
+}
+
+
+def packed(register, values):
+    word, shift = 0, 0
+    for name, width in VOTED_FIELDS[register]:
+        word |= (values.get(name, 0) & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+def voted_copy(env, register, copy):
+    index = (env.map.addr(register) - env.map.addr("VID")) // 4
+    applied = env.dut.u_regs.u_cfg.g_global[index].g_voted.u_applied
+    return getattr(applied, f"u_copy{copy}").q
+
+
+def hold_copy(env, handle, value, first, clocks):
+    """Deposits the value into one copy in every clock of the span, so the copy
+    is wrong for whole updates even though the vote rewrites it each edge."""
+    def deposit(env):
+        handle.value = value
+    for clock in range(first, first + clocks):
+        env.at(clock, deposit)
+
+
+@cocotb.test()
+async def test_applied_word_upsets(dut):
+    """DR-23: one copy of the applied OV, OCP, OCP_PHASE and ADC_CFG words held
+    at values that every live sample violates (limits of 0 or -512, counts of 1,
+    a timeout of 2) for two updates per copy trips nothing and sets WARN.TMR.
+    A real phase over-current afterwards still latches on the sample that
+    completes its count."""
+    env = await regulating(dut)
+    m = env.map
+    upsets = {
+        "OV": packed("OV", {"COUNT": 1}),
+        "OCP": packed("OCP", {"COUNT": 1}),
+        "OCP_PHASE": packed("OCP_PHASE", {"LIMIT": 0x200, "COUNT": 1, "CBC": 0x200}),
+        "ADC_CFG": packed("ADC_CFG", {}),
+    }
+    assert env.iph.latency > 2 or env.err.latency > 2, "no converter slower than the upset timeout"
+    await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
+    start = env.clock
+    for copy in range(3):
+        first = env.clock + 2
+        for register, value in upsets.items():
+            hold_copy(env, voted_copy(env, register, copy), value, first, 2 * FRAME)
+        await env.clocks(2 * FRAME + 4)
+        check_no_fault(env, start, f"copy {copy} of the applied words upset")
+    await frames(env, 2)
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 0
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == 0
+    warn = await env.read_ok(m.addr("WARN"))
+    assert warn & bit(env, "WARN", "TMR"), f"WARN {warn:#x}: the copy upsets were not flagged"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_REGULATE, f"STATUS {status:#x}"
+    assert m.get("STATUS", "MASK", status) == 0xFF, f"STATUS {status:#x}"
+    assert [state for clock, state in env.run_trace if clock > start] == [], "the run state moved"
+
+    limit = field(env, "OCP_PHASE", "LIMIT")
+    since = env.clock
+    env.iph_codes[3] = limit + 30
+    await expect_latch(env, since, env.iph, lambda code: code == limit + 30, "phase OCP after the upsets")
+    env.iph_codes[3] = 40
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 1 << 3
+
+
+@cocotb.test()
+async def test_timeout_with_upset_copy(dut):
+    """DR-23: with one copy of the applied ADC_CFG word held at the longest
+    timeout, a lost error conversion still raises the ADC fault at the edge
+    that the model gives for the committed timeout."""
+    env = await regulating(dut)
+    m = env.map
+    adc = env.err
+    value = packed("ADC_CFG", {"TIMEOUT": 31, "TAG_LIMIT": 15, "XCHK_TOL": 255, "XCHK_COUNT": 15})
+    hold_copy(env, voted_copy(env, "ADC_CFG", 1), value, env.clock + 2, 6 * FRAME)
+    await frames(env, 1)
+    since = env.clock + 1
+    already = len(adc.starts)
+    adc.drop_next = 1
+    await env.until(lambda: env.fault_n == 0, FRAME * 4, "ERR timeout")
+    latch = env.clock
+    predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
+    dut._log.info(f"start at edge {adc.starts[already][0]} dropped, fault at edge {latch}, model at edge {predicted}")
+    assert predicted is not None, "the model raises no fault for this stimulus"
+    assert predicted <= latch <= predicted + LATCH_WINDOW, f"fault at edge {latch}, model at edge {predicted}"
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "ADC")
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == bit(env, "ADC_CAUSE", "ERR_TMO")

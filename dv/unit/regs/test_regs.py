@@ -1230,7 +1230,7 @@ async def test_applied_limit_deposit(dut):
     for register, port, upset in cases:
         address = model.addr(register)
         index = sorted(model.global_words).index(address)
-        handle = dut.u_cfg.g_global[index].applied_q
+        handle = dut.u_cfg.g_global[index].g_single.single_q
         good = model.applied_global[address]
         value = (good & ~ones(12)) | upset
         await bench.update()
@@ -1246,4 +1246,36 @@ async def test_applied_limit_deposit(dut):
         assert bench.out(port) == (good >> 0) & ones(len(bench.outputs[port])), f"{register} not reloaded"
         await RisingEdge(dut.clk)
         await bench.clocks(14)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_voted_applied_deposit(dut):
+    """DR-23: every stored bit of one copy of a triplicated applied word (OV,
+    OCP, OCP_PHASE, ADC_CFG) flipped in the clock after edge 0 never reaches the
+    outputs, which the monitor compares with the model in every clock. The copy
+    is rewritten at the next edge and WARN.TMR sets."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    warn = model.addr("WARN")
+    tmr = 1 << model.k("WARN_TMR_LSB")
+
+    def flag_upset():
+        bench.tmr_upset = True
+
+    for register in ("OV", "OCP", "OCP_PHASE", "ADC_CFG"):
+        index = sorted(model.global_words).index(model.addr(register))
+        voted = dut.u_cfg.g_global[index].g_voted.u_applied
+        for copy in ("u_copy0", "u_copy1", "u_copy2"):
+            handle = getattr(voted, copy).q
+            good = int(handle.value)
+            await bench.update()
+            await bench.deposit(handle, good ^ ones(len(handle)), flag_upset)
+            await FallingEdge(dut.clk)
+            assert int(handle.value) == good, f"{register} {copy} not rewritten at the next edge"
+            await RisingEdge(dut.clk)
+            await bench.clocks(12)
+            assert await bench.read(warn) == tmr, f"{register} {copy}: WARN.TMR not set"
+            await bench.write(warn, 0xFFFF_FFFF)
     await bench.settle()
