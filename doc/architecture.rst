@@ -451,6 +451,9 @@ after the write. ``COMMIT`` takes at least two clocks after the last write, so
 the signature is always ready at the landing.
 
 At every edge 0 the applied global words load copy A where the copies agree.
+The applied ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG`` words are
+``evr_tmr_reg`` instances that hold only the defined bits of their word,
+because a single upset in them could complete a check within one update.
 The bank words take one more stage: the set is chosen at edge 1 from
 ``phmgr_bank`` and ``rpr_lock``, the next words are taken at edge 2 with the
 same rule, and edge 0 loads them. ``cfg_next_*`` are these next words, so the
@@ -472,9 +475,10 @@ the fault in triplicated registers. A latched shutdown fault drives the kill
 input of the PWM combinationally from the voted latches, so the PWM goes low
 at the next edge. UVP, over-temperature and UVLO need at least two samples,
 so an upset in an applied limit register, which lasts one update, cannot trip
-them. During an OVP discharge the low sides stay on, each phase is
-tri-stated while its current is below the negative limit, and the discharge
-ends at ``OV_END``.
+them. The applied words of OVP, total and phase OCP and the ADC checks are
+voted in ``evr_regs_cfg``. During an OVP discharge the low sides stay on,
+each phase is tri-stated while its current is below the negative limit, and
+the discharge ends at ``OV_END``.
 
 Reset and clocking
 ==================

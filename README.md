@@ -151,20 +151,19 @@ test, or a weakness found, with its reason.
 
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
-- DR-21: the cycle-by-cycle current limit and phase OCP use one level, so under all-on a limited phase latches its `PHASE_FAULT`. Not fixed; the transient engine is off at reset.
-- DR-23: an upset in an applied `ADC_CFG` or `OCP_PHASE` word can latch `FAULT.ADC` or a phase fault within one update, because those checks have no second sample. Not fixed.
+- Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE` and `ADC_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 78 bits.
+- Under a transient all-on, a phase held at the cycle-by-cycle limit still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) for as long as the override lasts. With the reset levels and the reset all-on limit of 100 clocks, a phase that reaches the 45 A limit early in the override can pass the 50 A phase OCP level and be removed. This follows from reasoning and was not run on the plant.
 - DR-24: one upset in the main derivative state or previous error leads to lock, because a rollback restores only the integrator (`rpr::test_main_dstate_upset`, listed).
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
 - A main-integrator upset while the command is held in the output clamp is copied into the shadow by the re-anchor on release and is never flagged (`rpr::test_main_upset_in_saturation`, listed). The specification names no deposit target for the main integrator at the top, so `rpr_top::test_main_integrator_upset` deposits into a net that does not reach the register (listed).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
-- `top_tlm::test_clear_at_update_edge` fails on both builds: a `TLM_CTRL.CLEAR` whose access edge is an edge 0 drops that update from the peaks, the first window and the energy, where the specification counts it.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
