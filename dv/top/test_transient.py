@@ -2,7 +2,7 @@ import cocotb
 
 import evr_model
 from evr_env import Env, LoopCheck, bring_up
-from plant import BuckPlant, load_step
+from plant import BuckPlant, Waveform, load_step
 from plant_rig import MAP, SETPOINT, Rig, clocks_for, microseconds, write_result
 
 BENCH = "transient"
@@ -221,3 +221,45 @@ async def test_allon_limited_phase_keeps_running(dut):
     status = await env.read_ok(m.addr("STATUS"))
     assert m.get("STATUS", "RUN", status) == evr_model.RUN_REGULATE, f"STATUS {status:#x}"
     assert m.get("STATUS", "MASK", status) == 0xFF, f"STATUS {status:#x}"
+
+
+@cocotb.test()
+async def test_step_to_rated_load(dut):
+    """DR-21 on the plant: with the transient engine on and eight fixed phases,
+    a step from 150 A to the rated 300 A at 1 A/ns fires all-on while every
+    phase already carries about 19 A. No phase may reach its phase OCP count,
+    so no fault latches and the rail keeps regulating."""
+    plant = BuckPlant(vout=0.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.commit([
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("TRE_CFG"), tre_enabled()),
+        (MAP.addr("PHASE_CFG"), phase_cfg(0)),
+    ])
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    ramp_start = (rig.clock + 100) * 3e-9
+    step_time = ramp_start + 25e-6
+    plant.load_wave = Waveform.steps(0.0, [(ramp_start, 150.0, 0.02e9), (step_time, 300.0, STEP_SLEW * 1e9)])
+    await rig.run(step_time - rig.clock * 3e-9 - 1e-6)
+    await rig.write(MAP.addr("WARN"), 0xFFFFFFFF)
+
+    peak = {"current": 0.0, "phase": None}
+
+    def watch(board):
+        for phase, current in enumerate(plant.current):
+            if current > peak["current"]:
+                peak["current"], peak["phase"] = current, phase
+    rig.board.observers.append(watch)
+    step_clock = clocks_for(step_time)
+    await rig.run(20e-6)
+    warn = await rig.read(MAP.addr("WARN"))
+    report = await rig.status_report()
+    dut._log.info(f"step from 150 A to 300 A at clock {step_clock}: peak phase current {peak['current']:.1f} A "
+                  f"on phase {peak['phase']}, "
+                  f"transient event {transient_warned(warn)}, fault_n_o low from {rig.recorder.fault_low[:1]}; {report}")
+    assert transient_warned(warn), f"no transient event on the step; {report}"
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
+    assert await rig.read(MAP.addr("PHASE_FAULT")) == 0, report
+    assert await rig.read(MAP.addr("FAULT")) == 0, report
+    assert rig.clock > step_clock

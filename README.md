@@ -151,14 +151,14 @@ test, or a weakness found, with its reason.
 
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below), `transient::test_step_to_rated_load` (DR-21, below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
 - Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE` and `ADC_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 78 bits.
-- Under a transient all-on, a phase held at the cycle-by-cycle limit still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) for as long as the override lasts. With the reset levels and the reset all-on limit of 100 clocks, a phase that reaches the 45 A limit early in the override can pass the 50 A phase OCP level and be removed. This follows from reasoning and was not run on the plant.
+- DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, but under a transient all-on a phase held at that level still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) while the override lasts. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, takes phase 6 to 57.0 A and latches its `PHASE_FAULT` and `FAULT.PHASE_OCP` (`transient::test_step_to_rated_load`, listed). The transient engine is off at reset.
 - DR-24: one upset in the main derivative state or previous error leads to lock, because a rollback restores only the integrator (`rpr::test_main_dstate_upset`, listed).
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
