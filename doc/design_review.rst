@@ -236,10 +236,15 @@ are also in the known-issues list of the README.
        the same level, so every limited phase latches its ``PHASE_FAULT``
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
-     - None yet. The fix is a cycle-by-cycle level of its own below the phase
-       OCP level. The transient engine is off at reset, and the reset levels
-       keep phases well below 50 A in the load-step runs.
-     - not yet written (listed in the README)
+     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
+       resets to 45 A against the 50 A phase OCP level. Open in part: under
+       all-on a limited phase still switches at MIN_ON and MIN_OFF, so its
+       current keeps rising while the override lasts.
+     - ``transient::test_allon_limited_phase_keeps_running`` (about 30
+       samples between the two levels under all-on, every pulse cut to
+       MIN_ON, no fault); the end flag against the level in the ``bal``
+       benches; ``transient::test_step_to_rated_load`` on the plant fails
+       (listed in the README)
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and
@@ -255,9 +260,16 @@ are also in the known-issues list of the README.
        ``FAULT.ADC`` latches. An upset in the applied phase OCP limit can
        latch ``PHASE_FAULT`` within one update.
      - high
-     - None yet. The fix is to vote the applied words that feed protection
-       and the ADC checks with both copies at use.
-     - not yet written (listed in the README)
+     - The applied words of ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG``,
+       whose checks can complete within one update, are triplicated and
+       voted per bit, and a copy that differs sets ``WARN.TMR``. Detection
+       timing is unchanged.
+     - ``regs::test_voted_applied_deposit``;
+       ``top_prot::test_applied_word_upsets`` (one copy of each word held at
+       values that every sample violates, no trip, then a phase OCP that
+       latches on time) and ``top_prot::test_timeout_with_upset_copy``
+       (a lost conversion still times out at the committed timeout), on
+       both builds
    * - DR-24
      - One upset in the main derivative state or previous error gives three
        violations, a rollback, three more and lock, because a rollback

@@ -1460,6 +1460,15 @@ where copy A equals copy B, and otherwise keeps its value. An upset in one
 copy therefore never reaches the loop, and an upset in an applied register
 lasts one update.
 
+The applied words of ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG`` are
+triplicated and voted per bit, and each copy is rewritten with the voted
+word at every clock. Their checks can complete within one update (a count
+of 1, several samples of one phase per update, or a timeout), so a single
+upset in one of these applied words would otherwise latch a fault. A copy
+that differs from the other two sets ``WARN.TMR``. The other applied words
+feed checks that need at least two samples, which span two updates, or no
+check that latches.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
@@ -1550,6 +1559,8 @@ them.
    * - an applied word
      - made in the clock after edge 0, it lasts until the next edge 0, which
        reloads it
+   * - one copy of a triplicated applied word
+     - never seen at the output, and rewritten at the next rising edge
    * - copy A, copy B or a stored signature
      - differs until the scrubber rewrites it; not in the clock of a landing
        or a rewrite of its set
@@ -1575,7 +1586,9 @@ Telemetry and live status
 ``regs_tlm_rd`` is high in the access phase of a read of 0x084 to 0x0C8 or
 0xC00 to 0xC7C that is not refused, and ``prdata`` then carries
 ``tlm_rdata``. A write with bit 8 set to ``TLM_CTRL`` pulses
-``regs_tlm_clear`` in the clock after the access edge. ``cfg_tlm_window`` is
+``regs_tlm_clear`` in the clock after the access edge. The telemetry takes
+the pulse as a clear at that access edge, so an update whose edge 0 is the
+access edge still counts. ``cfg_tlm_window`` is
 ``TLM_CTRL.WINDOW``, which is live and not committed.
 
 .. list-table::
@@ -2046,8 +2059,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [12:0] LIMIT total current code (350 A), [19:16] COUNT
    * - 0x134
      - OCP_PHASE
-     - 0x30190
-     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT
+     - 0x16830190
+     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT, [29:20] CBC
+       cycle-by-cycle limit, phase current code (45 A)
    * - 0x138
      - OCP_NEG
      - 200
@@ -3121,7 +3135,7 @@ Cycle-by-cycle limits and diode emulation
    * - Flag
      - High in the clock after an edge at which the latest sample of phase k
    * - end (``bal_end``)
-     - is above ``OCP_PHASE.LIMIT``, both taken as signed codes
+     - is above ``OCP_PHASE.CBC``, both taken as signed codes
    * - off (``bal_off``)
      - is below -``OCP_NEG``, or, with ``PHASE_CFG.DIODE`` set, below ``DE``
        taken as a signed code
@@ -3132,5 +3146,11 @@ low for an inactive phase and until its first sample after it became active.
 They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
 whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
 off flag is high until its next period start.
+
+``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. Under a transient
+all-on a limited phase still switches at MIN_ON and MIN_OFF, and its current
+can stay above the cycle-by-cycle level for many samples, so with equal
+levels a limited phase would reach its phase OCP count and be removed. The
+reset values leave 5 A between the two levels.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.

@@ -80,6 +80,7 @@ module evr_regs #(
     cfg_ocp_count_o,
     cfg_ocp_phase_limit_o,
     cfg_ocp_phase_count_o,
+    cfg_ocp_phase_cbc_o,
     cfg_ocp_neg_o,
     cfg_ot_limit_o,
     cfg_ot_warn_o,
@@ -291,6 +292,7 @@ module evr_regs #(
   output wire [EVR_COUNT_W-1:0] cfg_ocp_count_o;
   output wire [EVR_IPH_W-1:0] cfg_ocp_phase_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_ocp_phase_count_o;
+  output wire [EVR_IPH_W-1:0] cfg_ocp_phase_cbc_o;
   output wire [EVR_IPH_W-1:0] cfg_ocp_neg_o;
   output wire [EVR_TEMP_W-1:0] cfg_ot_limit_o;
   output wire [EVR_TEMP_W-1:0] cfg_ot_warn_o;
@@ -461,6 +463,7 @@ module evr_regs #(
   wire shadow_hit;
   wire shadow_write = write_ok && shadow_hit;
   wire pending_mismatch;
+  wire applied_mismatch;
   wire dirty_mismatch;
   wire en_mismatch;
 
@@ -561,7 +564,8 @@ module evr_regs #(
       .applied_global_o(applied_global),
       .applied_bank_o(applied_bank),
       .next_bank_o(next_bank),
-      .recompute_o(regs_recompute_o)
+      .recompute_o(regs_recompute_o),
+      .applied_mismatch_o(applied_mismatch)
   );
 
   evr_regs_scrub #(
@@ -607,7 +611,7 @@ module evr_regs #(
     warn_event[EVR_WARN_ROLLBACK_LSB] = rpr_rollback_evt_i;
     warn_event[EVR_WARN_TRANSIENT_LSB] = tre_warn_i;
     warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i ||
-        rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch;
+        rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch || applied_mismatch;
   end
 
   wire adc_fault_end = adc_fault_q && !prot_fault_i[EVR_FAULT_ADC_LSB];
@@ -763,6 +767,9 @@ module evr_regs #(
   assign cfg_ocp_phase_count_o = applied_global[global_bit(
       EVR_OCP_PHASE_ADDR
   )+EVR_OCP_PHASE_COUNT_LSB+:EVR_COUNT_W];
+  assign cfg_ocp_phase_cbc_o = applied_global[global_bit(
+      EVR_OCP_PHASE_ADDR
+  )+EVR_OCP_PHASE_CBC_LSB+:EVR_IPH_W];
   assign cfg_ocp_neg_o = applied_global[global_bit(EVR_OCP_NEG_ADDR)+:EVR_IPH_W];
   assign cfg_ot_limit_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_LIMIT_LSB+:EVR_TEMP_W];
   assign cfg_ot_warn_o = applied_global[global_bit(EVR_OT_ADDR)+EVR_OT_WARN_LSB+:EVR_TEMP_W];

@@ -2,7 +2,7 @@ import cocotb
 
 import evr_model
 from evr_env import Env, LoopCheck, bring_up
-from plant import BuckPlant, load_step
+from plant import BuckPlant, Waveform, load_step
 from plant_rig import MAP, SETPOINT, Rig, clocks_for, microseconds, write_result
 
 BENCH = "transient"
@@ -146,3 +146,120 @@ async def test_commit_during_override(dut):
     handback = check.handback_edges[0]
     assert handback in check.landing_edges, f"landings at {check.landing_edges}, hand-back at {handback}"
     assert handback + 16 in check.recompute_edges, f"recompute at {check.recompute_edges}, hand-back at {handback}"
+
+
+def high_runs(env, phase, first, last):
+    """Lengths in clocks of the pulses of one phase that rise and fall inside
+    [first, last]."""
+    runs, rise, level = [], None, 0
+    for clock, pwm, *_ in env.pin_trace:
+        bit = pwm >> phase & 1
+        if bit and not level and first <= clock <= last:
+            rise = clock
+        elif level and not bit and rise is not None and clock <= last:
+            runs.append(clock - rise)
+            rise = None
+        level = bit
+    return runs
+
+
+@cocotb.test()
+async def test_allon_limited_phase_keeps_running(dut):
+    """DR-21: under a long all-on override one phase's current sits between
+    OCP_PHASE.CBC and OCP_PHASE.LIMIT for about 30 of its samples. Its
+    cycle-by-cycle limit cuts every pulse to MIN_ON, and neither its
+    PHASE_FAULT nor any other fault latches."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    m = env.map
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, [
+        (m.addr("ADC_CFG"), m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))),
+        (m.addr("TRE_CFG"), tre_enabled()),
+        (m.addr("TRE_TIME"), MAP.put("TRE_TIME", "APPLY", 1200, MAP.reset("TRE_TIME"))),
+    ])
+    env.err_default = lambda env: 2
+    await env.clocks(20 * 16)
+    await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
+    start = env.clock
+
+    model = evr_model.RegisterFile()
+    cfg = model.applied
+    cbc = cfg.get("OCP_PHASE", "CBC")
+    limit = cfg.get("OCP_PHASE", "LIMIT")
+    limited = (cbc + limit) // 2
+    assert cbc < limit, f"reset CBC {cbc} not below the phase OCP limit {limit}"
+    assert evr_model.Balance.end_flag(limited, cfg), "the model does not limit the stimulus"
+
+    env.iph_source = lambda env, phase: limited if phase == 3 and env.transient_at(env.clock) else 40
+    env.err_script.extend([70] + [60] * 30 + [4] * 8)
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    applied = env.clock
+    await env.until(lambda: env.transient_at(env.clock) == 0, 1300, "the end of the override")
+    released = env.clock
+    await env.clocks(8 * 16)
+
+    protection = evr_model.Protection()
+    protection.run = evr_model.RUN_REGULATE
+    samples = [code for edge, code, tag, asked in env.iph.valids if edge > start and tag == 3]
+    over = [code for code in samples if code == limited]
+    verdicts = [protection.on_iph(3, code, cfg) for code in samples]
+    assert len(over) >= 15, f"only {len(over)} samples of phase 3 between the levels"
+    assert not any(verdicts), "the model removes the phase for this stimulus"
+
+    min_on = m.get("PWM_MIN", "MIN_ON", m.reset("PWM_MIN"))
+    runs = high_runs(env, 3, applied + 16, released - 2)
+    others = high_runs(env, 2, applied + 16, released - 2)
+    dut._log.info(f"all-on from clock {applied} to {released}, {len(over)} samples at {limited}, "
+                  f"phase 3 pulses {runs[:12]}, phase 2 pulses {others[:4]}")
+    assert runs and all(run == min_on for run in runs), f"phase 3 pulses {runs}, expected {min_on} clocks each"
+    assert env.fault_n == 1 and all(entry[3] == 1 for entry in env.pin_trace if entry[0] > start), \
+        "fault_n_o fell under the limited all-on"
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 0
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "RUN", status) == evr_model.RUN_REGULATE, f"STATUS {status:#x}"
+    assert m.get("STATUS", "MASK", status) == 0xFF, f"STATUS {status:#x}"
+
+
+@cocotb.test()
+async def test_step_to_rated_load(dut):
+    """DR-21 on the plant: with the transient engine on and eight fixed phases,
+    a step from 150 A to the rated 300 A at 1 A/ns fires all-on while every
+    phase already carries about 19 A. No phase may reach its phase OCP count,
+    so no fault latches and the rail keeps regulating."""
+    plant = BuckPlant(vout=0.0)
+    rig = Rig(dut, plant)
+    await rig.bring_up()
+    await rig.commit([
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("TRE_CFG"), tre_enabled()),
+        (MAP.addr("PHASE_CFG"), phase_cfg(0)),
+    ])
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    ramp_start = (rig.clock + 100) * 3e-9
+    step_time = ramp_start + 25e-6
+    plant.load_wave = Waveform.steps(0.0, [(ramp_start, 150.0, 0.02e9), (step_time, 300.0, STEP_SLEW * 1e9)])
+    await rig.run(step_time - rig.clock * 3e-9 - 1e-6)
+    await rig.write(MAP.addr("WARN"), 0xFFFFFFFF)
+
+    peak = {"current": 0.0, "phase": None}
+
+    def watch(board):
+        for phase, current in enumerate(plant.current):
+            if current > peak["current"]:
+                peak["current"], peak["phase"] = current, phase
+    rig.board.observers.append(watch)
+    step_clock = clocks_for(step_time)
+    await rig.run(20e-6)
+    warn = await rig.read(MAP.addr("WARN"))
+    report = await rig.status_report()
+    dut._log.info(f"step from 150 A to 300 A at clock {step_clock}: peak phase current {peak['current']:.1f} A "
+                  f"on phase {peak['phase']}, "
+                  f"transient event {transient_warned(warn)}, fault_n_o low from {rig.recorder.fault_low[:1]}; {report}")
+    assert transient_warned(warn), f"no transient event on the step; {report}"
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
+    assert await rig.read(MAP.addr("PHASE_FAULT")) == 0, report
+    assert await rig.read(MAP.addr("FAULT")) == 0, report
+    assert rig.clock > step_clock

@@ -152,7 +152,7 @@ test, or a weakness found, with its reason.
 
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below).
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below), `transient::test_step_to_rated_load` (DR-21, below).
 - Missed target on one bench: the 0 to 150 A step from one phase with the transient engine on, run on the scripted converters of `dv/lib/evr_env.py` with every command checked against the model, moves the output by up to 37.7 mV, most of it an overshoot when all-on fires the eight phases, and 30 us after the step the output is still 7.98 mV away against 7.5 mV (`make test BENCH=transient_loop`). The `transient` bench, whose converters have other latencies, measures 5.4 mV. The commands equal the model's, so the margin depends on the loop and the engine settings, not on the RTL.
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts an all-off override, and after each hand-back and its 64 blanking updates the error is still past the release level, so eleven all-off overrides and one all-on follow within 50 us. Because all-off tri-states the phases, the low sides cannot pull the output down, and the rail ends 21.9 mV above 0.65 V with five phases active instead of one (`transient_loop::test_dvid_shed_during_release_override`, listed). Every command equals the model's, so this follows from the specified release detection and blanking, which take no account of a falling reference. The run does not separate that from the slow pull-down of the loop between the overrides.
 - Three of the 300 upsets were missed (see the upset campaign above): low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. Two earlier runs of the campaign during this change, before the rollback request and the fault pulses were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
@@ -162,12 +162,11 @@ test, or a weakness found, with its reason.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main, and on every vote that finds the main inside while a channel command is clamped. The requirement re-anchors only within the fine band. Without the first rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model). Without the second the channel integrators part behind the clamp by about 1300 duty LSB at the error rail, and an upset of the main integrator inside that spread is taken into both channels when the clamp releases (DR-32).
 - While a command is clamped, an upset of the main integrator smaller than one update's spread of the channel integrators plus GUARD (about 130 + 64 duty LSB at the error rail with the reset bank), or of the derivative state smaller than GUARD, passes the state check and is loaded into both channels by the re-anchor of that update. Found by reasoning, not by a test.
-- DR-21: the cycle-by-cycle current limit and phase OCP use one level, so under all-on a limited phase latches its `PHASE_FAULT`. Not fixed; the transient engine is off at reset.
-- DR-23: an upset in an applied `ADC_CFG` or `OCP_PHASE` word can latch `FAULT.ADC` or a phase fault within one update, because those checks have no second sample. Not fixed.
+- Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE` and `ADC_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 78 bits.
+- DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, but under a transient all-on a phase held at that level still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) while the override lasts. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, takes phase 6 to 57.0 A and latches its `PHASE_FAULT` and `FAULT.PHASE_OCP` (`transient::test_step_to_rated_load`, listed). The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
-- `top_tlm::test_clear_at_update_edge` fails on both builds: a `TLM_CTRL.CLEAR` whose access edge is an edge 0 drops that update from the peaks, the first window and the energy, where the specification counts it.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
 - PWM: a period change that leaves a held offset at or above the new period delays or skips that channel's pulse once. With MIN_ON + MIN_OFF above the period no pulse is produced.
