@@ -435,7 +435,10 @@ shadow word and the two copies, and each copy and each signature is its own
 ``evr_regs_copy`` instance kept by synthesis as a separate hierarchy, so the
 copies cannot be merged. ``evr_regs_cfg`` holds the ten sets (the global set
 and banks 0 to 8, each bank with the derived shadow-channel pairs of its
-coefficients), the applied registers and the next-value registers.
+coefficients), the applied registers and the next-value registers. The reset
+words of the bank sets are a constant table in ``evr_bank_resets.vh``, which
+``dv/model/loop_tuning.py --write-resets`` generates from the eight-phase
+bank.
 ``evr_regs_sig`` keeps the stored signatures and a signature of the shadow
 set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself holds the
 bus decode, the triplicated commit flags, the live registers and the read

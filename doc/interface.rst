@@ -2135,8 +2135,8 @@ Coefficient banks
 -----------------
 
 Bank b (0 to 7) serves b + 1 active phases. Set 8 is the derated set used in
-lock. Set s starts at 0x400 + 0x40 s and holds nine words. Each set resets to
-the values below. Offsets 0x24 to 0x3C of each set are not mapped.
+lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
+0x3C of each set are not mapped.
 
 .. list-table::
    :header-rows: 1
@@ -2147,15 +2147,15 @@ the values below. Offsets 0x24 to 0x3C of each set are not mapped.
      - Format
    * - 0x00
      - KP
-     - 2162 (33.78)
+     - by set
      - [17:0] Q12.6
    * - 0x04
      - KI
-     - 6683 (0.408)
+     - by set
      - [17:0] Q4.14
    * - 0x08
      - KD
-     - 22954 (358.66)
+     - by set
      - [17:0] Q12.6
    * - 0x0C
      - ALPHA
@@ -2183,6 +2183,68 @@ the values below. Offsets 0x24 to 0x3C of each set are not mapped.
      - [15:0] duty LSB
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
+
+The KP, KI and KD reset values differ by set. The gain of the power stage
+from duty to output rises with the phase count, so the bank for N phases is
+the eight-phase bank scaled by up to 8/N to hold the crossover. With two or
+more phases the scale is held to 1.5, because a stiffer bank drives the phase
+currents apart faster than the balance trim shares them. The KD of bank 0
+stops at 130815 so that its upper shadow word stays below 511. The derated
+set keeps the eight-phase values, which are stable at every count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Phases
+     - KP
+     - KI
+     - KD
+   * - 0
+     - 1
+     - 16553 (258.64)
+     - 51167 (3.123)
+     - 130815 (2043.98)
+   * - 1
+     - 2
+     - 3243 (50.67)
+     - 10024 (0.612)
+     - 34431 (537.98)
+   * - 2
+     - 3
+     - 3243 (50.67)
+     - 10024 (0.612)
+     - 34431 (537.98)
+   * - 3
+     - 4
+     - 3243 (50.67)
+     - 10024 (0.612)
+     - 34431 (537.98)
+   * - 4
+     - 5
+     - 3243 (50.67)
+     - 10024 (0.612)
+     - 34431 (537.98)
+   * - 5
+     - 6
+     - 2815 (43.98)
+     - 8702 (0.531)
+     - 29888 (467.00)
+   * - 6
+     - 7
+     - 2403 (37.55)
+     - 7429 (0.453)
+     - 25516 (398.69)
+   * - 7
+     - 8
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 8
+     - derated
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
 
 The shadow-channel coefficients derived at commit are read-only at
 0x700 + 0x20 s + 4w for set s and word w (KP, KI, KD, ALPHA, KAW), lower

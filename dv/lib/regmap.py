@@ -7,6 +7,7 @@ INCLUDE_DIR = ROOT / "rtl" / "include"
 REGMAP_INCLUDE = INCLUDE_DIR / "evr_regmap.vh"
 FORMATS_INCLUDE = INCLUDE_DIR / "evr_formats.vh"
 STATES_INCLUDE = INCLUDE_DIR / "evr_states.vh"
+BANK_RESETS_INCLUDE = INCLUDE_DIR / "evr_bank_resets.vh"
 SPEC = ROOT / "doc" / "interface.rst"
 
 PHASES = 8
@@ -190,10 +191,16 @@ def spec_registers(phases=PHASES, has_rpr=True, has_tre=True, spec_path=SPEC):
             return
         registers[register.address] = register
 
+    bank_rows = []
+    set_resets = {}
     for section, rows in tables:
         if not rows:
             continue
         header = rows[0]
+        if section == "Coefficient banks" and header[:2] == ["Set", "Phases"]:
+            for row in rows[1:]:
+                set_resets[int(row[0])] = {name: _number(text) for name, text in zip(header[2:], row[2:])}
+            continue
         if section in ("Live registers", "Telemetry") and header[:3] == ["Address", "Name", "Access"]:
             for address_text, name, access, reset_text, fields_text in rows[1:]:
                 _live_row(add, section, address_text, name, access, reset_text, fields_text, phases, has_rpr, has_tre)
@@ -202,12 +209,17 @@ def spec_registers(phases=PHASES, has_rpr=True, has_tre=True, spec_path=SPEC):
                 _committed_row(add, address_text, name, reset_text, fields_text)
         elif section == "Coefficient banks" and header[:2] == ["Offset", "Name"]:
             bank_rows = rows[1:]
-            for bank in range(BANK_SETS):
-                for offset_text, name, reset_text, format_text in bank_rows:
-                    fields = [Field(name, item.lsb, item.width) for item in parse_fields(format_text, name)]
-                    add(Register(f"BANK{bank}_{name}", 0x400 + 0x40 * bank + _number(offset_text), "RW",
-                                 _number(reset_text), fields, reset_text, "bank"))
-            _shadow_coefficients(add, bank_rows)
+    # a word whose reset differs by set reads "by set" and takes its value
+    # from the table of set resets
+    resets = {}
+    for bank in range(BANK_SETS):
+        for offset_text, name, reset_text, format_text in bank_rows:
+            fields = [Field(name, item.lsb, item.width) for item in parse_fields(format_text, name)]
+            reset = set_resets[bank][name] if reset_text == "by set" else _number(reset_text)
+            resets[bank, name] = reset
+            add(Register(f"BANK{bank}_{name}", 0x400 + 0x40 * bank + _number(offset_text), "RW",
+                         reset, fields, reset_text, "bank"))
+    _shadow_coefficients(add, resets)
     return registers, conflicts
 
 
@@ -272,13 +284,12 @@ def shadow_word(value):
     return (lower & mask) | ((upper & mask) << 16)
 
 
-def _shadow_coefficients(add, bank_rows):
-    resets = {name: _number(reset_text) for _, name, reset_text, _ in bank_rows}
+def _shadow_coefficients(add, resets):
     fields = [Field("LOWER", 0, SHADOW_W), Field("UPPER", 16, SHADOW_W)]
     for bank in range(BANK_SETS):
         for word, name in enumerate(SHADOW_WORDS):
             add(Register(f"SHADOW{bank}_{name}", 0x700 + 0x20 * bank + 4 * word, "RO",
-                         shadow_word(resets[name]), fields, "derived", "shadow"))
+                         shadow_word(resets[bank, name]), fields, "derived", "shadow"))
 
 
 # the include
@@ -288,7 +299,7 @@ class RegMap:
     specification's access types and field ranges alongside."""
 
     def __init__(self, phases=PHASES, has_rpr=True, has_tre=True):
-        self.constants = parse_localparams(FORMATS_INCLUDE, STATES_INCLUDE, REGMAP_INCLUDE)
+        self.constants = parse_localparams(FORMATS_INCLUDE, STATES_INCLUDE, REGMAP_INCLUDE, BANK_RESETS_INCLUDE)
         self.regmap_names = include_order(REGMAP_INCLUDE)
         self.phases = phases
         self.spec, self.conflicts = spec_registers(phases, has_rpr, has_tre)

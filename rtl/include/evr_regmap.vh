@@ -271,6 +271,7 @@ localparam integer EVR_PH_THRESH_ADD_LSB = 0;
 localparam integer EVR_PH_THRESH_DROP_LSB = 16;
 
 // coefficient banks, bank b serves b + 1 active phases, set 8 is the derated set
+// reset words of each set in evr_bank_resets.vh
 localparam integer EVR_BANKS = 8;
 localparam integer EVR_BANK_SETS = 9;
 localparam integer EVR_DERATED_SET = 8;
@@ -286,15 +287,6 @@ localparam integer EVR_BANK_IMAX_OFS = 20;
 localparam integer EVR_BANK_IMIN_OFS = 24;
 localparam integer EVR_BANK_UMAX_OFS = 28;
 localparam integer EVR_BANK_UMIN_OFS = 32;
-localparam [31:0] EVR_BANK_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK_KD_RESET = 32'd22954;
-localparam [31:0] EVR_BANK_ALPHA_RESET = 32'd125823;
-localparam [31:0] EVR_BANK_KAW_RESET = 32'd1638;
-localparam [31:0] EVR_BANK_IMAX_RESET = 32'd16000;
-localparam [31:0] EVR_BANK_IMIN_RESET = 32'd0;
-localparam [31:0] EVR_BANK_UMAX_RESET = 32'd26000;
-localparam [31:0] EVR_BANK_UMIN_RESET = 32'd0;
 
 // shadow-channel coefficients derived at commit, read only
 localparam [EVR_ADDR_W-1:0] EVR_SHADOW_COEF_ADDR = 12'h700;

@@ -1,5 +1,7 @@
 // masks, reset values and reset signatures of the configuration sets, for evr_regs_cfg
 
+`include "evr_bank_resets.vh"
+
 // the tables below are evaluated at elaboration only, so they take no line coverage
 /* verilator coverage_off */
 function integer byte_offset;
@@ -196,18 +198,19 @@ function [EVR_DATA_W-1:0] bank_mask;
 endfunction
 
 function [EVR_DATA_W-1:0] bank_reset;
+  input integer bank_set;
   input integer offset;
   begin
     case (offset)
-      EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESET;
-      EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESET;
-      EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESET;
-      EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESET;
-      EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESET;
-      EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESET;
-      EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESET;
-      EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESET;
-      default: bank_reset = EVR_BANK_UMIN_RESET;
+      EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESETS[bank_set*32+:32];
+      EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESETS[bank_set*32+:32];
+      EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESETS[bank_set*32+:32];
+      EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESETS[bank_set*32+:32];
+      EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESETS[bank_set*32+:32];
+      EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESETS[bank_set*32+:32];
+      EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESETS[bank_set*32+:32];
+      EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESETS[bank_set*32+:32];
+      default: bank_reset = EVR_BANK_UMIN_RESETS[bank_set*32+:32];
     endcase
   end
 endfunction
@@ -250,9 +253,9 @@ function [EVR_DATA_W-1:0] reset_word;
     if (set == 0) begin
       reset_word = global_reset(global_addr(word)) & global_mask(global_addr(word));
     end else if (word < EVR_BANK_WORDS) begin
-      reset_word = bank_reset(word * WORD_BYTES) & bank_mask(word * WORD_BYTES);
+      reset_word = bank_reset(set - 1, word * WORD_BYTES) & bank_mask(word * WORD_BYTES);
     end else begin
-      main = bank_reset((word - EVR_BANK_WORDS) * WORD_BYTES);
+      main = bank_reset(set - 1, (word - EVR_BANK_WORDS) * WORD_BYTES);
       reset_word = shadow_coef_word(main[EVR_COEF_W-1:0]);
     end
   end
