@@ -8,7 +8,7 @@ from evr_model import MAP
 
 
 def reset_bank():
-    return m.Coefficients({name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS})
+    return m.Coefficients({name: MAP.reset(f"BANK7_{name}") for name in m.BANK_WORDS})
 
 
 # the equation tests below use these coefficients, not the reset bank
@@ -17,7 +17,7 @@ EQUATION_BANK = {"KP": KP, "KI": KI, "KD": KD, "ALPHA": ALPHA}
 
 
 def bank(**values):
-    words = {name: MAP.reset(f"BANK_{name}") for name in m.BANK_WORDS}
+    words = {name: MAP.reset(f"BANK7_{name}") for name in m.BANK_WORDS}
     words.update(EQUATION_BANK)
     for name, value in values.items():
         words[name.upper()] = value & 0x3FFFF
@@ -459,7 +459,8 @@ def test_register_reset_values_follow_the_specification():
     assert regs.shadow_value("VID") == 1500
     assert regs.shadow_value("PH_THRESH3") == (400 << 16) | 720
     assert regs.applied.get("OV", "LIMIT") == 1800
-    assert regs.applied.bank().kp == 2162
+    # the applied registers start from bank 0, the one-phase bank
+    assert regs.applied.bank().kp == MAP.reset("BANK0_KP") != MAP.reset("BANK7_KP")
 
 
 def test_commit_lands_at_edge0_and_applies_one_update_later():

@@ -236,7 +236,7 @@ async def test_shadow_write_while_pending(dut):
         assert after.pslverr == 0, f"{after}: shadow write refused after the landing at {edge0}"
         assert cleared.prdata == 0, "PENDING still set after the landing (a second COMMIT was not ignored)"
         assert readback.prdata == 88
-        assert await env.read_ok(kp) == m.reset("BANK_KP"), "a refused write changed the shadow"
+        assert await env.read_ok(kp) == m.reset("BANK7_KP"), "a refused write changed the shadow"
         await env.clocks(3 + trial)
 
 

@@ -227,8 +227,8 @@ async def test_fault_free_step_and_commit(dut):
     after_step = await rig.shadow_report()
 
     # stiffer proportional and integral gains on the bank in use
-    kp = MAP.reset("BANK0_KP") * 5 // 4
-    ki = MAP.reset("BANK0_KI") * 3 // 2
+    kp = MAP.reset(f"BANK{BANK_ALL_PHASES}_KP") * 5 // 4
+    ki = MAP.reset(f"BANK{BANK_ALL_PHASES}_KI") * 3 // 2
     await rig.commit([
         (MAP.bank_addr(BANK_ALL_PHASES, "KP"), kp),
         (MAP.bank_addr(BANK_ALL_PHASES, "KI"), ki),

@@ -6,7 +6,7 @@ the rising edge.  Between steps it answers what the block shows during the
 clock: the access-phase response and every registered output.
 """
 
-from regmap import FORMATS_INCLUDE, REGMAP_INCLUDE, STATES_INCLUDE, parse_localparams
+from regmap import BANK_RESETS_INCLUDE, FORMATS_INCLUDE, REGMAP_INCLUDE, STATES_INCLUDE, parse_localparams
 
 WORD = 0xFFFF_FFFF
 
@@ -277,7 +277,7 @@ def shadow_coefficients(main, main_width, shadow_width):
 
 class RegsModel:
     def __init__(self, phases=8, has_rpr=True, has_tre=True):
-        self.c = parse_localparams(FORMATS_INCLUDE, STATES_INCLUDE, REGMAP_INCLUDE)
+        self.c = parse_localparams(FORMATS_INCLUDE, STATES_INCLUDE, REGMAP_INCLUDE, BANK_RESETS_INCLUDE)
         self.phases = phases
         self.has_rpr = bool(has_rpr)
         self.has_tre = bool(has_tre)
@@ -330,7 +330,7 @@ class RegsModel:
             for word, width in BANK_FIELDS.items():
                 address = self.addr("BANK_BASE") + self.k("BANK_STRIDE") * bank + self.k(f"BANK_{word}_OFS")
                 mask = ones(self.k(width))
-                self.bank_words[address] = (bank, word, mask, self.k(f"BANK_{word}_RESET") & mask)
+                self.bank_words[address] = (bank, word, mask, self.k(f"BANK{bank}_{word}_RESET") & mask)
 
         self.committed = dict(self.global_words)
         for address, (_, _, mask, reset) in self.bank_words.items():

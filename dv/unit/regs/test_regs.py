@@ -249,7 +249,7 @@ async def test_reset_values(dut):
         if name in expected:
             assert int(handle.value) == expected[name], name
     assert int(dut.cfg_vid_o.value) == model.k("VID_RESET")
-    assert int(dut.cfg_kp_o.value) == model.k("BANK_KP_RESET")
+    assert int(dut.cfg_kp_o.value) == model.k("BANK0_KP_RESET")
     await bench.settle()
 
 
@@ -401,7 +401,7 @@ async def test_shadow_coefficients(dut):
             if bank == derated:
                 continue
             address = model.addr("SHADOW_COEF") + SHADOW_COEF_STRIDE * bank + 4 * index
-            reset = model.k(f"BANK_{word}_RESET")
+            reset = model.k(f"BANK{bank}_{word}_RESET")
             expected_before[address] = shadow_coefficients(reset, coef_w, model.k("SCOEF_W"))
             expected_after[address] = shadow_coefficients(value, coef_w, model.k("SCOEF_W"))
             if not PARAMS["HAS_RPR"]:
