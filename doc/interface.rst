@@ -2185,12 +2185,11 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
 Reads of the signed fields return the 18 stored bits, not sign-extended.
 
 The KP, KI and KD reset values differ by set. The gain of the power stage
-from duty to output rises with the phase count, so the bank for N phases is
-the eight-phase bank scaled by up to 8/N to hold the crossover. With two or
-more phases the scale is held to 1.5, because a stiffer bank drives the phase
-currents apart faster than the balance trim shares them. The KD of bank 0
-stops at 130815 so that its upper shadow word stays below 511. The derated
-set keeps the eight-phase values, which are stable at every count.
+from duty to output rises with the phase count, so bank 0 is the eight-phase
+bank scaled up as far as the KD format allows (130815 keeps its upper shadow
+word below 511), and bank 1 is scaled by 2. The other banks and the derated
+set keep the eight-phase values, because with more phases a stiffer bank
+drives the phase currents apart faster than the balance trim shares them.
 
 .. list-table::
    :header-rows: 1
@@ -2207,34 +2206,34 @@ set keeps the eight-phase values, which are stable at every count.
      - 130815 (2043.98)
    * - 1
      - 2
-     - 3243 (50.67)
-     - 10024 (0.612)
-     - 34431 (537.98)
+     - 4324 (67.56)
+     - 13366 (0.816)
+     - 45908 (717.31)
    * - 2
      - 3
-     - 3243 (50.67)
-     - 10024 (0.612)
-     - 34431 (537.98)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 3
      - 4
-     - 3243 (50.67)
-     - 10024 (0.612)
-     - 34431 (537.98)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 4
      - 5
-     - 3243 (50.67)
-     - 10024 (0.612)
-     - 34431 (537.98)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 5
      - 6
-     - 2815 (43.98)
-     - 8702 (0.531)
-     - 29888 (467.00)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 6
      - 7
-     - 2403 (37.55)
-     - 7429 (0.453)
-     - 25516 (398.69)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 7
      - 8
      - 2162 (33.78)

@@ -90,10 +90,12 @@ BASE_PHASES = 8
 SHADOW_DROP = 8
 KD_LIMIT = (511 << SHADOW_DROP) - 1
 SCALE_STEP = 1 / 32
-# With two or more phases the duty noise of a stiffer bank drives the phase
-# currents apart faster than the balance trim pulls them together, so those
-# banks are held to this scale. One phase has nothing to balance.
-SHARED_SCALE_LIMIT = 1.5
+# Largest scale of each count. One phase has no current to share. With more
+# phases a stiffer bank drives the phase currents apart faster than the
+# balance trim pulls them together, and from three phases up the hottest
+# phase of a 5 to 300 A ramp already runs within a few amps of the phase
+# OCP level with the eight-phase values, so those banks keep them.
+SCALE_LIMITS = {1: 8.0, 2: 2.0}
 MARGIN_HEADROOM = 1.0
 RESETS_INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "evr_bank_resets.vh"
 
@@ -125,10 +127,9 @@ def margins_met(bank, phases):
 def count_bank(base, phases):
     """Bank for a phase count. The plant's gain from duty to output grows with
     the count (L/N), so KP, KI and KD of the eight-phase bank are raised by up
-    to 8/N to hold the crossover (at most SHARED_SCALE_LIMIT with two or more
-    phases), and lowered in steps until every margin clears its limit with a
-    degree or a decibel to spare."""
-    scale = BASE_PHASES / phases if phases == 1 else min(BASE_PHASES / phases, SHARED_SCALE_LIMIT)
+    to 8/N to hold the crossover (at most SCALE_LIMITS), and lowered in steps
+    until every margin clears its limit with a degree or a decibel to spare."""
+    scale = min(BASE_PHASES / phases, SCALE_LIMITS.get(phases, 1.0))
     while scale > 1.0:
         bank = scaled_bank(base, scale)
         if margins_met(bank, phases):
