@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 
 from pins import CLOCK_PS
@@ -36,6 +38,21 @@ ROTATE_UPDATES = 200
 BEFORE_MOVE = 5e-6
 AFTER_MOVE = 15e-6
 
+# a lower top (EVR_RAMP_HIGH in amps) keeps the slope and runs only the low
+# counts, as a quicker look at their moves; the target run uses 300 A
+RAMP_TOP = float(os.environ.get("EVR_RAMP_HIGH", RAMP_HIGH))
+ITOT_LSB = 0.125
+
+
+def counts_passed(top):
+    """Phase count that a ramp to top amps reaches with the reset add levels."""
+    count = 1
+    for n in range(1, 8):
+        add_level = MAP.get(f"PH_THRESH{n}", "ADD", MAP.reset(f"PH_THRESH{n}")) * ITOT_LSB
+        if add_level < top:
+            count = n + 1
+    return count
+
 
 def move_figures(rig, changes):
     """Output move at each add or drop: the largest distance from the mean of
@@ -61,11 +78,12 @@ def move_figures(rig, changes):
 async def test_phase_switch_ramp(dut):
     """5 to 300 A and back with phase management on: every add and drop moves
     the output by no more than 8 mV."""
-    ramp_time = 480e-6
+    ramp_time = 480e-6 * (RAMP_TOP - RAMP_LOW) / (RAMP_HIGH - RAMP_LOW)
     start = 200e-6
+    top_count = counts_passed(RAMP_TOP)
     plant = BuckPlant(vout=0.0, load=Waveform([
-        (0.0, RAMP_LOW), (start, RAMP_LOW), (start + ramp_time, RAMP_HIGH),
-        (start + ramp_time + 20e-6, RAMP_HIGH), (start + 2 * ramp_time + 20e-6, RAMP_LOW),
+        (0.0, RAMP_LOW), (start, RAMP_LOW), (start + ramp_time, RAMP_TOP),
+        (start + ramp_time + 20e-6, RAMP_TOP), (start + 2 * ramp_time + 20e-6, RAMP_LOW),
     ]))
     rig = Rig(dut, plant, keep_vout=True)
     await rig.bring_up()
@@ -80,6 +98,8 @@ async def test_phase_switch_ramp(dut):
     status = await rig.read(MAP.addr("STATUS"))
     await rig.run(start + 2 * ramp_time + 60e-6 - rig.clock * 3e-9)
     end_status = await rig.read(MAP.addr("STATUS"))
+    violations = await rig.read(MAP.addr("VIOLATIONS"))
+    rejections = await rig.read(MAP.addr("REJECTIONS"))
     report = await rig.status_report()
 
     ramp_clock = clocks_for(start)
@@ -93,6 +113,7 @@ async def test_phase_switch_ramp(dut):
     figures = {
         "make_target": MAKE_TARGET,
         "limit_mv": MOVE_LIMIT * 1e3,
+        "ramp_top_a": RAMP_TOP,
         "moves": len(moves),
         "adds": len(adds),
         "drops": len(drops),
@@ -103,17 +124,21 @@ async def test_phase_switch_ramp(dut):
         "dwell_updates": DWELL_UPDATES,
         "balance_gain": BALANCE_GAIN,
         "rule_findings": len(findings),
+        "violations": violations,
+        "rejections": rejections,
         "target_met": bool(moves) and worst["move_mv"] <= MOVE_LIMIT * 1e3,
     }
-    write_result(BENCH, "phase_switch", figures)
+    write_result(BENCH, "phase_switch" if RAMP_TOP == RAMP_HIGH else "phase_switch_low", figures)
     dut._log.info(f"phase switch: {len(moves)} moves ({len(adds)} adds, {len(drops)} drops), worst {worst}")
     dut._log.info(f"every move: {moves}")
 
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
-    assert len(adds) >= 7 and len(drops) >= 7, f"not every count passed: {changes}; {report}"
+    assert len(adds) >= top_count - 1 and len(drops) >= top_count - 1, f"not every count passed: {changes}; {report}"
     assert MAP.get("STATUS", "COUNT", end_status) == 1, f"count at 5 A: {report}"
     assert worst["move_mv"] <= MOVE_LIMIT * 1e3, f"a phase change moved the output {worst}"
     assert not findings, "\n".join(findings[:10])
+    # every bank switch of a fault-free run keeps the main command inside the shadow's bounds
+    assert violations == 0 and rejections == 0, f"{violations} violations, {rejections} rejections; {report}"
 
 
 @cocotb.test()
