@@ -11,6 +11,7 @@ prep -top evr_regs
 async2sync
 
 [files]
+rtl/include/evr_bank_resets.vh
 rtl/include/evr_formats.vh
 rtl/include/evr_regmap.vh
 rtl/include/evr_regs_tables.vh
