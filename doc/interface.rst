@@ -2184,12 +2184,13 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
 
-The KP, KI and KD reset values differ by set. The gain of the power stage
-from duty to output rises with the phase count, so bank 0 is the eight-phase
-bank scaled up as far as the KD format allows (130815 keeps its upper shadow
-word below 511), and bank 1 is scaled by 2. The other banks and the derated
-set keep the eight-phase values, because with more phases a stiffer bank
-drives the phase currents apart faster than the balance trim shares them.
+Each set has its own KP, KI and KD reset values, listed below. The gain of
+the power stage from duty to output rises with the phase count, so a bank for
+fewer phases could be stiffer at the same crossover. A stiffer bank with two
+or more phases drives the phase currents apart faster than the balance trim
+shares them, and a stiffer bank 0 carries a large derivative state into the
+hand-back of a load step from one phase, so every set resets to the
+eight-phase values.
 
 .. list-table::
    :header-rows: 1
@@ -2201,14 +2202,14 @@ drives the phase currents apart faster than the balance trim shares them.
      - KD
    * - 0
      - 1
-     - 16553 (258.64)
-     - 51167 (3.123)
-     - 130815 (2043.98)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 1
      - 2
-     - 4324 (67.56)
-     - 13366 (0.816)
-     - 45908 (717.31)
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
    * - 2
      - 3
      - 2162 (33.78)

@@ -90,12 +90,13 @@ BASE_PHASES = 8
 SHADOW_DROP = 8
 KD_LIMIT = (511 << SHADOW_DROP) - 1
 SCALE_STEP = 1 / 32
-# Largest scale of each count. One phase has no current to share. With more
+# Largest scale of each count, 1 where none is listed. With two or more
 # phases a stiffer bank drives the phase currents apart faster than the
-# balance trim pulls them together, and from three phases up the hottest
-# phase of a 5 to 300 A ramp already runs within a few amps of the phase
-# OCP level with the eight-phase values, so those banks keep them.
-SCALE_LIMITS = {1: 8.0, 2: 2.0}
+# balance trim pulls them together, so a 5 to 300 A ramp latched phase OCPs.
+# A stiffer one-phase bank made a 150 A step from one phase with the transient
+# engine on latch phase OCPs or miss its 45 mV limit. Every count keeps the
+# eight-phase bank until those limits move.
+SCALE_LIMITS = {}
 MARGIN_HEADROOM = 1.0
 RESETS_INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "evr_bank_resets.vh"
 

@@ -460,7 +460,7 @@ def test_register_reset_values_follow_the_specification():
     assert regs.shadow_value("PH_THRESH3") == (400 << 16) | 720
     assert regs.applied.get("OV", "LIMIT") == 1800
     # the applied registers start from bank 0, the one-phase bank
-    assert regs.applied.bank().kp == MAP.reset("BANK0_KP") != MAP.reset("BANK7_KP")
+    assert regs.applied.bank().kp == MAP.reset("BANK0_KP")
 
 
 def test_commit_lands_at_edge0_and_applies_one_update_later():
