@@ -202,15 +202,15 @@ function [EVR_DATA_W-1:0] bank_reset;
   input integer offset;
   begin
     case (offset)
-      EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESETS[bank_set*32+:32];
-      EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESETS[bank_set*32+:32];
-      EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESETS[bank_set*32+:32];
-      EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESETS[bank_set*32+:32];
-      EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESETS[bank_set*32+:32];
-      EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESETS[bank_set*32+:32];
-      EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESETS[bank_set*32+:32];
-      EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESETS[bank_set*32+:32];
-      default: bank_reset = EVR_BANK_UMIN_RESETS[bank_set*32+:32];
+      EVR_BANK_KP_OFS: bank_reset = EVR_BANK_KP_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_KI_OFS: bank_reset = EVR_BANK_KI_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_KD_OFS: bank_reset = EVR_BANK_KD_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_ALPHA_OFS: bank_reset = EVR_BANK_ALPHA_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_KAW_OFS: bank_reset = EVR_BANK_KAW_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_IMAX_OFS: bank_reset = EVR_BANK_IMAX_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_IMIN_OFS: bank_reset = EVR_BANK_IMIN_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      EVR_BANK_UMAX_OFS: bank_reset = EVR_BANK_UMAX_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
+      default: bank_reset = EVR_BANK_UMIN_RESETS[bank_set*EVR_DATA_W+:EVR_DATA_W];
     endcase
   end
 endfunction

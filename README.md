@@ -149,7 +149,8 @@ the NumPy plant `dv/model/plant.py` are written from the specification.
 Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason.
 
-- Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
+- Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank resets to the eight-phase values, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Stiffer reset banks for fewer phases (the eight-phase bank scaled toward 8/N, which holds the crossover, see `dv/model/loop_tuning.py`) brought the 3 to 2 and 2 to 1 drops to 3.1 to 3.9 mV and the drops from 8 down to 3 phases to 5.7 to 7.8 mV, but they are not used. With two or more phases they drove the phase currents apart faster than the balance trim shares them, and in three of five ramp runs a phase crossed the 50 A phase OCP level, after which the count could not reach 8 and the rail ended with no healthy phase. A stiffer one-phase bank (1.5 to 7.7 times) made the 150 A step from one phase in `transient` peak at 38.6 to 66.7 mV instead of 27.0 mV, or latched phases by phase OCP. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
+- On the phase-switch ramp with the eight-phase bank the phase in slot 0 carries 10 to 12 A more than the others after each add (45.7 A peaks against 33 to 36 A at 119 A on four phases, read from the plant in a run of the `phases` bench), which leaves about 4 A to the 50 A phase OCP level.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
