@@ -70,7 +70,7 @@ otherwise.
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7502 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 675 pulses | `make test BENCH=targets` |
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
-| Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench and in `rpr_top::test_fault_free_step_and_commit` | `make test BENCH="rpr rpr_top"` |
+| Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench, in `rpr_top::test_fault_free_step_and_commit` and over the 14 phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top phases"` |
 | Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.3% (200 masked, 89 masked and flagged, 9 detected, 2 missed) | `make upsets` |
 | Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.41 mV (`u_pid.err_prev` bit 4) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
