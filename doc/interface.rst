@@ -2164,8 +2164,8 @@ Coefficient banks
 -----------------
 
 Bank b (0 to 7) serves b + 1 active phases. Set 8 is the derated set used in
-lock. Set s starts at 0x400 + 0x40 s and holds nine words. Each set resets to
-the values below. Offsets 0x24 to 0x3C of each set are not mapped.
+lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
+0x3C of each set are not mapped.
 
 .. list-table::
    :header-rows: 1
@@ -2176,15 +2176,15 @@ the values below. Offsets 0x24 to 0x3C of each set are not mapped.
      - Format
    * - 0x00
      - KP
-     - 2162 (33.78)
+     - by set
      - [17:0] Q12.6
    * - 0x04
      - KI
-     - 6683 (0.408)
+     - by set
      - [17:0] Q4.14
    * - 0x08
      - KD
-     - 22954 (358.66)
+     - by set
      - [17:0] Q12.6
    * - 0x0C
      - ALPHA
@@ -2212,6 +2212,68 @@ the values below. Offsets 0x24 to 0x3C of each set are not mapped.
      - [15:0] duty LSB
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
+
+Each set has its own KP, KI and KD reset values, listed below. The gain of
+the power stage from duty to output rises with the phase count, so a bank for
+fewer phases could be stiffer at the same crossover. A stiffer bank with two
+or more phases drives the phase currents apart faster than the balance trim
+shares them, and a stiffer bank 0 carries a large derivative state into the
+hand-back of a load step from one phase, so every set resets to the
+eight-phase values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Phases
+     - KP
+     - KI
+     - KD
+   * - 0
+     - 1
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 1
+     - 2
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 2
+     - 3
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 3
+     - 4
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 4
+     - 5
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 5
+     - 6
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 6
+     - 7
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 7
+     - 8
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
+   * - 8
+     - derated
+     - 2162 (33.78)
+     - 6683 (0.408)
+     - 22954 (358.66)
 
 The shadow-channel coefficients derived at commit are read-only at
 0x700 + 0x20 s + 4w for set s and word w (KP, KI, KD, ALPHA, KAW), lower
