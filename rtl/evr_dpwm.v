@@ -32,6 +32,14 @@ module evr_dpwm #(
   localparam [EVR_COARSE_W-1:0] PERIOD_FLOOR = PERIOD_MIN[EVR_COARSE_W-1:0];
   localparam [EVR_COARSE_W-1:0] PERIOD_RESET = EVR_PWM_PERIOD_RESET[EVR_COARSE_W-1:0];
   localparam [EVR_MINTIME_W-1:0] MINTIME_FLOOR = {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1};
+  localparam integer COUNT_W = EVR_PH_COUNT_W;
+  localparam integer FACTOR_W = EVR_INVN_W + 2;
+  // 2^24 / P has 20 quotient bits for P of 32 or more, and the remainder after the five bits
+  // above them is 16
+  localparam integer RECIP_W = 20;
+  localparam integer STEP_W = 5;
+  localparam [STEP_W-1:0] RECIP_STEPS = 5'd20;
+  localparam [EVR_COARSE_W-1:0] RECIP_SEED = 9'd16;
 
   input wire clk;
   input wire rst_n;
@@ -61,6 +69,43 @@ module evr_dpwm #(
   reg [EVR_COARSE_W-1:0] period_q;
   reg load_q;
   reg [PHASES*EVR_DUTY_W-1:0] duty_q;
+  reg [PHASES-1:0] mask_q;
+  reg [EVR_COARSE_W-1:0] recip_period_q;
+  reg [EVR_COARSE_W-1:0] remainder_q;
+  reg [RECIP_W-1:0] quotient_q;
+  reg [STEP_W-1:0] steps_q;
+
+  function [COUNT_W-1:0] popcount;
+    input [PHASES-1:0] mask;
+    integer i;
+    begin
+      popcount = {COUNT_W{1'b0}};
+      for (i = 0; i < PHASES; i = i + 1) begin
+        popcount = popcount + {{(COUNT_W - 1) {1'b0}}, mask[i]};
+      end
+    end
+  endfunction
+
+  // dropped phases times ceil(65536 / kept phases)
+  function [FACTOR_W-1:0] drop_factor;
+    input [COUNT_W-1:0] dropped;
+    input [COUNT_W-1:0] kept;
+    reg [EVR_INVN_W-1:0] inverse;
+    begin
+      case (kept)
+        4'd1: inverse = 17'd65536;
+        4'd2: inverse = 17'd32768;
+        4'd3: inverse = 17'd21846;
+        4'd4: inverse = 17'd16384;
+        4'd5: inverse = 17'd13108;
+        4'd6: inverse = 17'd10923;
+        4'd7: inverse = 17'd9363;
+        default: inverse = {EVR_INVN_W{1'b0}};
+      endcase
+      drop_factor = {{(FACTOR_W - EVR_INVN_W) {1'b0}}, inverse} *
+          {{(FACTOR_W - COUNT_W) {1'b0}}, dropped};
+    end
+  endfunction
 
   wire [EVR_COARSE_W-1:0] count_plus;
   wire wrap;
@@ -69,6 +114,18 @@ module evr_dpwm #(
   wire [EVR_MINTIME_W-1:0] min_off;
   wire [EVR_COARSE_W-1:0] window_min;
   wire [EVR_COARSE_W-1:0] end_margin;
+  wire [COUNT_W-1:0] count_before;
+  wire [COUNT_W-1:0] count_after;
+  wire drop;
+  wire [FACTOR_W-1:0] factor;
+  wire [PHASES-1:0] boost;
+  wire [EVR_COARSE_W:0] doubled;
+  wire fits;
+  // a reduced remainder is below P, so its top bit is always 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EVR_COARSE_W:0] reduced;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECIP_W-1:0] recip;
 
   // limits, zero minimum times act as one clock
   assign period_next = (cfg_period_i < PERIOD_FLOOR) ? PERIOD_FLOOR : cfg_period_i;
@@ -114,6 +171,49 @@ module evr_dpwm #(
 
   assign dpwm_load_o = load_q;
 
+  // period reciprocal, one quotient bit per clock after each change of P
+  // it reads as 0 in the clock in which P changes and the 20 clocks of the new division, so a
+  // drop then gets no stretch term
+  assign doubled = {remainder_q, 1'b0};
+  assign fits = doubled >= {1'b0, period_q};
+  assign reduced = doubled - {1'b0, period_q};
+  assign recip = ((steps_q == {STEP_W{1'b0}}) && (period_q == recip_period_q)) ? quotient_q :
+      {RECIP_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_period_q <= {EVR_COARSE_W{1'b0}};
+      remainder_q <= {EVR_COARSE_W{1'b0}};
+      quotient_q <= {RECIP_W{1'b0}};
+      steps_q <= {STEP_W{1'b0}};
+    end else if (period_q != recip_period_q) begin
+      recip_period_q <= period_q;
+      remainder_q <= RECIP_SEED;
+      quotient_q <= {RECIP_W{1'b0}};
+      steps_q <= RECIP_STEPS;
+    end else if (steps_q != {STEP_W{1'b0}}) begin
+      remainder_q <= fits ? reduced[EVR_COARSE_W-1:0] : doubled[EVR_COARSE_W-1:0];
+      quotient_q <= {quotient_q[RECIP_W-2:0], fits};
+      steps_q <= steps_q - 1'b1;
+    end
+  end
+
+  // phase-count drops
+  // the phases that stay take the on-time of the dropped ones in their next period
+  assign count_before = popcount(mask_q);
+  assign count_after = popcount(phase_mask_i);
+  assign drop = (count_after < count_before) & (count_after != {COUNT_W{1'b0}});
+  assign factor = drop_factor(count_before - count_after, count_after);
+  assign boost = {PHASES{drop}} & phase_mask_i & mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= {PHASES{1'b0}};
+    end else begin
+      mask_q <= phase_mask_i;
+    end
+  end
+
   // channels
   genvar k;
   generate
@@ -129,6 +229,9 @@ module evr_dpwm #(
           .window_min_i(window_min),
           .end_margin_i(end_margin),
           .duty_i(duty_q[k*EVR_DUTY_W+:EVR_DUTY_W]),
+          .factor_i(factor),
+          .recip_i(recip),
+          .boost_i(boost[k]),
           .offset_i(phase_offset_i[k*EVR_COARSE_W+:EVR_COARSE_W]),
           .mask_i(phase_mask_i[k]),
           .installed_i(cfg_installed_i[k]),

@@ -9,6 +9,9 @@ module evr_dpwm_ch (
     window_min_i,
     end_margin_i,
     duty_i,
+    factor_i,
+    recip_i,
+    boost_i,
     offset_i,
     mask_i,
     installed_i,
@@ -34,6 +37,20 @@ module evr_dpwm_ch (
   localparam integer DISTANCE_W = EVR_COARSE_W + 1;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
+  // a drop from 8 phases to 1 raises the on-time at most eightfold, and the stretch of a
+  // moved period adds at most one more period
+  localparam integer DROP_W = EVR_INVN_W + 2;
+  localparam integer FACTOR_W = DROP_W + 2;
+  localparam integer SHIFT_W = EVR_COARSE_W + 2;
+  // recip_i is 2^24 / P
+  localparam integer RECIP_W = 20;
+  localparam integer RECIP_SHIFT = 24 - EVR_INVN_FRAC;
+  localparam integer SPAN_W = SHIFT_W + RECIP_W + 1;
+  localparam integer STRETCH_W = SPAN_W - RECIP_SHIFT;
+  localparam integer PRODUCT_W = EVR_DUTY_W + FACTOR_W;
+  localparam integer EXTRA_W = PRODUCT_W - EVR_INVN_FRAC;
+  localparam integer RAISED_W = EXTRA_W + 1;
+  localparam integer RAISED_ON_W = RAISED_W - EVR_DITHER_W + 1;
   localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
 
   input wire clk;
@@ -46,6 +63,9 @@ module evr_dpwm_ch (
   input wire [EVR_COARSE_W-1:0] window_min_i;
   input wire [EVR_COARSE_W-1:0] end_margin_i;
   input wire [EVR_DUTY_W-1:0] duty_i;
+  input wire [DROP_W-1:0] factor_i;
+  input wire [RECIP_W-1:0] recip_i;
+  input wire boost_i;
   input wire [EVR_COARSE_W-1:0] offset_i;
   input wire mask_i;
   input wire installed_i;
@@ -76,6 +96,14 @@ module evr_dpwm_ch (
   reg held_off_q;
   reg fired_pulse_q;
   reg began_q;
+  reg boost_wait_q;
+  reg boost_q;
+  reg [DROP_W-1:0] share_q;
+  reg signed [SHIFT_W-1:0] shift_q;
+  reg [FACTOR_W-1:0] factor_q;
+  reg [1:0] stage_q;
+  reg [1:0] started_q;
+  reg [EXTRA_W-1:0] extra_q;
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
@@ -90,6 +118,22 @@ module evr_dpwm_ch (
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
   wire carry;
+  wire boost_wait;
+  wire boost;
+  wire signed [SHIFT_W-1:0] shift;
+  // the low bits of the span are below the factor's resolution
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SPAN_W-1:0] span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [STRETCH_W-1:0] stretch;
+  wire signed [STRETCH_W:0] share_term;
+  wire signed [STRETCH_W:0] factor_sum;
+  // the fraction bits of the product and the dither bits of the raised word are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] product;
+  wire [RAISED_W-1:0] raised;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RAISED_ON_W-1:0] raised_on;
   wire [ON_W-1:0] on_time;
   wire [HIGH_W-1:0] coarse_on;
   wire [EVR_FINE_W-1:0] fine_on;
@@ -143,7 +187,25 @@ module evr_dpwm_ch (
   // dither and on-time
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
   assign carry = start ? dither_sum[EVR_DITHER_W] : dither_carry_q;
-  assign on_time = {1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} + {{(ON_W - 1) {1'b0}}, carry};
+
+  // first period after a drop in the phase count
+  // the factor adds the stretch (new - old offset) / P of the moved period to the share of
+  // the dropped phases. Offset change, factor and extra take a clock each, and the extra
+  // counts from the third clock after the period start, so no multiply sits in the
+  // trailing-edge path
+  assign boost_wait = boost_i | boost_wait_q;
+  assign boost = boost_q & ~start & ~(|started_q);
+  assign shift = $signed({2'b00, offset_new}) - $signed({2'b00, offset_held});
+  assign span = shift_q * $signed({1'b0, recip_i});
+  assign stretch = span[SPAN_W-1:RECIP_SHIFT];
+  assign share_term = {{(STRETCH_W + 1 - DROP_W) {1'b0}}, share_q};
+  assign factor_sum = share_term + {stretch[STRETCH_W-1], stretch};
+  assign product = {{FACTOR_W{1'b0}}, duty_i} * {{EVR_DUTY_W{1'b0}}, factor_q};
+  assign raised = {{(RAISED_W - EVR_DUTY_W) {1'b0}}, duty_i} +
+      {1'b0, boost ? extra_q : {EXTRA_W{1'b0}}};
+  assign raised_on = {1'b0, raised[RAISED_W-1:EVR_DITHER_W]} + {{(RAISED_ON_W - 1) {1'b0}}, carry};
+  assign on_time = (raised_on[RAISED_ON_W-1:ON_W] != {(RAISED_ON_W - ON_W) {1'b0}}) ?
+      {ON_W{1'b1}} : raised_on[ON_W-1:0];
   assign coarse_on = on_time[ON_W-1:EVR_FINE_W];
   assign fine_on = on_time[EVR_FINE_W-1:0];
   assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
@@ -234,6 +296,36 @@ module evr_dpwm_ch (
     end else if (start) begin
       dither_acc_q   <= dither_sum[EVR_DITHER_W-1:0];
       dither_carry_q <= dither_sum[EVR_DITHER_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boost_wait_q <= 1'b0;
+      boost_q <= 1'b0;
+      share_q <= {DROP_W{1'b0}};
+      shift_q <= {SHIFT_W{1'b0}};
+      factor_q <= {FACTOR_W{1'b0}};
+      stage_q <= 2'b00;
+      started_q <= 2'b00;
+      extra_q <= {EXTRA_W{1'b0}};
+    end else begin
+      boost_wait_q <= boost_wait & ~start;
+      if (start) begin
+        boost_q <= boost_wait;
+      end
+      started_q <= {started_q[0], start};
+      stage_q   <= {stage_q[0], boost_i};
+      if (boost_i) begin
+        share_q <= factor_i;
+        shift_q <= shift;
+      end
+      if (stage_q[0]) begin
+        factor_q <= factor_sum[STRETCH_W] ? {FACTOR_W{1'b0}} : factor_sum[FACTOR_W-1:0];
+      end
+      if (stage_q[1]) begin
+        extra_q <= product[PRODUCT_W-1:EVR_INVN_FRAC];
+      end
     end
   end
 

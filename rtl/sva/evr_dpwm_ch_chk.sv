@@ -18,7 +18,9 @@ module evr_dpwm_ch_chk #(
     input wire                 allon_i,
     input wire                 alloff_i,
     input wire [MINTIME_W-1:0] min_on_i,
-    input wire [MINTIME_W-1:0] min_off_i
+    input wire [MINTIME_W-1:0] min_off_i,
+    input wire                 boost_i,
+    input wire                 boost
 );
 
   localparam integer HIGH_W = MINTIME_W + 2;
@@ -48,6 +50,9 @@ module evr_dpwm_ch_chk #(
   logic              end_prev_q;
   logic              allon_prev_q;
   logic              enabled_start_q;
+  logic              drop_seen_q;
+  logic              raised_q;
+  logic [       1:0] start_prev_q;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -66,6 +71,9 @@ module evr_dpwm_ch_chk #(
       end_prev_q      <= 1'b0;
       allon_prev_q    <= 1'b0;
       enabled_start_q <= 1'b0;
+      drop_seen_q     <= 1'b0;
+      raised_q        <= 1'b0;
+      start_prev_q    <= 2'b00;
     end else begin
       high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
       low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
@@ -81,6 +89,9 @@ module evr_dpwm_ch_chk #(
       end_prev_q      <= bal_end_i;
       allon_prev_q    <= allon_i;
       enabled_start_q <= (start & pwm_en_o) | (enabled_start_q & (count_i != '0));
+      drop_seen_q     <= (drop_seen_q | boost_i) & ~start;
+      raised_q        <= start ? (drop_seen_q | boost_i) : raised_q;
+      start_prev_q    <= {start_prev_q[0], start};
     end
   end
 
@@ -111,6 +122,15 @@ module evr_dpwm_ch_chk #(
   // an enabled channel starts one period per counter cycle, whatever its offset did
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
+
+  // the drop share raises only the first period that starts after a drop, and not in its
+  // first three clocks
+  a_share_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boost |-> raised_q && !start && start_prev_q == 2'b00);
+  a_share_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raised_q && !start && start_prev_q == 2'b00 |-> boost);
 
   // no high side without the power stage enabled
   a_enabled :
@@ -171,5 +191,7 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .allon_i(allon_i),
     .alloff_i(alloff_i),
     .min_on_i(min_on_i),
-    .min_off_i(min_off_i)
+    .min_off_i(min_off_i),
+    .boost_i(boost_i),
+    .boost(boost)
 );

@@ -1,7 +1,8 @@
 module evr_dpwm_chk #(
     parameter integer PHASES   = 8,
     parameter integer DUTY_W   = 16,
-    parameter integer COARSE_W = 9
+    parameter integer COARSE_W = 9,
+    parameter integer COUNT_W  = 4
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -11,10 +12,20 @@ module evr_dpwm_chk #(
     input wire [PHASES*DUTY_W-1:0] duty_q,
     input wire                     counting_q,
     input wire [     COARSE_W-1:0] count_q,
-    input wire [     COARSE_W-1:0] period_q
+    input wire [     COARSE_W-1:0] period_q,
+    input wire [       PHASES-1:0] phase_mask_i,
+    input wire [       PHASES-1:0] mask_q,
+    input wire [       PHASES-1:0] boost,
+    input wire [      COUNT_W-1:0] count_before,
+    input wire [      COUNT_W-1:0] count_after,
+    input wire [             19:0] recip
 );
 
   localparam logic [COARSE_W-1:0] PERIOD_MIN = COARSE_W'(32);
+  localparam logic [31:0] RECIP_ONE = 32'd1 << 24;
+
+  logic [        31:0] recip_low;
+  logic [        31:0] recip_high;
 
   logic                at_end;
   logic                stepped;
@@ -41,6 +52,23 @@ module evr_dpwm_chk #(
   a_hold_data :
   assert property (@(posedge clk) disable iff (!rst_n) !cmd_vld_i |=> $stable(duty_q));
 
+  // period reciprocal: floor(2^24 / P) once it reads nonzero
+  assign recip_low  = 32'(recip) * 32'(period_q);
+  assign recip_high = recip_low + 32'(period_q);
+  a_recip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recip != '0 |-> recip_low <= RECIP_ONE && recip_high > RECIP_ONE);
+
+  // drop share: only kept phases, only when the count falls to one or more
+  a_share_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (boost & ~(phase_mask_i & mask_q)) == '0);
+  a_share_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boost != '0 |-> count_after < count_before && count_after != '0);
+  a_share_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_after < count_before && count_after != '0 |-> boost == (phase_mask_i & mask_q));
+
   // period counter
   a_period_floor :
   assert property (@(posedge clk) disable iff (!rst_n) counting_q |-> period_q >= PERIOD_MIN);
@@ -56,7 +84,8 @@ endmodule
 bind evr_dpwm evr_dpwm_chk #(
     .PHASES  (PHASES),
     .DUTY_W  (EVR_DUTY_W),
-    .COARSE_W(EVR_COARSE_W)
+    .COARSE_W(EVR_COARSE_W),
+    .COUNT_W (EVR_PH_COUNT_W)
 ) u_dpwm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -66,5 +95,11 @@ bind evr_dpwm evr_dpwm_chk #(
     .duty_q(duty_q),
     .counting_q(counting_q),
     .count_q(count_q),
-    .period_q(period_q)
+    .period_q(period_q),
+    .phase_mask_i(phase_mask_i),
+    .mask_q(mask_q),
+    .boost(boost),
+    .count_before(count_before),
+    .count_after(count_after),
+    .recip(recip)
 );

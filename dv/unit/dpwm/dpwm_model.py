@@ -17,6 +17,15 @@ DITHER_STEPS = 1 << DITHER_BITS
 UNITS_PER_CLOCK = FINE_STEPS * DITHER_STEPS
 PERIOD_MIN = 32
 RESET_PERIOD = 416
+ON_TIME_MAX = (1 << 15) - 1
+SHARE_ONE = 1 << 16
+RECIP_FRAC = 24
+RECIP_CLOCKS = 21
+
+
+def share_inverse(count):
+    """ceil(65536 / n), the inverse of the kept count in a drop share."""
+    return -(-SHARE_ONE // count)
 
 
 @dataclass
@@ -58,6 +67,14 @@ class Channel:
     held_off: bool = False
     fired_pulse: bool = False
     began: bool = False
+    share_wait: bool = False
+    share: bool = False
+    share_start: int = None
+    drop_share: int = 0
+    shift: int = 0
+    factor: int = 0
+    stage: tuple = (False, False)
+    extra: int = 0
 
 
 class DpwmModel:
@@ -73,6 +90,9 @@ class DpwmModel:
         self.period = RESET_PERIOD
         self.duty = [0] * self.phases
         self.load = False
+        self.mask_before = [False] * self.phases
+        self.recip_period = 0
+        self.recip_wait = 0
         self.channels = [Channel(k) for k in range(self.phases)]
 
     def note(self, name):
@@ -91,11 +111,33 @@ class DpwmModel:
     def last_high(self, k):
         return self.channels[k].high and self.channels[k].last
 
+    def period_inverse(self):
+        """Q, floor(2^24 / P) for the held P, or 0 from the clock in which P changes for
+        RECIP_CLOCKS clocks."""
+        if self.period != self.recip_period:
+            self.recip_period = self.period
+            self.recip_wait = RECIP_CLOCKS - 1
+            return 0
+        if self.recip_wait:
+            self.recip_wait -= 1
+            return 0
+        return (1 << RECIP_FRAC) // self.period
+
     def step(self, inputs):
         min_on = max(inputs.min_on, 1)
         min_off = max(inputs.min_off, 1)
+
+        # a drop in the number of active phases
+        before = sum(self.mask_before)
+        after = sum(bool(m) for m in inputs.mask)
+        self.inverse = self.period_inverse()
+        self.drop = None
+        if 0 < after < before:
+            self.drop = (before - after) * share_inverse(after)
+            self.note("drop_share")
         for channel in self.channels:
             self.step_channel(channel, inputs, min_on, min_off)
+        self.mask_before = [bool(m) for m in inputs.mask]
 
         # duty registers and their strobe
         if inputs.load:
@@ -121,8 +163,37 @@ class DpwmModel:
         """Target on-time of a pulse in fine steps."""
         if cut:
             return min_on * FINE_STEPS
-        wanted = (duty >> DITHER_BITS) + carry
+        wanted = min((duty >> DITHER_BITS) + carry, ON_TIME_MAX)
         return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
+
+    def share_step(self, ch, inputs, start, held):
+        """Drop-share state of one channel for the next clock; returns the extra duty that
+        applies in this clock."""
+        k = ch.index
+        t = self.time
+        extra = 0
+        if ch.share and not start and t >= ch.share_start + 3:
+            extra = ch.extra
+
+        # offset change in the clock of the drop, factor in the next, extra in the one after
+        if ch.stage[1]:
+            ch.extra = (self.duty[k] * ch.factor) >> 16
+        if ch.stage[0]:
+            ch.factor = max(ch.drop_share + ((ch.shift * self.inverse) >> (RECIP_FRAC - 16)), 0)
+        kept = self.drop is not None and inputs.mask[k] and self.mask_before[k]
+        if kept:
+            ch.drop_share = self.drop
+            ch.shift = self.live_offset(inputs.offset[k]) - held
+            if ch.shift:
+                self.note("drop_share_stretch")
+        ch.stage = (kept, ch.stage[0])
+        if start:
+            ch.share = kept or ch.share_wait
+            ch.share_start = t
+            ch.share_wait = False
+        else:
+            ch.share_wait = ch.share_wait or kept
+        return extra
 
     def plan_end(self, ch, duty, carry, clocks_next, distance, min_on, min_off, cut):
         """Decide whether the clock after this one is the pulse's last high clock.
@@ -160,6 +231,7 @@ class DpwmModel:
         k = ch.index
         t = self.time
         duty = self.duty[k]
+        held = self.live_offset(ch.offset)
         hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
         go = inputs.switch and not inputs.bal_off[k] and not inputs.alloff
         run = go and inputs.mask[k] and not hard
@@ -185,6 +257,11 @@ class DpwmModel:
         began = ch.began and self.count != 0
         start = self.counting and self.count == self.live_offset(ch.offset) and not began
         ch.began = (start and (ch.enable or run)) or began
+        extra = self.share_step(ch, inputs, start, held)
+        word = duty
+        duty += extra
+        if extra:
+            self.note("share_pulse")
         if start and ch.enable and self.live_offset(inputs.offset[k]) > self.count:
             self.note("offset_later")
         if began and self.count == self.live_offset(ch.offset):
@@ -272,7 +349,7 @@ class DpwmModel:
                 if not low_ok:
                     ch.waiting = True
                     self.note("rise_waits")
-                elif duty < min_on * UNITS_PER_CLOCK:
+                elif word < min_on * UNITS_PER_CLOCK:
                     self.note("skip_duty")
                 else:
                     ch.high = True

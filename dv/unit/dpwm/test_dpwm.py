@@ -1169,3 +1169,59 @@ async def test_offset_moves(dut):
             assert rises[: len(wanted)] == wanted, f"{where}: rises {rises[:4]}, expected {wanted}"
             pulses = [(p.clocks, p.fine) for p in bench.pulses[1] if p.rise > end]
             assert all(p == (coarse, fine) for p in pulses), f"{where}: pulses {pulses}"
+
+
+def share_on_time(word, dropped, kept, shift, period, min_on, min_off):
+    """On-time in fine steps of a kept channel's first period after a drop from the rule:
+    E = (D x F) >> 16 with F = (n - m) x ceil(65536 / m) + ((new - old) x floor(2^24 / P)) >> 8,
+    limited by the period of P + shift clocks."""
+    factor = max(dropped * -(-65536 // kept) + ((shift * ((1 << 24) // period)) >> 8), 0)
+    extra = (word * factor) >> 16
+    wanted = min((word + extra) >> DITHER_BITS, (1 << 15) - 1)
+    return max(min(wanted, (period + shift - min_off) * FINE_STEPS), min_on * FINE_STEPS)
+
+
+@cocotb.test()
+async def test_drop_share(dut):
+    """A drop of one phase raises the on-time of every kept channel's next period by the
+    dropped share and the stretch of its moved period, once, wherever in the counter cycle the
+    drop lands; an add raises nothing."""
+    period, min_on, min_off = 416, 10, 10
+    coarse, fine = 40, 8
+    word = (coarse << 7) | (fine << 2)
+    normal = coarse * FINE_STEPS + fine
+    bench = Bench(dut, 16)
+    await bench.start()
+    bench.load([word] * PHASES)
+    high = min(3, PHASES)
+    points = [0, 1, 2, 5, 60, 138, 139, 140, 207, 208, 209, 300, 415]
+    for point in points:
+        for count in range(high, 1, -1):
+            old = manager_offsets(count, period)
+            new = manager_offsets(count - 1, period)
+            bench.inputs.mask = [k < count for k in range(PHASES)]
+            bench.inputs.offset = [old[k] if k < count else 0 for k in range(PHASES)]
+            await bench.run(3 * period)
+            while bench.model.count != point:
+                await bench.clock()
+            change = bench.time
+            bench.inputs.mask[count - 1] = False
+            bench.inputs.offset = [new[k] if k < count - 1 else 0 for k in range(PHASES)]
+            await bench.run(4 * period)
+            for k in range(count - 1):
+                pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[k] if p.rise > change]
+                shift = new[k] - old[k]
+                first = share_on_time(word, 1, count - 1, shift, period, min_on, min_off)
+                where = f"channel {k}: drop {count} to {count - 1} at counter {point}"
+                assert first > normal, f"{where}: share gives {first}"
+                assert pulses[:3] == [first, normal, normal], f"{where}: on-times {pulses[:3]}, expected {first} once"
+
+            # the add back raises nothing
+            change = bench.time
+            bench.inputs.mask = [k < count for k in range(PHASES)]
+            bench.inputs.offset = [old[k] if k < count else 0 for k in range(PHASES)]
+            await bench.run(3 * period)
+            for k in range(count):
+                pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[k] if p.rise > change]
+                assert pulses and set(pulses) == {normal}, f"channel {k}: add to {count}: on-times {pulses}"
+    bench.require(["drop_share", "share_pulse"])
