@@ -359,3 +359,21 @@ upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
 upsets_TEST := dv/top/test_upsets.py
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
+
+# the low counts of the phase-switch ramp with the offsets, periods, on-times
+# and inductor currents of every move; a short run for study, outside make test
+SLOW_BENCHES += phases_low phases_low_min
+BENCHES += phases_low
+phases_low_TOP := evr_top
+phases_low_FILES := rtl/evr_default.f
+phases_low_TEST := dv/top/test_phases_low.py
+phases_low_SEED := 41
+phases_low_TIMEOUT := 1500
+
+BENCHES += phases_low_min
+phases_low_min_TOP := evr_top
+phases_low_min_FILES := rtl/evr_minimal.f
+phases_low_min_TEST := dv/top/test_phases_low.py
+phases_low_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+phases_low_min_SEED := 42
+phases_low_min_TIMEOUT := 1500
