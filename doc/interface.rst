@@ -790,9 +790,9 @@ whose start it moves d steps earlier lasts P - d clocks.
 A channel that is active for the period goes high at its period start for an
 on-time of max(min(D, (L - MIN_OFF) x 128), MIN_ON x 128), where L is the
 length of the period in clocks (P unless the offset moved), D is its
-duty word with the dither carry, raised after a phase drop as described in
-Drop share. A duty word below MIN_ON x 128 gives no pulse
-in that period. The PWM registers load the command at the edge after the
+duty word with the dither carry, plus 4E in the first period after a phase
+drop (see Drop share). A duty word below MIN_ON x 128 gives no pulse in that
+period. The PWM registers load the command at the edge after the
 command strobe, and a duty update during a pulse moves its trailing edge. If
 the new edge has already passed, the pulse ends at the next clock, but never
 before MIN_ON clocks. Each channel gives at most one pulse per period. Every
@@ -885,31 +885,29 @@ When the number of phases in the active mask falls from n to m, with m of 1
 or more, the kept phases take over the current of the dropped ones. Every
 channel that is in the mask both in the clock before the drop and in the
 clock of the drop raises the on-time of its next period, the first period
-start in or after the clock of the drop. For that period D gains an extra of
-E = (D2 x F) >> 16 duty LSBs, where D2 is the channel's duty word in the
-second clock after the drop and
+start in or after the clock of the drop. That period's on-time in fine steps
+gains E = ((D2 >> 2) x F) >> 8 before the limits of the on-time rule apply,
+where D2 is the channel's duty word in the second clock after the drop and
 
 F = max((n - m) x R[m] + (((o_new - o_old) x Q) >>> 8), 0)
 
-with R[m] = ceil(65536 / m), o_old the channel's held offset and o_new its
+with R[m] = ceil(256 / m), o_old the channel's held offset and o_new its
 offset input in the clock of the drop (each at or above P acting as 0), and
-Q = floor(2^24 / P) for the P that the counter holds in the clock after the
+Q = floor(2^16 / P) for the P that the counter holds in the clock of the
 drop. The first term hands each kept channel its share of the dropped
 phases' on-time. The second scales the on-time of a stretched period of P +
 d clocks to carry the charge of a normal one, and shrinks it for a shortened
-one. The on-time in fine steps, the duty word plus E shifted right by 2 plus
-the dither carry, saturates at 2^15 - 1, and the limits of the on-time rule
-apply to it.
+one.
 
 E counts from the third clock after the period start, so the last-high
 decisions made in the period start clock and in the two clocks after it use
-D alone. Q reads as 0 in the clock in which the counter takes a new P and in
-the 20 clocks after it, because it is divided out one bit per clock, so a
-drop then gets no stretch term. After reset release Q is 0 until such a
-division has ended. A later drop replaces E from the third clock after it,
-in a period that is already raised too. An add, a swap that keeps the count,
-and a drop to no phase raise nothing. The skip decision and the dither
-accumulator use the duty word without E.
+D alone. Q is 0 in the clock in which the counter takes a new P and in the
+12 clocks after it, because it is divided out one bit per clock, so a drop
+in one of those clocks gets no stretch term. After reset release Q is 0
+until such a division has ended. A later drop replaces E from the third
+clock after it, in a period that is already raised too. An add, a swap that
+keeps the count, and a drop to no phase raise nothing. The skip decision and
+the dither accumulator use the duty word without E.
 
 Transient overrides
 -------------------
@@ -1020,9 +1018,10 @@ If the offsets of a staged set are not ready at the next edge 0, the present
 waits for the first edge 0 at which they are.
 
 A removal by shedding or rotation reaches each channel at its next period
-start in evr_dpwm, so a pulse in progress ends normally. A faulted phase is
-tri-stated by evr_dpwm directly from the protection unit, before the manager
-removes it.
+start in evr_dpwm, so a pulse in progress ends normally. When the count
+falls, the kept channels raise their next on-time as described in Drop
+share. A faulted phase is tri-stated by evr_dpwm directly from the
+protection unit, before the manager removes it.
 
 Decision at edge 0
 ------------------

@@ -33,12 +33,13 @@ module evr_dpwm #(
   localparam [EVR_COARSE_W-1:0] PERIOD_RESET = EVR_PWM_PERIOD_RESET[EVR_COARSE_W-1:0];
   localparam [EVR_MINTIME_W-1:0] MINTIME_FLOOR = {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1};
   localparam integer COUNT_W = EVR_PH_COUNT_W;
-  localparam integer FACTOR_W = EVR_INVN_W + 2;
-  // 2^24 / P has 20 quotient bits for P of 32 or more, and the remainder after the five bits
+  localparam integer SHARE_W = 11;
+  localparam integer INVERSE_W = 9;
+  // 2^16 / P has 12 quotient bits for P of 32 or more, and the remainder after the five bits
   // above them is 16
-  localparam integer RECIP_W = 20;
-  localparam integer STEP_W = 5;
-  localparam [STEP_W-1:0] RECIP_STEPS = 5'd20;
+  localparam integer RECIP_W = 12;
+  localparam integer STEP_W = 4;
+  localparam [STEP_W-1:0] RECIP_STEPS = 4'd12;
   localparam [EVR_COARSE_W-1:0] RECIP_SEED = 9'd16;
 
   input wire clk;
@@ -74,6 +75,7 @@ module evr_dpwm #(
   reg [EVR_COARSE_W-1:0] remainder_q;
   reg [RECIP_W-1:0] quotient_q;
   reg [STEP_W-1:0] steps_q;
+  reg [RECIP_W-1:0] recip_q;
 
   function [COUNT_W-1:0] popcount;
     input [PHASES-1:0] mask;
@@ -86,24 +88,24 @@ module evr_dpwm #(
     end
   endfunction
 
-  // dropped phases times ceil(65536 / kept phases)
-  function [FACTOR_W-1:0] drop_factor;
+  // dropped phases times ceil(256 / kept phases)
+  function [SHARE_W-1:0] drop_share;
     input [COUNT_W-1:0] dropped;
     input [COUNT_W-1:0] kept;
-    reg [EVR_INVN_W-1:0] inverse;
+    reg [INVERSE_W-1:0] inverse;
     begin
       case (kept)
-        4'd1: inverse = 17'd65536;
-        4'd2: inverse = 17'd32768;
-        4'd3: inverse = 17'd21846;
-        4'd4: inverse = 17'd16384;
-        4'd5: inverse = 17'd13108;
-        4'd6: inverse = 17'd10923;
-        4'd7: inverse = 17'd9363;
-        default: inverse = {EVR_INVN_W{1'b0}};
+        4'd1: inverse = 9'd256;
+        4'd2: inverse = 9'd128;
+        4'd3: inverse = 9'd86;
+        4'd4: inverse = 9'd64;
+        4'd5: inverse = 9'd52;
+        4'd6: inverse = 9'd43;
+        4'd7: inverse = 9'd37;
+        default: inverse = {INVERSE_W{1'b0}};
       endcase
-      drop_factor = {{(FACTOR_W - EVR_INVN_W) {1'b0}}, inverse} *
-          {{(FACTOR_W - COUNT_W) {1'b0}}, dropped};
+      drop_share = {{(SHARE_W - INVERSE_W) {1'b0}}, inverse} *
+          {{(SHARE_W - COUNT_W) {1'b0}}, dropped};
     end
   endfunction
 
@@ -117,7 +119,7 @@ module evr_dpwm #(
   wire [COUNT_W-1:0] count_before;
   wire [COUNT_W-1:0] count_after;
   wire drop;
-  wire [FACTOR_W-1:0] factor;
+  wire [SHARE_W-1:0] share;
   wire [PHASES-1:0] boost;
   wire [EVR_COARSE_W:0] doubled;
   wire fits;
@@ -172,8 +174,8 @@ module evr_dpwm #(
   assign dpwm_load_o = load_q;
 
   // period reciprocal, one quotient bit per clock after each change of P
-  // it reads as 0 in the clock in which P changes and the 20 clocks of the new division, so a
-  // drop then gets no stretch term
+  // it is 0 for the clock in which P changes and the 12 clocks of the new division, so a drop
+  // then gets no stretch term, and it reaches the channels one clock later
   assign doubled = {remainder_q, 1'b0};
   assign fits = doubled >= {1'b0, period_q};
   assign reduced = doubled - {1'b0, period_q};
@@ -198,12 +200,20 @@ module evr_dpwm #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_q <= {RECIP_W{1'b0}};
+    end else begin
+      recip_q <= recip;
+    end
+  end
+
   // phase-count drops
   // the phases that stay take the on-time of the dropped ones in their next period
   assign count_before = popcount(mask_q);
   assign count_after = popcount(phase_mask_i);
   assign drop = (count_after < count_before) & (count_after != {COUNT_W{1'b0}});
-  assign factor = drop_factor(count_before - count_after, count_after);
+  assign share = drop_share(count_before - count_after, count_after);
   assign boost = {PHASES{drop}} & phase_mask_i & mask_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -229,8 +239,8 @@ module evr_dpwm #(
           .window_min_i(window_min),
           .end_margin_i(end_margin),
           .duty_i(duty_q[k*EVR_DUTY_W+:EVR_DUTY_W]),
-          .factor_i(factor),
-          .recip_i(recip),
+          .share_i(share),
+          .recip_i(recip_q),
           .boost_i(boost[k]),
           .offset_i(phase_offset_i[k*EVR_COARSE_W+:EVR_COARSE_W]),
           .mask_i(phase_mask_i[k]),

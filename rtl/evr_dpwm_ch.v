@@ -9,7 +9,7 @@ module evr_dpwm_ch (
     window_min_i,
     end_margin_i,
     duty_i,
-    factor_i,
+    share_i,
     recip_i,
     boost_i,
     offset_i,
@@ -37,20 +37,21 @@ module evr_dpwm_ch (
   localparam integer DISTANCE_W = EVR_COARSE_W + 1;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
-  // a drop from 8 phases to 1 raises the on-time at most eightfold, and the stretch of a
-  // moved period adds at most one more period
-  localparam integer DROP_W = EVR_INVN_W + 2;
-  localparam integer FACTOR_W = DROP_W + 2;
+  // drop share in fine steps with 8 fraction bits: at most 7 dropped phases, recip_i is
+  // 2^16 / P, and an offset moves by less than one period
+  localparam integer SHARE_FRAC = 8;
+  localparam integer SHARE_W = 11;
+  localparam integer RECIP_W = 12;
   localparam integer SHIFT_W = EVR_COARSE_W + 2;
-  // recip_i is 2^24 / P
-  localparam integer RECIP_W = 20;
-  localparam integer RECIP_SHIFT = 24 - EVR_INVN_FRAC;
   localparam integer SPAN_W = SHIFT_W + RECIP_W + 1;
-  localparam integer STRETCH_W = SPAN_W - RECIP_SHIFT;
-  localparam integer PRODUCT_W = EVR_DUTY_W + FACTOR_W;
-  localparam integer EXTRA_W = PRODUCT_W - EVR_INVN_FRAC;
+  localparam integer STRETCH_W = SPAN_W - SHARE_FRAC;
+  localparam integer FACTOR_W = 13;
+  localparam integer STEPS_W = EVR_DUTY_W - EVR_DITHER_W;
+  localparam integer PRODUCT_W = STEPS_W + FACTOR_W;
+  localparam integer EXTRA_W = PRODUCT_W - SHARE_FRAC;
   localparam integer RAISED_W = EXTRA_W + 1;
-  localparam integer RAISED_ON_W = RAISED_W - EVR_DITHER_W + 1;
+  localparam integer RAISED_ON_W = RAISED_W + 1;
+  localparam integer RAISED_COARSE_W = RAISED_ON_W - EVR_FINE_W;
   localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
 
   input wire clk;
@@ -63,7 +64,7 @@ module evr_dpwm_ch (
   input wire [EVR_COARSE_W-1:0] window_min_i;
   input wire [EVR_COARSE_W-1:0] end_margin_i;
   input wire [EVR_DUTY_W-1:0] duty_i;
-  input wire [DROP_W-1:0] factor_i;
+  input wire [SHARE_W-1:0] share_i;
   input wire [RECIP_W-1:0] recip_i;
   input wire boost_i;
   input wire [EVR_COARSE_W-1:0] offset_i;
@@ -98,12 +99,12 @@ module evr_dpwm_ch (
   reg began_q;
   reg boost_wait_q;
   reg boost_q;
-  reg [DROP_W-1:0] share_q;
+  reg [SHARE_W-1:0] share_q;
   reg signed [SHIFT_W-1:0] shift_q;
   reg [FACTOR_W-1:0] factor_q;
+  reg [EXTRA_W-1:0] extra_q;
   reg [1:0] stage_q;
   reg [1:0] started_q;
-  reg [EXTRA_W-1:0] extra_q;
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
@@ -121,22 +122,22 @@ module evr_dpwm_ch (
   wire boost_wait;
   wire boost;
   wire signed [SHIFT_W-1:0] shift;
-  // the low bits of the span are below the factor's resolution
+  // the fraction bits of the span and the product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SPAN_W-1:0] span;
+  wire [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [STRETCH_W-1:0] stretch;
   wire signed [STRETCH_W:0] share_term;
   wire signed [STRETCH_W:0] factor_sum;
-  // the fraction bits of the product and the dither bits of the raised word are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] product;
   wire [RAISED_W-1:0] raised;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [RAISED_ON_W-1:0] raised_on;
+  wire [RAISED_COARSE_W-1:0] raised_coarse;
   wire [ON_W-1:0] on_time;
   wire [HIGH_W-1:0] coarse_on;
   wire [EVR_FINE_W-1:0] fine_on;
+  wire reached;
+  wire exact;
   wire duty_ok;
   wire [HIGH_W-1:0] high_next;
   wire min_on_met;
@@ -197,17 +198,25 @@ module evr_dpwm_ch (
   assign boost = boost_q & ~start & ~(|started_q);
   assign shift = $signed({2'b00, offset_new}) - $signed({2'b00, offset_held});
   assign span = shift_q * $signed({1'b0, recip_i});
-  assign stretch = span[SPAN_W-1:RECIP_SHIFT];
-  assign share_term = {{(STRETCH_W + 1 - DROP_W) {1'b0}}, share_q};
+  assign stretch = span[SPAN_W-1:SHARE_FRAC];
+  assign share_term = {{(STRETCH_W + 1 - SHARE_W) {1'b0}}, share_q};
   assign factor_sum = share_term + {stretch[STRETCH_W-1], stretch};
-  assign product = {{FACTOR_W{1'b0}}, duty_i} * {{EVR_DUTY_W{1'b0}}, factor_q};
-  assign raised = {{(RAISED_W - EVR_DUTY_W) {1'b0}}, duty_i} +
-      {1'b0, boost ? extra_q : {EXTRA_W{1'b0}}};
-  assign raised_on = {1'b0, raised[RAISED_W-1:EVR_DITHER_W]} + {{(RAISED_ON_W - 1) {1'b0}}, carry};
-  assign on_time = (raised_on[RAISED_ON_W-1:ON_W] != {(RAISED_ON_W - ON_W) {1'b0}}) ?
-      {ON_W{1'b1}} : raised_on[ON_W-1:0];
+  assign product = {{FACTOR_W{1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} *
+      {{STEPS_W{1'b0}}, factor_q};
+  assign on_time = {1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} + {{(ON_W - 1) {1'b0}}, carry};
   assign coarse_on = on_time[ON_W-1:EVR_FINE_W];
-  assign fine_on = on_time[EVR_FINE_W-1:0];
+
+  // the plain and the raised on-time are compared side by side and picked late, because the
+  // carry and the raise both follow the period start
+  assign raised = {{(RAISED_W - STEPS_W) {1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} +
+      {1'b0, extra_q};
+  assign raised_on = {1'b0, raised} + {{(RAISED_ON_W - 1) {1'b0}}, carry};
+  assign raised_coarse = raised_on[RAISED_ON_W-1:EVR_FINE_W];
+  assign reached = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} >= raised_coarse) :
+      (high_next >= coarse_on);
+  assign exact = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} == raised_coarse) :
+      (high_next == coarse_on);
+  assign fine_on = boost ? raised_on[EVR_FINE_W-1:0] : on_time[EVR_FINE_W-1:0];
   assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
 
   // soft overrides end a pulse at min-on
@@ -224,8 +233,8 @@ module evr_dpwm_ch (
   // a fired pulse ends only on the current limit, and once all-on is over it ends at min-on
   assign high_next = high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
-  assign end_request = fired ? bal_end_i : ((high_next >= coarse_on) | at_limit | cut | fired_pulse_q);
-  assign end_exact = (high_next == coarse_on) & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
+  assign end_request = fired ? bal_end_i : (reached | at_limit | cut | fired_pulse_q);
+  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
   assign last_next = min_on_met & end_request;
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
@@ -303,28 +312,28 @@ module evr_dpwm_ch (
     if (!rst_n) begin
       boost_wait_q <= 1'b0;
       boost_q <= 1'b0;
-      share_q <= {DROP_W{1'b0}};
+      share_q <= {SHARE_W{1'b0}};
       shift_q <= {SHIFT_W{1'b0}};
       factor_q <= {FACTOR_W{1'b0}};
+      extra_q <= {EXTRA_W{1'b0}};
       stage_q <= 2'b00;
       started_q <= 2'b00;
-      extra_q <= {EXTRA_W{1'b0}};
     end else begin
       boost_wait_q <= boost_wait & ~start;
       if (start) begin
         boost_q <= boost_wait;
       end
-      started_q <= {started_q[0], start};
       stage_q   <= {stage_q[0], boost_i};
+      started_q <= {started_q[0], start};
       if (boost_i) begin
-        share_q <= factor_i;
+        share_q <= share_i;
         shift_q <= shift;
       end
       if (stage_q[0]) begin
         factor_q <= factor_sum[STRETCH_W] ? {FACTOR_W{1'b0}} : factor_sum[FACTOR_W-1:0];
       end
       if (stage_q[1]) begin
-        extra_q <= product[PRODUCT_W-1:EVR_INVN_FRAC];
+        extra_q <= product[PRODUCT_W-1:SHARE_FRAC];
       end
     end
   end

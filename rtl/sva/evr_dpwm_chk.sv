@@ -18,11 +18,11 @@ module evr_dpwm_chk #(
     input wire [       PHASES-1:0] boost,
     input wire [      COUNT_W-1:0] count_before,
     input wire [      COUNT_W-1:0] count_after,
-    input wire [             19:0] recip
+    input wire [             11:0] recip
 );
 
   localparam logic [COARSE_W-1:0] PERIOD_MIN = COARSE_W'(32);
-  localparam logic [31:0] RECIP_ONE = 32'd1 << 24;
+  localparam logic [31:0] RECIP_ONE = 32'd1 << 16;
 
   logic [        31:0] recip_low;
   logic [        31:0] recip_high;
@@ -52,7 +52,7 @@ module evr_dpwm_chk #(
   a_hold_data :
   assert property (@(posedge clk) disable iff (!rst_n) !cmd_vld_i |=> $stable(duty_q));
 
-  // period reciprocal: floor(2^24 / P) once it reads nonzero
+  // period reciprocal: floor(2^16 / P) once it reads nonzero
   assign recip_low  = 32'(recip) * 32'(period_q);
   assign recip_high = recip_low + 32'(period_q);
   a_recip :

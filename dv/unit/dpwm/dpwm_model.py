@@ -17,15 +17,14 @@ DITHER_STEPS = 1 << DITHER_BITS
 UNITS_PER_CLOCK = FINE_STEPS * DITHER_STEPS
 PERIOD_MIN = 32
 RESET_PERIOD = 416
-ON_TIME_MAX = (1 << 15) - 1
-SHARE_ONE = 1 << 16
-RECIP_FRAC = 24
-RECIP_CLOCKS = 21
+SHARE_FRAC = 8
+RECIP_FRAC = 16
+RECIP_CLOCKS = 13
 
 
 def share_inverse(count):
-    """ceil(65536 / n), the inverse of the kept count in a drop share."""
-    return -(-SHARE_ONE // count)
+    """ceil(256 / m), the inverse of the kept count in a drop share."""
+    return -(-(1 << SHARE_FRAC) // count)
 
 
 @dataclass
@@ -93,6 +92,7 @@ class DpwmModel:
         self.mask_before = [False] * self.phases
         self.recip_period = 0
         self.recip_wait = 0
+        self.inverse = 0
         self.channels = [Channel(k) for k in range(self.phases)]
 
     def note(self, name):
@@ -112,7 +112,7 @@ class DpwmModel:
         return self.channels[k].high and self.channels[k].last
 
     def period_inverse(self):
-        """Q, floor(2^24 / P) for the held P, or 0 from the clock in which P changes for
+        """floor(2^16 / P) for the held P, or 0 from the clock in which P changes for
         RECIP_CLOCKS clocks."""
         if self.period != self.recip_period:
             self.recip_period = self.period
@@ -130,7 +130,8 @@ class DpwmModel:
         # a drop in the number of active phases
         before = sum(self.mask_before)
         after = sum(bool(m) for m in inputs.mask)
-        self.inverse = self.period_inverse()
+        # Q of the clock before, which the factor of a drop in that clock uses
+        inverse = self.period_inverse()
         self.drop = None
         if 0 < after < before:
             self.drop = (before - after) * share_inverse(after)
@@ -138,6 +139,7 @@ class DpwmModel:
         for channel in self.channels:
             self.step_channel(channel, inputs, min_on, min_off)
         self.mask_before = [bool(m) for m in inputs.mask]
+        self.inverse = inverse
 
         # duty registers and their strobe
         if inputs.load:
@@ -163,12 +165,12 @@ class DpwmModel:
         """Target on-time of a pulse in fine steps."""
         if cut:
             return min_on * FINE_STEPS
-        wanted = min((duty >> DITHER_BITS) + carry, ON_TIME_MAX)
+        wanted = (duty >> DITHER_BITS) + carry
         return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
 
     def share_step(self, ch, inputs, start, held):
-        """Drop-share state of one channel for the next clock; returns the extra duty that
-        applies in this clock."""
+        """Drop-share state of one channel for the next clock; returns the extra on-time in
+        fine steps that applies in this clock."""
         k = ch.index
         t = self.time
         extra = 0
@@ -177,9 +179,9 @@ class DpwmModel:
 
         # offset change in the clock of the drop, factor in the next, extra in the one after
         if ch.stage[1]:
-            ch.extra = (self.duty[k] * ch.factor) >> 16
+            ch.extra = ((self.duty[k] >> DITHER_BITS) * ch.factor) >> SHARE_FRAC
         if ch.stage[0]:
-            ch.factor = max(ch.drop_share + ((ch.shift * self.inverse) >> (RECIP_FRAC - 16)), 0)
+            ch.factor = max(ch.drop_share + ((ch.shift * self.inverse) >> SHARE_FRAC), 0)
         kept = self.drop is not None and inputs.mask[k] and self.mask_before[k]
         if kept:
             ch.drop_share = self.drop
@@ -259,7 +261,7 @@ class DpwmModel:
         ch.began = (start and (ch.enable or run)) or began
         extra = self.share_step(ch, inputs, start, held)
         word = duty
-        duty += extra
+        duty += extra << DITHER_BITS
         if extra:
             self.note("share_pulse")
         if start and ch.enable and self.live_offset(inputs.offset[k]) > self.count:

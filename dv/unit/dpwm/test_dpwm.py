@@ -1173,11 +1173,11 @@ async def test_offset_moves(dut):
 
 def share_on_time(word, dropped, kept, shift, period, min_on, min_off):
     """On-time in fine steps of a kept channel's first period after a drop from the rule:
-    E = (D x F) >> 16 with F = (n - m) x ceil(65536 / m) + ((new - old) x floor(2^24 / P)) >> 8,
+    E = ((D >> 2) x F) >> 8 with F = (n - m) x ceil(256 / m) + ((new - old) x floor(2^16 / P)) >> 8,
     limited by the period of P + shift clocks."""
-    factor = max(dropped * -(-65536 // kept) + ((shift * ((1 << 24) // period)) >> 8), 0)
-    extra = (word * factor) >> 16
-    wanted = min((word + extra) >> DITHER_BITS, (1 << 15) - 1)
+    factor = max(dropped * -(-256 // kept) + ((shift * ((1 << 16) // period)) >> 8), 0)
+    extra = ((word >> DITHER_BITS) * factor) >> 8
+    wanted = (word >> DITHER_BITS) + extra
     return max(min(wanted, (period + shift - min_off) * FINE_STEPS), min_on * FINE_STEPS)
 
 
