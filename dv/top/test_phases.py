@@ -39,7 +39,8 @@ AFTER_MOVE = 15e-6
 
 def move_figures(rig, changes):
     """Output move at each add or drop: the largest distance from the mean of
-    the 5 us before it, within 15 us after it or until the next change."""
+    the 5 us before it, within 15 us after it or until the next change, with
+    the lowest and highest points and their clocks after the change."""
     recorder = rig.recorder
     moves = []
     for index, (clock, before, after) in enumerate(changes):
@@ -52,8 +53,12 @@ def move_figures(rig, changes):
             end = min(end, changes[index + 1][0])
         following = recorder.vout_between(clock, end)
         worst = max(abs(v - baseline) for v in following)
+        low = min(range(len(following)), key=lambda j: following[j])
+        high = max(range(len(following)), key=lambda j: following[j])
         moves.append({"clock": clock, "from": before, "to": after, "move_mv": round(worst * 1e3, 3),
-                      "load_a": round(rig.plant.load_wave.value(clock * 3e-9), 1)})
+                      "load_a": round(rig.plant.load_wave.value(clock * 3e-9), 1),
+                      "low_mv_at": [round((following[low] - baseline) * 1e3, 3), low],
+                      "high_mv_at": [round((following[high] - baseline) * 1e3, 3), high]})
     return moves
 
 

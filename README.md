@@ -47,7 +47,7 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead; slot offsets from the 1/N table; rotation; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope; all-on and all-off overrides with timeout and exit levels; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%; cycle-by-cycle positive and negative limits; diode emulation |
-| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts; all-on and all-off; override priority |
+| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts; drop share, which raises the next on-time of the kept channels at a phase drop; all-on and all-off; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO, ADC, configuration, shadow and no-phase faults; latch or hiccup per fault with retry count and limit; power good; all state triplicated |
 | `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log behind a RAM wrapper, eight saturating upset and event counters |
 | `evr_top` | both build options (default, and minimal without `evr_rpr` and `evr_tre`), reset synchronizers, enable-pin synchronizer |
@@ -64,8 +64,8 @@ otherwise.
 | Deviation 30 us after that step | 1% (7.5 mV) | 2.2 mV (minimal build 2.8 mV) | `make test BENCH=targets` (`targets_min`) |
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 31.9 mV, 6.5 mV | `make test BENCH=transient` |
 | Rotation over a long run at 40 A, two phases active | every installed phase takes a share, no double or short pulse | 45 to 62 pulses per phase, no count change, 0 pulse-rule findings | `make test BENCH=phases` |
-| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 27.0 mV, 5.4 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
-| Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 10.56 mV at the 2 to 1 drop (missed; minimal build 10.63 mV) | `make test BENCH=phases` (`phases_min`) |
+| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 26.4 mV, 3.3 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
+| Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 8.32 mV at the 4 to 3 drop at 79.2 A (missed; minimal build 9.42 mV at the 2 to 1 drop at 19.6 A); adds at most 5.79 mV | `make test BENCH=phases` (`phases_min`) |
 | ADC-to-PWM latency, every update of a run | 10 clocks | 9 clocks on 1687 of 1687 updates (minimal build 8) | `make test BENCH=targets` (`targets_min`) |
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7502 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 675 pulses | `make test BENCH=targets` |
@@ -132,6 +132,7 @@ virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
 | `make upsets` | the upset campaign, which takes about five minutes and is therefore not part of `make test` or `make ci` |
+| `make test BENCH=phases_low` | the 1-2-3 adds and 3-2-1 drops of the phase-switch ramp in about a minute (`phases_low_min` on the minimal build), with the offsets, periods, on-times and inductor currents around every move in `build/results/phases_low/low_counts.json`; not part of `make test` |
 | `make coverage` | the same benches under Verilator with line and branch coverage, summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
 
@@ -149,7 +150,9 @@ the NumPy plant `dv/model/plant.py` are written from the specification.
 Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason.
 
-- Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
+- Missed target: a phase drop moves the output by up to 8.32 mV (4 to 3 phases at 79.2 A; minimal build 9.42 mV at 2 to 1) against the 8 mV limit. At a drop the kept PWM channels take over the on-time of the dropped phases (drop share), which at 12 V in and 0.75 V out carries about one ripple current in total (7 to 8.5 A), while the dropped phase carries 10 to 25 A at the reset drop levels. The loop covers the rest, and every bank holds the reset coefficients. The drops from 8 down to 2 phases dip by 4.1 to 8.3 mV, 2 to 3.5 us after the drop, on both builds. The one-phase loop is slow, so at the 2 to 1 drop of the minimal build the output first dips by 3.4 mV and then rises through the whole 15 us window to 9.42 mV. The worst move shifts by about 1 mV with small changes of timing elsewhere in the run.
+- Drop share at light load: in the first shed at 5 A each dropped phase carries far less than the ripple current, so the share overshoots and the output rises after the drops from 7 down to 1 phase by up to 5.8 mV (minimal build 7.2 mV, `make test BENCH=phases_low`). The first drop, 8 to 7 phases 20 us after power good, dips by 14.8 mV while the output still settles from soft start. No requirement covers these drops.
+- Not rerun since the drop share was added to `evr_dpwm`: `make synth` (the cell count, area and slack figures above predate it, and the share adds two small multipliers per channel), `make coverage` of the `dpwm` bench, and `make mutants` apart from the `dpwm` rows M20 and M22, which are killed.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
