@@ -9,6 +9,9 @@ module evr_dpwm_ch (
     window_min_i,
     end_margin_i,
     duty_i,
+    share_i,
+    recip_i,
+    boost_i,
     offset_i,
     mask_i,
     installed_i,
@@ -34,6 +37,21 @@ module evr_dpwm_ch (
   localparam integer DISTANCE_W = EVR_COARSE_W + 1;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
+  // drop share in fine steps with 8 fraction bits: at most 7 dropped phases, recip_i is
+  // 2^16 / P, and an offset moves by less than one period
+  localparam integer SHARE_FRAC = 8;
+  localparam integer SHARE_W = 11;
+  localparam integer RECIP_W = 12;
+  localparam integer SHIFT_W = EVR_COARSE_W + 2;
+  localparam integer SPAN_W = SHIFT_W + RECIP_W + 1;
+  localparam integer STRETCH_W = SPAN_W - SHARE_FRAC;
+  localparam integer FACTOR_W = 13;
+  localparam integer STEPS_W = EVR_DUTY_W - EVR_DITHER_W;
+  localparam integer PRODUCT_W = STEPS_W + FACTOR_W;
+  localparam integer EXTRA_W = PRODUCT_W - SHARE_FRAC;
+  localparam integer RAISED_W = EXTRA_W + 1;
+  localparam integer RAISED_ON_W = RAISED_W + 1;
+  localparam integer RAISED_COARSE_W = RAISED_ON_W - EVR_FINE_W;
   localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
 
   input wire clk;
@@ -46,6 +64,9 @@ module evr_dpwm_ch (
   input wire [EVR_COARSE_W-1:0] window_min_i;
   input wire [EVR_COARSE_W-1:0] end_margin_i;
   input wire [EVR_DUTY_W-1:0] duty_i;
+  input wire [SHARE_W-1:0] share_i;
+  input wire [RECIP_W-1:0] recip_i;
+  input wire boost_i;
   input wire [EVR_COARSE_W-1:0] offset_i;
   input wire mask_i;
   input wire installed_i;
@@ -76,6 +97,14 @@ module evr_dpwm_ch (
   reg held_off_q;
   reg fired_pulse_q;
   reg began_q;
+  reg boost_wait_q;
+  reg boost_q;
+  reg [SHARE_W-1:0] share_q;
+  reg signed [SHIFT_W-1:0] shift_q;
+  reg [FACTOR_W-1:0] factor_q;
+  reg [EXTRA_W-1:0] extra_q;
+  reg [1:0] stage_q;
+  reg [1:0] started_q;
 
   wire [EVR_COARSE_W-1:0] offset_held;
   wire [EVR_COARSE_W-1:0] offset_new;
@@ -90,9 +119,25 @@ module evr_dpwm_ch (
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
   wire carry;
+  wire boost_wait;
+  wire boost;
+  wire signed [SHIFT_W-1:0] shift;
+  // the fraction bits of the span and the product are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SPAN_W-1:0] span;
+  wire [PRODUCT_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [STRETCH_W-1:0] stretch;
+  wire signed [STRETCH_W:0] share_term;
+  wire signed [STRETCH_W:0] factor_sum;
+  wire [RAISED_W-1:0] raised;
+  wire [RAISED_ON_W-1:0] raised_on;
+  wire [RAISED_COARSE_W-1:0] raised_coarse;
   wire [ON_W-1:0] on_time;
   wire [HIGH_W-1:0] coarse_on;
   wire [EVR_FINE_W-1:0] fine_on;
+  wire reached;
+  wire exact;
   wire duty_ok;
   wire [HIGH_W-1:0] high_next;
   wire min_on_met;
@@ -143,9 +188,35 @@ module evr_dpwm_ch (
   // dither and on-time
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
   assign carry = start ? dither_sum[EVR_DITHER_W] : dither_carry_q;
+
+  // first period after a drop in the phase count
+  // the factor adds the stretch (new - old offset) / P of the moved period to the share of
+  // the dropped phases. Offset change, factor and extra take a clock each, and the extra
+  // counts from the third clock after the period start, so no multiply sits in the
+  // trailing-edge path
+  assign boost_wait = boost_i | boost_wait_q;
+  assign boost = boost_q & ~start & ~(|started_q);
+  assign shift = $signed({2'b00, offset_new}) - $signed({2'b00, offset_held});
+  assign span = shift_q * $signed({1'b0, recip_i});
+  assign stretch = span[SPAN_W-1:SHARE_FRAC];
+  assign share_term = {{(STRETCH_W + 1 - SHARE_W) {1'b0}}, share_q};
+  assign factor_sum = share_term + {stretch[STRETCH_W-1], stretch};
+  assign product = {{FACTOR_W{1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} *
+      {{STEPS_W{1'b0}}, factor_q};
   assign on_time = {1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} + {{(ON_W - 1) {1'b0}}, carry};
   assign coarse_on = on_time[ON_W-1:EVR_FINE_W];
-  assign fine_on = on_time[EVR_FINE_W-1:0];
+
+  // the plain and the raised on-time are compared side by side and picked late, because the
+  // carry and the raise both follow the period start
+  assign raised = {{(RAISED_W - STEPS_W) {1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} +
+      {1'b0, extra_q};
+  assign raised_on = {1'b0, raised} + {{(RAISED_ON_W - 1) {1'b0}}, carry};
+  assign raised_coarse = raised_on[RAISED_ON_W-1:EVR_FINE_W];
+  assign reached = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} >= raised_coarse) :
+      (high_next >= coarse_on);
+  assign exact = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} == raised_coarse) :
+      (high_next == coarse_on);
+  assign fine_on = boost ? raised_on[EVR_FINE_W-1:0] : on_time[EVR_FINE_W-1:0];
   assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
 
   // soft overrides end a pulse at min-on
@@ -162,8 +233,8 @@ module evr_dpwm_ch (
   // a fired pulse ends only on the current limit, and once all-on is over it ends at min-on
   assign high_next = high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
-  assign end_request = fired ? bal_end_i : ((high_next >= coarse_on) | at_limit | cut | fired_pulse_q);
-  assign end_exact = (high_next == coarse_on) & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
+  assign end_request = fired ? bal_end_i : (reached | at_limit | cut | fired_pulse_q);
+  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
   assign last_next = min_on_met & end_request;
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
@@ -234,6 +305,36 @@ module evr_dpwm_ch (
     end else if (start) begin
       dither_acc_q   <= dither_sum[EVR_DITHER_W-1:0];
       dither_carry_q <= dither_sum[EVR_DITHER_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boost_wait_q <= 1'b0;
+      boost_q <= 1'b0;
+      share_q <= {SHARE_W{1'b0}};
+      shift_q <= {SHIFT_W{1'b0}};
+      factor_q <= {FACTOR_W{1'b0}};
+      extra_q <= {EXTRA_W{1'b0}};
+      stage_q <= 2'b00;
+      started_q <= 2'b00;
+    end else begin
+      boost_wait_q <= boost_wait & ~start;
+      if (start) begin
+        boost_q <= boost_wait;
+      end
+      stage_q   <= {stage_q[0], boost_i};
+      started_q <= {started_q[0], start};
+      if (boost_i) begin
+        share_q <= share_i;
+        shift_q <= shift;
+      end
+      if (stage_q[0]) begin
+        factor_q <= factor_sum[STRETCH_W] ? {FACTOR_W{1'b0}} : factor_sum[FACTOR_W-1:0];
+      end
+      if (stage_q[1]) begin
+        extra_q <= product[PRODUCT_W-1:SHARE_FRAC];
+      end
     end
   end
 
