@@ -395,7 +395,9 @@ come from a two-stage pipeline (period times 1/count, then one multiply per
 slot) instead of a walk over the phases.
 
 evr_tre compares each error sample with its apply and release levels and
-with the two-sample slope at edge 1. An override drives the all-on or all-off
+with the two-sample slope at edge 1. A level that has started an override is
+armed again only by a sample back inside its exit level, so an error that
+stays out does not restart it after every blanking. An override drives the all-on or all-off
 input of every PWM channel, holds the integrators and the phase manager's
 moves, and makes a pending commit wait. The hand-back preset adds the gain
 times the mean change of the total current over the event to the integrator

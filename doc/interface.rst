@@ -2854,10 +2854,45 @@ unsigned), so no comparison wraps.
 An event starts on update S when one of the conditions holds for its sample
 and, in the clock before edge 1, the run state is REGULATE, ``TRE_CFG.EN`` is
 set, no override is in progress or waiting for its hand-back, and blanking is
-over. The two level conditions exclude each other, and so do the two slope
+over. A level condition starts an event only while it is armed (see below).
+The two level conditions exclude each other, and so do the two slope
 conditions. When a level condition and the slope condition of the other
-event hold together, the level condition decides. The previous codes e[n-1]
-and e[n-2] are kept on every update, whatever the run state, and reset to 0.
+event hold together, the level condition decides, and it does so whether it
+is armed or not. The previous codes e[n-1] and e[n-2] are kept on every
+update, whatever the run state, and reset to 0.
+
+Level re-arm
+------------
+
+Each level condition has an armed flag, which is updated at edge 1 of every
+update, whatever the run state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Cleared
+     - Set
+   * - apply armed
+     - by an all-on start on the update, by level or by slope
+     - otherwise, when e[n] <= ``TRE_EXIT.APPLY``
+   * - release armed
+     - by an all-off start on the update, by level or by slope
+     - otherwise, when -e[n] <= ``TRE_EXIT.RELEASE``
+
+A start is decided with the flags of the previous update, so a level that
+starts an override cannot start another until the error has been back inside
+its exit level on a later update. The slope conditions do not use the flags.
+
+The re-arm keeps an error that stays outside a level from restarting the
+override after every blanking. This covers the tail of a large event that
+outlasts the override time and the lag of a DVID ramp after a load step. A
+load step during a ramp is still caught by its slope condition, and by its
+level condition unless the error of that direction has stayed outside the
+exit level since the last override. Note that the engine does not see the
+reference, so a ramp whose tracking lag alone exceeds a level starts one
+override when it crosses the level. The levels must therefore be set above
+the lag at the fastest ramp in use.
 
 Override
 --------
@@ -2968,7 +3003,7 @@ normal operation. An applied ``EN`` that is seen clear during an override (for
 example after an upset of the applied register) aborts it.
 
 Reset clears the override, the hand-back request, the blanking count, the
-stored samples and the preset.
+stored samples and the preset, and it arms both level conditions.
 
 Current balance
 ===============

@@ -84,6 +84,8 @@ module evr_tre (
   reg sample_q;
   reg [EVR_ERR_W-1:0] err_prev1_q;
   reg [EVR_ERR_W-1:0] err_prev2_q;
+  reg armed_apply_q;
+  reg armed_release_q;
 
   reg [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_next;
@@ -119,6 +121,8 @@ module evr_tre (
   wire apply_by_slope;
   wire release_by_level;
   wire release_by_slope;
+  wire inside_apply;
+  wire inside_release;
   wire fire_apply;
   wire allon;
   wire alloff;
@@ -193,10 +197,25 @@ module evr_tre (
   assign apply_by_slope = rise > apply_slope;
   assign release_by_level = err_neg > release_level;
   assign release_by_slope = fall > release_slope;
+  assign inside_apply = ~(err_now > exit_apply);
+  assign inside_release = ~(err_neg > exit_release);
 
-  // a level outranks the slope of the other direction
-  assign fire_apply = apply_by_level | (apply_by_slope & ~release_by_level);
-  assign fire_release = release_by_level | (release_by_slope & ~apply_by_level);
+  // a level outranks the slope of the other direction, armed or not
+  assign fire_apply = (apply_by_level & armed_apply_q) | (apply_by_slope & ~release_by_level);
+  assign fire_release = (release_by_level & armed_release_q) | (release_by_slope & ~apply_by_level);
+
+  // level re-arm: a level that started an override waits for a sample inside its
+  // exit level, so an error held outside (the tail of a long event or a ramp lag)
+  // does not restart the override after every blanking
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_apply_q   <= 1'b1;
+      armed_release_q <= 1'b1;
+    end else if (upd_s0_q) begin
+      armed_apply_q   <= start_on ? 1'b0 : (armed_apply_q | inside_apply);
+      armed_release_q <= start_off ? 1'b0 : (armed_release_q | inside_release);
+    end
+  end
 
   // override start, end and hand-back
   assign allon = state_q == STATE_ALLON;
@@ -214,8 +233,8 @@ module evr_tre (
       cfg_tre_time_release_i;
 
   assign timeout = remaining_q == TIME_ONE;
-  assign exit_on = allon & upd_s0_q & ~(err_now > exit_apply);
-  assign exit_off = alloff & upd_s0_q & ~(err_neg > exit_release);
+  assign exit_on = allon & upd_s0_q & inside_apply;
+  assign exit_off = alloff & upd_s0_q & inside_release;
   assign abort = ~regulate_i | ~cfg_tre_en_i;
   assign finish = active & (timeout | exit_on | exit_off | abort);
   assign handback = waiting & upd_i;

@@ -475,6 +475,7 @@ class TransientEngine:
     def reset(self):
         self.e1 = 0
         self.e2 = 0
+        self.armed = {"on": True, "off": True}
         self.kind = None
         self.first_clock = None
         self.last_clock = None
@@ -518,6 +519,8 @@ class TransientEngine:
         handback as sample_edge0 gave them. Returns the integrator preset on
         the hand-back update, else None."""
         preset = None
+        inside = {"on": e <= cfg.get("TRE_EXIT", "APPLY"), "off": -e <= cfg.get("TRE_EXIT", "RELEASE")}
+        started = None
         if handback:
             count = min(self.samples, TRE_SAMPLES_MAX)
             average = (self.total * tre_reciprocal(count)) >> 16
@@ -534,16 +537,13 @@ class TransientEngine:
                 self.total += itot - self.itot_start
                 self.samples += 1
             if self.last_clock > edge:
-                if run != RUN_REGULATE or not cfg.get("TRE_CFG", "EN"):
-                    self.last_clock = edge
-                elif self.kind == "on" and e <= cfg.get("TRE_EXIT", "APPLY"):
-                    self.last_clock = edge
-                elif self.kind == "off" and -e <= cfg.get("TRE_EXIT", "RELEASE"):
+                if run != RUN_REGULATE or not cfg.get("TRE_CFG", "EN") or inside[self.kind]:
                     self.last_clock = edge
         elif self.blank:
             self.blank -= 1
         elif run == RUN_REGULATE and cfg.get("TRE_CFG", "EN"):
             kind = self._detect(e, cfg)
+            started = kind
             if kind is not None:
                 self.kind = kind
                 self.first_clock = edge + 1
@@ -555,6 +555,11 @@ class TransientEngine:
                 self.handback_due = True
                 self.gain = tre_gain(cfg)
                 self.events.append(("start", update, edge, kind))
+        for direction in self.armed:
+            if started == direction:
+                self.armed[direction] = False
+            elif inside[direction]:
+                self.armed[direction] = True
         self.e2 = self.e1
         self.e1 = e
         return preset
@@ -568,13 +573,13 @@ class TransientEngine:
         release_level = -e > cfg.get("TRE_RELEASE", "LEVEL")
         apply_slope = e - self.e2 > cfg.get("TRE_APPLY", "SLOPE")
         release_slope = self.e2 - e > cfg.get("TRE_RELEASE", "SLOPE")
-        if apply_level:
+        if apply_level and self.armed["on"]:
             return "on"
-        if release_level:
+        if release_level and self.armed["off"]:
             return "off"
-        if apply_slope:
+        if apply_slope and not release_level:
             return "on"
-        if release_slope:
+        if release_slope and not apply_level:
             return "off"
         return None
 

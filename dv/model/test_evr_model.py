@@ -1002,6 +1002,18 @@ def test_release_by_slope_and_blanking():
     assert len(starts) == 2 and starts[1][1] == 9
 
 
+def test_held_level_restarts_only_after_its_exit_level():
+    enabled = MAP.put("TRE_CFG", "EN", 1, MAP.put("TRE_CFG", "BLANK", 1, MAP.reset("TRE_CFG")))
+    no_slope = MAP.put("TRE_APPLY", "SLOPE", 511, MAP.reset("TRE_APPLY"))
+    no_release_slope = MAP.put("TRE_RELEASE", "SLOPE", 511, MAP.reset("TRE_RELEASE"))
+    cfg = tre_config(TRE_CFG=enabled, TRE_APPLY=no_slope, TRE_RELEASE=no_release_slope, TRE_TIME=(100 << 16) | 16)
+    errors = [0, 0] + [200] * 8 + [9, 200, 200, 200, 8, 200, 200]
+    tre, _ = run_tre(errors, [0] * len(errors), cfg)
+    starts = [event[1] for event in tre.events if event[0] == "start"]
+    # 9 is outside the exit level of 8 and keeps the level disarmed, 8 re-arms it
+    assert starts == [2, 15]
+
+
 def test_no_detection_outside_regulate_or_disabled():
     cfg = tre_config(TRE_CFG=MAP.reset("TRE_CFG") & ~(1 << 16))
     tre, results = run_tre([0, 0, 200, 200], [0] * 4, cfg)

@@ -17,7 +17,9 @@ module evr_tre_chk #(
     input wire               tre_warn_o,
     input wire               tre_handback_o,
     input wire               waiting,
-    input wire [BLANK_W-1:0] blank_q
+    input wire [BLANK_W-1:0] blank_q,
+    input wire               armed_apply_q,
+    input wire               armed_release_q
 );
 
   logic              active_prev_q;
@@ -85,6 +87,16 @@ module evr_tre_chk #(
   a_no_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !start);
 
+  // a start disarms the level of its direction, and the flags move only at edge 1
+  a_disarm_on :
+  assert property (@(posedge clk) disable iff (!rst_n) tre_apply_o |-> !armed_apply_q);
+  a_disarm_off :
+  assert property (@(posedge clk) disable iff (!rst_n) tre_warn_o && tre_alloff_o |-> !armed_release_q);
+  a_arm_apply_edge1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !upd_s0_q |=> $stable(armed_apply_q));
+  a_arm_release_edge1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !upd_s0_q |=> $stable(armed_release_q));
+
   // abort: out of REGULATE or disabled, the override ends at the next clock
   a_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,5 +123,7 @@ bind evr_tre evr_tre_chk #(
     .tre_warn_o(tre_warn_o),
     .tre_handback_o(tre_handback_o),
     .waiting(waiting),
-    .blank_q(blank_q)
+    .blank_q(blank_q),
+    .armed_apply_q(armed_apply_q),
+    .armed_release_q(armed_release_q)
 );

@@ -277,18 +277,48 @@ async def test_handback_and_blanking(dut):
         assert clock == expected, f"time {time}: last override clock {last_high}, hand-back in clock {clock}"
         await bench.settle(8)
 
-    # an error that stays out starts an override again after BLANK updates
+    # an error that comes back inside the exit level and goes out again starts
+    # an override again after BLANK updates
     bench.inputs.time_apply = 20
     for blank in (0, 1, 3, 6):
         bench.inputs.blank = blank
         starts = bench.model.events.get("start_on_level", 0)
         first = bench.time
-        await bench.updates(blank + 4, [100] * (blank + 4))
+        await bench.updates(blank + 4, [100, 0] + [100] * (blank + 2))
         assert bench.model.events.get("start_on_level", 0) == starts + 2, f"blank {blank}: starts"
         rises = [clock for clock, _, _ in bench.handbacks if clock >= first]
         assert rises and rises[0] == first + 2 * FRAME, f"blank {blank}: hand-backs {rises}"
         await bench.settle(blank + 5)
     bench.require(["masked_blank", "masked_waiting", "handback"])
+
+
+@cocotb.test()
+async def test_level_rearm(dut):
+    """A level condition that has started an override starts no other until
+    the error has been inside the exit level on one update, while the slope
+    conditions still start one."""
+    bench = await start(dut, 8, time_apply=20, time_release=20, blank=1, exit_apply=8, exit_release=8)
+    for sign, kind in ((1, "on"), (-1, "off")):
+        bench.inputs.apply_slope = 511
+        bench.inputs.release_slope = 511
+        starts = bench.model.events.get(f"start_{kind}_level", 0)
+        await bench.updates(12, [sign * 100] * 12)
+        assert bench.model.events.get(f"start_{kind}_level", 0) == starts + 1, f"{kind}: held error restarted"
+
+        # one step outside the exit level keeps it disarmed, the exit level itself re-arms it
+        await bench.updates(6, [sign * 9] * 3 + [sign * 100] * 3)
+        assert bench.model.events.get(f"start_{kind}_level", 0) == starts + 1, f"{kind}: re-armed at 9"
+        await bench.updates(6, [sign * 8] * 3 + [sign * 100] * 3)
+        assert bench.model.events.get(f"start_{kind}_level", 0) == starts + 2, f"{kind}: not re-armed at 8"
+
+        # disarmed, a slope past its threshold still starts one
+        bench.inputs.apply_slope = 24
+        bench.inputs.release_slope = 24
+        slopes = bench.model.events.get(f"start_{kind}_slope", 0)
+        await bench.updates(8, [sign * 100] * 4 + [sign * 60, sign * 60, sign * 100, sign * 100])
+        assert bench.model.events.get(f"start_{kind}_slope", 0) == slopes + 1, f"{kind}: no slope start"
+        await bench.settle()
+    bench.require(["masked_disarmed", "start_on_slope", "start_off_slope"])
 
 
 @cocotb.test()
@@ -426,6 +456,7 @@ async def test_random(dut):
             "end_abort",
             "masked_blank",
             "masked_state",
+            "masked_disarmed",
             "handback",
             "both_directions",
         ]

@@ -58,6 +58,7 @@ class TreModel:
     def reset(self):
         self.err_prev1 = 0
         self.err_prev2 = 0
+        self.armed = {"on": True, "off": True}
         self.kind = None
         self.high_clocks = 0
         self.limit = 1
@@ -124,10 +125,10 @@ class TreModel:
                 if self.count == COUNT_MAX:
                     self.note("count_full")
 
-            if kind == "on" and err <= inp.exit_apply:
+            inside = {"on": err <= inp.exit_apply, "off": -err <= inp.exit_release}
+            if kind is not None and inside[kind]:
                 ended = "exit"
-            elif kind == "off" and -err <= inp.exit_release:
-                ended = "exit"
+            armed_level = {"on": apply_level and self.armed["on"], "off": release_level and self.armed["off"]}
 
             armed = (
                 inp.regulate
@@ -137,12 +138,14 @@ class TreModel:
                 and not self.blanking()
             )
             if armed:
-                if apply_level or (apply_slope and not release_level):
+                if armed_level["on"] or (apply_slope and not release_level):
                     start = "on"
-                elif release_level or (release_slope and not apply_level):
+                elif armed_level["off"] or (release_slope and not apply_level):
                     start = "off"
                 else:
                     start = None
+                    if apply_level or release_level:
+                        self.note("masked_disarmed")
                 if start:
                     self.kind = start
                     self.high_clocks = 0
@@ -153,7 +156,7 @@ class TreModel:
                     self.charge = 0
                     self.count = 0
                     first = True
-                    level = apply_level if start == "on" else release_level
+                    level = armed_level[start]
                     slope = apply_slope if start == "on" else release_slope
                     self.note(f"start_{start}_" + ("level" if level else "slope"))
                     if (apply_level or apply_slope) and (release_level or release_slope):
@@ -165,6 +168,11 @@ class TreModel:
                     self.note("masked_blank")
                 else:
                     self.note("masked_state")
+            for direction in ("on", "off"):
+                if armed and start == direction:
+                    self.armed[direction] = False
+                elif inside[direction]:
+                    self.armed[direction] = True
             self.err_prev2 = self.err_prev1
             self.err_prev1 = err
 
