@@ -2109,7 +2109,7 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [8:0] APPLY exit level, [24:16] RELEASE exit level
    * - 0x180
      - TRE_TIME
-     - 0x640064
+     - 0x640050
      - [11:0] APPLY maximum clocks, [27:16] RELEASE maximum clocks
    * - 0x184
      - TRE_CFG
@@ -2920,6 +2920,14 @@ The override output is low from the clock after the edge that ends it, so it
 is high for at most T clocks. The exit check starts with the update after S,
 so an override started by its slope condition lasts at least until edge 1 of
 update S + 1 even when e[S] is already inside the exit level.
+
+The all-on time resets to 80 clocks (240 ns), shorter than the all-off
+time. In that time eight phases of 100 nH at 12 V in and 0.75 V out raise
+their total current by about 215 A, which covers a 150 A step and the charge
+lost before the event was seen. The phase currents keep rising for the
+conversion latency after the exit sample, so a longer all-on lifts the output
+well above the reference, and the loop then needs tens of microseconds to
+bring it back.
 
 .. list-table::
    :header-rows: 1
