@@ -381,7 +381,7 @@ loop_corners_min_TIMEOUT := 1500
 
 # the transient engine against the model on the plant: the load-step target
 # from eight and from one phase, a DVID ramp that crosses the drop levels
-# during an all-off release, a commit and a fault drop during an override,
+# during an all-off release, the same ramp alone, a commit and a fault drop during an override,
 # a shadow upset that inverts the bounds, a channel offset that puts the
 # main command outside the bounds, and no healthy phase left during all-on
 BENCHES += transient_loop

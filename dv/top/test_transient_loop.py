@@ -240,6 +240,44 @@ async def test_dvid_shed_during_release_override(dut):
 
 
 @cocotb.test()
+async def test_dvid_ramp_alone_starts_no_override(dut):
+    """The DVID ramp of the test above at 100 A with no load release, and the
+    release level at 10 codes: the loop follows the ramp, so no override
+    starts, and every command follows the model."""
+    release_levels = MAP.put("TRE_RELEASE", "LEVEL", 10, MAP.put("TRE_RELEASE", "SLOPE", 8, 0))
+    plant = BuckPlant(vout=0.0, load=100.0)
+    writes = engine_on() + managed(dwell=104) + [(MAP.addr("TRE_RELEASE"), release_levels)]
+    env, rules, since = await on_plant(dut, plant, writes)
+    await poll_status(env, clocks_for(60e-6))
+
+    low_vid = 1300
+    await env.write_ok(MAP.addr("DVID_SLEW"), 31457)
+    await env.write_ok(MAP.addr("VID"), low_vid)
+    await env.write_ok(MAP.addr("COMMIT"), 1)
+    ramp_from = env.clock
+    await poll_status(env, clocks_for(30e-6))
+    final = abs(env.vout_trace[-1] - low_vid * VOUT_LSB)
+
+    check = PhaseCheck(env, since_edge=since)
+    check.run()
+    events = [event for event in overrides(check) if event[1] > ramp_from]
+    errors = [code for clock, code, _ in env.errors_fed if clock > ramp_from]
+    figures = {
+        "make_target": MAKE_TARGET,
+        "overrides": events,
+        "error_range": (min(errors), max(errors)),
+        "final_error_mv": round(final * 1e3, 3),
+    }
+    write_result(BENCH, "dvid_ramp_alone", figures)
+    dut._log.info(f"dvid ramp alone: {figures}")
+    check.assert_clean()
+    assert env.fault_n == 1, "a fault latched"
+    assert not events, f"the ramp started overrides: {events}"
+    assert final <= SETTLE_BAND * low_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.65 V at the end"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
 async def test_commit_and_fault_drop_during_release(dut):
     """An all-off override held by a negative error: a commit written during it
     waits, and a phase OCP during it drops the count from two to one with no
