@@ -64,8 +64,8 @@ otherwise.
 | Deviation 30 us after that step | 1% (7.5 mV) | 2.2 mV (minimal build 2.8 mV) | `make test BENCH=targets` (`targets_min`) |
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 31.9 mV, 6.5 mV | `make test BENCH=transient` |
 | Rotation over a long run at 40 A, two phases active | every installed phase takes a share, no double or short pulse | 45 to 62 pulses per phase, no count change, 0 pulse-rule findings | `make test BENCH=phases` |
-| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 27.0 mV, 5.4 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
-| Load step with the transient engine on, every command against the model, on the scripted converters | 45 mV, 7.5 mV after 30 us | eight phases 27.1 mV, 4.5 mV; one phase 37.7 mV, 7.98 mV (missed) | `make test BENCH=transient_loop` |
+| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 27.0 mV, 6.4 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
+| Load step with the transient engine on, every command against the model, on the scripted converters | 45 mV, 7.5 mV after 30 us | eight phases 27.1 mV, 4.5 mV; one phase 28.3 mV, 4.0 mV | `make test BENCH=transient_loop` |
 | Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 10.56 mV at the 2 to 1 drop (missed; minimal build 10.63 mV) | `make test BENCH=phases` (`phases_min`) |
 | ADC-to-PWM latency, every update of a run | 10 clocks | 9 clocks on 1687 of 1687 updates (minimal build 8) | `make test BENCH=targets` (`targets_min`) |
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7502 V, power good 4.96 us after the target | `make test BENCH=targets` |
@@ -153,9 +153,9 @@ test, or a weakness found, with its reason.
 
 - Missed target: a phase drop moves the output by up to 10.56 mV (2 to 1 phases at 19.6 A; minimal build 10.63 mV at 3 to 2) against the 8 mV limit. Every bank holds the reset coefficients, so the one-phase bank has no values of its own, and since a running PWM channel starts one period per counter cycle, a slot that moves later gives one longer period with one pulse, which carries less charge. Before that PWM rule (which removed a second pulse in the period of an offset change) the worst move was 8.74 mV.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
-- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below).
-- Missed target on one bench: the 0 to 150 A step from one phase with the transient engine on, run on the scripted converters of `dv/lib/evr_env.py` with every command checked against the model, moves the output by up to 37.7 mV, most of it an overshoot when all-on fires the eight phases, and 30 us after the step the output is still 7.98 mV away against 7.5 mV (`make test BENCH=transient_loop`). The `transient` bench, whose converters have other latencies, measures 5.4 mV. The commands equal the model's, so the margin depends on the loop and the engine settings, not on the RTL.
-- With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts an all-off override, and after each hand-back and its 64 blanking updates the error is still past the release level, so eleven all-off overrides and one all-on follow within 50 us. Because all-off tri-states the phases, the low sides cannot pull the output down, and the rail ends 21.9 mV above 0.65 V with five phases active instead of one (`transient_loop::test_dvid_shed_during_release_override`, listed). Every command equals the model's, so this follows from the specified release detection and blanking, which take no account of a falling reference. The run does not separate that from the slow pull-down of the loop between the overrides.
+- Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below), and `transient_loop::test_dvid_shed_during_release_override` (below).
+- With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.4 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
+- The transient engine does not see the reference. A DVID ramp whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of the fastest ramp in use. Only the 5 mV/us ramp at 100 A with the release level at 10 codes has been run (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
