@@ -109,18 +109,28 @@ $(addprefix pytest-,$(PYTEST_BENCHES)): pytest-%: | $(VENV_STAMP)
 
 # the same cocotb benches under verilator, with line and branch coverage. Every run starts
 # from zero, because a random start in verilator also randomizes the top-level inputs and lets
-# a checker fire at time 0 before the testbench has asserted reset.
+# a checker fire at time 0 before the testbench has asserted reset. A failed assertion does not
+# stop the run, as in the simulator of make test, and is charged to the test that was running.
 COV_DIR := $(BUILD_DIR)/cov
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COV_BENCHES := $(filter $(BENCHES),$(TEST_BENCHES))
 COVERAGE_GOAL := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_BUILD_JOBS ?= 3
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --assert -Wno-fatal \
   --timescale-override 1ns/1ps --x-assign unique --x-initial unique
 
+# Only the bench's top module is public, and below it the registers of dv/coverage/public.vlt,
+# because making every signal public took the C++ build of one model past 20 minutes. Long
+# functions are split so that the compiler's time per file stays short and the files spread
+# over the build jobs.
+VERILATOR_COV_BUILD := --public-depth 1 dv/coverage/public.vlt \
+  --output-split 4000 --output-split-cfuncs 400
+
 # benches that differ only in their run share one verilated model, built under a lock
 verilator_cov_args = --cc --exe --build --top-module $($(1)_TOP) \
-  --vpi --public-flat-rw --prefix Vtop -o Vtop \
-  $(VERILATOR_COV_FLAGS) \
+  --vpi --prefix Vtop -o Vtop \
+  $(VERILATOR_COV_FLAGS) $(VERILATOR_COV_BUILD) \
   +incdir+$(RTL_INCDIR) \
   $(addprefix -G,$($(1)_PARAMS)) \
   $(addprefix -D,$($(1)_DEFINES)) \
@@ -149,7 +159,9 @@ coverage: $(addprefix cov-,$(COV_BENCHES))
 	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }; \
 	$(VENV_BIN)/python dv/scripts/coverage_summary.py --goal $(COVERAGE_GOAL) \
 	  --out $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/merged.dat rtl/*.v \
-	  --built $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) || status=1; \
+	  --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --built $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) \
+	  --cover-points $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/cover_points.yml)) || status=1; \
 	exit $$status
 
 $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
@@ -162,7 +174,7 @@ $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	  key=$$(echo '$(call verilator_cov_args,$*)' | md5sum | cut -c1-12) && \
 	  mkdir -p $(COV_DIR)/build-$$key && ln -s $(COV_DIR)/build-$$key obj && \
 	  flock $(COV_DIR)/build-$$key.lock \
-	    verilator $(call verilator_cov_args,$*) -Mdir obj \
+	    verilator $(call verilator_cov_args,$*) -Mdir obj --build-jobs $(COV_BUILD_JOBS) \
 	      -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
 	      $$share/lib/verilator/verilator.cpp \
 	    > build.log 2>&1 || { tail -n 30 build.log; echo "$*: verilator build FAILED"; exit 1; }
@@ -175,6 +187,7 @@ $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	    timeout -k 30 $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	    ./obj/Vtop \
 	      +verilator+rand+reset+0 \
+	      +verilator+error+limit+1000000 \
 	      +verilator+coverage+file+coverage.dat \
 	      > sim.log 2>&1; \
 	  echo $$? > sim.status; \
