@@ -4,10 +4,31 @@ import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-# "%Error: ..." and "[time] %Error: ..." from the verilated model, including failed assertions
-ERROR = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
+# "[time] %Error: ..." from a failed assertion, with the time in ps under --timescale-override 1ns/1ps;
+# an "%Error" or "%Fatal" without a time is charged to the bench
+STAMPED = re.compile(r"^\[(\d+)\] %(Error|Fatal)")
+ERROR = re.compile(r"^%(Error|Fatal)")
+TIME_UNITS_PS = {"fs": 1e-3, "ps": 1.0, "ns": 1e3, "us": 1e6, "ms": 1e9, "s": 1e12}
 TAIL_LINES = 20
 TIMEOUT_STATUS = {124, 137}
+
+
+def test_span(testcase):
+    properties = {p.get("name"): p.get("value") for p in testcase.iter("property")}
+    try:
+        scale = TIME_UNITS_PS[properties["sim_time_unit"]]
+        return float(properties["sim_time_start"]) * scale, float(properties["sim_time_stop"]) * scale
+    except (KeyError, ValueError):
+        return None
+
+
+def add_failure(testcase, text):
+    failure = testcase.find("failure")
+    if failure is None:
+        failure = ET.SubElement(testcase, "failure", message=text.splitlines()[0], type="SimulatorError")
+        failure.text = text
+    else:
+        failure.text = (failure.text or "") + "\n" + text
 
 
 def main():
@@ -22,7 +43,6 @@ def main():
     problems = []
     if status in TIMEOUT_STATUS:
         problems.append("the simulation hit the wall-clock limit")
-    problems.extend(line for line in log_lines if ERROR.match(line))
 
     cocotb_file = bench_dir / "cocotb_results.xml"
     if cocotb_file.is_file():
@@ -33,9 +53,26 @@ def main():
         tree = ET.ElementTree(root)
         problems.append("the simulation wrote no cocotb results file")
 
+    # each failed assertion goes to the test whose simulated time holds it
+    spans = [(test_span(testcase), testcase) for testcase in root.iter("testcase")]
+    messages = 0
+    for line in log_lines:
+        stamped = STAMPED.match(line)
+        if stamped:
+            messages += 1
+            time_ps = int(stamped.group(1))
+            owner = next((testcase for span, testcase in spans if span and span[0] <= time_ps <= span[1]), None)
+            if owner is not None:
+                add_failure(owner, line)
+            else:
+                problems.append(line)
+        elif ERROR.match(line):
+            messages += 1
+            problems.append(line)
+
     if not (bench_dir / "coverage.dat").is_file():
         problems.append("the simulation wrote no coverage data")
-    if status != 0 and not problems:
+    if status != 0 and not messages and not problems:
         problems.append(f"the simulation exited with status {status_text or 'unknown'}")
 
     if problems:
@@ -43,9 +80,7 @@ def main():
         if suite is None:
             suite = ET.SubElement(root, "testsuite", name=bench)
         testcase = ET.SubElement(suite, "testcase", classname=bench, name="simulator")
-        text = "\n".join(problems) + "\nlast lines of sim.log:\n" + "\n".join(log_lines[-TAIL_LINES:])
-        failure = ET.SubElement(testcase, "failure", message=problems[0], type="SimulatorError")
-        failure.text = text
+        add_failure(testcase, "\n".join(problems) + "\nlast lines of sim.log:\n" + "\n".join(log_lines[-TAIL_LINES:]))
 
     tree.write(bench_dir / "results.xml", encoding="utf-8", xml_declaration=True)
 
