@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly
 
+import cover_points
 import evr_model
 import regmap
 from apb import ApbMaster
@@ -541,6 +542,7 @@ class LoopCheck:
             current_edge = edge
             if kind == "apb":
                 self._transfer(payload, edge)
+                self._sample_commit(payload, edge)
             elif kind == "VIN":
                 model.vin_sample(payload[0], edge)
             elif kind == "IPH":
@@ -572,6 +574,8 @@ class LoopCheck:
                 if model.phase_rule is not None:
                     self.phase_rules.append((edge, model.phase_rule, model.phmgr.mask, model.phmgr.bank))
                 self.results.append(((edge, e, duty, model.pid.integ), observed))
+                if observed is not None:
+                    self._sample_clamps(e, observed)
                 if observed is None:
                     self.mismatches.append((edge, e, duty, None, self._strobe_note(strobes, edge, self.LATENCY)))
                 elif observed[0] != duty or observed[1] != model.pid.integ:
@@ -599,6 +603,31 @@ class LoopCheck:
         for clock, names in env.unknown[:1]:
             self.mismatches.append((clock, None, None, None, f"{', '.join(names)} unknown from clock {clock}"))
         return self.mismatches
+
+    def _sample_clamps(self, e, observed):
+        """Cover points of an update's observed command and integrator
+        against the limits that the model applied to it."""
+        cfg = self.model.regs.applied
+        bank = cfg.bank()
+        duty, integ = observed
+        at_clamp = None
+        if bank.imin < bank.imax and integ is not None:
+            if integ == bank.imax << 16:
+                at_clamp = "imax"
+            elif integ == bank.imin << 16:
+                at_clamp = "imin"
+        if at_clamp is not None:
+            cover_points.sample("invariant.integrator_clamp", at_clamp)
+            if e in (255, -256):
+                cover_points.sample("corner.rail_clamped", "upper" if e == 255 else "lower")
+        if cfg.dmin < cfg.dmax and duty in (cfg.dmin, cfg.dmax):
+            cover_points.sample("invariant.command_clamp", "dmax" if duty == cfg.dmax else "dmin")
+
+    def _sample_commit(self, transfer, edge):
+        env = self.env
+        if (env.has_tre and transfer.write and transfer.address == env.map.addr("COMMIT")
+                and transfer.data & 1 and env.transient_at(edge - 1) == 1):
+            cover_points.sample("corner.commit_override", "pending")
 
     @property
     def trimmed_updates(self):

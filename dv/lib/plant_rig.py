@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+import cover_points
 import regmap
 from pins import CLOCK_PS, VOUT_LSB, Board, make_reader
 from plant import CLOCK_PERIOD
@@ -227,7 +228,27 @@ class Rig:
             findings.append(f"pulse shorter than MIN_ON: {pulse}")
         for before, after, off_ps in monitor.short_gaps(min_off * CLOCK_PS, since):
             findings.append(f"low time {off_ps} ps below MIN_OFF between {before} and {after}")
+        self._sample_pulse_limits(since, min_on, min_off)
         return findings
+
+    def _sample_pulse_limits(self, since, min_on, min_off):
+        """Cover points of the pulses that the checks above judged."""
+        monitor = self.board.monitor
+        if monitor.short_pulses((min_on + 1) * CLOCK_PS, since):
+            cover_points.sample("invariant.pulse_limits", "min on")
+        if monitor.short_gaps((min_off + 1) * CLOCK_PS, since):
+            cover_points.sample("invariant.pulse_limits", "min off")
+        full = (1 << self.board.phases) - 1
+        changes = self.recorder.enable_changes
+        pulses = monitor.all_pulses(since)
+        for index, (clock, mask) in enumerate(changes):
+            end = changes[index + 1][0] if index + 1 < len(changes) else self.board.clock
+            if end <= since or mask is None or mask in (0, full):
+                continue
+            # a phase held disabled while an enabled one pulsed
+            if any(clock <= pulse.rise < end and mask >> pulse.phase & 1 for pulse in pulses):
+                cover_points.sample("invariant.pwm_off", "disabled")
+                break
 
 
 def counter_origin(monitor, since, period=PERIOD_RESET):

@@ -5,33 +5,68 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import yaml
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+from cover_points import POINTS  # noqa: E402
+
 # one point per line: C '<key>\x02<value>\x01<key>\x02<value>...' <count>
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 KINDS = ("line", "branch", "user")
 
-# code that is not logic, named by file and the exact text of the line where its points start
-EXCLUDED = [
-    (
-        "rtl/evr_recip_rom.v",
-        "default: begin",
-        "the table holds entries 0 to 59 and a 10-bit Vin code never addresses 60 to 63, "
-        "so the default arm only completes the decode",
-    ),
-]
+
+def read_exclusions(path):
+    """(file, line text, reason) rows of the exclusion file"""
+    rows = []
+    errors = []
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 3 or not all(field.strip() for field in fields):
+            errors.append(f"{path}:{number}: expected file, line text and reason separated by tabs")
+            continue
+        rows.append(tuple(field.strip() for field in fields))
+    return rows, errors
 
 
-def excluded_lines(root):
+def excluded_lines(root, rules):
     """(file, line) of every excluded start line, with its reason; a rule that finds no line is an error"""
     lines = {}
     errors = []
-    for name, text, reason in EXCLUDED:
+    for name, text, reason in rules:
         path = root / name
+        if not path.is_file():
+            errors.append(f"exclusion names {name}, which does not exist")
+            continue
         found = [number for number, raw in enumerate(path.read_text().splitlines(), start=1) if raw.strip() == text]
         if not found:
             errors.append(f"exclusion '{text}' matches no line of {name}")
         for number in found:
             lines[(name, str(number))] = reason
     return lines, errors
+
+
+def read_cover_points(paths, required):
+    """hits per cover point and bin, summed over the benches' exports"""
+    hits = {name: {str(value): 0 for value in bins} for name, (bins, _) in required.items()}
+    errors = []
+    for path in paths:
+        try:
+            data = yaml.safe_load(path.read_text()) or {}
+        except yaml.YAMLError as error:
+            errors.append(f"{path}: {error}")
+            continue
+        for name, entry in data.items():
+            if name not in hits or not isinstance(entry, dict):
+                continue
+            for value, count in (entry.get("bins:_hits") or {}).items():
+                key = str(value)
+                if key not in hits[name]:
+                    errors.append(f"{path}: bin {key!r} of {name} is not in the list of cover points")
+                    continue
+                hits[name][key] += int(count)
+    return hits, errors
 
 
 def read_points(path, excluded):
@@ -83,11 +118,15 @@ def main():
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--built", type=Path, nargs="+", required=True, help="Vtop__verFiles.dat of each model")
+    parser.add_argument("--exclusions", type=Path, required=True)
+    parser.add_argument("--cover-points", type=Path, nargs="*", default=[], help="cover point export of each bench")
     parser.add_argument("data", type=Path)
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    excluded, errors = excluded_lines(Path.cwd())
+    rules, errors = read_exclusions(args.exclusions)
+    excluded, rule_errors = excluded_lines(Path.cwd(), rules)
+    errors += rule_errors
     points, dropped, unparsed = read_points(args.data, excluded)
     built = read_built(args.built)
     errors += unparsed
@@ -125,9 +164,9 @@ def main():
         f"{'total':<28}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
         f"{branch[0]:>7}/{branch[1]:<6}{percent(*branch):>8}"
     )
-    for (name, line), reason in sorted(excluded.items()):
-        count = len(dropped.get((name, line), ()))
-        out.append(f"excluded {name}:{line}, {count} point{'' if count == 1 else 's'}: {reason}")
+    for (name, number), reason in sorted(excluded.items()):
+        count = len(dropped.get((name, number), ()))
+        out.append(f"excluded {name}:{number}, {count} point{'' if count == 1 else 's'}: {reason}")
     missing = [name for name, _, _, note in rows if note == "not built by any bench"]
     if missing:
         out.append(f"{len(missing)} of {len(rows)} files were not built by any bench and are not in the total")
@@ -137,9 +176,22 @@ def main():
         out.append("cover properties: none in the design")
     out.append(
         "lines are Verilator's statement-block points and branches the arms of if, case and ?:, "
-        "each merged over the instances and parameterizations that share its source position; "
-        f"the {args.goal:g}% goal for lines and branches is reported here and not yet enforced"
+        "each merged over the instances and parameterizations that share its source position"
     )
+    for kind, (hit, total) in (("line", line), ("branch", branch)):
+        if total and 100.0 * hit / total < args.goal:
+            errors.append(f"{kind} coverage {percent(hit, total).strip()} is below the {args.goal:g}% goal")
+
+    hits, point_errors = read_cover_points(args.cover_points, POINTS)
+    errors += point_errors
+    out.append("")
+    out.append(f"cover points, summed over {len(args.cover_points)} bench exports:")
+    for name, (bins, meaning) in POINTS.items():
+        counts = ", ".join(f"{value} {hits[name][str(value)]}" for value in bins)
+        missed = [str(value) for value in bins if hits[name][str(value)] == 0]
+        out.append(f"  {name:<30}{'missed' if missed else 'hit':<8}{counts}")
+        for value in missed:
+            errors.append(f"cover point {name} bin '{value}' was not hit ({meaning})")
     for error in errors:
         out.append(f"error: {error}")
 

@@ -1,5 +1,6 @@
 import cocotb
 
+import cover_points
 import evr_model
 from evr_env import Env, LoopCheck, bring_up
 from plant import BuckPlant, Waveform
@@ -89,6 +90,18 @@ async def test_fast_dvid_up_from_one_phase(dut):
     assert not findings, "\n".join(findings[:10])
 
 
+def sample_shed_on_ramp(rig, changes, release_clock):
+    """A drop after the release while the DAC code still moves within a
+    microsecond either side of it."""
+    window = clocks_for(1e-6)
+    for clock, before, after in changes:
+        if after >= before or clock < release_clock:
+            continue
+        codes = {code for when, code in rig.board.dac_samples if abs(when - clock) <= window}
+        if len(codes) > 1:
+            cover_points.sample("corner.dvid_shed_release", "drop")
+
+
 @cocotb.test()
 async def test_dvid_crossing_shed_during_release(dut):
     """A load release from 100 A to 10 A with a DVID ramp down to 0.70 V
@@ -109,6 +122,7 @@ async def test_dvid_crossing_shed_during_release(dut):
     final = abs(plant.vout - low_vid * 0.5e-3)
     ramp_end = start + clocks_for(5e-6 + 4e-6)
     during_ramp = [change for change in changes if change[0] <= ramp_end]
+    sample_shed_on_ramp(rig, changes, clocks_for(release))
     figures = {
         "make_target": MAKE_TARGET,
         "count_changes": changes,
@@ -216,12 +230,16 @@ async def test_ocp_on_last_active_phase(dut):
     count, mask, run = await status(env)
     faults = await env.read_ok(m.addr("FAULT"))
     phase_faults = await env.read_ok(m.addr("PHASE_FAULT"))
+    late = high_clocks(env, victim, latch + 1)
+    if phase_faults == 1 << victim and count == 1 and mask != 1 << victim:
+        cover_points.sample("corner.ocp_last_phase", "replaced")
+        if not late:
+            cover_points.sample("invariant.pwm_off", "faulted")
     assert phase_faults == 1 << victim, f"PHASE_FAULT {phase_faults:#x}"
     assert faults == 0 and env.fault_n == 1, f"FAULT {faults:#x}"
     assert run == evr_model.RUN_REGULATE and count == 1, f"count {count}, run {run}"
     replacement = (0xFF & ~(1 << victim)) & -(0xFF & ~(1 << victim))
     assert mask == replacement, f"mask {mask:#x}, expected the lowest idle phase {replacement:#x}"
-    late = high_clocks(env, victim, latch + 1)
     assert not late, f"pwm_o[{victim}] high after its OCP latched at edge {latch}, from clock {late[0]}"
     check_loop(env, dut)
 
@@ -256,6 +274,8 @@ async def test_ocp_on_one_of_two_then_none(dut):
     latch = env.clock
     await env.clocks(4 * 16)
     faults = await env.read_ok(m.addr("FAULT"))
+    if faults & 1 << m.lsb("FAULT", "NO_PHASE"):
+        cover_points.sample("corner.ocp_last_phase", "none left")
     assert faults & 1 << m.lsb("FAULT", "NO_PHASE"), f"FAULT {faults:#x}"
     _, _, run = await status(env)
     assert run == evr_model.RUN_FAULT, f"run state {run}"

@@ -3,6 +3,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+import cover_points
 import regmap
 from pins import VOUT_LSB, Board, make_reader
 from plant import CLOCK_PERIOD, BuckPlant, load_step
@@ -391,6 +392,8 @@ async def test_shadow_upset_inverts_bounds(dut):
     voted = dict(recorder.voted_commands)
     replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:-1] if voted.get(clock + 1) != duty]
     deviation = recorder.deviation(upset_clock, len(recorder.vout))
+    if any(lower > upper for clock, lower, _, upper in recorder.bounds if clock > upset_clock):
+        cover_points.sample("corner.shadow_inverted", "inverted")
     assert not replaced, f"the vote changed the main command after a shadow upset: {replaced[:5]}"
     seen = recorder.state_seen
     assert list(seen) == ["rejection run"] and seen["rejection run"] > upset_clock, f"voter counts: {seen}"

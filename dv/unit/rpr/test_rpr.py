@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+import cover_points
 from main_model import MainCompensator, MainConfig, MainInputs
 from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, reciprocal, shadow_pair, to_signed
 
@@ -479,6 +480,8 @@ class Bench:
         """The voter never passes a command outside accepted bounds."""
         if vote.case in ("reject", "lock_reject", "disabled"):
             return
+        if vote.case in ("violation", "lock_entry") and not vote.bound_lo <= main.duty <= vote.bound_up:
+            cover_points.sample("invariant.vote_replaced", "replaced")
         if not vote.bound_lo <= vote.duty <= vote.bound_up:
             self.invariant_failures.append((len(self.records) - 1, vote.case, vote.duty, vote.bound_lo, vote.bound_up))
 
