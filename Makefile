@@ -158,7 +158,7 @@ coverage: $(addprefix cov-,$(COV_BENCHES))
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-all $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }; \
 	$(VENV_BIN)/python dv/scripts/coverage_summary.py --goal $(COVERAGE_GOAL) \
-	  --out $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/merged.dat rtl/*.v \
+	  --out $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/merged.dat rtl/*.v rtl/include/*.vh \
 	  --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --built $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) \
 	  --cover-points $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/cover_points.yml)) || status=1; \

@@ -3,6 +3,7 @@ import argparse
 import re
 import sys
 from collections import defaultdict
+from fnmatch import fnmatch
 from pathlib import Path
 
 import yaml
@@ -31,10 +32,17 @@ def read_exclusions(path):
 
 
 def excluded_lines(root, rules):
-    """(file, line) of every excluded start line, with its reason; a rule that finds no line is an error"""
+    """(file, line) of every excluded start line and every excluded file pattern (line text "*"),
+    each with its reason; a rule that finds no line or file is an error"""
     lines = {}
+    files = {}
     errors = []
     for name, text, reason in rules:
+        if text == "*":
+            if not any(root.glob(name)):
+                errors.append(f"exclusion {name} matches no file")
+            files[name] = reason
+            continue
         path = root / name
         if not path.is_file():
             errors.append(f"exclusion names {name}, which does not exist")
@@ -44,7 +52,7 @@ def excluded_lines(root, rules):
             errors.append(f"exclusion '{text}' matches no line of {name}")
         for number in found:
             lines[(name, str(number))] = reason
-    return lines, errors
+    return lines, files, errors
 
 
 def read_cover_points(paths, required):
@@ -69,9 +77,10 @@ def read_cover_points(paths, required):
     return hits, errors
 
 
-def read_points(path, excluded):
+def read_points(path, excluded, excluded_files):
     """hit and total per file and kind, after merging the points of every instance and
-    parameterization that share one source position, without the excluded points"""
+    parameterization that share one source position, without the excluded points; cover
+    properties are kept in excluded files"""
     merged = {}
     dropped = defaultdict(set)
     unparsed = []
@@ -88,6 +97,10 @@ def read_points(path, excluded):
             continue
         if (fields["f"], fields.get("l")) in excluded:
             dropped[(fields["f"], fields.get("l"))].add((kind, fields.get("n"), fields.get("o")))
+            continue
+        pattern = next((pattern for pattern in excluded_files if fnmatch(fields["f"], pattern)), None)
+        if pattern is not None and kind != "user":
+            dropped[pattern].add((fields["f"], kind, fields.get("l"), fields.get("n"), fields.get("o")))
             continue
         key = (fields["f"], kind, fields.get("l"), fields.get("n"), fields.get("o"))
         merged[key] = merged.get(key, 0) + int(match.group(2))
@@ -125,11 +138,14 @@ def main():
     args = parser.parse_args()
 
     rules, errors = read_exclusions(args.exclusions)
-    excluded, rule_errors = excluded_lines(Path.cwd(), rules)
+    excluded, excluded_files, rule_errors = excluded_lines(Path.cwd(), rules)
     errors += rule_errors
-    points, dropped, unparsed = read_points(args.data, excluded)
+    points, dropped, unparsed = read_points(args.data, excluded, excluded_files)
     built = read_built(args.built)
     errors += unparsed
+    for name, counts in sorted(points.items()):
+        if name not in args.files and (counts["line"][1] or counts["branch"][1]):
+            errors.append(f"{name} has line or branch points but is neither listed nor excluded")
     rows = []
     totals = {"line": [0, 0], "branch": [0, 0]}
     for name in sorted(args.files):
@@ -151,22 +167,25 @@ def main():
         errors.append(f"no line coverage points for the RTL files in {args.data}")
 
     out = []
-    out.append(f"{'file':<28}{'lines':>14}{'':>8}{'branches':>14}{'':>8}")
+    out.append(f"{'file':<32}{'lines':>14}{'':>8}{'branches':>14}{'':>8}")
     for name, line, branch, note in rows:
         out.append(
-            f"{name:<28}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
+            f"{name:<32}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
             f"{branch[0]:>7}/{branch[1]:<6}{percent(*branch):>8}"
             + (f"  {note}" if note else "")
         )
     line, branch = totals["line"], totals["branch"]
     user = [sum(counts["user"][0] for counts in points.values()), sum(counts["user"][1] for counts in points.values())]
     out.append(
-        f"{'total':<28}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
+        f"{'total':<32}{line[0]:>7}/{line[1]:<6}{percent(*line):>8}"
         f"{branch[0]:>7}/{branch[1]:<6}{percent(*branch):>8}"
     )
     for (name, number), reason in sorted(excluded.items()):
         count = len(dropped.get((name, number), ()))
         out.append(f"excluded {name}:{number}, {count} point{'' if count == 1 else 's'}: {reason}")
+    for pattern, reason in excluded_files.items():
+        count = len(dropped.get(pattern, ()))
+        out.append(f"excluded {pattern}, {count} point{'' if count == 1 else 's'}: {reason}")
     missing = [name for name, _, _, note in rows if note == "not built by any bench"]
     if missing:
         out.append(f"{len(missing)} of {len(rows)} files were not built by any bench and are not in the total")
