@@ -1,13 +1,17 @@
 `verilator_config
 
 // the coverage build makes the bench's top module public with --public-depth 1 and, below it,
-// only the registers that the tests read or deposit into by hierarchical name
+// only the registers and nets that the tests read or deposit into by hierarchical name
 public_flat_rw -module "evr_tmr_copy" -var "q"
+public_flat_rw -module "evr_tmr_reg" -var "mismatch_o"
 public_flat_rw -module "evr_regs_copy" -var "q"
 public_flat_rw -module "evr_regs_word" -var "shadow_q"
+public_flat_rw -module "evr_regs_cfg" -var "applied_q"
 public_flat_rw -module "evr_rpr_vote" -var "bound_lo"
 public_flat_rw -module "evr_rpr_vote" -var "bound_up"
 public_flat_rw -module "evr_rpr_chan" -var "integ"
 public_flat_rw -module "evr_rpr_chan" -var "dstate"
 public_flat_rw -module "evr_rpr_chan" -var "saterr"
 public_flat_rw -module "evr_rpr_chan" -var "duty_o"
+public_flat_rw -module "evr_tlm_meter" -var "energy_q"
+public_flat_rw -module "evr_tlm_counter" -var "count_q"
