@@ -120,10 +120,9 @@ COV_BUILD_JOBS ?= 3
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --assert -Wno-fatal \
   --timescale-override 1ns/1ps --x-assign unique --x-initial unique
 
-# Only the bench's top module is public, and below it the registers of dv/coverage/public.vlt,
-# because making every signal public took the C++ build of one model past 20 minutes. Long
-# functions are split so that the compiler's time per file stays short and the files spread
-# over the build jobs.
+# only the top module of a bench is public, with the lower registers of dv/coverage/public.vlt,
+# because a model with every signal public took about 26 minutes to compile. Long functions are
+# split, which keeps the compiler's time per file short and spreads the files over the jobs.
 VERILATOR_COV_BUILD := --public-depth 1 dv/coverage/public.vlt \
   --output-split 4000 --output-split-cfuncs 400
 

@@ -79,7 +79,8 @@ otherwise.
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 40 TMR registers (599 bits, 1,797 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
-| Line and branch coverage | 90% | not measured on the integrated design (see known issues) | `make coverage` |
+| Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 99.8% of lines (834 of 836), 99.5% of branches (621 of 624) | `make coverage` |
+| Cover points of the five corner cases and the four invariants | every bin hit | 16 of 16 bins hit | `make coverage` |
 
 ### Upset campaign
 
@@ -117,6 +118,34 @@ The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
 
+### Coverage
+
+`make coverage` builds one Verilator model per distinct top, parameter set and
+define set, and the benches of that model share it. Only the top module of the
+bench is public, with the few lower registers and nets that the tests read or
+deposit into listed in `dv/coverage/public.vlt`, and long functions are split
+so that the C++ files compile in parallel (`COV_BUILD_JOBS`, 3 by default).
+With every signal public the C++ build of one model had taken about 26
+minutes. Line and branch points are merged over the instances and
+parameterizations that share a source line. The bound checkers and one
+unreachable decode arm are excluded, each with its reason, in
+`dv/coverage/exclusions.txt`. The cover points are cocotb-coverage points
+sampled in the tests that make each case, and every bin must be hit by some
+bench.
+
+| Cover point | Bins | Sampled in |
+| --- | --- | --- |
+| DVID ramp crossing a shed level during a load release | a count drop while the DAC code moves | `phase_events` |
+| error code at the ADC rail while the integrator is clamped | 255, -256 | every top-level bench with the loop check |
+| shadow upset that inverts the bounds | lower bound above upper | `rpr_top` |
+| commit during a transient override | COMMIT written while `tre_active` is high | `transient` |
+| OCP on the last active phase | replaced by an idle phase, none left | `phase_events` |
+| command clamp | DMIN, DMAX | the loop check |
+| integrator clamp | IMIN, IMAX | the loop check |
+| minimum on and off times | within one clock of MIN_ON, of MIN_OFF | the pulse checks on the plant |
+| vote of an out-of-bounds command | replaced | `rpr` |
+| no PWM on a disabled or faulted phase | disabled beside a pulsing phase, after its OCP | the pulse checks, `phase_events` |
+
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint test elab mutants
@@ -132,7 +161,7 @@ virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
 | `make upsets` | the upset campaign, which takes about five minutes and is therefore not part of `make test` or `make ci` |
-| `make coverage` | the same benches under Verilator with line and branch coverage, summary in `build/coverage/summary.txt` |
+| `make coverage` | the benches of `make test` under Verilator with line and branch coverage, merged, with the cover points of `dv/lib/cover_points.py`; it fails below 90% of lines or branches, on a bin that no bench hit, or on a failed test that is not listed; summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
 
 A test that fails and is listed in `dv/known_failures.txt` is reported but
@@ -153,7 +182,8 @@ test, or a weakness found, with its reason.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
-- Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
+- `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
+- Five coverage points are reached by no bench (`make coverage`): the saturation of the dwell timer and of the rotation timer in `evr_phmgr`, which needs a run without a phase move or a rotation for longer than the timer range, the saturation of the rejection run in the shadow voter, which needs more consecutive rejections than the run counter holds, the vote case in which the lower bound is above the held command and the upper bound below it, and the re-anchor of a shadow channel to a main integrator below the channel's IMIN.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
