@@ -182,7 +182,7 @@ test, or a weakness found, with its reason.
 - Missed target: setup slack of the minimal build is -93.3 ps in the `evr_bal` average multiply. Two restructurings of that path made the default build worse and were reverted.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `rpr::test_main_upset_in_saturation`, `rpr::test_main_dstate_upset` and `rpr_top::test_main_integrator_upset` (below).
 - Two of the 300 upsets were missed (see the upset campaign above): a fraction bit of the integrator base, which the shadow's guard cannot see, and an extra command strobe, which changes `cmd_duty` for a few clocks but not the PWM. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp.
-- `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
+- `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. A second run with the models already built took 21 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
 - Five coverage points are reached by no bench (`make coverage`): the saturation of the dwell timer and of the rotation timer in `evr_phmgr`, which needs a run without a phase move or a rotation for longer than the timer range, the saturation of the rejection run in the shadow voter, which needs more consecutive rejections than the run counter holds, the vote case in which the lower bound is above the held command and the upper bound below it, and the re-anchor of a shadow channel to a main integrator below the channel's IMIN.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
