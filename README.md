@@ -127,8 +127,10 @@ bench is public, with the few lower registers and nets that the tests read or
 deposit into listed in `dv/coverage/public.vlt`, and long functions are split
 so that the C++ files compile in parallel (`COV_BUILD_JOBS`, 3 by default).
 With every signal public the C++ build of one model had taken about 26
-minutes. Line and branch points are merged over the instances and
-parameterizations that share a source line. The bound checkers and one
+minutes. Verilator places one line point at the head of each block of
+statements, so the line figure counts blocks, not every source line. Line and
+branch points are merged over the instances and parameterizations that share a
+source line. The bound checkers and one
 unreachable decode arm are excluded, each with its reason, in
 `dv/coverage/exclusions.txt`. The cover points are cocotb-coverage points
 sampled in the tests that make each case, and every bin must be hit by some
