@@ -48,6 +48,7 @@ ci: lint test elab mutants formal
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # python environment. The stamp holds a copy of the requirements it was built from, and the
 # environment is rebuilt only where that copy differs, because a checkout or a copy of the tree
