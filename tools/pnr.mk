@@ -6,7 +6,7 @@ EQUIV_TOOL := eqcheck
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := $(ROOT)/syn/pnr/config.mk
 PNR_SDC := $(ROOT)/syn/pnr/evr_unit.sdc
-PNR_CORES ?= 2
+PNR_CORES ?= 3
 
 # smallest first
 PNR_UNITS := phmgr ref tre dpwm adc_if prot bal tlm rpr pid regs

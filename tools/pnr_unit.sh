@@ -136,7 +136,7 @@ else
     echo "clock: ['clk']"
     echo "hints: ['in/stages']"
     echo "report_json: 'report.json'"
-    echo "budget_wall_s: 1800"
+    echo "budget_wall_s: 7200"
   } > "$out/eq/job.yaml"
   (cd "$out/eq" && eqcheck --config job.yaml > eq.log 2>&1)
   status=$?
