@@ -9,7 +9,7 @@ PNR_SDC := $(ROOT)/syn/pnr/evr_unit.sdc
 PNR_CORES ?= 3
 
 # smallest first
-PNR_UNITS := phmgr ref tre dpwm adc_if prot bal tlm rpr pid regs
+PNR_UNITS := ref tre prot dpwm adc_if phmgr tlm bal pid rpr regs
 
 # parameters of the default build, and the storage modules that each unit holds
 PNR_PARAMS_regs := PHASES=8 HAS_RPR=1 HAS_TRE=1

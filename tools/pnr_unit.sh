@@ -1,7 +1,5 @@
 #!/bin/bash
-# tools/pnr_unit.sh UNIT OUT_DIR [NAME=VALUE ..]
-# Synthesis, layout and equivalence of one unit. Every step runs, and
-# result.txt records what each gave; the exit code is 1 if any check failed.
+# usage: tools/pnr_unit.sh UNIT OUT_DIR [NAME=VALUE ..]
 set -u
 unit=$1
 out=$2
