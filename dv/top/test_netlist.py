@@ -11,6 +11,7 @@ from test_targets import expected_soft_start_codes
 CTRL = MAP.addr("CTRL")
 COMMIT = MAP.addr("COMMIT")
 SS_SLEW = MAP.addr("SS_SLEW")
+FRAME = MAP.const("FRAME_LEN")
 VID_RESET = MAP.reset("VID")
 SS_SLEW_RESET = MAP.reset("SS_SLEW")
 OV_LIMIT_RESET = MAP.get("OV", "LIMIT", MAP.reset("OV"))
@@ -168,6 +169,9 @@ async def test_soft_start_netlist(dut):
             break
     else:
         raise AssertionError("commit of SS_SLEW still pending")
+
+    # a landed commit reaches the applied registers one update later
+    await ClockCycles(dut.clk, 2 * FRAME)
 
     enable_clock = board.clock
     await apb.write(CTRL, 1)
