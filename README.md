@@ -80,6 +80,7 @@ otherwise.
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all 11 units met: 0 unrouted nets, 0 wiring faults and 0 DRC violations in each; worst setup slack +291.8 ps (`evr_ref`, slow corner), worst hold slack +31.5 ps (`evr_regs`, fast corner) | `make pnr` (each unit by `make pnr-UNIT`) |
 | Routed netlist of each unit against its RTL | proved equal | 11 of 11 proved | `make pnr` (each unit by `make pnr-UNIT`) |
 | Synthesized netlist of the default build, every register starting unknown | every output known after reset | every output known and at its reset level after 20 clocks of reset, and known in each of the 40 clocks after release | `make pnr-netlist` |
+| Soft start of that netlist on the plant at 40 mV/us | DAC codes of the model, no overshoot past the OV limit, power good | every DAC code as the model, peak 0.7649 V, power good 23.8 us after the enable, no unknown output | `make pnr-netlist` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
 | Line and branch coverage | 90% | not measured on the integrated design (see known issues) | `make coverage` |
@@ -161,7 +162,7 @@ test, or a weakness found, with its reason.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Layout is done unit by unit. `evr_top` is not laid out, and a net between two units is timed in each unit only against the port budgets of `syn/pnr/evr_unit.sdc`, which do not add up to the period, so the joined design is not shown to meet the clock. `evr_regs` alone has 55,954 cells and was laid out whole.
 - The equivalence check of each routed unit runs with registers free (mode replace), because a job that pairs registers by name stopped without an answer. It shows equal behaviour at the unit's ports, not that every storage copy stays a flip-flop of its own. `make synth` checks that on the whole netlist.
-- The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` from start to end has not been made.
+- The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` from start to end has not been made. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
 - DR-21: the cycle-by-cycle current limit and phase OCP use one level, so under all-on a limited phase latches its `PHASE_FAULT`. Not fixed; the transient engine is off at reset.
 - DR-23: an upset in an applied `ADC_CFG` or `OCP_PHASE` word can latch `FAULT.ADC` or a phase fault within one update, because those checks have no second sample. Not fixed.
