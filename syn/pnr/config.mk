@@ -1,6 +1,5 @@
-# One configuration for every unit. DESIGN_NAME and SYNTH_NETLIST_FILES are
-# given on the command line, and the unit's own netlist stands in for the
-# flow's synthesis.
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the command line, and the
+# unit's netlist stands in for the flow's own synthesis
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
