@@ -6,7 +6,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))evr_unit.sdc
 
-# slow and fast corners, synthesis and floorplan at the slow one
+# slow and fast corners, single-corner steps at the slow one
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
