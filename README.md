@@ -162,7 +162,7 @@ test, or a weakness found, with its reason.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
 - Layout is done unit by unit. `evr_top` is not laid out, and a net between two units is timed in each unit only against the port budgets of `syn/pnr/evr_unit.sdc`, which do not add up to the period, so the joined design is not shown to meet the clock. `evr_regs` alone has 55,954 cells and was laid out whole.
 - The equivalence check of each routed unit runs with registers free (mode replace), because a job that pairs registers by name stopped without an answer. It shows equal behaviour at the unit's ports, not that every storage copy stays a flip-flop of its own. `make synth` checks that on the whole netlist.
-- The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` from start to end has not been made. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
+- The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` over all eleven units has not been made. `make pnr PNR_UNITS="ref tre"` ran the target itself from start to end and passed, with the same figures for both units. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main. The requirement re-anchors only within the fine band. Without the rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model).
 - DR-21: the cycle-by-cycle current limit and phase OCP use one level, so under all-on a limited phase latches its `PHASE_FAULT`. Not fixed; the transient engine is off at reset.
 - DR-23: an upset in an applied `ADC_CFG` or `OCP_PHASE` word can latch `FAULT.ADC` or a phase fault within one update, because those checks have no second sample. Not fixed.
