@@ -31,8 +31,8 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `doc/interface.rst` | the specification: ports, pin timing, formats, pipeline, ordering, faults, register map, the shadow, the phase manager, the transient engine, telemetry |
 | `doc/architecture.rst` | the design as built, with the nets between the units |
 | `doc/design_review.rst` | review cases, fixes and the tests that cover them |
-| `syn/README.rst` | synthesis constraints and results |
-| `tools/README.rst` | the simulator and synthesis tools, their versions and the step each runs |
+| `syn/README.rst` | synthesis and layout: constraints, flow settings and results |
+| `tools/README.rst` | the simulator, synthesis, layout and equivalence tools, their versions and the step each runs |
 | `sw/evr_regs.h` | register header for software, generated from `rtl/include/evr_regmap.vh` and checked against it |
 
 ## Features
@@ -79,6 +79,10 @@ otherwise.
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -121.6 ps in the `evr_dpwm` fine-code path (missed, see known issues); 114,886 cells, 19,491 flops, 17,340 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | -93.3 ps in the `evr_bal` average multiply (missed) | `make synth SYNTH_BUILD=minimal` |
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 42 TMR registers (602 bits, 1,806 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
+| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all 11 units met: 0 unrouted nets, 0 wiring faults and 0 DRC violations in each; worst setup slack +291.8 ps (`evr_ref`, slow corner), worst hold slack +31.5 ps (`evr_regs`, fast corner) | `make pnr` (each unit by `make pnr-UNIT`) |
+| Routed netlist of each unit against its RTL | proved equal | 11 of 11 proved | `make pnr` (each unit by `make pnr-UNIT`) |
+| Synthesized netlist of the default build, every register starting unknown | every output known after reset | every output known and at its reset level after 20 clocks of reset, and known in each of the 40 clocks after release | `make pnr-netlist` |
+| Soft start of that netlist on the plant at 40 mV/us | DAC codes of the model, no overshoot past the OV limit, power good | every DAC code as the model, peak 0.7649 V, power good 23.8 us after the enable, no unknown output | `make pnr-netlist` |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 1 waived with its reason (M21) | `make mutants` |
 | Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 99.8% of lines (834 of 836), 99.5% of branches (621 of 624) | `make coverage` |
@@ -167,6 +171,7 @@ virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 | `make test BENCH=phases_low` | the 1-2-3 adds and 3-2-1 drops of the phase-switch ramp in about a minute (`phases_low_min` on the minimal build), with the offsets, periods, on-times and inductor currents around every move in `build/results/phases_low/low_counts.json`; not part of `make test` |
 | `make coverage` | the benches of `make test` under Verilator with line and branch coverage, merged, with the cover points of `dv/lib/cover_points.py`; it fails below 90% of lines or branches, on a bin that no bench hit, or on a failed test that is not listed; summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
+| `make pnr` | synthesis, place and route at the slow and fast corners and the equivalence check of each of the eleven units, then the netlist of `make synth` on the simulator from an unknown start; not part of `make ci` |
 
 A test that fails and is listed in `dv/known_failures.txt` is reported but
 does not fail the run. The tool-specific commands are in `tools/`.
@@ -195,7 +200,9 @@ test, or a weakness found, with its reason.
 - `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. A second run with the models already built took 21 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
 - Five coverage points are reached by no bench (`make coverage`): the saturation of the dwell timer and of the rotation timer in `evr_phmgr`, which needs a run without a phase move or a rotation for longer than the timer range, the saturation of the rejection run in the shadow voter, which needs more consecutive rejections than the run counter holds, the vote case in which the lower bound is above the held command and the upper bound below it, and the re-anchor of a shadow channel to a main integrator below the channel's IMIN.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
-- Not run: place and route at both corners, equivalence of the routed netlist, and a test of the synthesized netlist (`make pnr` does not exist yet).
+- Layout is done unit by unit. `evr_top` is not laid out, and a net between two units is timed in each unit only against the port budgets of `syn/pnr/evr_unit.sdc`, which do not add up to the period, so the joined design is not shown to meet the clock. `evr_regs` alone has 55,954 cells and was laid out whole.
+- The equivalence check of each routed unit runs with registers free (mode replace), because a job that pairs registers by name stopped without an answer. It shows equal behaviour at the unit's ports, not that every storage copy stays a flip-flop of its own. `make synth` checks that on the whole netlist.
+- The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` over all eleven units has not been made. `make pnr PNR_UNITS="ref tre"` ran the target itself from start to end and passed, with the same figures for both units. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main, and on every vote that finds the main inside while a channel command is clamped. The requirement re-anchors only within the fine band. Without the first rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model). Without the second the channel integrators part behind the clamp by about 1300 duty LSB at the error rail, and an upset of the main integrator inside that spread is taken into both channels when the clamp releases (DR-32).
 - While a command is clamped, an upset of the main integrator smaller than one update's spread of the channel integrators plus GUARD (about 130 + 64 duty LSB at the error rail with the reset bank), or of the derivative state smaller than GUARD, passes the state check and is loaded into both channels by the re-anchor of that update. Found by reasoning, not by a test.
 - Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE` and `ADC_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 78 bits.
