@@ -19,8 +19,8 @@ SYNTH_LIBS := \
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # a missing or empty report fails the target
-SYNTH_REPORTS := results area cells cells_flat endpoints paths estimate design_rules self_check \
-  path_in_out path_in_reg path_reg_out path_reg_reg path_err_valid
+SYNTH_REPORTS := results area cells cells_flat endpoints failing failing_paths paths estimate \
+  design_rules self_check path_in_out path_in_reg path_reg_out path_reg_reg path_err_valid
 SYNTH_FIGURES := cells flops area_um2 wns_ps tns_ps failing_endpoints
 
 # units that hold TMR registers
@@ -72,6 +72,10 @@ synth-netlist:
 	    END {sub(/,$$/, "", start); sub(/,$$/, "", end); printf "%s -> %s, slack %s\n", start, end, slack}' \
 	    $(SYNTH_DIR)/path_$$kind.rpt; \
 	done
+	@awk '$$1 == "wns_ps" && $$2 < 0 {exit 1}' $(SYNTH_DIR)/summary.txt || { \
+	  echo "  failing endpoints by unit (all in failing.rpt, paths in failing_paths.rpt):"; \
+	  awk '/^Endpoint/ {split($$2, name, "."); count[name[1]]++} \
+	    END {for (unit in count) printf "    %-12s %d\n", unit, count[unit]}' $(SYNTH_DIR)/failing.rpt; }
 	@awk '$$1 == "wns_ps" {if ($$2 < 0) print "  setup NOT MET: worst slack " $$2 " ps"; \
 	  else print "  setup met: worst slack " $$2 " ps"}' $(SYNTH_DIR)/summary.txt
 

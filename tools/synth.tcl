@@ -73,6 +73,19 @@ report_cell_usage > $out_dir/cells.rpt
 report_cell_usage -flat > $out_dir/cells_flat.rpt
 report_checks -path_count 20 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 5 > $out_dir/paths.rpt
+
+# every failing endpoint, one line each, and the full path of each of them; a
+# met design writes the worst endpoint so the report is never empty
+if {[worst_slack -max] < 0} {
+  report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
+  report_checks -path_count 100000 -slack_max 0 > $out_dir/failing_paths.rpt
+} else {
+  report_checks -path_count 1 -format end > $out_dir/failing.rpt
+  report_checks -path_count 1 > $out_dir/failing_paths.rpt
+}
+
+# endpoints within 100 ps of the clock, to follow paths near failing
+report_checks -path_count 100000 -slack_max 100 -format end > $out_dir/near_critical.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_check_types > $out_dir/design_rules.rpt
 report_self_check > $out_dir/self_check.rpt
