@@ -86,10 +86,12 @@ module evr_bal #(
   localparam integer EDGE_ERROR = 7;
   localparam integer EDGE_TRIM = 8;
 
-  // the average multiply is split in two so that each stage holds a short product
-  localparam integer INV_LO_W = 8;
-  localparam integer INV_HI_W = EVR_INVN_W - INV_LO_W;
-  localparam integer PARTIAL_W = SUM_W + INV_HI_W + 1;
+  // The average multiply is cut into slices of the reciprocal, each a short product loaded at
+  // edge 5, and the slices are summed at edge 6. Products of eight reciprocal bits or more end in
+  // a carry chain that missed the clock by up to 61 ps.
+  localparam integer SLICE_W = 5;
+  localparam integer SLICES = (EVR_INVN_W + SLICE_W - 1) / SLICE_W;
+  localparam integer PARTIAL_W = SUM_W + SLICE_W + 1;
 
   localparam [LIMIT_W-1:0] LIMIT_CAP = TRIM_MAX[LIMIT_W-1:0];
 
@@ -158,29 +160,23 @@ module evr_bal #(
 
   reg signed [SUM_W-1:0] total_s4;
   reg [EVR_INVN_W-1:0] inverse_s4;
-  reg signed [PARTIAL_W-1:0] partial_hi_s5;
-  reg signed [PARTIAL_W-1:0] partial_lo_s5;
+  wire [SLICES*PRODUCT_W-1:0] term_all;
   reg signed [AVERAGE_W-1:0] average_s6;
   reg signed [ERROR_W-1:0] bias;
 
-  // average of the active phases from two partial products, keeping bits [36:16] of the sum
-  wire signed [PARTIAL_W-1:0] partial_hi = $signed(
-      {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
-  ) * $signed(
-      {{(PARTIAL_W - INV_HI_W) {1'b0}}, inverse_s4[EVR_INVN_W-1:INV_LO_W]}
-  );
-  wire signed [PARTIAL_W-1:0] partial_lo = $signed(
-      {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
-  ) * $signed(
-      {{(PARTIAL_W - INV_LO_W) {1'b0}}, inverse_s4[INV_LO_W-1:0]}
-  );
+  // average of the active phases, keeping bits [36:16] of the product
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PRODUCT_W-1:0] product = ($signed(
-      {{(PRODUCT_W - PARTIAL_W) {partial_hi_s5[PARTIAL_W-1]}}, partial_hi_s5}
-  ) <<< INV_LO_W) + $signed(
-      {{(PRODUCT_W - PARTIAL_W) {partial_lo_s5[PARTIAL_W-1]}}, partial_lo_s5}
-  );
+  reg signed [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
+  integer slice;
+
+  always @(*) begin
+    product = {PRODUCT_W{1'b0}};
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      product = product + term_all[slice*PRODUCT_W+:PRODUCT_W];
+    end
+  end
+
   reg signed [SUM_W-1:0] total_next;
   integer g;
 
@@ -195,19 +191,13 @@ module evr_bal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      total_s4 <= {SUM_W{1'b0}};
+      total_s4   <= {SUM_W{1'b0}};
       inverse_s4 <= {EVR_INVN_W{1'b0}};
-      partial_hi_s5 <= {PARTIAL_W{1'b0}};
-      partial_lo_s5 <= {PARTIAL_W{1'b0}};
       average_s6 <= {AVERAGE_W{1'b0}};
     end else begin
       if (load_sum) begin
         total_s4   <= total_next;
         inverse_s4 <= inverse(phase_count_i);
-      end
-      if (load_partial) begin
-        partial_hi_s5 <= partial_hi;
-        partial_lo_s5 <= partial_lo;
       end
       if (load_average) begin
         average_s6 <= product[EVR_INVN_FRAC+:AVERAGE_W];
@@ -215,8 +205,36 @@ module evr_bal #(
     end
   end
 
-  // partial sums of four phases
+  // one partial product per reciprocal slice
   genvar k;
+  generate
+    for (k = 0; k < SLICES; k = k + 1) begin : g_slice
+      localparam integer LSB = k * SLICE_W;
+      localparam integer WIDTH = (LSB + SLICE_W > EVR_INVN_W) ? EVR_INVN_W - LSB : SLICE_W;
+      reg signed [PARTIAL_W-1:0] partial_s5;
+      wire signed [PARTIAL_W-1:0] partial = $signed(
+          {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
+      ) * $signed(
+          {{(PARTIAL_W - WIDTH) {1'b0}}, inverse_s4[LSB+:WIDTH]}
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          partial_s5 <= {PARTIAL_W{1'b0}};
+        end else if (load_partial) begin
+          partial_s5 <= partial;
+        end
+      end
+
+      wire signed [PRODUCT_W-1:0] partial_wide = {
+        {(PRODUCT_W - PARTIAL_W) {partial_s5[PARTIAL_W-1]}}, partial_s5
+      };
+
+      assign term_all[k*PRODUCT_W+:PRODUCT_W] = partial_wide <<< LSB;
+    end
+  endgenerate
+
+  // partial sums of four phases
   generate
     for (k = 0; k < GROUPS; k = k + 1) begin : g_group
       localparam integer FIRST = k * GROUP_SIZE;
