@@ -89,15 +89,53 @@ module evr_regs_sig #(
     end
   end
 
-  // advance by the shift, one power of two per stage
+  // advance by the shift, one power of two per step, in two clocks
+  // Six steps in series do not fit one clock, so the low three bits of the shift are applied in
+  // the clock after the write and the high three in the next. A write is at least two clocks
+  // ahead of the landing it can join, and refresh waits for the landing, so the shadow signature
+  // is complete when either reads it.
+  localparam integer SHIFT_LO_W = SHIFT_W / 2;
+  localparam integer SHIFT_HI_W = SHIFT_W - SHIFT_LO_W;
+
+  reg [EVR_SIG_W-1:0] advanced_lo;
   reg [EVR_SIG_W-1:0] advanced;
   integer stage;
 
   always @(*) begin
-    advanced = change_term_q;
-    for (stage = 0; stage < SHIFT_W; stage = stage + 1) begin
+    advanced_lo = change_term_q;
+    for (stage = 0; stage < SHIFT_LO_W; stage = stage + 1) begin
       if (change_shift_q[stage]) begin
-        advanced = sig_advance(advanced, 1 << stage);
+        advanced_lo = sig_advance(advanced_lo, 1 << stage);
+      end
+    end
+  end
+
+  reg partial_q;
+  reg [SET_INDEX_W-1:0] partial_set_q;
+  reg [SHIFT_HI_W-1:0] partial_shift_q;
+  reg [EVR_SIG_W-1:0] partial_term_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q <= 1'b0;
+      partial_set_q <= 0;
+      partial_shift_q <= 0;
+      partial_term_q <= 0;
+    end else begin
+      partial_q <= change_q;
+      if (change_q) begin
+        partial_set_q   <= change_set_q;
+        partial_shift_q <= change_shift_q[SHIFT_W-1:SHIFT_LO_W];
+        partial_term_q  <= advanced_lo;
+      end
+    end
+  end
+
+  always @(*) begin
+    advanced = partial_term_q;
+    for (stage = 0; stage < SHIFT_HI_W; stage = stage + 1) begin
+      if (partial_shift_q[stage]) begin
+        advanced = sig_advance(advanced, 1 << (stage + SHIFT_LO_W));
       end
     end
   end
@@ -116,7 +154,7 @@ module evr_regs_sig #(
           shadow_q <= RESET;
         end else if (refresh_i) begin
           shadow_q <= stored;
-        end else if (change_q && change_set_q == s) begin
+        end else if (partial_q && partial_set_q == s) begin
           shadow_q <= shadow_q ^ advanced;
         end
       end

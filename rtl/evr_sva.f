@@ -10,6 +10,7 @@ rtl/sva/evr_rpr_chan_chk.sv
 rtl/sva/evr_regs_chk.sv
 rtl/sva/evr_regs_word_chk.sv
 rtl/sva/evr_regs_cfg_chk.sv
+rtl/sva/evr_regs_sig_chk.sv
 rtl/sva/evr_regs_scrub_chk.sv
 rtl/sva/evr_dpwm_chk.sv
 rtl/sva/evr_dpwm_ch_chk.sv
