@@ -355,7 +355,11 @@ one update sees one configuration.
 A stage holds at most one multiply of about 18 by 10 bits, or one
 carry-propagate add of up to 38 bits with a small mux. A full 18 by 18
 multiply in one stage missed the 3.0 ns clock at the slow corner in
-synthesis, so the products are formed in pieces and summed a stage later. The recursive terms
+synthesis, so the products are formed in pieces and summed a stage later.
+The phase average of ``evr_bal`` multiplies the 21-bit current sum by the
+17-bit reciprocal of the phase count in four slices of at most five
+reciprocal bits, loaded at edge 5 and summed at edge 6, because slices of
+eight and nine bits missed the clock by up to 61 ps. The recursive terms
 (alpha·D and Kaw·s) depend only on the previous update, which ended at least
 ten clocks before the next sample, so they are formed ahead of time. The
 clamps compare the operands of the add they limit in parallel rather than its
@@ -450,9 +454,13 @@ because a walk of 44 words for the global set does not fit between a late
 ``COMMIT`` and the next edge 0. The MISR is linear, so a shadow write instead
 adds the change of its word, advanced by the number of words that follow it
 in the set. The advance is a product with a power of the companion matrix,
-formed from six constant stages selected by the bits of the shift, one clock
-after the write. ``COMMIT`` takes at least two clocks after the last write, so
-the signature is always ready at the landing.
+formed from six constant stages selected by the bits of the shift. The three
+low stages are applied in the clock after the write and the three high ones
+in the next, because six in series do not fit one clock, and the shadow
+signature takes the change at the second edge after the write. ``COMMIT``
+takes at least two clocks after the last write and lands at a later edge, so
+the signature is always ready at the landing, and the refresh of the shadow
+set stays off until then.
 
 At every edge 0 the applied global words load copy A where the copies agree.
 The bank words take one more stage: the set is chosen at edge 1 from
