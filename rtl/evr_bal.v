@@ -89,7 +89,7 @@ module evr_bal #(
   // The average multiply is cut into slices of the reciprocal, each a short product loaded at
   // edge 5, and the slices are summed at edge 6. Products of eight reciprocal bits or more end in
   // a carry chain that missed the clock by up to 61 ps.
-  localparam integer SLICE_W = 5;
+  localparam integer SLICE_W = 2;
   localparam integer SLICES = (EVR_INVN_W + SLICE_W - 1) / SLICE_W;
   localparam integer PARTIAL_W = SUM_W + SLICE_W + 1;
 
