@@ -18,11 +18,13 @@ module evr_phmgr_offset #(
   localparam integer IDX_W = (N > 1) ? $clog2(N) : 1;
   localparam integer SLOT_W = N * IDX_W;
   localparam integer OFS_W = EVR_COARSE_W;
-  localparam integer STEP_W = EVR_COARSE_W + EVR_INVN_W;
+  // R[n] is at most 2^16, so P x R[n] is one bit narrower than its operands together
+  localparam integer STEP_W = EVR_COARSE_W + EVR_INVN_W - 1;
   localparam integer MULT_W = STEP_W + IDX_W;
   localparam integer SOURCE_W = N + SLOT_W + EVR_PH_COUNT_W + EVR_COARSE_W;
   localparam integer TABLE_W = N * OFS_W;
   localparam integer TMR_NUM = 4;
+  localparam integer TABLE_COUNTS = 8;
 
   input wire clk;
   input wire rst_n;
@@ -58,8 +60,22 @@ module evr_phmgr_offset #(
   wire [SOURCE_W-1:0] source = {mask_i, slot_i, count_i, period_i};
   wire [SOURCE_W-1:0] source_q;
   wire [STEP_W-1:0] step_q;
-  wire [STEP_W-1:0] step_d = {{EVR_INVN_W{1'b0}}, period_i} *
-      {{EVR_COARSE_W{1'b0}}, inverse(count_i)};
+  reg [STEP_W-1:0] step_d;
+  integer n;
+
+  // The count comes through the staged voter with a large fan-out, so every product is formed
+  // from the period alone and the count only selects one of them. A table lookup in front of a
+  // full multiply missed the clock.
+  always @* begin
+    step_d = {STEP_W{1'b0}};
+    for (n = 1; n <= TABLE_COUNTS; n = n + 1) begin
+      if (count_i == n[EVR_PH_COUNT_W-1:0]) begin
+        step_d = {{(STEP_W - EVR_COARSE_W) {1'b0}}, period_i} *
+            {{(STEP_W - EVR_INVN_W) {1'b0}}, inverse(n[EVR_PH_COUNT_W-1:0])};
+      end
+    end
+  end
+
   wire changed = source != source_q;
 
   // stage 2: offset of every slot, then each phase takes the offset of its slot
