@@ -357,15 +357,18 @@ carry-propagate add of up to 38 bits with a small mux. A full 18 by 18
 multiply in one stage missed the 3.0 ns clock at the slow corner in
 synthesis, so the products are formed in pieces and summed a stage later.
 The phase average of ``evr_bal`` multiplies the 21-bit current sum by the
-17-bit reciprocal of the phase count in four slices of at most five
-reciprocal bits, loaded at edge 5 and summed at edge 6, because slices of
+17-bit reciprocal of the phase count in nine slices of at most two
+reciprocal bits, loaded at edge 5 and summed at edge 6, because products of
 eight and nine bits missed the clock by up to 61 ps. The recursive terms
 (alpha·D and Kaw·s) depend only on the previous update, which ended at least
 ten clocks before the next sample, so they are formed ahead of time. The
 clamps compare the operands of the add they limit in parallel rather than its
 result. The reciprocal of Vin comes from a 61-entry constant table with
 linear interpolation, recomputed once per frame off the update path. No
-divide operator is used. The slot offsets use a constant table of 1/N.
+divide operator is used. The slot offsets use a constant table of 1/N. The
+step P x R[N] is formed for all eight counts from the period and the count
+only selects one, because a lookup followed by a full multiply behind the
+voter of the staged count did not fit one clock.
 
 The shadow channels compute beside the main from edge 1 and have their
 bounds ready at edge 6, so the vote costs one edge and the latency is nine
