@@ -73,8 +73,8 @@ otherwise.
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Recovery from the output clamp against the independent closed loop of `dv/model/loop_tuning.py`, overload and release | back in the 1% band as predicted | 39.7 us and 2.1 us, predicted 39.3 us and 1.9 us, largest difference 2.9 mV (minimal build 2.1 mV); the DVID windows are not compared because the negative current limit tri-stated stages, which that loop does not model | `make test BENCH=loop_corners` (`loop_corners_min`) |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench and in `rpr_top::test_fault_free_step_and_commit` | `make test BENCH="rpr rpr_top"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 99.0% (214 masked, 77 masked and flagged, 6 detected, 3 missed) | `make upsets` |
-| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 1.48 mV (`u_pid.alpha_dhh_s1` bit 26) | `make upsets` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 98.0% (213 masked, 77 masked and flagged, 4 detected, 6 missed) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.77 mV (`u_rpr.recip_next` bit 13) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -89.0 ps on 47 endpoints, all in the `evr_dpwm` path from the period register to a channel's fine code (missed, see known issues); 115,368 cells, 19,681 flops, 17,425 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | +46.9 ps (met); 81,866 cells, 14,678 flops, 12,508 um2 | `make synth SYNTH_BUILD=minimal` |
@@ -90,7 +90,7 @@ otherwise.
 resets shared. After soft start the load ramps to 100 A and the loop settles.
 Then one bit at a time is inverted in the second copy, at the end of a clock
 drawn at random within the update. Register and bit are drawn uniformly over
-the 4,467 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+the 4,464 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
 test lists by elaborating the design. The first copy is the upset-free run.
 Its bound checkers stay on, while those of the upset copy are turned off.
 
@@ -109,11 +109,12 @@ and plant of the upset-free copy. A window without a deposit after every 50th
 upset checks that load, and the run fails if the copies part in it. The
 figures for each upset are written to `build/upsets/upsets_each.json`.
 
-Three upsets were missed, each a low bit of the main state that moves the
+Six upsets were missed. Five are low bits of the main state, which move the
 command by less than the guard of the shadow bounds, so no violation is
-raised: bit 2 of `u_pid.saterr` (0.4 duty LSB through the anti-windup
-gain), bit 19 of `u_pid.dstate` (8 duty LSB) and bit 10 of
-`u_pid.integ` (1/64 duty LSB). None moved Vout by more than 0.36 mV.
+raised: bits 1 and 5 of `u_pid.saterr`, bits 14 and 22 of `u_pid.dstate` and
+bit 13 of `u_pid.integ`. None of them moved Vout by more than 0.34 mV. The
+sixth, bit 0 of the stage strobe `u_pid.vld_s3`, changed `cmd_duty` four
+clocks later without changing a PWM output.
 The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
@@ -154,7 +155,7 @@ test, or a weakness found, with its reason.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `top_tlm::test_clear_at_update_edge` and `top_tlm_min::test_clear_at_update_edge` (below), `transient_loop::test_load_step_one_against_model` and `transient_loop::test_dvid_shed_during_release_override` (below).
 - Missed target on one bench: the 0 to 150 A step from one phase with the transient engine on, run on the scripted converters of `dv/lib/evr_env.py` with every command checked against the model, moves the output by up to 37.7 mV, most of it an overshoot when all-on fires the eight phases, and 30 us after the step the output is still 7.98 mV away against 7.5 mV (`make test BENCH=transient_loop`). The `transient` bench, whose converters have other latencies, measures 5.4 mV. The commands equal the model's, so the margin depends on the loop and the engine settings, not on the RTL.
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts an all-off override, and after each hand-back and its 64 blanking updates the error is still past the release level, so eleven all-off overrides and one all-on follow within 50 us. Because all-off tri-states the phases, the low sides cannot pull the output down, and the rail ends 21.9 mV above 0.65 V with five phases active instead of one (`transient_loop::test_dvid_shed_during_release_override`, listed). Every command equals the model's, so this follows from the specified release detection and blanking, which take no account of a falling reference. The run does not separate that from the slow pull-down of the loop between the overrides.
-- Three of the 300 upsets were missed (see the upset campaign above): low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. Two earlier runs of the campaign during this change, before the rollback request and the fault pulses were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
+- Six of the 300 upsets were missed (see the upset campaign above), so the campaign meets its 98% target with no upset to spare: low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard, and the stage strobe `u_pid.vld_s3`, which changed the command word without a detection. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The run before the slot-offset step register of `evr_phmgr` lost its constant top bit drew from 4,467 bits and reached 99.0% with three misses, all low state bits. Two earlier runs, before the rollback request and the fault pulses of the shadow were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
 - Missed target: setup slack of the default build is -89.0 ps at the slow corner (`make synth`, 47 failing endpoints, total -3,121.3 ps). Every failing endpoint is in `evr_dpwm`, on the path from the period register through the offset compare, the period start and the distance to the next period start to the fine code, last-clock flag, low count and enable of the channels. In five runs made while other units changed and `evr_dpwm` did not, the worst slack of that path ranged from -121.6 ps to +32.0 ps, so its result follows how synthesis trades area elsewhere and a fix must leave it a wide margin.
 - `make synth SYNTH_BUILD=minimal` meets timing but its netlist check fails on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops.
 - Not measured: line and branch coverage of the integrated design. The Verilator build of one bench with every register public took about 26 minutes for `evr_regs` alone, so `make coverage` was run only on unit benches (`evr_regs` 100%, `evr_rpr` 98.4% of lines, the `adc_if`, `bal`, `dpwm`, `ref`, `tmr_reg` and `pid` benches 100%), and coverage is not part of `make ci`.
