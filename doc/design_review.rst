@@ -8,11 +8,16 @@ second set of cases was later found by reading the plan and the requirements.
 Rows DR-21 to DR-31 come from a review of the changed architecture (the
 shadow, phase management, the transient engine and configuration
 integrity), made from the requirements, the plan and the specification only,
-and from the top-level runs. Row DR-32 comes from a unit test of the shadow. A row whose fix reads "none yet" is open.
+and from the top-level runs. Row DR-32 comes from a unit test of the shadow.
+Rows DR-33 to DR-40 come from a review of the drop share, the level re-arm,
+the rollback of the derivative state, the held-state check and the voted
+applied words, made from the requirements, the specification and the README
+only, with an averaged model of the plant for DR-33. A row whose fix reads
+"none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
-yet written" marks a row whose covering test does not exist yet. Those rows
-are also in the known-issues list of the README.
+yet written" and "no test yet" mark a row whose covering test does not exist
+yet. Those rows are also in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +355,135 @@ are also in the known-issues list of the README.
      - ``rpr::test_main_upset_in_saturation``,
        ``rpr::test_main_dstate_upset_in_saturation``,
        ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``
+   * - DR-33
+     - An upward DVID ramp at 40 mV/us, the top of the required range, moves
+       the reference by 1.92 mV per update. With the reset bank the integrator
+       follows that only at an error of about 21 codes (8.5 duty LSB per update
+       at 0.2254 mV per duty LSB and a KI of 0.408), above the reset apply
+       level of 20 codes that applies once ``TRE_CFG.EN`` is set, although the
+       specification asks for levels above the lag of the fastest ramp. In an
+       averaged model of the plant (eight phases, reset bank, 3 codes at 5
+       mV/us as in the top-level run) the error peaks at 22 codes, one all-on
+       of 80 clocks starts, and the output rises to about 50 mV above the
+       reference instead of about 15 mV. The apply level then stays disarmed
+       for the rest of the ramp, and the two-sample change of a 0 to 150 A step
+       at 1 A/ns peaks near 9 codes against the reset slope level of 24, so a
+       load step during the ramp is not caught by its slope condition either.
+     - medium
+     - Open. The proposed fix raises the apply level by a programmable lag
+       allowance while the reference ramps up faster than ``DVID_FAST`` (the up
+       condition of the phase manager), so that a load step on top of the lag
+       still starts an override, and gives the lag of the reset bank (about
+       0.52 codes per mV/us) in the specification.
+     - no test yet (the averaged model is not in the repository)
+   * - DR-34
+     - Lock exit is a bank switch from set 8 to the count's bank with
+       ``regs_recompute`` high, and the vote of the landing update always
+       requests a rollback. The rollback outranks the recompute in the main and
+       in both channels, so the new bank starts from the channel integrator
+       midpoint formed under set 8, and the command steps by about (KP - KP of
+       set 8) x e / 64 duty LSB. With set 8 derated to a KP of 1081, bank 7 at
+       2162 and an error of 8 codes, the command steps by 135 duty LSB, where
+       the recompute leaves only the integral step and the change of the
+       derivative state. A third violation on an update that announces a phase
+       move or carries a landed commit breaks the continuity the same way.
+     - medium
+     - Open. The proposed fix takes the midpoint of the channel recompute
+       values, ((R_lo + R_up) >>> 1) << 16, as the rollback base when a
+       rollback and a recompute fall on one update, in the main and in both
+       channels. R_lo and R_up are ready at edge 5, before the rollback values
+       load at edge 7. The derivative state and the previous error are replaced
+       as now.
+     - no test yet
+   * - DR-35
+     - With ``MANAGE`` and ``ROTATE`` set, a rotation that falls due while a
+       drop is wanted waits and lands at the edge 0 after the present. At a
+       drop from two phases to one, phase 0 is kept in slot 0 with its raise
+       pending for the next counter wrap, and one update later the rotation
+       swaps phase 0 out and phase 1 in at offset 0. With P at 416 the counter
+       wraps once in 26 updates, so the wrap comes after the swap unless it
+       falls between the present and the swap. Phase 0 is then inactive at its
+       raised period, phase 1 switches at D, and the whole drop share is lost.
+       The replacement of a faulted kept phase loses its share the same way. An
+       all-in or an add presented before a kept channel's next period start
+       leaves the raise pending instead, and that channel delivers about n / m
+       times its on-time while the full set switches again.
+     - medium
+     - Open. The proposed fix holds the rotate rule until the dwell count has
+       reached ceil(P / 16) + 1 updates after a present that lowered the count,
+       so that every kept channel has had its raised period, and clears every
+       pending raise at a present that raises the count.
+     - no test yet
+   * - DR-36
+     - The drop share adds the share term and the stretch term, although the
+       stretch should scale the raised on-time. At a drop from eight phases to
+       one (``PHASE_CFG.INSTALLED`` committed to phase 3 with ``MANAGE`` clear)
+       phase 3 moves from offset 156 to 0, so its raised period lasts 260
+       clocks. F is 1792 - 96 = 1696 and the on-time is 7.6 D, where eight
+       phases would have delivered 8 D x 260 / 416 = 5 D in that time. At the
+       26 clocks of 0.75 V from 12 V the pulse lasts 198 clocks instead of 130,
+       which puts about 23 A more into the phase. Moves by current are off by
+       up to a quarter of D with two kept phases.
+     - low
+     - Open. The proposed fix multiplies the two factors. With
+       d = o_new - o_old, F = max(G - 256, 0), where
+       G = ((256 + (n - m) x R[m]) x (256 + ((d x Q) >>> 8))) >> 8. It costs
+       one small multiply per channel.
+     - no test yet
+   * - DR-37
+     - The vote that ends lock requests a rollback from the channel state at
+       edge 6, and because it is made as outside lock it also re-anchors both
+       channels at edge 8 when the pair is rejected or when the main is inside
+       and close, past half the width limit or held. At the next edge 0 the
+       main loads the old channel midpoint while the channels take the midpoint
+       of their re-anchored state, which is the main's, although the
+       specification states that both take the same midpoints. In lock the pair
+       parts behind the clamp by up to about 1300 duty LSB, so a lock exit at
+       the error rail leaves the main up to about 650 LSB from both channels.
+       The held-state check then fails on the next updates, and the three
+       violations end in a rollback with ``WARN.ROLLBACK`` that opens the
+       relock window.
+     - low
+     - Open. The proposed fix lets the lock-exit vote either re-anchor or
+       request the rollback. A rejected pair is re-anchored and the rollback
+       stays owed to the next vote, and otherwise the rollback is requested and
+       no channel is re-anchored.
+     - no test yet
+   * - DR-38
+     - The voted applied words were chosen as those whose checks complete
+       within one update, but two single-copy applied words have effects that
+       outlast the update. A flip of bit 11 of ``OV_END`` (200 to 2248) during
+       an OVP discharge ends the discharge at the next Vout sample, and it does
+       not restart before OVP is cleared. A flip that clears the ``INSTALLED``
+       bit of an active phase tri-states it at the next clock, which can cut
+       its pulse below MIN_ON, and at the next edge 0 the phase manager
+       replaces the phase, or with every phase active stages a drop that is
+       presented after the word has reloaded. A flip that clears ``MANAGE``
+       stages the full fixed set the same way. None of these sets a warning.
+     - low
+     - Open. The proposed fix triplicates the applied ``OV_END`` and
+       ``PHASE_CFG`` words as well, 24 more bits.
+     - no test yet
+   * - DR-39
+     - The vote table re-anchors an inside main when U - L > WIDTH >> 1, while
+       the bounds stage registers half as U - L > limit >> 1, with limit =
+       (WIDTH x max(f, 16384)) >> 14, and the reasoning for the bounds cuts the
+       growth at half the limit. The two differ below the nominal Vin. At the
+       UVLO level of 8.0 V f is 24576 and half the limit is 2304, so a
+       fault-free pair 2000 LSB wide with the main inside is re-anchored by the
+       table and not by the half flag. A model written from one section fails
+       against the other.
+     - low
+     - Open. The proposed fix makes the vote table use the half flag.
+     - no test yet
+   * - DR-40
+     - The raised on-time of the drop share is limited by the period and
+       MIN_OFF only, so it can pass DMAX. With ``DUTY_LIMIT.DMAX`` set to 5000
+       (39 clocks, about 1.5 times the 0.75 V duty word of 3328) as a
+       maximum-duty limit, a drop from two phases to one gives the kept phase 2
+       x 3328 = 6656, a pulse of 52 clocks against a duty clamp of 39. The duty
+       word respects its clamp, but the pulse does not.
+     - low
+     - Open. The proposed fix also limits D + 4E to the applied DMAX, which
+       evr_dpwm then takes as an input.
+     - no test yet
