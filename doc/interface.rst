@@ -886,12 +886,12 @@ its period.
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the
 MIN_ON-th, and the pulse ends with fine code 0. If the flag falls before
-MIN_ON the pulse runs to its normal end. The flag does not suppress a rise,
-so a pulse that starts while it is high lasts exactly MIN_ON. A flag or a
-switch-off that arrives in a pulse's last high clock, which is already
-decided, changes neither that pulse nor its fine code. With both balance
-flags high the tri-state flag rules. ``dpwm_load`` is the command strobe delayed by
-one clock.
+MIN_ON the pulse runs to its normal end. Outside all-on the flag does not
+suppress a rise, so a pulse that starts while it is high lasts exactly
+MIN_ON. A flag or a switch-off that arrives in a pulse's last high clock,
+which is already decided, changes neither that pulse nor its fine code. With
+both balance flags high the tri-state flag rules. ``dpwm_load`` is the
+command strobe delayed by one clock.
 
 Drop share
 ----------
@@ -934,15 +934,18 @@ balance off flag or ``tre_alloff`` is present, and it stays stopped until a
 period start at which none of them is present. A pulse that a switch-off or a
 balance tri-state is already ending is not fired either. The active mask does
 not matter, so shed phases fire too. A fired channel that is low rises at the
-end of the first clock in which it has been low for at least MIN_OFF clocks,
-without waiting for its period start, and a pulse that is already high
-continues unless its last high clock has been decided. While the channel is
-fired, neither its duty word nor the period end ends the pulse. The
-cycle-by-cycle end flag still does, as in normal operation: the pulse ends no
-earlier than MIN_ON, the channel stays low for MIN_OFF clocks and then rises
-again. A period start while the channel is fired steps the dither accumulator
-and takes the offset, the mask and the run permission as usual, but it
-requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
+end of the first clock in which it has been low for at least MIN_OFF clocks
+and its cycle-by-cycle end flag is low, without waiting for its period start.
+A pulse that is already high continues unless its last high clock has been
+decided. While the channel is fired, neither its duty word nor the period end
+ends the pulse. The end flag still does, as in normal operation, and the pulse
+ends no earlier than MIN_ON. Unlike normal operation, a fired channel never
+rises while its end flag is high. A limited phase therefore stays low, with
+``pwm_en_o`` high, until a sample of its current is back at or below
+``OCP_PHASE.CBC``, and only then rises again. A channel whose flag is high
+when all-on begins rises only after the flag falls. A period start while the
+channel is fired steps the dither accumulator and takes the offset, the mask
+and the run permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
 a clock in which the channel was fired.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
@@ -3285,10 +3288,12 @@ They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
 whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
 off flag is high until its next period start.
 
-``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. Under a transient
-all-on a limited phase still switches at MIN_ON and MIN_OFF, and its current
-can stay above the cycle-by-cycle level for many samples, so with equal
-levels a limited phase would reach its phase OCP count and be removed. The
-reset values leave 5 A between the two levels.
+``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. A phase keeps its
+cycle-by-cycle limit and its minimum off-time during a transient all-on, and a
+fired phase whose end flag is high is held low until the flag falls (see
+Transient overrides). Its current can still pass the cycle-by-cycle level by
+the rise between two of its samples, so with equal levels a limited phase
+could reach its phase OCP count and be removed. The reset values leave 5 A
+between the two levels.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.

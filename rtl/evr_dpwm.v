@@ -68,6 +68,7 @@ module evr_dpwm #(
   reg counting_q;
   reg [EVR_COARSE_W-1:0] count_q;
   reg [EVR_COARSE_W-1:0] period_q;
+  reg [EVR_COARSE_W-1:0] to_wrap_q;
   reg load_q;
   reg [PHASES*EVR_DUTY_W-1:0] duty_q;
   reg [PHASES-1:0] mask_q;
@@ -139,22 +140,28 @@ module evr_dpwm #(
   // period counter
   // the first clock after reset only takes the period, so P is the value cfg_period_i holds
   // at reset release
+  // to_wrap_q is P minus the count, kept as a register so that the channels add no period
+  // term on their trailing-edge path
   assign count_plus = count_q + 1'b1;
-  assign wrap = count_plus == period_q;
+  assign wrap = to_wrap_q == {{(EVR_COARSE_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counting_q <= 1'b0;
       count_q <= {EVR_COARSE_W{1'b0}};
       period_q <= PERIOD_RESET;
+      to_wrap_q <= PERIOD_RESET;
     end else if (!counting_q) begin
       counting_q <= 1'b1;
       period_q   <= period_next;
+      to_wrap_q  <= period_next;
     end else if (wrap) begin
-      count_q  <= {EVR_COARSE_W{1'b0}};
-      period_q <= period_next;
+      count_q   <= {EVR_COARSE_W{1'b0}};
+      period_q  <= period_next;
+      to_wrap_q <= period_next;
     end else begin
-      count_q <= count_plus;
+      count_q   <= count_plus;
+      to_wrap_q <= to_wrap_q - 1'b1;
     end
   end
 
@@ -234,6 +241,7 @@ module evr_dpwm #(
           .counting_i(counting_q),
           .count_i(count_q),
           .period_i(period_q),
+          .to_wrap_i(to_wrap_q),
           .min_on_i(min_on),
           .min_off_i(min_off),
           .window_min_i(window_min),

@@ -4,6 +4,7 @@ module evr_dpwm_ch (
     counting_i,
     count_i,
     period_i,
+    to_wrap_i,
     min_on_i,
     min_off_i,
     window_min_i,
@@ -59,6 +60,7 @@ module evr_dpwm_ch (
   input wire counting_i;
   input wire [EVR_COARSE_W-1:0] count_i;
   input wire [EVR_COARSE_W-1:0] period_i;
+  input wire [EVR_COARSE_W-1:0] to_wrap_i;
   input wire [EVR_MINTIME_W-1:0] min_on_i;
   input wire [EVR_MINTIME_W-1:0] min_off_i;
   input wire [EVR_COARSE_W-1:0] window_min_i;
@@ -112,9 +114,10 @@ module evr_dpwm_ch (
   wire [EVR_COARSE_W-1:0] offset_now;
   wire began;
   wire start;
-  wire [EVR_COARSE_W-1:0] next_offset;
-  wire next_ahead;
-  wire [DISTANCE_W-1:0] distance;
+  wire ahead;
+  wire [DISTANCE_W-1:0] distance_new;
+  wire [DISTANCE_W-1:0] distance_wrap;
+  wire [DISTANCE_W-1:0] distance_ahead;
   wire window_ok;
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
@@ -178,12 +181,17 @@ module evr_dpwm_ch (
   // would give a runt and a second pulse, so the moved period starts in the next cycle
   assign began = began_q & (count_i != {EVR_COARSE_W{1'b0}});
   assign start = counting_i & (count_i == offset_now) & ~began;
-  assign next_offset = start ? offset_new : offset_now;
-  assign next_ahead = (next_offset > count_i) & ~start & ~began;
-  assign distance = {1'b0, next_offset} + {1'b0, next_ahead ? {EVR_COARSE_W{1'b0}} : period_i} -
-      {1'b0, count_i};
-  assign window_ok = distance >= {1'b0, window_min_i};
-  assign at_limit = distance <= {1'b0, end_margin_i};
+
+  // the three candidate distances are compared side by side and picked by the start, which
+  // settles late
+  assign ahead = (offset_now > count_i) & ~began;
+  assign distance_new = {1'b0, offset_new} + {1'b0, to_wrap_i};
+  assign distance_wrap = {1'b0, offset_now} + {1'b0, to_wrap_i};
+  assign distance_ahead = {1'b0, offset_now} - {1'b0, count_i};
+  assign window_ok = start ? (distance_new >= {1'b0, window_min_i}) :
+      ahead ? (distance_ahead >= {1'b0, window_min_i}) : (distance_wrap >= {1'b0, window_min_i});
+  assign at_limit = start ? (distance_new <= {1'b0, end_margin_i}) :
+      ahead ? (distance_ahead <= {1'b0, end_margin_i}) : (distance_wrap <= {1'b0, end_margin_i});
 
   // dither and on-time
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
@@ -243,7 +251,9 @@ module evr_dpwm_ch (
   assign run = go & mask_i & ~stop_hard;
   assign rise_request = start ? run : (pending_q & go);
   assign low_ready = low_count_q >= min_off_i;
-  assign rise = fired ? low_ready : (rise_request & window_ok & low_ready & duty_ok);
+  // a fired channel waits out its end flag as well, because a limited phase that kept
+  // switching at MIN_ON and MIN_OFF would run on up to its phase OCP level
+  assign rise = fired ? (low_ready & ~bal_end_i) : (rise_request & window_ok & low_ready & duty_ok);
 
   // next state
   assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : rise);

@@ -337,14 +337,15 @@ class DpwmModel:
             window = distance - min_off
             ch.waiting = False
             if fired:
-                if low_ok:
+                # a fired channel rises once MIN_OFF has passed and its end flag is low
+                if low_ok and not inputs.bal_end[k]:
                     ch.high = True
                     ch.last = False
                     ch.rise_time = t + 1
                     ch.rise_duty = duty
                     self.note("allon_rise")
-                    if inputs.bal_end[k]:
-                        self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, "allon_limit_end")
+                elif low_ok:
+                    self.note("allon_limit_waits")
                 else:
                     self.note("allon_waits")
             elif request and window >= min_on:

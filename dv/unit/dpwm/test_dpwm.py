@@ -932,6 +932,45 @@ async def test_allon(dut):
 
 
 @cocotb.test()
+async def test_allon_limit_holds_off(dut):
+    """Under all-on a channel whose end flag is high ends its pulse at MIN_ON at
+    the earliest, and it rises again only once the flag is low and MIN_OFF has
+    passed, also when the flag is high as all-on begins."""
+    period, min_on, min_off = 416, 10, 10
+    length = 260
+    bench = Bench(dut, 36)
+    await bench.start()
+    bench.load([60 << 7] * PHASES)
+    await bench.run(2 * period)
+    while (bench.time - 1) % period != 295:
+        await bench.clock()
+    begin = bench.time + 5
+
+    # flag windows from the all-on start, and the pulses they leave: rise offset and clocks
+    windows = {0: [(-5, 40), (70, 71), (90, 180)], 1: [(20, 21), (60, 150)]}
+    expected = {0: [(41, 31), (82, 10), (181, 81)], 1: [(1, 21), (32, 30), (151, 111)]}
+    marks = [len(bench.pulses[k]) for k in range(PHASES)]
+
+    def flagged(k, clock):
+        return any(low <= clock - begin < high for low, high in windows.get(k, []))
+
+    def during(b):
+        b.inputs.allon = begin <= b.time < begin + length
+        b.inputs.bal_end = [flagged(k, b.time) for k in range(PHASES)]
+
+    await bench.run(5 + length + period, during)
+
+    for k, want in expected.items():
+        pulses = [p for p in bench.pulses[k][marks[k]:] if begin <= p.rise <= begin + length]
+        seen = [(p.rise - begin, p.clocks) for p in pulses]
+        assert seen == want, f"channel {k}: pulses (rise, clocks) {seen} under all-on, expected {want}"
+        assert all(p.fine == 0 for p in pulses), f"channel {k}: fine codes {[p.fine for p in pulses]}"
+        for p in pulses:
+            assert not flagged(k, p.rise - 1), f"channel {k}: rise at {p.rise} with the end flag high"
+    bench.require(["allon_limit_waits", "allon_limit_end"])
+
+
+@cocotb.test()
 async def test_alloff(dut):
     """All-off at several points of the pulse: the pulse ends at the later of
     the next clock and MIN_ON with fine code 0, every phase is tri-stated, and
@@ -1039,6 +1078,7 @@ async def test_transient_random(dut):
         [
             "allon_rise",
             "allon_waits",
+            "allon_limit_waits",
             "allon_end",
             "allon_limit_end",
             "alloff_end",
