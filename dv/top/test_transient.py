@@ -148,6 +148,27 @@ async def test_commit_during_override(dut):
     assert handback + 16 in check.recompute_edges, f"recompute at {check.recompute_edges}, hand-back at {handback}"
 
 
+def rise_clocks(env, phase, first, last):
+    """Clocks in [first, last] at which one phase's pwm_o rises."""
+    rises, level = [], 0
+    for clock, pwm, *_ in env.pin_trace:
+        bit = pwm >> phase & 1
+        if bit and not level and first <= clock <= last:
+            rises.append(clock)
+        level = bit
+    return rises
+
+
+def pin_at(env, pin, phase, clock):
+    """One phase's bit of pwm_o (pin 1) or pwm_en_o (pin 2) in a clock, from the pin trace."""
+    level = 0
+    for entry in env.pin_trace:
+        if entry[0] > clock:
+            break
+        level = entry[pin] >> phase & 1
+    return level
+
+
 def high_runs(env, phase, first, last):
     """Lengths in clocks of the pulses of one phase that rise and fall inside
     [first, last]."""
@@ -166,9 +187,10 @@ def high_runs(env, phase, first, last):
 @cocotb.test()
 async def test_allon_limited_phase_keeps_running(dut):
     """DR-21: under a long all-on override one phase's current sits between
-    OCP_PHASE.CBC and OCP_PHASE.LIMIT for about 30 of its samples. Its
-    cycle-by-cycle limit cuts every pulse to MIN_ON, and neither its
-    PHASE_FAULT nor any other fault latches."""
+    OCP_PHASE.CBC and OCP_PHASE.LIMIT for about 30 of its samples. Once its
+    end flag is high the phase stays low with its stage enabled while the
+    other phases keep firing, and neither its PHASE_FAULT nor any other fault
+    latches."""
     env = Env(dut)
     env.vout_source = lambda env: env.dac_code
     m = env.map
@@ -208,12 +230,17 @@ async def test_allon_limited_phase_keeps_running(dut):
     assert len(over) >= 15, f"only {len(over)} samples of phase 3 between the levels"
     assert not any(verdicts), "the model removes the phase for this stimulus"
 
-    min_on = m.get("PWM_MIN", "MIN_ON", m.reset("PWM_MIN"))
-    runs = high_runs(env, 3, applied + 16, released - 2)
-    others = high_runs(env, 2, applied + 16, released - 2)
-    dut._log.info(f"all-on from clock {applied} to {released}, {len(over)} samples at {limited}, "
-                  f"phase 3 pulses {runs[:12]}, phase 2 pulses {others[:4]}")
-    assert runs and all(run == min_on for run in runs), f"phase 3 pulses {runs}, expected {min_on} clocks each"
+    # the flag follows the first sample above CBC after a few clocks of pipeline
+    first_over = min(edge for edge, code, tag, asked in env.iph.valids if edge > applied and tag == 3 and code == limited)
+    held_from = first_over + 8
+    rises = rise_clocks(env, 3, held_from, released - 2)
+    window = range(held_from, released - 2)
+    other_high = sum(pin_at(env, 1, 2, clock) for clock in window)
+    dut._log.info(f"all-on from clock {applied} to {released}, {len(over)} samples at {limited} from {first_over}, "
+                  f"phase 3 rises {rises[:12]}, phase 2 high in {other_high} of {len(window)} clocks")
+    assert not rises, f"phase 3 rose at {rises[:8]} with its end flag high under all-on"
+    assert other_high == len(window), f"phase 2 high in {other_high} of {len(window)} clocks under all-on"
+    assert all(pin_at(env, 2, 3, clock) for clock in window), "phase 3 tri-stated while held low under all-on"
     assert env.fault_n == 1 and all(entry[3] == 1 for entry in env.pin_trace if entry[0] > start), \
         "fault_n_o fell under the limited all-on"
     assert await env.read_ok(m.addr("PHASE_FAULT")) == 0
