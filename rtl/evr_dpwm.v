@@ -33,6 +33,7 @@ module evr_dpwm #(
   localparam [EVR_COARSE_W-1:0] PERIOD_RESET = EVR_PWM_PERIOD_RESET[EVR_COARSE_W-1:0];
   localparam [EVR_MINTIME_W-1:0] MINTIME_FLOOR = {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1};
   localparam integer COUNT_W = EVR_PH_COUNT_W;
+  localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer SHARE_W = 11;
   localparam integer INVERSE_W = 9;
   // 2^16 / P has 12 quotient bits for P of 32 or more, and the remainder after the five bits
@@ -68,6 +69,7 @@ module evr_dpwm #(
   reg counting_q;
   reg [EVR_COARSE_W-1:0] count_q;
   reg [EVR_COARSE_W-1:0] period_q;
+  reg [EVR_COARSE_W-1:0] to_wrap_q;
   reg load_q;
   reg [PHASES*EVR_DUTY_W-1:0] duty_q;
   reg [PHASES-1:0] mask_q;
@@ -116,6 +118,10 @@ module evr_dpwm #(
   wire [EVR_MINTIME_W-1:0] min_off;
   wire [EVR_COARSE_W-1:0] window_min;
   wire [EVR_COARSE_W-1:0] end_margin;
+  wire signed [BOUND_W-1:0] fit_wrap;
+  wire signed [BOUND_W-1:0] fit_ahead;
+  wire signed [BOUND_W-1:0] end_wrap;
+  wire signed [BOUND_W-1:0] end_ahead;
   wire [COUNT_W-1:0] count_before;
   wire [COUNT_W-1:0] count_after;
   wire drop;
@@ -136,25 +142,38 @@ module evr_dpwm #(
   assign window_min = {1'b0, min_on} + {1'b0, min_off};
   assign end_margin = {1'b0, min_off} + 1'b1;
 
+  // offset bounds for the window and the period end
+  // the distance to a channel's next start is its offset plus the clocks to the wrap, or less
+  // the count while the start lies ahead, so both tests on it are offset compares
+  assign fit_wrap = $signed({2'b00, window_min}) - $signed({2'b00, to_wrap_q});
+  assign fit_ahead = $signed({2'b00, window_min}) + $signed({2'b00, count_q});
+  assign end_wrap = $signed({2'b00, end_margin}) - $signed({2'b00, to_wrap_q});
+  assign end_ahead = $signed({2'b00, end_margin}) + $signed({2'b00, count_q});
+
   // period counter
   // the first clock after reset only takes the period, so P is the value cfg_period_i holds
   // at reset release
+  // to_wrap_q holds P minus the count
   assign count_plus = count_q + 1'b1;
-  assign wrap = count_plus == period_q;
+  assign wrap = to_wrap_q == {{(EVR_COARSE_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counting_q <= 1'b0;
       count_q <= {EVR_COARSE_W{1'b0}};
       period_q <= PERIOD_RESET;
+      to_wrap_q <= PERIOD_RESET;
     end else if (!counting_q) begin
       counting_q <= 1'b1;
       period_q   <= period_next;
+      to_wrap_q  <= period_next;
     end else if (wrap) begin
-      count_q  <= {EVR_COARSE_W{1'b0}};
-      period_q <= period_next;
+      count_q   <= {EVR_COARSE_W{1'b0}};
+      period_q  <= period_next;
+      to_wrap_q <= period_next;
     end else begin
-      count_q <= count_plus;
+      count_q   <= count_plus;
+      to_wrap_q <= to_wrap_q - 1'b1;
     end
   end
 
@@ -234,10 +253,12 @@ module evr_dpwm #(
           .counting_i(counting_q),
           .count_i(count_q),
           .period_i(period_q),
+          .fit_wrap_i(fit_wrap),
+          .fit_ahead_i(fit_ahead),
+          .end_wrap_i(end_wrap),
+          .end_ahead_i(end_ahead),
           .min_on_i(min_on),
           .min_off_i(min_off),
-          .window_min_i(window_min),
-          .end_margin_i(end_margin),
           .duty_i(duty_q[k*EVR_DUTY_W+:EVR_DUTY_W]),
           .share_i(share),
           .recip_i(recip_q),

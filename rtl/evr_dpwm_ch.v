@@ -4,10 +4,12 @@ module evr_dpwm_ch (
     counting_i,
     count_i,
     period_i,
+    fit_wrap_i,
+    fit_ahead_i,
+    end_wrap_i,
+    end_ahead_i,
     min_on_i,
     min_off_i,
-    window_min_i,
-    end_margin_i,
     duty_i,
     share_i,
     recip_i,
@@ -34,7 +36,7 @@ module evr_dpwm_ch (
   localparam integer ON_W = EVR_COARSE_W + EVR_FINE_W + 1;
   localparam integer HIGH_W = EVR_COARSE_W + 1;
   // a period whose offset moves later lasts up to two periods
-  localparam integer DISTANCE_W = EVR_COARSE_W + 1;
+  localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
   // drop share in fine steps with 8 fraction bits: at most 7 dropped phases, recip_i is
@@ -59,10 +61,12 @@ module evr_dpwm_ch (
   input wire counting_i;
   input wire [EVR_COARSE_W-1:0] count_i;
   input wire [EVR_COARSE_W-1:0] period_i;
+  input wire [BOUND_W-1:0] fit_wrap_i;
+  input wire [BOUND_W-1:0] fit_ahead_i;
+  input wire [BOUND_W-1:0] end_wrap_i;
+  input wire [BOUND_W-1:0] end_ahead_i;
   input wire [EVR_MINTIME_W-1:0] min_on_i;
   input wire [EVR_MINTIME_W-1:0] min_off_i;
-  input wire [EVR_COARSE_W-1:0] window_min_i;
-  input wire [EVR_COARSE_W-1:0] end_margin_i;
   input wire [EVR_DUTY_W-1:0] duty_i;
   input wire [SHARE_W-1:0] share_i;
   input wire [RECIP_W-1:0] recip_i;
@@ -112,9 +116,13 @@ module evr_dpwm_ch (
   wire [EVR_COARSE_W-1:0] offset_now;
   wire began;
   wire start;
-  wire [EVR_COARSE_W-1:0] next_offset;
-  wire next_ahead;
-  wire [DISTANCE_W-1:0] distance;
+  wire ahead;
+  wire signed [BOUND_W-1:0] fit_wrap;
+  wire signed [BOUND_W-1:0] fit_ahead;
+  wire signed [BOUND_W-1:0] end_wrap;
+  wire signed [BOUND_W-1:0] end_ahead;
+  wire signed [BOUND_W-1:0] new_wide;
+  wire signed [BOUND_W-1:0] now_wide;
   wire window_ok;
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
@@ -178,12 +186,19 @@ module evr_dpwm_ch (
   // would give a runt and a second pulse, so the moved period starts in the next cycle
   assign began = began_q & (count_i != {EVR_COARSE_W{1'b0}});
   assign start = counting_i & (count_i == offset_now) & ~began;
-  assign next_offset = start ? offset_new : offset_now;
-  assign next_ahead = (next_offset > count_i) & ~start & ~began;
-  assign distance = {1'b0, next_offset} + {1'b0, next_ahead ? {EVR_COARSE_W{1'b0}} : period_i} -
-      {1'b0, count_i};
-  assign window_ok = distance >= {1'b0, window_min_i};
-  assign at_limit = distance <= {1'b0, end_margin_i};
+
+  // the start settles late, so it only picks among the bound compares
+  assign ahead = (offset_now > count_i) & ~began;
+  assign new_wide = $signed({2'b00, offset_new});
+  assign now_wide = $signed({2'b00, offset_now});
+  assign fit_wrap = fit_wrap_i;
+  assign fit_ahead = fit_ahead_i;
+  assign end_wrap = end_wrap_i;
+  assign end_ahead = end_ahead_i;
+  assign window_ok = start ? (new_wide >= fit_wrap) :
+      ahead ? (now_wide >= fit_ahead) : (now_wide >= fit_wrap);
+  assign at_limit = start ? (new_wide <= end_wrap) :
+      ahead ? (now_wide <= end_ahead) : (now_wide <= end_wrap);
 
   // dither and on-time
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};

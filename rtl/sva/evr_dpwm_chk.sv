@@ -13,6 +13,7 @@ module evr_dpwm_chk #(
     input wire                     counting_q,
     input wire [     COARSE_W-1:0] count_q,
     input wire [     COARSE_W-1:0] period_q,
+    input wire [     COARSE_W-1:0] to_wrap_q,
     input wire [       PHASES-1:0] phase_mask_i,
     input wire [       PHASES-1:0] mask_q,
     input wire [       PHASES-1:0] boost,
@@ -78,6 +79,8 @@ module evr_dpwm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) counting_q && !at_end |=> stepped);
   a_count_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) counting_q && at_end |=> count_q == '0);
+  a_to_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) to_wrap_q == period_q - count_q);
 
 endmodule
 
@@ -96,6 +99,7 @@ bind evr_dpwm evr_dpwm_chk #(
     .counting_q(counting_q),
     .count_q(count_q),
     .period_q(period_q),
+    .to_wrap_q(to_wrap_q),
     .phase_mask_i(phase_mask_i),
     .mask_q(mask_q),
     .boost(boost),
