@@ -237,14 +237,16 @@ are also in the known-issues list of the README.
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
      - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
-       resets to 45 A against the 50 A phase OCP level. Open in part: under
-       all-on a limited phase still switches at MIN_ON and MIN_OFF, so its
-       current keeps rising while the override lasts.
+       resets to 45 A against the 50 A phase OCP level, and a fired phase
+       whose end flag is high stays low until the flag falls. Open in part:
+       eight phases at the reset CBC level sum to more than the reset total
+       OCP level, so a large step under all-on latches ``FAULT.OCP``.
      - ``transient::test_allon_limited_phase_keeps_running`` (about 30
-       samples between the two levels under all-on, every pulse cut to
-       MIN_ON, no fault); the end flag against the level in the ``bal``
-       benches; ``transient::test_step_to_rated_load`` on the plant fails
-       (listed in the README)
+       samples between the two levels under all-on, the limited phase held
+       low, no fault); ``dpwm::test_allon_limit_holds_off``; the end flag
+       against the level in the ``bal`` benches;
+       ``transient::test_step_to_rated_load`` on the plant fails on total
+       OCP (listed in the README)
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and
