@@ -3294,6 +3294,9 @@ fired phase whose end flag is high is held low until the flag falls (see
 Transient overrides). Its current can still pass the cycle-by-cycle level by
 the rise between two of its samples, so with equal levels a limited phase
 could reach its phase OCP count and be removed. The reset values leave 5 A
-between the two levels.
+between the two levels. A long all-on can also bring every phase up to the
+cycle-by-cycle level, so N x ``OCP_PHASE.CBC`` should stay below
+``OCP.LIMIT``. The reset values do not meet this with eight phases (360 A
+against 350 A).
 
 Reset clears the trims, the filters, the flags and the trimmed commands.
