@@ -35,7 +35,7 @@ module evr_dpwm_ch (
   // on-time in fine steps, one bit wider for the dither carry
   localparam integer ON_W = EVR_COARSE_W + EVR_FINE_W + 1;
   localparam integer HIGH_W = EVR_COARSE_W + 1;
-  // a period whose offset moves later lasts up to two periods
+  // signed offset bounds reach below zero and up to twice the largest period
   localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
