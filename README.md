@@ -64,7 +64,7 @@ otherwise.
 | Deviation 30 us after that step | 1% (7.5 mV) | 2.2 mV (minimal build 2.8 mV) | `make test BENCH=targets` (`targets_min`) |
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 31.9 mV, 6.5 mV | `make test BENCH=transient` |
 | Rotation over a long run at 40 A, two phases active | every installed phase takes a share, no double or short pulse | 45 to 62 pulses per phase, no count change, 0 pulse-rule findings | `make test BENCH=phases` |
-| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 27.0 mV, 6.4 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
+| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 26.4 mV, 3.3 mV, with the reset apply level of 20 codes | `make test BENCH=transient` |
 | Load step with the transient engine on, every command against the model, on the scripted converters | 45 mV, 7.5 mV after 30 us | eight phases 27.1 mV, 4.5 mV; one phase 28.3 mV, 4.0 mV | `make test BENCH=transient_loop` |
 | Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 8.32 mV at the 4 to 3 drop at 79.2 A (missed; minimal build 9.42 mV at the 2 to 1 drop at 19.6 A); adds at most 5.79 mV | `make test BENCH=phases` (`phases_min`) |
 | ADC-to-PWM latency, every update of a run | 10 clocks | 9 clocks on 1687 of 1687 updates (minimal build 8) | `make test BENCH=targets` (`targets_min`) |
