@@ -206,7 +206,7 @@ test, or a weakness found, with its reason.
 - The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` over all eleven units has not been made. `make pnr PNR_UNITS="ref tre"` ran the target itself from start to end and passed, with the same figures for both units. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main, and on every vote that finds the main inside while a channel command is clamped. The requirement re-anchors only within the fine band. Without the first rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model). Without the second the channel integrators part behind the clamp by about 1300 duty LSB at the error rail, and an upset of the main integrator inside that spread is taken into both channels when the clamp releases (DR-32).
 - While a command is clamped, an upset of the main integrator smaller than one update's spread of the channel integrators plus GUARD (about 130 + 64 duty LSB at the error rail with the reset bank), or of the derivative state smaller than GUARD, passes the state check and is loaded into both channels by the re-anchor of that update. Found by reasoning, not by a test.
-- DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, and under a transient all-on a phase whose end flag is high is now held low until a sample of its current is back at or below that level. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, no longer removes a phase (peak phase current 50.7 A, no `PHASE_FAULT`), but it latches `FAULT.OCP` 279 clocks after the step (`transient::test_step_to_rated_load`, listed). The 80-clock all-on raises every phase from about 19 A to about the 45 A reset level of `OCP_PHASE.CBC`, and eight phases there sum to more than the 350 A reset level of `OCP.LIMIT`. The same test passed in one run with `OCP_PHASE.CBC` written to 40 A (peak phase current 47.3 A), so the reset levels, not the PWM, decide the remaining failure. They were not changed. The transient engine is off at reset.
+- DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, and under a transient all-on a phase whose end flag is high is now held low until a sample of its current is back at or below that level. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, no longer removes a phase (peak phase current 50.7 A, no `PHASE_FAULT`), but it latches `FAULT.OCP` 279 clocks after the step (`transient::test_step_to_rated_load`, listed). The 80-clock all-on raises every phase from about 19 A to about the 45 A reset level of `OCP_PHASE.CBC`, and eight phases there sum to more than the 350 A reset level of `OCP.LIMIT`. The same test passed in one run with `OCP_PHASE.CBC` written to 40 A (peak phase current 47.3 A), so the reset levels, not the PWM, decide the remaining failure. A run with `OCP.LIMIT` raised to 380 A latched `PHASE_FAULT` of phase 4 instead, and two tests written for the 350 A level failed, so the reset levels were not changed. The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
 - DR-33 to DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, single-copy `OV_END` and `PHASE_CFG` words, and two half-width rules for the vote (see `doc/design_review.rst`).
