@@ -630,6 +630,13 @@ R[n] is formed on every update, and it is used only when ``regs_recompute``
 is high in the clock of ``adc_upd``. ``cfg_next_*`` must therefore be valid
 from the clock before edge 5 until edge 7.
 
+A shadow rollback outranks the recompute. When a rollback is requested on an
+announcing update (at a lock exit, or at a third violation on an update that
+announces a bank change or carries a landed commit), evr_rpr forms the
+requested integrator from its own recompute values instead of its integrator
+midpoint (see "Bounds and vote" of the shadow), so the command stays
+continuous across the switch here too.
+
 Feed-forward
 ------------
 
@@ -2499,7 +2506,7 @@ sampled there, and the first that applies wins:
    * - ``run_i`` low
      - start value as above, no accumulate
    * - ``rpr_rollback_o`` high
-     - B_x = (I_lo[n] + I_up[n]) >>> 1 and D_x[n] replaced by
+     - B_x = ``rpr_rollback_integ`` >>> 16 and D_x[n] replaced by
        (D_lo[n] + D_up[n]) >>> 1 in both channels, s_x taken as 0
    * - ``tre_handback_i`` high
      - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
@@ -2613,7 +2620,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close, if U - L > WIDTH >> 1, or if held
+     - re-anchor both channels if close, if half, or if held
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -2675,11 +2682,19 @@ next request:
 
 .. code-block:: text
 
-   rpr_rollback_integ  = ((I_lo + I_up) >>> 1) << 16
+   rpr_rollback_integ  = ((I_lo + I_up) >>> 1) << 16    recompute low
+                         ((R_lo + R_up) >>> 1) << 16    recompute high
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
    rpr_rollback_err    = ep of the lower channel
 
-The main uses them as its integrator base, D[n-1] and e[n-1] of the next
+Recompute high means that ``regs_recompute_i`` was high at edge 3 of the
+voting update, so that the next update would also take a recompute in the
+main and in both channels. The rollback outranks that recompute, and the
+midpoint of the channel recompute values (ready at edge 5) takes the place
+of the integrator midpoint. The next command then starts from the shadow's
+midpoint command under the new applied registers, instead of stepping by
+the change of the proportional term. With recompute low the main uses the
+values as its integrator base, D[n-1] and e[n-1] of the next
 update, and both channels take the same integrator and derivative midpoints,
 so the main state of the next update is the shadow's midpoint state and the
 main is again inside the bounds. The channels keep their own ep, which equals
@@ -2707,15 +2722,22 @@ Lock ends when a commit lands. ``rpr_lock`` is low from the clock in which
 ``regs_commit`` is high, after the edge 0 at which the commit landed, so
 evr_regs selects the count's bank at edge 1 for the next edge 0. The lock
 state and all four counts clear at that edge 1. The vote of that update is
-made as outside lock, and it also requests a rollback without
-``WARN.ROLLBACK``, so the main integrator, derivative state and previous error
-restart from the shadow.
+made as outside lock with one change. Unless the pair is rejected, it
+requests a rollback without ``WARN.ROLLBACK`` and re-anchors no channel, so
+the main integrator, derivative state and previous error restart from the
+shadow, and the main and both channels take the same midpoints. A rejected
+pair is re-anchored from the main as on any rejection, and the exit rollback
+is then owed to the next vote, which applies the same rule. An exit rollback
+therefore never falls on a vote that re-anchors. The rollback values follow
+the recompute rule of "Bounds and vote", and lock exit is always an
+announcing update, so an exit rollback takes the recompute midpoint.
 A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
 With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
-pulse, requests no rollback, holds the four counts at 0 and the lock flag
-clear, and re-anchors both channels on every update.
+pulse, requests no rollback, drops an owed exit rollback, holds the four
+counts at 0 and the lock flag clear, and re-anchors both channels on every
+update.
 
 Timing
 ------
@@ -2743,7 +2765,8 @@ Timing
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
        the anchored mixed sum
    * - 6
-     - L, U, mid, inverted, wide, held, state_ok; anchored s_x
+     - L, U, mid, inverted, wide, held, state_ok; midpoint of R_x; anchored
+       s_x
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock
    * - 8
