@@ -318,6 +318,8 @@ module evr_rpr (
   wire [SDSTATE_W-1:0] up_anchor_dstate;
   wire [P_W-1:0] lo_pnext;
   wire [P_W-1:0] up_pnext;
+  wire [EVR_SINTEG_W-1:0] lo_recomp;
+  wire [EVR_SINTEG_W-1:0] up_recomp;
   wire [P_W-1:0] lo_p;
   wire [P_W-1:0] up_p;
   wire [EVR_DUTY_W-1:0] lo_duty;
@@ -394,6 +396,7 @@ module evr_rpr (
       .anchor_dstate_o(lo_anchor_dstate),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
+      .recomp_o(lo_recomp),
       .duty_o(lo_duty),
       .held_o(lo_held),
       .state_out_o(lo_state_out)
@@ -461,6 +464,7 @@ module evr_rpr (
       .anchor_dstate_o(up_anchor_dstate),
       .p_o(up_p),
       .pnext_o(up_pnext),
+      .recomp_o(up_recomp),
       .duty_o(up_duty),
       .held_o(up_held),
       .state_out_o(up_state_out)
@@ -482,6 +486,9 @@ module evr_rpr (
       .dstate_lo_i(lo_dstate),
       .dstate_up_i(up_dstate),
       .ep_lo_i(lo_ep),
+      .recomp_lo_i(lo_recomp),
+      .recomp_up_i(up_recomp),
+      .recompute_i(recompute_s3),
       .held_lo_i(lo_held),
       .held_up_i(up_held),
       .state_out_lo_i(lo_state_out),

@@ -60,6 +60,7 @@ module evr_rpr_chan #(
     anchor_dstate_o,
     p_o,
     pnext_o,
+    recomp_o,
     duty_o,
     held_o,
     state_out_o
@@ -170,6 +171,7 @@ module evr_rpr_chan #(
   output wire [SDSTATE_W-1:0] anchor_dstate_o;
   output wire [P_W-1:0] p_o;
   output wire [P_W-1:0] pnext_o;
+  output wire [EVR_SINTEG_W-1:0] recomp_o;
   output reg [EVR_DUTY_W-1:0] duty_o;
   output reg held_o;
   output reg state_out_o;
@@ -785,5 +787,6 @@ module evr_rpr_chan #(
   assign dstate_o = dstate;
   assign saterr_o = saterr;
   assign ep_o     = ep;
+  assign recomp_o = recomp;
 
 endmodule

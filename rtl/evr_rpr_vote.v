@@ -13,6 +13,9 @@ module evr_rpr_vote (
     dstate_lo_i,
     dstate_up_i,
     ep_lo_i,
+    recomp_lo_i,
+    recomp_up_i,
+    recompute_i,
     held_lo_i,
     held_up_i,
     state_out_lo_i,
@@ -77,6 +80,9 @@ module evr_rpr_vote (
   input wire [SDSTATE_W-1:0] dstate_lo_i;
   input wire [SDSTATE_W-1:0] dstate_up_i;
   input wire [EVR_ERR_W-1:0] ep_lo_i;
+  input wire [EVR_SINTEG_W-1:0] recomp_lo_i;
+  input wire [EVR_SINTEG_W-1:0] recomp_up_i;
+  input wire recompute_i;
   input wire held_lo_i;
   input wire held_up_i;
   input wire state_out_lo_i;
@@ -112,6 +118,7 @@ module evr_rpr_vote (
   reg signed [BOUND_W-1:0] band_up;
   reg [EVR_DUTY_W-1:0] mid;
   reg [EVR_SINTEG_W-1:0] integ_mid;
+  reg [EVR_SINTEG_W-1:0] recomp_mid;
   reg [SDSTATE_W-1:0] dstate_mid;
   reg held;
   reg state_bad;
@@ -131,6 +138,7 @@ module evr_rpr_vote (
   wire signed [FLAG_W-1:0] band_up_sum;
   wire [PAIR_W-1:0] pair_sum;
   wire [EVR_SINTEG_W:0] integ_sum;
+  wire [EVR_SINTEG_W:0] recomp_sum;
   wire [SDSTATE_W:0] dstate_sum;
   wire signed [PAIR_W:0] lo_from_cmd;
   wire signed [PAIR_W:0] up_from_cmd;
@@ -162,6 +170,8 @@ module evr_rpr_vote (
       {integ_up_i[EVR_SINTEG_W-1], integ_up_i};
   assign dstate_sum = {dstate_lo_i[SDSTATE_W-1], dstate_lo_i} +
       {dstate_up_i[SDSTATE_W-1], dstate_up_i};
+  assign recomp_sum = {recomp_lo_i[EVR_SINTEG_W-1], recomp_lo_i} +
+      {recomp_up_i[EVR_SINTEG_W-1], recomp_up_i};
 
   // the channel farther from the held command, taken apart by the signs of
   // the two distances so that no absolute value sits in front of a compare
@@ -194,6 +204,7 @@ module evr_rpr_vote (
       band_up <= {BOUND_W{1'b0}};
       mid <= {EVR_DUTY_W{1'b0}};
       integ_mid <= {EVR_SINTEG_W{1'b0}};
+      recomp_mid <= {EVR_SINTEG_W{1'b0}};
       dstate_mid <= {SDSTATE_W{1'b0}};
       held <= 1'b0;
       state_bad <= 1'b0;
@@ -208,6 +219,7 @@ module evr_rpr_vote (
       band_up <= band_up_sum[BOUND_W:1];
       mid <= pair_sum[PAIR_W-1:1];
       integ_mid <= integ_sum[EVR_SINTEG_W:1];
+      recomp_mid <= recomp_sum[EVR_SINTEG_W:1];
       dstate_mid <= dstate_sum[SDSTATE_W:1];
       held <= held_lo_i || held_up_i;
       state_bad <= (held_lo_i || held_up_i) && (state_out_lo_i || state_out_up_i);
@@ -230,7 +242,7 @@ module evr_rpr_vote (
   wire [RRUN_W-1:0] rrun = state[STATE_W-2-VRUN_W-:RRUN_W];
   wire [RB_W-1:0] rollbacks = state[STATE_W-2-VRUN_W-RRUN_W-:RB_W];
   wire [RELOCK_W-1:0] window = state[RELOCK_W:1];
-  wire exit_pending = state[0];
+  wire exit_owed = state[0];
 
   // edge 7: the main command against the bounds, and while a command is
   // held, the main state against the channel state
@@ -244,6 +256,7 @@ module evr_rpr_vote (
   wire rollback = violation && !lock_enter && vrun == VRUN_ROLLBACK;
   wire reject_limit = rrun == {1'b0, cfg_rpr_reject_i};
   wire exit_take = lock && regs_commit_i;
+  wire exit_wait = cfg_rpr_en_i && exit_owed && reject;
   wire vote = pid_vld_s6_i;
 
   wire [RRUN_W-1:0] rrun_step = (rrun == RRUN_MAX) ? rrun : rrun + 1'b1;
@@ -291,7 +304,7 @@ module evr_rpr_vote (
     if (exit_take) begin
       state_next = {{(STATE_W - 1) {1'b0}}, 1'b1};
     end else begin
-      state_next = {lock_d, vrun_d, rrun_d, rollbacks_d, window_d, 1'b0};
+      state_next = {lock_d, vrun_d, rrun_d, rollbacks_d, window_d, exit_wait};
     end
   end
 
@@ -313,7 +326,11 @@ module evr_rpr_vote (
   // edge 7: voted command, pulses and requests
   wire checking = cfg_rpr_en_i;
   wire unlocked_check = checking && !lock;
-  wire rollback_request = checking && ((unlocked_check && rollback) || exit_pending);
+
+  // the exit rollback waits out a rejected pair, because the re-anchor of that
+  // vote would leave the main on the old midpoint and the channels on the new
+  wire exit_rollback = checking && exit_owed && !reject;
+  wire rollback_request = checking && ((unlocked_check && rollback) || exit_rollback);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +359,7 @@ module evr_rpr_vote (
       // a held pair is re-anchored on every inside vote, because behind the
       // clamp the channel integrators would part far enough to hide an upset
       anchor_main_o <= !checking ||
-          (!lock && (reject || (in_bounds && (near_mid || half_wide || held))));
+          (!lock && !exit_rollback && (reject || (in_bounds && (near_mid || half_wide || held))));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
       anchor_copy_up_o <= checking && lock && reject && upper_farther;
     end else begin
@@ -408,7 +425,7 @@ module evr_rpr_vote (
       rollback_dmid_o <= {SDSTATE_W{1'b0}};
       rpr_rollback_err_o <= {EVR_ERR_W{1'b0}};
     end else if (request_set) begin
-      rpr_rollback_integ_o <= {integ_mid, {EVR_ACC_FRAC{1'b0}}};
+      rpr_rollback_integ_o <= {recompute_i ? recomp_mid : integ_mid, {EVR_ACC_FRAC{1'b0}}};
       rollback_dmid_o <= dstate_mid;
       rpr_rollback_err_o <= ep_lo_i;
     end

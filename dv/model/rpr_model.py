@@ -207,6 +207,7 @@ class ShadowModel:
         self.rollback_dstate = 0
         self.rollback_dmid = 0
         self.rollback_err = 0
+        self.exit_owed = False
         self.vin_prev = None
         self.duty = 0
         self.lock = False
@@ -338,7 +339,12 @@ class ShadowModel:
         limit = (cfg.width * max(factor, FF_ONE)) >> 14
         wide = bound_up - bound_lo > limit
         half = bound_up - bound_lo > limit >> 1
-        midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
+        # a rollback outranks the recompute of the next update, so on an
+        # announcing update it starts from the recompute midpoint instead
+        if inputs.recompute:
+            midpoint_integ = ((lower.recompute + upper.recompute) >> 1) << MAIN_FRACTION
+        else:
+            midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
         midpoint_dstate = (lower.dstate + upper.dstate) >> 1
         midpoint_err = self.channels["lo"].err_prev
 
@@ -387,6 +393,7 @@ class ShadowModel:
             self.reject_run = 0
             self.rollback_count = 0
             self.relock_window = 0
+            self.exit_owed = False
             self.duty = m
             result.reanchor = "both"
             return
@@ -452,8 +459,15 @@ class ShadowModel:
             else:
                 self._step_window()
         self._count_reject(result, cfg, rejected, locked=False)
-        if exiting and not result.rollback:
-            result.rollback = True
+        # the exit rollback waits while the pair is rejected, because a
+        # re-anchor on the same vote would part the main from the channels
+        if exiting or self.exit_owed:
+            if rejected:
+                self.exit_owed = True
+            else:
+                self.exit_owed = False
+                result.rollback = True
+                result.reanchor = None
         if result.rollback:
             midpoint_integ, midpoint_dstate, midpoint_err = midpoint
             self.rollback_pending = True

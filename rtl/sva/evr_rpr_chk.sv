@@ -125,7 +125,7 @@ module evr_rpr_chk (
       exit_seen <= 1'b0;
     end else if (regs_commit_i && lock) begin
       exit_seen <= 1'b1;
-    end else if (rpr_vld_s7_o) begin
+    end else if (rpr_vld_s7_o && !rpr_reject_o) begin
       exit_seen <= 1'b0;
     end
   end
@@ -133,6 +133,9 @@ module evr_rpr_chk (
   a_rollback_request_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       rollback_rose |-> (rpr_rollback_evt_o || exit_seen));
+  a_rollback_without_anchor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rollback_rose |-> !(anchor_main_o || anchor_copy_lo_o || anchor_copy_up_o));
   a_rollback_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rpr_rollback_o && !upd_i) |=> rpr_rollback_o);

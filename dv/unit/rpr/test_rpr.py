@@ -1057,9 +1057,9 @@ async def test_main_upset_rollback_and_lock(dut):
 @cocotb.test()
 async def test_lock_exit_reanchored(dut):
     """A commit ends lock on an update whose main is back inside the bounds
-    and close to the midpoint, so that vote re-anchors both channels and
-    also requests the exit rollback. The rollback value is the midpoint of
-    the channel integrators at edge 6, for the main and the channels."""
+    and close to the midpoint. That vote requests the exit rollback and
+    re-anchors no channel. The rollback value is the midpoint of the channel
+    recompute values, for the main and the channels."""
     bench = await started(dut, 22, check_nets=True)
     await regulate(bench, 30)
     await enter_lock(bench)
@@ -1069,11 +1069,110 @@ async def test_lock_exit_reanchored(dut):
     bench.regs.commit()
     exit_record = await bench.update(0)
     assert exit_record.vote.case == "close" and exit_record.vote.rollback, f"exit vote: {bench.describe()}"
+    assert exit_record.vote.reanchor is None, "the exit vote re-anchored and rolled back"
     after = await bench.update(0)
     assert after.vote.event == "rollback" and after.main.writer == "rollback"
     await regulate(bench, 10)
     await bench.settle()
     bench.assert_fault_free(since=len(bench.records) - 12, what="after the lock exit")
+
+
+@cocotb.test()
+async def test_dr34_lock_exit_continuous(dut):
+    """DR-34: lock exit switches from the derated set back to the count's bank
+    on the update whose vote rolls the main back. With an error of 8 codes held
+    across the exit, the rollback takes the recompute midpoint, so the next
+    command moves by the integral and derivative steps only, far less than the
+    proportional change of (KP - KP of set 8) x e / 64 duty LSB."""
+    bench = await started(dut, 34, check_nets=True)
+    await regulate(bench, 30)
+    await enter_lock(bench)
+    bench.deposit_main(MAIN_UPSET)
+    # hold the error until the derivative state has decayed, so that its
+    # change per update is a few LSB
+    err = 8
+    for _ in range(80):
+        await bench.update(err, vin=600)
+
+    bench.regs.commit()
+    exit_record = await bench.update(err, vin=600)
+    assert exit_record.recompute and exit_record.vote.rollback, f"exit vote: {bench.describe()}"
+    assert exit_record.vote.reanchor is None, "the exit vote re-anchored and rolled back"
+    after = await bench.update(err, vin=600)
+    assert after.main.writer == "rollback", f"the main took {after.main.writer}"
+    assert after.vote.case in ("inside", "close"), f"after the exit: {bench.describe()}"
+
+    # the rollback moves the main onto the shadow midpoint as any rollback
+    # does, so the step is taken from the midpoint command of the exit vote
+    normal = bench.regs.active_banks[BANKS - 1]
+    proportional = (normal.kp - bench.regs.active_banks[DERATED_SET].kp) * err // 64
+    step = abs(after.main.duty - exit_record.vote.mid)
+    assert step < proportional // 4, (
+        f"command stepped by {step} at the lock exit (mid {exit_record.vote.mid}, exit command "
+        f"{exit_record.vote.duty}, next {after.main.duty}), proportional change {proportional}"
+    )
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=len(bench.records) - 12, what="after the lock exit")
+
+
+@cocotb.test()
+async def test_dr37_lock_exit_rejected_pair(dut):
+    """DR-37: a pair that is rejected on the lock-exit vote is re-anchored from
+    the main, and the exit rollback waits for the next vote, which requests it
+    and re-anchors nothing. The main and both channels then share their
+    midpoints, and the run after it is free of violations."""
+    bench = await started(dut, 37, check_nets=True)
+    await regulate(bench, 30)
+    await enter_lock(bench)
+    bench.deposit_main(MAIN_UPSET)
+    await regulate(bench, 3)
+
+    bench.regs.commit()
+    bench.deposit_channel("up", bench.model.channels["up"].integ + 6000)
+    exit_record = await bench.update(0)
+    assert exit_record.vote.case == "reject", f"exit vote: {bench.describe()}"
+
+    # the recompute of the update after the exit is formed before the
+    # re-anchor, so the pair can be rejected once more
+    rejected = [exit_record]
+    while rejected[-1].vote.reject:
+        assert len(rejected) < 4, f"pair still rejected: {bench.describe()}"
+        rejected.append(await bench.update(0))
+    owed = rejected.pop()
+    for record in rejected:
+        assert not record.vote.rollback and record.vote.reanchor == "both", \
+            f"rejected exit vote rolled back {record.vote.rollback}, re-anchor {record.vote.reanchor}"
+    assert owed.vote.rollback and not owed.vote.rollback_evt and owed.vote.reanchor is None, \
+        f"owed vote: {bench.describe()}"
+    after = await bench.update(0)
+    assert after.main.writer == "rollback" and after.vote.event == "rollback"
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=len(bench.records) - 12, what="after the owed rollback")
+
+
+@cocotb.test()
+async def test_dr39_half_width_below_nominal_vin(dut):
+    """DR-39: below the nominal Vin the half-width re-anchor follows the half
+    flag, U - L > limit >> 1, with the limit grown by f. At a Vin code of 400
+    against a nominal 600, f is about 24576 and half the limit about 2304, so
+    a pair about 2000 wide, wider than WIDTH >> 1, with the main inside and
+    off the midpoint is not re-anchored."""
+    bench = await started(dut, 39, check_nets=True)
+    for _ in range(30):
+        await bench.update(bench.rng.randint(-3, 3), vin=400)
+    bench.deposit_channel("up", bench.model.channels["up"].integ + 1250)
+    record = await bench.update(0, vin=400)
+    vote = record.vote
+    width = vote.bound_up - vote.bound_lo
+    limit = (bench.regs.applied_global.width * vote.factor) >> 14
+    assert bench.regs.applied_global.width >> 1 < width <= limit >> 1, \
+        f"pair width {width} outside the gap of the two rules, limit {limit}: {bench.describe()}"
+    assert vote.case == "inside" and not vote.half and vote.reanchor is None, \
+        f"case {vote.case}, half {vote.half}, re-anchor {vote.reanchor}: {bench.describe()}"
+    await bench.update(0, vin=400)
+    await bench.settle()
 
 
 async def enter_lock(bench):
