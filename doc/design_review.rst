@@ -388,13 +388,15 @@ yet. Those rows are also in the known-issues list of the README.
        derivative state. A third violation on an update that announces a phase
        move or carries a landed commit breaks the continuity the same way.
      - medium
-     - Open. The proposed fix takes the midpoint of the channel recompute
-       values, ((R_lo + R_up) >>> 1) << 16, as the rollback base when a
-       rollback and a recompute fall on one update, in the main and in both
-       channels. R_lo and R_up are ready at edge 5, before the rollback values
-       load at edge 7. The derivative state and the previous error are replaced
-       as now.
-     - no test yet
+     - A rollback requested on an announcing update (``regs_recompute`` high
+       at edge 3) carries the midpoint of the channel recompute values,
+       ((R_lo + R_up) >>> 1) << 16, as its integrator, in the main and in
+       both channels. The midpoint is registered at edge 6 from the R_x of
+       edge 5 and selected at edge 7. The derivative state and the previous
+       error are replaced as before. The third-violation case follows the
+       same rule but has no directed test.
+     - ``rpr::test_dr34_lock_exit_continuous``,
+       ``rpr::test_lock_exit_reanchored``
    * - DR-35
      - With ``MANAGE`` and ``ROTATE`` set, a rotation that falls due while a
        drop is wanted waits and lands at the edge 0 after the present. At a
@@ -444,11 +446,12 @@ yet. Those rows are also in the known-issues list of the README.
        violations end in a rollback with ``WARN.ROLLBACK`` that opens the
        relock window.
      - low
-     - Open. The proposed fix lets the lock-exit vote either re-anchor or
-       request the rollback. A rejected pair is re-anchored and the rollback
-       stays owed to the next vote, and otherwise the rollback is requested and
-       no channel is re-anchored.
-     - no test yet
+     - The lock-exit vote either re-anchors or requests the rollback. A
+       rejected pair is re-anchored and the rollback stays owed (bit 0 of the
+       voter state) to the next vote under the same rule. Otherwise the
+       rollback is requested and no channel is re-anchored.
+     - ``rpr::test_dr37_lock_exit_rejected_pair``,
+       ``rpr::test_lock_exit_reanchored``
    * - DR-38
      - The voted applied words were chosen as those whose checks complete
        within one update, but two single-copy applied words have effects that
@@ -474,8 +477,9 @@ yet. Those rows are also in the known-issues list of the README.
        table and not by the half flag. A model written from one section fails
        against the other.
      - low
-     - Open. The proposed fix makes the vote table use the half flag.
-     - no test yet
+     - The vote table now uses the half flag, which the RTL and the shadow
+       model already implemented.
+     - ``rpr::test_dr39_half_width_below_nominal_vin``
    * - DR-40
      - The raised on-time of the drop share is limited by the period and
        MIN_OFF only, so it can pass DMAX. With ``DUTY_LIMIT.DMAX`` set to 5000

@@ -210,7 +210,7 @@ test, or a weakness found, with its reason.
 - DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, but under a transient all-on a phase held at that level still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) while the override lasts. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, takes phase 6 to 57.0 A and latches its `PHASE_FAULT` and `FAULT.PHASE_OCP` (`transient::test_step_to_rated_load`, listed). The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- DR-33 to DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, single-copy `OV_END` and `PHASE_CFG` words, and two half-width rules for the vote (see `doc/design_review.rst`).
+- DR-33, DR-35, DR-36, DR-38 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, and single-copy `OV_END` and `PHASE_CFG` words (see `doc/design_review.rst`). DR-34, DR-37 and DR-39 from the same review are fixed.
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
