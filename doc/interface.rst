@@ -2687,20 +2687,21 @@ next request:
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
    rpr_rollback_err    = ep of the lower channel
 
-Recompute high means that ``regs_recompute_i`` was high at edge 3 of the
-voting update, so that the next update would also take a recompute in the
-main and in both channels. The rollback outranks that recompute, and the
-midpoint of the channel recompute values (ready at edge 5) takes the place
-of the integrator midpoint. The next command then starts from the shadow's
-midpoint command under the new applied registers, instead of stepping by
-the change of the proportional term. With recompute low the main uses the
-values as its integrator base, D[n-1] and e[n-1] of the next
+The main uses them as its integrator base, D[n-1] and e[n-1] of the next
 update, and both channels take the same integrator and derivative midpoints,
 so the main state of the next update is the shadow's midpoint state and the
 main is again inside the bounds. The channels keep their own ep, which equals
 the lower channel's in a fault-free run. In a fault-free run the saturation
 of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
 2^-16 below the channels, and the guard covers it.
+
+Recompute high means that ``regs_recompute_i`` was high at edge 3 of the
+voting update, so that the next update would also take a recompute in the
+main and in both channels. The rollback outranks that recompute, and the
+midpoint of the channel recompute values (ready at edge 5) takes the place
+of the integrator midpoint. The next command then starts from the shadow's
+midpoint command under the new applied registers, instead of stepping by
+the change of the proportional term.
 
 Lock
 ----
@@ -2729,8 +2730,9 @@ shadow, and the main and both channels take the same midpoints. A rejected
 pair is re-anchored from the main as on any rejection, and the exit rollback
 is then owed to the next vote, which applies the same rule. An exit rollback
 therefore never falls on a vote that re-anchors. The rollback values follow
-the recompute rule of "Bounds and vote", and lock exit is always an
-announcing update, so an exit rollback takes the recompute midpoint.
+the recompute rule of "Bounds and vote". The exit update always announces a
+bank change, so a rollback requested on it takes the recompute midpoint, and
+an owed rollback takes the midpoint that the rule gives on its own vote.
 A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
