@@ -393,9 +393,9 @@ yet. Those rows are also in the known-issues list of the README.
        ((R_lo + R_up) >>> 1) << 16, as its integrator, in the main and in
        both channels. The midpoint is registered at edge 6 from the R_x of
        edge 5 and selected at edge 7. The derivative state and the previous
-       error are replaced as before. The third-violation case follows the
-       same rule but has no directed test.
+       error are replaced as before.
      - ``rpr::test_dr34_lock_exit_continuous``,
+       ``rpr::test_dr34_rollback_on_bank_switch``,
        ``rpr::test_lock_exit_reanchored``
    * - DR-35
      - With ``MANAGE`` and ``ROTATE`` set, a rotation that falls due while a

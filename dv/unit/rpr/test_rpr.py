@@ -1117,6 +1117,43 @@ async def test_dr34_lock_exit_continuous(dut):
 
 
 @cocotb.test()
+async def test_dr34_rollback_on_bank_switch(dut):
+    """DR-34: the third violation falls on an update that announces a switch
+    to a bank with twice the proportional gain. The rollback takes the
+    recompute midpoint, so with the error held at 8 codes the next command
+    stays near the midpoint command of that vote instead of stepping by the
+    proportional change."""
+    banks = [Bank() for _ in range(BANKS)] + [derated(Bank())]
+    banks[3] = dataclasses.replace(Bank(), kp=2 * Bank().kp)
+    bench = await started(dut, 35, banks=banks, check_nets=True)
+    err = 8
+    for _ in range(80):
+        await bench.update(err, vin=600)
+
+    bench.deposit_main(MAIN_UPSET)
+    votes = [await bench.update(err, vin=600) for _ in range(2)]
+    bench.regs.switch(3)
+    votes.append(await bench.update(err, vin=600))
+    assert [r.vote.case for r in votes] == ["violation"] * 3, [r.vote.case for r in votes]
+    third = votes[-1]
+    assert third.recompute and third.vote.rollback_evt, f"third violation: {bench.describe()}"
+    after = await bench.update(err, vin=600)
+    assert after.main.writer == "rollback" and bench.regs.applied_set == 3, \
+        f"writer {after.main.writer}, set {bench.regs.applied_set}"
+
+    proportional = (banks[3].kp - Bank().kp) * err // 64
+    step = abs(after.main.duty - third.vote.mid)
+    assert step < proportional // 4, (
+        f"command stepped by {step} at the switch (mid {third.vote.mid}, next {after.main.duty}), "
+        f"proportional change {proportional}"
+    )
+    since = len(bench.records) - 1
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=since, what="after the rollback")
+
+
+@cocotb.test()
 async def test_dr37_lock_exit_rejected_pair(dut):
     """DR-37: a pair that is rejected on the lock-exit vote is re-anchored from
     the main, and the exit rollback waits for the next vote, which requests it
