@@ -209,7 +209,7 @@ test, or a weakness found, with its reason.
 - DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, and under a transient all-on a phase whose end flag is high is now held low until a sample of its current is back at or below that level. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, no longer removes a phase (peak phase current 50.7 A, no `PHASE_FAULT`), but it latches `FAULT.OCP` 279 clocks after the step (`transient::test_step_to_rated_load`, listed). The 80-clock all-on raises every phase from about 19 A to about the 45 A reset level of `OCP_PHASE.CBC`, and eight phases there sum to more than the 350 A reset level of `OCP.LIMIT`. The same test passed in one run with `OCP_PHASE.CBC` written to 40 A (peak phase current 47.3 A), so the reset levels, not the PWM, decide the remaining failure. A run with `OCP.LIMIT` raised to 380 A latched `PHASE_FAULT` of phase 4 instead, and two tests written for the 350 A level failed, so the reset levels were not changed. The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- DR-33 to DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, single-copy `OV_END` and `PHASE_CFG` words, and two half-width rules for the vote (see `doc/design_review.rst`).
+- DR-33, DR-35, DR-36, DR-38 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, and single-copy `OV_END` and `PHASE_CFG` words (see `doc/design_review.rst`). DR-34, DR-37 and DR-39 from the same review are fixed.
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
