@@ -210,6 +210,7 @@ test, or a weakness found, with its reason.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
 - DR-33, DR-35, DR-36, DR-38 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, and single-copy `OV_END` and `PHASE_CFG` words (see `doc/design_review.rst`). DR-34, DR-37 and DR-39 from the same review are fixed.
+- On an update that announces a recompute and rejects the shadow pair, the re-anchor of edge 8 is lost, because the channels take at the next edge 0 the recompute value formed at edge 5 from their state before the re-anchor. The pair is repaired one update later, at the cost of one more unchecked command (`rpr::test_dr37_lock_exit_rejected_pair` allows three rejected votes in a row for this reason).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
