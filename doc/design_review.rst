@@ -461,9 +461,15 @@ yet. Those rows are also in the known-issues list of the README.
        presented after the word has reloaded. A flip that clears ``MANAGE``
        stages the full fixed set the same way. None of these sets a warning.
      - low
-     - Open. The proposed fix triplicates the applied ``OV_END`` and
-       ``PHASE_CFG`` words as well, 24 more bits.
-     - no test yet
+     - The applied ``OV_END`` and ``PHASE_CFG`` words are triplicated and
+       voted per bit like ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG``, 24
+       more bits, and a copy that differs sets ``WARN.TMR``.
+     - ``regs::test_voted_applied_deposit``,
+       ``top_prot::test_applied_word_upsets`` (one copy of ``PHASE_CFG`` held
+       at 0 for two updates, every phase stays enabled) and
+       ``top_prot::test_discharge_with_upset_ov_end`` (one copy of ``OV_END``
+       held at 4095 during an OVP discharge, which goes on until Vout falls
+       below the committed level)
    * - DR-39
      - The vote table re-anchors an inside main when U - L > WIDTH >> 1, while
        the bounds stage registers half as U - L > limit >> 1, with limit =

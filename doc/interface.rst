@@ -1493,14 +1493,20 @@ where copy A equals copy B, and otherwise keeps its value. An upset in one
 copy therefore never reaches the loop, and an upset in an applied register
 lasts one update.
 
-The applied words of ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG`` are
-triplicated and voted per bit, and each copy is rewritten with the voted
-word at every clock. Their checks can complete within one update (a count
-of 1, several samples of one phase per update, or a timeout), so a single
-upset in one of these applied words would otherwise latch a fault. A copy
-that differs from the other two sets ``WARN.TMR``. The other applied words
-feed checks that need at least two samples, which span two updates, or no
-check that latches.
+The applied words of ``OV``, ``OCP``, ``OCP_PHASE``, ``ADC_CFG``,
+``OV_END`` and ``PHASE_CFG`` are triplicated and voted per bit, and each
+copy is rewritten with the voted word at every clock. A single upset in one
+of them would otherwise act before the next edge 0 reloads the word and
+leave an effect that outlasts the update. The checks of the first four can
+complete within one update (a count of 1, several samples of one phase per
+update, or a timeout) and latch a fault. ``OV_END`` ends an OVP discharge,
+which does not restart before OVP is cleared. ``PHASE_CFG`` tri-states a
+phase whose ``INSTALLED`` bit clears at the next clock, which can cut its
+pulse below MIN_ON, and the phase manager stages the change at the next
+edge 0 (a replacement, a drop, or with ``MANAGE`` clear the full fixed set).
+A copy that differs from the other two sets ``WARN.TMR``. The other applied
+words feed checks that need at least two samples, which span two updates,
+or no check that latches, and their effects end with the update.
 
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come

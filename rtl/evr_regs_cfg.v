@@ -119,12 +119,12 @@ module evr_regs_cfg #(
 
   `include "evr_regs_tables.vh"
 
-  // a single upset in these applied words could complete a check within one update
+  // a single upset in these applied words would act beyond the next reload
   function voted_word;
     input [EVR_ADDR_W-1:0] addr;
     begin
       voted_word = addr == EVR_OV_ADDR || addr == EVR_OCP_ADDR || addr == EVR_OCP_PHASE_ADDR ||
-          addr == EVR_ADC_CFG_ADDR;
+          addr == EVR_ADC_CFG_ADDR || addr == EVR_OV_END_ADDR || addr == EVR_PHASE_CFG_ADDR;
     end
   endfunction
 

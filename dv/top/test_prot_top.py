@@ -674,6 +674,8 @@ VOTED_FIELDS = {
     "OCP": (("LIMIT", 13), ("COUNT", 4)),
     "OCP_PHASE": (("LIMIT", 10), ("COUNT", 4), ("CBC", 10)),
     "ADC_CFG": (("TIMEOUT", 5), ("TAG_LIMIT", 4), ("XCHK_TOL", 8), ("XCHK_COUNT", 4)),
+    "OV_END": (("OV_END", 12),),
+    "PHASE_CFG": (("INSTALLED", 8), ("MANAGE", 1), ("ROTATE", 1), ("BALANCE", 1), ("DIODE", 1)),
 }
 
 
@@ -702,11 +704,12 @@ def hold_copy(env, handle, value, first, clocks):
 
 @cocotb.test()
 async def test_applied_word_upsets(dut):
-    """DR-23: one copy of the applied OV, OCP, OCP_PHASE and ADC_CFG words held
-    at values that every live sample violates (limits of 0 or -512, counts of 1,
-    a timeout of 2) for two updates per copy trips nothing and sets WARN.TMR.
-    A real phase over-current afterwards still latches on the sample that
-    completes its count."""
+    """DR-23, DR-38: one copy of the applied OV, OCP, OCP_PHASE and ADC_CFG
+    words held at values that every live sample violates (limits of 0 or -512,
+    counts of 1, a timeout of 2), and one copy of PHASE_CFG held at 0 (no phase
+    installed, MANAGE clear), for two updates per copy trips nothing, leaves
+    every phase enabled and sets WARN.TMR. A real phase over-current afterwards
+    still latches on the sample that completes its count."""
     env = await regulating(dut)
     m = env.map
     upsets = {
@@ -714,6 +717,7 @@ async def test_applied_word_upsets(dut):
         "OCP": packed("OCP", {"COUNT": 1}),
         "OCP_PHASE": packed("OCP_PHASE", {"LIMIT": 0x200, "COUNT": 1, "CBC": 0x200}),
         "ADC_CFG": packed("ADC_CFG", {}),
+        "PHASE_CFG": packed("PHASE_CFG", {}),
     }
     assert env.iph.latency > 2 or env.err.latency > 2, "no converter slower than the upset timeout"
     await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
@@ -724,6 +728,8 @@ async def test_applied_word_upsets(dut):
             hold_copy(env, voted_copy(env, register, copy), value, first, 2 * FRAME)
         await env.clocks(2 * FRAME + 4)
         check_no_fault(env, start, f"copy {copy} of the applied words upset")
+        disabled = [clock for clock in range(first, env.clock + 1) if env.pins_at(clock)[2] != 0xFF]
+        assert not disabled, f"copy {copy}: pwm_en_o not 0xFF in clocks {disabled[:5]}"
     await frames(env, 2)
     assert await env.read_ok(m.addr("FAULT")) == 0
     assert await env.read_ok(m.addr("PHASE_FAULT")) == 0
@@ -765,3 +771,42 @@ async def test_timeout_with_upset_copy(dut):
     assert predicted <= latch <= predicted + LATCH_WINDOW, f"fault at edge {latch}, model at edge {predicted}"
     assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "ADC")
     assert await env.read_ok(m.addr("ADC_CAUSE")) == bit(env, "ADC_CAUSE", "ERR_TMO")
+
+
+@cocotb.test()
+async def test_discharge_with_upset_ov_end(dut):
+    """DR-38: one copy of the applied OV_END word held at 4095 for two updates
+    during an OVP discharge, with Vout above the committed OV_END, does not end
+    the discharge. A sample below the committed OV_END still ends it."""
+    env = await regulating(dut)
+    m = env.map
+    limit = field(env, "OV", "LIMIT")
+    ov_end = m.reset("OV_END")
+    start = env.clock
+    env.vout_script.extend([limit + 1, limit + 40])
+    env.vout_source = lambda env: limit + 40
+    await expect_latch(env, start, env.vout, lambda code: code > limit, "OVP")
+    env.vout_source = lambda env: ov_end + 5
+    await frames(env, 2)
+    assert env.pwm_en == 0xFF, f"pwm_en_o {env.pwm_en:#x} in the discharge"
+
+    await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
+    for copy in range(3):
+        first = env.clock + 2
+        hold_copy(env, voted_copy(env, "OV_END", copy), packed("OV_END", {"OV_END": 0xFFF}), first, 2 * FRAME)
+        await env.clocks(2 * FRAME + 4)
+        ended = [clock for clock in range(first, env.clock + 1) if env.pins_at(clock)[2] != 0xFF]
+        assert not ended, f"copy {copy}: pwm_en_o not 0xFF in clocks {ended[:5]}"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "DISCHARGE", status) == 1, f"STATUS {status:#x}: the discharge ended"
+    warn = await env.read_ok(m.addr("WARN"))
+    assert warn & bit(env, "WARN", "TMR"), f"WARN {warn:#x}: the copy upsets were not flagged"
+
+    env.vout_source = lambda env: ov_end - 1
+    await frames(env, 2)
+    end_sample = last_valid(env.vout, lambda code: code < ov_end, env.clock)
+    await frames(env, 1)
+    for clock in range(end_sample + 2, env.clock + 1):
+        assert env.pins_at(clock)[2] == 0, f"pwm_en_o {env.pins_at(clock)[2]:#x} after Vout fell below OV_END"
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "DISCHARGE", status) == 0

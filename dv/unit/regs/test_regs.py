@@ -1251,8 +1251,9 @@ async def test_applied_limit_deposit(dut):
 
 @cocotb.test()
 async def test_voted_applied_deposit(dut):
-    """DR-23: every stored bit of one copy of a triplicated applied word (OV,
-    OCP, OCP_PHASE, ADC_CFG) flipped in the clock after edge 0 never reaches the
+    """DR-23, DR-38: every stored bit of one copy of a triplicated applied word
+    (OV, OCP, OCP_PHASE, ADC_CFG, OV_END, PHASE_CFG) flipped in the clock after
+    edge 0 never reaches the
     outputs, which the monitor compares with the model in every clock. The copy
     is rewritten at the next edge and WARN.TMR sets."""
     bench = Bench(dut)
@@ -1264,7 +1265,7 @@ async def test_voted_applied_deposit(dut):
     def flag_upset():
         bench.tmr_upset = True
 
-    for register in ("OV", "OCP", "OCP_PHASE", "ADC_CFG"):
+    for register in ("OV", "OCP", "OCP_PHASE", "ADC_CFG", "OV_END", "PHASE_CFG"):
         index = sorted(model.global_words).index(model.addr(register))
         voted = dut.u_cfg.g_global[index].g_voted.u_applied
         for copy in ("u_copy0", "u_copy1", "u_copy2"):

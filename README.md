@@ -206,11 +206,11 @@ test, or a weakness found, with its reason.
 - The per-unit figures were measured by `make pnr-UNIT` and `make pnr-netlist`, the steps that `make pnr` runs in turn. One run of `make pnr` over all eleven units has not been made. `make pnr PNR_UNITS="ref tre"` ran the target itself from start to end and passed, with the same figures for both units. The steps took about 80 minutes in all on 3 cores, of which the equivalence check of `evr_regs` took 25 and the netlist soft start 16.
 - Deviation: besides the fine band, the shadow is re-anchored from the main when the pair is wider than half the width limit and contains the main, and on every vote that finds the main inside while a channel command is clamped. The requirement re-anchors only within the fine band. Without the first rule a fault-free run with a large error held below saturation widens the pair until it is rejected (6 of 40 random runs of the model). Without the second the channel integrators part behind the clamp by about 1300 duty LSB at the error rail, and an upset of the main integrator inside that spread is taken into both channels when the clamp releases (DR-32).
 - While a command is clamped, an upset of the main integrator smaller than one update's spread of the channel integrators plus GUARD (about 130 + 64 duty LSB at the error rail with the reset bank), or of the derivative state smaller than GUARD, passes the state check and is loaded into both channels by the re-anchor of that update. Found by reasoning, not by a test.
-- Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE` and `ADC_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 78 bits.
+- Not rerun: `make synth` after the applied `OV`, `OCP`, `OCP_PHASE`, `ADC_CFG`, `OV_END` and `PHASE_CFG` words became triplicated registers, so the storage row above (40 TMR registers) and the timing figures predate those 102 bits.
 - DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, but under a transient all-on a phase held at that level still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) while the override lasts. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, takes phase 6 to 57.0 A and latches its `PHASE_FAULT` and `FAULT.PHASE_OCP` (`transient::test_step_to_rated_load`, listed). The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- DR-33 to DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, single-copy `OV_END` and `PHASE_CFG` words, and two half-width rules for the vote (see `doc/design_review.rst`).
+- DR-33 to DR-37, DR-39 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, and two half-width rules for the vote (see `doc/design_review.rst`).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
