@@ -135,6 +135,11 @@ Phase manager
      - 1
      - evr_prot
      - high while no healthy phase is left
+   * - ``phmgr_dvid_up``
+     - 1
+     - evr_tre
+     - the DVID flag U, loaded at each edge 0 with the up condition, which
+       raises the apply level of the transient engine
    * - ``phmgr_tmr_err``
      - 1
      - evr_regs, evr_tlm
@@ -408,7 +413,12 @@ slot) instead of a walk over the phases.
 evr_tre compares each error sample with its apply and release levels and
 with the two-sample slope at edge 1. A level that has started an override is
 armed again only by a sample back inside its exit level, so an error that
-stays out does not restart it after every blanking. An override drives the all-on or all-off
+stays out does not restart it after every blanking. While the phase
+manager's DVID flag is set, and until the error has come back inside the
+apply exit level after it clears, the apply level is raised by
+``TRE_APPLY.LAG``, so the lag of a fast upward ramp does not start an
+all-on. The raised level is one add on the applied field ahead of the
+compare. An override drives the all-on or all-off
 input of every PWM channel, holds the integrators and the phase manager's
 moves, and makes a pending commit wait. The hand-back preset adds the gain
 times the mean change of the total current over the event to the integrator

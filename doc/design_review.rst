@@ -370,12 +370,15 @@ yet. Those rows are also in the known-issues list of the README.
        at 1 A/ns peaks near 9 codes against the reset slope level of 24, so a
        load step during the ramp is not caught by its slope condition either.
      - medium
-     - Open. The proposed fix raises the apply level by a programmable lag
-       allowance while the reference ramps up faster than ``DVID_FAST`` (the up
-       condition of the phase manager), so that a load step on top of the lag
-       still starts an override, and gives the lag of the reset bank (about
-       0.52 codes per mV/us) in the specification.
-     - no test yet (the averaged model is not in the repository)
+     - The apply level is raised by ``TRE_APPLY.LAG`` (reset 16 codes) while
+       the DVID flag of the phase manager is set, which is while the reference
+       ramps up faster than ``DVID_FAST``, and afterwards until the error has
+       been inside the apply exit level. A load step on top of the lag still
+       starts an all-on. The specification gives the lag of the reset bank
+       (about 0.52 codes per mV/us).
+     - ``tre::test_ramp_allowance``;
+       ``transient_loop::test_fast_dvid_up_ramp_starts_no_override`` (0.75 to
+       0.85 V at 40 mV/us on the plant at 100 A)
    * - DR-34
      - Lock exit is a bank switch from set 8 to the count's bank with
        ``regs_recompute`` high, and the vote of the landing update always

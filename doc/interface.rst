@@ -2165,8 +2165,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [9:0] diode-emulation current level, phase current code
    * - 0x174
      - TRE_APPLY
-     - 0x180014
-     - [8:0] LEVEL error code, [24:16] SLOPE two-sample error change
+     - 0x182014
+     - [8:0] LEVEL error code, [15:9] LAG error code added to LEVEL during a
+       fast upward ramp, [24:16] SLOPE two-sample error change
    * - 0x178
      - TRE_RELEASE
      - 0x180028
@@ -3045,7 +3046,7 @@ unsigned), so no comparison wraps.
 
    * - Condition
      - Event
-   * - e[n] > ``TRE_APPLY.LEVEL``
+   * - e[n] > ``TRE_APPLY.LEVEL`` + A[n]
      - apply by level (all-on)
    * - e[n] - e[n-2] > ``TRE_APPLY.SLOPE``
      - apply by slope (all-on)
@@ -3063,6 +3064,42 @@ conditions. When a level condition and the slope condition of the other
 event hold together, the level condition decides, and it does so whether it
 is armed or not. The previous codes e[n-1] and e[n-2] are kept on every
 update, whatever the run state, and reset to 0.
+
+Ramp allowance
+--------------
+
+A[n] is the lag allowance of update n. It is ``TRE_APPLY.LAG`` while the
+reference ramps up fast, and 0 otherwise. An upward DVID ramp leaves the
+error behind the reference by a lag that grows with the slew (about 0.52
+codes per mV/us with the reset bank, so about 21 codes at 40 mV/us), and the
+allowance keeps that lag from reaching the apply level on its own. A load step
+on top of the lag still starts an all-on when the error passes the raised
+level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Rule
+   * - U[n]
+     - the up flag of the phase manager as loaded at edge 0 of update n (run
+       state REGULATE, ``ref_value`` below ``VID`` << 16 and ``DVID_SLEW``
+       above ``DVID_FAST``, sampled in the ``adc_upd`` clock)
+   * - W[n]
+     - the ramp flag, loaded at edge 1 of every update whatever the run
+       state: set when U[n] is set, cleared when U[n] is clear and e[n] <=
+       ``TRE_EXIT.APPLY``, and otherwise held. Reset clears it.
+   * - A[n]
+     - ``TRE_APPLY.LAG`` when U[n] or W[n-1] is set, and 0 otherwise
+
+The ramp flag holds the allowance after the reference has reached ``VID``,
+because the error sample trails the reference by its conversion latency and
+the loop takes several updates to work off the lag. The allowance ends on the
+update after the error has come back inside the exit level. The slope and
+release conditions, the exit levels and the re-arm do not use the allowance.
+The reset value of 16 gives an apply level of 36 codes during a fast ramp.
+Upward ramps at or below ``DVID_FAST`` get no allowance, so ``TRE_APPLY.LEVEL``
+must lie above their lag.
 
 Level re-arm
 ------------
@@ -3092,10 +3129,11 @@ override after every blanking. This covers the tail of a large event that
 outlasts the override time and the lag of a DVID ramp after a load step. A
 load step during a ramp is still caught by its slope condition, and by its
 level condition unless the error of that direction has stayed outside the
-exit level since the last override. Note that the engine does not see the
-reference, so a ramp whose tracking lag alone exceeds a level starts one
-override when it crosses the level. The levels must therefore be set above
-the lag at the fastest ramp in use.
+exit level since the last override. Apart from the up flag, the engine does
+not see the reference, so a ramp whose tracking lag alone exceeds a level
+(plus the allowance, for a fast upward ramp) starts one override when it
+crosses the level. The levels must therefore be set above the lag at the
+fastest ramp in use.
 
 Override
 --------
@@ -3214,7 +3252,8 @@ normal operation. An applied ``EN`` that is seen clear during an override (for
 example after an upset of the applied register) aborts it.
 
 Reset clears the override, the hand-back request, the blanking count, the
-stored samples and the preset, and it arms both level conditions.
+stored samples, the preset and the ramp flag, and it arms both level
+conditions.
 
 Current balance
 ===============

@@ -27,6 +27,7 @@ module evr_phmgr #(
     phmgr_mask_o,
     phmgr_offset_o,
     phmgr_no_phase_o,
+    phmgr_dvid_up_o,
     phmgr_tmr_err_o
 );
 
@@ -73,6 +74,7 @@ module evr_phmgr #(
   output wire [N-1:0] phmgr_mask_o;
   output wire [TABLE_W-1:0] phmgr_offset_o;
   output wire phmgr_no_phase_o;
+  output wire phmgr_dvid_up_o;
   output wire phmgr_tmr_err_o;
 
   function [COUNT_W-1:0] popcount;
@@ -487,6 +489,7 @@ module evr_phmgr #(
   assign phmgr_mask_o = mask_q;
   assign phmgr_offset_o = offset_q;
   assign phmgr_no_phase_o = no_phase_q;
+  assign phmgr_dvid_up_o = dvid_up_q;
   assign phmgr_tmr_err_o = tmr_err_q;
 
 endmodule

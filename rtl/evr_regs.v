@@ -116,6 +116,7 @@ module evr_regs #(
     cfg_tlm_window_o,
     cfg_tre_apply_level_o,
     cfg_tre_apply_slope_o,
+    cfg_tre_apply_lag_o,
     cfg_tre_release_level_o,
     cfg_tre_release_slope_o,
     cfg_tre_exit_apply_o,
@@ -328,6 +329,7 @@ module evr_regs #(
   output wire [EVR_TLM_CTRL_WINDOW_W-1:0] cfg_tlm_window_o;
   output wire [TRE_LEVEL_W-1:0] cfg_tre_apply_level_o;
   output wire [TRE_LEVEL_W-1:0] cfg_tre_apply_slope_o;
+  output wire [EVR_TRE_APPLY_LAG_W-1:0] cfg_tre_apply_lag_o;
   output wire [TRE_LEVEL_W-1:0] cfg_tre_release_level_o;
   output wire [TRE_LEVEL_W-1:0] cfg_tre_release_slope_o;
   output wire [TRE_LEVEL_W-1:0] cfg_tre_exit_apply_o;
@@ -857,6 +859,9 @@ module evr_regs #(
   assign cfg_tre_apply_slope_o = applied_global[global_bit(
       EVR_TRE_APPLY_ADDR
   )+EVR_TRE_SLOPE_LSB+:TRE_LEVEL_W];
+  assign cfg_tre_apply_lag_o = applied_global[global_bit(
+      EVR_TRE_APPLY_ADDR
+  )+EVR_TRE_APPLY_LAG_LSB+:EVR_TRE_APPLY_LAG_W];
   assign cfg_tre_release_level_o = applied_global[global_bit(
       EVR_TRE_RELEASE_ADDR
   )+EVR_TRE_LEVEL_LSB+:TRE_LEVEL_W];

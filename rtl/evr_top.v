@@ -184,6 +184,7 @@ module evr_top #(
   wire [EVR_TLM_CTRL_WINDOW_W-1:0] cfg_tlm_window;
   wire [EVR_ERR_W-1:0] cfg_tre_apply_level;
   wire [EVR_ERR_W-1:0] cfg_tre_apply_slope;
+  wire [EVR_TRE_LAG_W-1:0] cfg_tre_apply_lag;
   wire [EVR_ERR_W-1:0] cfg_tre_release_level;
   wire [EVR_ERR_W-1:0] cfg_tre_release_slope;
   wire [EVR_ERR_W-1:0] cfg_tre_exit_apply;
@@ -305,6 +306,7 @@ module evr_top #(
   wire [N-1:0] phmgr_mask;
   wire [N*EVR_COARSE_W-1:0] phmgr_offset;
   wire phmgr_no_phase;
+  wire phmgr_dvid_up;
   wire phmgr_tmr_err;
 
   // protection
@@ -459,6 +461,7 @@ module evr_top #(
       .cfg_tlm_window_o(cfg_tlm_window),
       .cfg_tre_apply_level_o(cfg_tre_apply_level),
       .cfg_tre_apply_slope_o(cfg_tre_apply_slope),
+      .cfg_tre_apply_lag_o(cfg_tre_apply_lag),
       .cfg_tre_release_level_o(cfg_tre_release_level),
       .cfg_tre_release_slope_o(cfg_tre_release_slope),
       .cfg_tre_exit_apply_o(cfg_tre_exit_apply),
@@ -707,6 +710,8 @@ module evr_top #(
           .pid_integ_i(pid_integ),
           .cfg_tre_apply_level_i(cfg_tre_apply_level),
           .cfg_tre_apply_slope_i(cfg_tre_apply_slope),
+          .cfg_tre_apply_lag_i(cfg_tre_apply_lag),
+          .phmgr_dvid_up_i(phmgr_dvid_up),
           .cfg_tre_release_level_i(cfg_tre_release_level),
           .cfg_tre_release_slope_i(cfg_tre_release_slope),
           .cfg_tre_exit_apply_i(cfg_tre_exit_apply),
@@ -790,6 +795,7 @@ module evr_top #(
       .phmgr_mask_o(phmgr_mask),
       .phmgr_offset_o(phmgr_offset),
       .phmgr_no_phase_o(phmgr_no_phase),
+      .phmgr_dvid_up_o(phmgr_dvid_up),
       .phmgr_tmr_err_o(phmgr_tmr_err)
   );
 

@@ -8,6 +8,8 @@ module evr_tre (
     pid_integ_i,
     cfg_tre_apply_level_i,
     cfg_tre_apply_slope_i,
+    cfg_tre_apply_lag_i,
+    phmgr_dvid_up_i,
     cfg_tre_release_level_i,
     cfg_tre_release_slope_i,
     cfg_tre_exit_apply_i,
@@ -63,6 +65,8 @@ module evr_tre (
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_apply_level_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_apply_slope_i;
+  input wire [EVR_TRE_LAG_W-1:0] cfg_tre_apply_lag_i;
+  input wire phmgr_dvid_up_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_release_level_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_release_slope_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_exit_apply_i;
@@ -86,6 +90,7 @@ module evr_tre (
   reg [EVR_ERR_W-1:0] err_prev2_q;
   reg armed_apply_q;
   reg armed_release_q;
+  reg ramp_q;
 
   reg [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_next;
@@ -111,6 +116,8 @@ module evr_tre (
   wire signed [CMP_W-1:0] err_neg;
   wire signed [CMP_W-1:0] rise;
   wire signed [CMP_W-1:0] fall;
+  wire ramp_allow;
+  wire signed [CMP_W-1:0] apply_lag;
   wire signed [CMP_W-1:0] apply_level;
   wire signed [CMP_W-1:0] apply_slope;
   wire signed [CMP_W-1:0] release_level;
@@ -186,7 +193,10 @@ module evr_tre (
   assign rise = err_now - err_old;
   assign fall = err_old - err_now;
 
-  assign apply_level = {2'b00, cfg_tre_apply_level_i};
+  assign ramp_allow = phmgr_dvid_up_i | ramp_q;
+  assign apply_lag = ramp_allow ? {{(CMP_W - EVR_TRE_LAG_W) {1'b0}}, cfg_tre_apply_lag_i} :
+      {CMP_W{1'b0}};
+  assign apply_level = {2'b00, cfg_tre_apply_level_i} + apply_lag;
   assign apply_slope = {2'b00, cfg_tre_apply_slope_i};
   assign release_level = {2'b00, cfg_tre_release_level_i};
   assign release_slope = {2'b00, cfg_tre_release_slope_i};
@@ -214,6 +224,16 @@ module evr_tre (
     end else if (upd_s0_q) begin
       armed_apply_q   <= start_on ? 1'b0 : (armed_apply_q | inside_apply);
       armed_release_q <= start_off ? 1'b0 : (armed_release_q | inside_release);
+    end
+  end
+
+  // ramp flag: the allowance stays on after the reference stops, because the error sample
+  // trails it and the loop needs several updates to work off the lag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_q <= 1'b0;
+    end else if (upd_s0_q) begin
+      ramp_q <= phmgr_dvid_up_i | (ramp_q & ~inside_apply);
     end
   end
 

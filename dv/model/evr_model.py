@@ -476,6 +476,7 @@ class TransientEngine:
         self.e1 = 0
         self.e2 = 0
         self.armed = {"on": True, "off": True}
+        self.ramp = False
         self.kind = None
         self.first_clock = None
         self.last_clock = None
@@ -514,11 +515,13 @@ class TransientEngine:
         handback = self.handback_due and not hold
         return hold, handback
 
-    def edge1(self, update, edge, e, itot, cfg, run, hold, handback, integ_before):
+    def edge1(self, update, edge, e, itot, cfg, run, hold, handback, integ_before, up=False):
         """Edge 1 of update `update` whose edge 0 is `edge`, with hold and
-        handback as sample_edge0 gave them. Returns the integrator preset on
-        the hand-back update, else None."""
+        handback as sample_edge0 gave them and up the phase manager's DVID flag
+        as loaded at that edge 0. Returns the integrator preset on the hand-back
+        update, else None."""
         preset = None
+        lag = cfg.get("TRE_APPLY", "LAG") if up or self.ramp else 0
         inside = {"on": e <= cfg.get("TRE_EXIT", "APPLY"), "off": -e <= cfg.get("TRE_EXIT", "RELEASE")}
         started = None
         if handback:
@@ -542,7 +545,7 @@ class TransientEngine:
         elif self.blank:
             self.blank -= 1
         elif run == RUN_REGULATE and cfg.get("TRE_CFG", "EN"):
-            kind = self._detect(e, cfg)
+            kind = self._detect(e, cfg, lag)
             started = kind
             if kind is not None:
                 self.kind = kind
@@ -560,6 +563,7 @@ class TransientEngine:
                 self.armed[direction] = False
             elif inside[direction]:
                 self.armed[direction] = True
+        self.ramp = up or (self.ramp and not inside["on"])
         self.e2 = self.e1
         self.e1 = e
         return preset
@@ -568,8 +572,8 @@ class TransientEngine:
         name = "APPLY" if self.kind == "on" else "RELEASE"
         return max(cfg.get("TRE_TIME", name), 1)
 
-    def _detect(self, e, cfg):
-        apply_level = e > cfg.get("TRE_APPLY", "LEVEL")
+    def _detect(self, e, cfg, lag=0):
+        apply_level = e > cfg.get("TRE_APPLY", "LEVEL") + lag
         release_level = -e > cfg.get("TRE_RELEASE", "LEVEL")
         apply_slope = e - self.e2 > cfg.get("TRE_APPLY", "SLOPE")
         release_slope = self.e2 - e > cfg.get("TRE_RELEASE", "SLOPE")
@@ -1247,7 +1251,7 @@ class Controller:
         if self.regs.has_tre:
             events = len(self.tre.events)
             preset = self.tre.edge1(self.updates, edge, e, self.itot, cfg, run_compute, hold, handback,
-                                    self.pid.integ)
+                                    self.pid.integ, self.phmgr.dvid_flag)
             started = self.tre.events[events:]
             if started and started[0][0] == "start" and started[0][3] == "on":
                 self.phmgr.all_in_request()

@@ -278,6 +278,48 @@ async def test_dvid_ramp_alone_starts_no_override(dut):
 
 
 @cocotb.test()
+async def test_fast_dvid_up_ramp_starts_no_override(dut):
+    """DR-33: an upward DVID ramp from 0.75 V to 0.85 V at 40 mV/us, the top
+    of the required range, at 100 A with eight fixed phases, the reset bank
+    and the reset apply levels. The DVID flag raises the apply level by LAG
+    while the loop lags the reference, so no override starts, and every
+    command follows the model."""
+    plant = BuckPlant(vout=0.0, load=100.0)
+    env, rules, since = await on_plant(dut, plant, engine_on())
+    await poll_status(env, clocks_for(60e-6))
+
+    high_vid = 1700
+    slew = 251658
+    assert slew > MAP.reset("DVID_FAST"), "the ramp is not faster than DVID_FAST"
+    await env.write_ok(MAP.addr("DVID_SLEW"), slew)
+    await env.write_ok(MAP.addr("VID"), high_vid)
+    await env.write_ok(MAP.addr("COMMIT"), 1)
+    ramp_from = env.clock
+    await poll_status(env, clocks_for(30e-6))
+    final = abs(env.vout_trace[-1] - high_vid * VOUT_LSB)
+
+    check = PhaseCheck(env, since_edge=since)
+    check.run()
+    events = [event for event in overrides(check) if event[1] > ramp_from]
+    errors = [code for clock, code, _ in env.errors_fed if clock > ramp_from]
+    level = MAP.get("TRE_APPLY", "LEVEL", MAP.reset("TRE_APPLY"))
+    figures = {
+        "make_target": MAKE_TARGET,
+        "overrides": events,
+        "error_range": (min(errors), max(errors)),
+        "updates_above_apply_level": sum(1 for code in errors if code > level),
+        "final_error_mv": round(final * 1e3, 3),
+    }
+    write_result(BENCH, "fast_dvid_up_ramp", figures)
+    dut._log.info(f"fast dvid up ramp: {figures}")
+    check.assert_clean()
+    assert env.fault_n == 1, "a fault latched"
+    assert not events, f"the ramp started overrides: {events}"
+    assert final <= SETTLE_BAND * high_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.85 V at the end"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
 async def test_commit_and_fault_drop_during_release(dut):
     """An all-off override held by a negative error: a commit written during it
     waits, and a phase OCP during it drops the count from two to one with no

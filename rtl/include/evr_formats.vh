@@ -74,6 +74,7 @@ localparam integer EVR_PH_FILT_W = EVR_ITOT_W + EVR_PH_FILT_FRAC;
 // transient engine: override time, blanking, preset gain, sample count
 localparam integer EVR_TRE_TIME_W = 12;
 localparam integer EVR_TRE_BLANK_W = 12;
+localparam integer EVR_TRE_LAG_W = 7;
 localparam integer EVR_TRE_GAIN_W = 8;
 localparam integer EVR_TRE_COUNT_W = 9;
 localparam integer EVR_TRE_COUNT_MAX = 256;

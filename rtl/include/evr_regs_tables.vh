@@ -99,7 +99,11 @@ function [EVR_DATA_W-1:0] global_mask;
         global_mask = field(EVR_BAL_LIMIT_LSB, EVR_BAL_LIMIT_W) |
             field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
         EVR_DE_ADDR: global_mask = field(0, DE_W);
-        EVR_TRE_APPLY_ADDR, EVR_TRE_RELEASE_ADDR:
+        EVR_TRE_APPLY_ADDR:
+        global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) |
+                                        field(EVR_TRE_APPLY_LAG_LSB, EVR_TRE_APPLY_LAG_W) |
+                                        field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
+        EVR_TRE_RELEASE_ADDR:
         global_mask = (HAS_TRE != 0) ?
             (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) | field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
         EVR_TRE_EXIT_ADDR:

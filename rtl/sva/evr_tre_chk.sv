@@ -19,7 +19,9 @@ module evr_tre_chk #(
     input wire               waiting,
     input wire [BLANK_W-1:0] blank_q,
     input wire               armed_apply_q,
-    input wire               armed_release_q
+    input wire               armed_release_q,
+    input wire               phmgr_dvid_up_i,
+    input wire               ramp_q
 );
 
   logic              active_prev_q;
@@ -97,6 +99,12 @@ module evr_tre_chk #(
   a_arm_release_edge1 :
   assert property (@(posedge clk) disable iff (!rst_n) !upd_s0_q |=> $stable(armed_release_q));
 
+  // the ramp flag follows the DVID flag at edge 1 and moves only there
+  a_ramp_set :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_s0_q && phmgr_dvid_up_i |=> ramp_q);
+  a_ramp_edge1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !upd_s0_q |=> $stable(ramp_q));
+
   // abort: out of REGULATE or disabled, the override ends at the next clock
   a_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,5 +133,7 @@ bind evr_tre evr_tre_chk #(
     .waiting(waiting),
     .blank_q(blank_q),
     .armed_apply_q(armed_apply_q),
-    .armed_release_q(armed_release_q)
+    .armed_release_q(armed_release_q),
+    .phmgr_dvid_up_i(phmgr_dvid_up_i),
+    .ramp_q(ramp_q)
 );

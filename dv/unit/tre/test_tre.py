@@ -42,6 +42,7 @@ class Bench:
         self.gap = FRAME
         self.pending_err = 0
         self.pending_itot = 0
+        self.pending_up = False
         self.pending_integ = None
         self.integ_hold = False
         self.high_run = 0
@@ -61,6 +62,8 @@ class Bench:
             "pid_integ_i": inp.integ & INTEG_MASK,
             "cfg_tre_apply_level_i": inp.apply_level,
             "cfg_tre_apply_slope_i": inp.apply_slope,
+            "cfg_tre_apply_lag_i": inp.apply_lag,
+            "phmgr_dvid_up_i": int(inp.dvid_up),
             "cfg_tre_release_level_i": inp.release_level,
             "cfg_tre_release_slope_i": inp.release_slope,
             "cfg_tre_exit_apply_i": inp.exit_apply,
@@ -119,6 +122,7 @@ class Bench:
         if self.phase == 1:
             inp.err = self.pending_err
             inp.itot = self.pending_itot
+            inp.dvid_up = self.pending_up
         if self.phase == 3 and self.pending_integ is not None and not self.integ_hold:
             inp.integ = self.pending_integ
         inp.upd = self.phase == 0
@@ -319,6 +323,51 @@ async def test_level_rearm(dut):
         assert bench.model.events.get(f"start_{kind}_slope", 0) == slopes + 1, f"{kind}: no slope start"
         await bench.settle()
     bench.require(["masked_disarmed", "start_on_slope", "start_off_slope"])
+
+
+@cocotb.test()
+async def test_ramp_allowance(dut):
+    """While the DVID flag is set, and afterwards until the error has been
+    inside the apply exit level, the apply level is raised by LAG: a ramp lag
+    of 30 codes over a level of 20 starts nothing, a load step to 40 on top of
+    it starts an all-on, and once the error has come back inside the exit
+    level a lag of 30 without the flag starts one again."""
+    bench = await start(dut, 9, apply_level=20, apply_lag=16, apply_slope=511, time_apply=20, blank=1,
+                        exit_apply=8)
+    events = bench.model.events
+
+    # the lag of a fast ramp, then its tail after the flag clears
+    bench.pending_up = True
+    await bench.updates(12, [2 * n for n in range(1, 16)][:12])
+    await bench.updates(8, [30] * 8)
+    bench.pending_up = False
+    await bench.updates(6, [30] * 6)
+    assert events.get("start_on_level", 0) == 0, "the ramp lag started an all-on"
+    assert read(dut.tre_active_o) == 0
+
+    # inside the exit level the allowance ends
+    await bench.updates(2, [8, 8])
+    await bench.updates(3, [30] * 3)
+    assert events.get("start_on_level", 0) == 1, "no all-on at 30 once the ramp had ended"
+    await bench.settle()
+
+    # a load step on top of the lag
+    bench.pending_up = True
+    await bench.updates(6, [10, 20, 30, 30, 30, 30])
+    assert events.get("start_on_level", 0) == 1, "the ramp lag started an all-on"
+    await bench.updates(3, [40] * 3)
+    assert events.get("start_on_level", 0) == 2, "no all-on for a load step during the ramp"
+    bench.pending_up = False
+    await bench.settle()
+
+    # a zero allowance leaves the level as it is
+    bench.inputs.apply_lag = 0
+    bench.pending_up = True
+    await bench.updates(4, [10, 21, 21, 21])
+    assert events.get("start_on_level", 0) == 3, "no all-on at 21 with LAG 0"
+    bench.pending_up = False
+    await bench.settle()
+    bench.require(["lag_allowed"])
 
 
 @cocotb.test()

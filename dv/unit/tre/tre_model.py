@@ -23,6 +23,8 @@ class Inputs:
     integ: int = 0
     apply_level: int = 40
     apply_slope: int = 24
+    apply_lag: int = 0
+    dvid_up: bool = False
     release_level: int = 40
     release_slope: int = 24
     exit_apply: int = 8
@@ -59,6 +61,7 @@ class TreModel:
         self.err_prev1 = 0
         self.err_prev2 = 0
         self.armed = {"on": True, "off": True}
+        self.ramp = False
         self.kind = None
         self.high_clocks = 0
         self.limit = 1
@@ -113,7 +116,10 @@ class TreModel:
         ended = None
         if edge_one:
             err = inp.err
-            apply_level = err > inp.apply_level
+            lag = inp.apply_lag if inp.dvid_up or self.ramp else 0
+            apply_level = err > inp.apply_level + lag
+            if lag and kind is None and inp.apply_level < err <= inp.apply_level + lag:
+                self.note("lag_allowed")
             apply_slope = err - self.err_prev2 > inp.apply_slope
             release_level = -err > inp.release_level
             release_slope = self.err_prev2 - err > inp.release_slope
@@ -173,6 +179,7 @@ class TreModel:
                     self.armed[direction] = False
                 elif inside[direction]:
                     self.armed[direction] = True
+            self.ramp = inp.dvid_up or (self.ramp and not inside["on"])
             self.err_prev2 = self.err_prev1
             self.err_prev1 = err
 

@@ -194,7 +194,7 @@ test, or a weakness found, with its reason.
 - Not rerun since the drop share was added to `evr_dpwm`: `make synth` (the cell count, area and slack figures above predate it, and the share adds two small multipliers per channel), `make coverage` of the `dpwm` bench, and `make mutants` apart from the `dpwm` rows M20 and M22, which are killed.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `transient_loop::test_dvid_shed_during_release_override` (below) and `transient::test_step_to_rated_load` (DR-21, below).
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.4 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
-- The transient engine does not see the reference. A DVID ramp whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of the fastest ramp in use. Only the 5 mV/us ramp at 100 A with the release level at 10 codes has been run (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes).
+- The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
 - Six of the 300 upsets were missed (see the upset campaign above), so the campaign meets its 98% target with no upset to spare: low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard, and the stage strobe `u_pid.vld_s3`, which changed the command word without a detection. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The run before the slot-offset step register of `evr_phmgr` lost its constant top bit drew from 4,467 bits and reached 99.0% with three misses, all low state bits. Two earlier runs, before the rollback request and the fault pulses of the shadow were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
 - Missed target: setup slack of the default build is -89.0 ps at the slow corner (`make synth`, 47 failing endpoints, total -3,121.3 ps). Every failing endpoint is in `evr_dpwm`, on the path from the period register through the offset compare, the period start and the distance to the next period start to the fine code, last-clock flag, low count and enable of the channels. In five runs made while other units changed and `evr_dpwm` did not, the worst slack of that path ranged from -121.6 ps to +32.0 ps, so its result follows how synthesis trades area elsewhere and a fix must leave it a wide margin.
 - `make synth SYNTH_BUILD=minimal` meets timing but its netlist check fails on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops.
@@ -210,7 +210,7 @@ test, or a weakness found, with its reason.
 - DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, but under a transient all-on a phase held at that level still switches at MIN_ON and MIN_OFF, about 50% duty, so its current keeps rising (about 50 A/us at 12 V in and 0.75 V out) while the override lasts. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, takes phase 6 to 57.0 A and latches its `PHASE_FAULT` and `FAULT.PHASE_OCP` (`transient::test_step_to_rated_load`, listed). The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- DR-33 to DR-37, DR-39 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, and two half-width rules for the vote (see `doc/design_review.rst`).
+- DR-34 to DR-37, DR-39 and DR-40 are open and come from a review of the specification, which found a rollback that replaces the recompute of a bank switch, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, a lock-exit rollback beside a re-anchor, and two half-width rules for the vote (see `doc/design_review.rst`).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
 - Current balance is proportional only, so about 5% of the open-loop imbalance remains at 0.75 V. With a 20 us dwell and gain 8 a phase can reach the phase OCP level at 210 A before the trim acts.
