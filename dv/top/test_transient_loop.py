@@ -308,6 +308,8 @@ async def test_fast_dvid_up_ramp_starts_no_override(dut):
         "overrides": events,
         "error_range": (min(errors), max(errors)),
         "updates_above_apply_level": sum(1 for code in errors if code > level),
+        "errors_every_4_updates": errors[::4],
+        "peak_vout_mv": round(max(env.vout_trace[-clocks_for(30e-6):]) * 1e3, 1),
         "final_error_mv": round(final * 1e3, 3),
     }
     write_result(BENCH, "fast_dvid_up_ramp", figures)

@@ -195,6 +195,7 @@ test, or a weakness found, with its reason.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `transient_loop::test_dvid_shed_during_release_override` (below) and `transient::test_step_to_rated_load` (DR-21, below).
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.4 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
 - The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
+- After that 40 mV/us upward ramp from 0.75 V to 0.85 V at 100 A, with eight fixed phases and the reset bank, the output overshoots to 891.4 mV against an `OV.LIMIT` of 900 mV, and the error stays beyond -20 codes for about 15 us before the output comes within 1% at 30 us (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`). No override starts. The overshoot comes from the integrator that carried the ramp, and no test bounds it.
 - Six of the 300 upsets were missed (see the upset campaign above), so the campaign meets its 98% target with no upset to spare: low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard, and the stage strobe `u_pid.vld_s3`, which changed the command word without a detection. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The run before the slot-offset step register of `evr_phmgr` lost its constant top bit drew from 4,467 bits and reached 99.0% with three misses, all low state bits. Two earlier runs, before the rollback request and the fault pulses of the shadow were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
 - Missed target: setup slack of the default build is -89.0 ps at the slow corner (`make synth`, 47 failing endpoints, total -3,121.3 ps). Every failing endpoint is in `evr_dpwm`, on the path from the period register through the offset compare, the period start and the distance to the next period start to the fine code, last-clock flag, low count and enable of the channels. In five runs made while other units changed and `evr_dpwm` did not, the worst slack of that path ranged from -121.6 ps to +32.0 ps, so its result follows how synthesis trades area elsewhere and a fix must leave it a wide margin.
 - `make synth SYNTH_BUILD=minimal` meets timing but its netlist check fails on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops.
