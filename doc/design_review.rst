@@ -372,12 +372,15 @@ yet. Those rows are also in the known-issues list of the README.
        at 1 A/ns peaks near 9 codes against the reset slope level of 24, so a
        load step during the ramp is not caught by its slope condition either.
      - medium
-     - Open. The proposed fix raises the apply level by a programmable lag
-       allowance while the reference ramps up faster than ``DVID_FAST`` (the up
-       condition of the phase manager), so that a load step on top of the lag
-       still starts an override, and gives the lag of the reset bank (about
-       0.52 codes per mV/us) in the specification.
-     - no test yet (the averaged model is not in the repository)
+     - The apply level is raised by ``TRE_APPLY.LAG`` (reset 16 codes) while
+       the DVID flag of the phase manager is set, which is while the reference
+       ramps up faster than ``DVID_FAST``, and afterwards until the error has
+       been inside the apply exit level. A load step on top of the lag still
+       starts an all-on. The specification gives the lag of the reset bank
+       (about 0.52 codes per mV/us).
+     - ``tre::test_ramp_allowance``;
+       ``transient_loop::test_fast_dvid_up_ramp_starts_no_override`` (0.75 to
+       0.85 V at 40 mV/us on the plant at 100 A)
    * - DR-34
      - Lock exit is a bank switch from set 8 to the count's bank with
        ``regs_recompute`` high, and the vote of the landing update always
@@ -466,9 +469,15 @@ yet. Those rows are also in the known-issues list of the README.
        presented after the word has reloaded. A flip that clears ``MANAGE``
        stages the full fixed set the same way. None of these sets a warning.
      - low
-     - Open. The proposed fix triplicates the applied ``OV_END`` and
-       ``PHASE_CFG`` words as well, 24 more bits.
-     - no test yet
+     - The applied ``OV_END`` and ``PHASE_CFG`` words are triplicated and
+       voted per bit like ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG``, 24
+       more bits, and a copy that differs sets ``WARN.TMR``.
+     - ``regs::test_voted_applied_deposit``,
+       ``top_prot::test_applied_word_upsets`` (one copy of ``PHASE_CFG`` held
+       at 0 for two updates, every phase stays enabled) and
+       ``top_prot::test_discharge_with_upset_ov_end`` (one copy of ``OV_END``
+       held at 4095 during an OVP discharge, which goes on until Vout falls
+       below the committed level)
    * - DR-39
      - The vote table re-anchors an inside main when U - L > WIDTH >> 1, while
        the bounds stage registers half as U - L > limit >> 1, with limit =

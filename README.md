@@ -194,7 +194,8 @@ test, or a weakness found, with its reason.
 - Not rerun since the drop share and the all-on rule for the end flag were added to `evr_dpwm`: `make coverage` of the `dpwm` bench, and `make mutants` apart from the `dpwm` rows M20 and M22, which are killed.
 - Failing tests, each listed in `dv/known_failures.txt`: `phases::test_phase_switch_ramp` and `phases_min::test_phase_switch_ramp` (the missed phase-switch target above), `transient_loop::test_dvid_shed_during_release_override` (below) and `transient::test_step_to_rated_load` (DR-21, below).
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.6 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
-- The transient engine does not see the reference. A DVID ramp whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of the fastest ramp in use. Only the 5 mV/us ramp at 100 A with the release level at 10 codes has been run (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes).
+- The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
+- After that 40 mV/us upward ramp from 0.75 V to 0.85 V at 100 A, with eight fixed phases and the reset bank, the output overshoots to 891.4 mV against an `OV.LIMIT` of 900 mV, and the error stays beyond -20 codes for about 15 us before the output comes within 1% at 30 us (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`). No override starts. The overshoot comes from the integrator that carried the ramp, and no test bounds it.
 - Six of the 300 upsets were missed (see the upset campaign above), so the campaign meets its 98% target with no upset to spare: low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard, and the stage strobe `u_pid.vld_s3`, which changed the command word without a detection. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The run before the slot-offset step register of `evr_phmgr` lost its constant top bit drew from 4,467 bits and reached 99.0% with three misses, all low state bits. Two earlier runs, before the rollback request and the fault pulses of the shadow were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
 - Missed target: setup slack of the default build is -89.0 ps at the slow corner (`make synth`, 47 failing endpoints, total -3,121.3 ps). Every failing endpoint is in `evr_dpwm`, on the path from the period register through the offset compare, the period start and the distance to the next period start to the fine code, last-clock flag, low count and enable of the channels. In five runs made while other units changed and `evr_dpwm` did not, the worst slack of that path ranged from -121.6 ps to +32.0 ps, so its result follows how synthesis trades area elsewhere and a fix must leave it a wide margin.
 - `make synth SYNTH_BUILD=minimal` meets timing but its netlist check fails on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops.
@@ -209,7 +210,7 @@ test, or a weakness found, with its reason.
 - DR-21 is fixed only in part. The cycle-by-cycle limit has its own level, and under a transient all-on a phase whose end flag is high is now held low until a sample of its current is back at or below that level. On the plant a 150 to 300 A step at 1 A/ns, with the transient engine on and eight fixed phases, no longer removes a phase (peak phase current 50.7 A, no `PHASE_FAULT`), but it latches `FAULT.OCP` 279 clocks after the step (`transient::test_step_to_rated_load`, listed). The 80-clock all-on raises every phase from about 19 A to about the 45 A reset level of `OCP_PHASE.CBC`, and eight phases there sum to more than the 350 A reset level of `OCP.LIMIT`. The same test passed in one run with `OCP_PHASE.CBC` written to 40 A (peak phase current 47.3 A), so the reset levels, not the PWM, decide the remaining failure. A run with `OCP.LIMIT` raised to 380 A latched `PHASE_FAULT` of phase 4 instead, and two tests written for the 350 A level failed, so the reset levels were not changed. The transient engine is off at reset.
 - DR-25: the main and both shadow channels read the same applied limit registers, so an upset in IMAX reaches all three without a violation. Not fixed.
 - DR-26, DR-27, DR-28 (bank mixing while a copy is bad, unequal converter latency, a shadow upset while a write waits): not fixed, see `doc/design_review.rst`.
-- DR-33, DR-35, DR-36, DR-38 and DR-40 are open and come from a review of the specification, which found a fast upward DVID ramp that starts an all-on at the reset apply level, a drop share lost at a rotation or kept through an add, the additive drop-share factor and its bypass of DMAX, and single-copy `OV_END` and `PHASE_CFG` words (see `doc/design_review.rst`). DR-34, DR-37 and DR-39 from the same review are fixed.
+- DR-35, DR-36 and DR-40 are open and come from a review of the specification, which found a drop share lost at a rotation or kept through an add, the additive drop-share factor, and the raised on-time that bypasses DMAX (see `doc/design_review.rst`). DR-33, DR-34, DR-37, DR-38 and DR-39 from the same review are fixed.
 - On an update that announces a recompute and rejects the shadow pair, the re-anchor of edge 8 is lost, because the channels take at the next edge 0 the recompute value formed at edge 5 from their state before the re-anchor. The pair is repaired one update later, at the cost of one more unchecked command (`rpr::test_dr37_lock_exit_rejected_pair` allows three rejected votes in a row for this reason).
 - Synthesis joins 160 register bits of the lower and upper shadow channels that hold equal values, so an upset there moves both bounds together. The voted command register and the path after it to the PWM are single copies.
 - Current ADC: with one active phase, a lost conversion is absorbed by the next start of the same phase without a warning when the timeout exceeds the latency by two or more. A wrong tag that names the next phase gives two tag warnings.
