@@ -73,12 +73,12 @@ otherwise.
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Recovery from the output clamp against the independent closed loop of `dv/model/loop_tuning.py`, overload and release | back in the 1% band as predicted | 39.7 us and 2.1 us, predicted 39.3 us and 1.9 us, largest difference 2.9 mV (minimal build 2.1 mV); the DVID windows are not compared because the negative current limit tri-stated stages, which that loop does not model | `make test BENCH=loop_corners` (`loop_corners_min`) |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench, in `rpr_top::test_fault_free_step_and_commit` and over the 14 phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top phases"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 98.0% (213 masked, 77 masked and flagged, 4 detected, 6 missed) | `make upsets` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 97.33% (213 masked, 78 masked and flagged, 1 detected, 8 missed; missed, see known issues) | `make upsets` |
 | Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.77 mV (`u_rpr.recip_next` bit 13) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -89.0 ps on 47 endpoints, all in the `evr_dpwm` path from the period register to a channel's fine code (missed, see known issues); 115,368 cells, 19,681 flops, 17,425 um2 | `make synth` |
-| Setup slack, minimal build | 0 ps or more | +46.9 ps (met); 81,866 cells, 14,678 flops, 12,508 um2 | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 42 TMR registers (601 bits, 1,803 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -83.6 ps on 28 endpoints (25 in the `evr_dpwm` path from the period register to a channel's fine code, 2 in `evr_rpr`, 1 in `evr_pid`; missed, see known issues); 123,006 cells, 20,509 flops, 18,589 um2 | `make synth` |
+| Setup slack, minimal build | 0 ps or more | +46.9 ps (met) on the design before the drop share, the all-on rule and the last shadow and configuration changes; not synthesized since | `make synth SYNTH_BUILD=minimal` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 48 TMR registers (703 bits, 2,109 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all 11 units met: 0 unrouted nets, 0 wiring faults and 0 DRC violations in each; worst setup slack +291.8 ps (`evr_ref`, slow corner), worst hold slack +31.5 ps (`evr_regs`, fast corner) | `make pnr` (each unit by `make pnr-UNIT`) |
 | Routed netlist of each unit against its RTL | proved equal | 11 of 11 proved | `make pnr` (each unit by `make pnr-UNIT`) |
 | Synthesized netlist of the default build, every register starting unknown | every output known after reset | every output known and at its reset level after 20 clocks of reset, and known in each of the 40 clocks after release | `make pnr-netlist` |
@@ -95,7 +95,7 @@ otherwise.
 resets shared. After soft start the load ramps to 100 A and the loop settles.
 Then one bit at a time is inverted in the second copy, at the end of a clock
 drawn at random within the update. Register and bit are drawn uniformly over
-the 4,464 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+the 4,484 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
 test lists by elaborating the design. The first copy is the upset-free run.
 Its bound checkers stay on, while those of the upset copy are turned off.
 
@@ -114,12 +114,11 @@ and plant of the upset-free copy. A window without a deposit after every 50th
 upset checks that load, and the run fails if the copies part in it. The
 figures for each upset are written to `build/upsets/upsets_each.json`.
 
-Six upsets were missed. Five are low bits of the main state, which move the
-command by less than the guard of the shadow bounds, so no violation is
-raised: bits 1 and 5 of `u_pid.saterr`, bits 14 and 22 of `u_pid.dstate` and
-bit 13 of `u_pid.integ`. None of them moved Vout by more than 0.34 mV. The
-sixth, bit 0 of the stage strobe `u_pid.vld_s3`, changed `cmd_duty` four
-clocks later without changing a PWM output.
+Eight upsets were missed (see known issues). Six are low bits of the main
+state, which move the command by less than the guard of the shadow bounds, so
+no violation is raised, and none moved Vout by more than 0.5 mV. The other two
+are the stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, whose extra strobe
+changed `cmd_duty` for a few clocks without changing a PWM output.
 The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
@@ -196,9 +195,9 @@ test, or a weakness found, with its reason.
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.6 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
 - The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
 - After that 40 mV/us upward ramp from 0.75 V to 0.85 V at 100 A, with eight fixed phases and the reset bank, the output overshoots to 891.4 mV against an `OV.LIMIT` of 900 mV, and the error stays beyond -20 codes for about 15 us before the output comes within 1% at 30 us (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`). No override starts. The overshoot comes from the integrator that carried the ramp, and no test bounds it.
-- Six of the 300 upsets were missed (see the upset campaign above), so the campaign meets its 98% target with no upset to spare: low bits of the main saturation error, derivative state and integrator, which move the command by less than the shadow's guard, and the stage strobe `u_pid.vld_s3`, which changed the command word without a detection. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The run before the slot-offset step register of `evr_phmgr` lost its constant top bit drew from 4,467 bits and reached 99.0% with three misses, all low state bits. Two earlier runs, before the rollback request and the fault pulses of the shadow were triplicated, drew other bits: one reached 97.67% and missed a spurious rollback request, which moved Vout by 41.7 mV, and the next reached 98.33% but a spurious `FAULT.RPR_STOP` stopped the rail (390.7 mV). Both were single flops then.
-- Missed target: setup slack of the default build is -89.0 ps at the slow corner (`make synth`, 47 failing endpoints, total -3,121.3 ps). Every failing endpoint is in `evr_dpwm`, on the path from the period register through the offset compare, the period start and the distance to the next period start to the fine code, last-clock flag, low count and enable of the channels. In five runs made while other units changed and `evr_dpwm` did not, the worst slack of that path ranged from -121.6 ps to +32.0 ps, so its result follows how synthesis trades area elsewhere and a fix must leave it a wide margin.
-- `make synth SYNTH_BUILD=minimal` meets timing but its netlist check fails on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops.
+- Missed target: 8 of the 300 upsets were missed, 97.33% masked or detected against 98% (`make upsets`). Six are low bits of the main state (`u_pid.saterr` bit 3, `u_pid.kd_eprev_s1` bit 7, `u_pid.integ` bits 14 and 16, `u_pid.recip_s0` bit 6, `u_pid.recip_next` bit 7), which move the command by less than the guard of the shadow bounds and Vout by at most 0.5 mV. Two are the single-copy stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, whose extra strobe changed `cmd_duty` for a few clocks without changing a PWM output. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The register, bit and clock of each upset are fixed by the seed, but the state each meets depends on the whole run, so earlier designs of this day drew other outcomes: 99.0% (3 missed), 98.0% (6 missed, among them `u_pid.vld_s3`), and before the rollback request and the fault pulses of the shadow were triplicated 97.67% with a spurious rollback request that moved Vout by 41.7 mV and 98.33% with a spurious `FAULT.RPR_STOP` that stopped the rail. The stage strobes of `evr_pid` are single flops and are not yet protected.
+- Missed target: setup slack of the default build is -83.6 ps at the slow corner (`make synth`, 28 failing endpoints, total -1,291.6 ps): 25 in `evr_dpwm`, on the path from the period register through the offset bounds and the period-end test to the fine code of the channels, 2 in `evr_rpr` and 1 in `evr_pid`. The synthesis estimate of the laid-out block meets the clock with 19 ps to spare, and every unit meets both corners after layout (`make pnr`), but synthesis slack of this design moves by more than 200 ps between runs that differ in one unit, so a fix must leave a wide margin.
+- `make synth SYNTH_BUILD=minimal` met timing on the design before the drop share, but its netlist check failed on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops. It was not run on the final design.
 - `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. A second run with the models already built took 21 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
 - Five coverage points are reached by no bench (`make coverage`): the saturation of the dwell timer and of the rotation timer in `evr_phmgr`, which needs a run without a phase move or a rotation for longer than the timer range, the saturation of the rejection run in the shadow voter, which needs more consecutive rejections than the run counter holds, the vote case in which the lower bound is above the held command and the upper bound below it, and the re-anchor of a shadow channel to a main integrator below the channel's IMIN.
 - `make ci` took about 15 minutes on 8 cores in two fresh-clone runs, over the ten-minute aim for the per-landing checks: the mutant rows wait for their benches' own runs, and the eqy proof of M06 (about 4.6 minutes) and the commit-atomicity proof (about 5 minutes) are the longest single steps.
