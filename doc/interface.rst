@@ -403,6 +403,11 @@ nth error sample. Every frame-level event (commit, applied-register load, bank
 switch, phase change, transient hand-back, rollback) is clocked at edge 0 of
 an update, so each one is applied on exactly one update.
 
+The stage strobes of the main compensator, from edge 1 to the command strobe
+at edge 6, are held in one triplicated register. Every copy reloads on every
+clock, so a copy that differs is repaired at the next edge, and its mismatch
+is not reported.
+
 .. list-table::
    :header-rows: 1
 

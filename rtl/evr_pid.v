@@ -131,7 +131,7 @@ module evr_pid (
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
   output reg [EVR_DUTY_W-1:0] pid_duty_s6_o;
-  output reg pid_vld_s6_o;
+  output wire pid_vld_s6_o;
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
@@ -151,11 +151,14 @@ module evr_pid (
   reg recip_ok_s0;
 
   // pipeline strobes
-  reg vld_s1;
-  reg vld_s2;
-  reg vld_s3;
-  reg vld_s4;
-  reg vld_s5;
+  localparam integer STROBE_W = 6;
+  wire [STROBE_W-1:0] strobes;
+  wire strobe_mismatch;
+  wire vld_s1 = strobes[0];
+  wire vld_s2 = strobes[1];
+  wire vld_s3 = strobes[2];
+  wire vld_s4 = strobes[3];
+  wire vld_s5 = strobes[4];
 
   // recursion state
   reg signed [EVR_ERR_W-1:0] err_prev;
@@ -258,23 +261,21 @@ module evr_pid (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vld_s1 <= 1'b0;
-      vld_s2 <= 1'b0;
-      vld_s3 <= 1'b0;
-      vld_s4 <= 1'b0;
-      vld_s5 <= 1'b0;
-      pid_vld_s6_o <= 1'b0;
-    end else begin
-      vld_s1 <= upd_s0_i;
-      vld_s2 <= vld_s1;
-      vld_s3 <= vld_s2;
-      vld_s4 <= vld_s3;
-      vld_s5 <= vld_s4;
-      pid_vld_s6_o <= vld_s5;
-    end
-  end
+  // the strobes are triplicated because a stray one re-clocks a stage with stale
+  // operands. Every copy reloads each clock, so a copy that differs is repaired at
+  // the next edge and its mismatch is not reported.
+  evr_tmr_reg #(
+      .WIDTH(STROBE_W)
+  ) u_strobes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i({strobes[STROBE_W-2:0], upd_s0_i}),
+      .q_o(strobes),
+      .mismatch_o(strobe_mismatch)
+  );
+
+  assign pid_vld_s6_o = strobes[5];
 
   // edge 1: product pieces
   // kd x (e[n] - e[n-1]) is taken as two products, so that no subtract sits in
