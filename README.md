@@ -73,8 +73,8 @@ otherwise.
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
 | Recovery from the output clamp against the independent closed loop of `dv/model/loop_tuning.py`, overload and release | back in the 1% band as predicted | 39.7 us and 2.1 us, predicted 39.3 us and 1.9 us, largest difference 2.9 mV (minimal build 2.1 mV); the DVID windows are not compared because the negative current limit tri-stated stages, which that loop does not model | `make test BENCH=loop_corners` (`loop_corners_min`) |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back) | no violation, no rejection | none in the `rpr` bench, in `rpr_top::test_fault_free_step_and_commit` and over the 14 phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top phases"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 97.33% (213 masked, 78 masked and flagged, 1 detected, 8 missed; missed, see known issues) | `make upsets` |
-| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.77 mV (`u_rpr.recip_next` bit 13) | `make upsets` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 97.67% (217 masked, 76 masked and flagged, 7 missed; missed, see known issues) | `make upsets` |
+| Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.60 mV (`u_pid.kd_eprev_s1` bit 7) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -83.6 ps on 28 endpoints (25 in the `evr_dpwm` path from the period register to a channel's fine code, 2 in `evr_rpr`, 1 in `evr_pid`; missed, see known issues); 123,006 cells, 20,509 flops, 18,589 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | +46.9 ps (met) on the design before the drop share, the all-on rule and the last shadow and configuration changes; not synthesized since | `make synth SYNTH_BUILD=minimal` |
@@ -95,7 +95,7 @@ otherwise.
 resets shared. After soft start the load ramps to 100 A and the loop settles.
 Then one bit at a time is inverted in the second copy, at the end of a clock
 drawn at random within the update. Register and bit are drawn uniformly over
-the 4,484 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
+the 4,496 flip-flop bits of `evr_pid`, `evr_rpr` and `evr_phmgr`, which the
 test lists by elaborating the design. The first copy is the upset-free run.
 Its bound checkers stay on, while those of the upset copy are turned off.
 
@@ -114,11 +114,9 @@ and plant of the upset-free copy. A window without a deposit after every 50th
 upset checks that load, and the run fails if the copies part in it. The
 figures for each upset are written to `build/upsets/upsets_each.json`.
 
-Eight upsets were missed (see known issues). Six are low bits of the main
-state, which move the command by less than the guard of the shadow bounds, so
-no violation is raised, and none moved Vout by more than 0.5 mV. The other two
-are the stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, whose extra strobe
-changed `cmd_duty` for a few clocks without changing a PWM output.
+Seven upsets were missed (see known issues), all low bits of the main state or
+of its reciprocal path, which move the command by less than the guard of the
+shadow bounds, so no violation is raised. None moved Vout by more than 0.6 mV.
 The register, bit and clock of each upset are fixed by the seed, but the state
 that each one meets depends on the timing of the whole run, so a change to the
 test changes some outcomes.
@@ -195,7 +193,7 @@ test, or a weakness found, with its reason.
 - With `TRE_RELEASE` at 10 codes, a load release from 100 A to 10 A during a DVID ramp from 0.75 V to 0.65 V at 5 mV/us starts one all-off override, the count sheds to one phase, and 50 us after the commit the output is still 9.6 mV from 0.65 V against 6.5 mV (1%) (`transient_loop::test_dvid_shed_during_release_override`, listed). After the override the one-phase loop tracks the ramp 10 to 20 codes behind, undershoots to about 635 mV when the ramp ends and recovers slowly, which the engine does not change.
 - The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
 - After that 40 mV/us upward ramp from 0.75 V to 0.85 V at 100 A, with eight fixed phases and the reset bank, the output overshoots to 891.4 mV against an `OV.LIMIT` of 900 mV, and the error stays beyond -20 codes for about 15 us before the output comes within 1% at 30 us (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`). No override starts. The overshoot comes from the integrator that carried the ramp, and no test bounds it.
-- Missed target: 8 of the 300 upsets were missed, 97.33% masked or detected against 98% (`make upsets`). Six are low bits of the main state (`u_pid.saterr` bit 3, `u_pid.kd_eprev_s1` bit 7, `u_pid.integ` bits 14 and 16, `u_pid.recip_s0` bit 6, `u_pid.recip_next` bit 7), which move the command by less than the guard of the shadow bounds and Vout by at most 0.5 mV. Two are the single-copy stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, whose extra strobe changed `cmd_duty` for a few clocks without changing a PWM output. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The register, bit and clock of each upset are fixed by the seed, but the state each meets depends on the whole run, so earlier designs of this day drew other outcomes: 99.0% (3 missed), 98.0% (6 missed, among them `u_pid.vld_s3`), and before the rollback request and the fault pulses of the shadow were triplicated 97.67% with a spurious rollback request that moved Vout by 41.7 mV and 98.33% with a spurious `FAULT.RPR_STOP` that stopped the rail. The stage strobes of `evr_pid` are now held in a triplicated register. A run of `make upsets` after that change drew from 4,496 bits and gave 97.67% (7 missed, all low bits of the main state or of its reciprocal path, at most 0.6 mV).
+- Missed target: 7 of the 300 upsets were missed, 97.67% masked or detected against 98% (`make upsets`, 4,496 bits). All seven are low bits of the main state or of its reciprocal path (`u_pid.saterr` bit 4, `u_pid.kd_eprev_s1` bit 7, `u_pid.integ` bits 14 and 16, `u_pid.recip_step_s1` bit 3, `u_pid.recip_s0` bit 7, `u_pid.recip_next` bit 8), which move the command by less than the guard of the shadow bounds and Vout by at most 0.6 mV. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The register, bit and clock of each upset are fixed by the seed, but the state each meets depends on the whole run, so earlier designs of this day drew other outcomes: 97.33% (8 missed, two of them the then single-copy stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, which are now triplicated), 99.0% (3 missed), 98.0% (6 missed), and before the rollback request and the fault pulses of the shadow were triplicated 97.67% with a spurious rollback request that moved Vout by 41.7 mV and 98.33% with a spurious `FAULT.RPR_STOP` that stopped the rail.
 - Missed target: setup slack of the default build is -83.6 ps at the slow corner (`make synth`, 28 failing endpoints, total -1,291.6 ps): 25 in `evr_dpwm`, on the path from the period register through the offset bounds and the period-end test to the fine code of the channels, 2 in `evr_rpr` and 1 in `evr_pid`. The synthesis estimate of the laid-out block meets the clock with 19 ps to spare, and every unit meets both corners after layout (`make pnr`), but synthesis slack of this design moves by more than 200 ps between runs that differ in one unit, so a fix must leave a wide margin.
 - `make synth SYNTH_BUILD=minimal` met timing on the design before the drop share, but its netlist check failed on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops. It was not run on the final design.
 - `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. A second run with the models already built took 21 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
