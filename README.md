@@ -76,9 +76,9 @@ otherwise.
 | Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates | 98% of 300 | 97.67% (217 masked, 76 masked and flagged, 7 missed; missed, see known issues) | `make upsets` |
 | Worst Vout deviation from the upset-free run, over the same 300 upsets | 20 mV | 0.60 mV (`u_pid.kd_eprev_s1` bit 7) | `make upsets` |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -83.6 ps on 28 endpoints (25 in the `evr_dpwm` path from the period register to a channel's fine code, 2 in `evr_rpr`, 1 in `evr_pid`; missed, see known issues); 123,006 cells, 20,509 flops, 18,589 um2 | `make synth` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | -147.8 ps on 21 endpoints, all in the `evr_dpwm` path from the period register to a channel's fine code (missed, see known issues); 123,235 cells, 20,521 flops, 18,602 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | +46.9 ps (met) on the design before the drop share, the all-on rule and the last shadow and configuration changes; not synthesized since | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 48 TMR registers (703 bits, 2,109 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures apart | 49 TMR registers (709 bits, 2,127 flops); 250 word copies, 90 derived-pair copies and 10 signatures, each one flop per defined bit | `make synth` |
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all 11 units met: 0 unrouted nets, 0 wiring faults and 0 DRC violations in each; worst setup slack +291.8 ps (`evr_ref`, slow corner), worst hold slack +31.5 ps (`evr_regs`, fast corner) | `make pnr` (each unit by `make pnr-UNIT`) |
 | Routed netlist of each unit against its RTL | proved equal | 11 of 11 proved | `make pnr` (each unit by `make pnr-UNIT`) |
 | Synthesized netlist of the default build, every register starting unknown | every output known after reset | every output known and at its reset level after 20 clocks of reset, and known in each of the 40 clocks after release | `make pnr-netlist` |
@@ -194,7 +194,7 @@ test, or a weakness found, with its reason.
 - The transient engine sees the reference only through the DVID flag of the phase manager, which raises the apply level by `TRE_APPLY.LAG` during an upward ramp faster than `DVID_FAST`. A slower ramp, or a downward ramp, whose tracking lag alone exceeds a level starts one override when it crosses the level (the level re-arm stops it from repeating), so the levels must stay above the lag of those ramps. Two ramps have been run on the plant at 100 A: 5 mV/us down with the release level at 10 codes (`transient_loop::test_dvid_ramp_alone_starts_no_override`, error within 3 codes) and 40 mV/us up with the reset apply levels (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`).
 - After that 40 mV/us upward ramp from 0.75 V to 0.85 V at 100 A, with eight fixed phases and the reset bank, the output overshoots to 891.4 mV against an `OV.LIMIT` of 900 mV, and the error stays beyond -20 codes for about 15 us before the output comes within 1% at 30 us (`transient_loop::test_fast_dvid_up_ramp_starts_no_override`). No override starts. The overshoot comes from the integrator that carried the ramp, and no test bounds it.
 - Missed target: 7 of the 300 upsets were missed, 97.67% masked or detected against 98% (`make upsets`, 4,496 bits). All seven are low bits of the main state or of its reciprocal path (`u_pid.saterr` bit 4, `u_pid.kd_eprev_s1` bit 7, `u_pid.integ` bits 14 and 16, `u_pid.recip_step_s1` bit 3, `u_pid.recip_s0` bit 7, `u_pid.recip_next` bit 8), which move the command by less than the guard of the shadow bounds and Vout by at most 0.6 mV. Every upset was made at a steady 100 A, none during a load step, a phase move or a DVID ramp. The register, bit and clock of each upset are fixed by the seed, but the state each meets depends on the whole run, so earlier designs of this day drew other outcomes: 97.33% (8 missed, two of them the then single-copy stage strobes `u_pid.vld_s1` and `u_pid.vld_s4`, which are now triplicated), 99.0% (3 missed), 98.0% (6 missed), and before the rollback request and the fault pulses of the shadow were triplicated 97.67% with a spurious rollback request that moved Vout by 41.7 mV and 98.33% with a spurious `FAULT.RPR_STOP` that stopped the rail.
-- Missed target: setup slack of the default build is -83.6 ps at the slow corner (`make synth`, 28 failing endpoints, total -1,291.6 ps): 25 in `evr_dpwm`, on the path from the period register through the offset bounds and the period-end test to the fine code of the channels, 2 in `evr_rpr` and 1 in `evr_pid`. The synthesis estimate of the laid-out block meets the clock with 19 ps to spare, and every unit meets both corners after layout (`make pnr`), but synthesis slack of this design moves by more than 200 ps between runs that differ in one unit, so a fix must leave a wide margin.
+- Missed target: setup slack of the default build is -147.8 ps at the slow corner (`make synth`, 21 failing endpoints, total -1,330.7 ps), all in `evr_dpwm`, on the path from the period register through the offset bounds and the period-end test to the fine code of the channels. The run before the stage strobes of `evr_pid` were triplicated gave -83.6 ps (28 endpoints, 25 in `evr_dpwm`, 2 in `evr_rpr`, 1 in `evr_pid`), which shows how far the synthesis result of that path moves with changes elsewhere. The synthesis estimate of the laid-out block meets the clock with 38 ps to spare, and every unit meets both corners after layout (`make pnr`), but the path needs an RTL fix with a wide margin.
 - `make synth SYNTH_BUILD=minimal` met timing on the design before the drop share, but its netlist check failed on `u_prot.u_event`, whose two shadow fault events are constant without `evr_rpr`, so each copy keeps 17 of its 19 flip-flops. It was not run on the final design.
 - `make coverage` is not part of `make ci`. One run of `make -j2 coverage COV_BUILD_JOBS=1` took 52 minutes on the 8-core machine while other jobs ran on it, with 24 verilated models whose builds add up to 45 minutes and 43 bench runs that add up to 46 minutes. A second run with the models already built took 21 minutes. It joins `make ci` once a run is shown to take about 12 minutes on 8 cores, which keeps `make ci` within its half-hour aim.
 - Five coverage points are reached by no bench (`make coverage`): the saturation of the dwell timer and of the rotation timer in `evr_phmgr`, which needs a run without a phase move or a rotation for longer than the timer range, the saturation of the rejection run in the shadow voter, which needs more consecutive rejections than the run counter holds, the vote case in which the lower bound is above the held command and the upper bound below it, and the re-anchor of a shadow channel to a main integrator below the channel's IMIN.
