@@ -156,7 +156,7 @@ bench.
 The test command is `make ci`, which runs `make lint test elab mutants
 formal`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
-`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME took 16 min 33 s on 8 cores, while a synthesis and the upset campaign ran beside it (675 tests passed and 4 failed, all listed; 30 mutant rows; four proofs). Every unit now runs at the top level, so the aim for `make ci` is half an hour.
+`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME took 15 min 23 s on 8 cores, while a synthesis ran beside it for part of the run (675 tests passed and 4 failed, all listed; 30 mutant rows; four proofs). Every unit now runs at the top level, so the aim for `make ci` is half an hour.
 
 | Target | What it does |
 | --- | --- |
