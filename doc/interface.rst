@@ -1667,6 +1667,10 @@ access edge still counts. ``cfg_tlm_window`` is
    * - ``WARN.TMR``
      - ``rpr_tmr_err``, besides the mismatches of the other triplicated
        registers
+   * - ``WARN.STATE``
+     - pulse ``pid_state_err``
+   * - ``WARN.CFG_ERR``
+     - a refused commit (see Refused commits)
 
 A ``WARN`` bit sets at the edge after the clock of its pulse.
 
@@ -1729,7 +1733,7 @@ Live registers
      - [0] ERR_REPEAT, [1] VOUT_REPEAT, [2] VIN_REPEAT, [3] IPH_REPEAT,
        [4] TEMP_REPEAT, [5] ERR_RAIL, [6] RANGE, [7] TAG, [8] OT, [9] UVLO,
        [10] PHASE, [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK,
-       [15] TMR, [16] TRANSIENT, [17] HICCUP
+       [15] TMR, [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR
    * - 0x01C
      - IRQ_FAULT_EN
      - RW
@@ -1739,7 +1743,7 @@ Live registers
      - IRQ_WARN_EN
      - RW
      - 0
-     - [17:0] interrupt enable per WARN bit
+     - [19:0] interrupt enable per WARN bit
    * - 0x024
      - PHASE_FAULT
      - W1C

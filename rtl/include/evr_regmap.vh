@@ -53,7 +53,7 @@ localparam integer EVR_FAULT_RETRY_LSB = 10;
 
 // warnings and events, write one to clear
 localparam [EVR_ADDR_W-1:0] EVR_WARN_ADDR = 12'h018;
-localparam integer EVR_WARN_W = 18;
+localparam integer EVR_WARN_W = 20;
 localparam integer EVR_WARN_ERR_REPEAT_LSB = 0;
 localparam integer EVR_WARN_VOUT_REPEAT_LSB = 1;
 localparam integer EVR_WARN_VIN_REPEAT_LSB = 2;
@@ -72,6 +72,8 @@ localparam integer EVR_WARN_ROLLBACK_LSB = 14;
 localparam integer EVR_WARN_TMR_LSB = 15;
 localparam integer EVR_WARN_TRANSIENT_LSB = 16;
 localparam integer EVR_WARN_HICCUP_LSB = 17;
+localparam integer EVR_WARN_STATE_LSB = 18;
+localparam integer EVR_WARN_CFG_ERR_LSB = 19;
 
 // interrupt enables
 localparam [EVR_ADDR_W-1:0] EVR_IRQ_FAULT_EN_ADDR = 12'h01C;
