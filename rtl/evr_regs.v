@@ -744,16 +744,16 @@ module evr_regs #(
   assign cfg_period_o = applied_global[global_bit(EVR_PWM_PERIOD_ADDR)+:EVR_COARSE_W];
   assign cfg_min_on_o = applied_global[global_bit(
       EVR_PWM_MIN_ADDR
-  )+EVR_PWM_MIN_ON_LSB+:EVR_MINTIME_W];
+  )+EVR_PWM_MIN_MIN_ON_LSB+:EVR_MINTIME_W];
   assign cfg_min_off_o = applied_global[global_bit(
       EVR_PWM_MIN_ADDR
-  )+EVR_PWM_MIN_OFF_LSB+:EVR_MINTIME_W];
+  )+EVR_PWM_MIN_MIN_OFF_LSB+:EVR_MINTIME_W];
   assign cfg_dmin_o = applied_global[global_bit(
       EVR_DUTY_LIMIT_ADDR
-  )+EVR_DUTY_LIMIT_MIN_LSB+:EVR_DUTY_W];
+  )+EVR_DUTY_LIMIT_DMIN_LSB+:EVR_DUTY_W];
   assign cfg_dmax_o = applied_global[global_bit(
       EVR_DUTY_LIMIT_ADDR
-  )+EVR_DUTY_LIMIT_MAX_LSB+:EVR_DUTY_W];
+  )+EVR_DUTY_LIMIT_DMAX_LSB+:EVR_DUTY_W];
   assign cfg_vin_nom_o = applied_global[global_bit(EVR_FF_ADDR)+EVR_FF_VIN_NOM_LSB+:EVR_VIN_W];
   assign cfg_ff_en_o = applied_global[global_bit(EVR_FF_ADDR)+EVR_FF_EN_LSB];
   assign cfg_ov_limit_o = applied_global[global_bit(EVR_OV_ADDR)+EVR_OV_LIMIT_LSB+:EVR_VOUT_W];
@@ -855,19 +855,19 @@ module evr_regs #(
 
   assign cfg_tre_apply_level_o = applied_global[global_bit(
       EVR_TRE_APPLY_ADDR
-  )+EVR_TRE_LEVEL_LSB+:TRE_LEVEL_W];
+  )+EVR_TRE_APPLY_LEVEL_LSB+:TRE_LEVEL_W];
   assign cfg_tre_apply_slope_o = applied_global[global_bit(
       EVR_TRE_APPLY_ADDR
-  )+EVR_TRE_SLOPE_LSB+:TRE_LEVEL_W];
+  )+EVR_TRE_APPLY_SLOPE_LSB+:TRE_LEVEL_W];
   assign cfg_tre_apply_lag_o = applied_global[global_bit(
       EVR_TRE_APPLY_ADDR
   )+EVR_TRE_APPLY_LAG_LSB+:EVR_TRE_APPLY_LAG_W];
   assign cfg_tre_release_level_o = applied_global[global_bit(
       EVR_TRE_RELEASE_ADDR
-  )+EVR_TRE_LEVEL_LSB+:TRE_LEVEL_W];
+  )+EVR_TRE_RELEASE_LEVEL_LSB+:TRE_LEVEL_W];
   assign cfg_tre_release_slope_o = applied_global[global_bit(
       EVR_TRE_RELEASE_ADDR
-  )+EVR_TRE_SLOPE_LSB+:TRE_LEVEL_W];
+  )+EVR_TRE_RELEASE_SLOPE_LSB+:TRE_LEVEL_W];
   assign cfg_tre_exit_apply_o = applied_global[global_bit(
       EVR_TRE_EXIT_ADDR
   )+EVR_TRE_EXIT_APPLY_LSB+:TRE_LEVEL_W];

@@ -12,20 +12,6 @@ import regmap  # noqa: E402
 HEADER = ROOT / "sw" / "evr_regs.h"
 GUARD = "EVR_REGS_H"
 DEFINE = re.compile(r"^#define\s+(EVR_\w+)\s+(\S+)\s*$")
-# where the include names a register or field differently from the
-# specification: (include register, include field) -> (register, field)
-ALIASES = {
-    ("PWM_MIN", "ON"): ("PWM_MIN", "MIN_ON"),
-    ("PWM_MIN", "OFF"): ("PWM_MIN", "MIN_OFF"),
-    ("DUTY_LIMIT", "MIN"): ("DUTY_LIMIT", "DMIN"),
-    ("DUTY_LIMIT", "MAX"): ("DUTY_LIMIT", "DMAX"),
-    ("TRE", "LEVEL"): ("TRE_APPLY", "LEVEL"),
-    ("TRE", "SLOPE"): ("TRE_APPLY", "SLOPE"),
-    ("PH_THRESH", "ADD"): ("PH_THRESH1", "ADD"),
-    ("PH_THRESH", "DROP"): ("PH_THRESH1", "DROP"),
-}
-
-
 # array bases of the include and the first element the specification lists
 BASES = {
     "IPH_ADDR": "IPH0",
@@ -34,6 +20,7 @@ BASES = {
     "SHADOW_COEF_ADDR": "SHADOW0_KP",
     "PH_THRESH_ADDR": "PH_THRESH1",
 }
+ARRAYS = {name[:-len("_ADDR")]: first for name, first in BASES.items()}
 
 
 def include_constants():
@@ -63,15 +50,15 @@ def field_widths(constants):
 
 
 def split_field(stem, by_name):
-    """REG and FIELD of REG_FIELD, taking the longest register name."""
+    """REG and FIELD of REG_FIELD, taking the longest register name; an array
+    stands for its first element."""
     best = None
-    for register in list(by_name) + ["TRE", "PH_THRESH"]:
+    for register in list(by_name) + list(ARRAYS):
         if stem.startswith(register + "_") and (best is None or len(register) > len(best)):
             best = register
     if best is None:
         return None, None
-    field = stem[len(best) + 1:]
-    return ALIASES.get((best, field), (best, field))
+    return ARRAYS.get(best, best), stem[len(best) + 1:]
 
 
 def c_value(name, value):

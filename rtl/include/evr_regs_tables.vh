@@ -47,11 +47,11 @@ function [EVR_DATA_W-1:0] global_mask;
         EVR_LOADLINE_ADDR: global_mask = field(0, EVR_LL_W);
         EVR_PWM_PERIOD_ADDR: global_mask = field(0, EVR_COARSE_W);
         EVR_PWM_MIN_ADDR:
-        global_mask = field(EVR_PWM_MIN_ON_LSB, EVR_MINTIME_W) |
-            field(EVR_PWM_MIN_OFF_LSB, EVR_MINTIME_W);
+        global_mask = field(EVR_PWM_MIN_MIN_ON_LSB, EVR_MINTIME_W) |
+            field(EVR_PWM_MIN_MIN_OFF_LSB, EVR_MINTIME_W);
         EVR_DUTY_LIMIT_ADDR:
-        global_mask = field(EVR_DUTY_LIMIT_MIN_LSB, EVR_DUTY_W) |
-            field(EVR_DUTY_LIMIT_MAX_LSB, EVR_DUTY_W);
+        global_mask = field(EVR_DUTY_LIMIT_DMIN_LSB, EVR_DUTY_W) |
+            field(EVR_DUTY_LIMIT_DMAX_LSB, EVR_DUTY_W);
         EVR_FF_ADDR: global_mask = field(EVR_FF_VIN_NOM_LSB, EVR_VIN_W) | field(EVR_FF_EN_LSB, 1);
         EVR_OV_ADDR:
         global_mask = field(EVR_OV_LIMIT_LSB, EVR_VOUT_W) | field(EVR_OV_COUNT_LSB, EVR_COUNT_W);
@@ -100,12 +100,13 @@ function [EVR_DATA_W-1:0] global_mask;
             field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
         EVR_DE_ADDR: global_mask = field(0, DE_W);
         EVR_TRE_APPLY_ADDR:
-        global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) |
+        global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_APPLY_LEVEL_LSB, TRE_LEVEL_W) |
                                         field(EVR_TRE_APPLY_LAG_LSB, EVR_TRE_APPLY_LAG_W) |
-                                        field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
+                                        field(EVR_TRE_APPLY_SLOPE_LSB, TRE_LEVEL_W)) : 0;
         EVR_TRE_RELEASE_ADDR:
         global_mask = (HAS_TRE != 0) ?
-            (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) | field(EVR_TRE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
+            (field(EVR_TRE_RELEASE_LEVEL_LSB, TRE_LEVEL_W) |
+             field(EVR_TRE_RELEASE_SLOPE_LSB, TRE_LEVEL_W)) : 0;
         EVR_TRE_EXIT_ADDR:
         global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_EXIT_APPLY_LSB, TRE_LEVEL_W) |
                                         field(EVR_TRE_EXIT_RELEASE_LSB, TRE_LEVEL_W)) : 0;
