@@ -294,17 +294,23 @@ yet. Those rows are also in the known-issues list of the README.
        registers, so an upset in the sign of IMAX drives all three
        integrators to the same wrong value and no violation is raised.
      - high
-     - None yet. The fix is a separate applied limit set for the shadow,
-       loaded from copy B.
-     - not yet written (listed in the README)
+     - Every applied word that the main compensator and the shadow channels
+       both read (``FF``, ``DUTY_LIMIT``, ``INTEG_START``, and IMAX, IMIN,
+       UMAX and UMIN in the applied and next bank registers) is
+       triplicated and voted per bit, as are the registers that select the
+       bank, so a single upset is masked and sets ``WARN.TMR``.
+     - ``regs::test_shared_words_voted``; the top-level deposits are not
+       yet written
    * - DR-26
      - A bank switch while one word of the new set has differing copies
        keeps that word of the old bank while its derived shadow pair loads,
        so the main and the shadow disagree until the scrub repair, which
        then changes the word without a recompute.
      - medium
-     - None yet (listed in the README).
-     - not yet written
+     - A set whose copies differ in any word is not switched to. Every next
+       word keeps the applied set until the scrubber has repaired the new
+       set, and the switch then comes with ``regs_recompute``.
+     - ``regs::test_dr26_bank_switch_waits_for_repair``
    * - DR-27
      - The specification allows a different latency for each conversion,
        so two updates can come fewer than nine clocks apart, and the
@@ -318,8 +324,10 @@ yet. Those rows are also in the known-issues list of the README.
        committed into both copies, and the first scrub pass takes the
        signature mismatch as a signature repair.
      - medium
-     - None yet (listed in the README).
-     - not yet written
+     - Every shadow word holds a parity bit, checked at the landing edge. A
+       parity error refuses the commit, sets ``WARN.CFG_ERR`` and discards
+       the shadow writes, and no copy or signature changes.
+     - ``regs::test_dr28_shadow_upset_refuses_commit``
    * - DR-29
      - The reset apply level of 40 error codes (50 mV) lies above the 45 mV
        load-step target, so the transient engine fires too late from one

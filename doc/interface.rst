@@ -775,20 +775,37 @@ edge that completes it. A timeout is complete at the edge that is
 dropped, so a late code is ignored. A valid strobe in the same clock as its
 start does not answer it.
 
-A current sample answers the oldest outstanding current start whose phase
-equals its tag. Every outstanding start older than that one is dropped as
-lost, and each lost start counts as one tag mismatch: the sample raises one
-``WARN.TAG`` and the consecutive-mismatch count steps once per lost start.
-The count raises cause TAG when it reaches ``ADC_CFG.TAG_LIMIT``. A sample
-whose tag matches no outstanding start is discarded, consumes no start,
-raises ``WARN.TAG`` and steps the count by one. A matching sample clears the
-count after its lost starts have been counted, so k consecutive lost starts
-raise TAG exactly when k is at least the limit. A lost start raises no
-timeout, and a start that is neither answered nor passed over times out. A
-valid strobe with no current start outstanding is ignored, and a tag of N or
-more never matches. The starts that a sample answers or passes over leave at
-the edge that samples its valid strobe, and ``WARN.TAG`` and the cause follow
-one clock after the accepted sample is reported. The first sample after reset never counts as a
+The age of a current start is the number of clocks from its start edge. The
+block keeps LAT, the age at which the last sample matched by tag found its
+start. LAT is unknown after reset. A current sample is matched in one of two
+ways.
+
+#. Timed: while LAT is known and an outstanding start has age LAT, the sample
+   goes to that start (current starts are two clocks apart, so there is at
+   most one). If the phase of the start equals the tag, the sample is
+   accepted. Otherwise it is a wrong conversion: the start is consumed, the
+   code is discarded, and it counts as one tag mismatch.
+#. By tag: otherwise the sample answers the oldest outstanding start whose
+   phase equals its tag, is accepted, and LAT takes the age of that start. A
+   sample whose tag matches no outstanding start is discarded, consumes no
+   start and counts as one mismatch.
+
+Every outstanding start older than the one that a sample answers or consumes
+is dropped as lost and counts as one mismatch. A sample that counts one or
+more mismatches raises one ``WARN.TAG``, and the consecutive-mismatch count
+steps by their number. The count raises cause TAG when it reaches
+``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count after its lost
+starts have been counted, so k consecutive lost starts raise TAG exactly when
+k is at least the limit. With a converter of fixed latency, each lost
+conversion and each conversion with a wrong tag therefore counts exactly one
+mismatch, also with one active phase, whose starts all carry the same tag.
+A latency that changes by two or more clocks between samples can be taken
+for a lost conversion. A lost start raises no timeout, and a start that is
+neither answered, consumed nor passed over times out. A valid strobe with no
+current start outstanding is ignored, and a tag of N or more never matches.
+The starts that a sample answers, consumes or passes over leave at the edge
+that samples its valid strobe, and ``WARN.TAG`` and the cause follow one
+clock after the accepted sample is reported. The first sample after reset never counts as a
 repetition, each run of repeats gives one warning, and ``ADC_REPEAT`` = 0
 turns the warning off. The cross-check count is cleared whenever the run
 state is not REGULATE, and a frame whose error or Vout conversion timed out
@@ -1499,6 +1516,34 @@ so an upset in the single-copy shadow set is not carried into a later commit.
 A word whose copies differ keeps its shadow value. The flag that records a
 waiting write is triplicated.
 
+Each shadow word of the global and bank sets also holds an even parity bit
+over its defined bits. The bit is written with the word by a shadow write and
+by the refresh. The parity of every shadow word is checked at the landing
+edge, and a single upset in a shadow word or its parity bit while a write
+waits or a commit is pending refuses the commit (see Refused commits)
+instead of being committed into both copies.
+
+Refused commits
+---------------
+
+A pending commit is judged at the edge at which it would land (edge 0 with
+``tre_active`` low in the clock before). It is refused when either of these
+holds for the shadow set:
+
+* the minimum times do not fit in the period, that is ON + OFF > P, with
+  P = max(``PWM_PERIOD[8:0]``, 32), ON = max(``PWM_MIN.MIN_ON``, 1) and
+  OFF = max(``PWM_MIN.MIN_OFF``, 1), the values that the PWM would act on;
+* a shadow word of any set fails its parity check.
+
+At that edge a refused commit clears ``COMMIT.PENDING`` and the flag of a
+waiting shadow write. It changes no copy, signature or applied word, does
+not pulse ``regs_commit`` or ``regs_recompute`` and does not restart the
+scrub pass. ``WARN.CFG_ERR`` sets at the next edge. Because the flag of a
+waiting write is clear, the shadow set is refreshed from copy A from the
+next clock, so every shadow write made since the last landing is discarded
+and the shadow set reads the active set again. Software then writes its
+changes again and commits. A set with ON + OFF equal to P is accepted.
+
 Applied registers
 -----------------
 
@@ -1509,8 +1554,9 @@ copy therefore never reaches the loop, and an upset in an applied register
 lasts one update.
 
 The applied words of ``OV``, ``OCP``, ``OCP_PHASE``, ``ADC_CFG``,
-``OV_END`` and ``PHASE_CFG`` are triplicated and voted per bit, and each
-copy is rewritten with the voted word at every clock. A single upset in one
+``OV_END``, ``PHASE_CFG``, ``FF``, ``DUTY_LIMIT`` and ``INTEG_START`` are
+triplicated and voted per bit, and each copy is rewritten with the voted word
+at every clock. A single upset in one
 of them would otherwise act before the next edge 0 reloads the word and
 leave an effect that outlasts the update. The checks of the first four can
 complete within one update (a count of 1, several samples of one phase per
@@ -1523,6 +1569,52 @@ A copy that differs from the other two sets ``WARN.TMR``. The other applied
 words feed checks that need at least two samples, which span two updates,
 or no check that latches, and their effects end with the update.
 
+The main compensator and both shadow channels read the applied words listed
+below. An upset in a single copy of one of them would move all three alike,
+so the voter would raise no violation. Each is therefore triplicated and
+voted per bit, in the applied and, for the bank words, also in the next-value
+register, and an upset in one copy is masked. The coefficient words go to the
+main compensator only and the derived pairs to the shadow channels only, so
+an upset there shows as a violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Fields read by both
+     - Register of one copy (under ``u_regs.u_cfg``), bit n = n-th defined bit
+   * - ``DUTY_LIMIT``
+     - DMIN, DMAX
+     - ``g_global[7].g_voted.u_applied.u_copy0.q``, DMAX sign bit 31
+   * - ``FF``
+     - VIN_NOM, EN
+     - ``g_global[8].g_voted.u_applied.u_copy0.q``, VIN_NOM top bit 9, EN bit 10
+   * - ``INTEG_START``
+     - the start value
+     - ``g_global[22].g_voted.u_applied.u_copy0.q``, sign bit 17
+   * - IMAX of the bank
+     - ``cfg_imax``, ``cfg_next_imax``
+     - ``g_applied[5].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[5].g_voted.u_next.u_copy0.q``, sign bit 17
+   * - IMIN of the bank
+     - ``cfg_imin``, ``cfg_next_imin``
+     - ``g_applied[6].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[6].g_voted.u_next.u_copy0.q``, sign bit 17
+   * - UMAX of the bank
+     - ``cfg_umax``
+     - ``g_applied[7].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[7].g_voted.u_next.u_copy0.q``, top bit 15
+   * - UMIN of the bank
+     - ``cfg_umin``
+     - ``g_applied[8].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[8].g_voted.u_next.u_copy0.q``, top bit 15
+
+The other copies are ``u_copy1`` and ``u_copy2``. The registers that select
+the bank (the selected set, the set of the next words, the set of the
+applied words), the update strobes at edges 1 and 2, the landed flag and
+``regs_recompute`` are triplicated too, because the main compensator and the
+shadow channels both follow them.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
@@ -1530,18 +1622,28 @@ from one selected set and load through a next-value register.
 #. At edge 1 the set for the next edge 0 is selected. It is set 8 while
    ``rpr_lock`` is high, and otherwise bank ``phmgr_bank`` - 1, where a
    count of 0 takes bank 0 and a count above 8 takes bank 7.
-#. At edge 2 each next word loads copy A of the selected set where copy A
-   equals copy B, and otherwise the applied word that it will replace.
+#. At edge 2, if copy A equals copy B in every word of the selected set
+   (the derived pairs included), every next word loads copy A of the
+   selected set. Otherwise every next word loads the applied word that it
+   will replace, and the set that the next words come from stays the set of
+   the applied words.
 #. At the next edge 0 the applied bank words load the next words.
+
+A bank switch to a set whose copies differ in any word is therefore put off
+as a whole. The applied words stay those of the old set, and the switch is
+made at the first edge 2 after the scrubber has repaired the set, with
+``regs_recompute``. The main words and the derived pairs always come from
+one set.
 
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
 ``tre_active`` low. A bank change does not wait, so an add or a drop lands on
 the same update as its bank switch also during an override.
 
-``regs_recompute`` rises at edge 2 of an update when the selected set differs
-from the set that the applied bank words came from, or when a commit landed at
-edge 0 of this update, and it falls at the next edge 0. While it is high,
+``regs_recompute`` rises at edge 2 of an update at which the next words load
+from the selected set, when that set differs from the set that the applied
+bank words came from or when a commit has landed since the next words last
+loaded from the copies, and it falls at the next edge 0. While it is high,
 ``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``, ``cfg_next_skp_lo``
 and ``cfg_next_skp_up`` hold the fields of the next words, which are exactly
 the values that the next edge 0 loads if it is not held. Because applied
@@ -1610,10 +1712,13 @@ them.
      - Allowed
    * - a shadow word of a clean set
      - differs from copy A until the next rising edge, which refreshes it
+   * - a shadow word or its parity bit while a write waits or a commit is
+       pending
+     - the next landing edge refuses the commit
    * - an applied word
      - made in the clock after edge 0, it lasts until the next edge 0, which
        reloads it
-   * - one copy of a triplicated applied word
+   * - one copy of a triplicated applied or next word
      - never seen at the output, and rewritten at the next rising edge
    * - copy A, copy B or a stored signature
      - differs until the scrubber rewrites it; not in the clock of a landing
@@ -2393,6 +2498,16 @@ Concurrent requests
      - the write wins, and the set stops being refreshed until a commit lands
    * - ``rpr_lock`` and a bank change at one edge 1
      - set 8 is selected
+   * - a bank change to a set whose copies differ in any word
+     - the applied bank words keep the old set until the scrubber has
+       repaired the new one, and the switch then comes with
+       ``regs_recompute``
+   * - a commit whose landing edge finds ON + OFF > P or a shadow parity
+       error
+     - refused: ``COMMIT.PENDING`` clears, ``WARN.CFG_ERR`` sets, the active
+       set and the applied words stay, and the shadow writes are discarded
+   * - a refused commit and a bank change on one update
+     - the bank change goes ahead from the unchanged active set
    * - a read of 0x700 to 0x81C at the edge of a scrub rewrite or a landing
      - returns copy A as it stood before the edge
 
