@@ -35,6 +35,7 @@ module evr_regs #(
     rpr_reject_i,
     rpr_rollback_evt_i,
     tre_warn_i,
+    pid_state_err_i,
     phmgr_count_i,
     phmgr_mask_i,
     adc_cause_i,
@@ -242,6 +243,7 @@ module evr_regs #(
   input wire rpr_reject_i;
   input wire rpr_rollback_evt_i;
   input wire tre_warn_i;
+  input wire pid_state_err_i;
   input wire [EVR_STATUS_COUNT_W-1:0] phmgr_count_i;
   input wire [PHASES-1:0] phmgr_mask_i;
   input wire [EVR_ADC_CAUSE_W-1:0] adc_cause_i;
@@ -459,8 +461,12 @@ module evr_regs #(
 
   // commit control
   wire dirty;
+  wire parity_err;
+  wire min_time_err;
   wire commit_set = commit_write && pwdata[EVR_COMMIT_GO_LSB] && !pending;
-  wire commit_land = adc_upd_i && pending && !tre_active_i;
+  wire commit_due = adc_upd_i && pending && !tre_active_i;
+  wire commit_refuse = commit_due && (parity_err || min_time_err);
+  wire commit_land = commit_due && !commit_refuse;
   wire refresh = !dirty && !pending;
   wire shadow_hit;
   wire shadow_write = write_ok && shadow_hit;
@@ -475,7 +481,7 @@ module evr_regs #(
   ) u_pending (
       .clk(clk),
       .rst_n(rst_n),
-      .en_i(commit_set || commit_land),
+      .en_i(commit_set || commit_due),
       .d_i(commit_set),
       .q_o(pending),
       .mismatch_o(pending_mismatch)
@@ -487,7 +493,7 @@ module evr_regs #(
   ) u_dirty (
       .clk(clk),
       .rst_n(rst_n),
-      .en_i(shadow_write || commit_land),
+      .en_i(shadow_write || commit_due),
       .d_i(shadow_write),
       .q_o(dirty),
       .mismatch_o(dirty_mismatch)
@@ -505,11 +511,15 @@ module evr_regs #(
       .mismatch_o(en_mismatch)
   );
 
+  reg refused_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_commit_o <= 1'b0;
+      refused_q <= 1'b0;
     end else begin
       regs_commit_o <= commit_land;
+      refused_q <= commit_refuse;
     end
   end
 
@@ -567,6 +577,8 @@ module evr_regs #(
       .applied_bank_o(applied_bank),
       .next_bank_o(next_bank),
       .recompute_o(regs_recompute_o),
+      .parity_err_o(parity_err),
+      .min_time_err_o(min_time_err),
       .applied_mismatch_o(applied_mismatch)
   );
 
@@ -612,6 +624,8 @@ module evr_regs #(
     warn_event[EVR_WARN_REJECT_LSB] = rpr_reject_i;
     warn_event[EVR_WARN_ROLLBACK_LSB] = rpr_rollback_evt_i;
     warn_event[EVR_WARN_TRANSIENT_LSB] = tre_warn_i;
+    warn_event[EVR_WARN_STATE_LSB] = pid_state_err_i;
+    warn_event[EVR_WARN_CFG_ERR_LSB] = refused_q;
     warn_event[EVR_WARN_TMR_LSB] = prot_tmr_err_i || phmgr_tmr_err_i || ref_tmr_err_i ||
         rpr_tmr_err_i || pending_mismatch || dirty_mismatch || en_mismatch || applied_mismatch;
   end

@@ -32,6 +32,8 @@ module evr_regs_cfg #(
     applied_bank_o,
     next_bank_o,
     recompute_o,
+    parity_err_o,
+    min_time_err_o,
     applied_mismatch_o
 );
 
@@ -114,17 +116,43 @@ module evr_regs_cfg #(
   output wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global_o;
   output wire [SET_BITS-1:0] applied_bank_o;
   output wire [SET_BITS-1:0] next_bank_o;
-  output reg recompute_o;
+  output wire recompute_o;
+  output wire parity_err_o;
+  output wire min_time_err_o;
   output wire applied_mismatch_o;
 
   `include "evr_regs_tables.vh"
 
-  // a single upset in these applied words would act beyond the next reload
+  // a single upset in these applied words would act beyond the next reload, or
+  // reach the main compensator and the shadow channels alike
   function voted_word;
     input [EVR_ADDR_W-1:0] addr;
     begin
       voted_word = addr == EVR_OV_ADDR || addr == EVR_OCP_ADDR || addr == EVR_OCP_PHASE_ADDR ||
-          addr == EVR_ADC_CFG_ADDR || addr == EVR_OV_END_ADDR || addr == EVR_PHASE_CFG_ADDR;
+          addr == EVR_ADC_CFG_ADDR || addr == EVR_OV_END_ADDR || addr == EVR_PHASE_CFG_ADDR ||
+          addr == EVR_FF_ADDR || addr == EVR_DUTY_LIMIT_ADDR || addr == EVR_INTEG_START_ADDR;
+    end
+  endfunction
+
+  // bank words that both compensators read
+  function voted_bank_word;
+    input integer word;
+    begin
+      voted_bank_word = word * WORD_BYTES == EVR_BANK_IMAX_OFS ||
+          word * WORD_BYTES == EVR_BANK_IMIN_OFS || word * WORD_BYTES == EVR_BANK_UMAX_OFS ||
+          word * WORD_BYTES == EVR_BANK_UMIN_OFS;
+    end
+  endfunction
+
+  // bit position of a global word in the flat set
+  function integer global_bit;
+    input [EVR_ADDR_W-1:0] addr;
+    reg [EVR_ADDR_W-1:0] distance;
+    begin
+      distance = addr - EVR_CFG_BASE_ADDR;
+      global_bit = 0;
+      global_bit[EVR_ADDR_W-1:0] = distance;
+      global_bit = global_bit * 8;
     end
   endfunction
 
@@ -214,6 +242,7 @@ module evr_regs_cfg #(
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_a_global;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] copy_b_global;
   wire [GLOBAL_WORDS-1:0] applied_mismatch;
+  wire [GLOBAL_WORDS-1:0] global_parity_err;
 
   genvar g;
   generate
@@ -239,6 +268,7 @@ module evr_regs_cfg #(
           .repair_a_i(repair_a_i[0]),
           .repair_b_i(repair_b_i[0]),
           .shadow_o(shadow_global[g*EVR_DATA_W+:EVR_DATA_W]),
+          .parity_err_o(global_parity_err[g]),
           .copy_a_o(copy_a),
           .copy_b_o(copy_b)
       );
@@ -290,12 +320,12 @@ module evr_regs_cfg #(
     end
   endgenerate
 
-  assign applied_mismatch_o = |applied_mismatch;
 
   // bank sets, each with the derived shadow-channel pairs of its coefficients
   wire [EVR_BANK_SETS*EVR_BANK_WORDS*EVR_DATA_W-1:0] shadow_bank;
   wire [EVR_BANK_SETS*SET_BITS-1:0] copy_a_bank;
   wire [EVR_BANK_SETS*SET_BITS-1:0] copy_b_bank;
+  wire [EVR_BANK_SETS*SET_WORDS-1:0] bank_parity_err;
 
   genvar s;
   genvar w;
@@ -337,6 +367,7 @@ module evr_regs_cfg #(
             .repair_a_i(repair_a_i[s+1]),
             .repair_b_i(repair_b_i[s+1]),
             .shadow_o(shadow),
+            .parity_err_o(bank_parity_err[s*SET_WORDS+w]),
             .copy_a_o(copy_a_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W]),
             .copy_b_o(copy_b_bank[(s*SET_WORDS+w)*EVR_DATA_W+:EVR_DATA_W])
         );
@@ -349,6 +380,26 @@ module evr_regs_cfg #(
   endgenerate
 
   assign copy_a_o = {copy_a_bank, copy_a_global};
+  assign parity_err_o = |global_parity_err || |bank_parity_err;
+
+  // minimum times of the shadow set against its period, as the pwm acts on them
+  localparam integer PERIOD_MIN = 32;
+  localparam [EVR_MINTIME_W-1:0] MINTIME_ONE = 1;
+  localparam integer PERIOD_BIT = global_bit(EVR_PWM_PERIOD_ADDR);
+  localparam integer PWM_MIN_BIT = global_bit(EVR_PWM_MIN_ADDR);
+
+  wire [EVR_COARSE_W-1:0] shadow_period = shadow_global[PERIOD_BIT+:EVR_COARSE_W];
+  wire [EVR_MINTIME_W-1:0] shadow_min_on =
+      shadow_global[PWM_MIN_BIT+EVR_PWM_MIN_MIN_ON_LSB+:EVR_MINTIME_W];
+  wire [EVR_MINTIME_W-1:0] shadow_min_off =
+      shadow_global[PWM_MIN_BIT+EVR_PWM_MIN_MIN_OFF_LSB+:EVR_MINTIME_W];
+  wire [EVR_COARSE_W-1:0] period_used = (shadow_period < PERIOD_MIN[EVR_COARSE_W-1:0]) ?
+      PERIOD_MIN[EVR_COARSE_W-1:0] : shadow_period;
+  wire [EVR_MINTIME_W-1:0] min_on_used = (shadow_min_on == 0) ? MINTIME_ONE : shadow_min_on;
+  wire [EVR_MINTIME_W-1:0] min_off_used = (shadow_min_off == 0) ? MINTIME_ONE : shadow_min_off;
+  wire [EVR_COARSE_W-1:0] min_sum = {1'b0, min_on_used} + {1'b0, min_off_used};
+
+  assign min_time_err_o = min_sum > period_used;
   assign copy_b_o = {copy_b_bank, copy_b_global};
 
   // signatures and the signature of the shadow set
@@ -428,22 +479,30 @@ module evr_regs_cfg #(
     end
   endgenerate
 
-  // update strobes at edges 1 and 2
-  reg edge1_q;
-  reg edge2_q;
+  // bank state, triplicated because both compensators follow it
+  localparam integer STATE_W = 4 + 3 * BANK_SET_W;
+  localparam integer EDGE1 = 0;
+  localparam integer EDGE2 = 1;
+  localparam integer LANDED = 2;
+  localparam integer RECOMPUTE = 3;
+  localparam integer SELECT = 4;
+  localparam integer NEXT_SET = SELECT + BANK_SET_W;
+  localparam integer APPLIED_SET = NEXT_SET + BANK_SET_W;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edge1_q <= 1'b0;
-      edge2_q <= 1'b0;
-    end else begin
-      edge1_q <= adc_upd_i;
-      edge2_q <= edge1_q;
-    end
-  end
+  wire [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_d;
+  wire state_mismatch;
+
+  wire edge1_q = state_q[EDGE1];
+  wire edge2_q = state_q[EDGE2];
+  wire landed_q = state_q[LANDED];
+  wire [BANK_SET_W-1:0] select_q = state_q[SELECT+:BANK_SET_W];
+  wire [BANK_SET_W-1:0] next_set_q = state_q[NEXT_SET+:BANK_SET_W];
+  wire [BANK_SET_W-1:0] applied_set_q = state_q[APPLIED_SET+:BANK_SET_W];
+
+  assign recompute_o = state_q[RECOMPUTE];
 
   // set for the next edge 0, chosen at edge 1
-  reg [BANK_SET_W-1:0] select_q;
   reg [BANK_SET_W-1:0] select_count;
 
   always @(*) begin
@@ -453,14 +512,6 @@ module evr_regs_cfg #(
       select_count = EVR_BANKS[BANK_SET_W-1:0] - 1'b1;
     end else begin
       select_count = bank_count_i[BANK_SET_W-1:0] - 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_q <= 0;
-    end else if (edge1_q) begin
-      select_q <= rpr_lock_i ? EVR_DERATED_SET[BANK_SET_W-1:0] : select_count;
     end
   end
 
@@ -479,34 +530,119 @@ module evr_regs_cfg #(
     end
   end
 
+  // a set with a differing word is not switched to until the scrubber repairs it
+  wire select_clean = select_a == select_b;
+
+  always @(*) begin
+    state_d = state_q;
+    state_d[EDGE1] = adc_upd_i;
+    state_d[EDGE2] = edge1_q;
+    if (edge1_q) begin
+      state_d[SELECT+:BANK_SET_W] = rpr_lock_i ? EVR_DERATED_SET[BANK_SET_W-1:0] : select_count;
+    end
+    if (adc_upd_i) begin
+      state_d[APPLIED_SET+:BANK_SET_W] = next_set_q;
+      state_d[RECOMPUTE] = 1'b0;
+      if (land_i) begin
+        state_d[LANDED] = 1'b1;
+      end
+    end else if (edge2_q) begin
+      state_d[NEXT_SET+:BANK_SET_W] = select_clean ? select_q : applied_set_q;
+      state_d[RECOMPUTE] = select_clean && (select_q != applied_set_q || landed_q);
+      if (select_clean) begin
+        state_d[LANDED] = 1'b0;
+      end
+    end
+  end
+
+  evr_tmr_reg #(
+      .WIDTH(STATE_W),
+      .RESET_VALUE({STATE_W{1'b0}})
+  ) u_bank_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(state_d),
+      .q_o(state_q),
+      .mismatch_o(state_mismatch)
+  );
+
   // next words at edge 2, applied bank words at edge 0
-  reg [BANK_SET_W-1:0] next_set_q;
-  reg [BANK_SET_W-1:0] applied_set_q;
-  reg landed_q;
+  wire [SET_WORDS-1:0] bank_mismatch;
 
   generate
     for (w = 0; w < SET_WORDS; w = w + 1) begin : g_applied
       localparam [EVR_DATA_W-1:0] RESET = reset_word(1, w);
 
-      reg  [EVR_DATA_W-1:0] next_q;
-      reg  [EVR_DATA_W-1:0] applied_q;
+      wire [EVR_DATA_W-1:0] next_q;
+      wire [EVR_DATA_W-1:0] applied_q;
       wire [EVR_DATA_W-1:0] copy_a = select_a[w*EVR_DATA_W+:EVR_DATA_W];
-      wire [EVR_DATA_W-1:0] copy_b = select_b[w*EVR_DATA_W+:EVR_DATA_W];
+      wire [EVR_DATA_W-1:0] next_d = select_clean ? copy_a : applied_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          next_q <= RESET;
-        end else if (edge2_q) begin
-          next_q <= (copy_a == copy_b) ? copy_a : applied_q;
-        end
-      end
+      if (w < EVR_BANK_WORDS && voted_bank_word(w)) begin : g_voted
+        localparam [EVR_DATA_W-1:0] MASK = bank_mask(w * WORD_BYTES);
+        localparam integer STORED = stored_bits(MASK);
+        localparam [EVR_DATA_W-1:0] RESET_PACKED = pack_bits(RESET, MASK);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          applied_q <= RESET;
-        end else if (adc_upd_i) begin
-          applied_q <= next_q;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [EVR_DATA_W-1:0] next_packed = pack_bits(next_d, MASK);
+        wire [EVR_DATA_W-1:0] applied_packed = pack_bits(next_q, MASK);
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [STORED-1:0] next_voted;
+        wire [STORED-1:0] applied_voted;
+        wire next_mismatch;
+        wire voted_mismatch;
+
+        evr_tmr_reg #(
+            .WIDTH(STORED),
+            .RESET_VALUE(RESET_PACKED[STORED-1:0])
+        ) u_next (
+            .clk(clk),
+            .rst_n(rst_n),
+            .en_i(edge2_q),
+            .d_i(next_packed[STORED-1:0]),
+            .q_o(next_voted),
+            .mismatch_o(next_mismatch)
+        );
+
+        evr_tmr_reg #(
+            .WIDTH(STORED),
+            .RESET_VALUE(RESET_PACKED[STORED-1:0])
+        ) u_applied (
+            .clk(clk),
+            .rst_n(rst_n),
+            .en_i(adc_upd_i),
+            .d_i(applied_packed[STORED-1:0]),
+            .q_o(applied_voted),
+            .mismatch_o(voted_mismatch)
+        );
+
+        assign next_q = unpack_bits({{(EVR_DATA_W - STORED) {1'b0}}, next_voted}, MASK);
+        assign applied_q = unpack_bits({{(EVR_DATA_W - STORED) {1'b0}}, applied_voted}, MASK);
+        assign bank_mismatch[w] = next_mismatch || voted_mismatch;
+      end else begin : g_single
+        reg [EVR_DATA_W-1:0] next_single_q;
+        reg [EVR_DATA_W-1:0] applied_single_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            next_single_q <= RESET;
+          end else if (edge2_q) begin
+            next_single_q <= next_d;
+          end
         end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            applied_single_q <= RESET;
+          end else if (adc_upd_i) begin
+            applied_single_q <= next_single_q;
+          end
+        end
+
+        assign next_q = next_single_q;
+        assign applied_q = applied_single_q;
+        assign bank_mismatch[w] = 1'b0;
       end
 
       assign next_bank_o[w*EVR_DATA_W+:EVR_DATA_W] = next_q;
@@ -514,33 +650,6 @@ module evr_regs_cfg #(
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_set_q <= 0;
-    end else if (edge2_q) begin
-      next_set_q <= select_q;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      applied_set_q <= 0;
-    end else if (adc_upd_i) begin
-      applied_set_q <= next_set_q;
-    end
-  end
-
-  // recompute flag, from edge 2 to the next edge 0
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      landed_q <= 1'b0;
-      recompute_o <= 1'b0;
-    end else if (adc_upd_i) begin
-      landed_q <= land_i;
-      recompute_o <= 1'b0;
-    end else if (edge2_q) begin
-      recompute_o <= select_q != applied_set_q || landed_q;
-    end
-  end
+  assign applied_mismatch_o = |applied_mismatch || |bank_mismatch || state_mismatch;
 
 endmodule

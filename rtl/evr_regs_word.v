@@ -12,6 +12,7 @@ module evr_regs_word #(
     repair_a_i,
     repair_b_i,
     shadow_o,
+    parity_err_o,
     copy_a_o,
     copy_b_o
 );
@@ -30,6 +31,7 @@ module evr_regs_word #(
   input wire repair_a_i;
   input wire repair_b_i;
   output wire [EVR_DATA_W-1:0] shadow_o;
+  output wire parity_err_o;
   output wire [EVR_DATA_W-1:0] copy_a_o;
   output wire [EVR_DATA_W-1:0] copy_b_o;
 
@@ -48,20 +50,26 @@ module evr_regs_word #(
   generate
     if (SHADOW != 0) begin : g_shadow
       reg [EVR_DATA_W-1:0] shadow_q;
+      reg parity_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           shadow_q <= RESET & MASK;
+          parity_q <= ^(RESET & MASK);
         end else if (write_i) begin
           shadow_q <= wdata_i & MASK;
+          parity_q <= ^(wdata_i & MASK);
         end else if (refresh) begin
           shadow_q <= active_word;
+          parity_q <= ^active_word;
         end
       end
 
-      assign shadow_word = shadow_q & MASK;
+      assign shadow_word  = shadow_q & MASK;
+      assign parity_err_o = parity_q ^ (^shadow_word);
     end else begin : g_derived
-      assign shadow_word = wdata_i & MASK;
+      assign shadow_word  = wdata_i & MASK;
+      assign parity_err_o = 1'b0;
     end
   endgenerate
 

@@ -12,6 +12,7 @@ module evr_regs_cfg_chk #(
     input wire                                             refresh_i,
     input wire                                             land_i,
     input wire                                             edge2_q,
+    input wire                                             recompute_o,
     input wire [(GLOBAL_WORDS+BANK_SETS*SET_WORDS)*32-1:0] copy_a_o,
     input wire [(GLOBAL_WORDS+BANK_SETS*SET_WORDS)*32-1:0] copy_b_o,
     input wire [                      GLOBAL_WORDS*32-1:0] shadow_global,
@@ -81,16 +82,16 @@ module evr_regs_cfg_chk #(
           clean_q && copy_a == copy_b |-> shadow_global[w*32+:32] == copy_a);
     end
 
-    for (w = 0; w < SET_WORDS; w = w + 1) begin : g_bank
-      wire [31:0] copy_a = select_a_q[w*32+:32];
-      wire [31:0] copy_b = select_b_q[w*32+:32];
-
-      a_next_rule :
-      assert property (@(negedge clk) disable iff (!rst_n)
-          next_loaded_q |-> next_bank_o[w*32+:32] ==
-          ((copy_a == copy_b) ? copy_a : bank_applied_q[w*32+:32]));
-    end
   endgenerate
+
+  // next words: the selected set where every word of it agrees, else the applied set whole
+  a_next_rule :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      next_loaded_q |-> next_bank_o == ((select_a_q == select_b_q) ? select_a_q : bank_applied_q));
+
+  a_recompute_from_clean_set :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      next_loaded_q && select_a_q != select_b_q |-> !recompute_o);
 
   a_bank_from_next :
   assert property (@(negedge clk) disable iff (!rst_n) bank_loaded_q |-> applied_bank_o == next_q);
@@ -169,6 +170,7 @@ bind evr_regs_cfg evr_regs_cfg_chk #(
     .refresh_i(refresh_i),
     .land_i(land_i),
     .edge2_q(edge2_q),
+    .recompute_o(recompute_o),
     .copy_a_o(copy_a_o),
     .copy_b_o(copy_b_o),
     .shadow_global(shadow_global),

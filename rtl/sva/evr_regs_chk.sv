@@ -14,6 +14,8 @@ module evr_regs_chk (
     input wire        tre_active_i,
     input wire        regs_commit_o,
     input wire        commit_land,
+    input wire        commit_refuse,
+    input wire        refused_q,
     input wire        pending,
     input wire        dirty,
     input wire        cfg_space,
@@ -84,6 +86,13 @@ module evr_regs_chk (
   a_commit_after_landing :
   assert property (@(posedge clk) disable iff (!rst_n) regs_commit_o |-> $past(landing));
 
+  a_refusal_clears_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_refuse |=> !pending && !dirty && !regs_commit_o && refused_q);
+
+  a_refusal_not_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_refuse && commit_land));
+
   a_write_marks_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write |=> dirty);
 
@@ -116,6 +125,8 @@ bind evr_regs evr_regs_chk u_regs_chk (
     .tre_active_i(tre_active_i),
     .regs_commit_o(regs_commit_o),
     .commit_land(commit_land),
+    .commit_refuse(commit_refuse),
+    .refused_q(refused_q),
     .pending(pending),
     .dirty(dirty),
     .cfg_space(cfg_space),
