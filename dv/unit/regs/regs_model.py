@@ -217,6 +217,7 @@ INPUTS = (
     "rpr_reject_i",
     "rpr_rollback_evt_i",
     "tre_warn_i",
+    "pid_state_err_i",
     "phmgr_count_i",
     "phmgr_mask_i",
     "adc_cause_i",
@@ -256,6 +257,10 @@ def step_misr(state, word):
 
 def ones(width):
     return (1 << width) - 1
+
+
+def parity(value):
+    return bin(value).count("1") & 1
 
 
 def sign_extend(value, width):
@@ -392,6 +397,8 @@ class RegsModel:
 
     def reset(self):
         self.shadow = {a: reset for a, (_, _, reset) in self.committed.items()}
+        self.parity = {a: parity(value) for a, value in self.shadow.items()}
+        self.refused_pulse = 0
         image = self.image()
         self.copy_a = dict(image)
         self.copy_b = dict(image)
@@ -558,8 +565,25 @@ class RegsModel:
             return 0
         return min(count, self.k("BANKS")) - 1
 
-    def landing(self, inputs):
+    def commit_due(self, inputs):
         return bool(inputs["adc_upd_i"] and self.pending and not inputs["tre_active_i"])
+
+    def min_time_error(self):
+        """MIN_ON + MIN_OFF of the shadow set beyond its period, each as the PWM acts on it."""
+        period = max(self.shadow[self.addr("PWM_PERIOD")] & ones(self.k("COARSE_W")), 32)
+        word = self.shadow[self.addr("PWM_MIN")]
+        on = max((word >> self.k("PWM_MIN_MIN_ON_LSB")) & ones(self.k("MINTIME_W")), 1)
+        off = max((word >> self.k("PWM_MIN_MIN_OFF_LSB")) & ones(self.k("MINTIME_W")), 1)
+        return on + off > period
+
+    def parity_error(self):
+        return any(self.parity[a] != parity(value) for a, value in self.shadow.items())
+
+    def refusal(self, inputs):
+        return self.commit_due(inputs) and (self.min_time_error() or self.parity_error())
+
+    def landing(self, inputs):
+        return self.commit_due(inputs) and not self.refusal(inputs)
 
     def outputs(self, inputs=None):
         values = {
@@ -622,6 +646,8 @@ class RegsModel:
         address = inputs["paddr"]
         data = inputs["pwdata"]
         landing = self.landing(inputs)
+        due = self.commit_due(inputs)
+        refusal = due and not landing
         upd = inputs["adc_upd_i"]
         shadow_write = write and address in self.committed and self.committed[address][1] != 0
         outputs = self.outputs(inputs)
@@ -647,18 +673,26 @@ class RegsModel:
         if upd:
             self.applied_bank = list(self.next_bank)
             self.applied_set = self.next_set
+        # a set with any differing word is not switched to; the applied set stays whole
+        words = self.sets[1 + old_select]
+        clean = all(old_a[key] == old_b[key] for key in words)
         if self.edge2:
-            words = self.sets[1 + old_select]
-            self.next_bank = [old_a[key] if old_a[key] == old_b[key] else old_applied_bank[index]
-                              for index, key in enumerate(words)]
-            self.next_set = old_select
+            if clean:
+                self.next_bank = [old_a[key] for key in words]
+                self.next_set = old_select
+            else:
+                self.next_bank = list(old_applied_bank)
+                self.next_set = old_applied_set
         if self.edge1:
             self.select = c("DERATED_SET") if inputs["rpr_lock_i"] else self.bank_select(inputs["bank_count_i"])
         if upd:
             self.recompute = 0
-            self.landed = int(landing)
+            if landing:
+                self.landed = 1
         elif self.edge2:
-            self.recompute = int(old_select != old_applied_set or self.landed)
+            self.recompute = int(clean and (old_select != old_applied_set or self.landed))
+            if clean:
+                self.landed = 0
         self.edge2 = self.edge1
         self.edge1 = int(bool(upd))
 
@@ -690,19 +724,23 @@ class RegsModel:
             for a in self.shadow:
                 if old_a[a] == old_b[a]:
                     self.shadow[a] = old_a[a]
+                    self.parity[a] = parity(old_a[a])
         if shadow_write:
             self.shadow[address] = data & self.committed[address][1]
+            self.parity[address] = parity(self.shadow[address])
 
         commit_request = write and address == self.addr("COMMIT") and (data >> c("COMMIT_GO_LSB")) & 1
         if commit_request and not self.pending:
             self.pending = 1
-        elif landing:
+        elif due:
             self.pending = 0
         if shadow_write:
             self.dirty = 1
-        elif landing:
+        elif due:
             self.dirty = 0
         self.commit_pulse = int(bool(landing))
+        refused_before = self.refused_pulse
+        self.refused_pulse = int(bool(refusal))
 
         if write and address == self.addr("CTRL"):
             self.en = (data >> c("CTRL_EN_LSB")) & 1
@@ -728,6 +766,8 @@ class RegsModel:
         event |= inputs["rpr_reject_i"] << c("WARN_REJECT_LSB")
         event |= inputs["rpr_rollback_evt_i"] << c("WARN_ROLLBACK_LSB")
         event |= inputs["tre_warn_i"] << c("WARN_TRANSIENT_LSB")
+        event |= inputs["pid_state_err_i"] << c("WARN_STATE_LSB")
+        event |= refused_before << c("WARN_CFG_ERR_LSB")
         if (inputs["prot_tmr_err_i"] or inputs["phmgr_tmr_err_i"] or inputs["ref_tmr_err_i"]
                 or inputs["rpr_tmr_err_i"] or tmr_upset):
             event |= 1 << c("WARN_TMR_LSB")
@@ -789,6 +829,9 @@ class RegsModel:
 
     def upset_shadow(self, address, value):
         self.shadow[address] = value
+
+    def upset_parity(self, address):
+        self.parity[address] ^= 1
 
     def upset_copy(self, key, copy, value):
         (self.copy_a if copy == "a" else self.copy_b)[key] = value

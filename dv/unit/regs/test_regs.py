@@ -713,7 +713,7 @@ async def random_status(bench, stop):
     dut = bench.dut
     rng = bench.rng
     events = ("adc_cause_i", "adc_warn_i", "prot_warn_i", "prot_tmr_err_i", "phmgr_tmr_err_i",
-              "ref_tmr_err_i")
+              "ref_tmr_err_i", "pid_state_err_i")
     levels = ("prot_run_i", "prot_pgood_i", "prot_enable_i", "prot_uvlo_i", "prot_discharge_i",
               "phmgr_count_i", "phmgr_mask_i", "prot_phase_fault_i", "adc_err_i", "adc_vout_i",
               "adc_vin_i", "adc_itot_i", "adc_temp_i", "adc_iph_i", "ref_dac_i", "ref_value_i")
@@ -748,7 +748,7 @@ async def test_random_traffic(dut):
     status = cocotb.start_soon(random_status(bench, lambda: done))
     for round_index in range(4):
         await random_traffic(bench, 500, commit_weight=2)
-        await bench.write(bench.model.addr("IRQ_WARN_EN"), 0x3FFFF)
+        await bench.write(bench.model.addr("IRQ_WARN_EN"), ones(bench.model.k("WARN_W")))
         await bench.write(bench.model.addr("IRQ_FAULT_EN"), 0x7FF)
         if round_index == 1:
             dut.bus_rst_n.value = 0
@@ -766,32 +766,12 @@ async def test_random_traffic(dut):
 
 @cocotb.test()
 async def test_upsets(dut):
-    """A shadow upset is kept while the set is dirty; a single TMR copy upset is
-    outvoted and flagged in WARN.TMR.
+    """A single TMR copy upset is outvoted and flagged in WARN.TMR.
 
-    An upset in a clean shadow set is not deposited here: the bound checker
-    requires every clean shadow word to equal the active word of the clock
-    before, so it flags such an upset in the clock it is made."""
+    A shadow upset while a write waits is in test_dr28_shadow_upset_refuses_commit."""
     bench = Bench(dut)
     await bench.start()
     model = bench.model
-    vid = model.addr("VID")
-    uv = model.addr("UV")
-    uv_index = (uv - model.addr("CFG_BASE")) // 4
-
-    # dirty: an upset in another word stays and is committed
-    await bench.write(vid, 321)
-    flipped = model.k("UV_RESET") ^ 0x4
-    dut.u_cfg.g_global[uv_index].u_word.g_shadow.shadow_q.value = flipped
-    model.upset_shadow(uv, flipped)
-    await bench.clocks(4)
-    assert await bench.read(uv) == flipped
-    await bench.write(model.addr("COMMIT"), 1)
-    await bench.update()
-    await bench.update()
-    await FallingEdge(dut.clk)
-    assert bench.out("cfg_uv_limit_o") == flipped & ones(model.k("VOUT_W"))
-    await RisingEdge(dut.clk)
 
     # one copy of the enable flag flips: the vote holds and WARN.TMR sets
     for copy in ("u_copy0", "u_copy1", "u_copy2"):
@@ -1278,5 +1258,254 @@ async def test_voted_applied_deposit(dut):
             await RisingEdge(dut.clk)
             await bench.clocks(12)
             assert await bench.read(warn) == tmr, f"{register} {copy}: WARN.TMR not set"
+            await bench.write(warn, 0xFFFF_FFFF)
+    await bench.settle()
+
+
+def cfg_err(model):
+    return 1 << model.k("WARN_CFG_ERR_LSB")
+
+
+async def commit_and_land(bench):
+    """COMMIT, then two update boundaries: the landing edge and the edge that applies it."""
+    await bench.write(bench.model.addr("COMMIT"), 1)
+    await bench.frame()
+    await bench.frame()
+
+
+@cocotb.test()
+async def test_dr28_shadow_upset_refuses_commit(dut):
+    """DR-28: an upset in a shadow word, or in its parity bit, while a write waits
+    for its commit is not committed. The landing edge refuses the commit,
+    COMMIT.PENDING clears, WARN.CFG_ERR sets, no copy or signature changes, the
+    shadow writes are discarded, and no scrub repair follows."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    vid = model.addr("VID")
+    uv = model.addr("UV")
+    kp3 = model.addr("BANK_BASE") + 3 * model.k("BANK_STRIDE") + model.k("BANK_KP_OFS")
+    warn = model.addr("WARN")
+    await bench.write(model.addr("IRQ_WARN_EN"), cfg_err(model))
+
+    for target, field in ((uv, "shadow"), (kp3, "shadow"), (uv, "parity")):
+        sig_before = [int(signature_handle(dut, number).value) for number in range(len(model.sets))]
+        a_before = dict(model.copy_a)
+        repairs_before = model.repairs
+        vid_before = bench.out("cfg_vid_o")
+        uv_before = bench.out("cfg_uv_limit_o")
+
+        # a waiting write, then the upset in another word
+        await bench.write(vid, vid_before ^ 0x155)
+        scope = word_scope(dut, model, target).u_word.g_shadow
+        if field == "shadow":
+            flipped = model.shadow[target] ^ (1 << 11)
+            await bench.deposit(scope.shadow_q, flipped, lambda t=target, v=flipped: model.upset_shadow(t, v))
+        else:
+            good = int(scope.parity_q.value)
+            await bench.deposit(scope.parity_q, good ^ 1, lambda t=target: model.upset_parity(t))
+        await bench.write(model.addr("COMMIT"), 1)
+        await bench.update()
+        await FallingEdge(dut.clk)
+        assert bench.out("regs_commit_o") == 0, f"{field} upset of {target:#05x}: the commit landed"
+        await RisingEdge(dut.clk)
+        assert await bench.read(model.addr("COMMIT")) == 0, "COMMIT.PENDING stayed set"
+        assert await bench.read(warn) & cfg_err(model), "WARN.CFG_ERR not set"
+        assert bench.out("irq_o") == 1
+        # the shadow set reads the active set again, the writes are gone
+        assert await bench.read(vid) == vid_before
+        assert await bench.read(target) == a_before[target]
+        await bench.frame()
+        await bench.frame()
+        assert bench.out("cfg_vid_o") == vid_before and bench.out("cfg_uv_limit_o") == uv_before
+        assert model.copy_a == a_before and model.copy_b == a_before
+        assert [int(signature_handle(dut, number).value) for number in range(len(model.sets))] == sig_before
+        for _ in range(pass_frames(model)):
+            await bench.frame()
+        assert model.repairs == repairs_before, "a scrub repair followed the refused commit"
+        await bench.write(warn, 0xFFFF_FFFF)
+
+    # the same write commits once it is made again
+    await bench.write(vid, 1357)
+    await commit_and_land(bench)
+    assert bench.out("cfg_vid_o") == 1357
+    assert not await bench.read(warn) & cfg_err(model)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_min_times_refuse_commit(dut):
+    """A commit whose MIN_ON + MIN_OFF exceed the period, each as the PWM acts on it
+    (period below 32 as 32, a minimum time of 0 as 1), is refused at its landing
+    edge. A sum equal to the period lands."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    period_addr = model.addr("PWM_PERIOD")
+    min_addr = model.addr("PWM_MIN")
+    on_lsb = model.k("PWM_MIN_MIN_ON_LSB")
+    off_lsb = model.k("PWM_MIN_MIN_OFF_LSB")
+    warn = model.addr("WARN")
+    cases = (
+        (416, 200, 217, False),
+        (416, 200, 216, True),
+        (416, 255, 255, False),
+        (100, 0, 99, True),
+        (100, 1, 99, True),
+        (100, 2, 99, False),
+        (10, 16, 17, False),
+        (10, 16, 16, True),
+        (0, 0, 31, True),
+        (0, 0, 32, False),
+    )
+    for period, on, off, lands in cases:
+        applied_period = bench.out("cfg_period_o")
+        await bench.write(period_addr, period)
+        await bench.write(min_addr, (on << on_lsb) | (off << off_lsb))
+        await bench.write(model.addr("COMMIT"), 1)
+        await bench.update()
+        await FallingEdge(dut.clk)
+        landed = bench.out("regs_commit_o") == 1
+        await RisingEdge(dut.clk)
+        assert landed == lands, f"period {period}, MIN_ON {on}, MIN_OFF {off}: landed {landed}"
+        flag = bool(await bench.read(warn) & cfg_err(model))
+        assert flag == (not lands), f"period {period}, MIN_ON {on}, MIN_OFF {off}: WARN.CFG_ERR {flag}"
+        assert await bench.read(model.addr("COMMIT")) == 0
+        await bench.clocks(8)
+        await bench.frame()
+        if lands:
+            assert bench.out("cfg_period_o") == period
+            assert bench.out("cfg_min_on_o") == on and bench.out("cfg_min_off_o") == off
+        else:
+            assert bench.out("cfg_period_o") == applied_period
+            assert await bench.read(period_addr) == applied_period, "the refused writes were kept"
+        await bench.write(warn, 0xFFFF_FFFF)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_state_warning(dut):
+    """A pulse on pid_state_err_i sets WARN.STATE at the next edge and raises irq_o when enabled."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    state = 1 << model.k("WARN_STATE_LSB")
+    await bench.write(model.addr("IRQ_WARN_EN"), state)
+    assert await bench.read(model.addr("IRQ_WARN_EN")) == state
+    bench.pulse_after_edge("pid_state_err_i", 1)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert bench.out("irq_o") == 0
+    await RisingEdge(dut.clk)
+    assert await bench.read(model.addr("WARN")) == state
+    assert bench.out("irq_o") == 1
+    await bench.write(model.addr("WARN"), state)
+    await bench.clocks(2)
+    assert await bench.read(model.addr("WARN")) == 0
+    assert bench.out("irq_o") == 0
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_dr26_bank_switch_waits_for_repair(dut):
+    """DR-26: a bank switch to a set with one bad copy keeps every applied bank word,
+    the derived pairs included, on the old set until the scrubber has repaired the
+    new one. The switch then comes with regs_recompute, and the main words and
+    the pairs come from one set at every update."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    kp_ofs = model.k("BANK_KP_OFS")
+    ki_ofs = model.k("BANK_KI_OFS")
+    old = {"KP": 3000, "KI": 5000}
+    new = {"KP": 9000, "KI": 7000}
+    for bank, values in ((0, old), (1, new)):
+        await bench.write(base + stride * bank + kp_ofs, values["KP"])
+        await bench.write(base + stride * bank + ki_ofs, values["KI"])
+    dut.bank_count_i.value = 1
+    await commit_and_land(bench)
+    await bench.frame()
+    assert bench.out("cfg_kp_o") == old["KP"]
+
+    # one copy of KI of bank 1 differs, then the count moves to two phases
+    ki1 = base + stride + ki_ofs
+    await bench.deposit(copy_handle(dut, model, ki1, "b"), new["KI"] ^ 0x40, lambda: model.upset_copy(ki1, "b", new["KI"] ^ 0x40))
+    dut.bank_count_i.value = 2
+    held = 0
+    switched = None
+    for frame in range(pass_frames(model) + 2):
+        flags = []
+        await bench.update()
+        for _ in range(15):
+            await FallingEdge(dut.clk)
+            flags.append(bench.out("regs_recompute_o"))
+            await RisingEdge(dut.clk)
+        kp = bench.out("cfg_kp_o")
+        ki = bench.out("cfg_ki_o")
+        if PARAMS["HAS_RPR"]:
+            pair = shadow_coefficients(kp, 18, 10)
+            assert bench.out("cfg_skp_lo_o") == pair & 0x3FF and bench.out("cfg_skp_up_o") == pair >> 16, \
+                "the shadow pair and the main word come from different sets"
+            pair = shadow_coefficients(ki, 18, 10)
+            assert bench.out("cfg_ski_lo_o") == pair & 0x3FF and bench.out("cfg_ski_up_o") == pair >> 16
+        if model.copy_a[ki1] != model.copy_b[ki1]:
+            assert (kp, ki) == (old["KP"], old["KI"]), f"frame {frame}: switched to a set with a bad copy"
+            assert not any(flags)
+            held += 1
+        elif switched is None and any(flags):
+            switched = frame
+            assert bench.out("cfg_next_kp_o") == new["KP"]
+        if switched is not None and frame > switched:
+            assert (kp, ki) == (new["KP"], new["KI"])
+    assert held >= 1, "the bad copy was repaired before the switch was tried"
+    assert switched is not None, "no switch with regs_recompute after the repair"
+    await bench.settle()
+
+
+SHARED_GLOBAL = (("DUTY_LIMIT", (31, 15)), ("FF", (9, 10)), ("INTEG_START", (17, 16)))
+SHARED_BANK = (("IMAX", 5, (17, 16)), ("IMIN", 6, (17, 16)), ("UMAX", 7, (15, 14)), ("UMIN", 8, (15, 14)))
+
+
+@cocotb.test()
+async def test_shared_words_voted(dut):
+    """DR-25: the applied words that the main compensator and the shadow channels both
+    read (DUTY_LIMIT, FF, INTEG_START, and IMAX, IMIN, UMAX, UMIN in the applied and
+    next bank registers) and the bank-select state hold three copies. A deposit into
+    the sign bit or a high bit of one copy never reaches the outputs, which the monitor
+    compares with the model in every clock, and sets WARN.TMR."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    warn = model.addr("WARN")
+    tmr = 1 << model.k("WARN_TMR_LSB")
+    await bench.write(model.addr("INTEG_START"), 0x2_0123)
+    await bench.write(model.addr("BANK_BASE") + model.k("BANK_IMIN_OFS"), 0x3_F000)
+    await commit_and_land(bench)
+
+    def flag_upset():
+        bench.tmr_upset = True
+
+    handles = []
+    for register, bits in SHARED_GLOBAL:
+        index = sorted(model.global_words).index(model.addr(register))
+        handles.append((register, dut.u_cfg.g_global[index].g_voted.u_applied, bits))
+    for register, word, bits in SHARED_BANK:
+        scope = dut.u_cfg.g_applied[word].g_voted
+        handles.append((f"{register} applied", scope.u_applied, bits))
+        handles.append((f"{register} next", scope.u_next, bits))
+    handles.append(("bank state", dut.u_cfg.u_bank_state, tuple(range(4, 16))))
+    for name, voted, bits in handles:
+        for bit in bits:
+            copy = ("u_copy0", "u_copy1", "u_copy2")[bit % 3]
+            handle = getattr(voted, copy).q
+            await bench.clocks(bench.rng.randrange(16))
+            good = int(handle.value)
+            await bench.deposit(handle, good ^ (1 << bit), flag_upset)
+            await FallingEdge(dut.clk)
+            assert int(handle.value) == good, f"{name} {copy} bit {bit} not rewritten at the next edge"
+            await RisingEdge(dut.clk)
+            assert await bench.read(warn) == tmr, f"{name} {copy} bit {bit}: WARN.TMR not set"
             await bench.write(warn, 0xFFFF_FFFF)
     await bench.settle()
