@@ -380,6 +380,7 @@ module evr_top #(
       .rpr_reject_i(rpr_reject),
       .rpr_rollback_evt_i(rpr_rollback_evt),
       .tre_warn_i(tre_warn),
+      .pid_state_err_i(1'b0),
       .phmgr_count_i(phmgr_count),
       .phmgr_mask_i(phmgr_mask),
       .adc_cause_i(adc_cause),
