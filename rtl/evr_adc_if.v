@@ -151,6 +151,7 @@ module evr_adc_if #(
   wire iph_accept;
   wire [IPH_PTR_W-1:0] iph_lost;
   wire iph_miss;
+  wire iph_wrong;
   wire iph_expire;
 
   assign timeout = (cfg_timeout_i < TIMEOUT_MIN) ? TIMEOUT_MIN : cfg_timeout_i;
@@ -174,6 +175,7 @@ module evr_adc_if #(
       .accept_o(err_take),
       .lost_o(),
       .miss_o(),
+      .wrong_o(),
       .expire_o(err_expire)
   );
 
@@ -194,6 +196,7 @@ module evr_adc_if #(
       .accept_o(vout_take),
       .lost_o(),
       .miss_o(),
+      .wrong_o(),
       .expire_o(vout_expire)
   );
 
@@ -214,6 +217,7 @@ module evr_adc_if #(
       .accept_o(vin_take),
       .lost_o(),
       .miss_o(),
+      .wrong_o(),
       .expire_o(vin_expire)
   );
 
@@ -234,6 +238,7 @@ module evr_adc_if #(
       .accept_o(temp_take),
       .lost_o(),
       .miss_o(),
+      .wrong_o(),
       .expire_o(temp_expire)
   );
 
@@ -255,6 +260,7 @@ module evr_adc_if #(
       .accept_o(iph_accept),
       .lost_o(iph_lost),
       .miss_o(iph_miss),
+      .wrong_o(iph_wrong),
       .expire_o(iph_expire)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -373,6 +379,7 @@ module evr_adc_if #(
       .iph_accept(iph_accept),
       .iph_lost(iph_lost),
       .iph_miss(iph_miss),
+      .iph_wrong(iph_wrong),
       .adc_iph_code_i(adc_iph_code_i),
       .adc_iph_tag_i(adc_iph_tag_i),
       .cfg_tag_limit_i(cfg_tag_limit_i),

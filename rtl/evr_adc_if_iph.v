@@ -8,6 +8,7 @@ module evr_adc_if_iph #(
     iph_accept,
     iph_lost,
     iph_miss,
+    iph_wrong,
     adc_iph_code_i,
     adc_iph_tag_i,
     cfg_tag_limit_i,
@@ -37,6 +38,7 @@ module evr_adc_if_iph #(
   input wire iph_accept;
   input wire [IPH_PTR_W-1:0] iph_lost;
   input wire iph_miss;
+  input wire iph_wrong;
   input wire [EVR_IPH_W-1:0] adc_iph_code_i;
   input wire [EVR_TAG_W-1:0] adc_iph_tag_i;
   input wire [EVR_COUNT_W-1:0] cfg_tag_limit_i;
@@ -99,9 +101,9 @@ module evr_adc_if_iph #(
       tag_lost_s1_q      <= {IPH_PTR_W{1'b0}};
     end else begin
       iph_vld_q     <= iph_accept;
-      tag_miss_s1_q <= iph_miss;
+      tag_miss_s1_q <= iph_miss || iph_wrong;
       tag_good_s1_q <= iph_accept;
-      tag_lost_s1_q <= iph_accept ? iph_lost : {IPH_PTR_W{1'b0}};
+      tag_lost_s1_q <= (iph_accept || iph_wrong) ? iph_lost : {IPH_PTR_W{1'b0}};
       if (iph_accept) begin
         for (k = 0; k < PHASES; k = k + 1) begin
           if (iph_head == k[EVR_TAG_W-1:0]) begin
@@ -150,8 +152,9 @@ module evr_adc_if_iph #(
   assign itot_o = itot_q;
 
   // tag mismatch count
-  // every lost start is one mismatch, and the sample that passed over them is then
-  // a match that clears the count, so the limit is checked before the clear
+  // every lost start is one mismatch, as is a discarded or wrong sample, and a sample
+  // that passed over lost starts to its match clears the count after them, so the
+  // limit is checked before the clear
   reg [EVR_COUNT_W-1:0] tag_count_q;
   wire [EVR_COUNT_W-1:0] tag_limit;
   wire [TAG_SUM_W-1:0] tag_step;
@@ -162,8 +165,8 @@ module evr_adc_if_iph #(
   assign tag_limit = (cfg_tag_limit_i == {EVR_COUNT_W{1'b0}}) ?
       {{(EVR_COUNT_W - 1) {1'b0}}, 1'b1} : cfg_tag_limit_i;
   assign tag_bad = tag_miss_s1_q | (tag_lost_s1_q != {IPH_PTR_W{1'b0}});
-  assign tag_step = tag_miss_s1_q ? {{(TAG_SUM_W - 1) {1'b0}}, 1'b1} :
-      {{(TAG_SUM_W - IPH_PTR_W) {1'b0}}, tag_lost_s1_q};
+  assign tag_step = {{(TAG_SUM_W - IPH_PTR_W) {1'b0}}, tag_lost_s1_q} +
+      {{(TAG_SUM_W - 1) {1'b0}}, tag_miss_s1_q};
   assign tag_sum = {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_count_q} + tag_step;
   assign tag_fault = tag_bad & (tag_sum >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit});
 

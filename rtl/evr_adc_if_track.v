@@ -16,6 +16,7 @@ module evr_adc_if_track #(
     output wire              accept_o,
     output wire [ PTR_W-1:0] lost_o,
     output wire              miss_o,
+    output wire              wrong_o,
     output wire              expire_o
 );
 
@@ -35,6 +36,16 @@ module evr_adc_if_track #(
   reg     [ PTR_W-1:0] first_hit;
   wire                 any_hit;
   wire    [   PTR_W:0] pop_count;
+  reg     [TIME_W-1:0] lat_q;
+  reg                  lat_known_q;
+  reg     [ DEPTH-1:0] timed_by_age;
+  reg     [ PTR_W-1:0] timed_index;
+  wire                 any_timed;
+  wire                 timed;
+  wire                 timed_good;
+  wire                 consume;
+  wire    [ PTR_W-1:0] taken;
+  wire    [TIME_W-1:0] taken_age;
   integer              i;
 
   assign pending = (count_q != {(PTR_W + 1) {1'b0}});
@@ -65,13 +76,46 @@ module evr_adc_if_track #(
 
   assign any_hit = |hit_by_age;
 
-  // a result pops its start and every older one, which are lost; a result that
-  // matches nothing pops nothing and leaves the oldest start free to expire
-  assign accept_o = valid_i & any_hit;
-  assign lost_o = first_hit;
-  assign miss_o = valid_i & pending & ~any_hit;
-  assign expire_o = pending & ~accept_o & (head_age >= timeout_i);
-  assign pop_count = accept_o ? ({1'b0, first_hit} + 1'b1) : {{PTR_W{1'b0}}, expire_o};
+  // start whose age is the learnt latency; starts are two clocks apart, so at most one
+  always @(*) begin
+    timed_index = {PTR_W{1'b0}};
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      timed_by_age[i] = (TAGGED != 0) & lat_known_q & (i[PTR_W:0] < count_q) &
+          ((tick_i - time_q[rd_ptr_q+i[PTR_W-1:0]]) == lat_q);
+      if (timed_by_age[i]) begin
+        timed_index = i[PTR_W-1:0];
+      end
+    end
+  end
+
+  assign any_timed = |timed_by_age;
+
+  // a result goes to the start of the learnt latency if there is one, and is wrong
+  // there if the tag differs; otherwise to the oldest start of its tag. it pops that
+  // start and every older one, which are lost. a result that matches nothing pops
+  // nothing and leaves the oldest start free to expire
+  assign timed = valid_i & any_timed;
+  assign timed_good = equal_by_age[timed_index];
+  assign accept_o = timed ? timed_good : (valid_i & any_hit);
+  assign wrong_o = timed & ~timed_good;
+  assign lost_o = timed ? timed_index : first_hit;
+  assign miss_o = valid_i & pending & ~any_timed & ~any_hit;
+  assign consume = accept_o | wrong_o;
+  assign expire_o = pending & ~consume & (head_age >= timeout_i);
+  assign pop_count = consume ? ({1'b0, lost_o} + 1'b1) : {{PTR_W{1'b0}}, expire_o};
+  assign taken = rd_ptr_q + first_hit;
+  assign taken_age = tick_i - time_q[taken];
+
+  // latency learnt from every result matched by tag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_q <= {TIME_W{1'b0}};
+      lat_known_q <= 1'b0;
+    end else if ((TAGGED != 0) && valid_i && !any_timed && any_hit) begin
+      lat_q <= taken_age;
+      lat_known_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

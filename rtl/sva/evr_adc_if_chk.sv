@@ -22,6 +22,7 @@ module evr_adc_if_chk #(
     input wire              iph_accept,
     input wire [       3:0] iph_lost,
     input wire              iph_miss,
+    input wire              iph_wrong,
     input wire              adc_upd_o,
     input wire              adc_upd_s0_o,
     input wire [       8:0] adc_err_s0_o,
@@ -142,6 +143,14 @@ module evr_adc_if_chk #(
   a_iph_miss_alone :
   assert property (@(posedge clk) disable iff (!rst_n) iph_miss |-> !iph_accept);
 
+  // a wrong sample consumes its start, is dropped and warns once
+  a_iph_wrong_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_wrong |=> !adc_iph_vld_o ##1
+      adc_warn_o[7]);
+
+  a_iph_wrong_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_wrong |-> !iph_accept && !iph_miss);
+
   // events
   a_tag_cause_with_warn :
   assert property (@(posedge clk) disable iff (!rst_n) adc_cause_o[5] |-> adc_warn_o[7]);
@@ -186,6 +195,7 @@ bind evr_adc_if evr_adc_if_chk #(
     .iph_accept(iph_accept),
     .iph_lost(iph_lost),
     .iph_miss(iph_miss),
+    .iph_wrong(iph_wrong),
     .adc_upd_o(adc_upd_o),
     .adc_upd_s0_o(adc_upd_s0_o),
     .adc_err_s0_o(adc_err_s0_o),

@@ -15,6 +15,7 @@ module evr_adc_if_track_chk #(
     input wire              accept_o,
     input wire [ PTR_W-1:0] lost_o,
     input wire              miss_o,
+    input wire              wrong_o,
     input wire              expire_o,
     input wire [TIME_W-1:0] head_age,
     input wire [   PTR_W:0] pop_count,
@@ -22,7 +23,8 @@ module evr_adc_if_track_chk #(
     input wire [TIME_W-1:0] hit_time,
     input wire [ PTR_W-1:0] wr_ptr_q,
     input wire [ PTR_W-1:0] rd_ptr_q,
-    input wire [   PTR_W:0] count_q
+    input wire [   PTR_W:0] count_q,
+    input wire [TIME_W-1:0] lat_q
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
@@ -70,8 +72,13 @@ module evr_adc_if_track_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) miss_o |-> valid_i && pending &&
       !accept_o && (TAGGED != 0));
 
+  // a wrong sample consumes a start of another phase, at the learnt latency
+  a_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n) wrong_o |-> valid_i && pending &&
+      !accept_o && !miss_o && (TAGGED != 0) && hit_data != tag_i && hit_age == lat_q);
+
   a_expire_head :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> pending && !accept_o &&
+  assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> pending && !accept_o && !wrong_o &&
       (head_age >= timeout_i));
 
 
@@ -104,6 +111,7 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .accept_o(accept_o),
     .lost_o(lost_o),
     .miss_o(miss_o),
+    .wrong_o(wrong_o),
     .expire_o(expire_o),
     .head_age(head_age),
     .pop_count(pop_count),
@@ -111,5 +119,6 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .hit_time(time_q[rd_ptr_q+lost_o]),
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
-    .count_q(count_q)
+    .count_q(count_q),
+    .lat_q(lat_q)
 );
