@@ -126,6 +126,8 @@ class AdcIfModel:
         self.tag_count = 0
         self.lost = 0
         self.discarded = 0
+        self.wrong = 0
+        self.latency = None
         self.xchk_count = 0
         self.frames = {}
         self.actions = {}
@@ -189,15 +191,32 @@ class AdcIfModel:
                 queue.popleft()
                 cause |= 1 << TIMEOUT_CAUSE[name]
 
-        # a current sample answers the oldest outstanding start of its own phase,
-        # and every start older than that one is lost. A sample that matches no
-        # start uses up none, so the oldest may still expire at this edge.
+        # a current sample goes to the start whose age is the latency learnt from the
+        # last sample matched by tag, and is wrong there if the phases differ; without
+        # such a start it answers the oldest outstanding start of its own phase. Every
+        # start older than the one it takes is lost. A sample that matches no start
+        # uses up none, so the oldest may still expire at this edge.
         queue = self.outstanding["iph"]
         answered = None
         if i.iph_valid and queue:
             channels = [start["channel"] for start in queue]
-            if i.iph_tag in channels:
+            ages = [n - start["edge"] for start in queue]
+            timed = ages.index(self.latency) if self.latency in ages else None
+            if timed is not None:
+                answered = timed
+                good = channels[timed] == i.iph_tag
+                for _ in range(answered + 1):
+                    queue.popleft()
+                self.lost += answered
+                if good:
+                    self.capture_iph(i.iph_tag, signed(i.iph_code, 10), n)
+                    self.schedule(n + 1, lambda inputs, lost=answered: self.tag_result(lost, True, inputs))
+                else:
+                    self.wrong += 1
+                    self.schedule(n + 1, lambda inputs, lost=answered: self.tag_result(lost + 1, False, inputs))
+            elif i.iph_tag in channels:
                 answered = channels.index(i.iph_tag)
+                self.latency = ages[answered]
                 for _ in range(answered + 1):
                     queue.popleft()
                 self.lost += answered

@@ -479,11 +479,8 @@ async def test_lost_conversion(dut):
 async def test_lost_in_a_row(dut):
     """Two and three unanswered current starts in a row, each case from reset.
 
-    With every phase active in round-robin order, the next sample names a lost
-    start when the run is at least as long as the phase count, so the number of
-    starts passed over is the run length modulo the phase count. A matching
-    sample then answers the start that many places before its own, which stays
-    within the reset timeout here.
+    The next sample comes at the learnt latency of its own start, so it is
+    matched by time and passes over every lost start, whatever the phase count.
     """
     bench = await quiet_bench(dut, 424)
     adc = bench.adcs["iph"]
@@ -498,7 +495,7 @@ async def test_lost_in_a_row(dut):
         assert all(b - a == 2 for a, b in zip(lost_edges, lost_edges[1:]))
         returned, taken = taken_after(bench, lost_edges[-1] + IPH_LATENCY)
         warned, faults, timeouts = tag_events(bench, mark)
-        passed_over = run % PHASES
+        passed_over = run
         case = f"{run} lost, limit {limit}"
         assert returned[0][0] == lost_edges[-1] + IPH_LATENCY + 2
         assert not timeouts, f"{case}: timeouts at {timeouts}"
@@ -530,32 +527,34 @@ async def test_lost_in_a_row(dut):
 
 @cocotb.test()
 async def test_wrong_tag_next_phase(dut):
-    """A tag equal to the next phase answers that phase's start and passes over its
-    own; the true sample of the next start then matches nothing, and the one after
-    it matches normally."""
+    """A tag equal to the next phase comes at the learnt latency of its own start,
+    which it consumes as one wrong conversion; the true sample of the next start
+    then matches normally."""
     bench = await quiet_bench(dut, 434)
     adc = bench.adcs["iph"]
     for limit in (4, 2, 1):
         bench.inputs.tag_limit = limit
         await bench.run(random.randrange(2, 2 * FRAME_LEN))
         mark = bench.edge
-        lost, discarded = bench.model.lost, bench.model.discarded
+        lost, discarded, wrongs = bench.model.lost, bench.model.discarded, bench.model.wrong
         adc.wrong_tag = lambda tag: (tag + 1) % PHASES
         await bench.run(3 * FRAME_LEN)
         wrong = adc.wrong_edges[-1]
-        returned, taken = taken_after(bench, mark, skip=(wrong + 2,))
+        returned, taken = taken_after(bench, mark, skip=(wrong,))
         warned, faults, timeouts = tag_events(bench, mark)
-        assert warned == [wrong + 1, wrong + 3], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
-        assert len(faults) == (2 if limit == 1 else 0), f"limit {limit}: TAG cause at {faults}"
+        assert warned == [wrong + 1], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
+        assert len(faults) == (1 if limit == 1 else 0), f"limit {limit}: TAG cause at {faults}"
         assert not timeouts, f"limit {limit}: timeouts at {timeouts}"
         assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
-        assert bench.model.lost - lost == 1 and bench.model.discarded - discarded == 1
+        assert bench.model.lost == lost and bench.model.discarded == discarded
+        assert bench.model.wrong - wrongs == 1
 
 
 @cocotb.test()
 async def test_wrong_tag_no_start(dut):
-    """A tag of a phase with no outstanding start is discarded and uses up no start,
-    so the next sample passes over the start it should have answered."""
+    """A tag of a phase with no outstanding start, at the learnt latency of its own
+    start, consumes that start as one wrong conversion; the next sample matches
+    normally."""
     bench = await quiet_bench(dut, 444)
     adc = bench.adcs["iph"]
     for limit in (4, 2, 1):
@@ -569,18 +568,20 @@ async def test_wrong_tag_no_start(dut):
         wrong = adc.wrong_edges[-1]
         returned, taken = taken_after(bench, mark, skip=(wrong,))
         warned, faults, timeouts = tag_events(bench, mark)
-        assert warned == [wrong + 1, wrong + 3], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
-        expected = {1: [wrong + 1, wrong + 3], 2: [wrong + 3], 4: []}[limit]
+        assert warned == [wrong + 1], f"limit {limit}: tag warnings at {warned}, wrong tag at {wrong}"
+        expected = {1: [wrong + 1], 2: [], 4: []}[limit]
         assert faults == expected, f"limit {limit}: TAG cause at {faults}"
         assert not timeouts, f"limit {limit}: timeouts at {timeouts}"
         assert taken == returned, f"limit {limit}: taken {taken[:4]}, returned {returned[:4]}"
-    assert bench.model.discarded == 3 and bench.model.lost == 3
+    assert bench.model.wrong == 3 and bench.model.discarded == 0 and bench.model.lost == 0
 
 
 @cocotb.test()
 async def test_single_phase_lost(dut):
     """One active phase and one lost conversion. Every start has the same phase, so
-    the next sample answers the lost start unless it has already expired."""
+    the next sample is matched by its latency: the lost start expires first at a
+    timeout of the latency plus 1, and is passed over with one tag warning at a
+    longer timeout."""
     bench = await quiet_bench(dut, 454)
     adc = bench.adcs["iph"]
     phase = random.randrange(PHASES)
@@ -599,23 +600,26 @@ async def test_single_phase_lost(dut):
     assert not warned and not faults, f"tag warnings at {warned}, causes at {faults}"
     assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
 
-    # at the reset timeout every later sample answers the start before its own,
-    # and the last start expires once the phase is switched off
+    # at the reset timeout the next sample passes over the lost start with one
+    # warning, and no start is left over once the phase is switched off
     await restart(bench)
     bench.inputs.mask = 1 << phase
     bench.inputs.timeout = 12
+    bench.inputs.tag_limit = 4
     await bench.run(2 * FRAME_LEN + random.randrange(8))
     mark = bench.edge
     adc.lose = 1
     await bench.run(3 * FRAME_LEN)
+    lost = adc.lost_edges[-1]
     returned, taken = taken_after(bench, mark)
     warned, faults, timeouts = tag_events(bench, mark)
-    assert not warned and not faults and not timeouts, f"warnings {warned}, causes {faults}, timeouts {timeouts}"
+    assert warned == [lost + IPH_LATENCY + 3], f"tag warnings at {warned}, lost start at {lost}"
+    assert not faults and not timeouts, f"causes {faults}, timeouts {timeouts}"
     assert taken == returned, f"taken {taken[:4]}, returned {returned[:4]}"
     bench.inputs.mask = 0
     await bench.run(2 * FRAME_LEN)
     warned, faults, timeouts = tag_events(bench, mark)
-    assert len(timeouts) == 1 and not warned, f"timeouts at {timeouts}, tag warnings at {warned}"
+    assert not timeouts and len(warned) == 1, f"timeouts at {timeouts}, tag warnings at {warned}"
 
 
 @cocotb.test()
@@ -648,7 +652,7 @@ async def test_random_tag_faults(dut):
         # no phase active, so starts left over by a run of one phase expire
         bench.inputs.mask = 0
         await bench.run(2 * FRAME_LEN)
-    assert bench.model.lost and bench.model.discarded
+    assert bench.model.lost and bench.model.wrong
 
 
 @cocotb.test()
