@@ -1575,7 +1575,8 @@ so the voter would raise no violation. Each is therefore triplicated and
 voted per bit, in the applied and, for the bank words, also in the next-value
 register, and an upset in one copy is masked. The coefficient words go to the
 main compensator only and the derived pairs to the shadow channels only, so
-an upset there shows as a violation.
+an upset there parts the main result from the bounds and is judged by the
+voter.
 
 .. list-table::
    :header-rows: 1
@@ -1585,7 +1586,8 @@ an upset there shows as a violation.
      - Register of one copy (under ``u_regs.u_cfg``), bit n = n-th defined bit
    * - ``DUTY_LIMIT``
      - DMIN, DMAX
-     - ``g_global[7].g_voted.u_applied.u_copy0.q``, DMAX sign bit 31
+     - ``g_global[7].g_voted.u_applied.u_copy0.q``, DMIN top bit 15, DMAX top
+       bit 31
    * - ``FF``
      - VIN_NOM, EN
      - ``g_global[8].g_voted.u_applied.u_copy0.q``, VIN_NOM top bit 9, EN bit 10
