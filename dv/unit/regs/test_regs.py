@@ -1509,3 +1509,42 @@ async def test_shared_words_voted(dut):
             assert await bench.read(warn) == tmr, f"{name} {copy} bit {bit}: WARN.TMR not set"
             await bench.write(warn, 0xFFFF_FFFF)
     await bench.settle()
+
+
+@cocotb.test()
+async def test_refused_commit_with_bank_change(dut):
+    """A refused commit and a bank change on one update: the switch goes ahead, with
+    regs_recompute, from the unchanged active set."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    kp_ofs = model.k("BANK_KP_OFS")
+    await bench.write(base + 2 * stride + kp_ofs, 6000)
+    dut.bank_count_i.value = 1
+    await commit_and_land(bench)
+    assert bench.out("cfg_kp_o") == model.k("BANK0_KP_RESET")
+
+    # a min-time error with a waiting write to the same bank, and a count of three
+    await bench.write(base + 2 * stride + kp_ofs, 1234)
+    await bench.write(model.addr("PWM_MIN"), (200 << model.k("PWM_MIN_MIN_OFF_LSB")) | 220)
+    await bench.write(model.addr("COMMIT"), 1)
+    dut.bank_count_i.value = 3
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("regs_commit_o") == 0
+    await RisingEdge(dut.clk)
+    flags = []
+    for _ in range(14):
+        await FallingEdge(dut.clk)
+        flags.append(bench.out("regs_recompute_o"))
+        await RisingEdge(dut.clk)
+    assert any(flags) and bench.out("cfg_next_kp_o") == 6000
+    await bench.update()
+    await FallingEdge(dut.clk)
+    assert bench.out("cfg_kp_o") == 6000, "the switch did not take the unchanged active set"
+    await RisingEdge(dut.clk)
+    assert await bench.read(model.addr("WARN")) & cfg_err(model)
+    assert await bench.read(base + 2 * stride + kp_ofs) == 6000
+    await bench.settle()
