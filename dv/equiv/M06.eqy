@@ -18,8 +18,8 @@ prep -flatten -top evr_adc_if
 sim -clock clk -resetn rst_n -rstlen 4 -n 2 -w
 insbuf -buf $_NOT_ A Y
 
-# compare the ports and the registers, and keep the changed register and its valid flag
-# inside one partition
+# compare the ports, the registers and the tracker's verdict on a current sample, and keep
+# the changed register and its valid flag inside one partition
 [match *]
 nodefault
 gold-nomatch *iph_code_s1_q*
@@ -28,6 +28,10 @@ gold-match *_o
 gold-match *_q
 gold-match /.*_q\[[0-9]+\]/
 gold-match *_s[0-9]
+gold-match u_iph.iph_accept
+gold-match u_iph.iph_lost
+gold-match u_iph.iph_miss
+gold-match u_iph.iph_wrong
 
 [strategy pdr]
 use sby
