@@ -12,7 +12,8 @@ and from the top-level runs. Row DR-32 comes from a unit test of the shadow.
 Rows DR-33 to DR-40 come from a review of the drop share, the level re-arm,
 the rollback of the derivative state, the held-state check and the voted
 applied words, made from the requirements, the specification and the README
-only, with an averaged model of the plant for DR-33. A row whose fix reads
+only, with an averaged model of the plant for DR-33. Row DR-41 comes from a
+unit test of the shadow lock exit. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -310,9 +311,15 @@ yet. Those rows are also in the known-issues list of the README.
        so two updates can come fewer than nine clocks apart, and the
        recompute, re-anchor and rollback assume 16.
      - medium
-     - None yet. The testbench converters answer with a fixed latency per
-       converter (listed in the README).
-     - not yet written
+     - The latency of the error converter may change by up to 7 clocks from
+       one conversion to the next, so edges 0 are 9 to 23 clocks apart. The
+       shadow ends its work on an update at edge 8, including the recompute
+       value of a re-anchor, and a state-error repair after the vote is
+       requested only up to the edge before the next edge 0.
+     - ``rpr::test_dr27_update_spacing`` (spacings of 9 to 23 clocks, changed
+       on every update, with re-anchors, recomputes, rollbacks and repairs,
+       bit exact against the model); the top-level run with converters of
+       varying latency is not yet written
    * - DR-28
      - A shadow upset while a software write waits for its commit is
        committed into both copies, and the first scrub pass takes the
@@ -352,11 +359,17 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - While either channel's command is held, the main integrator and
        derivative state are checked against the channel pairs widened by
-       GUARD, and every inside vote re-anchors both channels, so the pair
-       parts by one update's step only.
+       GUARD. The re-anchor needs agreement of the command and of the state
+       within the channel pairs widened by FINE, which a fault-free main
+       meets on every update, so every pair is one update wide, also behind
+       the clamp. An upset passes only inside the state pair widened by
+       GUARD, at most 192 duty LSB in I and 149 in D at the error rail with
+       the reset bank, and is then taken into both channels.
      - ``rpr::test_main_upset_in_saturation``,
        ``rpr::test_main_dstate_upset_in_saturation``,
-       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``
+       ``rpr::test_held_upset_bound``,
+       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``; the
+       clamp release at the top is not yet written
    * - DR-33
      - An upward DVID ramp at 40 mV/us, the top of the required range, moves
        the reference by 1.92 mV per update. With the reset bank the integrator
@@ -502,3 +515,17 @@ yet. Those rows are also in the known-issues list of the README.
      - Open. The proposed fix also limits D + 4E to the applied DMAX, which
        evr_dpwm then takes as an input.
      - no test yet
+   * - DR-41
+     - On an update that announces a recompute and rejects the shadow pair,
+       the re-anchor of edge 8 is lost, because the channels take at the next
+       edge 0 the recompute value formed at edge 5 from their state before the
+       re-anchor. The pair is rejected once more, and one more command passes
+       unchecked (a lock exit with a channel upset gave up to three rejected
+       votes in a row).
+     - low
+     - A re-anchor also loads the recompute value formed from the anchored
+       state, R_x = clamp(clamp(P_x + I_x + D_x) - P'_other - D_other),
+       computed from edge 5 to edge 7 beside the vote. A re-anchor in lock
+       copies R_x with the rest of the channel.
+     - ``rpr::test_dr37_lock_exit_rejected_pair`` (exactly one rejected
+       vote), ``rpr::test_dr41_reanchor_on_announcing_update``

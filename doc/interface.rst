@@ -250,9 +250,10 @@ ADC interfaces
 All ADC interfaces are synchronous to ``clk``. A start is a one-clock pulse.
 The converter samples its input at the rising edge at which its start is high
 and returns the code with a one-clock valid strobe L clocks later, where
-1 <= L <= ``ADC_CFG.TIMEOUT``. The block captures a code in the clock of its
-valid strobe. A valid strobe with no conversion of that ADC outstanding is
-ignored.
+1 <= L <= ``ADC_CFG.TIMEOUT``. L may differ from conversion to conversion,
+and for the error converter by at most the change given under "Update
+spacing". The block captures a code in the clock of its valid strobe. A valid
+strobe with no conversion of that ADC outstanding is ignored.
 
 The frame is 16 clocks. The frame counter runs freely from reset release,
 and the first frame begins at the first clock edge after release. At frame
@@ -451,6 +452,20 @@ at the top as the number of clock edges from the edge that samples
 the edge before the internal strobe ``u_dpwm.dpwm_load_o`` is first seen high.
 The limit is ten clocks. The default build takes nine and the minimal build
 eight.
+
+Update spacing
+--------------
+
+Edge 0 follows the error valid strobe, so the spacing of two updates is 16
+clocks plus the change of the error conversion latency between them. The
+latency of the error converter may change from one conversion to the next by
+up to 7 clocks in either direction, within 1 <= L <= ``ADC_CFG.TIMEOUT``, so
+two consecutive edges 0 are between 9 and 23 clocks apart. Every rule of this
+specification holds for every spacing in that range, and the spacing may
+change on every update. The last work of an update that the next one reads
+is the shadow re-anchor at edge 8, and a rollback request, a recompute value
+and the re-anchored channel state are all complete before the next edge 0.
+A larger change of latency is outside the specification.
 
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
@@ -2557,9 +2572,11 @@ IMIN' << 16, IMAX' << 16).
 Re-anchor
 ---------
 
-A re-anchor loads both channels from the main state of the same update, each
-with its own rounding. I and D are sampled at edge 4, the edge at which the
-main forms u from them, and the channels load at edge 8:
+The channel state rounds outward on every update, so a pair that is never
+re-anchored widens without end. A re-anchor loads both channels from the
+main state of the same update, each with its own rounding. I and D are
+sampled at edge 4, the edge at which the main forms u from them, and the
+channels load at edge 8:
 
 .. code-block:: text
 
@@ -2569,32 +2586,37 @@ main forms u from them, and the channels load at edge 8:
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
    ep   = e[n]
+   R_lo = clamp(clamp(P_lo + I_lo + D_lo, UMIN, UMAX) - P'_up - D_up, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up + D_up, UMIN, UMAX) - P'_lo - D_lo, IMIN', IMAX')
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
 loaded I_x and D_x, and s_x is 0 while the run state does not run the loop.
-The main's own saturation error is not copied, and neither is main state
-that changes after edge 4, because an upset there has not reached the voted
+R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
+under "Integrator writers"), so when the next update takes the recompute,
+its base comes from the re-anchored state and not from the state before it.
+The main's own saturation error is not copied, and neither is main state that
+changes after edge 4, because an upset there has not reached the voted
 command. It is caught on the next update instead of being carried into both
 channels.
 
-In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x
-and ep are copied as they stand at edge 8.
+In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
+ep and R_x are copied as they stand at edge 8.
 
 Bounds and vote
 ---------------
 
-At edge 6 the bounds, the midpoint of the two channel commands, the two
-rejection flags and the half-width flag are registered:
+At edge 6 the bounds, the midpoint of the two channel commands, the command
+band and the two rejection flags are registered:
 
 .. code-block:: text
 
    L        = duty_lo - GUARD
    U        = duty_up + GUARD
    mid      = (duty_lo + duty_up) >> 1
+   band     = duty_lo - FINE .. duty_up + FINE
    limit    = (WIDTH x max(f, 16384)) >> 14
    inverted = L > U
    wide     = U - L > limit
-   half     = U - L > limit >> 1
 
 WIDTH is a width at the nominal Vin. Below the nominal Vin the channel
 commands and their difference grow with the feed-forward factor f, so the
@@ -2607,22 +2629,29 @@ it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
 rnd_x(uc_x f, 14) < DMIN or DMIN > DMAX. A held command does not follow the
 state, so while either channel's command is held the voter also checks the
 main integrator I and derivative state D (``pid_integ`` and ``pid_dstate`` as
-sampled at edge 4) against the channel state of the same update:
+sampled at edge 4) against the channel state of the same update. The same
+state, widened by FINE instead of GUARD, decides on every update whether the
+main agrees with the shadow:
 
 .. code-block:: text
 
    held     = held_lo or held_up
    state_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD
                            and D_lo - GUARD <= D / 2^16 <= D_up + GUARD)
+   agree    = duty_lo - FINE <= m <= duty_up + FINE
+              and I_lo - FINE <= I / 2^16 <= I_up + FINE
+              and D_lo - FINE <= D / 2^16 <= D_up + FINE
 
-The held flags are registered at edge 5, and held and state_ok at edge 6.
+The held flags and the two state terms of agree are registered at edge 5,
+and held and state_ok at edge 6. I_x and D_x are the channel state of the
+update, before any re-anchor.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
 wide. m is inside when L <= m <= U and state_ok holds, and close when in
-addition abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are
-the fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
-applies decides:
+addition agree holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
+of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that applies
+decides:
 
 .. list-table::
    :header-rows: 1
@@ -2635,7 +2664,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close, if half, or if held
+     - re-anchor both channels if close
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -2644,17 +2673,39 @@ applies decides:
      - ``WARN.VIOLATION``, the third consecutive one requests a rollback
        with ``WARN.ROLLBACK``
 
-A held pair is re-anchored on every inside vote, because behind the clamp
-the channel integrators part by about 4 abs(e) plus the spread of the SKI and
-SKAW words, about 1300 duty LSB at the error rail with the reset bank. An
-upset of the main integrator in the clamp would then pass both the command
-check and the state check, and the re-anchor that follows the release of the
-clamp would take it into both channels. Re-anchored on every update, the pair
-parts by one update's step only (about 130 duty LSB at the rail with the
-reset bank), so the state check finds an upset larger than that step and
-GUARD on the first update that uses it. The state check passes on the same
-sample that the re-anchor loads, so a re-anchor never loads a main state
-outside the widened pairs.
+A vote that requests a rollback re-anchors no channel, whatever its case
+(see "Lock" and "State-error repair"). Apart from the rejection, a re-anchor
+from the main needs agreement within the fine band, as the requirement
+states. A rejected pair has no agreement to judge, and without a re-anchor a
+channel upset would leave it rejected until ``FAULT.RPR``.
+
+The fine band is the channel pair widened by FINE, not a fixed band around
+the midpoint. The pair is the arithmetic uncertainty of the present update:
+the interval of each coefficient word times its operand (abs(e) for SKP and
+SKI, abs(de) for SKD, D for SALPHA and s for SKAW) and one rounding step per
+term, added to a pair re-anchored on the update before. The main does not sit
+at the midpoint of that pair, because K / 256 lies anywhere between its two
+words. With the reset bank and the error at its rail, P alone puts the main
+about 60 duty LSB off the midpoint, and the anti-windup of a saturated update
+parts the integrators by up to about 900 duty LSB after a rail-to-rail error
+step, so a fixed band would stop the re-anchor exactly where the pair grows
+fastest. A fault-free main lies inside both the command pair and the state
+pair, so it agrees on every update and every pair is one update wide. The
+state terms keep the rule working while a command is held, because a held
+command carries no information about the state. Without them the channel
+integrators part behind the clamp, and an upset of the main integrator inside
+that spread would be taken into both channels when the clamp releases.
+
+Because a held update compares the main state with a pair that is one update
+wide, an upset of the main integrator is found on the first update that uses
+it unless it leaves I inside the state pair widened by GUARD. With the reset
+bank and the error held at its rail in the output clamp, the integrator pair
+is at most 128 duty LSB wide and the derivative pair at most 85, so an upset
+of more than 192 duty LSB in I, or more than 149 in D, is a violation at
+once. A smaller one passes, like a command upset inside the bounds, and the
+next agreeing vote takes it into both channels. The state check passes on the
+same sample that the re-anchor loads, so a re-anchor never loads a main state
+outside the pairs widened by GUARD.
 
 The voter keeps four counts, all in triplicated registers together with the
 lock flag:
@@ -2674,11 +2725,12 @@ lock flag:
      - +1 on a rejection, saturating at 511, 0 on any other vote
    * - rollback count
      - 2
-     - +1 on a rollback, saturating at 2. 0 on any other vote that leaves
-       the relock window at 0
+     - +1 on the rollback of a third violation, saturating at 2. 0 on any
+       other vote that leaves the relock window at 0
    * - relock window
      - 12
-     - RELOCK on a rollback, otherwise 1 less while above 0
+     - RELOCK on the rollback of a third violation, otherwise 1 less while
+       above 0
 
 The relock window is open while it is above 0 before the vote, so a
 violation enters lock only in the RELOCK votes after the second rollback. A
@@ -2686,14 +2738,16 @@ RELOCK of 0 never lets the rollback count reach 2, so it turns lock off. When
 the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
 (``rpr_lock_evt``), or ``FAULT.RPR_STOP`` (``rpr_stop``) in lock.
 
-A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
-so it is high from the vote to the clock in which ``adc_upd`` starts the next
-update, and the main takes it at that edge 0. The request is held in a
+A rollback requested by a vote sets ``rpr_rollback`` at edge 7 and clears it
+at the next edge 0, so it is high from the vote to the clock in which
+``adc_upd`` starts the next update, and the main takes it at that edge 0. A
+state-error repair can also set it after edge 7 (see "State-error repair").
+The request is held in a
 triplicated register of its own, because it writes the main and both
 channels at once, and an upset of a single flop there would move all three
 to stale values without a violation. The rollback values are loaded
-at edge 7 from the channel state as it stands at edge 6 and hold until the
-next request:
+with the request from the channel state as it stands at edge 6 of the same
+update and hold until the next request:
 
 .. code-block:: text
 
@@ -2752,9 +2806,79 @@ A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
 With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
-pulse, requests no rollback, drops an owed exit rollback, holds the four
-counts at 0 and the lock flag clear, and re-anchors both channels on every
-update.
+pulse, requests no rollback, drops an owed exit rollback and a pending
+repair, holds the four counts at 0 and the lock flag clear, and re-anchors
+both channels on every update.
+
+State-error repair
+------------------
+
+evr_pid checks the parity or residue of its integrator, derivative state,
+previous error and feed-forward path, and pulses ``pid_state_err`` for one
+clock, at most once per update, when a check sees a single-bit change.
+evr_rpr answers the pulse with the repair of a rollback: the main integrator,
+derivative state and previous error are loaded from the shadow by the
+rollback request, with the rollback values of "Bounds and vote", at the first
+edge 0 that a request can reach. The repair raises ``WARN.ROLLBACK`` with
+``rpr_rollback_evt`` and steps the ``ROLLBACKS`` counter, but it leaves the
+four counts of the voter unchanged, so a repaired upset never leads to lock.
+
+The pulse is sampled at every edge. Counted from the update n whose vote
+comes next or has just been made, and with S the spacing to update n + 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge that samples the pulse
+     - Answer
+   * - 0 to 6 of update n
+     - the repair is pending, and the vote of update n takes it at edge 7
+   * - 7 of update n (the pulse in the clock of ``pid_vld_s6``)
+     - the vote of update n takes it at edge 7
+   * - 8 to S - 1 of update n, after a vote that left the request open
+     - ``rpr_rollback`` and the rollback values load at that edge, and
+       ``rpr_rollback_evt`` is high in the next clock
+   * - 8 to S - 1, after any other vote, and S (the pulse in the clock of
+       ``adc_upd``)
+     - as for edges 0 to 6 of update n + 1
+
+A vote leaves the request open when ``RPR_CFG.EN`` is set, the voter is
+outside lock after the vote, the pair is not rejected and the vote requests
+no rollback. The request then reaches edge 0 of update n + 1, and with S of 9
+(see "Update spacing") edge 8 is the only edge of that window.
+
+A vote that takes a repair decides it by its own case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vote
+     - Repair
+   * - inside or outside, no other rollback
+     - rollback requested, ``WARN.ROLLBACK``, no re-anchor; the command and
+       the four counts follow the case as usual
+   * - third violation, or lock exit
+     - joins that rollback, one ``WARN.ROLLBACK`` (also on a lock exit,
+       which has none of its own)
+   * - rejected pair
+     - stays pending for the next vote; the pair is re-anchored from the
+       main as on any rejection
+   * - lock entry, or in lock
+     - dropped, because the lock exit rolls the main back
+   * - ``RPR_CFG.EN`` clear
+     - dropped
+
+A pulse is also dropped when it meets a request that is already set, because
+that request replaces the same main state at the coming edge 0, and while
+lock holds or ``RPR_CFG.EN`` is clear. A pending repair is held in a
+triplicated register with the open flag of the request window.
+
+The repair is a rollback for every other rule. It outranks a transient
+hand-back preset and a bank-switch or commit recompute at the edge 0 that
+takes it, in the main and in both channels, so the preset of that hand-back
+is not used. On an update that announces a recompute, the integrator value is
+the recompute midpoint, as for any rollback, so the command stays continuous
+across the switch. A start value drops it as a whole.
 
 Timing
 ------
@@ -2777,25 +2901,30 @@ Timing
    * - 4
      - uc_x and s_x written; duty product pieces; main I and D sampled for
        a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD
+       GUARD and by FINE
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum
+       the anchored mixed sum; anchored sum P_x + I_x + D_x and its room to
+       the output limits; IMIN' and IMAX' kept
    * - 6
-     - L, U, mid, inverted, wide, held, state_ok; midpoint of R_x; anchored
-       s_x
+     - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
+       anchored s_x; anchored sum clamped
    * - 7
-     - vote: ``rpr_duty_s7``, pulses, rollback request, lock
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
+       with its clamp compares beside the sum
    * - 8
-     - re-anchor
+     - re-anchor, with R_x
+   * - 8 to S - 1
+     - rollback request of a state-error repair after an open vote
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
-five event pulses are high in the same clock. The two fault pulses
+five event pulses are high in the same clock, except ``rpr_rollback_evt`` of
+a repair requested after the vote, which is high in the clock after the edge
+that sets the request. The two fault pulses
 ``rpr_lock_evt`` and ``rpr_stop`` come from a triplicated register, because
 a single upset there would latch a fault, and ``FAULT.RPR_STOP`` stops the
-rail. ``rpr_lock`` and the three
-rollback values change at edge 7, and ``rpr_lock`` also falls on lock
-exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
+rail. ``rpr_lock`` changes at edge 7 and also falls on lock exit as
+described above. The three rollback values change with the request. ``rpr_duty_s7`` is 0 from reset until the first
 update reaches edge 7, and every count, flag and channel register resets to
 0.
 
@@ -2887,6 +3016,10 @@ there.
      - in
      - 1, 1, 36
      - override in progress, hand-back and preset, edge 0
+   * - ``pid_state_err_i``
+     - in
+     - 1
+     - ``pid_state_err``, state-error pulse of evr_pid, every edge
    * - ``rpr_duty_s7_o``, ``rpr_vld_s7_o``
      - out
      - 16, 1
@@ -2921,7 +3054,8 @@ there.
      - out
      - 1
      - high in the clock after a clock in which the copies of the voter
-       state, of the rollback request or of the fault pulses differ
+       state, of the rollback request, of the repair state or of the fault
+       pulses differ
 
 Why the bounds hold
 -------------------
@@ -2964,17 +3098,17 @@ and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
 upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
 with an interval operand needs the other channel's operand), a KAW above 1.0,
 and the main's rounding of s toward minus infinity, which can put the lower
-integrator up to about one duty LSB above the main in saturation. Because the
-integer state rounds outward on every update without a re-anchor, the width
-grows while the main stays away from the midpoint. This happens in
-saturation, where the integrators part behind the output clamp, and while a
-large error is held without saturation, where the integrator pair grows by
-about abs(e) / 64 per update because the SKI words sit unevenly around K. In
-both cases the main stays off the midpoint by more than FINE. A pair that has
-grown past half the limit with the main inside it is therefore re-anchored, so
-that the growth ends before the width limit, where a rejection would pass the
-main without a check. A pair is still rejected when it passes the width limit
-within one update, as after an upset in a channel.
+integrator up to about one duty LSB above the main in saturation, which a
+FINE of 1 or more also covers in the agreement.
+
+The same order makes the main agree with the shadow on every fault-free
+update, so every update starts from a pair re-anchored on the update before,
+and the width never builds up over updates. That holds in saturation, where
+the integrators would otherwise part behind the output clamp, and while a
+large error is held without saturation, where the integrator pair would
+otherwise grow by about abs(e) / 64 per update because the SKI words sit
+unevenly around K. A pair is rejected only when one update's arithmetic is
+wider than the limit, as after an upset in a channel.
 
 Reset settings
 --------------
@@ -2987,23 +3121,25 @@ at the nominal Vin, in duty words:
    2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
 
 The reset P and D words differ by one (4 duty LSB per error LSB), and every
-other term adds one rounding step. On the 0 to 150 A step at 1 A/ns the output
+other term adds one rounding step. In saturation the anti-windup adds about
+abs(s) / 64 for the interval of the SKAW words and KAW times the width of the
+mixed sums. Because every fault-free update re-anchors, this is the width of
+every fault-free pair. On the 0 to 150 A step at 1 A/ns the output
 stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
 the error change by at most about 6 LSB per update, which gives about 350 duty
 words. The update after a recompute counts P and D twice, once in the
 recomputed base and once in its own sum, so its pair is wider by about 4
-abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
-fault-free pair, about 2500, which comes on leaving saturation at the ADC
-rail. There the P words differ by up to 1024, and the integrators, which
-parted behind the output clamp, differ by about as much again. Half the limit
-(1536 at the nominal Vin) is the width at which the growth of updates without
-a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
+abs(e) and the width of D. The widest fault-free pair with the reset bank,
+about 1300, comes on an error step from one ADC rail to the other, where the
+P words differ by up to 1024 and the anti-windup of the saturated update parts
+the integrators. The reset WIDTH of 3072 leaves room for it and for banks
+with larger words. In a brown-out the Vin code falls toward 0 and f
 saturates at 65535, so the P words alone part by 4080 duty words at the error
 rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
 the intervals hold the main exactly, and it also covers the main's rounding of
-s in the state check while a command is held. A FINE of 16 keeps steady regulation
-re-anchoring on every update, where the main sits within a few duty words of
-the midpoint.
+s in the state check while a command is held. FINE widens the pairs of the
+agreement by the same margin. The reset FINE of 16 covers the main's rounding
+of s with room to spare.
 
 Testbench nets
 --------------
@@ -3040,6 +3176,9 @@ both builds:
    * - ``g_rpr.u_rpr.u_vote.u_fault``
      - the triplicated fault pulses (``evr_tmr_reg``, 2 bits): [1]
        ``rpr_lock_evt``, [0] ``rpr_stop``
+   * - ``g_rpr.u_rpr.u_vote.u_repair``
+     - the triplicated repair state (``evr_tmr_reg``, 2 bits): [1] request
+       window open, [0] repair pending
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
