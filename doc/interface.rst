@@ -2502,15 +2502,15 @@ saturation error held by the channel and B_x the integrator base (see
    uc_x    = clamp(u_x, UMIN, UMAX)
    duty_x  = clamp(rnd_x(uc_x * f, 14), DMIN, DMAX)
 
-   m_lo    = P_up + I_lo[n] + D_up[n]
-   m_up    = P_lo + I_up[n] + D_lo[n]
+   m_lo    = P_up + I_lo[n]
+   m_up    = P_lo + I_up[n]
    s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The
 saturation error of a channel comes from a mixed sum m_x of its own
-integrator and the other channel's P and D, because the anti-windup subtracts
-P and D. f is the main's feed-forward factor. evr_rpr forms it
+integrator and the other channel's P, because the main's anti-windup takes the
+clamp error of P + I and so subtracts P. f is the main's feed-forward factor. evr_rpr forms it
 again from the Vin code and the ``FF`` settings by the rule under
 "Feed-forward", at the same edges as the main, so an upset in the main's
 factor shows as a violation.
@@ -2590,7 +2590,7 @@ channels load at edge 8:
    R_up = clamp(clamp(P_up + I_up + D_up, UMIN, UMAX) - P'_lo - D_lo, IMIN', IMAX')
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
-loaded I_x and D_x, and s_x is 0 while the run state does not run the loop.
+loaded I_x, and s_x is 0 while the run state does not run the loop.
 R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
 under "Integrator writers"), so when the next update takes the recompute,
 its base comes from the re-anchored state and not from the state before it.
@@ -2642,9 +2642,9 @@ main agrees with the shadow:
               and I_lo - FINE <= I / 2^16 <= I_up + FINE
               and D_lo - FINE <= D / 2^16 <= D_up + FINE
 
-The held flags and the two state terms of agree are registered at edge 5,
-and held and state_ok at edge 6. I_x and D_x are the channel state of the
-update, before any re-anchor.
+The state terms of agree are compared at edge 4 beside those of state_ok,
+the held flags are registered at edge 5, and held and state_ok at edge 6. I_x
+and D_x are the channel state of the update, before any re-anchor.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
@@ -3076,10 +3076,10 @@ the main's. One update keeps this, term by term:
 * Clamps and saturation are monotone, with the same limits as the main, so
   they keep the order.
 * The anti-windup makes the integrator update a function
-  g = I + Kaw x s(P + I + D) of the previous update, where s(u) is
-  clamp(u) - u. For Kaw of 1 or less, g rises with I and falls with P and D,
-  so its lowest value takes the lowest I and the highest P and D, which is
-  the mixed sum m_lo. With the lower channel's own u, s_lo would lie above
+  g = I + Kaw x s(P + I) of the previous update, where s(v) is
+  clamp(v) - v. For Kaw of 1 or less, g rises with I and falls with P, so
+  its lowest value takes the lowest I and the highest P, which is the mixed
+  sum m_lo. With the lower channel's own u, s_lo would lie above
   the main's s in saturation and the pair would invert. With the upper
   channel's whole u, each integrator would be driven by the other one's and
   the pair would part by a factor of 1 + Kaw on every update in saturation.
