@@ -44,6 +44,7 @@ module evr_rpr (
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
+    pid_state_err_i,
     rpr_duty_s7_o,
     rpr_vld_s7_o,
     rpr_rollback_o,
@@ -130,6 +131,7 @@ module evr_rpr (
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
+  input wire pid_state_err_i;
   output wire [EVR_DUTY_W-1:0] rpr_duty_s7_o;
   output wire rpr_vld_s7_o;
   output wire rpr_rollback_o;
@@ -150,6 +152,7 @@ module evr_rpr (
   reg vld_s3;
   reg vld_s4;
   reg vld_s5;
+  reg vld_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,12 +161,14 @@ module evr_rpr (
       vld_s3 <= 1'b0;
       vld_s4 <= 1'b0;
       vld_s5 <= 1'b0;
+      vld_s6 <= 1'b0;
     end else begin
       vld_s1 <= upd_s0_i;
       vld_s2 <= vld_s1;
       vld_s3 <= vld_s2;
       vld_s4 <= vld_s3;
       vld_s5 <= vld_s4;
+      vld_s6 <= vld_s5;
     end
   end
 
@@ -331,9 +336,15 @@ module evr_rpr (
   wire up_held;
   wire lo_state_out;
   wire up_state_out;
+  wire lo_state_far;
+  wire up_state_far;
   wire [SDSTATE_W-1:0] rollback_dmid;
   wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
 
+  // Each channel is kept as its own instance, because many registers of the
+  // two channels load equal values, and joined they would move both bounds
+  // together on one upset.
+  (* keep_hierarchy = "yes" *)
   evr_rpr_chan #(
       .UPPER(0)
   ) u_lower (
@@ -346,6 +357,7 @@ module evr_rpr (
       .vld_s3_i(vld_s3),
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
+      .vld_s6_i(vld_s6),
       .err_s0_i(err_s0_i),
       .run_s0_i(run_s0),
       .hold_s0_i(hold_s0),
@@ -377,6 +389,7 @@ module evr_rpr (
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .factor_i(factor_s2),
       .other_p_i(up_p),
       .other_integ_i(up_integ),
@@ -387,6 +400,7 @@ module evr_rpr (
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
       .other_anchor_dstate_i(up_anchor_dstate),
+      .other_recomp_i(up_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_lo),
       .integ_o(lo_integ),
@@ -399,9 +413,11 @@ module evr_rpr (
       .recomp_o(lo_recomp),
       .duty_o(lo_duty),
       .held_o(lo_held),
-      .state_out_o(lo_state_out)
+      .state_out_o(lo_state_out),
+      .state_far_o(lo_state_far)
   );
 
+  (* keep_hierarchy = "yes" *)
   evr_rpr_chan #(
       .UPPER(1)
   ) u_upper (
@@ -414,6 +430,7 @@ module evr_rpr (
       .vld_s3_i(vld_s3),
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
+      .vld_s6_i(vld_s6),
       .err_s0_i(err_s0_i),
       .run_s0_i(run_s0),
       .hold_s0_i(hold_s0),
@@ -445,6 +462,7 @@ module evr_rpr (
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .factor_i(factor_s2),
       .other_p_i(lo_p),
       .other_integ_i(lo_integ),
@@ -455,6 +473,7 @@ module evr_rpr (
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
       .other_anchor_dstate_i(lo_anchor_dstate),
+      .other_recomp_i(lo_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_up),
       .integ_o(up_integ),
@@ -467,7 +486,8 @@ module evr_rpr (
       .recomp_o(up_recomp),
       .duty_o(up_duty),
       .held_o(up_held),
-      .state_out_o(up_state_out)
+      .state_out_o(up_state_out),
+      .state_far_o(up_state_far)
   );
 
   // bounds and vote
@@ -493,6 +513,9 @@ module evr_rpr (
       .held_up_i(up_held),
       .state_out_lo_i(lo_state_out),
       .state_out_up_i(up_state_out),
+      .state_far_lo_i(lo_state_far),
+      .state_far_up_i(up_state_far),
+      .pid_state_err_i(pid_state_err_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .width_limit_i(width_limit_s3),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),

@@ -10,6 +10,7 @@ module evr_rpr_chan #(
     vld_s3_i,
     vld_s4_i,
     vld_s5_i,
+    vld_s6_i,
     err_s0_i,
     run_s0_i,
     hold_s0_i,
@@ -41,6 +42,7 @@ module evr_rpr_chan #(
     cfg_next_imax_i,
     cfg_next_imin_i,
     cfg_rpr_guard_i,
+    cfg_rpr_fine_i,
     factor_i,
     other_p_i,
     other_integ_i,
@@ -51,6 +53,7 @@ module evr_rpr_chan #(
     pid_integ_i,
     pid_dstate_i,
     other_anchor_dstate_i,
+    other_recomp_i,
     anchor_main_i,
     anchor_copy_i,
     integ_o,
@@ -63,7 +66,8 @@ module evr_rpr_chan #(
     recomp_o,
     duty_o,
     held_o,
-    state_out_o
+    state_out_o,
+    state_far_o
 );
 
   `include "evr_formats.vh"
@@ -106,6 +110,7 @@ module evr_rpr_chan #(
   localparam integer DTOP_W = EVR_CMD_W + FF_TOP_W;
   localparam integer DPROD_W = EVR_CMD_W + EVR_FF_W + 1;
   localparam integer GUARD_W = 16;
+  localparam integer FINE_W = 8;
   localparam integer ICHECK_W = EVR_SINTEG_W + 2;
 
   localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
@@ -121,6 +126,7 @@ module evr_rpr_chan #(
   input wire vld_s3_i;
   input wire vld_s4_i;
   input wire vld_s5_i;
+  input wire vld_s6_i;
   input wire [EVR_ERR_W-1:0] err_s0_i;
   input wire run_s0_i;
   input wire hold_s0_i;
@@ -152,6 +158,7 @@ module evr_rpr_chan #(
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
+  input wire [FINE_W-1:0] cfg_rpr_fine_i;
   input wire [EVR_FF_W-1:0] factor_i;
   input wire [P_W-1:0] other_p_i;
   input wire [EVR_SINTEG_W-1:0] other_integ_i;
@@ -162,6 +169,7 @@ module evr_rpr_chan #(
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
   input wire [SDSTATE_W-1:0] other_anchor_dstate_i;
+  input wire [EVR_SINTEG_W-1:0] other_recomp_i;
   input wire anchor_main_i;
   input wire anchor_copy_i;
   output wire [EVR_SINTEG_W-1:0] integ_o;
@@ -175,6 +183,7 @@ module evr_rpr_chan #(
   output reg [EVR_DUTY_W-1:0] duty_o;
   output reg held_o;
   output reg state_out_o;
+  output reg state_far_o;
 
   // channel state
   reg signed [EVR_SINTEG_W-1:0] integ;
@@ -221,6 +230,13 @@ module evr_rpr_chan #(
   reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
   reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
   reg held_u_s4;
+  reg [EVR_CMD_W-1:0] anchor_u_s5;
+  reg signed [UROOM_W-1:0] anchor_uroom_hi_s5;
+  reg signed [UROOM_W-1:0] anchor_uroom_lo_s5;
+  reg signed [EVR_LIMIT_W-1:0] next_imax_s5;
+  reg signed [EVR_LIMIT_W-1:0] next_imin_s5;
+  reg [EVR_CMD_W-1:0] anchor_uc_s6;
+  reg signed [EVR_SINTEG_W-1:0] anchor_recomp_s7;
 
   // full-width sums of which only the sign or a slice is kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -240,6 +256,11 @@ module evr_rpr_chan #(
   wire signed [EVR_SINTEG_W+1:0] anchor_below;
   wire signed [ICHECK_W-1:0] integ_room;
   wire signed [ICHECK_W-1:0] dstate_room;
+  wire signed [ICHECK_W-1:0] integ_fine_room;
+  wire signed [ICHECK_W-1:0] dstate_fine_room;
+  wire signed [RSUM_W-1:0] anchor_recomp_cand;
+  wire signed [RSUM_W-1:0] anchor_recomp_above;
+  wire signed [RSUM_W-1:0] anchor_recomp_below;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // coefficient word by the sign of its operand: the lower channel takes the
@@ -452,9 +473,6 @@ module evr_rpr_chan #(
   // the factor for each channel, to halve the fan-out into the duty multiply
   wire signed [UROOM_W-1:0] integ_u = {{(UROOM_W - EVR_SINTEG_W) {integ[EVR_SINTEG_W-1]}}, integ};
   wire signed [UROOM_W-1:0] dstate_u = {{(UROOM_W - SDSTATE_W) {dstate[SDSTATE_W-1]}}, dstate};
-  wire signed [UROOM_W-1:0] dstate_other = {
-    {(UROOM_W - SDSTATE_W) {other_dstate_i[SDSTATE_W-1]}}, other_dstate_i
-  };
 
   // only the low bits of u reach the command, so it is formed at that width
   wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
@@ -475,8 +493,8 @@ module evr_rpr_chan #(
       u_s3 <= u_sum;
       uroom_hi_s3 <= proom_hi_s2 - integ_u - dstate_u;
       uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
-      mroom_hi_s3 <= mroom_hi_s2 - integ_u - dstate_other;
-      mroom_lo_s3 <= mroom_lo_s2 - integ_u - dstate_other;
+      mroom_hi_s3 <= mroom_hi_s2 - integ_u;
+      mroom_lo_s3 <= mroom_lo_s2 - integ_u;
       kp_next_s3 <= kp_next_word * err;
       factor_s3 <= factor_i;
     end
@@ -501,9 +519,10 @@ module evr_rpr_chan #(
   end
 
   // edge 4: saturation error of the mixed sum, this channel's integrator with
-  // the other channel's p and d. The integrator update rises with its own
-  // integrator and falls with p and d, so this keeps the pair in order where
-  // the other channel's whole sum would make the pair part on every update
+  // the other channel's p, as the main's is formed from p + i. The integrator
+  // update rises with its own integrator and falls with p, so this keeps the
+  // pair in order where the other channel's whole sum would make the pair
+  // part on every update
   wire m_over = mroom_hi_s3[UROOM_W-1] || u_crossed_s1;
   wire m_under = !mroom_lo_s3[UROOM_W-1] && |mroom_lo_s3;
 
@@ -611,6 +630,10 @@ module evr_rpr_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recomp <= {EVR_SINTEG_W{1'b0}};
+    end else if (anchor_main_i) begin
+      recomp <= anchor_recomp_s7;
+    end else if (anchor_copy_i) begin
+      recomp <= other_recomp_i;
     end else if (vld_s4_i) begin
       if (recomp_above[RSUM_W-1] || recomp_crossed) begin
         recomp <= next_imax_wide[EVR_SINTEG_W-1:0];
@@ -643,9 +666,10 @@ module evr_rpr_chan #(
   wire main_dstate_round = UP && |pid_dstate_i[EVR_ACC_FRAC-1:0];
 
   // edge 4: main integrator and derivative state against this channel's,
-  // widened by the guard, below them for the lower channel and above them for
-  // the upper
+  // widened by the guard for the check and by the fine band for the
+  // agreement, below them for the lower channel and above them for the upper
   wire signed [ICHECK_W-1:0] guard_check = {{(ICHECK_W - GUARD_W) {1'b0}}, cfg_rpr_guard_i};
+  wire signed [ICHECK_W-1:0] fine_check = {{(ICHECK_W - FINE_W) {1'b0}}, cfg_rpr_fine_i};
   wire signed [ICHECK_W-1:0] main_integ_check = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
   wire signed [ICHECK_W-1:0] integ_check = {{2{integ[EVR_SINTEG_W-1]}}, integ};
   wire signed [ICHECK_W-1:0] integ_round_check = {{(ICHECK_W - 1) {1'b0}}, main_integ_round[0]};
@@ -657,12 +681,18 @@ module evr_rpr_chan #(
       main_integ_check - integ_check + guard_check;
   assign dstate_room = UP ? dstate_check + guard_check - main_dstate_check - dstate_round_check :
       main_dstate_check - dstate_check + guard_check;
+  assign integ_fine_room = UP ? integ_check + fine_check - main_integ_check - integ_round_check :
+      main_integ_check - integ_check + fine_check;
+  assign dstate_fine_room = UP ? dstate_check + fine_check - main_dstate_check - dstate_round_check :
+      main_dstate_check - dstate_check + fine_check;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_out_o <= 1'b0;
+      state_far_o <= 1'b0;
     end else if (vld_s3_i) begin
       state_out_o <= integ_room[ICHECK_W-1] || dstate_room[ICHECK_W-1];
+      state_far_o <= integ_fine_room[ICHECK_W-1] || dstate_fine_room[ICHECK_W-1];
     end
   end
 
@@ -682,13 +712,10 @@ module evr_rpr_chan #(
     end
   end
 
-  // edges 5 and 6: saturation error of the anchored state, from the mixed sum
-  // as on any update, rather than a copy of the main's
+  // edges 5 and 6: saturation error of the anchored integrator, from the
+  // mixed sum as on any update, rather than a copy of the main's
   wire signed [UROOM_W-1:0] anchor_integ_u = {
     {(UROOM_W - EVR_SINTEG_W) {anchor_integ_s4[EVR_SINTEG_W-1]}}, anchor_integ_s4
-  };
-  wire signed [UROOM_W-1:0] anchor_dstate_other = {
-    {(UROOM_W - SDSTATE_W) {other_anchor_dstate_i[SDSTATE_W-1]}}, other_anchor_dstate_i
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -696,8 +723,8 @@ module evr_rpr_chan #(
       aroom_hi_s5 <= {UROOM_W{1'b0}};
       aroom_lo_s5 <= {UROOM_W{1'b0}};
     end else if (vld_s4_i) begin
-      aroom_hi_s5 <= mroom_hi_s2 - anchor_integ_u - anchor_dstate_other;
-      aroom_lo_s5 <= mroom_lo_s2 - anchor_integ_u - anchor_dstate_other;
+      aroom_hi_s5 <= mroom_hi_s2 - anchor_integ_u;
+      aroom_lo_s5 <= mroom_lo_s2 - anchor_integ_u;
     end
   end
 
@@ -737,6 +764,77 @@ module evr_rpr_chan #(
   end
 
   assign anchor_dstate_o = anchor_dstate_s4;
+
+  // edges 5 to 7: recompute value of the anchored state. A re-anchor loads it
+  // with the state, because the next update may take the recompute, and the
+  // value of edge 5 was formed from the state before the re-anchor.
+  wire signed [UROOM_W-1:0] anchor_dstate_u = {
+    {(UROOM_W - SDSTATE_W) {anchor_dstate_s4[SDSTATE_W-1]}}, anchor_dstate_s4
+  };
+  wire [EVR_CMD_W-1:0] anchor_u_sum = p_term[EVR_CMD_W-1:0] + anchor_integ_s4[EVR_CMD_W-1:0] +
+      anchor_dstate_s4[EVR_CMD_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_u_s5 <= {EVR_CMD_W{1'b0}};
+      anchor_uroom_hi_s5 <= {UROOM_W{1'b0}};
+      anchor_uroom_lo_s5 <= {UROOM_W{1'b0}};
+      next_imax_s5 <= {EVR_LIMIT_W{1'b0}};
+      next_imin_s5 <= {EVR_LIMIT_W{1'b0}};
+    end else if (vld_s4_i) begin
+      anchor_u_s5 <= anchor_u_sum;
+      anchor_uroom_hi_s5 <= proom_hi_s2 - anchor_integ_u - anchor_dstate_u;
+      anchor_uroom_lo_s5 <= proom_lo_s2 - anchor_integ_u - anchor_dstate_u;
+      next_imax_s5 <= next_imax;
+      next_imin_s5 <= next_imin;
+    end
+  end
+
+  wire au_over = anchor_uroom_hi_s5[UROOM_W-1] || u_crossed_s1;
+  wire au_under = !anchor_uroom_lo_s5[UROOM_W-1] && |anchor_uroom_lo_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_uc_s6 <= {EVR_CMD_W{1'b0}};
+    end else if (vld_s5_i) begin
+      if (au_over) begin
+        anchor_uc_s6 <= cfg_umax_i;
+      end else if (au_under) begin
+        anchor_uc_s6 <= cfg_umin_i;
+      end else begin
+        anchor_uc_s6 <= anchor_u_s5;
+      end
+    end
+  end
+
+  wire signed [RSUM_W-1:0] anchor_uc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, anchor_uc_s6};
+  wire signed [RSUM_W-1:0] anchor_dother_wide = {
+    {(RSUM_W - SDSTATE_W) {other_anchor_dstate_i[SDSTATE_W-1]}}, other_anchor_dstate_i
+  };
+  wire signed [RSUM_W-1:0] next_imax_s5_wide = {
+    {(RSUM_W - EVR_LIMIT_W) {next_imax_s5[EVR_LIMIT_W-1]}}, next_imax_s5
+  };
+  wire signed [RSUM_W-1:0] next_imin_s5_wide = {
+    {(RSUM_W - EVR_LIMIT_W) {next_imin_s5[EVR_LIMIT_W-1]}}, next_imin_s5
+  };
+
+  assign anchor_recomp_cand = anchor_uc_wide - pnext_wide - anchor_dother_wide;
+  assign anchor_recomp_above = next_imax_s5_wide - anchor_uc_wide + pnext_wide + anchor_dother_wide;
+  assign anchor_recomp_below = anchor_uc_wide - pnext_wide - anchor_dother_wide - next_imin_s5_wide;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_recomp_s7 <= {EVR_SINTEG_W{1'b0}};
+    end else if (vld_s6_i) begin
+      if (anchor_recomp_above[RSUM_W-1] || next_imin_s5 > next_imax_s5) begin
+        anchor_recomp_s7 <= next_imax_s5_wide[EVR_SINTEG_W-1:0];
+      end else if (anchor_recomp_below[RSUM_W-1]) begin
+        anchor_recomp_s7 <= next_imin_s5_wide[EVR_SINTEG_W-1:0];
+      end else begin
+        anchor_recomp_s7 <= anchor_recomp_cand[EVR_SINTEG_W-1:0];
+      end
+    end
+  end
 
   // state writers: re-anchor at edge 8, accumulate at edge 2
   always @(posedge clk or negedge rst_n) begin

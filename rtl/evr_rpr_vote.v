@@ -20,6 +20,9 @@ module evr_rpr_vote (
     held_up_i,
     state_out_lo_i,
     state_out_up_i,
+    state_far_lo_i,
+    state_far_up_i,
+    pid_state_err_i,
     cfg_rpr_guard_i,
     width_limit_i,
     cfg_rpr_fine_i,
@@ -87,6 +90,9 @@ module evr_rpr_vote (
   input wire held_up_i;
   input wire state_out_lo_i;
   input wire state_out_up_i;
+  input wire state_far_lo_i;
+  input wire state_far_up_i;
+  input wire pid_state_err_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
   input wire [LIMIT_W-1:0] width_limit_i;
   input wire [FINE_W-1:0] cfg_rpr_fine_i;
@@ -120,11 +126,10 @@ module evr_rpr_vote (
   reg [EVR_SINTEG_W-1:0] integ_mid;
   reg [EVR_SINTEG_W-1:0] recomp_mid;
   reg [SDSTATE_W-1:0] dstate_mid;
-  reg held;
   reg state_bad;
+  reg state_far;
   reg inverted;
   reg wide;
-  reg half_wide;
   reg upper_farther;
 
   // sums of which only the sign or a slice is kept
@@ -133,7 +138,6 @@ module evr_rpr_vote (
   wire signed [FLAG_W-1:0] bound_up_sum;
   wire signed [FLAG_W-1:0] invert_room;
   wire signed [FLAG_W-1:0] width_room;
-  wire signed [FLAG_W-1:0] half_room;
   wire signed [FLAG_W-1:0] band_lo_sum;
   wire signed [FLAG_W-1:0] band_up_sum;
   wire [PAIR_W-1:0] pair_sum;
@@ -158,14 +162,11 @@ module evr_rpr_vote (
   assign invert_room = up_wide - lo_wide + (guard_wide <<< 1);
   assign width_room = width_wide - up_wide + lo_wide - (guard_wide <<< 1);
 
-  // A pair past half the width limit is re-anchored from a main inside it.
-  // The channels part at the rails and in saturation, where the main stays off
-  // the midpoint, and waiting for the width limit would end in a rejection,
-  // which passes the main unchecked.
-  assign half_room = (width_wide >>> 1) - up_wide + lo_wide - (guard_wide <<< 1);
+  // the fine band is the pair itself widened by FINE, because the main sits
+  // anywhere inside the pair and not at its midpoint
   assign pair_sum = {1'b0, duty_lo_i} + {1'b0, duty_up_i};
-  assign band_lo_sum = lo_wide + up_wide - (fine_wide <<< 1);
-  assign band_up_sum = lo_wide + up_wide + (fine_wide <<< 1);
+  assign band_lo_sum = lo_wide - fine_wide;
+  assign band_up_sum = up_wide + fine_wide;
   assign integ_sum = {integ_lo_i[EVR_SINTEG_W-1], integ_lo_i} +
       {integ_up_i[EVR_SINTEG_W-1], integ_up_i};
   assign dstate_sum = {dstate_lo_i[SDSTATE_W-1], dstate_lo_i} +
@@ -206,26 +207,24 @@ module evr_rpr_vote (
       integ_mid <= {EVR_SINTEG_W{1'b0}};
       recomp_mid <= {EVR_SINTEG_W{1'b0}};
       dstate_mid <= {SDSTATE_W{1'b0}};
-      held <= 1'b0;
       state_bad <= 1'b0;
+      state_far <= 1'b0;
       inverted <= 1'b0;
       wide <= 1'b0;
-      half_wide <= 1'b0;
       upper_farther <= 1'b0;
     end else if (vld_s5_i) begin
       bound_lo <= bound_lo_sum[BOUND_W-1:0];
       bound_up <= bound_up_sum[BOUND_W-1:0];
-      band_lo <= band_lo_sum[BOUND_W:1];
-      band_up <= band_up_sum[BOUND_W:1];
+      band_lo <= band_lo_sum[BOUND_W-1:0];
+      band_up <= band_up_sum[BOUND_W-1:0];
       mid <= pair_sum[PAIR_W-1:1];
       integ_mid <= integ_sum[EVR_SINTEG_W:1];
       recomp_mid <= recomp_sum[EVR_SINTEG_W:1];
       dstate_mid <= dstate_sum[SDSTATE_W:1];
-      held <= held_lo_i || held_up_i;
       state_bad <= (held_lo_i || held_up_i) && (state_out_lo_i || state_out_up_i);
+      state_far <= state_far_lo_i || state_far_up_i;
       inverted <= invert_room[FLAG_W-1];
       wide <= width_room[FLAG_W-1];
-      half_wide <= half_room[FLAG_W-1];
       upper_farther <= farther;
     end
   end
@@ -248,7 +247,7 @@ module evr_rpr_vote (
   // held, the main state against the channel state
   wire signed [BOUND_W-1:0] main = {2'b00, pid_duty_s6_i};
   wire in_bounds = main >= bound_lo && main <= bound_up && !state_bad;
-  wire near_mid = main >= band_lo && main <= band_up;
+  wire agree = main >= band_lo && main <= band_up && !state_far;
   wire reject = inverted || wide;
   wire violation = !reject && !in_bounds;
   wire window_open = |window;
@@ -330,7 +329,48 @@ module evr_rpr_vote (
   // the exit rollback waits out a rejected pair, because the re-anchor of that
   // vote would leave the main on the old midpoint and the channels on the new
   wire exit_rollback = checking && exit_owed && !reject;
-  wire rollback_request = checking && ((unlocked_check && rollback) || exit_rollback);
+
+  // state-error repair: a pulse of the main's state checks becomes a rollback
+  // request at the vote, or right away after a vote that left the request open
+  wire [1:0] repair_state;
+  wire repair_mismatch;
+  wire repair_open = repair_state[1];
+  wire repair_pending = repair_state[0];
+  wire repair_pulse = pid_state_err_i && !rpr_rollback_o;
+  wire repair_live = checking && !lock;
+  wire repair_vote = vote && repair_live && (repair_pending || repair_pulse);
+  wire repair_take = repair_vote && !reject && !lock_enter;
+  wire repair_keep = repair_vote && reject;
+  wire repair_direct = !vote && !upd_i && repair_open && repair_pulse;
+
+  wire rollback_request = checking &&
+      ((unlocked_check && rollback) || exit_rollback || repair_take);
+  wire rollback_counted = (unlocked_check && rollback) || repair_take;
+
+  reg [1:0] repair_next;
+  always @(*) begin
+    if (vote) begin
+      repair_next = {checking && !lock_d && !reject && !rollback_request, repair_keep};
+    end else begin
+      repair_next = {
+        repair_open && !upd_i && !repair_direct,
+        repair_live && (repair_pending || (repair_pulse && !repair_direct))
+      };
+    end
+  end
+
+  // a spurious pending repair or open window would request a rollback, so
+  // the repair state is triplicated like the request it leads to
+  evr_tmr_reg #(
+      .WIDTH(2)
+  ) u_repair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(repair_next),
+      .q_o(repair_state),
+      .mismatch_o(repair_mismatch)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,17 +395,15 @@ module evr_rpr_vote (
       end
       rpr_violation_o <= unlocked_check && violation;
       rpr_reject_o <= checking && reject;
-      rpr_rollback_evt_o <= unlocked_check && rollback;
-      // a held pair is re-anchored on every inside vote, because behind the
-      // clamp the channel integrators would part far enough to hide an upset
+      rpr_rollback_evt_o <= rollback_counted;
       anchor_main_o <= !checking ||
-          (!lock && !exit_rollback && (reject || (in_bounds && (near_mid || half_wide || held))));
+          (!lock && !exit_rollback && !repair_take && (reject || (in_bounds && agree)));
       anchor_copy_lo_o <= checking && lock && reject && !upper_farther;
       anchor_copy_up_o <= checking && lock && reject && upper_farther;
     end else begin
       rpr_violation_o <= 1'b0;
       rpr_reject_o <= 1'b0;
-      rpr_rollback_evt_o <= 1'b0;
+      rpr_rollback_evt_o <= repair_direct;
       anchor_main_o <= 1'b0;
       anchor_copy_lo_o <= 1'b0;
       anchor_copy_up_o <= 1'b0;
@@ -399,14 +437,14 @@ module evr_rpr_vote (
       rpr_tmr_err_o <= 1'b0;
     end else begin
       rpr_vld_s7_o  <= vote;
-      rpr_tmr_err_o <= state_mismatch || request_mismatch || fault_mismatch;
+      rpr_tmr_err_o <= state_mismatch || request_mismatch || fault_mismatch || repair_mismatch;
     end
   end
 
   // rollback request, held until the next edge 0 takes it. It writes the main
   // and both channels at once, so a single upset of it would move all three
   // together unseen, and it is triplicated for that reason.
-  assign request_set = vote && rollback_request;
+  assign request_set = (vote && rollback_request) || repair_direct;
 
   evr_tmr_reg #(
       .WIDTH(1)

@@ -662,6 +662,7 @@ module evr_top #(
           .tre_active_i(tre_active),
           .tre_handback_i(tre_handback),
           .tre_preset_i(tre_preset),
+          .pid_state_err_i(1'b0),
           .rpr_duty_s7_o(rpr_duty_s7),
           .rpr_vld_s7_o(rpr_vld_s7),
           .rpr_rollback_o(rpr_rollback),

@@ -13,7 +13,10 @@ module evr_rpr_chan_chk (
     input wire signed [18:0] dstate,
     input wire               upd_i,
     input wire               take_rollback_i,
-    input wire signed [18:0] rollback_dstate_i
+    input wire signed [18:0] rollback_dstate_i,
+    input wire signed [19:0] recomp,
+    input wire signed [19:0] anchor_recomp_s7,
+    input wire signed [19:0] other_recomp_i
 );
 
   wire signed [17:0] imax = cfg_imax_i;
@@ -73,6 +76,16 @@ module evr_rpr_chan_chk (
       rollback_dstate_i
   ));
 
+  // a re-anchor carries the recompute value of the state it loads
+  a_anchor_recomp :
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_main_i |=> recomp == $past(
+      anchor_recomp_s7
+  ));
+  a_copy_recomp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (anchor_copy_i && !anchor_main_i) |=> recomp == $past(
+      other_recomp_i
+  ));
   a_hold_keeps_dstate :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> dstate == dstate_q);
 
@@ -93,5 +106,8 @@ bind evr_rpr_chan evr_rpr_chan_chk u_rpr_chan_chk (
     .dstate(dstate),
     .upd_i(upd_i),
     .take_rollback_i(take_rollback_i),
-    .rollback_dstate_i(rollback_dstate_i)
+    .rollback_dstate_i(rollback_dstate_i),
+    .recomp(recomp),
+    .anchor_recomp_s7(anchor_recomp_s7),
+    .other_recomp_i(other_recomp_i)
 );

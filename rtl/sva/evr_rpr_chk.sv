@@ -23,7 +23,11 @@ module evr_rpr_chk (
     input wire               rpr_stop_o,
     input wire               anchor_main_o,
     input wire               anchor_copy_lo_o,
-    input wire               anchor_copy_up_o
+    input wire               anchor_copy_up_o,
+    input wire               pid_state_err_i,
+    input wire               repair_pending,
+    input wire               repair_take,
+    input wire               repair_direct
 );
 
   // values of the clock before, reset so that a reset without a clock edge
@@ -36,6 +40,8 @@ module evr_rpr_chk (
   reg lock_q;
   reg signed [17:0] bound_lo_q;
   reg signed [17:0] bound_up_q;
+  reg repair_vote_q;
+  reg repair_direct_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history <= 1'b0;
@@ -46,6 +52,8 @@ module evr_rpr_chk (
       lock_q <= 1'b0;
       bound_lo_q <= 18'sd0;
       bound_up_q <= 18'sd0;
+      repair_vote_q <= 1'b0;
+      repair_direct_q <= 1'b0;
     end else begin
       history <= 1'b1;
       vld_s6_q <= pid_vld_s6_i;
@@ -55,6 +63,8 @@ module evr_rpr_chk (
       lock_q <= rpr_lock_o;
       bound_lo_q <= bound_lo;
       bound_up_q <= bound_up;
+      repair_vote_q <= repair_take;
+      repair_direct_q <= repair_direct;
     end
   end
 
@@ -65,10 +75,11 @@ module evr_rpr_chk (
   wire bounds_held = bound_lo == bound_lo_q && bound_up == bound_up_q;
 
   wire signed [17:0] voted = {2'b00, rpr_duty_s7_o};
+  // a repair requested after the vote raises its event outside the vote
   wire [6:0] pulses = {
     rpr_violation_o,
     rpr_reject_o,
-    rpr_rollback_evt_o,
+    rpr_rollback_evt_o && !repair_direct_q,
     rpr_lock_evt_o,
     rpr_stop_o,
     anchor_main_o,
@@ -116,7 +127,19 @@ module evr_rpr_chk (
 
   a_rollback_after_three :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpr_rollback_evt_o |-> (rpr_violation_o && violation_run == 2'd2));
+      (rpr_rollback_evt_o && !repair_vote_q && !repair_direct_q) |->
+      (rpr_violation_o && violation_run == 2'd2));
+
+  // a state-error pulse leaves a request or a pending repair, unless lock,
+  // a disabled voter or a request already set answers it
+  a_repair_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pid_state_err_i && cfg_rpr_en_i && !lock && !rpr_rollback_o && !pid_vld_s6_i) |=>
+      (rpr_rollback_o || repair_pending));
+
+  // a repair after the vote sets the request in the clock of its event
+  a_repair_direct_request :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_direct_q |-> rollback_rose && rpr_rollback_evt_o);
 
   // a request comes from a rollback or from the exit from lock
   reg exit_seen;
@@ -182,5 +205,9 @@ bind evr_rpr_vote evr_rpr_chk u_rpr_chk (
     .rpr_stop_o(rpr_stop_o),
     .anchor_main_o(anchor_main_o),
     .anchor_copy_lo_o(anchor_copy_lo_o),
-    .anchor_copy_up_o(anchor_copy_up_o)
+    .anchor_copy_up_o(anchor_copy_up_o),
+    .pid_state_err_i(pid_state_err_i),
+    .repair_pending(repair_pending),
+    .repair_take(repair_take),
+    .repair_direct(repair_direct)
 );
