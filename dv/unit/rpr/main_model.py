@@ -111,7 +111,9 @@ class MainCompensator:
 
         u = p + integ + dstate
         uc = clamp(u, cfg.umin << 16, cfg.umax << 16)
-        saterr = sat((uc - u) >> 16, SATERR_W) if inputs.running else 0
+        # the anti-windup takes the clamp error of P + I only
+        v = p + integ
+        saterr = sat((clamp(v, cfg.umin << 16, cfg.umax << 16) - v) >> 16, SATERR_W) if inputs.running else 0
         duty = clamp(((uc >> 14) * inputs.factor) >> 16, cfg.dmin, cfg.dmax)
 
         if next_kp is not None:

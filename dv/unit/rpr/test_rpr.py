@@ -1,3 +1,4 @@
+import copy
 import dataclasses
 import random
 
@@ -11,6 +12,9 @@ from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, reciproca
 
 CLOCK_NS = 3
 FRAME = 16
+# consecutive edges 0 are 9 to 23 clocks apart (update spacing)
+GAP_MIN = 9
+GAP_MAX = 23
 ERR_MIN = -256
 ERR_MAX = 255
 DERATED_SET = 8
@@ -200,6 +204,7 @@ class Bench:
         self.handback = None
         self.hold = False
         self.running = True
+        self.repair_owed = False
         self.invariant_failures = []
 
     # pins
@@ -269,7 +274,7 @@ class Bench:
         for name in ("upd_i", "upd_s0_i", "err_s0_i", "run_i", "vin_i", "pid_duty_s6_i", "pid_vld_s6_i",
                      "pid_integ_i", "pid_dstate_i", "regs_recompute_i", "regs_commit_i",
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
-                     "cfg_next_imax_i", "cfg_next_imin_i"):
+                     "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i"):
             getattr(dut, name).value = 0
         self.drive_config()
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
@@ -357,12 +362,14 @@ class Bench:
     # one update
 
     async def update(self, err, gap=FRAME, running=None, hold=None, handback=None, vin=None, cut=None,
-                     main_upset=None):
+                     main_upset=None, state_err=None):
         """One update: adc_upd in this clock, edge 0 at the next rising edge,
         then gap - 1 more clocks, or cut clocks in all for an update that a
         reset ends. main_upset (edge, flip) flips bits of the main integrator
-        after that edge of this update. Returns its record."""
-        assert gap >= FRAME
+        after that edge of this update. state_err is the edge of this update,
+        0 to gap - 1, that samples a pulse on pid_state_err_i. Returns its
+        record."""
+        assert GAP_MIN <= gap <= GAP_MAX
         dut = self.dut
         rng = self.rng
         running = self.running if running is None else running
@@ -396,8 +403,23 @@ class Bench:
             running=running, vin=vin, hold=hold, handback=handback, recompute=recompute,
             next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
             main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate,
+            state_err=self.repair_owed or (state_err is not None and state_err <= VOTE_EDGE
+                                           and not (state_err == 0 and self.model.rollback_pending)),
         )
+        self.repair_owed = False
+        before = copy.deepcopy(self.model)
         vote = self.model.update(err, shadow_cfg, inputs)
+        repair_edge = None
+        if state_err is not None and state_err > VOTE_EDGE:
+            # after the vote: requested at once after an open vote, dropped
+            # when a request is already set, otherwise left to the next vote
+            is_open = shadow_cfg.enable and not vote.lock and not vote.reject and not vote.rollback
+            if is_open and state_err < gap:
+                self.model = before
+                vote = self.model.update(err, shadow_cfg, dataclasses.replace(inputs, state_err=True))
+                repair_edge = state_err
+            elif shadow_cfg.enable and not vote.lock and not vote.rollback:
+                self.repair_owed = True
         record = Record(err, main, vote, landed, recompute)
         self.records.append(record)
 
@@ -436,17 +458,31 @@ class Bench:
             dut.pid_duty_s6_i.value = main.duty
             dut.pid_vld_s6_i.value = 1
 
+        rollback_values = dict(rpr_rollback_o=1, rpr_rollback_integ_o=vote.rollback_integ,
+                               rpr_rollback_dstate_o=vote.rollback_dstate, rpr_rollback_err_o=vote.rollback_err)
+
         def at_vote():
             dut.pid_vld_s6_i.value = 0
             values = {name: int(getattr(vote, field)) for name, field in PULSE_FIELDS.items()}
-            values.update(rpr_duty_s7_o=vote.duty, rpr_vld_s7_o=1, rpr_lock_o=int(vote.lock),
-                          rpr_rollback_o=int(vote.rollback), rpr_rollback_integ_o=vote.rollback_integ,
-                          rpr_rollback_dstate_o=vote.rollback_dstate, rpr_rollback_err_o=vote.rollback_err)
+            values.update(rpr_duty_s7_o=vote.duty, rpr_vld_s7_o=1, rpr_lock_o=int(vote.lock))
+            if repair_edge is None:
+                values.update(rollback_values if vote.rollback else dict(rpr_rollback_o=0))
+            else:
+                values.update(rpr_rollback_evt_o=0, rpr_rollback_o=0)
             self.expect.update(values)
             self.check_invariants(vote, main)
 
         def after_vote():
             self.expect.update({name: 0 for name in PULSES}, rpr_vld_s7_o=0)
+
+        def at_repair():
+            self.expect.update(rollback_values, rpr_rollback_evt_o=1)
+
+        def after_repair():
+            self.expect.update(rpr_rollback_evt_o=0)
+
+        def pulse(level):
+            dut.pid_state_err_i.value = level
 
         self.schedule(edge0, at_edge0)
         self.expect_at(edge0, rpr_rollback_o=0)
@@ -461,7 +497,18 @@ class Bench:
         if upset_integ is not None:
             self.schedule(edge0 + upset_edge, lambda: setattr(dut.pid_integ_i, "value", bits(upset_integ, INTEG_W)))
         self.schedule(edge0 + VOTE_EDGE + 1, after_vote)
-        self.schedule(edge0 + gap - 1, lambda: self.check_internal(vote))
+        if repair_edge is not None:
+            self.schedule(edge0 + repair_edge, at_repair)
+            self.schedule(edge0 + repair_edge + 1, after_repair)
+            # the re-anchor of the open vote is overwritten at the next edge 0
+        else:
+            self.schedule(edge0 + gap - 1, lambda: self.check_internal(vote))
+        if state_err is not None:
+            if state_err == 0:
+                pulse(1)
+            else:
+                self.schedule(edge0 + state_err - 1, lambda: pulse(1))
+            self.schedule(edge0 + state_err, lambda: pulse(0))
 
         await self.clock(noise=False)
         dut.tre_handback_i.value = 0
@@ -692,7 +739,9 @@ async def test_saturation_rails(dut):
     low = await hold_rail(bench, ERR_MIN, 200)
     await hold_rail(bench, 0, 80)
     await bench.settle()
-    assert any(r.main.saterr for r in high), "the output never saturated at +255"
+    # the anti-windup takes P + I, which stays below UMAX at +255 with the
+    # reset bank, so only the clamp of u is seen there
+    assert any(r.main.uc != r.main.u for r in high), "the output never saturated at +255"
     assert any(r.main.saterr for r in low), "the output never saturated at -256"
     bench.assert_fault_free(what="saturation at both rails")
 
@@ -1170,11 +1219,11 @@ async def test_dr37_lock_exit_rejected_pair(dut):
     exit_record = await bench.update(0)
     assert exit_record.vote.case == "reject", f"exit vote: {bench.describe()}"
 
-    # the recompute of the update after the exit is formed before the
-    # re-anchor, so the pair can be rejected once more
+    # the re-anchor also loads the recompute value of the anchored state, so
+    # the exit vote is the only unchecked one
     rejected = [exit_record]
     while rejected[-1].vote.reject:
-        assert len(rejected) < 4, f"pair still rejected: {bench.describe()}"
+        assert len(rejected) < 2, f"pair still rejected: {bench.describe()}"
         rejected.append(await bench.update(0))
     owed = rejected.pop()
     for record in rejected:
@@ -1191,11 +1240,12 @@ async def test_dr37_lock_exit_rejected_pair(dut):
 
 @cocotb.test()
 async def test_dr39_half_width_below_nominal_vin(dut):
-    """DR-39: below the nominal Vin the half-width re-anchor follows the half
-    flag, U - L > limit >> 1, with the limit grown by f. At a Vin code of 400
-    against a nominal 600, f is about 24576 and half the limit about 2304, so
-    a pair about 2000 wide, wider than WIDTH >> 1, with the main inside and
-    off the midpoint is not re-anchored."""
+    """DR-39: below the nominal Vin a pair about 2000 wide, wider than
+    WIDTH >> 1 and below the limit grown by f, with the main inside it, is
+    not rejected. The half-width re-anchor is gone, and the main, whose
+    command and state lie inside the channel pairs, agrees and re-anchors
+    the pair. At a Vin code of 400 against a nominal 600, f is about
+    24576."""
     bench = await started(dut, 39, check_nets=True)
     for _ in range(30):
         await bench.update(bench.rng.randint(-3, 3), vin=400)
@@ -1206,9 +1256,10 @@ async def test_dr39_half_width_below_nominal_vin(dut):
     limit = (bench.regs.applied_global.width * vote.factor) >> 14
     assert bench.regs.applied_global.width >> 1 < width <= limit >> 1, \
         f"pair width {width} outside the gap of the two rules, limit {limit}: {bench.describe()}"
-    assert vote.case == "inside" and not vote.half and vote.reanchor is None, \
-        f"case {vote.case}, half {vote.half}, re-anchor {vote.reanchor}: {bench.describe()}"
-    await bench.update(0, vin=400)
+    assert vote.case == "close" and vote.agree and vote.reanchor == "both", \
+        f"case {vote.case}, re-anchor {vote.reanchor}: {bench.describe()}"
+    after = await bench.update(0, vin=400)
+    assert after.vote.bound_up - after.vote.bound_lo < width // 4, f"pair not narrowed: {bench.describe()}"
     await bench.settle()
 
 
@@ -1409,15 +1460,18 @@ async def test_random_bit_exact(dut):
             bench.hold = rng.random() < 0.02 and bench.regs.pending is None
             handback = None
         err = rng.randint(ERR_MIN, ERR_MAX) if rng.random() < 0.1 else err_walk(rng, err, 20, 120)
-        gap = FRAME if rng.random() < 0.8 else FRAME + rng.randint(1, 6)
+        gap = FRAME if rng.random() < 0.6 else rng.randint(GAP_MIN, GAP_MAX)
         vin = rng.choice((None, None, rng.getrandbits(10), rng.randint(0, 70)))
-        record = await bench.update(err, gap=gap, handback=handback, vin=vin)
+        state_err = rng.randrange(gap) if rng.random() < 0.03 else None
+        record = await bench.update(err, gap=gap, handback=handback, vin=vin, state_err=state_err)
         cases[record.vote.case] = cases.get(record.vote.case, 0) + 1
+        if record.vote.repair:
+            cases["repair"] = cases.get("repair", 0) + 1
         for event in (record.vote.event, "hold" if record.vote.hold else "run"):
             cases[event] = cases.get(event, 0) + 1
     await bench.settle()
     dut._log.info("cases and events: %s", cases)
-    for case in ("close", "inside", "reject", "violation", "hold", "handback", "recompute", "start"):
+    for case in ("close", "inside", "reject", "violation", "hold", "handback", "recompute", "start", "repair"):
         assert cases.get(case), f"no {case} in the random run: {cases}"
 
 
@@ -1437,3 +1491,220 @@ async def test_reset_mid_update(dut):
         await bench.update(0, running=False)
     await regulate(bench, 10)
     await bench.settle()
+
+
+def main_shift(bench, integ=0, dstate=0):
+    """Move the main integrator or derivative state by whole duty LSB between
+    two updates."""
+    bench.main.integ = to_signed(bench.main.integ + (integ << 16), INTEG_W)
+    bench.main.dstate = to_signed(bench.main.dstate + (dstate << 16), 34)
+    bench.dut.pid_integ_i.value = bits(bench.main.integ, INTEG_W)
+
+
+# state pairs of a held update with the reset bank and the error at -256, as
+# the specification gives them under "Bounds and vote"
+HELD_INTEG_PAIR = 128
+HELD_DSTATE_PAIR = 10
+
+
+@cocotb.test()
+async def test_held_upset_bound(dut):
+    """DR-32: every fault-free held update re-anchors, so with the reset bank
+    and the error held at -256 in the output clamp the integrator pair stays
+    within 128 duty LSB and the derivative pair within 10. An upset of the
+    main integrator or derivative state larger than its pair plus GUARD is a
+    violation on the first update in either direction. An upset of 100 duty
+    LSB in I passes the state check and is taken in by a later re-anchor,
+    which is the stated bound."""
+    bench = await started(dut, 32, check_nets=True)
+    await regulate(bench, 10)
+    held = await hold_rail(bench, ERR_MIN, 120)
+    held = held[-60:]
+    assert all(r.vote.held for r in held), "the command left the clamp at -256"
+    widest = max(r.vote.upper.integ - r.vote.lower.integ for r in held)
+    widest_d = max(r.vote.upper.dstate - r.vote.lower.dstate for r in held)
+    assert all(r.vote.reanchor == "both" for r in held), "a fault-free held update did not re-anchor"
+    assert widest <= HELD_INTEG_PAIR and widest_d <= HELD_DSTATE_PAIR, (widest, widest_d)
+    bench.assert_fault_free(what="held at -256")
+    guard = bench.regs.applied_global.guard
+
+    for integ, dstate in ((HELD_INTEG_PAIR + guard + 1, 0), (-(HELD_INTEG_PAIR + guard + 1), 0),
+                          (0, HELD_DSTATE_PAIR + guard + 1), (0, -(HELD_DSTATE_PAIR + guard + 1))):
+        steady = (await hold_rail(bench, ERR_MIN, 60))[-20:]
+        assert max(r.vote.upper.integ - r.vote.lower.integ for r in steady) <= HELD_INTEG_PAIR
+        assert max(r.vote.upper.dstate - r.vote.lower.dstate for r in steady) <= HELD_DSTATE_PAIR
+        main_shift(bench, integ, dstate)
+        caught = await hold_rail(bench, ERR_MIN, 1)
+        vote = caught[-1].vote
+        assert vote.held and not vote.state_ok and vote.violation, \
+            f"upset of I by {integ}, D by {dstate} not caught at once: {bench.describe()}"
+        await hold_rail(bench, ERR_MIN, 6)
+        since = len(bench.records)
+        await hold_rail(bench, ERR_MIN, 10)
+        bench.assert_fault_free(since=since, what=f"after the rollback of I {integ}, D {dstate}")
+
+    await hold_rail(bench, ERR_MIN, 60)
+    since = len(bench.records)
+    main_shift(bench, 100)
+    await hold_rail(bench, ERR_MIN, 10)
+    cases = [r.vote.case for r in bench.records[since:]]
+    assert not any(r.vote.violation for r in bench.records[since:]), cases
+    assert "inside" in cases or "close" in cases, cases
+    await hold_rail(bench, 0, 20)
+    await bench.settle()
+    bench.assert_fault_free(since=since, what="after a small held upset")
+
+
+@cocotb.test()
+async def test_dr27_update_spacing(dut):
+    """DR-27: the spacing of the updates changes on every update between 9
+    and 23 clocks, with saturation, bank switches, commits, main upsets with
+    their rollbacks, channel upsets with their rejections, and state-error
+    pulses at every edge, bit exact against the model in every clock."""
+    bench = await started(dut, 27, check_nets=True)
+    rng = bench.rng
+    err = 0
+    seen = {"gap 9": 0, "recompute": 0, "rollback": 0, "reject": 0, "repair": 0, "repair after the vote": 0}
+    gap = FRAME
+    for n in range(600):
+        # a deposit right after an update of 9 clocks would meet the register
+        # checks of its re-anchor, so channels are upset after longer ones
+        deposit_ok = gap > GAP_MIN
+        gap = GAP_MIN if n % 3 == 0 else rng.randint(GAP_MIN, GAP_MAX)
+        roll = rng.random()
+        if roll < 0.04:
+            bench.regs.switch(rng.randrange(BANKS))
+        elif roll < 0.05:
+            bench.regs.commit(banks=[tame_bank(rng) for _ in range(BANKS)] + [derated(Bank())])
+        elif roll < 0.07:
+            bench.deposit_main(MAIN_UPSET)
+        elif roll < 0.09 and deposit_ok:
+            name = rng.choice(("lo", "up"))
+            bench.deposit_channel(name, bench.model.channels[name].integ + rng.choice((-1, 1)) * 5000)
+        state_err = rng.randrange(gap) if rng.random() < 0.06 else None
+        err = rng.choice((ERR_MAX, ERR_MIN)) if rng.random() < 0.02 else err_walk(rng, err, 12, 200)
+        record = await bench.update(err, gap=gap, state_err=state_err)
+        seen["gap 9"] += gap == GAP_MIN
+        seen["recompute"] += record.vote.event == "recompute"
+        seen["rollback"] += record.vote.event == "rollback"
+        seen["reject"] += record.vote.reject
+        seen["repair"] += record.vote.repair
+        seen["repair after the vote"] += record.vote.repair and state_err is not None and state_err > VOTE_EDGE
+    await bench.settle()
+    dut._log.info("update spacing run: %s", seen)
+    assert all(seen.values()), f"not every event was reached: {seen}"
+
+
+@cocotb.test()
+async def test_dr41_reanchor_on_announcing_update(dut):
+    """DR-41: a channel upset rejects the pair on an update that announces a
+    bank switch. The re-anchor of that vote also loads the recompute value of
+    the anchored state, so the next update, which takes the recompute, has a
+    narrow pair and only one vote passes unchecked."""
+    banks = [Bank() for _ in range(BANKS)] + [derated(Bank())]
+    banks[2] = dataclasses.replace(Bank(), kp=2 * Bank().kp)
+    bench = await started(dut, 41, banks=banks, check_nets=True)
+    err = await regulate(bench, 40, err=6)
+    bench.deposit_channel("up", bench.model.channels["up"].integ + 6000)
+    bench.regs.switch(2)
+    rejected = await bench.update(err)
+    assert rejected.recompute and rejected.vote.reject and rejected.vote.reanchor == "both", \
+        f"announcing update: {bench.describe()}"
+    after = await bench.update(err)
+    assert after.vote.event == "recompute" and not after.vote.reject and not after.vote.violation, \
+        f"update after the re-anchor: {bench.describe()}"
+    assert after.vote.upper.integ - after.vote.lower.integ < 64, f"recompute base not re-anchored: {bench.describe()}"
+    await regulate(bench, 10, err=err)
+    await bench.settle()
+    bench.assert_fault_free(since=len(bench.records) - 11, what="after the switch")
+
+
+@cocotb.test()
+async def test_state_error_repair(dut):
+    """A state-error pulse of the main is answered by a rollback with
+    WARN.ROLLBACK at the first edge 0 that a request can reach: a pulse up to
+    the vote is taken by the vote, one after an open vote sets the request at
+    once, and one in the clock of adc_upd waits for the next vote. A pulse
+    with an upset main integrator restores it before its first command."""
+    bench = await started(dut, 44, check_nets=True)
+    await regulate(bench, 20)
+    for gap in (FRAME, GAP_MIN, GAP_MAX):
+        for edge in range(gap):
+            record = await bench.update(bench.rng.randint(-3, 3), gap=gap, state_err=edge)
+            assert record.vote.repair and record.vote.rollback_evt and record.vote.reanchor is None, \
+                f"pulse at edge {edge} of {gap}: {bench.describe()}"
+            after = await bench.update(0)
+            assert after.vote.event == "rollback" and after.main.writer == "rollback", bench.describe()
+            counts = after.vote.counts
+            assert counts["violation_run"] == 0 and counts["rollback_count"] == 0, counts
+    # the clock of adc_upd is edge 0 of the next update
+    await bench.update(0)
+    record = await bench.update(0, state_err=0)
+    assert record.vote.repair, bench.describe()
+    await bench.update(0)
+
+    # an upset of the main integrator after its command, reported at the vote
+    since = len(bench.records)
+    record = await bench.update(0, main_upset=(5, MAIN_UPSET), state_err=VOTE_EDGE)
+    assert record.vote.repair, bench.describe()
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=since, what="after a repaired main upset")
+
+
+@cocotb.test()
+async def test_state_error_meets_events(dut):
+    """A repair that meets a rejected pair waits for the next vote, one that
+    meets lock is dropped, one that meets a third violation joins that
+    rollback with one WARN.ROLLBACK, and one on an update that announces a
+    recompute takes the recompute midpoint and outranks the hand-back preset
+    of the next edge 0."""
+    bench = await started(dut, 45, check_nets=True)
+    await regulate(bench, 20)
+
+    # lock drops the pulse, and the lock exit clears the counts again
+    await enter_lock(bench)
+    locked = await bench.update(0, state_err=3)
+    assert locked.vote.lock and not locked.vote.repair and not locked.vote.rollback, bench.describe()
+    await bench.update(0, state_err=VOTE_EDGE + 1)
+    assert not bench.repair_owed
+    bench.deposit_main(MAIN_UPSET)
+    await regulate(bench, 3)
+    bench.regs.commit()
+    exit_record = await bench.update(0)
+    assert exit_record.vote.rollback and not exit_record.vote.lock, bench.describe()
+    await regulate(bench, 10)
+
+    # rejected pair, pulse at the vote and after it
+    for edge in (VOTE_EDGE, VOTE_EDGE + 2):
+        bench.deposit_channel("up", bench.model.channels["up"].integ + 6000)
+        rejected = await bench.update(0, state_err=edge)
+        assert rejected.vote.reject and not rejected.vote.rollback, bench.describe()
+        taken = await bench.update(0)
+        assert taken.vote.repair and taken.vote.rollback, bench.describe()
+        await regulate(bench, 3)
+
+    # third violation
+    bench.deposit_main(MAIN_UPSET)
+    votes = [await bench.update(0) for _ in range(2)]
+    third = await bench.update(0, state_err=2)
+    assert third.vote.case == "violation" and third.vote.repair and third.vote.rollback_evt, bench.describe()
+    assert sum(r.vote.rollback_evt for r in votes + [third]) == 1
+    await regulate(bench, 5)
+
+    # recompute and hand-back at the next edge 0
+    bench.regs.switch(3)
+    announcing = await bench.update(4, state_err=VOTE_EDGE + 1)
+    assert announcing.recompute and announcing.vote.repair, bench.describe()
+    assert announcing.vote.rollback_integ == \
+        ((announcing.vote.lower.recompute + announcing.vote.upper.recompute) >> 1) << 16
+    await regulate(bench, 5)
+    bench.hold = True
+    await bench.update(20)
+    await bench.update(20, state_err=VOTE_EDGE)
+    bench.hold = False
+    handback = await bench.update(10, handback=bench.main.integ + (40 << 16))
+    assert handback.vote.event == "rollback" and handback.main.writer == "rollback", bench.describe()
+    await regulate(bench, 10)
+    await bench.settle()
+    bench.assert_fault_free(since=len(bench.records) - 10, what="after the hand-back")
