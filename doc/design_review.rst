@@ -363,8 +363,8 @@ yet. Those rows are also in the known-issues list of the README.
        within the channel pairs widened by FINE, which a fault-free main
        meets on every update, so every pair is one update wide, also behind
        the clamp. An upset passes only inside the state pair widened by
-       GUARD, at most 192 duty LSB in I and 149 in D at the error rail with
-       the reset bank, and is then taken into both channels.
+       GUARD, at most 192 duty LSB in I and 74 in D with the error held at
+       -256 and the reset bank, and is then taken into both channels.
      - ``rpr::test_main_upset_in_saturation``,
        ``rpr::test_main_dstate_upset_in_saturation``,
        ``rpr::test_held_upset_bound``,

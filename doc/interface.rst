@@ -2699,11 +2699,13 @@ that spread would be taken into both channels when the clamp releases.
 Because a held update compares the main state with a pair that is one update
 wide, an upset of the main integrator is found on the first update that uses
 it unless it leaves I inside the state pair widened by GUARD. With the reset
-bank and the error held at its rail in the output clamp, the integrator pair
-is at most 128 duty LSB wide and the derivative pair at most 85, so an upset
-of more than 192 duty LSB in I, or more than 149 in D, is a violation at
-once. A smaller one passes, like a command upset inside the bounds, and the
-next agreeing vote takes it into both channels. The state check passes on the
+bank and the error held at -256 in the output clamp, the integrator pair is
+at most 128 duty LSB wide and the derivative pair at most 10, so an upset of
+more than 192 duty LSB in I, or more than 74 in D, is a violation at once
+(``rpr::test_held_upset_bound``, ``make test BENCH=rpr``). While the error
+walks into the rail at 6 codes per update, the pairs reach about 155 and 110.
+A smaller upset passes, like a command upset inside the bounds, and the next
+agreeing vote takes it into both channels. The state check passes on the
 same sample that the re-anchor loads, so a re-anchor never loads a main state
 outside the pairs widened by GUARD.
 
