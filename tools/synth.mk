@@ -84,7 +84,7 @@ synth-tmr: synth-netlist
 	@slang --quiet --top $(RTL_TOP) $(addprefix -G ,$($(SYNTH_BUILD)_PARAMS)) -f $($(SYNTH_BUILD)_FILES) \
 	  --ast-json $(SYNTH_DIR)/rtl_ast.json > $(SYNTH_DIR)/rtl_ast.log 2>&1 || \
 	  { cat $(SYNTH_DIR)/rtl_ast.log; echo "synth: FAILED (RTL not elaborated)"; exit 1; }
-	@echo "--- TMR copies, configuration storage and units in the netlist"
+	@echo "--- TMR copies, configuration storage, shadow channels and units in the netlist"
 	@$(HOST_PYTHON) dv/scripts/check_tmr_netlist.py \
 	  --netlist $(SYNTH_DIR)/$(RTL_TOP).v \
 	  --ast $(SYNTH_DIR)/rtl_ast.json \
@@ -93,4 +93,4 @@ synth-tmr: synth-netlist
 	  --units $(TMR_UNITS) \
 	  --present $($(SYNTH_BUILD)_SYNTH_UNITS) \
 	  --report $(SYNTH_DIR)/storage.rpt || \
-	  { echo "synth: FAILED (storage copies merged or removed, or a unit missing)"; exit 1; }
+	  { echo "synth: FAILED (storage copies or shadow channel state merged or removed, or a unit missing)"; exit 1; }

@@ -56,11 +56,14 @@ set_keep_hierarchy evr_tmr_copy
 # Copy A, copy B, the derived shadow pairs and each stored signature load
 # equal values under one reset, and a derived pair equals bits of its
 # coefficient, so they are kept apart the same way. The shadow compensator
-# recomputes terms of the main one and is kept apart from it. The minimal
-# build has no shadow, and an unknown module name is an error.
+# recomputes terms of the main one and is kept apart from it, and its two
+# channels hold many registers of equal value, so each channel is kept apart
+# from the other. The minimal build has no shadow, and an unknown module name
+# is an error.
 set_keep_hierarchy evr_regs_copy
 if {[lsearch -glob $sources */evr_rpr.v] >= 0} {
   set_keep_hierarchy evr_rpr
+  set_keep_hierarchy evr_rpr_chan
 }
 
 read_sdc $sdc
