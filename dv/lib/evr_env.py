@@ -1,4 +1,5 @@
 import os
+import random
 from collections import deque
 
 import cocotb
@@ -58,7 +59,8 @@ class ScriptedAdc:
 
     A start seen high in clock c is sampled at edge c + 1, and the valid
     strobe is driven in clock c + latency, so it is sampled at edge
-    c + 1 + latency."""
+    c + 1 + latency. After vary_latency() the latency is drawn for each
+    conversion, and the returns keep the order of their starts."""
 
     def __init__(self, name, latency, width, code_handle, valid_handle, tag_handle=None):
         self.name = name
@@ -75,6 +77,9 @@ class ScriptedAdc:
         self.tag_errors = 0
         self.starts = []
         self.valids = []
+        self.latency_range = None
+        self.latency_rng = None
+        self.latencies = []
         code_handle.value = 0
         valid_handle.value = 0
         if tag_handle is not None:
@@ -90,8 +95,19 @@ class ScriptedAdc:
             # half a rotation away, so the wrong tag matches no start in flight
             self.tag_errors -= 1
             returned_tag ^= 4
-        self.pending.append((clock + self.latency, code, returned_tag, tag))
-        return clock + 1 + self.latency
+        latency = self.latency
+        if self.latency_range is not None:
+            latency = self.latency_rng.randint(*self.latency_range)
+            if self.pending:
+                latency = max(latency, self.pending[-1][0] + 1 - clock)
+            self.latencies.append(latency)
+        self.pending.append((clock + latency, code, returned_tag, tag))
+        return clock + 1 + latency
+
+    def vary_latency(self, low, high, seed):
+        """Draw the latency of every later conversion from low to high."""
+        self.latency_range = (low, high)
+        self.latency_rng = random.Random(seed)
 
     def inject(self, clock, code, tag=0):
         """A valid strobe in the given clock with no start behind it."""

@@ -1,4 +1,5 @@
 import math
+import random
 from collections import deque
 
 import cocotb
@@ -85,7 +86,8 @@ def make_writer(handle):
 
 
 class Converter:
-    """One ADC channel with a fixed conversion latency.
+    """One ADC channel with a fixed conversion latency, or with a latency
+    drawn for each conversion after vary_latency().
 
     A start seen in clock n samples at the following rising edge, and the code
     is driven with valid during clock n + latency, so the controller captures
@@ -120,6 +122,25 @@ class Converter:
         self.write_valid = None
         self.write_tag = None
         self.valid_driven = False
+        self.latency_range = None
+        self.latency_rng = None
+        self.last_latency = latency
+        self.latencies = []
+
+    def vary_latency(self, low, high, seed):
+        """Draw the latency of every later conversion from low to high. A
+        pipelined converter keeps its returns in start order, so a draw that
+        would overtake the previous return is moved to the clock after it."""
+        self.latency_range = (low, high)
+        self.latency_rng = random.Random(seed)
+
+    def _due(self, clock):
+        if self.latency_range is None:
+            return clock + self.latency
+        due = clock + self.latency_rng.randint(*self.latency_range)
+        if self.pending:
+            due = max(due, self.pending[-1][0] + 1)
+        return due
 
     def attach(self, code_handle, valid_handle, tag_handle=None):
         code_handle.value = 0
@@ -138,15 +159,19 @@ class Converter:
     def start(self, clock, lsbs, tag=0):
         # a pipelined converter takes a start every two clocks, any other
         # one only when its last conversion has returned
-        spacing = 2 if self.pipelined else self.latency + 1
+        spacing = 2 if self.pipelined else self.last_latency + 1
         if self.last_start is not None and clock - self.last_start < spacing:
             self.protocol_errors.append((clock, f"{self.name} start {clock - self.last_start} clocks after the previous one"))
         self.last_start = clock
         self.starts += 1
         code = self.code_for(lsbs)
         self.last_code = code
+        due = self._due(clock)
+        self.last_latency = due - clock
+        if self.latency_range is not None:
+            self.latencies.append(self.last_latency)
         if not self.drop_valid:
-            self.pending.append((clock + self.latency, code, tag ^ self.tag_xor))
+            self.pending.append((due, code, tag ^ self.tag_xor))
 
     def unsolicited(self, clock, code, tag=0):
         """Return a code in the given clock with no start behind it."""
