@@ -183,7 +183,10 @@ class Compensator:
                 i = clamp(start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2), c.imin << 16, c.imax << 16)
         u = p + i + d
         uc = clamp(u, c.umin << 16, c.umax << 16)
-        s = saturate((uc - u) >> 16, 18) if running else 0
+        # the anti-windup sees the clamp error of P + I only, so a derivative
+        # kick into the clamp does not wind the integrator
+        v = p + i
+        s = saturate((clamp(v, c.umin << 16, c.umax << 16) - v) >> 16, 18) if running else 0
         ui = uc >> 16
         uf = uc >> 14
         duty = clamp((uf * f) >> 16, dmin, dmax)
@@ -1030,6 +1033,9 @@ class RegisterFile:
         self.bank_select = 0
         self.applied_bank = {word: self.active[self.map.bank_addr(0, word)] for word in BANK_WORDS}
         self.applied = self._view(self.applied_words, self.bank_select)
+        self.parity_error = False
+        self.refused = []
+        self.differing = []
 
     def _reset_value(self, register):
         """Registers of a unit that the build leaves out read 0."""
@@ -1080,12 +1086,39 @@ class RegisterFile:
         self.applied = Config(named)
         landed = False
         if self.pending and not hold:
-            self.active = dict(self.shadow)
-            self._derive_shadow_coefficients()
             self.pending = False
             self.waiting = False
+            reason = self.refusal()
+            if reason is not None:
+                # refused: nothing loads, and the shadow set reads the active set again
+                self.refused.append(reason)
+                self.parity_error = False
+                self.shadow = dict(self.active)
+                return False
+            self.active = dict(self.shadow)
+            self._derive_shadow_coefficients()
             landed = True
         return landed
+
+    def refusal(self):
+        """Why the pending commit is refused at its landing edge, or None:
+        minimum times that do not fit in the period, or a shadow word whose
+        parity an upset has broken (parity_error, set by the test)."""
+        period = max(self.shadow[self.names["PWM_PERIOD"]] & 0x1FF, 32)
+        word = self.shadow[self.names["PWM_MIN"]]
+        on = max(word & 0xFF, 1)
+        off = max(word >> 8 & 0xFF, 1)
+        if on + off > period:
+            return "minimum times"
+        if self.parity_error:
+            return "parity"
+        return None
+
+    def set_differs(self, number, edge):
+        """True when the copies of set number (1 + bank for a bank) differ at
+        the given edge, from the (set, first edge, repair edge) entries in
+        differing that a test gives for its copy upsets."""
+        return any(entry == number and first <= edge < repair for entry, first, repair in self.differing)
 
     def next_bank(self, bank):
         """The bank words that the next edge 0 loads from the selected set."""
@@ -1176,6 +1209,8 @@ class Controller:
         self.en_pin = False
         self.tre = TransientEngine()
         self.recompute_pending = False
+        self.next_set = 0
+        self.landed_since = False
         self.phase_fault_edges = {}
         self.phase_rule = None
         self.writer = None
@@ -1233,7 +1268,7 @@ class Controller:
                 self.tre.abort(self.run_at, edge)
             hold, handback = self.tre.sample_edge0(edge)
         cfg_before = self.regs.applied
-        selected = phases_to_bank(self.phmgr.bank)
+        selected = self.next_set
         inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value)
         self.phase_rule = self.phmgr.edge0(inputs)
         self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
@@ -1270,10 +1305,18 @@ class Controller:
                                cfg.integ_start, base, hold)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
 
-        # continuity recompute for the next edge 0
+        # continuity recompute for the next edge 0. A set whose copies differ
+        # at edge 2 is not switched to, and the next words stay the applied ones
         selected = phases_to_bank(self.phmgr.bank)
-        self.recompute_pending = selected != self.regs.bank_select or landed
-        self.pid.continuity(e, self.regs.next_bank(selected))
+        self.landed_since = self.landed_since or landed
+        if self.regs.set_differs(1 + selected, edge + 2):
+            self.next_set = self.regs.bank_select
+            self.recompute_pending = False
+        else:
+            self.next_set = selected
+            self.recompute_pending = selected != self.regs.bank_select or self.landed_since
+            self.landed_since = False
+        self.pid.continuity(e, self.regs.next_bank(self.next_set))
 
         self.updates += 1
         if not timed:

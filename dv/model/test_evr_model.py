@@ -138,6 +138,25 @@ def test_output_clamp_and_saturation_error():
     assert pid.ui == 200
 
 
+def test_saturation_error_from_p_plus_i_only():
+    """A derivative kick that drives u into the output clamp leaves the
+    anti-windup input at zero while P + I stays inside, and the clamp error
+    of P + I is taken once P + I passes the limit."""
+    pid = m.Compensator()
+    c = bank(kp=64, ki=0, kaw=1638, kd=20000, alpha=0, umax=1000, umin=0, imax=131071, imin=-131072)
+    pid.update(100, c, 16384, 0, 65535, True, 0)
+    assert pid.u > pid.uc == 1000 << 16
+    v = (64 * 100) << 10
+    assert v < 1000 << 16 and pid.s_prev == 0
+    before = pid.integ
+    pid.update(100, c, 16384, 0, 65535, True, 0)
+    assert pid.integ == before
+    pid.integ = 2000 << 16
+    pid.update(100, c, 16384, 0, 65535, True, 0)
+    v = ((64 * 100) << 10) + (2000 << 16)
+    assert pid.s_prev == m.saturate(((1000 << 16) - v) >> 16, 18) == 1000 - 2000 - 100
+
+
 def test_output_clamp_crossed_gives_umax():
     pid = m.Compensator()
     c = bank(ki=0, kd=0, kaw=0, umax=300, umin=900)
@@ -1114,3 +1133,49 @@ def test_registers_of_left_out_units_read_zero():
         assert minimal.transfer(False, MAP.addr(name)) == (0, False)
     default = m.Controller()
     assert default.transfer(False, MAP.addr("TRE_TIME")) == (MAP.reset("TRE_TIME"), False)
+
+
+# refused commits and held bank switches
+
+def test_commit_refused_on_minimum_times():
+    """A commit whose MIN_ON + MIN_OFF exceeds the period is refused at its
+    landing edge, and the shadow set reads the active set again; equal to
+    the period is accepted."""
+    regs = m.RegisterFile()
+    names = regs.names
+    regs.shadow_write(names["PWM_MIN"], 0xD1D0)
+    regs.go()
+    regs.end_edge()
+    assert not regs.edge0(0)
+    assert regs.refused == ["minimum times"] and not regs.pending and not regs.waiting
+    assert regs.shadow == regs.active and regs.active[names["PWM_MIN"]] == MAP.reset("PWM_MIN")
+    regs.shadow_write(names["PWM_MIN"], 0xD0D0)
+    regs.go()
+    regs.end_edge()
+    assert regs.edge0(0) and regs.active[names["PWM_MIN"]] == 0xD0D0
+
+
+def test_commit_refused_on_shadow_parity():
+    """An upset shadow word while a write waits refuses the commit and
+    discards every shadow write since the last landing."""
+    regs = m.RegisterFile()
+    regs.shadow_write(regs.names["VID"], 1600)
+    regs.parity_error = True
+    regs.go()
+    regs.end_edge()
+    assert not regs.edge0(0) and regs.refused == ["parity"]
+    assert regs.shadow_value("VID") == MAP.reset("VID") and not regs.parity_error
+
+
+def test_bank_switch_waits_for_differing_copies():
+    """The switch to a set whose copies differ at edge 2 is put off as a
+    whole, and made with the recompute at the first edge 2 after the repair."""
+    c = m.Controller()
+    c.regs.differing = [(1 + 7, 0, 100)]
+    selects = []
+    for k in range(1, 10):
+        c.update(0, m.RUN_OFF, edge=16 * k)
+        selects.append((16 * k, c.regs.bank_select, c.recompute_pending))
+    # edge 2 of the update at edge 96 is 98, before the repair at 100
+    assert [select for _, select, _ in selects[:7]] == [0] * 7, selects
+    assert selects[6][2] and selects[7][1] == 7, selects
