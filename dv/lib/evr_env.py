@@ -97,17 +97,23 @@ class ScriptedAdc:
             returned_tag ^= 4
         latency = self.latency
         if self.latency_range is not None:
-            latency = self.latency_rng.randint(*self.latency_range)
+            low, high, max_change = self.latency_range
+            if max_change is not None and self.latencies:
+                low = max(low, self.latencies[-1] - max_change)
+                high = min(high, self.latencies[-1] + max_change)
+            latency = self.latency_rng.randint(low, high)
             if self.pending:
                 latency = max(latency, self.pending[-1][0] + 1 - clock)
             self.latencies.append(latency)
         self.pending.append((clock + latency, code, returned_tag, tag))
         return clock + 1 + latency
 
-    def vary_latency(self, low, high, seed):
-        """Draw the latency of every later conversion from low to high."""
-        self.latency_range = (low, high)
+    def vary_latency(self, low, high, seed, max_change=None):
+        """Draw the latency of every later conversion from low to high, and
+        within max_change of the one before."""
+        self.latency_range = (low, high, max_change)
         self.latency_rng = random.Random(seed)
+        self.latencies = [self.latency]
 
     def inject(self, clock, code, tag=0):
         """A valid strobe in the given clock with no start behind it."""
@@ -600,8 +606,8 @@ class LoopCheck:
                                             f"{', hold' if model.hold else ''}"))
                 if env.has_rpr:
                     vote = voted.get(edge + self.VOTE_LATENCY)
-                    if vote != duty:
-                        self.mismatches.append((edge, e, duty, vote, "rpr_duty_s7 on rpr_vld_s7"))
+                    if vote != model.voted:
+                        self.mismatches.append((edge, e, model.voted, vote, "rpr_duty_s7 on rpr_vld_s7"))
                 trimmed = phase_commands.get(edge + self.TRIM_LATENCY)
                 self.trim_results.append((edge, duty, model.phase_duty, trimmed))
                 if trimmed is None:

@@ -127,17 +127,22 @@ class Converter:
         self.last_latency = latency
         self.latencies = []
 
-    def vary_latency(self, low, high, seed):
-        """Draw the latency of every later conversion from low to high. A
-        pipelined converter keeps its returns in start order, so a draw that
-        would overtake the previous return is moved to the clock after it."""
-        self.latency_range = (low, high)
+    def vary_latency(self, low, high, seed, max_change=None):
+        """Draw the latency of every later conversion from low to high, and
+        within max_change of the one before. A pipelined converter keeps its
+        returns in start order, so a draw that would overtake the previous
+        return is moved to the clock after it."""
+        self.latency_range = (low, high, max_change)
         self.latency_rng = random.Random(seed)
 
     def _due(self, clock):
         if self.latency_range is None:
             return clock + self.latency
-        due = clock + self.latency_rng.randint(*self.latency_range)
+        low, high, max_change = self.latency_range
+        if max_change is not None:
+            low = max(low, self.last_latency - max_change)
+            high = min(high, self.last_latency + max_change)
+        due = clock + self.latency_rng.randint(low, high)
         if self.pending:
             due = max(due, self.pending[-1][0] + 1)
         return due

@@ -4,6 +4,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
+import rpr_model  # noqa: E402
 
 MAP = regmap.RegMap()
 
@@ -1162,6 +1163,10 @@ def phases_to_bank(count):
     return max(count, 1) - 1
 
 
+# the derated set that the lock selects
+LOCK_SET = 8
+
+
 # the controller
 
 class Controller:
@@ -1177,8 +1182,9 @@ class Controller:
     # They differ only when a bank change is announced during an override.
     hold_outranks_recompute = False
 
-    def __init__(self, phases=8, has_rpr=True, has_tre=True):
+    def __init__(self, phases=8, has_rpr=True, has_tre=True, shadow=False):
         self.phases = phases
+        self.shadow = rpr_model.ShadowModel() if shadow and has_rpr else None
         self.regs = RegisterFile(phases, has_rpr, has_tre)
         self.pid = Compensator()
         self.ref = Reference()
@@ -1211,6 +1217,12 @@ class Controller:
         self.recompute_pending = False
         self.next_set = 0
         self.landed_since = False
+        if self.shadow is not None:
+            self.shadow.reset()
+        self.vote = None
+        self.voted = 0
+        self.deposits = {}
+        self.state_errors = set()
         self.phase_fault_edges = {}
         self.phase_rule = None
         self.writer = None
@@ -1261,6 +1273,10 @@ class Controller:
             timed = False
         else:
             timed = True
+        # an upset that the test has made in the model's state before this edge 0
+        deposit = self.deposits.pop(edge, None)
+        if deposit is not None:
+            deposit(self)
         self.itot = self.sum_itot()
         hold, handback = (False, False)
         if self.regs.has_tre:
@@ -1292,8 +1308,15 @@ class Controller:
                 self.phmgr.all_in_request()
         base = None
         self.writer = "accumulate"
+        lock_before = self.shadow is not None and self.shadow.lock and not landed
         if run_compute not in RUNNING:
             self.writer = "start"
+        elif self.shadow is not None and self.shadow.rollback_pending:
+            # the rollback replaces D[n-1] and e[n-1] with the integrator base
+            base = self.shadow.rollback_integ
+            self.pid.dstate = self.shadow.rollback_dstate
+            self.pid.e_prev = self.shadow.rollback_err
+            self.writer = "rollback"
         elif preset is not None:
             base = preset
             self.writer = "hand-back"
@@ -1307,7 +1330,7 @@ class Controller:
 
         # continuity recompute for the next edge 0. A set whose copies differ
         # at edge 2 is not switched to, and the next words stay the applied ones
-        selected = phases_to_bank(self.phmgr.bank)
+        selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
         if self.regs.set_differs(1 + selected, edge + 2):
             self.next_set = self.regs.bank_select
@@ -1316,7 +1339,18 @@ class Controller:
             self.next_set = selected
             self.recompute_pending = selected != self.regs.bank_select or self.landed_since
             self.landed_since = False
-        self.pid.continuity(e, self.regs.next_bank(self.next_set))
+        next_words = self.regs.next_bank(self.next_set)
+        self.pid.continuity(e, next_words)
+
+        # the shadow of the same update and its vote
+        self.voted = duty
+        if self.shadow is not None:
+            self.vote = self.shadow.update(e, rpr_model.ShadowConfig.from_applied(cfg), rpr_model.UpdateInputs(
+                running=run_compute in RUNNING, vin=self.vin_at_edge0, hold=hold, handback=preset,
+                recompute=self.recompute_pending, next_kp=rpr_model.shadow_pair(next_words.kp),
+                next_imax=next_words.imax, next_imin=next_words.imin, commit=landed, main_duty=duty,
+                main_integ=self.pid.integ, main_dstate=self.pid.dstate, state_err=edge in self.state_errors))
+            self.voted = self.vote.duty
 
         self.updates += 1
         if not timed:
@@ -1333,7 +1367,7 @@ class Controller:
             self.set_live("DAC", self.ref.dac, edge + 2)
             self.set_live("DUTY", duty, edge + DUTY_REGISTER_EDGE)
         self.duty = duty
-        self.phase_duty = self.balance.trimmed(duty, self.phmgr.mask, cfg)
+        self.phase_duty = self.balance.trimmed(self.voted, self.phmgr.mask, cfg)
         return duty
 
     def balance_update(self):

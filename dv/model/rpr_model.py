@@ -141,6 +141,7 @@ class UpdateInputs:
     main_duty: int = 0
     main_integ: int = 0
     main_dstate: int = 0
+    state_err: bool = False
 
 
 @dataclass
@@ -516,6 +517,15 @@ class ShadowModel:
                     state.saterr = sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
             lower.err_prev = err
             upper.err_prev = err
+            # the recompute value is formed again from the anchored state
+            p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
+            sums = {"lo": clamp(result.lower.p + lower.integ + lower.dstate, cfg.umin, cfg.umax),
+                    "up": clamp(result.upper.p + upper.integ + upper.dstate, cfg.umin, cfg.umax)}
+            self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"] - upper.dstate,
+                                               inputs.next_imin, inputs.next_imax)
+            self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"] - lower.dstate,
+                                               inputs.next_imin, inputs.next_imax)
             return
-        source = lower if result.reanchor == "up" else upper
-        self.channels[result.reanchor] = replace(source)
+        source = "lo" if result.reanchor == "up" else "up"
+        self.channels[result.reanchor] = replace(self.channels[source])
+        self.recompute_value[result.reanchor] = self.recompute_value[source]

@@ -181,3 +181,28 @@ def test_held_integrator_check():
     main, vote = loop.step(255)
     assert vote.lower.held or vote.upper.held
     assert not vote.state_ok and vote.violation and vote.duty == vote.mid
+
+
+def test_top_model_rolls_back_an_integrator_upset():
+    """The top-level model with its shadow: an upset of the main integrator
+    gives three violations, each passing the shadow's midpoint, and a
+    rollback that the main takes as its writer on the next update."""
+    import evr_model
+
+    model = evr_model.Controller(shadow=True)
+    edge = 0
+    for k in range(60):
+        edge += 16
+        model.update(0 if k < 5 else 6, evr_model.RUN_OFF if k < 5 else evr_model.RUN_REGULATE, edge=edge)
+    assert model.vote.case in ("inside", "close") and model.voted == model.duty
+
+    def upset(model):
+        model.pid.integ ^= 1 << 28
+    model.deposits[edge + 16] = upset
+    cases = []
+    for _ in range(5):
+        edge += 16
+        model.update(6, evr_model.RUN_REGULATE, edge=edge)
+        cases.append((model.writer, model.vote.case, model.voted == model.vote.mid))
+    assert cases[:3] == [("accumulate", "violation", True)] * 3, cases
+    assert model.vote.case in ("inside", "close") and cases[3][0] == "rollback", cases
