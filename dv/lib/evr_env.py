@@ -511,6 +511,7 @@ class LoopCheck:
         self.landing_edges = []
         self.saturated = []
         self.phase_rules = []
+        self.votes = []
         self.apb_mismatches = []
 
     def _events(self, until_edge):
@@ -585,6 +586,8 @@ class LoopCheck:
                                             f"tre_active {env.transient_at(edge - 1)} in the adc_upd clock, "
                                             f"expected {int(model.hold)}"))
                 self.writers[model.writer] = self.writers.get(model.writer, 0) + 1
+                if model.vote is not None:
+                    self.votes.append((edge, model.vote.case))
                 if model.writer == "recompute":
                     self.recompute_edges.append(edge)
                 elif model.writer == "hand-back":

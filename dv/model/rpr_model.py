@@ -174,7 +174,6 @@ class VoteResult:
     mid: int
     inverted: bool
     wide: bool
-    half: bool
     case: str
     violation: bool = False
     reject: bool = False
@@ -188,6 +187,8 @@ class VoteResult:
     rollback_err: int = 0
     held: bool = False
     state_ok: bool = True
+    agree: bool = True
+    repair: bool = False
     factor: int = FF_ONE
     event: str = "accumulate"
     hold: bool = False
@@ -209,6 +210,7 @@ class ShadowModel:
         self.rollback_dmid = 0
         self.rollback_err = 0
         self.exit_owed = False
+        self.repair_pending = False
         self.vin_prev = None
         self.duty = 0
         self.lock = False
@@ -339,7 +341,6 @@ class ShadowModel:
         # the width limit is given at the nominal Vin and grows with f below it
         limit = (cfg.width * max(factor, FF_ONE)) >> 14
         wide = bound_up - bound_lo > limit
-        half = bound_up - bound_lo > limit >> 1
         # a rollback outranks the recompute of the next update, so on an
         # announcing update it starts from the recompute midpoint instead
         if inputs.recompute:
@@ -352,11 +353,11 @@ class ShadowModel:
         # while a command is held the main integrator and derivative state
         # are checked against the channel pairs, widened by the guard
         held = lower.held or upper.held
-        state_ok = not held or (
-            (lower.integ - cfg.guard) << MAIN_FRACTION <= inputs.main_integ <= (upper.integ + cfg.guard) << MAIN_FRACTION
-            and (lower.dstate - cfg.guard) << MAIN_FRACTION <= inputs.main_dstate
-            <= (upper.dstate + cfg.guard) << MAIN_FRACTION
-        )
+        state_ok = not held or self._state_within(lower, upper, inputs, cfg.guard)
+        # agreement within the fine band: the command pair and the state
+        # pairs of this update, before any re-anchor, widened by FINE
+        agree = (lower.duty - cfg.fine <= inputs.main_duty <= upper.duty + cfg.fine
+                 and self._state_within(lower, upper, inputs, cfg.fine))
 
         # lock exit at edge 1
         exiting = inputs.commit and self.lock
@@ -368,8 +369,8 @@ class ShadowModel:
             self.relock_window = 0
 
         result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
-                            inverted=inverted, wide=wide, half=half, case="", factor=factor, event=event,
-                            hold=inputs.hold and event != "start", held=held, state_ok=state_ok)
+                            inverted=inverted, wide=wide, case="", factor=factor, event=event,
+                            hold=inputs.hold and event != "start", held=held, state_ok=state_ok, agree=agree)
         self._vote(result, cfg, inputs, (midpoint_integ, midpoint_dstate, midpoint_err), exiting)
         result.lock = self.lock
         result.rollback_integ = self.rollback_integ
@@ -384,8 +385,19 @@ class ShadowModel:
         self._reanchor(result, cfg, inputs, err)
         return result
 
+    @staticmethod
+    def _state_within(lower, upper, inputs, margin):
+        """Main I and D inside the channel state pairs widened by margin."""
+        return ((lower.integ - margin) << MAIN_FRACTION <= inputs.main_integ <= (upper.integ + margin) << MAIN_FRACTION
+                and (lower.dstate - margin) << MAIN_FRACTION <= inputs.main_dstate
+                <= (upper.dstate + margin) << MAIN_FRACTION)
+
     def _vote(self, result, cfg, inputs, midpoint, exiting):
         m = inputs.main_duty
+        # a state-error pulse of this update, or a repair left pending by a
+        # rejected pair, is taken by this vote
+        repair = inputs.state_err or self.repair_pending
+        self.repair_pending = False
         if not cfg.enable:
             result.case = "disabled"
             result.duty = m
@@ -426,14 +438,8 @@ class ShadowModel:
         elif inside:
             result.case = "inside"
             result.duty = m
-            if abs(m - result.mid) <= cfg.fine:
+            if result.agree:
                 result.case = "close"
-                result.reanchor = "both"
-            elif result.half or result.held:
-                # a pair past half the width limit is narrowed before it
-                # reaches the limit, and a held pair, whose state passed the
-                # check, on every update so that it does not part behind the
-                # clamp
                 result.reanchor = "both"
             self.violation_run = 0
             self._step_window()
@@ -442,6 +448,8 @@ class ShadowModel:
             result.duty = result.mid
             result.violation = True
             result.lock_evt = True
+            # the lock exit rolls the main back, so a repair is dropped
+            repair = False
             self.lock = True
             self.violation_run = 0
             self.rollback_count = 0
@@ -468,6 +476,16 @@ class ShadowModel:
             else:
                 self.exit_owed = False
                 result.rollback = True
+                result.reanchor = None
+        # the repair joins a rollback of this vote or requests its own, with
+        # one WARN.ROLLBACK, and waits past a rejected pair
+        if repair:
+            if rejected:
+                self.repair_pending = True
+            else:
+                result.repair = True
+                result.rollback = True
+                result.rollback_evt = True
                 result.reanchor = None
         if result.rollback:
             midpoint_integ, midpoint_dstate, midpoint_err = midpoint

@@ -1,4 +1,5 @@
 import random
+from dataclasses import replace
 import sys
 from pathlib import Path
 
@@ -206,3 +207,101 @@ def test_top_model_rolls_back_an_integrator_upset():
         cases.append((model.writer, model.vote.case, model.voted == model.vote.mid))
     assert cases[:3] == [("accumulate", "violation", True)] * 3, cases
     assert model.vote.case in ("inside", "close") and cases[3][0] == "rollback", cases
+
+
+AGREEMENT_RUNS = 40
+
+
+class MidpointBandShadow(ShadowModel):
+    """The shadow with the re-anchor band taken around the midpoint of the
+    two channel commands instead of the channel pairs, for comparison."""
+
+    def _vote(self, result, cfg, inputs, midpoint, exiting):
+        result.agree = abs(inputs.main_duty - result.mid) <= cfg.fine
+        return super()._vote(result, cfg, inputs, midpoint, exiting)
+
+
+def agreement_run(seed, shadow=None, updates=2000):
+    """A fault-free run on a random bank with large errors of alternating
+    sign, each held for 200 to 600 updates, mostly below saturation."""
+    rng = random.Random(7000 + seed)
+    cfg = MainConfig(kp=rng.randint(500, 6000), ki=rng.randint(500, 16000), kd=rng.randint(0, 30000),
+                     alpha=rng.randint(0, 127000), kaw=rng.randint(0, 16384), imax=(1 << 17) - 1,
+                     imin=-(1 << 17), umax=65535, umin=0, dmax=65535)
+    loop = Loop(cfg)
+    if shadow is not None:
+        loop.shadow = shadow
+    loop.step(0, running=False)
+    err = 0
+    level = 0
+    hold = 0
+    for _ in range(updates):
+        if hold == 0:
+            level = rng.randint(60, 200) if level <= 0 else -rng.randint(60, 200)
+            hold = rng.randint(200, 600)
+        hold -= 1
+        err = max(err - 8, min(err + 8, level)) + rng.randint(-1, 1)
+        loop.step(max(-256, min(255, err)), vin=rng.randint(560, 640))
+    return loop
+
+
+def test_reanchor_by_agreement_keeps_pairs_narrow():
+    """The requirement's re-anchor rule (only while the main agrees with the
+    shadow within the fine band) over 40 random fault-free runs with large
+    errors held below saturation: no rejection and no violation, and every
+    vote re-anchors. The fine band is the channel pairs widened by FINE. The
+    same runs with the band taken around the midpoint of the two commands,
+    where the main sits off by more than FINE on most of these updates, let
+    the pairs grow until some are rejected."""
+    found = []
+    votes = 0
+    off_midpoint = 0
+    for seed in range(AGREEMENT_RUNS):
+        loop = agreement_run(seed)
+        for n, (err, main, vote) in enumerate(loop.results[1:], start=1):
+            votes += 1
+            off_midpoint += abs(main.duty - vote.mid) > loop.cfg.fine
+            if vote.reject or vote.violation or vote.case != "close":
+                found.append((seed, n, err, vote.case, vote.bound_lo, main.duty, vote.bound_up))
+    assert not found, f"{len(found)} votes without agreement, first {found[:5]}"
+    assert off_midpoint > votes // 2, f"only {off_midpoint} of {votes} votes off the midpoint by more than FINE"
+
+    rejecting = [seed for seed in range(AGREEMENT_RUNS)
+                 if any(vote.reject for _, _, vote in agreement_run(seed, MidpointBandShadow()).results)]
+    assert rejecting, "no run rejects with the band around the midpoint, so these runs show nothing"
+
+
+def test_state_error_repair():
+    """A state-error pulse is answered by a rollback with WARN.ROLLBACK that
+    leaves the voter's counts alone and re-anchors no channel; past a
+    rejected pair it waits for the next vote; in lock it is dropped."""
+    loop = Loop()
+    loop.step(0, running=False)
+    for _ in range(20):
+        loop.step(3)
+    shadow = loop.shadow
+    counts = (shadow.violation_run, shadow.rollback_count, shadow.relock_window)
+
+    def step(err, state_err=False, **changes):
+        main = loop.main.update(err, loop.main_cfg, MainInputs(
+            rollback=shadow.rollback_integ if shadow.rollback_pending else None,
+            rollback_dstate=shadow.rollback_dstate, rollback_err=shadow.rollback_err, factor=loop.factor(600)))
+        cfg = replace(loop.cfg, **changes)
+        return main, shadow.update(err, cfg, UpdateInputs(vin=600, main_duty=main.duty, main_integ=main.integ,
+                                                          main_dstate=main.dstate, state_err=state_err))
+
+    main, vote = step(3, state_err=True)
+    assert vote.case == "close" and vote.repair and vote.rollback and vote.rollback_evt and vote.reanchor is None
+    assert (shadow.violation_run, shadow.rollback_count, shadow.relock_window) == counts
+    main, vote = step(3)
+    assert main.writer == "rollback" and not vote.repair and vote.case == "close"
+
+    main, vote = step(3, state_err=True, width=0)
+    assert vote.case == "reject" and not vote.rollback and vote.reanchor == "both" and shadow.repair_pending
+    main, vote = step(3)
+    assert vote.repair and vote.rollback and vote.rollback_evt and not shadow.repair_pending
+
+    step(3)
+    shadow.lock = True
+    main, vote = step(3, state_err=True)
+    assert vote.case == "lock" and not vote.rollback and not shadow.repair_pending
