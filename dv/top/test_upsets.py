@@ -1,5 +1,6 @@
 import bisect
 import json
+import os
 import random
 import time
 from pathlib import Path
@@ -10,18 +11,23 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pins import Board, make_reader
-from plant import CLOCK_PERIOD, BuckPlant, load_step
+from plant import CLOCK_PERIOD, BuckPlant, Waveform
 from twins import Prefixed, StateMirror, copy_board, flip_bit, list_flops, resolve_any
 
 RESULTS_DIR = Path(__file__).resolve().parents[2] / "build" / "upsets"
 MAKE_TARGET = "make upsets"
+SECOND_TARGET = "make test BENCH=upsets_second"
 
 # registers, from the register map
 CTRL = 0x008
+COMMIT = 0x00C
 FAULT = 0x014
 WARN = 0x018
 IRQ_FAULT_EN = 0x01C
 IRQ_WARN_EN = 0x020
+VID = 0x100
+PHASE_CFG = 0x15C
+PH_TIMING = 0x160
 COUNTERS = {
     "UPSET_PROT": 0x0AC,
     "UPSET_PHMGR": 0x0B0,
@@ -32,18 +38,46 @@ COUNTERS = {
     "LOCKS": 0x0C8,
 }
 FAULT_ALL = (1 << 11) - 1
-WARN_CHECKS = {12: "VIOLATION", 13: "REJECT", 14: "ROLLBACK", 15: "TMR"}
-WARN_ALL = (1 << 18) - 1
+WARN_CHECKS = {12: "VIOLATION", 13: "REJECT", 14: "ROLLBACK", 15: "TMR", 18: "STATE"}
+WARN_ALL = (1 << 20) - 1
 FAULT_NAMES = ["OVP", "UVP", "OCP", "PHASE_OCP", "OT", "ADC", "CFG", "RPR", "RPR_STOP", "NO_PHASE", "RETRY"]
 VID_RESET = 1500
+VID_HIGH = 1700
 VOUT_LSB = 0.5e-3
 FRAME = 16
 
-# campaign
+# the bench seed picks the set of draws; only the first set is held to the target
+TARGET_SEED = 47
 UPSETS = 300
-SEED = 20261220
 UNITS = ("u_pid.", "g_rpr.u_rpr.", "u_phmgr.")
+
+# conditions and the number of upsets drawn in each
+CONDITIONS = {"step": 100, "ramp": 100, "steady": 50, "dvid": 50}
 LOAD_A = 100.0
+STEP_HIGH = 150.0
+STEP_SLEW = 1e9
+STEP_SPAN = int(round(30e-6 / (FRAME * CLOCK_PERIOD)))
+STEP_REST = 30e-6
+RAMP_LOW = 10.0
+RAMP_HIGH = 100.0
+RAMP_TIME = 45e-6
+RAMP_HOLD = 10e-6
+RAMP_REST = 15e-6
+RAMP_DWELL = 208
+RAMP_BEFORE = 40
+RAMP_AFTER = 120
+DVID_SPAN = 260
+DVID_REST = 10e-6
+
+# upsets outside the checked units, reported in a table of their own
+EXTRA_UPSETS = 25
+EXTRA_TABLES = {
+    "applied configuration words": lambda name: name.startswith("u_regs.u_cfg.g_")
+    and any(part in name for part in ("applied", "single_q", "next")),
+    "evr_ref state": lambda name: name.startswith("u_ref."),
+    "TMR copies of evr_prot and evr_phmgr": lambda name: name.startswith(("u_prot.", "u_phmgr."))
+    and ".u_copy" in name,
+}
 
 # targets from the requirements
 COVERED_TARGET = 0.98
@@ -56,6 +90,7 @@ RETURN_LIMIT = 10e-6
 DETECT_UPDATES = 3
 WINDOW = int(round(12e-6 / CLOCK_PERIOD))
 QUIET = 2 * FRAME
+LEAD_UPDATES = 3
 SETTLE_CHECK = 3 * FRAME
 SETTLE_STEP = int(round(1e-6 / CLOCK_PERIOD))
 CONTROL = 3 * WINDOW
@@ -99,6 +134,8 @@ class Twins:
         self.update_clocks = []
         self.watch = None
         self.actions = []
+        self.enable_log = None
+        self._enabled = None
         self._task = None
 
     def start(self):
@@ -110,6 +147,10 @@ class Twins:
             await falling
             self.cycle()
 
+    @property
+    def updates(self):
+        return len(self.update_clocks)
+
     def cycle(self):
         self.ref.cycle()
         self.dut.cycle()
@@ -120,6 +161,11 @@ class Twins:
             self.update_clocks.append(clock)
         if self.watch is not None:
             self.watch.sample(clock, self)
+        if self.enable_log is not None:
+            count = bin(self.reads["pwm_en_o"][0]()).count("1")
+            if count != self._enabled:
+                self.enable_log.append((self.updates, count))
+                self._enabled = count
 
         # deposits and copies go in after both plants have stepped, so
         # neither board reads an output that has not settled
@@ -138,6 +184,20 @@ class Twins:
         done = Event()
         self.actions.append((ready, action, done))
         await done.wait()
+
+    async def until_update(self, index):
+        """Wait until update index has started (its error valid driven)."""
+        if self.updates <= index:
+            await self.at_end_of(lambda clock: self.updates > index, lambda: None)
+
+    def time_of_update(self, index):
+        """Plant time of edge 0 of a coming update, at the fixed frame."""
+        last = self.updates - 1
+        return (self.update_clocks[last] + FRAME * (index - last) + 1) * CLOCK_PERIOD
+
+    def set_load(self, wave):
+        for board in (self.ref, self.dut):
+            board.plant.load_wave = wave
 
     def outputs(self):
         """Names of the compared outputs that differ in this clock."""
@@ -171,9 +231,11 @@ class Watch:
         for name in differing + twins.inner_nets():
             self.first_by_net.setdefault(name, clock - self.deposit_clock)
         ref_irq, dut_irq = twins.irq
-        if ref_irq():
+        ref_high = ref_irq()
+        if ref_high:
             self.ref_irq = True
-        if dut_irq() and self.detect_clock is None:
+        # an interrupt that the upset-free twin raises too is no detection
+        if dut_irq() and not ref_high and self.detect_clock is None:
             self.detect_clock = clock
         deviation = abs(twins.dut.plant.vout - twins.ref.plant.vout)
         if deviation > self.worst:
@@ -187,11 +249,86 @@ class Watch:
                 self.update_deadline = twins.update_clocks[first + DETECT_UPDATES - 1]
 
 
+def plants_agree(twins):
+    """Plants equal to well below any figure measured here."""
+    ref = twins.ref.plant
+    dut = twins.dut.plant
+    currents = max(abs(a - b) for a, b in zip(ref.current, dut.current))
+    return currents < 1e-3 and abs(ref.vout - dut.vout) < 1e-6
+
+
+COVERED = ("masked", "masked and flagged", "detected")
+
+
+def classify(watch, detected_in_time):
+    if watch.first_difference is None:
+        return "masked" if watch.detect_clock is None else "masked and flagged"
+    if detected_in_time:
+        return "detected"
+    if watch.detect_clock is not None:
+        return "detected late"
+    return "missed"
+
+
+def draw_condition(rng, condition):
+    """Where in its condition an upset falls, in updates."""
+    if condition == "step":
+        return {"delay": rng.randrange(STEP_SPAN)}
+    if condition == "ramp":
+        return {"move": rng.randrange(6), "delay": rng.randint(-RAMP_BEFORE, RAMP_AFTER)}
+    if condition == "dvid":
+        return {"direction": rng.choice(("up", "down")), "delay": rng.randint(LEAD_UPDATES, DVID_SPAN)}
+    return {}
+
+
+def draw_upsets(widths, seed):
+    """The seed fixes each upset's condition, place in it, register, bit and
+    clock within the update. Registers and bits are uniform over the flop bits
+    of the checked units, and the extra tables over their own registers."""
+    rng = random.Random(seed)
+    bits = []
+    for name in sorted(widths):
+        if name.startswith(UNITS):
+            bits.extend((name, bit) for bit in range(widths[name]))
+    conditions = [name for name, count in CONDITIONS.items() for _ in range(count)]
+    rng.shuffle(conditions)
+    upsets = []
+    for index, condition in enumerate(conditions):
+        name, bit = bits[rng.randrange(len(bits))]
+        upsets.append({"index": index, "table": "target", "register": name, "bit": bit,
+                       "offset": rng.randrange(FRAME), "condition": condition, **draw_condition(rng, condition)})
+
+    extra_rng = random.Random(seed + 1)
+    extra_bits = {}
+    for table, belongs in EXTRA_TABLES.items():
+        extra_bits[table] = [(name, bit) for name in sorted(widths) if belongs(name) for bit in range(widths[name])]
+        for _ in range(EXTRA_UPSETS):
+            name, bit = extra_bits[table][extra_rng.randrange(len(extra_bits[table]))]
+            condition = extra_rng.choices(list(CONDITIONS), weights=list(CONDITIONS.values()))[0]
+            upsets.append({"index": len(upsets), "table": table, "register": name, "bit": bit,
+                           "offset": extra_rng.randrange(FRAME), "condition": condition,
+                           **draw_condition(extra_rng, condition)})
+    return bits, {table: len(found) for table, found in extra_bits.items()}, upsets
+
+
 class Campaign:
-    def __init__(self, tb):
+    def __init__(self, tb, seed):
         self.tb = tb
+        self.seed = seed
         self.twins = None
         self.apb = None
+        self.mirror = None
+        self.aliases = None
+        self.results = []
+        self.resync_failures = []
+        self.controls = 0
+        self.started = time.monotonic()
+        self.block_times = {}
+        self.moves = []
+        self.counters_now = None
+
+    def log(self, text):
+        self.tb._log.info(f"{text}, {time.monotonic() - self.started:.0f} s")
 
     async def bring_up(self):
         tb = self.tb
@@ -225,160 +362,91 @@ class Campaign:
     async def run_clocks(self, count):
         await ClockCycles(self.tb.clk, count)
 
+    async def run(self, seconds):
+        await self.run_clocks(clocks_for(seconds))
+
     async def counters(self):
         return {name: await self.read(address) for name, address in COUNTERS.items()}
 
+    async def commit(self, writes):
+        for address, value in writes:
+            await self.write(address, value)
+        await self.write(COMMIT, 1)
+        for _ in range(100):
+            if await self.read(COMMIT) == 0:
+                return
+        raise AssertionError("commit still pending after 100 reads")
 
-def plants_agree(twins):
-    """Plants equal to well below any figure measured here."""
-    ref = twins.ref.plant
-    dut = twins.dut.plant
-    currents = max(abs(a - b) for a, b in zip(ref.current, dut.current))
-    return currents < 1e-3 and abs(ref.vout - dut.vout) < 1e-6
+    # one upset
 
+    async def upset(self, record, target):
+        """Deposit at the drawn clock of update target, follow the upset until
+        the twins agree again or the window ends, then resynchronize."""
+        twins = self.twins
+        tb = self.tb
+        await twins.until_update(target - LEAD_UPDATES)
 
-def pick_targets(widths, rng, count):
-    """Registers and bits drawn uniformly over the flop bits of the checked units."""
-    bits = []
-    for name in sorted(widths):
-        if name.startswith(UNITS):
-            bits.extend((name, bit) for bit in range(widths[name]))
-    return bits, [bits[rng.randrange(len(bits))] for _ in range(count)]
-
-
-COVERED = ("masked", "masked and flagged", "detected")
-
-
-def classify(watch, detected_in_time):
-    if watch.first_difference is None:
-        return "masked" if watch.detect_clock is None else "masked and flagged"
-    if detected_in_time:
-        return "detected"
-    if watch.detect_clock is not None:
-        return "detected late"
-    return "missed"
-
-
-@cocotb.test()
-async def test_upset_campaign(dut):
-    """300 single-bit upsets in the compensator and phase manager against an upset-free twin."""
-    tb = dut
-    started = time.monotonic()
-    widths, memories, aliases = list_flops()
-    rng = random.Random(SEED)
-    bits, draws = pick_targets(widths, rng, UPSETS)
-    offsets = [rng.randrange(FRAME) for _ in range(UPSETS)]
-    dut._log.info(f"{len(widths)} registers, {len(bits)} bits in the checked units")
-
-    campaign = Campaign(tb)
-    await campaign.bring_up()
-    twins = campaign.twins
-    mirror = StateMirror(tb.u_ref, tb.u_dut, widths, memories, aliases)
-    dut._log.info(f"registers the simulator does not show: {mirror.hidden}")
-
-    # soft start into no load, then a slow ramp to the steady load
-    await campaign.write(IRQ_FAULT_EN, FAULT_ALL)
-    await campaign.write(IRQ_WARN_EN, sum(1 << bit for bit in WARN_CHECKS))
-    await campaign.write(CTRL, 1)
-    for _ in range(300):
-        await campaign.run_clocks(clocks_for(1e-6))
-        if twins.reads["pgood_o"][0]():
-            break
-    assert twins.reads["pgood_o"][0](), "pgood_o never rose on the upset-free twin"
-    dut._log.info(f"power good at clock {twins.clock}, {time.monotonic() - started:.0f} s")
-    ramp_start = (twins.clock + 10) * CLOCK_PERIOD
-    for board in (twins.ref, twins.dut):
-        board.plant.load_wave = load_step(ramp_start, 0.0, LOAD_A, 0.01)
-    await campaign.run_clocks(clocks_for(60e-6))
-    await campaign.write(WARN, WARN_ALL)
-    await campaign.run_clocks(QUIET)
-    assert not twins.outputs(), f"twins differ before any upset: {twins.outputs()}"
-    dut._log.info(f"steady at {LOAD_A} A at clock {twins.clock}, {time.monotonic() - started:.0f} s")
-    steady_mv = abs(twins.ref.plant.vout - VID_RESET * VOUT_LSB) * 1e3
-
-    # the bench's own control: with no deposit the twins must stay identical
-    control = Watch(twins.clock)
-    twins.watch = control
-    await campaign.run_clocks(CONTROL)
-    twins.watch = None
-    assert control.first_difference is None and control.worst == 0.0 and not control.first_by_net, (
-        f"twins parted with no upset: {control.first_by_net}, {control.worst * 1e3} mV"
-    )
-
-    results = []
-    resync_failures = []
-    controls = 0
-    for index, ((name, bit), offset) in enumerate(zip(draws, offsets)):
-        # the twins must agree on every output for a quiet stretch first
+        # the twins must agree on every output up to the deposit
         quiet = Watch(twins.clock)
         twins.watch = quiet
-        await campaign.run_clocks(QUIET)
-        if quiet.first_difference is not None or quiet.worst > 0.0:
-            resync_failures.append((index, sorted(quiet.differing), quiet.worst))
-
-        # the deposit lands at the end of the drawn clock of the update
-        handle = resolve_any(tb.u_dut, name, aliases)
-        counters_before = await campaign.counters()
+        handle = resolve_any(tb.u_dut, record["register"], self.aliases)
+        if self.counters_now is None:
+            self.counters_now = await self.counters()
+        counters_before = self.counters_now
         flipped = {}
+        offset = record["offset"]
 
         def at_offset(clock):
-            return bool(twins.update_clocks) and clock - twins.update_clocks[-1] == offset
+            if twins.updates > target + 1:
+                return True
+            return twins.updates == target + 1 and clock - twins.update_clocks[-1] >= offset
 
         def deposit():
-            flipped["old"] = flip_bit(handle, bit)
+            flipped["old"] = flip_bit(handle, record["bit"])
+            flipped["at"] = (twins.updates - 1 - target, twins.clock - twins.update_clocks[-1])
             twins.watch = Watch(twins.clock + 1)
 
         await twins.at_end_of(at_offset, deposit)
+        if quiet.first_difference is not None or quiet.worst > 0.0:
+            self.resync_failures.append((record["index"], sorted(quiet.differing), quiet.worst))
         watch = twins.watch
-        old = flipped["old"]
 
-        # follow the upset until the twins agree again or the window ends
         end = watch.deposit_clock + WINDOW
         check = watch.deposit_clock + SETTLE_CHECK
         warn = 0
         warn_cleared = False
         while twins.clock < end:
-            await campaign.run_clocks(max(1, min(check, end) - twins.clock))
+            await self.run_clocks(max(1, min(check, end) - twins.clock))
             if watch.detect_clock is not None and not warn_cleared and watch.update_deadline is not None:
-                warn |= await campaign.read(WARN)
-                await campaign.write(WARN, WARN_ALL)
+                warn |= await self.read(WARN)
+                await self.write(WARN, WARN_ALL)
                 warn_cleared = True
             if twins.clock >= check:
                 if watch.last_outside is None or twins.clock - watch.last_outside > FRAME:
-                    if plants_agree(twins) and not mirror.differences(skip=("u_tlm.",)):
+                    if plants_agree(twins) and not self.mirror.differences(skip=("u_tlm.",)):
                         break
                 check = twins.clock + SETTLE_STEP
         twins.watch = None
 
-        warn |= await campaign.read(WARN)
-        fault = await campaign.read(FAULT)
-        counters_after = await campaign.counters()
-        counted = {
-            key: counters_after[key] - counters_before[key]
-            for key in counters_after
-            if counters_after[key] != counters_before[key]
-        }
-        detected_in_time = (
-            watch.detect_clock is not None
-            and watch.update_deadline is not None
-            and watch.detect_clock <= watch.update_deadline + 1
-        )
+        warn |= await self.read(WARN)
+        fault = await self.read(FAULT)
+        counters_after = await self.counters()
+        counted = {key: counters_after[key] - counters_before[key]
+                   for key in counters_after if counters_after[key] != counters_before[key]}
+        detected_in_time = (watch.detect_clock is not None and watch.update_deadline is not None
+                            and watch.detect_clock <= watch.update_deadline + 1)
         return_clocks = 0 if watch.last_outside is None else watch.last_outside + 1 - watch.deposit_clock
-        record = {
-            "index": index,
-            "register": name,
-            "bit": bit,
-            "old": old,
-            "update_clock": offset,
+        result = {
+            **record,
+            "old": flipped["old"],
+            "deposited_at": flipped["at"],
             "outcome": classify(watch, detected_in_time),
             "outputs_differing": sorted(watch.differing),
-            "first_difference_clocks": None
-            if watch.first_difference is None
+            "first_difference_clocks": None if watch.first_difference is None
             else watch.first_difference - watch.deposit_clock,
             "first_difference_by_net": watch.first_by_net,
             "detect_clocks": None if watch.detect_clock is None else watch.detect_clock - watch.deposit_clock,
-            "deadline_clocks": None
-            if watch.update_deadline is None
+            "deadline_clocks": None if watch.update_deadline is None
             else watch.update_deadline + 1 - watch.deposit_clock,
             "warn": [label for position, label in WARN_CHECKS.items() if warn >> position & 1],
             "fault": [label for position, label in enumerate(FAULT_NAMES) if fault >> position & 1],
@@ -388,86 +456,267 @@ async def test_upset_campaign(dut):
             "window_clocks": twins.clock - watch.deposit_clock,
             "ref_irq": watch.ref_irq,
         }
-        results.append(record)
-        dut._log.info(
-            f"upset {index} {name}[{bit}]: {record['outcome']}, {record['deviation_mv']} mV, "
-            f"{record['window_clocks']} clocks, {time.monotonic() - started:.0f} s"
-        )
-        if record["outcome"] not in COVERED:
-            dut._log.info(f"upset {index}: {record}")
+        self.results.append(result)
+        self.log(f"upset {record['index']} ({record['table']}, {record['condition']}) "
+                 f"{record['register']}[{record['bit']}]: {result['outcome']}, {result['deviation_mv']} mV, "
+                 f"{result['window_clocks']} clocks")
+        if result["outcome"] not in COVERED:
+            tb._log.info(f"upset {record['index']}: {result}")
 
         # hand the upset twin the upset-free state and clear what it flagged
         def resynchronize():
-            mirror.copy()
+            self.mirror.copy()
             copy_board(twins.ref, twins.dut)
 
         await twins.at_end_of(lambda clock: True, resynchronize)
-        await campaign.write(WARN, WARN_ALL)
+        await self.write(WARN, WARN_ALL)
+        # the counts as the next upset starts from them, read here so that
+        # the reads do not stand between a condition and its deposit
+        self.counters_now = await self.counters()
+        if len(self.results) % CONTROL_EVERY == 0:
+            await self.control_window()
 
-        # now and then a whole window with no deposit checks the copy itself
-        if index % CONTROL_EVERY == CONTROL_EVERY - 1:
-            control = Watch(twins.clock)
-            twins.watch = control
-            registers = []
-            while twins.clock < control.deposit_clock + WINDOW:
-                await campaign.run_clocks(FRAME)
-                if control.first_by_net and not registers:
-                    registers = mirror.differences(skip=("u_tlm.",))[:20]
-            twins.watch = None
-            if control.first_by_net or control.worst > 0.0:
-                resync_failures.append((index, control.first_by_net, control.worst, registers))
-            controls += 1
+    async def control_window(self):
+        """A whole window with no deposit checks the copy itself."""
+        twins = self.twins
+        control = Watch(twins.clock)
+        twins.watch = control
+        registers = []
+        while twins.clock < control.deposit_clock + WINDOW:
+            await self.run_clocks(FRAME)
+            if control.first_by_net and not registers:
+                registers = self.mirror.differences(skip=("u_tlm.",))[:20]
+        twins.watch = None
+        if control.first_by_net or control.worst > 0.0:
+            self.resync_failures.append(("control", control.first_by_net, control.worst, registers))
+        self.controls += 1
 
-    # figures
+    async def run_planned(self, planned):
+        """Upsets as (target update, record) in time order. Those whose
+        target has passed, or comes too soon, are handed back for the next
+        run of the condition."""
+        deferred = []
+        for target, record in sorted(planned, key=lambda item: item[0]):
+            if target < self.twins.updates + LEAD_UPDATES + 1:
+                deferred.append(record)
+                continue
+            await self.upset(record, target)
+        return deferred
+
+    # conditions
+
+    async def steady_block(self, pending):
+        for record in pending:
+            await self.upset(record, self.twins.updates + LEAD_UPDATES + 1)
+
+    async def dvid_block(self, pending):
+        """Pairs of DVID ramps at the reset slew, 0.75 V to 0.85 V and back,
+        each upset a drawn number of updates after the commit of its ramp."""
+        runs = 0
+        waiting = {direction: [record for record in pending if record["direction"] == direction]
+                   for direction in ("up", "down")}
+        while waiting["up"] or waiting["down"]:
+            for direction, vid in (("up", VID_HIGH), ("down", VID_RESET)):
+                await self.write(VID, vid)
+                await self.write(COMMIT, 1)
+                origin = self.twins.updates
+                waiting[direction] = await self.run_planned(
+                    [(origin + record["delay"], record) for record in waiting[direction]])
+                await self.twins.until_update(origin + DVID_SPAN)
+                await self.run(DVID_REST)
+            runs += 1
+        return runs
+
+    async def step_block(self, pending):
+        """0 to 150 A at 1 A/ns, eight fixed phases, from a settled 0 A; each
+        upset a drawn number of updates after the step, within 30 us."""
+        twins = self.twins
+        runs = 0
+        while pending:
+            origin = twins.updates + LEAD_UPDATES + 2
+            start = twins.time_of_update(origin)
+            twins.set_load(Waveform.steps(0.0, [(start, STEP_HIGH, STEP_SLEW)]))
+            pending = await self.run_planned([(origin + record["delay"], record) for record in pending])
+            await twins.until_update(origin + STEP_SPAN)
+            release = (twins.clock + 1) * CLOCK_PERIOD
+            twins.set_load(Waveform.steps(STEP_HIGH, [(release, 0.0, STEP_SLEW)]))
+            await self.run(STEP_REST)
+            runs += 1
+        return runs
+
+    def ramp_wave(self, origin):
+        start = self.twins.time_of_update(origin)
+        top = start + RAMP_TIME
+        return Waveform([(start, RAMP_LOW), (top, RAMP_HIGH), (top + RAMP_HOLD, RAMP_HIGH),
+                         (top + RAMP_HOLD + RAMP_TIME, RAMP_LOW)])
+
+    async def ramp_block(self, pending):
+        """Phase adds and drops on a 10 to 100 A ramp and back, with the phase
+        manager on and a 10 us dwell. A first ramp without upsets finds the
+        updates of the count changes, and each upset falls a drawn number of
+        updates before or after one of them."""
+        twins = self.twins
+        length = int(round((2 * RAMP_TIME + RAMP_HOLD + RAMP_REST) / (FRAME * CLOCK_PERIOD)))
+
+        # survey
+        origin = twins.updates + LEAD_UPDATES + 2
+        twins.set_load(self.ramp_wave(origin))
+        twins.enable_log = []
+        twins._enabled = None
+        await twins.until_update(origin + length)
+        log = twins.enable_log
+        twins.enable_log = None
+        self.moves = [(index - origin, count) for index, count in log[1:]]
+        moves = [index for index, _ in self.moves]
+        assert moves, f"no count change on the survey ramp: {log}"
+        self.log(f"count changes of the survey ramp (update, count): {self.moves}")
+
+        runs = 0
+        while pending:
+            origin = twins.updates + LEAD_UPDATES + 2
+            twins.set_load(self.ramp_wave(origin))
+            planned = [(origin + moves[record["move"] % len(moves)] + record["delay"], record) for record in pending]
+            pending = await self.run_planned(planned)
+            await twins.until_update(origin + length)
+            runs += 1
+        return runs
+
+    async def block(self, name, runner, pending):
+        started = time.monotonic()
+        clock = self.twins.clock
+        runs = await runner(pending)
+        self.block_times[name] = {"upsets": len(pending), "runs": runs,
+                                  "simulated_us": round((self.twins.clock - clock) * CLOCK_PERIOD * 1e6, 1),
+                                  "wall_s": round(time.monotonic() - started, 1)}
+        self.log(f"{name}: {self.block_times[name]}")
+
+
+def summary(results):
     outcomes = {}
     for record in results:
         outcomes[record["outcome"]] = outcomes.get(record["outcome"], 0) + 1
     covered = sum(outcomes.get(outcome, 0) for outcome in COVERED)
-    fraction = covered / len(results)
     worst = max(results, key=lambda record: record["deviation_mv"])
     slowest = max(results, key=lambda record: record["return_us"])
-    uncovered = [
-        {key: record[key] for key in ("register", "bit", "outcome", "first_difference_by_net", "detect_clocks",
-                                      "deviation_mv", "return_us", "warn", "fault")}
-        for record in results
-        if record["outcome"] not in COVERED
-    ]
-    figures = {
-        "make_target": MAKE_TARGET,
+    return {
         "upsets": len(results),
-        "seed": SEED,
-        "load_a": LOAD_A,
-        "flop_bits_drawn_from": len(bits),
         "outcomes": outcomes,
-        "masked_or_detected_fraction": round(fraction, 4),
-        "masked_or_detected_target": COVERED_TARGET,
+        "masked_or_detected_fraction": round(covered / len(results), 4),
         "worst_deviation_mv": worst["deviation_mv"],
         "worst_deviation_upset": f"{worst['register']}[{worst['bit']}]" if worst["deviation_mv"] else None,
-        "deviation_limit_mv": DEVIATION_LIMIT * 1e3,
         "longest_return_us": slowest["return_us"],
         "longest_return_upset": f"{slowest['register']}[{slowest['bit']}]" if slowest["return_us"] else None,
+        "ref_irq_windows": sum(1 for record in results if record["ref_irq"]),
+    }
+
+
+@cocotb.test()
+async def test_upset_campaign(dut):
+    """300 single-bit upsets in the compensator and phase manager against an
+    upset-free twin, spread over a load step, phase moves, steady load and
+    DVID ramps, and a table of upsets in the other supervisory state."""
+    tb = dut
+    seed = int(os.environ["COCOTB_RANDOM_SEED"])
+    target_set = seed == TARGET_SEED
+    widths, memories, aliases = list_flops()
+    bits, extra_bits, upsets = draw_upsets(widths, seed)
+    campaign = Campaign(tb, seed)
+    campaign.aliases = aliases
+    campaign.log(f"seed {seed}: {len(widths)} registers, {len(bits)} bits in the checked units, "
+                 f"extra tables {extra_bits}")
+
+    await campaign.bring_up()
+    twins = campaign.twins
+    campaign.mirror = StateMirror(tb.u_ref, tb.u_dut, widths, memories, aliases)
+    campaign.log(f"registers the simulator does not show: {campaign.mirror.hidden}")
+
+    # soft start into no load, then a slow ramp to the steady load
+    await campaign.write(IRQ_FAULT_EN, FAULT_ALL)
+    await campaign.write(IRQ_WARN_EN, sum(1 << bit for bit in WARN_CHECKS))
+    await campaign.write(CTRL, 1)
+    for _ in range(300):
+        await campaign.run(1e-6)
+        if twins.reads["pgood_o"][0]():
+            break
+    assert twins.reads["pgood_o"][0](), "pgood_o never rose on the upset-free twin"
+    campaign.log(f"power good at clock {twins.clock}")
+    ramp_start = (twins.clock + 10) * CLOCK_PERIOD
+    twins.set_load(Waveform([(ramp_start, 0.0), (ramp_start + LOAD_A / 1e7, LOAD_A)]))
+    await campaign.run(60e-6)
+    await campaign.write(WARN, WARN_ALL)
+    await campaign.run_clocks(QUIET)
+    assert not twins.outputs(), f"twins differ before any upset: {twins.outputs()}"
+    campaign.log(f"steady at {LOAD_A} A at clock {twins.clock}")
+    steady_mv = abs(twins.ref.plant.vout - VID_RESET * VOUT_LSB) * 1e3
+
+    # the bench's own control: with no deposit the twins must stay identical
+    await campaign.control_window()
+
+    by_condition = {name: [record for record in upsets if record["condition"] == name] for name in CONDITIONS}
+    await campaign.block("steady", campaign.steady_block, by_condition["steady"])
+    await campaign.block("dvid", campaign.dvid_block, by_condition["dvid"])
+
+    # down to a settled 0 A for the load steps
+    down = (twins.clock + 10) * CLOCK_PERIOD
+    twins.set_load(Waveform([(down, LOAD_A), (down + 20e-6, 0.0)]))
+    await campaign.run(20e-6 + STEP_REST)
+    await campaign.block("step", campaign.step_block, by_condition["step"])
+
+    # phase manager on with a shorter dwell, settled at the low end of the ramp
+    up = (twins.clock + 10) * CLOCK_PERIOD
+    twins.set_load(Waveform([(up, 0.0), (up + 5e-6, RAMP_LOW)]))
+    await campaign.commit([(PHASE_CFG, 0x5FF), (PH_TIMING, (0x5161 << 16) | RAMP_DWELL)])
+    await campaign.run(120e-6)
+    await campaign.write(WARN, WARN_ALL)
+    await campaign.block("ramp", campaign.ramp_block, by_condition["ramp"])
+
+    # figures
+    results = sorted(campaign.results, key=lambda record: record["index"])
+    target = [record for record in results if record["table"] == "target"]
+    figures = {
+        "make_target": MAKE_TARGET if target_set else SECOND_TARGET,
+        "seed": seed,
+        "held_to_target": target_set,
+        "flop_bits_drawn_from": len(bits),
+        **summary(target),
+        "masked_or_detected_target": COVERED_TARGET,
+        "deviation_limit_mv": DEVIATION_LIMIT * 1e3,
         "return_limit_us": RETURN_LIMIT * 1e6,
         "return_band_mv": RETURN_BAND * 1e3,
+        "by_condition": {name: summary([record for record in target if record["condition"] == name])
+                         for name in CONDITIONS},
+        "survey_moves": campaign.moves,
+        "extra_tables": {table: {"bits_drawn_from": extra_bits[table],
+                                 **summary([record for record in results if record["table"] == table])}
+                         for table in EXTRA_TABLES},
         "steady_error_mv": round(steady_mv, 3),
-        "neither_masked_nor_detected": uncovered,
-        "control_windows_after_copy": controls,
-        "resync_failures": resync_failures,
+        "neither_masked_nor_detected": [
+            {key: record[key] for key in ("table", "condition", "register", "bit", "outcome",
+                                          "first_difference_by_net", "detect_clocks", "deviation_mv",
+                                          "return_us", "warn", "fault")}
+            for record in results if record["outcome"] not in COVERED],
+        "blocks": campaign.block_times,
+        "control_windows_after_copy": campaign.controls,
+        "resync_failures": campaign.resync_failures,
         "unknown_reads": len(twins.unknown),
-        "run_time_s": round(time.monotonic() - started, 1),
+        "run_time_s": round(time.monotonic() - campaign.started, 1),
     }
     RESULTS_DIR.mkdir(parents=True, exist_ok=True)
-    (RESULTS_DIR / "upsets.json").write_text(json.dumps(figures, indent=2) + "\n")
-    (RESULTS_DIR / "upsets_each.json").write_text(json.dumps(results, indent=1) + "\n")
-    dut._log.info(f"upsets: { {k: v for k, v in figures.items() if k != 'neither_masked_nor_detected'} }")
-    for record in uncovered:
-        dut._log.info(f"neither masked nor detected: {record}")
+    (RESULTS_DIR / f"upsets_seed{seed}.json").write_text(json.dumps(figures, indent=2) + "\n")
+    (RESULTS_DIR / f"upsets_seed{seed}_each.json").write_text(json.dumps(results, indent=1) + "\n")
+    campaign.log(f"upsets: { {k: v for k, v in figures.items() if k != 'neither_masked_nor_detected'} }")
 
+    assert len(target) == UPSETS, f"{len(target)} of {UPSETS} upsets made"
     assert not twins.unknown, f"X or Z on {len(twins.unknown)} compared reads"
-    assert not resync_failures, f"twins differed before an upset: {resync_failures[:5]}"
-    assert fraction >= COVERED_TARGET, f"{fraction:.2%} masked or detected within two updates, {len(uncovered)} not"
+    assert not campaign.resync_failures, f"twins differed before an upset: {campaign.resync_failures[:5]}"
+    if not target_set:
+        return
+    worst = max(target, key=lambda record: record["deviation_mv"])
+    slowest = max(target, key=lambda record: record["return_us"])
+    fraction = figures["masked_or_detected_fraction"]
+    assert fraction >= COVERED_TARGET, (
+        f"{fraction:.2%} masked or detected within two updates, {UPSETS - round(fraction * UPSETS)} not")
     assert worst["deviation_mv"] <= DEVIATION_LIMIT * 1e3, (
-        f"{worst['register']}[{worst['bit']}] moved Vout {worst['deviation_mv']} mV from the upset-free run"
-    )
+        f"{worst['register']}[{worst['bit']}] moved Vout {worst['deviation_mv']} mV from the upset-free run")
     assert slowest["return_us"] <= RETURN_LIMIT * 1e6, (
-        f"{slowest['register']}[{slowest['bit']}] kept Vout outside 1% for {slowest['return_us']} us"
-    )
+        f"{slowest['register']}[{slowest['bit']}] kept Vout outside 1% for {slowest['return_us']} us")
