@@ -350,8 +350,9 @@ rpr_top_SEED := 43
 rpr_top_RANDOM_INIT := 1
 rpr_top_TIMEOUT := 900
 
-# upset campaign against an upset-free twin; it runs for about five minutes,
-# so it has its own target (make upsets) and is left out of make test
+# upset campaign against an upset-free twin, spread over a load step, phase
+# moves, steady load and DVID ramps; it runs for several minutes, so it has
+# its own target (make upsets) and is left out of make test
 SLOW_BENCHES += upsets
 BENCHES += upsets
 upsets_TOP := evr_upset_tb
@@ -359,6 +360,16 @@ upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
 upsets_TEST := dv/top/test_upsets.py
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
+
+# the same campaign on a second set of draws, which gives the margin of the
+# first; its figures are reported and not held to the target
+SLOW_BENCHES += upsets_second
+BENCHES += upsets_second
+upsets_second_TOP := evr_upset_tb
+upsets_second_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+upsets_second_TEST := dv/top/test_upsets.py
+upsets_second_SEED := 59
+upsets_second_TIMEOUT := 7200
 
 # loop corners: the error and Vin codes at their rails with the integrator
 # clamped, rotation with a faulted phase, every count on a current ramp with
@@ -423,3 +434,14 @@ phases_low_min_TEST := dv/top/test_phases_low.py
 phases_low_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_low_min_SEED := 42
 phases_low_min_TIMEOUT := 1500
+
+# the shadow and its configuration at the top level: upsets in one copy of the
+# applied words that the main and the shadow both read, a bank switch while a
+# copy of the new set differs, and a shadow upset while a write waits
+BENCHES += rpr_cfg
+rpr_cfg_TOP := evr_top
+rpr_cfg_FILES := rtl/evr_default.f
+rpr_cfg_TEST := dv/top/test_rpr_cfg.py
+rpr_cfg_SEED := 61
+rpr_cfg_DEFINES := EVR_COPY_DEPOSITS
+rpr_cfg_TIMEOUT := 900

@@ -4,9 +4,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 import cover_points
+import evr_model
 import regmap
+from evr_env import Env, bring_up
+from evr_env import commit as env_commit
 from pins import VOUT_LSB, Board, make_reader
 from plant import CLOCK_PERIOD, BuckPlant, load_step
+from top_checks import PhaseCheck
 
 MAP = regmap.RegMap()
 FRAME = MAP.const("FRAME_LEN")
@@ -499,3 +503,70 @@ async def test_latency_with_vote(dut):
     assert len(set(latencies)) == 1, f"latency varies: {sorted(set(latencies))}"
     findings = rig.check_interface()
     assert not findings, "\n".join(findings[:10])
+
+
+# converter latencies that the specification allows: every converter from 1
+# to ADC_CFG.TIMEOUT clocks, the error converter changing by at most 7 clocks
+# from one conversion to the next, and the pipelined current converter by at
+# most one, since its samples are matched by their latency first
+LATENCY_LOW = 1
+LATENCY_HIGH = MAP.get("ADC_CFG", "TIMEOUT", MAP.reset("ADC_CFG"))
+ERROR_LATENCY_CHANGE = 7
+CURRENT_LATENCY = (1, 3, 1)
+SPACING_RANGE = (FRAME - ERROR_LATENCY_CHANGE, FRAME + ERROR_LATENCY_CHANGE)
+SHADOW_WARN = ("VIOLATION", "REJECT", "ROLLBACK", "STATE", "TAG")
+
+
+@cocotb.test()
+async def test_varying_converter_latency(dut):
+    """DR-27: every converter answers with a latency drawn for each conversion
+    within the range that the specification allows, so consecutive updates
+    come 9 to 23 clocks apart. Through soft start, a 0 to 150 A step at 1 A/ns
+    and a commit of new gains on the plant, every main, voted and trimmed
+    command equals the model's, and no violation, rejection, rollback, state
+    error or fault is raised."""
+    plant = BuckPlant(vout=0.0)
+    env = Env(dut)
+    env.attach_plant(plant)
+    seed = 271
+    env.err.vary_latency(LATENCY_LOW, LATENCY_HIGH, seed, max_change=ERROR_LATENCY_CHANGE)
+    for offset, adc in enumerate((env.vout, env.vin, env.temp)):
+        adc.vary_latency(LATENCY_LOW, LATENCY_HIGH, seed + 1 + offset)
+    env.iph.vary_latency(CURRENT_LATENCY[0], CURRENT_LATENCY[1], seed + 5, max_change=CURRENT_LATENCY[2])
+    await env.start()
+    await env.release_resets()
+    quiet = MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG"))
+    await bring_up(env, [(MAP.addr("ADC_CFG"), quiet)])
+    await env.write_ok(MAP.addr("WARN"), (1 << 20) - 1)
+    await env.until(lambda: env.pgood == 1, clocks_for(100e-6), "power good")
+    await env.clocks(clocks_for(10e-6))
+
+    plant.load_wave = load_step((plant.clock + 100) * plant.dt, 0.0, 150.0, 1.0)
+    await env.clocks(clocks_for(40e-6))
+    kp = MAP.reset(f"BANK{BANK_ALL_PHASES}_KP") * 5 // 4
+    ki = MAP.reset(f"BANK{BANK_ALL_PHASES}_KI") * 3 // 2
+    await env_commit(env, [(MAP.bank_addr(BANK_ALL_PHASES, "KP"), kp), (MAP.bank_addr(BANK_ALL_PHASES, "KI"), ki)])
+    await env.clocks(clocks_for(20e-6))
+
+    warn = await env.read_ok(MAP.addr("WARN"))
+    fault = await env.read_ok(MAP.addr("FAULT"))
+    counts = {name: await env.read_ok(MAP.addr(name)) for name in RPR_COUNTERS}
+    spacings = [later - earlier for earlier, later in zip(env.updates, env.updates[1:])]
+    dut._log.info(f"update spacings from {min(spacings)} to {max(spacings)} clocks, error latencies "
+                  f"{sorted(set(env.err.latencies))}; counts {counts}, WARN {warn:#x}, FAULT {fault:#x}")
+
+    check = PhaseCheck(env, evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre, shadow=True))
+    check.model.run_at = env.run_at
+    check.run()
+    check.assert_clean()
+    assert min(spacings) < FRAME < max(spacings), f"update spacings {sorted(set(spacings))} never varied"
+    assert SPACING_RANGE[0] <= min(spacings) and max(spacings) <= SPACING_RANGE[1], (
+        f"update spacings {min(spacings)} to {max(spacings)} outside {SPACING_RANGE}")
+    raised = {name: MAP.get("WARN", name, warn) for name in SHADOW_WARN if MAP.get("WARN", name, warn)}
+    assert not raised, f"warnings in a fault-free run: {raised}"
+    assert fault == 0, f"FAULT {fault:#x}"
+    assert not any(counts.values()), f"shadow counts in a fault-free run: {counts}"
+    cases = {}
+    for _, case in check.votes:
+        cases[case] = cases.get(case, 0) + 1
+    assert not set(cases) - {"inside", "close"}, f"model votes {cases}"
