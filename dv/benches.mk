@@ -445,3 +445,13 @@ rpr_cfg_TEST := dv/top/test_rpr_cfg.py
 rpr_cfg_SEED := 61
 rpr_cfg_DEFINES := EVR_COPY_DEPOSITS
 rpr_cfg_TIMEOUT := 900
+
+# the main compensator's state check at the top level: an upset in each
+# covered register, reported and repaired against the model with its shadow,
+# and a fault-free run without a state error
+BENCHES += pid_state
+pid_state_TOP := evr_top
+pid_state_FILES := rtl/evr_default.f
+pid_state_TEST := dv/top/test_pid_state.py
+pid_state_SEED := 67
+pid_state_TIMEOUT := 900

@@ -1223,6 +1223,7 @@ class Controller:
         self.voted = 0
         self.deposits = {}
         self.state_errors = set()
+        self.main_rollback = False
         self.phase_fault_edges = {}
         self.phase_rule = None
         self.writer = None
@@ -1309,9 +1310,13 @@ class Controller:
         base = None
         self.writer = "accumulate"
         lock_before = self.shadow is not None and self.shadow.lock and not landed
+        # an upset of the main's own rollback request takes the rollback
+        # values last requested, which the channels do not take
+        main_rollback = self.main_rollback
+        self.main_rollback = False
         if run_compute not in RUNNING:
             self.writer = "start"
-        elif self.shadow is not None and self.shadow.rollback_pending:
+        elif self.shadow is not None and (self.shadow.rollback_pending or main_rollback):
             # the rollback replaces D[n-1] and e[n-1] with the integrator base
             base = self.shadow.rollback_integ
             self.pid.dstate = self.shadow.rollback_dstate
