@@ -161,12 +161,21 @@ async def test_state_upsets_reported_and_repaired(dut):
     check = PhaseCheck(env, model)
     check.run()
     repairs = sorted(edge for edge, case in check.votes if edge in model.state_errors)
-    assert not unknown, f"registers unknown at their upset: {unknown}"
-    assert not missed, f"no pid_state_err for the upsets (register, bit, expected clock): {missed}"
-    assert not extra, f"pid_state_err in clocks {extra} with no upset reported there"
-    assert not missing_warn, f"WARN.STATE not set after (register, bit, WARN): {missing_warn}"
-    assert len(repairs) == len(STATE_REGISTERS), f"the model took {len(repairs)} repairs"
-    check.assert_clean()
+    problems = []
+    if unknown:
+        problems.append(f"registers unknown at their upset: {unknown}")
+    if missed:
+        problems.append(f"no pid_state_err for the upsets (register, bit, expected clock): {missed}")
+    if extra:
+        problems.append(f"pid_state_err in clocks {extra} with no upset reported there")
+    if missing_warn:
+        problems.append(f"WARN.STATE not set after (register, bit, WARN): {missing_warn}")
+    if len(repairs) != len(STATE_REGISTERS):
+        problems.append(f"the model took {len(repairs)} repairs")
+    if check.mismatches or check.apb_mismatches:
+        problems.append(f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches "
+                        f"with the model\n{check.report()}")
+    assert not problems, "\n".join(problems)
 
 
 @cocotb.test()
