@@ -319,8 +319,8 @@ class ShadowModel:
             state.integ = result.integ
             state.dstate = result.dstate
         # anti-windup from each channel's own integrator with the other
-        # channel's P and D, because the main's subtracts its P and D
-        mixed = {"lo": upper.p + lower.integ + upper.dstate, "up": lower.p + upper.integ + lower.dstate}
+        # channel's P, because the main's takes the clamp error of P + I
+        mixed = {"lo": upper.p + lower.integ, "up": lower.p + upper.integ}
         for name in ("lo", "up"):
             saterr = 0 if event == "start" else sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
             self.channels[name].saterr = saterr
@@ -525,9 +525,8 @@ class ShadowModel:
             upper.integ = clamp(ceil_shift(inputs.main_integ, MAIN_FRACTION), cfg.imin, cfg.imax)
             lower.dstate = floor_shift(inputs.main_dstate, MAIN_FRACTION)
             upper.dstate = ceil_shift(inputs.main_dstate, MAIN_FRACTION)
-            # anti-windup from the anchored state with this update's P
-            mixed = {"lo": result.upper.p + lower.integ + upper.dstate,
-                     "up": result.lower.p + upper.integ + lower.dstate}
+            # anti-windup from the anchored integrators with this update's P
+            mixed = {"lo": result.upper.p + lower.integ, "up": result.lower.p + upper.integ}
             for name, state in (("lo", lower), ("up", upper)):
                 if result.event == "start":
                     state.saterr = 0

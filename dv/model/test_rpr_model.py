@@ -1,14 +1,81 @@
 import random
-from dataclasses import replace
-import sys
-from pathlib import Path
+from dataclasses import dataclass, replace
 
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "rpr"))
+import evr_model
+from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair
 
-from main_model import FF_ONE, MainCompensator, MainConfig, MainInputs  # noqa: E402
-from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair  # noqa: E402
+
+@dataclass
+class MainConfig:
+    """Applied main settings of one update, signed where the field is signed."""
+
+    kp: int = 2162
+    ki: int = 6683
+    kd: int = 22954
+    alpha: int = 125823
+    kaw: int = 1638
+    imax: int = 16000
+    imin: int = 0
+    umax: int = 26000
+    umin: int = 0
+    integ_start: int = 0
+    dmin: int = 0
+    dmax: int = 0xCB00
+
+    def coefficients(self):
+        words = {name.upper(): getattr(self, name) & 0x3FFFF
+                 for name in ("kp", "ki", "kd", "alpha", "kaw", "imax", "imin", "umax", "umin")}
+        return evr_model.Coefficients(words)
+
+
+@dataclass
+class MainInputs:
+    running: bool = True
+    rollback: int = None
+    rollback_dstate: int = 0
+    rollback_err: int = 0
+    factor: int = FF_ONE
+
+
+@dataclass
+class MainResult:
+    duty: int
+    integ: int
+    dstate: int
+    saterr: int
+    u: int
+    uc: int
+    writer: str
+
+
+class MainCompensator:
+    """The main compensator of the top-level model with the rollback writer
+    as the shadow drives it."""
+
+    def __init__(self):
+        self.pid = evr_model.Compensator()
+
+    integ = property(lambda self: self.pid.integ, lambda self, value: setattr(self.pid, "integ", value))
+    dstate = property(lambda self: self.pid.dstate, lambda self, value: setattr(self.pid, "dstate", value))
+    err_prev = property(lambda self: self.pid.e_prev, lambda self, value: setattr(self.pid, "e_prev", value))
+
+    def update(self, err, cfg, inputs):
+        base = None
+        writer = "accumulate" if inputs.running else "start"
+        if inputs.running and inputs.rollback is not None:
+            # a rollback replaces D[n-1] and e[n-1] along with the base
+            self.pid.dstate = inputs.rollback_dstate
+            self.pid.e_prev = inputs.rollback_err
+            base = inputs.rollback
+            writer = "rollback"
+        pid = self.pid
+        duty = pid.update(err, cfg.coefficients(), inputs.factor, cfg.dmin, cfg.dmax, inputs.running,
+                          cfg.integ_start, base)
+        return MainResult(duty=duty, integ=pid.integ, dstate=pid.dstate, saterr=pid.s_prev, u=pid.u, uc=pid.uc,
+                          writer=writer)
+
 
 RPR_RESET = {"guard": 64, "width": 3072, "fine": 16, "reject": 4, "relock": 1024, "enable": 1,
              "vin_nom": 600, "ff_en": 1}
