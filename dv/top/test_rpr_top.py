@@ -6,7 +6,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 import cover_points
 import evr_model
 import regmap
-from evr_env import Env, bring_up
+from evr_env import Env, bring_up, fast_reader
 from evr_env import commit as env_commit
 from pins import VOUT_LSB, Board, make_reader
 from plant import CLOCK_PERIOD, BuckPlant, load_step
@@ -570,3 +570,83 @@ async def test_varying_converter_latency(dut):
     for _, case in check.votes:
         cases[case] = cases.get(case, 0) + 1
     assert not set(cases) - {"inside", "close"}, f"model votes {cases}"
+
+
+LOWER_INTEG = "g_rpr.u_rpr.u_lower.integ"
+UPPER_INTEG = "g_rpr.u_rpr.u_upper.integ"
+HELD_UMAX = 18000
+DR32_UPSET_BIT = INTEG_FRACTION + 9
+
+
+@cocotb.test()
+async def test_held_integrator_upset_at_release(dut):
+    """DR-32 under the re-anchor by agreement: with the error at its rail and
+    the command held in the output clamp (UMAX 18000), the main integrator is
+    upset by 512 duty LSB, and the error then falls back so the clamp
+    releases. Every main, voted and trimmed command, the main integrator and
+    both channel integrators equal the model's, which takes the same upset:
+    the upset is reported within two updates, the main is rolled back, and
+    the channels never take the upset value."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    channels = []
+    lower_read = fast_reader(handle_at(dut, LOWER_INTEG))
+    upper_read = fast_reader(handle_at(dut, UPPER_INTEG))
+
+    def probe(env, clock):
+        if env.read_net(VOTED_VALID) == 1:
+            channels.append((clock, signed(lower_read() or 0, SHADOW_INTEG_W), signed(upper_read() or 0, SHADOW_INTEG_W)))
+    env.hooks.append(probe)
+    await env.start()
+    await env.release_resets()
+    quiet = MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG"))
+    await bring_up(env, [(MAP.addr("ADC_CFG"), quiet), (MAP.bank_addr(BANK_ALL_PHASES, "UMAX"), HELD_UMAX)])
+    await env.write_ok(MAP.addr("WARN"), (1 << 20) - 1)
+    rise = [min(255, 8 * k) for k in range(33)]
+    fall = [max(0, 255 - 6 * k) for k in range(44)]
+    env.err_script.extend(rise + [255] * 160 + fall + [0] * 80)
+    await env.clocks((len(rise) + 120) * FRAME)
+
+    model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre, shadow=True)
+    model.run_at = env.run_at
+    edge = env.updates[-1] + 2 * FRAME
+    handle = handle_at(dut, MAIN_INTEG)
+
+    def deposit(env):
+        handle.value = (int(handle.value) ^ (1 << DR32_UPSET_BIT)) & ((1 << INTEG_W) - 1)
+
+    def model_upset(model):
+        model.pid.integ = signed((model.pid.integ ^ (1 << DR32_UPSET_BIT)) & ((1 << INTEG_W) - 1), INTEG_W)
+    env.at(edge + 10, deposit)
+    model.deposits[edge + FRAME] = model_upset
+    model.state_errors.add(edge + FRAME)
+    await env.clocks((len(fall) + 120) * FRAME)
+    warn = await env.read_ok(MAP.addr("WARN"))
+    counts = {name: await env.read_ok(MAP.addr(name)) for name in RPR_COUNTERS}
+
+    votes = {}
+    original = model.update
+
+    def update(e, run_before, run_compute=None, edge=None):
+        duty = original(e, run_before, run_compute, edge)
+        if model.vote is not None:
+            votes[edge] = model.vote
+        return duty
+    model.update = update
+    check = PhaseCheck(env, model)
+    check.run()
+    upset_edge = edge + FRAME
+    held = [at for at, vote in votes.items() if vote.held]
+    after = sorted((at, vote.case, vote.rollback) for at, vote in votes.items() if upset_edge <= at < upset_edge + 3 * FRAME)
+    dut._log.info(f"votes from the upset update: {after}; WARN {warn:#x}; counts {counts}")
+    differing = []
+    for clock, lower, upper in channels:
+        vote = votes.get(clock - evr_model.COMMAND_EDGE - 1)
+        if vote is not None and (lower, upper) != (vote.lower.integ, vote.upper.integ):
+            differing.append((clock, (lower, upper), (vote.lower.integ, vote.upper.integ)))
+    assert upset_edge in held, "the command was not held in the output clamp at the upset"
+    assert any(rollback for _, _, rollback in after[:2]), f"no rollback requested within two updates: {after}"
+    assert not differing, f"channel integrators (clock, RTL, model): {differing[:5]}"
+    assert any(at > upset_edge + 40 * FRAME and not vote.held for at, vote in votes.items()), "the clamp never released"
+    assert MAP.get("WARN", "ROLLBACK", warn), f"no WARN.ROLLBACK: {warn:#x}"
+    check.assert_clean()
