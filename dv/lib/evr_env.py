@@ -1,4 +1,5 @@
 import os
+import random
 from collections import deque
 
 import cocotb
@@ -58,7 +59,8 @@ class ScriptedAdc:
 
     A start seen high in clock c is sampled at edge c + 1, and the valid
     strobe is driven in clock c + latency, so it is sampled at edge
-    c + 1 + latency."""
+    c + 1 + latency. After vary_latency() the latency is drawn for each
+    conversion, and the returns keep the order of their starts."""
 
     def __init__(self, name, latency, width, code_handle, valid_handle, tag_handle=None):
         self.name = name
@@ -75,6 +77,9 @@ class ScriptedAdc:
         self.tag_errors = 0
         self.starts = []
         self.valids = []
+        self.latency_range = None
+        self.latency_rng = None
+        self.latencies = []
         code_handle.value = 0
         valid_handle.value = 0
         if tag_handle is not None:
@@ -90,8 +95,25 @@ class ScriptedAdc:
             # half a rotation away, so the wrong tag matches no start in flight
             self.tag_errors -= 1
             returned_tag ^= 4
-        self.pending.append((clock + self.latency, code, returned_tag, tag))
-        return clock + 1 + self.latency
+        latency = self.latency
+        if self.latency_range is not None:
+            low, high, max_change = self.latency_range
+            if max_change is not None and self.latencies:
+                low = max(low, self.latencies[-1] - max_change)
+                high = min(high, self.latencies[-1] + max_change)
+            latency = self.latency_rng.randint(low, high)
+            if self.pending:
+                latency = max(latency, self.pending[-1][0] + 1 - clock)
+            self.latencies.append(latency)
+        self.pending.append((clock + latency, code, returned_tag, tag))
+        return clock + 1 + latency
+
+    def vary_latency(self, low, high, seed, max_change=None):
+        """Draw the latency of every later conversion from low to high, and
+        within max_change of the one before."""
+        self.latency_range = (low, high, max_change)
+        self.latency_rng = random.Random(seed)
+        self.latencies = [self.latency]
 
     def inject(self, clock, code, tag=0):
         """A valid strobe in the given clock with no start behind it."""
@@ -489,6 +511,7 @@ class LoopCheck:
         self.landing_edges = []
         self.saturated = []
         self.phase_rules = []
+        self.votes = []
         self.apb_mismatches = []
 
     def _events(self, until_edge):
@@ -563,6 +586,8 @@ class LoopCheck:
                                             f"tre_active {env.transient_at(edge - 1)} in the adc_upd clock, "
                                             f"expected {int(model.hold)}"))
                 self.writers[model.writer] = self.writers.get(model.writer, 0) + 1
+                if model.vote is not None:
+                    self.votes.append((edge, model.vote.case))
                 if model.writer == "recompute":
                     self.recompute_edges.append(edge)
                 elif model.writer == "hand-back":
@@ -584,8 +609,8 @@ class LoopCheck:
                                             f"{', hold' if model.hold else ''}"))
                 if env.has_rpr:
                     vote = voted.get(edge + self.VOTE_LATENCY)
-                    if vote != duty:
-                        self.mismatches.append((edge, e, duty, vote, "rpr_duty_s7 on rpr_vld_s7"))
+                    if vote != model.voted:
+                        self.mismatches.append((edge, e, model.voted, vote, "rpr_duty_s7 on rpr_vld_s7"))
                 trimmed = phase_commands.get(edge + self.TRIM_LATENCY)
                 self.trim_results.append((edge, duty, model.phase_duty, trimmed))
                 if trimmed is None:
