@@ -283,20 +283,26 @@ module evr_rpr (
   end
 
   // width limit, scaled by the factor like the pair but never below the
-  // field, because the guard and the rounding steps do not shrink with f
-  reg  [ LIMIT_W-1:0] width_limit_s3;
+  // field, because the guard and the rounding steps do not shrink with f.
+  // The floor is chosen after the multiply, so that the multiply starts from
+  // the register.
+  reg [LIMIT_W-1:0] width_limit_s3;
 
-  wire [EVR_FF_W-1:0] width_factor = (|factor_s2[EVR_FF_W-1:EVR_FF_FRAC]) ? factor_s2 : FF_ONE;
+  wire width_scaled = |factor_s2[EVR_FF_W-1:EVR_FF_FRAC];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ WPROD_W-1:0] width_prod = cfg_rpr_width_i * width_factor;
+  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       width_limit_s3 <= {LIMIT_W{1'b0}};
     end else if (vld_s2) begin
-      width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+      if (width_scaled) begin
+        width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+      end else begin
+        width_limit_s3 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+      end
     end
   end
 

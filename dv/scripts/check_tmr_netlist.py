@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that a gate netlist keeps every TMR copy and configuration copy as its own storage."""
+"""Check that a gate netlist keeps every TMR copy, configuration copy and shadow channel as its own storage."""
 
 import argparse
 import gzip
@@ -14,6 +14,9 @@ STORAGE_MODULE = "evr_regs_copy"
 WORD_MODULE = "evr_regs_word"
 SIGNATURE_MODULE = "evr_regs_sig"
 SHADOW_MODULE = "evr_rpr"
+CHANNEL_MODULE = "evr_rpr_chan"
+# channel state named in the specification, with its width in bits
+CHANNEL_STATE = {"integ": 20, "dstate": 19, "saterr": 18, "ep": 9}
 WORD_COPIES = {"u_copy_a": "a", "u_copy_b": "b"}
 REQUIRED_ROLES = ["copy_a", "copy_b", "signature"]
 DERIVED_ROLES = ["derived_a", "derived_b"]
@@ -147,6 +150,36 @@ def flop_counts(modules, top, flops, wanted):
             if prefix in counts:
                 counts[prefix] += 1
     return counts
+
+
+def register_name(leaf):
+    """Register of a flip-flop instance name, such as integ for integ[3]$_DFF_PN0_."""
+    return re.split(r"[\[$]", leaf, maxsplit=1)[0]
+
+
+def channel_flops(modules, top, flops, paths):
+    """Flip-flops of each register below each channel path, and whether the
+    path is an instance of a module of its own in the netlist."""
+    registers = {path: {} for path in paths}
+    kept = dict.fromkeys(paths, False)
+    stack = [(top, "")]
+    while stack:
+        module, prefix = stack.pop()
+        for kind, name in modules[module]:
+            path = f"{prefix}{name}"
+            if kind in modules:
+                if path in kept:
+                    kept[path] = True
+                stack.append((kind, path + "."))
+                continue
+            if kind not in flops:
+                continue
+            for channel in paths:
+                if path.startswith(channel + "."):
+                    leaf = path[len(channel) + 1:].split(".")[-1]
+                    counts = registers[channel]
+                    counts[register_name(leaf)] = counts.get(register_name(leaf), 0) + 1
+    return registers, kept
 
 
 def literal_value(text):
@@ -347,6 +380,40 @@ def main():
             failures += not good
             shown.append(f"{unit.path:40} {module:12} {counts[unit.path]:6}  "
                          f"{'ok' if good else 'FAIL'}")
+
+    # shadow channels: each its own module, with every register kept in both
+    channels = sorted(i.path for i in instances if i.module == CHANNEL_MODULE)
+    if channels or any(i.module == SHADOW_MODULE for i in instances):
+        shown.append("")
+        shown.append(f"{'shadow channel':40} {'module':>6} {'flops':>6} "
+                     + " ".join(f"{name:>6}" for name in CHANNEL_STATE) + "  result")
+        registers, kept = channel_flops(modules, args.top, flops, channels)
+        if len(channels) != 2:
+            shown.append(f"{len(channels)} shadow channels found in the RTL, 2 expected  FAIL")
+            failures += 1
+        for channel in channels:
+            counts = registers[channel]
+            state = [counts.get(name, 0) for name in CHANNEL_STATE]
+            good = kept[channel] and all(found == width for found, width
+                                         in zip(state, CHANNEL_STATE.values()))
+            failures += not good
+            shown.append(f"{channel:40} {'kept' if kept[channel] else 'flat':>6} "
+                         f"{sum(counts.values()):6} " + " ".join(f"{found:6}" for found in state)
+                         + f"  {'ok' if good else 'FAIL'}")
+        # a register whose flops sit in one channel only was joined with the
+        # other channel's equal register
+        if len(channels) == 2:
+            first, second = (registers[channel] for channel in channels)
+            one_sided = sorted(name for name in set(first) | set(second)
+                               if (first.get(name, 0) == 0) != (second.get(name, 0) == 0))
+            for name in one_sided:
+                shown.append(f"  {name}: {first.get(name, 0)} flip-flops in {channels[0]}, "
+                             f"{second.get(name, 0)} in {channels[1]}  FAIL")
+            failures += len(one_sided)
+            details.append("")
+            details.append(f"{'channel register':24} " + " ".join(f"{c:>28}" for c in channels))
+            for name in sorted(set(first) | set(second)):
+                details.append(f"{name:24} {first.get(name, 0):28} {second.get(name, 0):28}")
 
     shown.append(f"{failures} failing")
     text = "\n".join(shown) + "\n"
