@@ -325,8 +325,6 @@ module evr_rpr (
   wire [EVR_SATERR_W-1:0] up_saterr;
   wire [EVR_ERR_W-1:0] lo_ep;
   wire [EVR_ERR_W-1:0] up_ep;
-  wire [SDSTATE_W-1:0] lo_anchor_dstate;
-  wire [SDSTATE_W-1:0] up_anchor_dstate;
   wire [P_W-1:0] lo_pnext;
   wire [P_W-1:0] up_pnext;
   wire [EVR_SINTEG_W-1:0] lo_recomp;
@@ -405,7 +403,6 @@ module evr_rpr (
       .other_pnext_i(up_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .other_anchor_dstate_i(up_anchor_dstate),
       .other_recomp_i(up_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_lo),
@@ -413,7 +410,6 @@ module evr_rpr (
       .dstate_o(lo_dstate),
       .saterr_o(lo_saterr),
       .ep_o(lo_ep),
-      .anchor_dstate_o(lo_anchor_dstate),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
       .recomp_o(lo_recomp),
@@ -478,7 +474,6 @@ module evr_rpr (
       .other_pnext_i(lo_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .other_anchor_dstate_i(lo_anchor_dstate),
       .other_recomp_i(lo_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_up),
@@ -486,7 +481,6 @@ module evr_rpr (
       .dstate_o(up_dstate),
       .saterr_o(up_saterr),
       .ep_o(up_ep),
-      .anchor_dstate_o(up_anchor_dstate),
       .p_o(up_p),
       .pnext_o(up_pnext),
       .recomp_o(up_recomp),

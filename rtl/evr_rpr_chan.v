@@ -52,7 +52,6 @@ module evr_rpr_chan #(
     other_pnext_i,
     pid_integ_i,
     pid_dstate_i,
-    other_anchor_dstate_i,
     other_recomp_i,
     anchor_main_i,
     anchor_copy_i,
@@ -60,7 +59,6 @@ module evr_rpr_chan #(
     dstate_o,
     saterr_o,
     ep_o,
-    anchor_dstate_o,
     p_o,
     pnext_o,
     recomp_o,
@@ -168,7 +166,6 @@ module evr_rpr_chan #(
   input wire [P_W-1:0] other_pnext_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
-  input wire [SDSTATE_W-1:0] other_anchor_dstate_i;
   input wire [EVR_SINTEG_W-1:0] other_recomp_i;
   input wire anchor_main_i;
   input wire anchor_copy_i;
@@ -176,7 +173,6 @@ module evr_rpr_chan #(
   output wire [SDSTATE_W-1:0] dstate_o;
   output wire [EVR_SATERR_W-1:0] saterr_o;
   output wire [EVR_ERR_W-1:0] ep_o;
-  output wire [SDSTATE_W-1:0] anchor_dstate_o;
   output wire [P_W-1:0] p_o;
   output wire [P_W-1:0] pnext_o;
   output wire [EVR_SINTEG_W-1:0] recomp_o;
@@ -213,13 +209,16 @@ module evr_rpr_chan #(
   reg signed [UROOM_W-1:0] mroom_hi_s2;
   reg signed [UROOM_W-1:0] mroom_lo_s2;
   reg [EVR_CMD_W-1:0] u_s3;
+  reg [EVR_CMD_W-1:0] v_s3;
+  reg signed [UROOM_W-1:0] vroom_hi_s3;
+  reg signed [UROOM_W-1:0] vroom_lo_s3;
   reg signed [UROOM_W-1:0] uroom_hi_s3;
   reg signed [UROOM_W-1:0] uroom_lo_s3;
   reg signed [UROOM_W-1:0] mroom_hi_s3;
   reg signed [UROOM_W-1:0] mroom_lo_s3;
   reg signed [KE_W-1:0] kp_next_s3;
   reg [EVR_FF_W-1:0] factor_s3;
-  reg [EVR_CMD_W-1:0] uc_s4;
+  reg [EVR_CMD_W-1:0] vc_s4;
   reg [DTOP_W-1:0] duty_hi_s4;
   reg [DPIECE_W-1:0] duty_mid_s4;
   reg [DPIECE_W-1:0] duty_lo_s4;
@@ -230,12 +229,12 @@ module evr_rpr_chan #(
   reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
   reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
   reg held_u_s4;
-  reg [EVR_CMD_W-1:0] anchor_u_s5;
-  reg signed [UROOM_W-1:0] anchor_uroom_hi_s5;
-  reg signed [UROOM_W-1:0] anchor_uroom_lo_s5;
+  reg [EVR_CMD_W-1:0] anchor_v_s5;
+  reg signed [UROOM_W-1:0] anchor_vroom_hi_s5;
+  reg signed [UROOM_W-1:0] anchor_vroom_lo_s5;
   reg signed [EVR_LIMIT_W-1:0] next_imax_s5;
   reg signed [EVR_LIMIT_W-1:0] next_imin_s5;
-  reg [EVR_CMD_W-1:0] anchor_uc_s6;
+  reg [EVR_CMD_W-1:0] anchor_vc_s6;
   reg signed [EVR_SINTEG_W-1:0] anchor_recomp_s7;
 
   // full-width sums of which only the sign or a slice is kept
@@ -476,6 +475,7 @@ module evr_rpr_chan #(
 
   // only the low bits of u reach the command, so it is formed at that width
   wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
+  wire [EVR_CMD_W-1:0] v_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0];
   wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick(
       cfg_next_skp_lo_i, cfg_next_skp_up_i, err[EVR_ERR_W-1]
   );
@@ -483,6 +483,9 @@ module evr_rpr_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_s3 <= {EVR_CMD_W{1'b0}};
+      v_s3 <= {EVR_CMD_W{1'b0}};
+      vroom_hi_s3 <= {UROOM_W{1'b0}};
+      vroom_lo_s3 <= {UROOM_W{1'b0}};
       uroom_hi_s3 <= {UROOM_W{1'b0}};
       uroom_lo_s3 <= {UROOM_W{1'b0}};
       mroom_hi_s3 <= {UROOM_W{1'b0}};
@@ -491,6 +494,9 @@ module evr_rpr_chan #(
       factor_s3 <= {EVR_FF_W{1'b0}};
     end else if (vld_s2_i) begin
       u_s3 <= u_sum;
+      v_s3 <= v_sum;
+      vroom_hi_s3 <= proom_hi_s2 - integ_u;
+      vroom_lo_s3 <= proom_lo_s2 - integ_u;
       uroom_hi_s3 <= proom_hi_s2 - integ_u - dstate_u;
       uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
       mroom_hi_s3 <= mroom_hi_s2 - integ_u;
@@ -515,6 +521,22 @@ module evr_rpr_chan #(
       uc = cfg_umin_i;
     end else begin
       uc = u_s3;
+    end
+  end
+
+  // edge 4: clamp of p + i for the recompute, which leaves d out as the
+  // main's does
+  wire v_over = vroom_hi_s3[UROOM_W-1] || u_crossed_s1;
+  wire v_under = !vroom_lo_s3[UROOM_W-1] && |vroom_lo_s3;
+
+  reg [EVR_CMD_W-1:0] vc;
+  always @(*) begin
+    if (v_over) begin
+      vc = cfg_umax_i;
+    end else if (v_under) begin
+      vc = cfg_umin_i;
+    end else begin
+      vc = v_s3;
     end
   end
 
@@ -552,13 +574,13 @@ module evr_rpr_chan #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      uc_s4 <= {EVR_CMD_W{1'b0}};
+      vc_s4 <= {EVR_CMD_W{1'b0}};
       held_u_s4 <= 1'b0;
       duty_hi_s4 <= {DTOP_W{1'b0}};
       duty_mid_s4 <= {DPIECE_W{1'b0}};
       duty_lo_s4 <= {DPIECE_W{1'b0}};
     end else if (vld_s3_i) begin
-      uc_s4 <= uc;
+      vc_s4 <= vc;
       held_u_s4 <= u_over || u_under;
       duty_hi_s4 <= uc * factor_s3[EVR_FF_W-1:2*FF_PIECE_W];
       duty_mid_s4 <= uc * factor_s3[2*FF_PIECE_W-1:FF_PIECE_W];
@@ -607,7 +629,7 @@ module evr_rpr_chan #(
     end
   end
 
-  // edge 5: recompute base, subtracting the other channel's p and d
+  // edge 5: recompute base, subtracting the other channel's next p
   wire signed [EVR_LIMIT_W-1:0] next_imax = cfg_next_imax_i;
   wire signed [EVR_LIMIT_W-1:0] next_imin = cfg_next_imin_i;
   wire signed [RSUM_W-1:0] next_imax_wide = {
@@ -616,15 +638,12 @@ module evr_rpr_chan #(
   wire signed [RSUM_W-1:0] next_imin_wide = {
     {(RSUM_W - EVR_LIMIT_W) {next_imin[EVR_LIMIT_W-1]}}, next_imin
   };
-  wire signed [RSUM_W-1:0] uc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, uc_s4};
+  wire signed [RSUM_W-1:0] vc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, vc_s4};
   wire signed [RSUM_W-1:0] pnext_wide = {{(RSUM_W - P_W) {other_pnext_i[P_W-1]}}, other_pnext_i};
-  wire signed [RSUM_W-1:0] dother_wide = {
-    {(RSUM_W - SDSTATE_W) {other_dstate_i[SDSTATE_W-1]}}, other_dstate_i
-  };
 
-  assign recomp_cand  = uc_wide - pnext_wide - dother_wide;
-  assign recomp_above = next_imax_wide - uc_wide + pnext_wide + dother_wide;
-  assign recomp_below = uc_wide - pnext_wide - dother_wide - next_imin_wide;
+  assign recomp_cand  = vc_wide - pnext_wide;
+  assign recomp_above = next_imax_wide - vc_wide + pnext_wide;
+  assign recomp_below = vc_wide - pnext_wide - next_imin_wide;
   wire recomp_crossed = next_imin > next_imax;
 
   always @(posedge clk or negedge rst_n) begin
@@ -763,54 +782,45 @@ module evr_rpr_chan #(
     end
   end
 
-  assign anchor_dstate_o = anchor_dstate_s4;
-
   // edges 5 to 7: recompute value of the anchored state. A re-anchor loads it
   // with the state, because the next update may take the recompute, and the
   // value of edge 5 was formed from the state before the re-anchor.
-  wire signed [UROOM_W-1:0] anchor_dstate_u = {
-    {(UROOM_W - SDSTATE_W) {anchor_dstate_s4[SDSTATE_W-1]}}, anchor_dstate_s4
-  };
-  wire [EVR_CMD_W-1:0] anchor_u_sum = p_term[EVR_CMD_W-1:0] + anchor_integ_s4[EVR_CMD_W-1:0] +
-      anchor_dstate_s4[EVR_CMD_W-1:0];
+  wire [EVR_CMD_W-1:0] anchor_v_sum = p_term[EVR_CMD_W-1:0] + anchor_integ_s4[EVR_CMD_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      anchor_u_s5 <= {EVR_CMD_W{1'b0}};
-      anchor_uroom_hi_s5 <= {UROOM_W{1'b0}};
-      anchor_uroom_lo_s5 <= {UROOM_W{1'b0}};
+      anchor_v_s5 <= {EVR_CMD_W{1'b0}};
+      anchor_vroom_hi_s5 <= {UROOM_W{1'b0}};
+      anchor_vroom_lo_s5 <= {UROOM_W{1'b0}};
       next_imax_s5 <= {EVR_LIMIT_W{1'b0}};
       next_imin_s5 <= {EVR_LIMIT_W{1'b0}};
     end else if (vld_s4_i) begin
-      anchor_u_s5 <= anchor_u_sum;
-      anchor_uroom_hi_s5 <= proom_hi_s2 - anchor_integ_u - anchor_dstate_u;
-      anchor_uroom_lo_s5 <= proom_lo_s2 - anchor_integ_u - anchor_dstate_u;
+      anchor_v_s5 <= anchor_v_sum;
+      anchor_vroom_hi_s5 <= proom_hi_s2 - anchor_integ_u;
+      anchor_vroom_lo_s5 <= proom_lo_s2 - anchor_integ_u;
       next_imax_s5 <= next_imax;
       next_imin_s5 <= next_imin;
     end
   end
 
-  wire au_over = anchor_uroom_hi_s5[UROOM_W-1] || u_crossed_s1;
-  wire au_under = !anchor_uroom_lo_s5[UROOM_W-1] && |anchor_uroom_lo_s5;
+  wire av_over = anchor_vroom_hi_s5[UROOM_W-1] || u_crossed_s1;
+  wire av_under = !anchor_vroom_lo_s5[UROOM_W-1] && |anchor_vroom_lo_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      anchor_uc_s6 <= {EVR_CMD_W{1'b0}};
+      anchor_vc_s6 <= {EVR_CMD_W{1'b0}};
     end else if (vld_s5_i) begin
-      if (au_over) begin
-        anchor_uc_s6 <= cfg_umax_i;
-      end else if (au_under) begin
-        anchor_uc_s6 <= cfg_umin_i;
+      if (av_over) begin
+        anchor_vc_s6 <= cfg_umax_i;
+      end else if (av_under) begin
+        anchor_vc_s6 <= cfg_umin_i;
       end else begin
-        anchor_uc_s6 <= anchor_u_s5;
+        anchor_vc_s6 <= anchor_v_s5;
       end
     end
   end
 
-  wire signed [RSUM_W-1:0] anchor_uc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, anchor_uc_s6};
-  wire signed [RSUM_W-1:0] anchor_dother_wide = {
-    {(RSUM_W - SDSTATE_W) {other_anchor_dstate_i[SDSTATE_W-1]}}, other_anchor_dstate_i
-  };
+  wire signed [RSUM_W-1:0] anchor_vc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, anchor_vc_s6};
   wire signed [RSUM_W-1:0] next_imax_s5_wide = {
     {(RSUM_W - EVR_LIMIT_W) {next_imax_s5[EVR_LIMIT_W-1]}}, next_imax_s5
   };
@@ -818,9 +828,9 @@ module evr_rpr_chan #(
     {(RSUM_W - EVR_LIMIT_W) {next_imin_s5[EVR_LIMIT_W-1]}}, next_imin_s5
   };
 
-  assign anchor_recomp_cand = anchor_uc_wide - pnext_wide - anchor_dother_wide;
-  assign anchor_recomp_above = next_imax_s5_wide - anchor_uc_wide + pnext_wide + anchor_dother_wide;
-  assign anchor_recomp_below = anchor_uc_wide - pnext_wide - anchor_dother_wide - next_imin_s5_wide;
+  assign anchor_recomp_cand  = anchor_vc_wide - pnext_wide;
+  assign anchor_recomp_above = next_imax_s5_wide - anchor_vc_wide + pnext_wide;
+  assign anchor_recomp_below = anchor_vc_wide - pnext_wide - next_imin_s5_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -116,10 +116,12 @@ class MainCompensator:
         saterr = sat((clamp(v, cfg.umin << 16, cfg.umax << 16) - v) >> 16, SATERR_W) if inputs.running else 0
         duty = clamp(((uc >> 14) * inputs.factor) >> 16, cfg.dmin, cfg.dmax)
 
+        # the recompute leaves D out and takes the clamp of P + I
+        vc = clamp(v, cfg.umin << 16, cfg.umax << 16)
         if next_kp is not None:
-            self.recompute_value = clamp(uc - ((next_kp * err) << 10) - dstate, next_imin << 16, next_imax << 16)
+            self.recompute_value = clamp(vc - ((next_kp * err) << 10), next_imin << 16, next_imax << 16)
         else:
-            self.recompute_value = clamp(uc - ((cfg.kp * err) << 10) - dstate, imin, imax)
+            self.recompute_value = clamp(vc - ((cfg.kp * err) << 10), imin, imax)
 
         self.integ = integ
         self.dstate = dstate
