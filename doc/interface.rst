@@ -250,8 +250,8 @@ ADC interfaces
 All ADC interfaces are synchronous to ``clk``. A start is a one-clock pulse.
 The converter samples its input at the rising edge at which its start is high
 and returns the code with a one-clock valid strobe L clocks later, where
-1 <= L <= ``ADC_CFG.TIMEOUT``. L may differ from conversion to conversion,
-and for the error converter by at most the change given under "Update
+1 <= L <= ``ADC_CFG.TIMEOUT``. The L of the error converter may change from
+one conversion to the next by at most the change given under "Update
 spacing". The block captures a code in the clock of its valid strobe. A valid
 strobe with no conversion of that ADC outstanding is ignored.
 
@@ -453,20 +453,6 @@ the edge before the internal strobe ``u_dpwm.dpwm_load_o`` is first seen high.
 The limit is ten clocks. The default build takes nine and the minimal build
 eight.
 
-Update spacing
---------------
-
-Edge 0 follows the error valid strobe, so the spacing of two updates is 16
-clocks plus the change of the error conversion latency between them. The
-latency of the error converter may change from one conversion to the next by
-up to 7 clocks in either direction, within 1 <= L <= ``ADC_CFG.TIMEOUT``, so
-two consecutive edges 0 are between 9 and 23 clocks apart. Every rule of this
-specification holds for every spacing in that range, and the spacing may
-change on every update. The last work of an update that the next one reads
-is the shadow re-anchor at edge 8, and a rollback request, a recompute value
-and the re-anchored channel state are all complete before the next edge 0.
-A larger change of latency is outside the specification.
-
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
@@ -478,6 +464,24 @@ transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
 ``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
+
+Update spacing
+--------------
+
+Edge 0 follows the error valid strobe, so the spacing of two updates is 16
+clocks plus the change of the error conversion latency between them. The
+latency of the error converter may change from one conversion to the next by
+up to 7 clocks in either direction, within 1 <= L <= ``ADC_CFG.TIMEOUT``, so
+two consecutive edges 0 are between 9 and 23 clocks apart, and the spacing
+may change on every update. The update pipeline from edge 0 to the PWM load,
+the main compensator and the shadow hold every rule of this specification at
+every spacing in that range. The last work of an update that the next one
+reads is the shadow re-anchor at edge 8, so a rollback request, a recompute
+value and the re-anchored channel state are all complete before the next
+edge 0. Rules of other units that count frames of 16 clocks (the drop share,
+the two-sample slope of the transient engine, the error cross-check and
+telemetry time) are given for updates 16 clocks apart. A larger change of
+latency is outside the specification.
 
 Ordering on one update
 ----------------------
@@ -2555,19 +2559,22 @@ outranks this hold. The saturation errors are formed from the held state as
 on any other update.
 
 On a recompute the channels form, in the frame of update n, the integrator
-that keeps the command continuous under the next applied registers. Each
-subtracted term is taken from the other channel:
+that keeps the command continuous under the next applied registers. Like
+the main's, it takes the clamp of P + I and leaves D out, and the subtracted
+term is taken from the other channel:
 
 .. code-block:: text
 
    P'_x = 4 * pick_x(SKP', e[n]) * e[n]
-   R_lo = clamp(uc_lo[n] - P'_up - D_up[n], IMIN', IMAX')
-   R_up = clamp(uc_up[n] - P'_lo - D_lo[n], IMIN', IMAX')
+   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
-The main does the same with R = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n],
-IMIN' << 16, IMAX' << 16).
+The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
+IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
+the clamped sum is the channel's own P + I, not the mixed sum m_x of the
+anti-windup, because R rises with P while the anti-windup falls with it.
 
 Re-anchor
 ---------
@@ -2586,8 +2593,8 @@ channels load at edge 8:
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
    ep   = e[n]
-   R_lo = clamp(clamp(P_lo + I_lo + D_lo, UMIN, UMAX) - P'_up - D_up, IMIN', IMAX')
-   R_up = clamp(clamp(P_up + I_up + D_up, UMIN, UMAX) - P'_lo - D_lo, IMIN', IMAX')
+   R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
 loaded I_x, and s_x is 0 while the run state does not run the loop.
@@ -2864,7 +2871,9 @@ A vote that takes a repair decides it by its own case:
        which has none of its own)
    * - rejected pair
      - stays pending for the next vote; the pair is re-anchored from the
-       main as on any rejection
+       main as on any rejection, so the repair then restores the main state
+       that carries the reported error (this needs a second upset that
+       rejects the pair)
    * - lock entry, or in lock
      - dropped, because the lock exit rolls the main back
    * - ``RPR_CFG.EN`` clear
@@ -2899,15 +2908,16 @@ Timing
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f
    * - 3
-     - u_x, m_x and their room to the output limits; P'_x; width limit
+     - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
+       width limit
    * - 4
-     - uc_x and s_x written; duty product pieces; main I and D sampled for
+     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
        a re-anchor; main I and D compared with the channel pairs widened by
        GUARD and by FINE
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum; anchored sum P_x + I_x + D_x and its room to
-       the output limits; IMIN' and IMAX' kept
+       the anchored mixed sum; anchored sum P_x + I_x and its room to the
+       output limits; IMIN' and IMAX' kept
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
        anchored s_x; anchored sum clamped
@@ -3086,8 +3096,8 @@ the main's. One update keeps this, term by term:
   channel's whole u, each integrator would be driven by the other one's and
   the pair would part by a factor of 1 + Kaw on every update in saturation.
   With m_x the width contracts by 1 - Kaw in saturation instead.
-* The recompute subtracts P' and D, so its lowest value takes the highest
-  P' and D, which are the upper channel's.
+* The recompute rises with P and I and falls with P', so its lowest value
+  takes the lower channel's P and I and the upper channel's P'.
 * uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
   floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
 
@@ -3129,9 +3139,8 @@ mixed sums. Because every fault-free update re-anchors, this is the width of
 every fault-free pair. On the 0 to 150 A step at 1 A/ns the output
 stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
 the error change by at most about 6 LSB per update, which gives about 350 duty
-words. The update after a recompute counts P and D twice, once in the
-recomputed base and once in its own sum, so its pair is wider by about 4
-abs(e) and the width of D. The widest fault-free pair with the reset bank,
+words. The update after a recompute counts P twice, once in the recomputed
+base and once in its own sum, so its pair is wider by about 4 abs(e). The widest fault-free pair with the reset bank,
 about 1300, comes on an error step from one ADC rail to the other, where the
 P words differ by up to 1024 and the anti-windup of the saturated update parts
 the integrators. The reset WIDTH of 3072 leaves room for it and for banks
