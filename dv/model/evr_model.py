@@ -159,6 +159,7 @@ class Compensator:
         self.u = 0
         self.uc = 0
         self.ui = 0
+        self.vc = 0
         self.duty = 0
         self.recompute = 0
 
@@ -187,7 +188,8 @@ class Compensator:
         # the anti-windup sees the clamp error of P + I only, so a derivative
         # kick into the clamp does not wind the integrator
         v = p + i
-        s = saturate((clamp(v, c.umin << 16, c.umax << 16) - v) >> 16, 18) if running else 0
+        vc = clamp(v, c.umin << 16, c.umax << 16)
+        s = saturate((vc - v) >> 16, 18) if running else 0
         ui = uc >> 16
         uf = uc >> 14
         duty = clamp((uf * f) >> 16, dmin, dmax)
@@ -195,6 +197,7 @@ class Compensator:
         self.integ = i
         self.dstate = d
         self.s_prev = s
+        self.vc = vc
         self.u = u
         self.uc = uc
         self.ui = ui
@@ -202,10 +205,11 @@ class Compensator:
         return duty
 
     def continuity(self, e, next_coeffs):
-        """R[n] from this update's clamped sum and derivative state, with the
-        Kp and integrator limits that the next edge 0 loads."""
+        """R[n] from this update's clamp of P + I, with the Kp and integrator
+        limits that the next edge 0 loads. The derivative state is left out,
+        as in the anti-windup."""
         c = next_coeffs
-        value = self.uc - ((c.kp * e) << 10) - self.dstate
+        value = self.vc - ((c.kp * e) << 10)
         self.recompute = clamp(value, c.imin << 16, c.imax << 16)
         return self.recompute
 

@@ -328,8 +328,9 @@ class ShadowModel:
         # recompute for the next update, subtracted terms from the other channel
         self.recompute_pending = inputs.recompute
         p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
-        self.recompute_value["lo"] = clamp(lower.uc - p_next["up"] - upper.dstate, inputs.next_imin, inputs.next_imax)
-        self.recompute_value["up"] = clamp(upper.uc - p_next["lo"] - lower.dstate, inputs.next_imin, inputs.next_imax)
+        sums = {name: clamp(results[name].p + results[name].integ, cfg.umin, cfg.umax) for name in ("lo", "up")}
+        self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"], inputs.next_imin, inputs.next_imax)
+        self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"], inputs.next_imin, inputs.next_imax)
         lower.recompute = self.recompute_value["lo"]
         upper.recompute = self.recompute_value["up"]
 
@@ -534,14 +535,12 @@ class ShadowModel:
                     state.saterr = sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
             lower.err_prev = err
             upper.err_prev = err
-            # the recompute value is formed again from the anchored state
+            # the recompute value is formed again from the anchored integrators
             p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
-            sums = {"lo": clamp(result.lower.p + lower.integ + lower.dstate, cfg.umin, cfg.umax),
-                    "up": clamp(result.upper.p + upper.integ + upper.dstate, cfg.umin, cfg.umax)}
-            self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"] - upper.dstate,
-                                               inputs.next_imin, inputs.next_imax)
-            self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"] - lower.dstate,
-                                               inputs.next_imin, inputs.next_imax)
+            sums = {"lo": clamp(result.lower.p + lower.integ, cfg.umin, cfg.umax),
+                    "up": clamp(result.upper.p + upper.integ, cfg.umin, cfg.umax)}
+            self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"], inputs.next_imin, inputs.next_imax)
+            self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"], inputs.next_imin, inputs.next_imax)
             return
         source = "lo" if result.reanchor == "up" else "up"
         self.channels[result.reanchor] = replace(self.channels[source])

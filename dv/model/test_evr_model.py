@@ -157,6 +157,20 @@ def test_saturation_error_from_p_plus_i_only():
     assert pid.s_prev == m.saturate(((1000 << 16) - v) >> 16, 18) == 1000 - 2000 - 100
 
 
+def test_recompute_from_clamp_of_p_plus_i():
+    """The continuity recompute takes the clamp of P + I and leaves the
+    derivative state out, so a derivative kick that holds u in the output
+    clamp does not move the recomputed integrator."""
+    pid = m.Compensator()
+    c = bank(kp=64, ki=0, kaw=0, kd=20000, alpha=0, umax=1000, umin=0, imax=131071, imin=-131072)
+    pid.integ = 500 << 16
+    pid.update(100, c, 16384, 0, 65535, True, 0)
+    assert pid.u > pid.uc and pid.dstate != 0
+    new = bank(kp=128, imax=131071, imin=-131072)
+    vc = min(((64 * 100) << 10) + (500 << 16), 1000 << 16)
+    assert pid.continuity(100, new) == vc - ((128 * 100) << 10)
+
+
 def test_output_clamp_crossed_gives_umax():
     pid = m.Compensator()
     c = bank(ki=0, kd=0, kaw=0, umax=300, umin=900)
