@@ -47,7 +47,7 @@ INTEG_FRACTION = 16
 INTEG_W = 36
 
 RPR_COUNTERS = ("VIOLATIONS", "REJECTIONS", "ROLLBACKS", "LOCKS")
-RPR_WARN = ("VIOLATION", "REJECT", "ROLLBACK")
+RPR_WARN = ("VIOLATION", "REJECT", "ROLLBACK", "STATE")
 RPR_FAULTS = ("RPR", "RPR_STOP")
 
 
@@ -342,7 +342,9 @@ async def test_main_integrator_upset(dut):
 
     dut._log.info("main commands after the upset and the voted ones (clock, main, voted): %s", replaced)
     dut._log.info("output moved %.2f mV, last outside 1%% at clock %s", deviation * 1e3, settled)
-    assert len(replaced) >= 3, f"the vote replaced only {replaced} of the first main commands after the upset"
+    # the state check reports the upset with the command that uses it, and
+    # the repair rolls the main back at the next edge 0
+    assert len(replaced) == 1, f"the vote replaced {replaced} of the first main commands after the upset"
     assert abs(rolled_back - integ) < abs(flipped - integ) // 2, (
         f"integrator {rolled_back} after rollback, {integ} before the upset, {flipped} upset"
     )
@@ -354,7 +356,8 @@ async def test_main_integrator_upset(dut):
     assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
     assert warn_bits(after["WARN"])["VIOLATION"], f"no WARN.VIOLATION; {format_report(after)}"
     assert warn_bits(after["WARN"])["ROLLBACK"], f"no WARN.ROLLBACK; {format_report(after)}"
-    assert after["VIOLATIONS"] >= 3, f"VIOLATIONS {after['VIOLATIONS']}"
+    assert warn_bits(after["WARN"])["STATE"], f"no WARN.STATE; {format_report(after)}"
+    assert after["VIOLATIONS"] == 1, f"VIOLATIONS {after['VIOLATIONS']}"
     assert after["ROLLBACKS"] == 1, f"ROLLBACKS {after['ROLLBACKS']}"
     assert after["LOCKS"] == 0 and after["REJECTIONS"] == 0, format_report(after)
     assert not recorder.fault_low, f"fault_n_o low from clock {recorder.fault_low[0]}"
@@ -370,9 +373,11 @@ DSTATE_UPSET_BIT = 28
 @cocotb.test()
 async def test_main_dstate_upset(dut):
     """A flip of a high bit of the main derivative state while regulating at
-    60 A, worth 4096 duty LSB: the vote replaces the command, one rollback
-    brings back the derivative state with the integrator, and the loop does
-    not lock. The output stays within 20 mV and is back within 1% in 10 us."""
+    60 A, worth 4096 duty LSB: the state check reports it with the command
+    that uses it, the vote replaces that command, and the repair brings back
+    the derivative state with the integrator at the next edge 0, so the loop
+    does not lock. The output stays within 20 mV and is back within 1% in
+    10 us."""
     plant = BuckPlant(vout=0.0, load=60.0)
     rig = Rig(dut, plant)
     await rig.bring_up()
@@ -405,9 +410,10 @@ async def test_main_dstate_upset(dut):
     replaced = [(clock, duty, voted.get(clock + 1)) for clock, duty in main[:8] if voted.get(clock + 1) != duty]
     dut._log.info("main commands after the upset and the voted ones (clock, main, voted): %s", replaced)
     dut._log.info("output moved %.2f mV, last outside 1%% at clock %s", deviation * 1e3, settled)
-    assert len(replaced) == 3, f"the vote replaced {replaced} of the first main commands after the upset"
+    assert len(replaced) == 1, f"the vote replaced {replaced} of the first main commands after the upset"
     assert after["ROLLBACKS"] == 1 and after["LOCKS"] == 0, format_report(after)
-    assert after["VIOLATIONS"] == 3 and after["REJECTIONS"] == 0, format_report(after)
+    assert after["VIOLATIONS"] == 1 and after["REJECTIONS"] == 0, format_report(after)
+    assert warn_bits(after["WARN"])["STATE"], f"no WARN.STATE; {format_report(after)}"
     assert not any(fault_bits(after["FAULT"]).values()), f"shadow fault raised: {format_report(after)}"
     assert MAP.get("STATUS", "RUN", after["STATUS"]) == MAP.const("RUN_REGULATE"), "rail left REGULATE"
     assert deviation <= UPSET_MOVE_LIMIT, f"output moved {deviation * 1e3:.2f} mV"
