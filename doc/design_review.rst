@@ -318,8 +318,8 @@ yet. Those rows are also in the known-issues list of the README.
        requested only up to the edge before the next edge 0.
      - ``rpr::test_dr27_update_spacing`` (spacings of 9 to 23 clocks, changed
        on every update, with re-anchors, recomputes, rollbacks and repairs,
-       bit exact against the model); the top-level run with converters of
-       varying latency is not yet written
+       bit exact against the model); ``rpr_top::test_varying_converter_latency``
+       at the top
    * - DR-28
      - A shadow upset while a software write waits for its commit is
        committed into both copies, and the first scrub pass takes the
@@ -368,8 +368,8 @@ yet. Those rows are also in the known-issues list of the README.
      - ``rpr::test_main_upset_in_saturation``,
        ``rpr::test_main_dstate_upset_in_saturation``,
        ``rpr::test_held_upset_bound``,
-       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``; the
-       clamp release at the top is not yet written
+       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``,
+       ``rpr_top::test_held_integrator_upset_at_release``
    * - DR-33
      - An upward DVID ramp at 40 mV/us, the top of the required range, moves
        the reference by 1.92 mV per update. With the reset bank the integrator
