@@ -2694,7 +2694,7 @@ term, added to a pair re-anchored on the update before. The main does not sit
 at the midpoint of that pair, because K / 256 lies anywhere between its two
 words. With the reset bank and the error at its rail, P alone puts the main
 about 60 duty LSB off the midpoint, and the anti-windup of a saturated update
-parts the integrators by up to about 900 duty LSB after a rail-to-rail error
+parts the integrators by up to about 200 duty LSB after a rail-to-rail error
 step, so a fixed band would stop the re-anchor exactly where the pair grows
 fastest. A fault-free main lies inside both the command pair and the state
 pair, so it agrees on every update and every pair is one update wide. The
