@@ -74,10 +74,12 @@ module evr_rpr (
   localparam integer ROM_STEP_W = 16;
   localparam integer ROM_FRAC_W = 4;
   localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
-  localparam integer RECIP_LO_W = 9;
-  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_LO_W;
+  localparam integer RECIP_LO_W = 6;
+  localparam integer RECIP_MID_W = 6;
+  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_MID_W - RECIP_LO_W;
   localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
   localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
+  localparam integer FFPROD_MID_W = EVR_VIN_W + RECIP_MID_W;
   localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
   localparam integer FFPROD_SHIFT = 10;
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
@@ -208,6 +210,7 @@ module evr_rpr (
   reg [ROM_STEP_W-1:0] recip_step_s1;
   reg [ROM_FRAC_W-1:0] recip_frac_s1;
   reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
+  reg [FFPROD_MID_W-1:0] ffprod_mid_s1;
   reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
   reg [EVR_RECIP_W-1:0] recip_base_s2;
   reg [ROM_STEP_W-1:0] recip_drop_s2;
@@ -245,7 +248,11 @@ module evr_rpr (
   );
 
   assign recip_interp = recip_step_s1 * recip_frac_s1;
-  assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
+  // three pieces of the reciprocal keep each multiply of edge 1 short, and
+  // edge 2 adds them in one carry-propagate add
+  assign ffprod = {ffprod_hi_s1, {(RECIP_MID_W + RECIP_LO_W) {1'b0}}} +
+      {{RECIP_HI_W{1'b0}}, ffprod_mid_s1, {RECIP_LO_W{1'b0}}} +
+      {{(RECIP_HI_W + RECIP_MID_W) {1'b0}}, ffprod_lo_s1};
   wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
 
   always @(posedge clk or negedge rst_n) begin
@@ -254,12 +261,14 @@ module evr_rpr (
       recip_step_s1 <= {ROM_STEP_W{1'b0}};
       recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
       ffprod_hi_s1  <= {FFPROD_HI_W{1'b0}};
+      ffprod_mid_s1 <= {FFPROD_MID_W{1'b0}};
       ffprod_lo_s1  <= {FFPROD_LO_W{1'b0}};
     end else if (upd_s0_i) begin
       recip_base_s1 <= rom_base;
       recip_step_s1 <= rom_step;
       recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
-      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
+      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_MID_W+RECIP_LO_W];
+      ffprod_mid_s1 <= cfg_vin_nom_i * recip_s0[RECIP_MID_W+RECIP_LO_W-1:RECIP_LO_W];
       ffprod_lo_s1  <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
     end
   end
