@@ -1,13 +1,81 @@
 import random
-import sys
-from pathlib import Path
+from dataclasses import dataclass, replace
 
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "rpr"))
+import evr_model
+from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair
 
-from main_model import FF_ONE, MainCompensator, MainConfig, MainInputs  # noqa: E402
-from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair  # noqa: E402
+
+@dataclass
+class MainConfig:
+    """Applied main settings of one update, signed where the field is signed."""
+
+    kp: int = 2162
+    ki: int = 6683
+    kd: int = 22954
+    alpha: int = 125823
+    kaw: int = 1638
+    imax: int = 16000
+    imin: int = 0
+    umax: int = 26000
+    umin: int = 0
+    integ_start: int = 0
+    dmin: int = 0
+    dmax: int = 0xCB00
+
+    def coefficients(self):
+        words = {name.upper(): getattr(self, name) & 0x3FFFF
+                 for name in ("kp", "ki", "kd", "alpha", "kaw", "imax", "imin", "umax", "umin")}
+        return evr_model.Coefficients(words)
+
+
+@dataclass
+class MainInputs:
+    running: bool = True
+    rollback: int = None
+    rollback_dstate: int = 0
+    rollback_err: int = 0
+    factor: int = FF_ONE
+
+
+@dataclass
+class MainResult:
+    duty: int
+    integ: int
+    dstate: int
+    saterr: int
+    u: int
+    uc: int
+    writer: str
+
+
+class MainCompensator:
+    """The main compensator of the top-level model with the rollback writer
+    as the shadow drives it."""
+
+    def __init__(self):
+        self.pid = evr_model.Compensator()
+
+    integ = property(lambda self: self.pid.integ, lambda self, value: setattr(self.pid, "integ", value))
+    dstate = property(lambda self: self.pid.dstate, lambda self, value: setattr(self.pid, "dstate", value))
+    err_prev = property(lambda self: self.pid.e_prev, lambda self, value: setattr(self.pid, "e_prev", value))
+
+    def update(self, err, cfg, inputs):
+        base = None
+        writer = "accumulate" if inputs.running else "start"
+        if inputs.running and inputs.rollback is not None:
+            # a rollback replaces D[n-1] and e[n-1] along with the base
+            self.pid.dstate = inputs.rollback_dstate
+            self.pid.e_prev = inputs.rollback_err
+            base = inputs.rollback
+            writer = "rollback"
+        pid = self.pid
+        duty = pid.update(err, cfg.coefficients(), inputs.factor, cfg.dmin, cfg.dmax, inputs.running,
+                          cfg.integ_start, base)
+        return MainResult(duty=duty, integ=pid.integ, dstate=pid.dstate, saterr=pid.s_prev, u=pid.u, uc=pid.uc,
+                          writer=writer)
+
 
 RPR_RESET = {"guard": 64, "width": 3072, "fine": 16, "reject": 4, "relock": 1024, "enable": 1,
              "vin_nom": 600, "ff_en": 1}
@@ -181,3 +249,126 @@ def test_held_integrator_check():
     main, vote = loop.step(255)
     assert vote.lower.held or vote.upper.held
     assert not vote.state_ok and vote.violation and vote.duty == vote.mid
+
+
+def test_top_model_rolls_back_an_integrator_upset():
+    """The top-level model with its shadow: an upset of the main integrator
+    gives three violations, each passing the shadow's midpoint, and a
+    rollback that the main takes as its writer on the next update."""
+    import evr_model
+
+    model = evr_model.Controller(shadow=True)
+    edge = 0
+    for k in range(60):
+        edge += 16
+        model.update(0 if k < 5 else 6, evr_model.RUN_OFF if k < 5 else evr_model.RUN_REGULATE, edge=edge)
+    assert model.vote.case in ("inside", "close") and model.voted == model.duty
+
+    def upset(model):
+        model.pid.integ ^= 1 << 28
+    model.deposits[edge + 16] = upset
+    cases = []
+    for _ in range(5):
+        edge += 16
+        model.update(6, evr_model.RUN_REGULATE, edge=edge)
+        cases.append((model.writer, model.vote.case, model.voted == model.vote.mid))
+    assert cases[:3] == [("accumulate", "violation", True)] * 3, cases
+    assert model.vote.case in ("inside", "close") and cases[3][0] == "rollback", cases
+
+
+AGREEMENT_RUNS = 40
+
+
+class MidpointBandShadow(ShadowModel):
+    """The shadow with the re-anchor band taken around the midpoint of the
+    two channel commands instead of the channel pairs, for comparison."""
+
+    def _vote(self, result, cfg, inputs, midpoint, exiting):
+        result.agree = abs(inputs.main_duty - result.mid) <= cfg.fine
+        return super()._vote(result, cfg, inputs, midpoint, exiting)
+
+
+def agreement_run(seed, shadow=None, updates=2000):
+    """A fault-free run on a random bank with large errors of alternating
+    sign, each held for 200 to 600 updates, mostly below saturation."""
+    rng = random.Random(7000 + seed)
+    cfg = MainConfig(kp=rng.randint(500, 6000), ki=rng.randint(500, 16000), kd=rng.randint(0, 30000),
+                     alpha=rng.randint(0, 127000), kaw=rng.randint(0, 16384), imax=(1 << 17) - 1,
+                     imin=-(1 << 17), umax=65535, umin=0, dmax=65535)
+    loop = Loop(cfg)
+    if shadow is not None:
+        loop.shadow = shadow
+    loop.step(0, running=False)
+    err = 0
+    level = 0
+    hold = 0
+    for _ in range(updates):
+        if hold == 0:
+            level = rng.randint(60, 200) if level <= 0 else -rng.randint(60, 200)
+            hold = rng.randint(200, 600)
+        hold -= 1
+        err = max(err - 8, min(err + 8, level)) + rng.randint(-1, 1)
+        loop.step(max(-256, min(255, err)), vin=rng.randint(560, 640))
+    return loop
+
+
+def test_reanchor_by_agreement_keeps_pairs_narrow():
+    """The requirement's re-anchor rule (only while the main agrees with the
+    shadow within the fine band) over 40 random fault-free runs with large
+    errors held below saturation: no rejection and no violation, and every
+    vote re-anchors. The fine band is the channel pairs widened by FINE. The
+    same runs with the band taken around the midpoint of the two commands,
+    where the main sits off by more than FINE on most of these updates, let
+    the pairs grow until some are rejected."""
+    found = []
+    votes = 0
+    off_midpoint = 0
+    for seed in range(AGREEMENT_RUNS):
+        loop = agreement_run(seed)
+        for n, (err, main, vote) in enumerate(loop.results[1:], start=1):
+            votes += 1
+            off_midpoint += abs(main.duty - vote.mid) > loop.cfg.fine
+            if vote.reject or vote.violation or vote.case != "close":
+                found.append((seed, n, err, vote.case, vote.bound_lo, main.duty, vote.bound_up))
+    assert not found, f"{len(found)} votes without agreement, first {found[:5]}"
+    assert off_midpoint > votes // 2, f"only {off_midpoint} of {votes} votes off the midpoint by more than FINE"
+
+    rejecting = [seed for seed in range(AGREEMENT_RUNS)
+                 if any(vote.reject for _, _, vote in agreement_run(seed, MidpointBandShadow()).results)]
+    assert rejecting, "no run rejects with the band around the midpoint, so these runs show nothing"
+
+
+def test_state_error_repair():
+    """A state-error pulse is answered by a rollback with WARN.ROLLBACK that
+    leaves the voter's counts alone and re-anchors no channel; past a
+    rejected pair it waits for the next vote; in lock it is dropped."""
+    loop = Loop()
+    loop.step(0, running=False)
+    for _ in range(20):
+        loop.step(3)
+    shadow = loop.shadow
+    counts = (shadow.violation_run, shadow.rollback_count, shadow.relock_window)
+
+    def step(err, state_err=False, **changes):
+        main = loop.main.update(err, loop.main_cfg, MainInputs(
+            rollback=shadow.rollback_integ if shadow.rollback_pending else None,
+            rollback_dstate=shadow.rollback_dstate, rollback_err=shadow.rollback_err, factor=loop.factor(600)))
+        cfg = replace(loop.cfg, **changes)
+        return main, shadow.update(err, cfg, UpdateInputs(vin=600, main_duty=main.duty, main_integ=main.integ,
+                                                          main_dstate=main.dstate, state_err=state_err))
+
+    main, vote = step(3, state_err=True)
+    assert vote.case == "close" and vote.repair and vote.rollback and vote.rollback_evt and vote.reanchor is None
+    assert (shadow.violation_run, shadow.rollback_count, shadow.relock_window) == counts
+    main, vote = step(3)
+    assert main.writer == "rollback" and not vote.repair and vote.case == "close"
+
+    main, vote = step(3, state_err=True, width=0)
+    assert vote.case == "reject" and not vote.rollback and vote.reanchor == "both" and shadow.repair_pending
+    main, vote = step(3)
+    assert vote.repair and vote.rollback and vote.rollback_evt and not shadow.repair_pending
+
+    step(3)
+    shadow.lock = True
+    main, vote = step(3, state_err=True)
+    assert vote.case == "lock" and not vote.rollback and not shadow.repair_pending
