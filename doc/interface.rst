@@ -426,7 +426,8 @@ is not reported.
    * - 3
      - integrator and derivative state written
    * - 4
-     - u = P + I + D and its room to UMAX and UMIN
+     - u = P + I + D and its room to UMAX and UMIN; room of P + I to UMAX
+       and UMIN
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
@@ -455,7 +456,7 @@ eight.
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
-after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``pid_state_err`` (see State check), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator, read only;
 the register that a deposit must reach is named under "Testbench nets" of the
 shadow), the
@@ -510,12 +511,18 @@ when lo exceeds hi.
                  IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
-   s[n]  = sat18((uc[n] - u[n]) >>> 16)
+   v[n]  = P[n] + I[n]
+   s[n]  = sat18((clamp(v[n], UMIN << 16, UMAX << 16) - v[n]) >>> 16)
    uf[n] = uc[n] >>> 14
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
-input w[n] is s[n-1]. The integrator writers below replace both. Two fraction
+input w[n] is s[n-1]. The integrator writers below replace both. The
+anti-windup input is the clamp error of P + I only. A derivative kick that
+drives u into the output clamp, as at the end of a fast DVID ramp or at a load
+step, therefore does not wind the integrator against the error, while an
+integrator that runs into the clamp behind a held error is still pulled back.
+Two fraction
 bits of the clamped sum reach the feed-forward multiply, so the rounding error
 of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
 every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
@@ -587,7 +594,7 @@ the difference from the last sample taken during it.
 
 The command of a held update is formed as usual from P[n], the held I[n] and
 D[n], the output clamp and the feed-forward factor, and s[n] is computed from
-it. The PWM does not use that command while the override lasts, but the shadow
+P[n] and the held I[n]. The PWM does not use that command while the override lasts, but the shadow
 voter checks it like any other.
 
 Continuity recompute
@@ -698,6 +705,112 @@ the first update loads it.
      - 1
      - high for one clock after the edge that loads ``pid_duty_s6``
      - edge 6
+   * - ``pid_state_err``
+     - 1
+     - state error, see State check
+     - edge 6
+
+State check
+-----------
+
+Every register of evr_pid and of its writer block, except the triplicated
+stage strobes, belongs to one parity group in the table below. Each group has
+one parity bit, which loads in the same clock as the group's registers from
+the even parity of the values written into them, and resets with them to the
+parity of their reset values. In every clock the parity of the registers as
+they stand is compared with the bit, so any single-bit change of a covered
+register, or of a parity bit, is a mismatch from the clock after the change
+until the group is next written. A write always loads the parity of what it
+writes, so the check never fires in a fault-free run, whichever writer
+(start value, rollback, hand-back preset, recompute, hold or accumulate)
+supplies the state.
+
+A mismatch appears in a clock when some group mismatches in that clock and no
+group mismatched in the clock before. ``pid_state_err`` is high in the clock
+after edge 6 of update n, together with ``pid_vld_s6``, when a mismatch
+appeared in a clock from the clock after edge 6 of update n-1 to the clock
+before edge 6 of update n. It is therefore a one-clock pulse, at most one per
+update, and one upset gives one pulse. An upset that stays in a register until
+the group is rewritten is reported once, on the first edge 6 after it.
+
+In the default build evr_rpr takes ``pid_state_err`` as the request for a
+rollback (see the shadow's timing), so the main integrator, derivative state
+and previous error restart from the shadow, as after three violations. Every
+pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
+error sets ``WARN.STATE`` only, and the state is not repaired.
+
+The groups and their registers, named as they sit under ``u_pid`` in
+``evr_top`` (the writer block is ``u_pid.u_writer``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Written at
+     - Registers
+   * - edge 0
+     - every edge 0
+     - ``run_s0``, ``vin_s0``, ``recip_s0``, ``recip_ok_s0``
+   * - previous error
+     - edge 1, and edge 0 of a rollback update
+     - ``err_prev``
+   * - edge 1
+     - every edge 1
+     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
+       ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
+       ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
+       ``ffprod_hi_s1``, ``ffprod_lo_s1``, ``u_crossed_s1``,
+       ``d_crossed_s1``, ``recip_base_s1``, ``recip_step_s1``,
+       ``recip_frac_s1``
+   * - edge 2
+     - every edge 2
+     - ``factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``, ``dpart_lo_s2``,
+       ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``, ``proom_hi_s2``,
+       ``proom_lo_s2``, ``recip_base_s2``, ``recip_drop_s2``
+   * - edge 3
+     - every edge 3
+     - ``integ``, ``recip_next``, ``recip_next_ok``
+   * - derivative state
+     - edge 3, and edge 0 of a rollback update
+     - ``dstate``
+   * - edge 4
+     - every edge 4
+     - ``u_s4``, ``u_frac_s4``, ``u_above_s4``, ``u_under_s4``,
+       ``vroom_hi_s4``, ``vroom_lo_s4``, ``v_under_s4``
+   * - edge 5
+     - every edge 5
+     - ``duty_hi_s5``, ``duty_lo_s5``, ``saterr``
+   * - command
+     - every edge 6
+     - ``pid_duty_s6_o``
+   * - writer base
+     - every edge 0
+     - ``u_writer.base_o``, ``u_writer.ki_on_o``, ``u_writer.kaw_on_o``
+   * - rollback request
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0
+     - ``u_writer.rollback_pending``
+   * - rollback values
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``
+     - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
+       ``u_writer.rollback_err``
+   * - recompute
+     - edges 5, 6 and 7
+     - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
+       ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
+       ``u_writer.recompute_o`` (edge 7), one parity bit per edge
+
+Not covered are the stage strobes, whose three copies are voted, the
+registers of the check itself (the mismatch of the clock before and the
+pending flag), the applied settings and next-bank values, which evr_regs holds
+and checks, and the inputs from other units. The reciprocal table and the
+multipliers are logic and hold no state. A pipeline register that is upset
+after its last read of the update (for example ``kd_eprev_s1`` after edge 2)
+changes no command, and it is still reported.
+
+The parity trees of a group sit after the logic that forms its registers, so
+no carry-propagate add or multiply is added to a stage, and the latency is
+unchanged.
 
 Reference
 =========
