@@ -35,7 +35,8 @@ module evr_pid (
     pid_vld_s6_o,
     pid_integ_o,
     pid_dstate_o,
-    pid_saterr_o
+    pid_saterr_o,
+    pid_state_err_o
 );
 
   `include "evr_formats.vh"
@@ -86,6 +87,18 @@ module evr_pid (
   localparam integer DUTY_SHIFT = EVR_FF_FRAC + UI_FRAC;
   localparam integer DROOM_W = DUTY_PROD_W + 1;
 
+  // parity groups
+  localparam integer PARITY_N = 9;
+  localparam integer PAR_S0 = 0;
+  localparam integer PAR_ERR = 1;
+  localparam integer PAR_S1 = 2;
+  localparam integer PAR_S2 = 3;
+  localparam integer PAR_S3 = 4;
+  localparam integer PAR_DSTATE = 5;
+  localparam integer PAR_S4 = 6;
+  localparam integer PAR_S5 = 7;
+  localparam integer PAR_CMD = 8;
+
   // reciprocal table and feed-forward factor
   localparam integer ROM_INDEX_W = 6;
   localparam integer ROM_STEP_W = 16;
@@ -97,6 +110,14 @@ module evr_pid (
   localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
   localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
   localparam integer FFPROD_SHIFT = 10;
+
+  // widths of the parity groups
+  localparam integer S1_W = 4 * KE_W + 2 * KS_PIECE_W + 2 * AD_PIECE_W + 2 * AD_PIECE_LO_W +
+      2 * IROOM_W + FFPROD_HI_W + FFPROD_LO_W + 2 + EVR_RECIP_W + ROM_STEP_W + ROM_FRAC_W;
+  localparam integer S2_W = EVR_FF_W + INC_W + DPART_W + ADLO_W + 3 + 2 * UROOM_W +
+      EVR_RECIP_W + ROM_STEP_W;
+  localparam integer S4_W = U_TOP + 3 + 2 * UROOM_HI_W;
+  localparam integer S5_W = 2 * DUTY_PIECE_W + EVR_SATERR_W;
 
   input wire clk;
   input wire rst_n;
@@ -135,6 +156,7 @@ module evr_pid (
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
+  output reg pid_state_err_o;
 
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
   localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
@@ -178,6 +200,7 @@ module evr_pid (
   wire [EVR_INTEG_W-1:0] recompute;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [UC_W-1:0] uc;
+  wire writer_parity_err;
 
   // edge 1
   reg signed [KE_W-1:0] kp_e_s1;
@@ -220,9 +243,11 @@ module evr_pid (
   // edge 4
   reg [UI_W-1:0] u_s4;
   reg [U_LOW-1:0] u_frac_s4;
-  reg signed [UROOM_HI_W-1:0] uroom_hi_s4;
-  reg signed [UROOM_HI_W-1:0] uroom_lo_s4;
+  reg u_above_s4;
   reg u_under_s4;
+  reg signed [UROOM_HI_W-1:0] vroom_hi_s4;
+  reg signed [UROOM_HI_W-1:0] vroom_lo_s4;
+  reg v_under_s4;
 
   // edge 5
   reg [DUTY_PIECE_W-1:0] duty_hi_s5;
@@ -243,10 +268,15 @@ module evr_pid (
   wire [U_TOP-1:0] u_sum;
   wire signed [UROOM_W-1:0] uroom_hi;
   wire signed [UROOM_W-1:0] uroom_lo;
+  wire signed [UROOM_W-1:0] vroom_hi;
+  wire signed [UROOM_W-1:0] vroom_lo;
   wire [DUTY_PROD_W-1:0] duty_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // edge 0
+  wire [EVR_VIN_W+EVR_RECIP_W+1:0] s0_next = {run_i, vin_i, recip_next, recip_next_ok};
+  wire [EVR_VIN_W+EVR_RECIP_W+1:0] s0_q = {run_s0, vin_s0, recip_s0, recip_ok_s0};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_s0 <= 1'b0;
@@ -313,6 +343,8 @@ module evr_pid (
   // a rollback that is not dropped for the start value also replaces D[n-1]
   // and e[n-1], at the edge 0 that takes its base
   wire restore_take = upd_i && run_i && restore;
+  wire err_prev_en = restore_take || upd_s0_i;
+  wire [EVR_ERR_W-1:0] err_prev_next = restore_take ? restore_err : err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,6 +355,17 @@ module evr_pid (
       err_prev <= err;
     end
   end
+
+  wire signed [KE_W-1:0] kp_e_next = $signed(cfg_kp_i) * err;
+  wire signed [KE_W-1:0] ki_e_next = $signed(cfg_ki_i) * err_ki;
+  wire signed [KE_W-1:0] kd_e_next = $signed(cfg_kd_i) * err;
+  wire signed [KE_W-1:0] kd_eprev_next = $signed(cfg_kd_i) * err_prev;
+  wire signed [KS_PIECE_W-1:0] kaw_shi_next = $signed(cfg_kaw_i) * saterr_hi;
+  wire signed [AD_PIECE_W-1:0] alpha_dhh_next = $signed(cfg_alpha_i) * dstate_hh;
+  wire signed [IROOM_W-1:0] iroom_hi_next = imax_wide - integ_room;
+  wire signed [IROOM_W-1:0] iroom_lo_next = integ_room - imin_wide;
+  wire [FFPROD_HI_W-1:0] ffprod_hi_next = cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
+  wire [FFPROD_LO_W-1:0] ffprod_lo_next = cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,20 +386,20 @@ module evr_pid (
       u_crossed_s1 <= 1'b0;
       d_crossed_s1 <= 1'b0;
     end else if (upd_s0_i) begin
-      kp_e_s1 <= $signed(cfg_kp_i) * err;
-      ki_e_s1 <= $signed(cfg_ki_i) * err_ki;
-      kd_e_s1 <= $signed(cfg_kd_i) * err;
-      kd_eprev_s1 <= $signed(cfg_kd_i) * err_prev;
-      kaw_shi_s1 <= $signed(cfg_kaw_i) * saterr_hi;
+      kp_e_s1 <= kp_e_next;
+      ki_e_s1 <= ki_e_next;
+      kd_e_s1 <= kd_e_next;
+      kd_eprev_s1 <= kd_eprev_next;
+      kaw_shi_s1 <= kaw_shi_next;
       kaw_slo_s1 <= kaw_slo_full[KS_PIECE_W-1:0];
-      alpha_dhh_s1 <= $signed(cfg_alpha_i) * dstate_hh;
+      alpha_dhh_s1 <= alpha_dhh_next;
       alpha_dhl_s1 <= alpha_dhl_full[AD_PIECE_LO_W-1:0];
       alpha_dlh_s1 <= alpha_dlh_full[AD_PIECE_W-1:0];
       alpha_dll_s1 <= alpha_dll_full[AD_PIECE_LO_W-1:0];
-      iroom_hi_s1 <= imax_wide - integ_room;
-      iroom_lo_s1 <= integ_room - imin_wide;
-      ffprod_hi_s1 <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
-      ffprod_lo_s1 <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
+      iroom_hi_s1 <= iroom_hi_next;
+      iroom_lo_s1 <= iroom_lo_next;
+      ffprod_hi_s1 <= ffprod_hi_next;
+      ffprod_lo_s1 <= ffprod_lo_next;
       u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
       d_crossed_s1 <= cfg_dmin_i > cfg_dmax_i;
     end
@@ -376,6 +419,7 @@ module evr_pid (
   );
 
   assign recip_interp = recip_step_s1 * recip_frac_s1;
+  wire [EVR_RECIP_W-1:0] recip_next_d = recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,17 +451,22 @@ module evr_pid (
   assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
   wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
 
+  reg [EVR_FF_W-1:0] factor_next;
+  always @(*) begin
+    if (!cfg_ff_en_i || !recip_ok_s0) begin
+      factor_next = FF_ONE;
+    end else if (ffprod_over) begin
+      factor_next = FF_MAX;
+    end else begin
+      factor_next = ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       factor_s2 <= FF_ONE;
     end else if (vld_s1) begin
-      if (!cfg_ff_en_i || !recip_ok_s0) begin
-        factor_s2 <= FF_ONE;
-      end else if (ffprod_over) begin
-        factor_s2 <= FF_MAX;
-      end else begin
-        factor_s2 <= ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
-      end
+      factor_s2 <= factor_next;
     end
   end
 
@@ -477,6 +526,10 @@ module evr_pid (
     {(UROOM_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umin_i, {EVR_ACC_FRAC{1'b0}}
   };
 
+  wire signed [INC_W-1:0] integ_inc_next = ki_term + kaw_hi_term + kaw_lo_term;
+  wire signed [UROOM_W-1:0] proom_hi_next = umax_wide - p_term;
+  wire signed [UROOM_W-1:0] proom_lo_next = umin_wide - p_term;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integ_inc_s2 <= {INC_W{1'b0}};
@@ -488,14 +541,14 @@ module evr_pid (
       proom_hi_s2 <= {UROOM_W{1'b0}};
       proom_lo_s2 <= {UROOM_W{1'b0}};
     end else if (vld_s1) begin
-      integ_inc_s2 <= ki_term + kaw_hi_term + kaw_lo_term;
+      integ_inc_s2 <= integ_inc_next;
       dpart_hi_s2 <= dpart_hi;
       dpart_lo_s2 <= alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC];
       dfit_s2 <= dhigh_fits;
       dfit_up_s2 <= dhigh_up_fits;
       dfit_down_s2 <= dhigh_down_fits;
-      proom_hi_s2 <= umax_wide - p_term;
-      proom_lo_s2 <= umin_wide - p_term;
+      proom_hi_s2 <= proom_hi_next;
+      proom_lo_s2 <= proom_lo_next;
     end
   end
 
@@ -592,13 +645,20 @@ module evr_pid (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      integ  <= {EVR_INTEG_W{1'b0}};
-      dstate <= {EVR_DSTATE_W{1'b0}};
-    end else if (restore_take) begin
-      dstate <= restore_dstate;
+      integ <= {EVR_INTEG_W{1'b0}};
     end else if (vld_s2) begin
-      integ  <= integ_next;
-      dstate <= dstate_next;
+      integ <= integ_next;
+    end
+  end
+
+  wire dstate_en = restore_take || vld_s2;
+  wire [EVR_DSTATE_W-1:0] dstate_write = restore_take ? restore_dstate : dstate_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dstate <= {EVR_DSTATE_W{1'b0}};
+    end else if (dstate_en) begin
+      dstate <= dstate_write;
     end
   end
 
@@ -621,40 +681,62 @@ module evr_pid (
   assign uroom_hi = proom_hi_s2 - integ_u_wide - dstate_u_wide;
   assign uroom_lo = proom_lo_s2 - integ_u_wide - dstate_u_wide;
 
+  // the anti-windup takes the clamp error of p + i, so that a derivative kick
+  // in the clamp does not wind the integrator
+  assign vroom_hi = proom_hi_s2 - integ_u_wide;
+  assign vroom_lo = proom_lo_s2 - integ_u_wide;
+
+  wire u_above_next = uroom_hi[UROOM_W-1];
+  wire u_under_next = !uroom_lo[UROOM_W-1] && |uroom_lo;
+  wire v_under_next = !vroom_lo[UROOM_W-1] && |vroom_lo;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_s4 <= {UI_W{1'b0}};
       u_frac_s4 <= {U_LOW{1'b0}};
-      uroom_hi_s4 <= {UROOM_HI_W{1'b0}};
-      uroom_lo_s4 <= {UROOM_HI_W{1'b0}};
+      u_above_s4 <= 1'b0;
       u_under_s4 <= 1'b0;
+      vroom_hi_s4 <= {UROOM_HI_W{1'b0}};
+      vroom_lo_s4 <= {UROOM_HI_W{1'b0}};
+      v_under_s4 <= 1'b0;
     end else if (vld_s3) begin
       u_s4 <= u_sum[U_TOP-1:U_LOW];
       u_frac_s4 <= u_sum[U_LOW-1:0];
-      uroom_hi_s4 <= uroom_hi[UROOM_W-1:EVR_ACC_FRAC];
-      uroom_lo_s4 <= uroom_lo[UROOM_W-1:EVR_ACC_FRAC];
-      u_under_s4 <= !uroom_lo[UROOM_W-1] && |uroom_lo;
+      u_above_s4 <= u_above_next;
+      u_under_s4 <= u_under_next;
+      vroom_hi_s4 <= vroom_hi[UROOM_W-1:EVR_ACC_FRAC];
+      vroom_lo_s4 <= vroom_lo[UROOM_W-1:EVR_ACC_FRAC];
+      v_under_s4 <= v_under_next;
     end
   end
 
   // edge 5: output clamp, duty product pieces, saturation error for the next
   // update
-  wire u_over = uroom_hi_s4[UROOM_HI_W-1] || u_crossed_s1;
+  wire u_over = u_above_s4 || u_crossed_s1;
 
   reg [UI_W-1:0] ui;
-  reg signed [UROOM_HI_W-1:0] satroom;
   always @(*) begin
     if (u_over) begin
       ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
       uc = {cfg_umax_i, {EVR_ACC_FRAC{1'b0}}};
-      satroom = uroom_hi_s4;
     end else if (u_under_s4) begin
       ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
       uc = {cfg_umin_i, {EVR_ACC_FRAC{1'b0}}};
-      satroom = uroom_lo_s4;
     end else begin
       ui = u_s4;
       uc = {u_s4, u_frac_s4};
+    end
+  end
+
+  wire v_over = vroom_hi_s4[UROOM_HI_W-1] || u_crossed_s1;
+
+  reg signed [UROOM_HI_W-1:0] satroom;
+  always @(*) begin
+    if (v_over) begin
+      satroom = vroom_hi_s4;
+    end else if (v_under_s4) begin
+      satroom = vroom_lo_s4;
+    end else begin
       satroom = {UROOM_HI_W{1'b0}};
     end
   end
@@ -672,14 +754,17 @@ module evr_pid (
     end
   end
 
+  wire [DUTY_PIECE_W-1:0] duty_hi_next = ui * factor_s2[EVR_FF_W-1:FF_PIECE_W];
+  wire [DUTY_PIECE_W-1:0] duty_lo_next = ui * factor_s2[FF_PIECE_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       duty_hi_s5 <= {DUTY_PIECE_W{1'b0}};
       duty_lo_s5 <= {DUTY_PIECE_W{1'b0}};
       saterr <= {EVR_SATERR_W{1'b0}};
     end else if (vld_s4) begin
-      duty_hi_s5 <= ui * factor_s2[EVR_FF_W-1:FF_PIECE_W];
-      duty_lo_s5 <= ui * factor_s2[FF_PIECE_W-1:0];
+      duty_hi_s5 <= duty_hi_next;
+      duty_lo_s5 <= duty_lo_next;
       saterr <= saterr_next;
     end
   end
@@ -699,17 +784,22 @@ module evr_pid (
   wire signed [DROOM_W-1:0] duty_above = dmax_edge - duty_hi_term - duty_lo_term;
   wire signed [DROOM_W-1:0] duty_below = duty_hi_term + duty_lo_term - dmin_edge;
 
+  reg [EVR_DUTY_W-1:0] duty_next;
+  always @(*) begin
+    if (duty_above[DROOM_W-1] || d_crossed_s1) begin
+      duty_next = cfg_dmax_i;
+    end else if (duty_below[DROOM_W-1]) begin
+      duty_next = cfg_dmin_i;
+    end else begin
+      duty_next = duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pid_duty_s6_o <= {EVR_DUTY_W{1'b0}};
     end else if (vld_s5) begin
-      if (duty_above[DROOM_W-1] || d_crossed_s1) begin
-        pid_duty_s6_o <= cfg_dmax_i;
-      end else if (duty_below[DROOM_W-1]) begin
-        pid_duty_s6_o <= cfg_dmin_i;
-      end else begin
-        pid_duty_s6_o <= duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
-      end
+      pid_duty_s6_o <= duty_next;
     end
   end
 
@@ -743,7 +833,169 @@ module evr_pid (
       .recompute_o(recompute),
       .restore_o(restore),
       .restore_dstate_o(restore_dstate),
-      .restore_err_o(restore_err)
+      .restore_err_o(restore_err),
+      .parity_err_o(writer_parity_err)
   );
+
+  // parity groups, one bit per set of registers written together, each
+  // loaded from the values written and compared with the registers every clock
+  wire [S1_W-1:0] s1_next = {
+    kp_e_next,
+    ki_e_next,
+    kd_e_next,
+    kd_eprev_next,
+    kaw_shi_next,
+    kaw_slo_full[KS_PIECE_W-1:0],
+    alpha_dhh_next,
+    alpha_dhl_full[AD_PIECE_LO_W-1:0],
+    alpha_dlh_full[AD_PIECE_W-1:0],
+    alpha_dll_full[AD_PIECE_LO_W-1:0],
+    iroom_hi_next,
+    iroom_lo_next,
+    ffprod_hi_next,
+    ffprod_lo_next,
+    cfg_umin_i > cfg_umax_i,
+    cfg_dmin_i > cfg_dmax_i,
+    rom_base,
+    rom_step,
+    vin_offset[ROM_FRAC_W-1:0]
+  };
+  wire [S1_W-1:0] s1_q = {
+    kp_e_s1,
+    ki_e_s1,
+    kd_e_s1,
+    kd_eprev_s1,
+    kaw_shi_s1,
+    kaw_slo_s1,
+    alpha_dhh_s1,
+    alpha_dhl_s1,
+    alpha_dlh_s1,
+    alpha_dll_s1,
+    iroom_hi_s1,
+    iroom_lo_s1,
+    ffprod_hi_s1,
+    ffprod_lo_s1,
+    u_crossed_s1,
+    d_crossed_s1,
+    recip_base_s1,
+    recip_step_s1,
+    recip_frac_s1
+  };
+
+  wire [S2_W-1:0] s2_next = {
+    factor_next,
+    integ_inc_next,
+    dpart_hi,
+    alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC],
+    dhigh_fits,
+    dhigh_up_fits,
+    dhigh_down_fits,
+    proom_hi_next,
+    proom_lo_next,
+    recip_base_s1,
+    recip_interp[INTERP_W-1:ROM_FRAC_W]
+  };
+  wire [S2_W-1:0] s2_q = {
+    factor_s2,
+    integ_inc_s2,
+    dpart_hi_s2,
+    dpart_lo_s2,
+    dfit_s2,
+    dfit_up_s2,
+    dfit_down_s2,
+    proom_hi_s2,
+    proom_lo_s2,
+    recip_base_s2,
+    recip_drop_s2
+  };
+
+  wire [S4_W-1:0] s4_next = {
+    u_sum,
+    u_above_next,
+    u_under_next,
+    vroom_hi[UROOM_W-1:EVR_ACC_FRAC],
+    vroom_lo[UROOM_W-1:EVR_ACC_FRAC],
+    v_under_next
+  };
+  wire [S4_W-1:0] s4_q = {
+    u_s4, u_frac_s4, u_above_s4, u_under_s4, vroom_hi_s4, vroom_lo_s4, v_under_s4
+  };
+
+  wire [S5_W-1:0] s5_next = {duty_hi_next, duty_lo_next, saterr_next};
+  wire [S5_W-1:0] s5_q = {duty_hi_s5, duty_lo_s5, saterr};
+
+  // factor_s2 resets to 1.0, which has odd parity
+  localparam [PARITY_N-1:0] PARITY_RESET = 9'b000001000;
+
+  reg [PARITY_N-1:0] parity;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity <= PARITY_RESET;
+    end else begin
+      if (upd_i) begin
+        parity[PAR_S0] <= ^s0_next;
+      end
+      if (err_prev_en) begin
+        parity[PAR_ERR] <= ^err_prev_next;
+      end
+      if (upd_s0_i) begin
+        parity[PAR_S1] <= ^s1_next;
+      end
+      if (vld_s1) begin
+        parity[PAR_S2] <= ^s2_next;
+      end
+      if (vld_s2) begin
+        parity[PAR_S3] <= ^{integ_next, recip_next_d, 1'b1};
+      end
+      if (dstate_en) begin
+        parity[PAR_DSTATE] <= ^dstate_write;
+      end
+      if (vld_s3) begin
+        parity[PAR_S4] <= ^s4_next;
+      end
+      if (vld_s4) begin
+        parity[PAR_S5] <= ^s5_next;
+      end
+      if (vld_s5) begin
+        parity[PAR_CMD] <= ^duty_next;
+      end
+    end
+  end
+
+  wire [PARITY_N-1:0] parity_seen;
+  assign parity_seen[PAR_S0] = ^s0_q;
+  assign parity_seen[PAR_ERR] = ^err_prev;
+  assign parity_seen[PAR_S1] = ^s1_q;
+  assign parity_seen[PAR_S2] = ^s2_q;
+  assign parity_seen[PAR_S3] = ^{integ, recip_next, recip_next_ok};
+  assign parity_seen[PAR_DSTATE] = ^dstate;
+  assign parity_seen[PAR_S4] = ^s4_q;
+  assign parity_seen[PAR_S5] = ^s5_q;
+  assign parity_seen[PAR_CMD] = ^pid_duty_s6_o;
+
+  wire state_bad = (parity_seen != parity) || writer_parity_err;
+
+  // one pulse per update, with the command strobe, for a mismatch that has
+  // appeared since the last one
+  reg  state_bad_q;
+  reg  state_err_pend;
+  wire state_err_new = state_bad && !state_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_bad_q <= 1'b0;
+      state_err_pend <= 1'b0;
+      pid_state_err_o <= 1'b0;
+    end else begin
+      state_bad_q <= state_bad;
+      if (vld_s5) begin
+        state_err_pend  <= 1'b0;
+        pid_state_err_o <= state_err_pend || state_err_new;
+      end else begin
+        state_err_pend  <= state_err_pend || state_err_new;
+        pid_state_err_o <= 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -26,7 +26,8 @@ module evr_pid_writer (
     recompute_o,
     restore_o,
     restore_dstate_o,
-    restore_err_o
+    restore_err_o,
+    parity_err_o
 );
 
   `include "evr_formats.vh"
@@ -63,6 +64,16 @@ module evr_pid_writer (
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
   output wire [EVR_ERR_W-1:0] restore_err_o;
+  output wire parity_err_o;
+
+  // parity groups
+  localparam integer PARITY_N = 6;
+  localparam integer PAR_BASE = 0;
+  localparam integer PAR_PENDING = 1;
+  localparam integer PAR_ROLLBACK = 2;
+  localparam integer PAR_S5 = 3;
+  localparam integer PAR_S6 = 4;
+  localparam integer PAR_S7 = 5;
 
   // rollback request, held until the next edge 0
   reg rollback_pending;
@@ -103,23 +114,31 @@ module evr_pid_writer (
   assign restore_err_o = rpr_rollback_i ? rpr_rollback_err_i : rollback_err;
 
   // edge 0: integrator base, first writer that applies
+  reg [EVR_INTEG_W-1:0] base_next;
+  always @(*) begin
+    if (rollback_take) begin
+      base_next = rollback_now;
+    end else if (tre_handback_i) begin
+      base_next = tre_preset_i;
+    end else if (regs_recompute_i) begin
+      base_next = recompute_o;
+    end else begin
+      base_next = integ_i;
+    end
+  end
+
+  wire ki_on_next = !tre_active_i;
+  wire kaw_on_next = !tre_active_i && !rollback_take && !tre_handback_i && !regs_recompute_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_o   <= {EVR_INTEG_W{1'b0}};
       ki_on_o  <= 1'b0;
       kaw_on_o <= 1'b0;
     end else if (upd_i) begin
-      if (rollback_take) begin
-        base_o <= rollback_now;
-      end else if (tre_handback_i) begin
-        base_o <= tre_preset_i;
-      end else if (regs_recompute_i) begin
-        base_o <= recompute_o;
-      end else begin
-        base_o <= integ_i;
-      end
-      ki_on_o  <= !tre_active_i;
-      kaw_on_o <= !tre_active_i && !rollback_take && !tre_handback_i && !regs_recompute_i;
+      base_o   <= base_next;
+      ki_on_o  <= ki_on_next;
+      kaw_on_o <= kaw_on_next;
     end
   end
 
@@ -129,13 +148,16 @@ module evr_pid_writer (
     {(EVR_SUM_W - EVR_DSTATE_W) {dstate_i[EVR_DSTATE_W-1]}}, dstate_i
   };
 
+  wire signed [EVR_SUM_W-1:0] diff_next = uc_wide - dstate_wide;
+  wire signed [KE_W-1:0] kpe_next = $signed(cfg_next_kp_i) * $signed(err_i);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diff_s5 <= {EVR_SUM_W{1'b0}};
       kpe_s5  <= {KE_W{1'b0}};
     end else if (vld_s4_i) begin
-      diff_s5 <= uc_wide - dstate_wide;
-      kpe_s5  <= $signed(cfg_next_kp_i) * $signed(err_i);
+      diff_s5 <= diff_next;
+      kpe_s5  <= kpe_next;
     end
   end
 
@@ -149,13 +171,16 @@ module evr_pid_writer (
     {(EVR_SUM_W - EVR_LIMIT_W - EVR_ACC_FRAC) {imin[EVR_LIMIT_W-1]}}, imin, {EVR_ACC_FRAC{1'b0}}
   };
 
+  wire signed [EVR_SUM_W-1:0] room_hi_next = imax_wide - diff_s5;
+  wire signed [EVR_SUM_W-1:0] room_lo_next = diff_s5 - imin_wide;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_hi_s6 <= {EVR_SUM_W{1'b0}};
       room_lo_s6 <= {EVR_SUM_W{1'b0}};
     end else if (vld_s5_i) begin
-      room_hi_s6 <= imax_wide - diff_s5;
-      room_lo_s6 <= diff_s5 - imin_wide;
+      room_hi_s6 <= room_hi_next;
+      room_lo_s6 <= room_lo_next;
     end
   end
 
@@ -169,18 +194,63 @@ module evr_pid_writer (
   wire signed [EVR_SUM_W-1:0] r_above = room_hi_s6 + p_next;
   wire signed [EVR_SUM_W-1:0] r_below = room_lo_s6 - p_next;
 
+  reg [EVR_INTEG_W-1:0] recompute_next;
+  always @(*) begin
+    if (r_above[EVR_SUM_W-1] || imin > imax) begin
+      recompute_next = imax_wide[EVR_INTEG_W-1:0];
+    end else if (r_below[EVR_SUM_W-1]) begin
+      recompute_next = imin_wide[EVR_INTEG_W-1:0];
+    end else begin
+      recompute_next = r_sum[EVR_INTEG_W-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recompute_o <= {EVR_INTEG_W{1'b0}};
     end else if (vld_s6_i) begin
-      if (r_above[EVR_SUM_W-1] || imin > imax) begin
-        recompute_o <= imax_wide[EVR_INTEG_W-1:0];
-      end else if (r_below[EVR_SUM_W-1]) begin
-        recompute_o <= imin_wide[EVR_INTEG_W-1:0];
-      end else begin
-        recompute_o <= r_sum[EVR_INTEG_W-1:0];
+      recompute_o <= recompute_next;
+    end
+  end
+
+  // parity groups, loaded from the values written and compared every clock
+  wire rollback_load = !upd_i && rpr_rollback_i;
+  wire pending_en = upd_i || rpr_rollback_i;
+
+  reg [PARITY_N-1:0] parity;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity <= {PARITY_N{1'b0}};
+    end else begin
+      if (upd_i) begin
+        parity[PAR_BASE] <= ^{base_next, ki_on_next, kaw_on_next};
+      end
+      if (pending_en) begin
+        parity[PAR_PENDING] <= !upd_i;
+      end
+      if (rollback_load) begin
+        parity[PAR_ROLLBACK] <= ^{rpr_rollback_integ_i, rpr_rollback_dstate_i, rpr_rollback_err_i};
+      end
+      if (vld_s4_i) begin
+        parity[PAR_S5] <= ^{diff_next, kpe_next};
+      end
+      if (vld_s5_i) begin
+        parity[PAR_S6] <= ^{room_hi_next, room_lo_next};
+      end
+      if (vld_s6_i) begin
+        parity[PAR_S7] <= ^recompute_next;
       end
     end
   end
+
+  wire [PARITY_N-1:0] parity_seen;
+  assign parity_seen[PAR_BASE] = ^{base_o, ki_on_o, kaw_on_o};
+  assign parity_seen[PAR_PENDING] = rollback_pending;
+  assign parity_seen[PAR_ROLLBACK] = ^{rollback_value, rollback_dstate, rollback_err};
+  assign parity_seen[PAR_S5] = ^{diff_s5, kpe_s5};
+  assign parity_seen[PAR_S6] = ^{room_hi_s6, room_lo_s6};
+  assign parity_seen[PAR_S7] = ^recompute_o;
+
+  assign parity_err_o = parity_seen != parity;
 
 endmodule

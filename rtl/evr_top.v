@@ -268,6 +268,10 @@ module evr_top #(
   wire [EVR_INTEG_W-1:0] pid_integ;
   wire [EVR_DSTATE_W-1:0] pid_dstate;
   wire [EVR_SATERR_W-1:0] pid_saterr;
+  // read by the WARN.STATE bit of evr_regs and by the repair in evr_rpr
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pid_state_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // shadow and vote
   wire [EVR_DUTY_W-1:0] rpr_duty_s7;
@@ -608,7 +612,8 @@ module evr_top #(
       .pid_vld_s6_o(pid_vld_s6),
       .pid_integ_o(pid_integ),
       .pid_dstate_o(pid_dstate),
-      .pid_saterr_o(pid_saterr)
+      .pid_saterr_o(pid_saterr),
+      .pid_state_err_o(pid_state_err)
   );
 
   generate

@@ -25,6 +25,7 @@ module evr_pid_chk (
     input wire        [15:0] cfg_dmax_i,
     input wire        [15:0] pid_duty_s6_o,
     input wire               pid_vld_s6_o,
+    input wire               pid_state_err_o,
     input wire        [35:0] pid_integ_o,
     input wire        [33:0] pid_dstate_o,
     input wire               run_s0,
@@ -105,6 +106,11 @@ module evr_pid_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_o |-> $past(upd_s0_i, DUTY_EDGE));
   a_vld_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) pid_vld_s6_o |=> !pid_vld_s6_o);
+
+  // a state error is reported only with the command strobe, so at most once
+  // per update
+  a_state_err_with_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) pid_state_err_o |-> pid_vld_s6_o);
 
   // the integrator is written at edge 3 only. The value after an edge is
   // compared at the falling edge with the one sampled at that edge, so that a
@@ -278,6 +284,7 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .cfg_dmax_i(cfg_dmax_i),
     .pid_duty_s6_o(pid_duty_s6_o),
     .pid_vld_s6_o(pid_vld_s6_o),
+    .pid_state_err_o(pid_state_err_o),
     .pid_integ_o(pid_integ_o),
     .pid_dstate_o(pid_dstate_o),
     .run_s0(run_s0),
