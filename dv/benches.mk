@@ -60,6 +60,14 @@ pid_TEST := dv/unit/pid/test_pid.py
 pid_SEED := 23
 pid_RANDOM_INIT := 1
 
+# upsets of the checked registers, with the bound checker turned off
+BENCHES += pid_upsets
+pid_upsets_TOP := evr_pid_upset_tb
+pid_upsets_FILES := $(pid_FILES) dv/unit/pid/evr_pid_upset_tb.v
+pid_upsets_TEST := dv/unit/pid/test_pid_upsets.py
+pid_upsets_SEED := 29
+pid_upsets_RANDOM_INIT := 1
+
 BENCHES += dpwm
 dpwm_TOP := evr_dpwm
 dpwm_FILES := +incdir+rtl/include rtl/evr_dpwm_ch.v rtl/evr_dpwm.v
@@ -390,6 +398,14 @@ transient_loop_FILES := rtl/evr_default.f
 transient_loop_TEST := dv/top/test_transient_loop.py
 transient_loop_SEED := 53
 transient_loop_TIMEOUT := 1500
+
+# the end of a DVID ramp at both slew limits, up and down, on the plant
+BENCHES += dvid_end
+dvid_end_TOP := evr_top
+dvid_end_FILES := rtl/evr_default.f
+dvid_end_TEST := dv/top/test_dvid_end.py
+dvid_end_SEED := 61
+dvid_end_TIMEOUT := 1800
 
 # resets in mid-traffic: converter strobes around a core reset, a core reset
 # and a bus reset while a commit is pending

@@ -190,7 +190,9 @@ class PidModel:
         uc = clamp(u, umin, umax)
         if uc != u:
             clamps.add("u")
-        saterr = sat((uc - u) >> 16, 18) if run else 0
+        # the anti-windup takes the clamp error of P + I, without D
+        v = p + integ
+        saterr = sat((clamp(v, umin, umax) - v) >> 16, 18) if run else 0
         # two fraction bits of the clamped sum reach the feed-forward multiply
         ui = uc >> 16
         ui_frac = uc >> 14

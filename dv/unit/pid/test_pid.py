@@ -97,6 +97,11 @@ class Bench:
         self.records = []
         self.pending_duty = {}
         self.cfg = PidConfig()
+        # the state check must stay quiet while the model is followed
+        self.checking = True
+        self.quiet_clocks = 0
+        self.state_pulses = []
+        self.expected_pulses = set()
 
     async def start(self):
         dut = self.dut
@@ -171,10 +176,19 @@ class Bench:
         assert read(self.dut.pid_integ_o) == 0, "integrator not zero in reset"
         assert read(self.dut.pid_dstate_o) == 0, "derivative state not zero in reset"
         assert read(self.dut.pid_saterr_o) == 0, "saturation error not zero in reset"
+        assert read(self.dut.pid_state_err_o) == 0, "state error in reset"
 
     def check_outputs(self):
         dut = self.dut
         when = f"after edge {self.edges}"
+        state_err = read(dut.pid_state_err_o)
+        if state_err:
+            self.state_pulses.append((self.edges, read(dut.pid_vld_s6_o)))
+        if not self.checking:
+            return
+        wanted = int(self.edges in self.expected_pulses)
+        assert state_err == wanted, f"state error {state_err}, wanted {wanted} {when}"
+        self.quiet_clocks += 1
         assert read(dut.pid_vld_s6_o) == self.expect_vld, f"pid_vld_s6_o {when}"
         duty = read(dut.pid_duty_s6_o)
         assert duty == self.expect_duty, f"duty {duty} != {self.expect_duty} {when}"
@@ -946,8 +960,9 @@ async def test_rollback_restores_state(dut):
     """An upset of the derivative state, and one of the previous error, each
     deposited between two updates and each followed one update later by a
     rollback that carries the integrator, derivative state and previous error
-    of an upset-free copy of the model. From the update that takes the
-    rollback on, the outputs equal that copy's."""
+    of an upset-free copy of the model. The state check reports each upset
+    once, with the command strobe of the next update. From the update that
+    takes the rollback on, the outputs equal that copy's."""
     bench = Bench(dut, 15)
     rng = bench.rng
     await bench.start()
@@ -969,6 +984,8 @@ async def test_rollback_restores_state(dut):
             flipped = to_signed(bench.model.err_prev ^ (1 << 8), 9)
             dut.err_prev.value = field(flipped, 9)
             bench.model.err_prev = flipped
+        # the state check reports the upset with the strobe of the next update
+        bench.expected_pulses.add(bench.edges + 1 + DUTY_EDGE)
 
         # the update that uses the upset, mirrored in the clean copy
         err = err_walk(rng, err, 10, 60)
@@ -1023,3 +1040,88 @@ async def test_transient_hold(dut):
     for _ in range(FRAME):
         await bench.clock()
     check_duties(bench)
+
+
+# every register of the state check, under evr_pid and its writer block
+CHECKED_REGISTERS = (
+    "run_s0", "vin_s0", "recip_s0", "recip_ok_s0", "err_prev",
+    "kp_e_s1", "ki_e_s1", "kd_e_s1", "kd_eprev_s1", "kaw_shi_s1", "kaw_slo_s1",
+    "alpha_dhh_s1", "alpha_dhl_s1", "alpha_dlh_s1", "alpha_dll_s1", "iroom_hi_s1", "iroom_lo_s1",
+    "ffprod_hi_s1", "ffprod_lo_s1", "u_crossed_s1", "d_crossed_s1",
+    "recip_base_s1", "recip_step_s1", "recip_frac_s1",
+    "factor_s2", "integ_inc_s2", "dpart_hi_s2", "dpart_lo_s2", "dfit_s2", "dfit_up_s2", "dfit_down_s2",
+    "proom_hi_s2", "proom_lo_s2", "recip_base_s2", "recip_drop_s2",
+    "integ", "recip_next", "recip_next_ok", "dstate",
+    "u_s4", "u_frac_s4", "u_above_s4", "u_under_s4", "vroom_hi_s4", "vroom_lo_s4", "v_under_s4",
+    "duty_hi_s5", "duty_lo_s5", "saterr", "pid_duty_s6_o", "parity",
+    "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
+    "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
+    "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",
+    "u_writer.recompute_o", "u_writer.parity",
+)
+
+
+def handle_of(dut, path):
+    handle = dut
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return handle
+
+
+def first_pulse_after(edge0s, deposit_edge):
+    """Bench edge of the first command strobe clock after a deposit made in
+    the clock after bench edge deposit_edge."""
+    return min(edge0 + DUTY_EDGE for edge0 in edge0s if edge0 + DUTY_EDGE > deposit_edge)
+
+
+async def random_writer_update(bench, rng, err, cfg, same):
+    """One update with a writer drawn from all of them, so that the state
+    check sees every kind of write."""
+    kind = rng.choice(("accumulate", "accumulate", "start", "rollback", "late_rollback", "handback", "recompute",
+                       "hold"))
+    run = 0 if kind == "start" else 1
+    writers = Writers()
+    rollback = None
+    pulses = ()
+    if kind == "handback":
+        writers = Writers(handback=writer_value(rng, cfg))
+    elif kind == "recompute":
+        writers = Writers(recompute=True)
+    elif kind == "hold":
+        writers = Writers(hold=True)
+    elif kind == "rollback":
+        rollback = writer_value(rng, cfg)
+    elif kind == "late_rollback":
+        pulses = ((rng.randint(0, FRAME - 2), writer_value(rng, cfg)),)
+    record = await bench.update(err, run, cfg, next_bank=same, writers=writers, rollback=rollback, pulses=pulses)
+    return kind, record
+
+
+@cocotb.test()
+async def test_state_check_quiet_on_every_writer(dut):
+    """A fault-free run through every integrator writer (start value,
+    rollback at edge 0 and later in the frame, hand-back preset, recompute,
+    hold, accumulate) and through commits of new applied settings, with every
+    output against the model: the state check never fires."""
+    bench = Bench(dut, 29)
+    rng = bench.rng
+    await bench.start()
+    cfg = random_cfg(rng, "tame")
+    await bench.update(0, 0, cfg)
+    err = 0
+    kinds = {}
+    for step in range(600):
+        if step % 40 == 39:
+            cfg = random_cfg(rng, "tame" if step % 80 else "any")
+        err = err_walk(rng, err, 20, 200)
+        same = NextBank(cfg.kp, cfg.imax, cfg.imin) if rng.getrandbits(1) else None
+        kind, _ = await random_writer_update(bench, rng, err, cfg, same)
+        kinds[kind] = kinds.get(kind, 0) + 1
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    dut._log.info(f"state check quiet in {bench.quiet_clocks} clocks, writers {kinds}")
+    assert all(kinds.get(kind, 0) >= 20 for kind in ("start", "rollback", "late_rollback", "handback",
+                                                      "recompute", "hold", "accumulate")), kinds
+    assert not bench.state_pulses
+
