@@ -12,7 +12,9 @@ and from the top-level runs. Row DR-32 comes from a unit test of the shadow.
 Rows DR-33 to DR-40 come from a review of the drop share, the level re-arm,
 the rollback of the derivative state, the held-state check and the voted
 applied words, made from the requirements, the specification and the README
-only, with an averaged model of the plant for DR-33. A row whose fix reads
+only, with an averaged model of the plant for DR-33. Row DR-41 comes from the
+upset campaign and row DR-42 from a top-level run of a DVID ramp on the plant.
+A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -502,3 +504,32 @@ yet. Those rows are also in the known-issues list of the README.
      - Open. The proposed fix also limits D + 4E to the applied DMAX, which
        evr_dpwm then takes as an input.
      - no test yet
+   * - DR-41
+     - Seven of 300 upsets in the campaign were missed: low bits of the main
+       integrator, the saturation error, ``kd_eprev_s1`` and the reciprocal
+       path (``recip_s0``, ``recip_step_s1``, ``recip_next``). Each moves the
+       command by less than the guard of the shadow bounds, so no violation is
+       raised, and the main carries the wrong state on.
+     - medium
+     - Every register of evr_pid and its writer block, except the triplicated
+       stage strobes, belongs to a parity group whose bit loads from the
+       values written and is compared every clock. A mismatch raises
+       ``pid_state_err`` with the next command strobe, which sets
+       ``WARN.STATE`` and, in the default build, requests a rollback from the
+       shadow.
+     - ``pid::test_state_check_quiet_on_every_writer``,
+       ``pid_upsets::test_state_check_sees_upsets``,
+       ``pid::test_rollback_restores_state``
+   * - DR-42
+     - After an upward DVID ramp at 40 mV/us from 0.75 V to 0.85 V at 100 A
+       the derivative term drives u below UMIN for about 25 updates. The
+       back-calculation took the clamp error of P + I + D and raised the
+       integrator by about 3200 duty LSB against a negative error, so the
+       output rose to 891.4 mV against an ``OV.LIMIT`` of 900 mV and stayed
+       beyond 20 codes of error for about 15 us.
+     - medium
+     - The anti-windup input is the clamp error of P + I only, in the main
+       and in both shadow channels, and the end of a ramp is bounded at both
+       slew limits under "DVID transitions".
+     - ``dvid_end`` (four ramps, with ``RPR_CFG.EN`` clear until the shadow
+       channels take the same rule)

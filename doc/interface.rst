@@ -845,6 +845,54 @@ The reference, the droop and the DAC code are held in triplicated registers,
 because an upset in them would move the rail in a way that the error, the
 shadow channels and the ADC cross-check would all follow.
 
+DVID transitions
+----------------
+
+A DVID ramp of 100 mV at 100 A ends within the bounds below on the plant of
+the requirements (12 V in, eight phases of 100 nH, 3 mF with 0.1 mOhm ESR),
+with eight fixed phases, the reset bank, the load line at 0 and the transient
+engine enabled at its reset levels. The upward ramp runs from 0.75 V to
+0.85 V and the downward ramp from 0.75 V to 0.65 V. The overshoot is the
+largest excursion of Vout past the new VID in the direction of the ramp, and
+the counter-swing the largest excursion to the other side, both taken from the
+first clock at which Vout reaches the new VID until 40 us after the reference
+lands. The settling time is counted from the clock at which the reference
+lands to the last clock at which Vout is more than 1% from the new VID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slew
+     - Direction
+     - Overshoot
+     - Counter-swing
+     - Settling
+   * - 40 mV/us
+     - up
+     - 30 mV
+     - 10 mV
+     - 10 us
+   * - 40 mV/us
+     - down
+     - 15 mV
+     - 10 mV
+     - 10 us
+   * - 1 mV/us
+     - up
+     - 3 mV
+     - 3 mV
+     - 10 us
+   * - 1 mV/us
+     - down
+     - 3 mV
+     - 3 mV
+     - 10 us
+
+At 40 mV/us the output capacitance draws 120 A, which eight phases shed at
+only about 68 A/us at 0.85 V, so an upward ramp at that slew always ends with
+an overshoot. The bound of 30 mV leaves 20 mV to the reset ``OV.LIMIT`` of
+900 mV at the end of the upward ramp.
+
 ADC checks
 ==========
 
