@@ -610,15 +610,19 @@ the spare clocks of that frame evr_pid forms
 
 .. code-block:: text
 
-   R[n] = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n], IMIN' << 16, IMAX' << 16)
+   vc[n] = clamp(v[n], UMIN << 16, UMAX << 16)
+   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10), IMIN' << 16, IMAX' << 16)
 
 and update n+1, if no writer above applies, takes B[n+1] = R[n] with
-w[n+1] = 0. The anti-windup input is zero because uc[n] already holds the
-output clamp. The derivative state D[n] is kept. Every term has 16 fraction
-bits and only left shifts occur, so R[n] is exact. With the same error on both
-updates and R[n] inside the new limits, u[n+1] - uc[n] is the new integral
-step plus the change of the derivative state, as on an update without a
-switch.
+w[n+1] = 0. The anti-windup input is zero because vc[n] already holds the
+clamp of P + I. The derivative state D[n] is kept, and like the anti-windup
+the recompute leaves it out, so a switch that lands while a derivative kick
+holds u in the output clamp does not move the integrator by the kick. Every
+term has 16 fraction bits and only left shifts occur, so R[n] is exact. With
+the same error on both updates and R[n] inside the new limits, u[n+1] - u[n]
+is the new integral step plus the change of the derivative state, as on an
+update without a switch, and u[n+1] - uc[n] is the same whenever u[n] is
+inside the output clamp.
 
 .. list-table::
    :header-rows: 1
@@ -626,12 +630,11 @@ switch.
    * - Edge
      - Recompute work
    * - 4 of update n
-     - the low 14 bits of u[n] are kept beside the output-clamp operands
+     - v[n] = P[n] + I[n] beside its room to UMAX and UMIN
    * - 5
-     - uc[n] - D[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that
-       clock
+     - vc[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that clock
    * - 6
-     - room from uc[n] - D[n] to IMAX' << 16 and to IMIN' << 16
+     - room from vc[n] to IMAX' << 16 and to IMIN' << 16
    * - 7
      - R[n] with its clamp, ``cfg_next_imax`` and ``cfg_next_imin`` as held in
        the clocks before edges 6 and 7
@@ -775,7 +778,7 @@ The groups and their registers, named as they sit under ``u_pid`` in
      - ``dstate``
    * - edge 4
      - every edge 4
-     - ``u_s4``, ``u_frac_s4``, ``u_above_s4``, ``u_under_s4``,
+     - ``u_s4``, ``u_above_s4``, ``u_under_s4``, ``v_s4``,
        ``vroom_hi_s4``, ``vroom_lo_s4``, ``v_under_s4``
    * - edge 5
      - every edge 5
