@@ -728,8 +728,9 @@ writes, so the check never fires in a fault-free run, whichever writer
 (start value, rollback, hand-back preset, recompute, hold or accumulate)
 supplies the state.
 
-A mismatch appears in a clock when some group mismatches in that clock and no
-group mismatched in the clock before. ``pid_state_err`` is high in the clock
+A mismatch appears in a clock when a group mismatches in that clock and did
+not in the clock before. Each group is followed on its own, so a group that
+stays wrong does not hide a later upset in another group. ``pid_state_err`` is high in the clock
 after edge 6 of update n, together with ``pid_vld_s6``, when a mismatch
 appeared in a clock from the clock after edge 6 of update n-1 to the clock
 before edge 6 of update n. It is therefore a one-clock pulse, at most one per
@@ -757,7 +758,7 @@ The groups and their registers, named as they sit under ``u_pid`` in
    * - previous error
      - edge 1, and edge 0 of a rollback update
      - ``err_prev``
-   * - edge 1
+   * - edge 1, each register a group of its own
      - every edge 1
      - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
@@ -794,7 +795,8 @@ The groups and their registers, named as they sit under ``u_pid`` in
        every edge 0
      - ``u_writer.rollback_pending``
    * - rollback values
-     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0, which clears them
      - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
        ``u_writer.rollback_err``
    * - recompute
@@ -809,11 +811,23 @@ pending flag), the applied settings and next-bank values, which evr_regs holds
 and checks, and the inputs from other units. The reciprocal table and the
 multipliers are logic and hold no state. A pipeline register that is upset
 after its last read of the update (for example ``kd_eprev_s1`` after edge 2)
-changes no command, and it is still reported.
+changes no command, and it is still reported. Its repair replaces the main
+state with the shadow's midpoint state, so the next command moves from the
+main's path to the midpoint command, by at most half the width of the pair
+plus ``RPR_GUARD.GUARD``, because a main command outside the bounds would
+already have been replaced by the midpoint.
 
-The parity trees of a group sit after the logic that forms its registers, so
+A testbench that deposits upsets into these registers defines
+``EVR_PID_DEPOSITS``, which leaves out the checks of the bound checker of
+evr_pid that compare register contents with the values written. The checks
+of the strobes, of the applied settings and of the pulse timing stay in.
+
+The parity tree of a group sits after the logic that forms its registers, so
 no carry-propagate add or multiply is added to a stage, and the latency is
-unchanged.
+unchanged. The edge-1 registers each take a parity bit of their own, so that
+the tree after each product is at most six levels deep. The parity bits are
+``parity`` and ``parity_s1`` under ``u_pid`` and ``parity`` under
+``u_pid.u_writer``.
 
 Reference
 =========

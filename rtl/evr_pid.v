@@ -88,16 +88,16 @@ module evr_pid (
   localparam integer DROOM_W = DUTY_PROD_W + 1;
 
   // parity groups
-  localparam integer PARITY_N = 9;
+  localparam integer PARITY_N = 8;
   localparam integer PAR_S0 = 0;
   localparam integer PAR_ERR = 1;
-  localparam integer PAR_S1 = 2;
-  localparam integer PAR_S2 = 3;
-  localparam integer PAR_S3 = 4;
-  localparam integer PAR_DSTATE = 5;
-  localparam integer PAR_S4 = 6;
-  localparam integer PAR_S5 = 7;
-  localparam integer PAR_CMD = 8;
+  localparam integer PAR_S2 = 2;
+  localparam integer PAR_S3 = 3;
+  localparam integer PAR_DSTATE = 4;
+  localparam integer PAR_S4 = 5;
+  localparam integer PAR_S5 = 6;
+  localparam integer PAR_CMD = 7;
+  localparam integer WRITER_PARITY_N = 6;
 
   // reciprocal table and feed-forward factor
   localparam integer ROM_INDEX_W = 6;
@@ -112,11 +112,10 @@ module evr_pid (
   localparam integer FFPROD_SHIFT = 10;
 
   // widths of the parity groups
-  localparam integer S1_W = 4 * KE_W + 2 * KS_PIECE_W + 2 * AD_PIECE_W + 2 * AD_PIECE_LO_W +
-      2 * IROOM_W + FFPROD_HI_W + FFPROD_LO_W + 2 + EVR_RECIP_W + ROM_STEP_W + ROM_FRAC_W;
+  localparam integer S1_N = 19;
   localparam integer S2_W = EVR_FF_W + INC_W + DPART_W + ADLO_W + 3 + 2 * UROOM_W +
       EVR_RECIP_W + ROM_STEP_W;
-  localparam integer S4_W = U_TOP + 3 + 2 * UROOM_HI_W;
+  localparam integer S4_W = UI_W + U_TOP + 3 + 2 * UROOM_HI_W;
   localparam integer S5_W = 2 * DUTY_PIECE_W + EVR_SATERR_W;
 
   input wire clk;
@@ -199,8 +198,8 @@ module evr_pid (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EVR_INTEG_W-1:0] recompute;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [UC_W-1:0] uc;
-  wire writer_parity_err;
+  reg [UC_W-1:0] vc;
+  wire [WRITER_PARITY_N-1:0] writer_parity_err;
 
   // edge 1
   reg signed [KE_W-1:0] kp_e_s1;
@@ -242,12 +241,12 @@ module evr_pid (
 
   // edge 4
   reg [UI_W-1:0] u_s4;
-  reg [U_LOW-1:0] u_frac_s4;
   reg u_above_s4;
   reg u_under_s4;
   reg signed [UROOM_HI_W-1:0] vroom_hi_s4;
   reg signed [UROOM_HI_W-1:0] vroom_lo_s4;
   reg v_under_s4;
+  reg [UC_W-1:0] v_s4;
 
   // edge 5
   reg [DUTY_PIECE_W-1:0] duty_hi_s5;
@@ -266,6 +265,7 @@ module evr_pid (
   wire signed [AD_HALF_W-1:0] alpha_dlo_sum;
   wire signed [ICAND_W-1:0] integ_cand;
   wire [U_TOP-1:0] u_sum;
+  wire [U_TOP-1:0] v_sum;
   wire signed [UROOM_W-1:0] uroom_hi;
   wire signed [UROOM_W-1:0] uroom_lo;
   wire signed [UROOM_W-1:0] vroom_hi;
@@ -683,6 +683,7 @@ module evr_pid (
 
   // the anti-windup takes the clamp error of p + i, so that a derivative kick
   // in the clamp does not wind the integrator
+  assign v_sum = p_term[U_TOP-1:0] + integ[U_TOP-1:0];
   assign vroom_hi = proom_hi_s2 - integ_u_wide;
   assign vroom_lo = proom_lo_s2 - integ_u_wide;
 
@@ -693,20 +694,20 @@ module evr_pid (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_s4 <= {UI_W{1'b0}};
-      u_frac_s4 <= {U_LOW{1'b0}};
       u_above_s4 <= 1'b0;
       u_under_s4 <= 1'b0;
       vroom_hi_s4 <= {UROOM_HI_W{1'b0}};
       vroom_lo_s4 <= {UROOM_HI_W{1'b0}};
       v_under_s4 <= 1'b0;
+      v_s4 <= {UC_W{1'b0}};
     end else if (vld_s3) begin
       u_s4 <= u_sum[U_TOP-1:U_LOW];
-      u_frac_s4 <= u_sum[U_LOW-1:0];
       u_above_s4 <= u_above_next;
       u_under_s4 <= u_under_next;
       vroom_hi_s4 <= vroom_hi[UROOM_W-1:EVR_ACC_FRAC];
       vroom_lo_s4 <= vroom_lo[UROOM_W-1:EVR_ACC_FRAC];
       v_under_s4 <= v_under_next;
+      v_s4 <= v_sum;
     end
   end
 
@@ -718,26 +719,27 @@ module evr_pid (
   always @(*) begin
     if (u_over) begin
       ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
-      uc = {cfg_umax_i, {EVR_ACC_FRAC{1'b0}}};
     end else if (u_under_s4) begin
       ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
-      uc = {cfg_umin_i, {EVR_ACC_FRAC{1'b0}}};
     end else begin
       ui = u_s4;
-      uc = {u_s4, u_frac_s4};
     end
   end
 
   wire v_over = vroom_hi_s4[UROOM_HI_W-1] || u_crossed_s1;
 
+  // p + i clamped, for the anti-windup and the continuity recompute
   reg signed [UROOM_HI_W-1:0] satroom;
   always @(*) begin
     if (v_over) begin
       satroom = vroom_hi_s4;
+      vc = {cfg_umax_i, {EVR_ACC_FRAC{1'b0}}};
     end else if (v_under_s4) begin
       satroom = vroom_lo_s4;
+      vc = {cfg_umin_i, {EVR_ACC_FRAC{1'b0}}};
     end else begin
       satroom = {UROOM_HI_W{1'b0}};
+      vc = v_s4;
     end
   end
 
@@ -823,8 +825,7 @@ module evr_pid (
       .cfg_next_kp_i(cfg_next_kp_i),
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
-      .uc_i(uc),
-      .dstate_i(dstate),
+      .vc_i(vc),
       .err_i(err_prev),
       .integ_i(integ),
       .base_o(integ_base),
@@ -839,47 +840,49 @@ module evr_pid (
 
   // parity groups, one bit per set of registers written together, each
   // loaded from the values written and compared with the registers every clock
-  wire [S1_W-1:0] s1_next = {
-    kp_e_next,
-    ki_e_next,
-    kd_e_next,
-    kd_eprev_next,
-    kaw_shi_next,
-    kaw_slo_full[KS_PIECE_W-1:0],
-    alpha_dhh_next,
-    alpha_dhl_full[AD_PIECE_LO_W-1:0],
-    alpha_dlh_full[AD_PIECE_W-1:0],
-    alpha_dll_full[AD_PIECE_LO_W-1:0],
-    iroom_hi_next,
-    iroom_lo_next,
-    ffprod_hi_next,
-    ffprod_lo_next,
-    cfg_umin_i > cfg_umax_i,
-    cfg_dmin_i > cfg_dmax_i,
-    rom_base,
-    rom_step,
-    vin_offset[ROM_FRAC_W-1:0]
+  // the edge-1 registers take one parity bit each, so that the tree after
+  // each product stays short
+  wire [S1_N-1:0] s1_next = {
+    ^kp_e_next,
+    ^ki_e_next,
+    ^kd_e_next,
+    ^kd_eprev_next,
+    ^kaw_shi_next,
+    ^kaw_slo_full[KS_PIECE_W-1:0],
+    ^alpha_dhh_next,
+    ^alpha_dhl_full[AD_PIECE_LO_W-1:0],
+    ^alpha_dlh_full[AD_PIECE_W-1:0],
+    ^alpha_dll_full[AD_PIECE_LO_W-1:0],
+    ^iroom_hi_next,
+    ^iroom_lo_next,
+    ^ffprod_hi_next,
+    ^ffprod_lo_next,
+    (cfg_umin_i > cfg_umax_i),
+    (cfg_dmin_i > cfg_dmax_i),
+    ^rom_base,
+    ^rom_step,
+    ^vin_offset[ROM_FRAC_W-1:0]
   };
-  wire [S1_W-1:0] s1_q = {
-    kp_e_s1,
-    ki_e_s1,
-    kd_e_s1,
-    kd_eprev_s1,
-    kaw_shi_s1,
-    kaw_slo_s1,
-    alpha_dhh_s1,
-    alpha_dhl_s1,
-    alpha_dlh_s1,
-    alpha_dll_s1,
-    iroom_hi_s1,
-    iroom_lo_s1,
-    ffprod_hi_s1,
-    ffprod_lo_s1,
-    u_crossed_s1,
-    d_crossed_s1,
-    recip_base_s1,
-    recip_step_s1,
-    recip_frac_s1
+  wire [S1_N-1:0] s1_seen = {
+    ^kp_e_s1,
+    ^ki_e_s1,
+    ^kd_e_s1,
+    ^kd_eprev_s1,
+    ^kaw_shi_s1,
+    ^kaw_slo_s1,
+    ^alpha_dhh_s1,
+    ^alpha_dhl_s1,
+    ^alpha_dlh_s1,
+    ^alpha_dll_s1,
+    ^iroom_hi_s1,
+    ^iroom_lo_s1,
+    ^ffprod_hi_s1,
+    ^ffprod_lo_s1,
+    ^u_crossed_s1,
+    ^d_crossed_s1,
+    ^recip_base_s1,
+    ^recip_step_s1,
+    ^recip_frac_s1
   };
 
   wire [S2_W-1:0] s2_next = {
@@ -910,27 +913,28 @@ module evr_pid (
   };
 
   wire [S4_W-1:0] s4_next = {
-    u_sum,
+    u_sum[U_TOP-1:U_LOW],
     u_above_next,
     u_under_next,
     vroom_hi[UROOM_W-1:EVR_ACC_FRAC],
     vroom_lo[UROOM_W-1:EVR_ACC_FRAC],
-    v_under_next
+    v_under_next,
+    v_sum
   };
-  wire [S4_W-1:0] s4_q = {
-    u_s4, u_frac_s4, u_above_s4, u_under_s4, vroom_hi_s4, vroom_lo_s4, v_under_s4
-  };
+  wire [S4_W-1:0] s4_q = {u_s4, u_above_s4, u_under_s4, vroom_hi_s4, vroom_lo_s4, v_under_s4, v_s4};
 
   wire [S5_W-1:0] s5_next = {duty_hi_next, duty_lo_next, saterr_next};
   wire [S5_W-1:0] s5_q = {duty_hi_s5, duty_lo_s5, saterr};
 
   // factor_s2 resets to 1.0, which has odd parity
-  localparam [PARITY_N-1:0] PARITY_RESET = 9'b000001000;
+  localparam [PARITY_N-1:0] PARITY_RESET = 8'b00000100;
 
   reg [PARITY_N-1:0] parity;
+  reg [S1_N-1:0] parity_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity <= PARITY_RESET;
+      parity_s1 <= {S1_N{1'b0}};
     end else begin
       if (upd_i) begin
         parity[PAR_S0] <= ^s0_next;
@@ -939,7 +943,7 @@ module evr_pid (
         parity[PAR_ERR] <= ^err_prev_next;
       end
       if (upd_s0_i) begin
-        parity[PAR_S1] <= ^s1_next;
+        parity_s1 <= s1_next;
       end
       if (vld_s1) begin
         parity[PAR_S2] <= ^s2_next;
@@ -965,7 +969,6 @@ module evr_pid (
   wire [PARITY_N-1:0] parity_seen;
   assign parity_seen[PAR_S0] = ^s0_q;
   assign parity_seen[PAR_ERR] = ^err_prev;
-  assign parity_seen[PAR_S1] = ^s1_q;
   assign parity_seen[PAR_S2] = ^s2_q;
   assign parity_seen[PAR_S3] = ^{integ, recip_next, recip_next_ok};
   assign parity_seen[PAR_DSTATE] = ^dstate;
@@ -973,21 +976,23 @@ module evr_pid (
   assign parity_seen[PAR_S5] = ^s5_q;
   assign parity_seen[PAR_CMD] = ^pid_duty_s6_o;
 
-  wire state_bad = (parity_seen != parity) || writer_parity_err;
+  localparam integer GROUP_N = PARITY_N + S1_N + WRITER_PARITY_N;
+  wire [GROUP_N-1:0] group_bad = {writer_parity_err, s1_seen ^ parity_s1, parity_seen ^ parity};
 
-  // one pulse per update, with the command strobe, for a mismatch that has
-  // appeared since the last one
-  reg  state_bad_q;
-  reg  state_err_pend;
-  wire state_err_new = state_bad && !state_bad_q;
+  // one pulse per update, with the command strobe, for a group mismatch that
+  // has appeared since the last one. Each group is followed on its own, so a
+  // group that stays wrong does not hide an upset in another.
+  reg [GROUP_N-1:0] group_bad_q;
+  reg state_err_pend;
+  wire state_err_new = |(group_bad & ~group_bad_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_bad_q <= 1'b0;
+      group_bad_q <= {GROUP_N{1'b0}};
       state_err_pend <= 1'b0;
       pid_state_err_o <= 1'b0;
     end else begin
-      state_bad_q <= state_bad;
+      group_bad_q <= group_bad;
       if (vld_s5) begin
         state_err_pend  <= 1'b0;
         pid_state_err_o <= state_err_pend || state_err_new;

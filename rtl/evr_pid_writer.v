@@ -16,8 +16,7 @@ module evr_pid_writer (
     cfg_next_kp_i,
     cfg_next_imax_i,
     cfg_next_imin_i,
-    uc_i,
-    dstate_i,
+    vc_i,
     err_i,
     integ_i,
     base_o,
@@ -36,6 +35,15 @@ module evr_pid_writer (
   localparam integer KE_W = EVR_COEF_W + EVR_ERR_W;
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
 
+  // parity groups
+  localparam integer PARITY_N = 6;
+  localparam integer PAR_BASE = 0;
+  localparam integer PAR_PENDING = 1;
+  localparam integer PAR_ROLLBACK = 2;
+  localparam integer PAR_S5 = 3;
+  localparam integer PAR_S6 = 4;
+  localparam integer PAR_S7 = 5;
+
   input wire clk;
   input wire rst_n;
   input wire upd_i;
@@ -53,8 +61,7 @@ module evr_pid_writer (
   input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
-  input wire [UC_W-1:0] uc_i;
-  input wire [EVR_DSTATE_W-1:0] dstate_i;
+  input wire [UC_W-1:0] vc_i;
   input wire [EVR_ERR_W-1:0] err_i;
   input wire [EVR_INTEG_W-1:0] integ_i;
   output reg [EVR_INTEG_W-1:0] base_o;
@@ -64,16 +71,8 @@ module evr_pid_writer (
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
   output wire [EVR_ERR_W-1:0] restore_err_o;
-  output wire parity_err_o;
 
-  // parity groups
-  localparam integer PARITY_N = 6;
-  localparam integer PAR_BASE = 0;
-  localparam integer PAR_PENDING = 1;
-  localparam integer PAR_ROLLBACK = 2;
-  localparam integer PAR_S5 = 3;
-  localparam integer PAR_S6 = 4;
-  localparam integer PAR_S7 = 5;
+  output wire [PARITY_N-1:0] parity_err_o;
 
   // rollback request, held until the next edge 0
   reg rollback_pending;
@@ -98,7 +97,12 @@ module evr_pid_writer (
       rollback_dstate <= {EVR_DSTATE_W{1'b0}};
       rollback_err <= {EVR_ERR_W{1'b0}};
     end else if (upd_i) begin
+      // the values are cleared once taken, so that an upset in them is
+      // reported once and does not stay behind in the parity check
       rollback_pending <= 1'b0;
+      rollback_value <= {EVR_INTEG_W{1'b0}};
+      rollback_dstate <= {EVR_DSTATE_W{1'b0}};
+      rollback_err <= {EVR_ERR_W{1'b0}};
     end else if (rpr_rollback_i) begin
       rollback_pending <= 1'b1;
       rollback_value <= rpr_rollback_integ_i;
@@ -142,13 +146,10 @@ module evr_pid_writer (
     end
   end
 
-  // edge 5: uc - D, and the product with the next kp
-  wire signed [EVR_SUM_W-1:0] uc_wide = {{(EVR_SUM_W - UC_W) {1'b0}}, uc_i};
-  wire signed [EVR_SUM_W-1:0] dstate_wide = {
-    {(EVR_SUM_W - EVR_DSTATE_W) {dstate_i[EVR_DSTATE_W-1]}}, dstate_i
-  };
-
-  wire signed [EVR_SUM_W-1:0] diff_next = uc_wide - dstate_wide;
+  // edge 5: p + i clamped, and the product with the next kp
+  // the derivative state is kept across the switch, so it is left out here
+  // as it is left out of the anti-windup
+  wire signed [EVR_SUM_W-1:0] diff_next = {{(EVR_SUM_W - UC_W) {1'b0}}, vc_i};
   wire signed [KE_W-1:0] kpe_next = $signed(cfg_next_kp_i) * $signed(err_i);
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,7 +215,6 @@ module evr_pid_writer (
   end
 
   // parity groups, loaded from the values written and compared every clock
-  wire rollback_load = !upd_i && rpr_rollback_i;
   wire pending_en = upd_i || rpr_rollback_i;
 
   reg [PARITY_N-1:0] parity;
@@ -228,7 +228,9 @@ module evr_pid_writer (
       if (pending_en) begin
         parity[PAR_PENDING] <= !upd_i;
       end
-      if (rollback_load) begin
+      if (upd_i) begin
+        parity[PAR_ROLLBACK] <= 1'b0;
+      end else if (rpr_rollback_i) begin
         parity[PAR_ROLLBACK] <= ^{rpr_rollback_integ_i, rpr_rollback_dstate_i, rpr_rollback_err_i};
       end
       if (vld_s4_i) begin
@@ -251,6 +253,6 @@ module evr_pid_writer (
   assign parity_seen[PAR_S6] = ^{room_hi_s6, room_lo_s6};
   assign parity_seen[PAR_S7] = ^recompute_o;
 
-  assign parity_err_o = parity_seen != parity;
+  assign parity_err_o = parity_seen ^ parity;
 
 endmodule

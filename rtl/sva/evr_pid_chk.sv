@@ -42,13 +42,14 @@ module evr_pid_chk (
     input wire        [17:0] cfg_next_kp_i,
     input wire        [17:0] cfg_next_imax_i,
     input wire        [17:0] cfg_next_imin_i,
-    input wire        [31:0] uc,
+    input wire        [31:0] vc,
     input wire        [ 8:0] err_prev,
     input wire        [35:0] integ_base,
     input wire        [35:0] recompute
 );
 
-  localparam integer UPD_GAP = 16;
+  // edges 0 come 9 to 23 clocks apart (Update spacing)
+  localparam integer UPD_GAP = 9;
   localparam integer DUTY_EDGE = 6;
 
   wire signed [17:0] imax = cfg_imax_i;
@@ -63,7 +64,7 @@ module evr_pid_chk (
   a_upd_s0_only_after_upd :
   assert property (@(posedge clk) disable iff (!rst_n) upd_s0_i |-> $past(upd_i));
 
-  // updates at least a frame apart
+  // updates at least the shortest spacing apart
   reg [3:0] since_upd;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +112,11 @@ module evr_pid_chk (
   // per update
   a_state_err_with_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) pid_state_err_o |-> pid_vld_s6_o);
+
+  // benches that deposit upsets into the registers of the state check define
+  // EVR_PID_DEPOSITS, because a deposit changes a register without a write and
+  // the checks below compare register contents
+`ifndef EVR_PID_DEPOSITS
 
   // the integrator is written at edge 3 only. The value after an edge is
   // compared at the falling edge with the one sampled at that edge, so that a
@@ -214,7 +220,7 @@ module evr_pid_chk (
       diff_held <= 38'sd0;
       kpe_held  <= 27'sd0;
     end else if (vld_s4) begin
-      diff_held <= $signed({6'd0, uc}) - 38'(signed'(pid_dstate_o));
+      diff_held <= $signed({6'd0, vc});
       kpe_held  <= $signed(cfg_next_kp_i) * $signed(err_prev);
     end
   end
@@ -254,6 +260,8 @@ module evr_pid_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (pid_vld_s6_o && cfg_dmin_i <= cfg_dmax_i) |->
       (pid_duty_s6_o >= cfg_dmin_i && pid_duty_s6_o <= cfg_dmax_i));
+
+`endif
 
 endmodule
 
@@ -301,7 +309,7 @@ bind evr_pid evr_pid_chk u_pid_chk (
     .cfg_next_kp_i(cfg_next_kp_i),
     .cfg_next_imax_i(cfg_next_imax_i),
     .cfg_next_imin_i(cfg_next_imin_i),
-    .uc(uc),
+    .vc(vc),
     .err_prev(err_prev),
     .integ_base(integ_base),
     .recompute(recompute)

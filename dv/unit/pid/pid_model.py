@@ -213,7 +213,7 @@ class PidModel:
         next_kp = to_signed(next_bank.kp, 18)
         next_imax = to_signed(next_bank.imax, 18) << 16
         next_imin = to_signed(next_bank.imin, 18) << 16
-        self.recompute = clamp(uc - ((next_kp * err) << 10) - dstate, next_imin, next_imax)
+        self.recompute = clamp(clamp(v, umin, umax) - ((next_kp * err) << 10), next_imin, next_imax)
 
         self.integ = integ
         self.dstate = dstate

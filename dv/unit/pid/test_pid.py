@@ -824,7 +824,7 @@ def free_recompute(model, err, vin, cfg, kp_next):
 async def test_recompute_continuity(dut):
     """A bank switch or commit announced one update ahead: the next update
     starts its integrator from R, taken inside the new limits, above IMAX',
-    below IMIN', with crossed limits and with the command saturated. The
+    below IMIN', with crossed limits and with P + I saturated. The
     announced values are valid only in their window and regs_recompute only
     in the strobe clock; both carry noise elsewhere."""
     bench = Bench(dut, 11)
@@ -845,7 +845,8 @@ async def test_recompute_continuity(dut):
         now = cfg
         if kind == "saturated":
             trial = free_recompute(bench.model, err, 600, cfg, nxt.kp)
-            ceiling = (trial.u >> 16) - rng.randint(50, 2000)
+            # P + I above the ceiling, so that the anti-windup saturates
+            ceiling = ((trial.u - trial.dstate) >> 16) - rng.randint(50, 2000)
             if not 0 < ceiling <= 65535:
                 continue
             now = dataclasses.replace(cfg, umax=ceiling, umin=min(cfg.umin, ceiling))
@@ -881,10 +882,15 @@ async def test_recompute_continuity(dut):
         if kind == "saturated":
             assert before.expected.saterr != 0, "stimulus did not saturate the command"
         if kind in ("inside", "saturated") and not (after.expected.clamps - {"dstate"}):
-            # the command moves only by the new integral step and the change of D
+            # the sum moves from the clamp of P + I plus D only by the new
+            # integral step and the change of D
             step = (nxt.signed("ki") * err) << 2
             change = after.expected.dstate - before.expected.dstate
-            assert after.expected.u - before.expected.uc == step + change, "command not continuous"
+            v = before.expected.u - before.expected.dstate
+            vc = min(max(v, now.umin << 16), now.umax << 16)
+            assert after.expected.u - (vc + before.expected.dstate) == step + change, "command not continuous"
+            if before.expected.uc == before.expected.u:
+                assert after.expected.u - before.expected.uc == step + change, "command not continuous"
         seen[kind] += 1
     for _ in range(FRAME):
         await bench.clock()
@@ -1052,8 +1058,8 @@ CHECKED_REGISTERS = (
     "factor_s2", "integ_inc_s2", "dpart_hi_s2", "dpart_lo_s2", "dfit_s2", "dfit_up_s2", "dfit_down_s2",
     "proom_hi_s2", "proom_lo_s2", "recip_base_s2", "recip_drop_s2",
     "integ", "recip_next", "recip_next_ok", "dstate",
-    "u_s4", "u_frac_s4", "u_above_s4", "u_under_s4", "vroom_hi_s4", "vroom_lo_s4", "v_under_s4",
-    "duty_hi_s5", "duty_lo_s5", "saterr", "pid_duty_s6_o", "parity",
+    "u_s4", "v_s4", "u_above_s4", "u_under_s4", "vroom_hi_s4", "vroom_lo_s4", "v_under_s4",
+    "duty_hi_s5", "duty_lo_s5", "saterr", "pid_duty_s6_o", "parity", "parity_s1",
     "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
     "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
     "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",

@@ -17,8 +17,9 @@ from test_pid import (
 @cocotb.test()
 async def test_state_check_sees_upsets(dut):
     """One bit of one checked register (or of a parity bit) inverted in a
-    random clock of an update: exactly one state error pulse follows, with the
-    command strobe of the first edge 6 after the upset, and none before it."""
+    random clock of an update, and three updates later one bit of another:
+    each upset gives exactly one state error pulse, with the command strobe of
+    the first edge 6 after it, and no other pulse is seen."""
     bench = Bench(dut, 31)
     rng = bench.rng
     await bench.start()
@@ -36,26 +37,29 @@ async def test_state_check_sees_upsets(dut):
             err = err_walk(rng, err, 10, 100)
             edge0s.append(bench.edges + 1)
             await random_writer_update(bench, rng, err, cfg, same)
-        handle = handle_of(dut.u_pid, path)
-        width = len(handle)
-        bit = rng.randrange(width)
-        offset = rng.randrange(FRAME)
-        deposit_edge = bench.edges + 1 + offset
+        # a second upset three updates later, in any register, must give a
+        # pulse of its own whatever the first left behind
+        second = CHECKED_REGISTERS[rng.randrange(len(CHECKED_REGISTERS))]
+        wanted = []
+        made = []
+        for target in (path, second):
+            handle = handle_of(dut.u_pid, target)
+            bit = rng.randrange(len(handle))
+            offset = rng.randrange(FRAME)
+            deposit_edge = bench.edges + 1 + offset
 
-        def flip():
-            bench.checking = False
-            value = read(handle)
-            handle.value = value ^ (1 << bit)
+            def flip(handle=handle, bit=bit):
+                bench.checking = False
+                handle.value = read(handle) ^ (1 << bit)
 
-        bench.schedule(deposit_edge, flip)
-        for _ in range(3):
-            err = err_walk(rng, err, 10, 100)
-            edge0s.append(bench.edges + 1)
-            await random_writer_update(bench, rng, err, cfg, same)
-        want = first_pulse_after(edge0s, deposit_edge)
-        assert bench.state_pulses == [(want, 1)], (
-            f"{path} bit {bit} inverted after edge {offset}: pulses {bench.state_pulses}, wanted one at {want}"
-        )
+            bench.schedule(deposit_edge, flip)
+            made.append(f"{target} bit {bit} after edge {offset}")
+            for _ in range(3):
+                err = err_walk(rng, err, 10, 100)
+                edge0s.append(bench.edges + 1)
+                await random_writer_update(bench, rng, err, cfg, same)
+            wanted.append((first_pulse_after(edge0s, deposit_edge), 1))
+        assert bench.state_pulses == wanted, f"{made}: pulses {bench.state_pulses}, wanted {wanted}"
         seen[path] = seen.get(path, 0) + 1
     bench.checking = True
     assert set(seen) == set(CHECKED_REGISTERS)
