@@ -528,8 +528,12 @@ yet. Those rows are also in the known-issues list of the README.
        output rose to 891.4 mV against an ``OV.LIMIT`` of 900 mV and stayed
        beyond 20 codes of error for about 15 us.
      - medium
-     - The anti-windup input is the clamp error of P + I only, in the main
-       and in both shadow channels, and the end of a ramp is bounded at both
-       slew limits under "DVID transitions".
+     - The anti-windup input is the clamp error of P + I only, and the
+       continuity recompute starts from the clamp of P + I instead of the
+       clamped command less D, in the main and in both shadow channels. The
+       recompute had the same fault: a phase drop that landed after a release
+       override while D held u at UMIN raised the integrator by 355 duty LSB.
+       The end of a ramp is bounded at both slew limits under "DVID
+       transitions".
      - ``dvid_end`` (four ramps, with ``RPR_CFG.EN`` clear until the shadow
        channels take the same rule)

@@ -33,8 +33,10 @@ module evr_ref_chk #(
 
   wire [WIDE_W-1:0] ref_wide = WIDE_W'(ref_value_o);
   wire [WIDE_W-1:0] target_wide = WIDE_W'({cfg_vid_i, {FRAC_W{1'b0}}});
-  wire [SLEW_W-1:0] slew = (ramp_i == RAMP_START) ? cfg_ss_slew_i :
+  wire [SLEW_W-1:0] slew_set = (ramp_i == RAMP_START) ? cfg_ss_slew_i :
       (ramp_i == RAMP_TRACK) ? cfg_dvid_slew_i : cfg_sd_slew_i;
+  // a soft-start or soft-stop slew of 0 acts as 1, so that the ramp ends
+  wire [SLEW_W-1:0] slew = (ramp_i != RAMP_TRACK && slew_set == '0) ? SLEW_W'(1) : slew_set;
   wire [WIDE_W-1:0] slew_wide = WIDE_W'(slew);
   wire ramping = (ramp_i == RAMP_START) || (ramp_i == RAMP_TRACK);
 
