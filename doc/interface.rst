@@ -426,8 +426,8 @@ is not reported.
    * - 3
      - integrator and derivative state written
    * - 4
-     - u = P + I + D and its room to UMAX and UMIN; room of P + I to UMAX
-       and UMIN
+     - u = P + I + D and its room to UMAX and UMIN; v = P + I and its room
+       to UMAX and UMIN
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
