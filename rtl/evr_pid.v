@@ -838,10 +838,9 @@ module evr_pid (
       .parity_err_o(writer_parity_err)
   );
 
-  // parity groups, one bit per set of registers written together, each
-  // loaded from the values written and compared with the registers every clock
-  // the edge-1 registers take one parity bit each, so that the tree after
-  // each product stays short
+  // parity groups, each loaded from the values written and compared with the
+  // registers every clock. The edge-1 registers take one bit each, so that the
+  // tree after each product stays short.
   wire [S1_N-1:0] s1_next = {
     ^kp_e_next,
     ^ki_e_next,
