@@ -427,7 +427,8 @@ is not reported.
    * - 3
      - integrator and derivative state written
    * - 4
-     - u = P + I + D and its room to UMAX and UMIN
+     - u = P + I + D and its room to UMAX and UMIN; v = P + I and its room
+       to UMAX and UMIN
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
@@ -456,7 +457,7 @@ eight.
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
-after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``pid_state_err`` (see State check), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator, read only;
 the register that a deposit must reach is named under "Testbench nets" of the
 shadow), the
@@ -529,12 +530,18 @@ when lo exceeds hi.
                  IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
-   s[n]  = sat18((uc[n] - u[n]) >>> 16)
+   v[n]  = P[n] + I[n]
+   s[n]  = sat18((clamp(v[n], UMIN << 16, UMAX << 16) - v[n]) >>> 16)
    uf[n] = uc[n] >>> 14
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
-input w[n] is s[n-1]. The integrator writers below replace both. Two fraction
+input w[n] is s[n-1]. The integrator writers below replace both. The
+anti-windup input is the clamp error of P + I only. A derivative kick that
+drives u into the output clamp, as at the end of a fast DVID ramp or at a load
+step, therefore does not wind the integrator against the error, while an
+integrator that runs into the clamp behind a held error is still pulled back.
+Two fraction
 bits of the clamped sum reach the feed-forward multiply, so the rounding error
 of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
 every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
@@ -606,7 +613,7 @@ the difference from the last sample taken during it.
 
 The command of a held update is formed as usual from P[n], the held I[n] and
 D[n], the output clamp and the feed-forward factor, and s[n] is computed from
-it. The PWM does not use that command while the override lasts, but the shadow
+P[n] and the held I[n]. The PWM does not use that command while the override lasts, but the shadow
 voter checks it like any other.
 
 Continuity recompute
@@ -622,15 +629,19 @@ the spare clocks of that frame evr_pid forms
 
 .. code-block:: text
 
-   R[n] = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n], IMIN' << 16, IMAX' << 16)
+   vc[n] = clamp(v[n], UMIN << 16, UMAX << 16)
+   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10), IMIN' << 16, IMAX' << 16)
 
 and update n+1, if no writer above applies, takes B[n+1] = R[n] with
-w[n+1] = 0. The anti-windup input is zero because uc[n] already holds the
-output clamp. The derivative state D[n] is kept. Every term has 16 fraction
-bits and only left shifts occur, so R[n] is exact. With the same error on both
-updates and R[n] inside the new limits, u[n+1] - uc[n] is the new integral
-step plus the change of the derivative state, as on an update without a
-switch.
+w[n+1] = 0. The anti-windup input is zero because vc[n] already holds the
+clamp of P + I. The derivative state D[n] is kept, and like the anti-windup
+the recompute leaves it out, so a switch that lands while a derivative kick
+holds u in the output clamp does not move the integrator by the kick. Every
+term has 16 fraction bits and only left shifts occur, so R[n] is exact. With
+the same error on both updates and R[n] inside the new limits, u[n+1] - u[n]
+is the new integral step plus the change of the derivative state, as on an
+update without a switch, and u[n+1] - uc[n] is the same whenever u[n] is
+inside the output clamp.
 
 .. list-table::
    :header-rows: 1
@@ -638,12 +649,11 @@ switch.
    * - Edge
      - Recompute work
    * - 4 of update n
-     - the low 14 bits of u[n] are kept beside the output-clamp operands
+     - v[n] = P[n] + I[n] beside its room to UMAX and UMIN
    * - 5
-     - uc[n] - D[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that
-       clock
+     - vc[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that clock
    * - 6
-     - room from uc[n] - D[n] to IMAX' << 16 and to IMIN' << 16
+     - room from vc[n] to IMAX' << 16 and to IMIN' << 16
    * - 7
      - R[n] with its clamp, ``cfg_next_imax`` and ``cfg_next_imin`` as held in
        the clocks before edges 6 and 7
@@ -717,6 +727,126 @@ the first update loads it.
      - 1
      - high for one clock after the edge that loads ``pid_duty_s6``
      - edge 6
+   * - ``pid_state_err``
+     - 1
+     - state error, see State check
+     - edge 6
+
+State check
+-----------
+
+Every register of evr_pid and of its writer block, except the triplicated
+stage strobes, belongs to one parity group in the table below. Each group has
+one parity bit, which loads in the same clock as the group's registers from
+the even parity of the values written into them, and resets with them to the
+parity of their reset values. In every clock the parity of the registers as
+they stand is compared with the bit, so any single-bit change of a covered
+register, or of a parity bit, is a mismatch from the clock after the change
+until the group is next written. A write always loads the parity of what it
+writes, so the check never fires in a fault-free run, whichever writer
+(start value, rollback, hand-back preset, recompute, hold or accumulate)
+supplies the state.
+
+A mismatch appears in a clock when a group mismatches in that clock and did
+not in the clock before. Each group is followed on its own, so a group that
+stays wrong does not hide a later upset in another group. ``pid_state_err`` is high in the clock
+after edge 6 of update n, together with ``pid_vld_s6``, when a mismatch
+appeared in a clock from the clock after edge 6 of update n-1 to the clock
+before edge 6 of update n. It is therefore a one-clock pulse, at most one per
+update, and one upset gives one pulse. An upset that stays in a register until
+the group is rewritten is reported once, on the first edge 6 after it.
+
+In the default build evr_rpr takes ``pid_state_err`` as the request for a
+rollback (see the shadow's timing), so the main integrator, derivative state
+and previous error restart from the shadow, as after three violations. Every
+pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
+error sets ``WARN.STATE`` only, and the state is not repaired.
+
+The groups and their registers, named as they sit under ``u_pid`` in
+``evr_top`` (the writer block is ``u_pid.u_writer``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Written at
+     - Registers
+   * - edge 0
+     - every edge 0
+     - ``run_s0``, ``vin_s0``, ``recip_s0``, ``recip_ok_s0``
+   * - previous error
+     - edge 1, and edge 0 of a rollback update
+     - ``err_prev``
+   * - edge 1, each register a group of its own
+     - every edge 1
+     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
+       ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
+       ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
+       ``ffprod_hi_s1``, ``ffprod_lo_s1``, ``u_crossed_s1``,
+       ``d_crossed_s1``, ``recip_base_s1``, ``recip_step_s1``,
+       ``recip_frac_s1``
+   * - edge 2
+     - every edge 2
+     - ``factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``, ``dpart_lo_s2``,
+       ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``, ``proom_hi_s2``,
+       ``proom_lo_s2``, ``recip_base_s2``, ``recip_drop_s2``
+   * - edge 3
+     - every edge 3
+     - ``integ``, ``recip_next``, ``recip_next_ok``
+   * - derivative state
+     - edge 3, and edge 0 of a rollback update
+     - ``dstate``
+   * - edge 4
+     - every edge 4
+     - ``u_s4``, ``u_above_s4``, ``u_under_s4``, ``v_s4``,
+       ``vroom_hi_s4``, ``vroom_lo_s4``, ``v_under_s4``
+   * - edge 5
+     - every edge 5
+     - ``duty_hi_s5``, ``duty_lo_s5``, ``saterr``
+   * - command
+     - every edge 6
+     - ``pid_duty_s6_o``
+   * - writer base
+     - every edge 0
+     - ``u_writer.base_o``, ``u_writer.ki_on_o``, ``u_writer.kaw_on_o``
+   * - rollback request
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0
+     - ``u_writer.rollback_pending``
+   * - rollback values
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0, which clears them
+     - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
+       ``u_writer.rollback_err``
+   * - recompute
+     - edges 5, 6 and 7
+     - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
+       ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
+       ``u_writer.recompute_o`` (edge 7), one parity bit per edge
+
+Not covered are the stage strobes, whose three copies are voted, the
+registers of the check itself (the mismatch of the clock before and the
+pending flag), the applied settings and next-bank values, which evr_regs holds
+and checks, and the inputs from other units. The reciprocal table and the
+multipliers are logic and hold no state. A pipeline register that is upset
+after its last read of the update (for example ``kd_eprev_s1`` after edge 2)
+changes no command, and it is still reported. Its repair replaces the main
+state with the shadow's midpoint state, so the next command moves from the
+main's path to the midpoint command, by at most half the width of the pair
+plus ``RPR_GUARD.GUARD``, because a main command outside the bounds would
+already have been replaced by the midpoint.
+
+A testbench that deposits upsets into these registers defines
+``EVR_PID_DEPOSITS``, which leaves out the checks of the bound checker of
+evr_pid that compare register contents with the values written. The checks
+of the strobes, of the applied settings and of the pulse timing stay in.
+
+The parity tree of a group sits after the logic that forms its registers, so
+no carry-propagate add or multiply is added to a stage, and the latency is
+unchanged. The edge-1 registers each take a parity bit of their own, so that
+the tree after each product is at most six levels deep. The parity bits are
+``parity`` and ``parity_s1`` under ``u_pid`` and ``parity`` under
+``u_pid.u_writer``.
 
 Reference
 =========
@@ -750,6 +880,54 @@ written. ``WARN.TMR`` also records a mismatch in these registers.
 The reference, the droop and the DAC code are held in triplicated registers,
 because an upset in them would move the rail in a way that the error, the
 shadow channels and the ADC cross-check would all follow.
+
+DVID transitions
+----------------
+
+A DVID ramp of 100 mV at 100 A ends within the bounds below on the plant of
+the requirements (12 V in, eight phases of 100 nH, 3 mF with 0.1 mOhm ESR),
+with eight fixed phases, the reset bank, the load line at 0 and the transient
+engine enabled at its reset levels. The upward ramp runs from 0.75 V to
+0.85 V and the downward ramp from 0.75 V to 0.65 V. The overshoot is the
+largest excursion of Vout past the new VID in the direction of the ramp, and
+the counter-swing the largest excursion to the other side, both taken from the
+first clock at which Vout reaches the new VID until 40 us after the reference
+lands. The settling time is counted from the clock at which the reference
+lands to the last clock at which Vout is more than 1% from the new VID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slew
+     - Direction
+     - Overshoot
+     - Counter-swing
+     - Settling
+   * - 40 mV/us
+     - up
+     - 30 mV
+     - 10 mV
+     - 10 us
+   * - 40 mV/us
+     - down
+     - 15 mV
+     - 10 mV
+     - 10 us
+   * - 1 mV/us
+     - up
+     - 3 mV
+     - 3 mV
+     - 10 us
+   * - 1 mV/us
+     - down
+     - 3 mV
+     - 3 mV
+     - 10 us
+
+At 40 mV/us the output capacitance draws 120 A, which eight phases shed at
+only about 68 A/us at 0.85 V, so an upward ramp at that slew always ends with
+an overshoot. The bound of 30 mV leaves 20 mV to the reset ``OV.LIMIT`` of
+900 mV at the end of the upward ramp.
 
 ADC checks
 ==========
