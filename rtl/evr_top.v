@@ -268,6 +268,10 @@ module evr_top #(
   wire [EVR_INTEG_W-1:0] pid_integ;
   wire [EVR_DSTATE_W-1:0] pid_dstate;
   wire [EVR_SATERR_W-1:0] pid_saterr;
+  // read by the WARN.STATE bit of evr_regs and by the repair in evr_rpr
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pid_state_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // shadow and vote
   wire [EVR_DUTY_W-1:0] rpr_duty_s7;
@@ -380,7 +384,7 @@ module evr_top #(
       .rpr_reject_i(rpr_reject),
       .rpr_rollback_evt_i(rpr_rollback_evt),
       .tre_warn_i(tre_warn),
-      .pid_state_err_i(1'b0),
+      .pid_state_err_i(pid_state_err),
       .phmgr_count_i(phmgr_count),
       .phmgr_mask_i(phmgr_mask),
       .adc_cause_i(adc_cause),
@@ -609,7 +613,8 @@ module evr_top #(
       .pid_vld_s6_o(pid_vld_s6),
       .pid_integ_o(pid_integ),
       .pid_dstate_o(pid_dstate),
-      .pid_saterr_o(pid_saterr)
+      .pid_saterr_o(pid_saterr),
+      .pid_state_err_o(pid_state_err)
   );
 
   generate
@@ -663,7 +668,7 @@ module evr_top #(
           .tre_active_i(tre_active),
           .tre_handback_i(tre_handback),
           .tre_preset_i(tre_preset),
-          .pid_state_err_i(1'b0),
+          .pid_state_err_i(pid_state_err),
           .rpr_duty_s7_o(rpr_duty_s7),
           .rpr_vld_s7_o(rpr_vld_s7),
           .rpr_rollback_o(rpr_rollback),
