@@ -301,8 +301,8 @@ yet. Those rows are also in the known-issues list of the README.
        UMAX and UMIN in the applied and next bank registers) is
        triplicated and voted per bit, as are the registers that select the
        bank, so a single upset is masked and sets ``WARN.TMR``.
-     - ``regs::test_shared_words_voted``; the top-level deposits are not
-       yet written
+     - ``regs::test_shared_words_voted``,
+       ``rpr_cfg::test_shared_word_upsets_masked``
    * - DR-26
      - A bank switch while one word of the new set has differing copies
        keeps that word of the old bank while its derived shadow pair loads,
@@ -312,7 +312,8 @@ yet. Those rows are also in the known-issues list of the README.
      - A set whose copies differ in any word is not switched to. Every next
        word keeps the applied set until the scrubber has repaired the new
        set, and the switch then comes with ``regs_recompute``.
-     - ``regs::test_dr26_bank_switch_waits_for_repair``
+     - ``regs::test_dr26_bank_switch_waits_for_repair``,
+       ``rpr_cfg::test_bank_switch_waits_for_repair``
    * - DR-27
      - The specification allows a different latency for each conversion,
        so two updates can come fewer than nine clocks apart, and the
@@ -335,7 +336,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Every shadow word holds a parity bit, checked at the landing edge. A
        parity error refuses the commit, sets ``WARN.CFG_ERR`` and discards
        the shadow writes, and no copy or signature changes.
-     - ``regs::test_dr28_shadow_upset_refuses_commit``
+     - ``regs::test_dr28_shadow_upset_refuses_commit``,
+       ``rpr_cfg::test_shadow_upset_refuses_commit``
    * - DR-29
      - The reset apply level of 40 error codes (50 mV) lies above the 45 mV
        load-step target, so the transient engine fires too late from one
