@@ -192,7 +192,7 @@ $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	      > sim.log 2>&1; \
 	  echo $$? > sim.status; \
 	  echo "$*: verilator exit $$(cat sim.status)"
-	@$(VENV_BIN)/python dv/scripts/verilator_results.py $(COV_DIR)/$*
+	@$(VENV_BIN)/python dv/scripts/cocotb_results.py $(COV_DIR)/$*
 
 # deliberate one-line faults, each applied to a copy of rtl/ and run against its own bench;
 # run with -j. Only the rows of units with a bench in the unit list run, and each bench is
