@@ -44,7 +44,7 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
-ci: lint test elab mutants formal
+ci: lint test elab coverage formal mutants
 
 include tools/tools.mk
 include tools/synth.mk
@@ -117,7 +117,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 COV_BENCHES := $(filter $(BENCHES),$(TEST_BENCHES))
 COVERAGE_GOAL := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COV_BUILD_JOBS ?= 3
+COV_BUILD_JOBS ?= 4
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --assert -Wno-fatal \
   --timescale-override 1ns/1ps --x-assign unique --x-initial unique
 
@@ -127,14 +127,28 @@ VERILATOR_COV_FLAGS := --coverage-line --coverage-user --assert -Wno-fatal \
 VERILATOR_COV_BUILD := --public-depth 1 dv/coverage/public.vlt \
   --output-split 4000 --output-split-cfuncs 400
 
-# benches that differ only in their run share one verilated model, built under a lock
+# EVR_COPY_DEPOSITS only turns off the checker assertion that a deposit into a configuration
+# copy would fire, so every top-level coverage build defines it and the benches of one build
+# share one model. make test still runs that assertion in every bench that makes no deposit.
+cov_defines = $(sort $($(1)_DEFINES) $(if $(filter evr_top,$($(1)_TOP)),EVR_COPY_DEPOSITS))
+
 verilator_cov_args = --cc --exe --build --top-module $($(1)_TOP) \
   --vpi --prefix Vtop -o Vtop \
   $(VERILATOR_COV_FLAGS) $(VERILATOR_COV_BUILD) \
   +incdir+$(RTL_INCDIR) \
   $(addprefix -G,$($(1)_PARAMS)) \
-  $(addprefix -D,$($(1)_DEFINES)) \
+  $(addprefix -D,$(call cov_defines,$(1))) \
   $(call source_args,$($(1)_FILES) $(SVA_FILES))
+
+# benches with the same build arguments share one model, named by a hash of them. Each model
+# is a target of its own, so make builds the models side by side before the runs that need them.
+COV_GOALS := $(filter ci coverage cov-%,$(or $(MAKECMDGOALS),ci))
+ifneq ($(COV_GOALS),)
+$(foreach b,$(BENCHES),$(eval COV_KEY_$(b) := $(shell printf '%s' '$(call verilator_cov_args,$(b))' | md5sum | cut -c1-12)))
+$(foreach b,$(BENCHES),$(if $(COV_BENCH_OF_$(COV_KEY_$(b))),,$(eval COV_BENCH_OF_$(COV_KEY_$(b)) := $(b))))
+$(foreach b,$(BENCHES),$(eval cov-$(b): cov-model-$(COV_KEY_$(b))))
+endif
+COV_MODELS := $(sort $(foreach b,$(BENCHES),$(addprefix cov-model-,$(COV_KEY_$(b)))))
 
 cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
   COCOTB_TOPLEVEL=$($(1)_TOP) \
@@ -145,7 +159,7 @@ cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
   EVR_BENCH_PARAMS="$($(1)_PARAMS)" \
   EVR_BENCH_DEFINES="$($(1)_DEFINES)"
 
-.PHONY: coverage $(addprefix cov-,$(BENCHES))
+.PHONY: coverage $(addprefix cov-,$(BENCHES)) $(COV_MODELS)
 
 coverage: $(addprefix cov-,$(COV_BENCHES))
 	@status=0; \
@@ -164,20 +178,23 @@ coverage: $(addprefix cov-,$(COV_BENCHES))
 	  --cover-points $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/cover_points.yml)) || status=1; \
 	exit $$status
 
+$(COV_MODELS): cov-model-%: | $(VENV_STAMP)
+	@mkdir -p $(COV_DIR)/build-$*
+	@libdir=$$($(VENV_BIN)/cocotb-config --lib-dir) && \
+	  share=$$($(VENV_BIN)/cocotb-config --share) && \
+	  verilator $(call verilator_cov_args,$(COV_BENCH_OF_$*)) -Mdir $(COV_DIR)/build-$* \
+	    --build-jobs $(COV_BUILD_JOBS) \
+	    -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+	    $$share/lib/verilator/verilator.cpp \
+	    > $(COV_DIR)/build-$*/build.log 2>&1 || \
+	    { tail -n 30 $(COV_DIR)/build-$*/build.log; echo "coverage model $* ($(COV_BENCH_OF_$*)): build FAILED"; exit 1; }
+	@echo "coverage model $* ($(COV_BENCH_OF_$*)): built"
+
 $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	@rm -rf $(COV_DIR)/$* && mkdir -p $(COV_DIR)/$*
 	@ln -s $(ROOT)/rtl $(COV_DIR)/$*/rtl
 	@ln -s $(ROOT)/dv $(COV_DIR)/$*/dv
-	@cd $(COV_DIR)/$* && \
-	  libdir=$$($(VENV_BIN)/cocotb-config --lib-dir) && \
-	  share=$$($(VENV_BIN)/cocotb-config --share) && \
-	  key=$$(echo '$(call verilator_cov_args,$*)' | md5sum | cut -c1-12) && \
-	  mkdir -p $(COV_DIR)/build-$$key && ln -s $(COV_DIR)/build-$$key obj && \
-	  flock $(COV_DIR)/build-$$key.lock \
-	    verilator $(call verilator_cov_args,$*) -Mdir obj --build-jobs $(COV_BUILD_JOBS) \
-	      -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
-	      $$share/lib/verilator/verilator.cpp \
-	    > build.log 2>&1 || { tail -n 30 build.log; echo "$*: verilator build FAILED"; exit 1; }
+	@ln -s $(COV_DIR)/build-$(COV_KEY_$*) $(COV_DIR)/$*/obj
 	@cd $(COV_DIR)/$* && \
 	  libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
 	  entry=$$($(VENV_BIN)/cocotb-config --pygpi-entry-point) && \
