@@ -16,19 +16,40 @@ set pin_groups {
 # A net between two units arrives at its share of the period. The receiving
 # unit gets that share as its input delay and the driving unit the rest as
 # its output delay, so the two add up to the period and the logic on both
-# sides of the net shares one clock. Every unit port that is neither a pin
-# nor listed here arrives at half the period. Nets that a unit passes on
-# combinationally arrive early on the way in and late on the way out: the
-# update strobe into the configuration fault, the scrub repair and the
-# hand-back, the override flag into the same two, the presented mask into
-# the low-side enables, VID into the at-target flag, and the commit flag
-# into the lock.
+# sides of the net shares one clock. A net that leaves its unit from a flop,
+# directly or through the voter of a triplicated register, arrives at 20%:
+# the driver keeps 600 ps for the clock-to-output delay, the voter and the
+# wire, and the receiver gets the rest. Every other unit port that is not a
+# pin arrives at half the period. The update strobe and the override flag are
+# passed on combinationally into the configuration fault, the scrub repair
+# and the hand-back, so they arrive early and those three late.
 set default_share 0.50
 set net_groups {
-  0.35 {adc_upd_o upd_i adc_upd_i tre_active_o tre_active_i phmgr_mask_o phase_mask_i phmgr_mask_i
-        cfg_vid_o cfg_vid_i regs_commit_o regs_commit_i}
-  0.65 {regs_cfg_fault_o regs_cfg_fault_i regs_scrub_repair_o scrub_repair_i tre_handback_o tre_handback_i
-        prot_lowside_o lowside_i ref_at_target_o ref_at_target_i rpr_lock_o rpr_lock_i}
+  0.20 {
+        cfg_*_o cfg_*_i adc_cause_o adc_err_s0_o adc_iph_o adc_iph_tag_o adc_iph_vld_o adc_itot_o adc_temp_o
+        adc_temp_vld_o adc_upd_s0_o adc_vin_o adc_vin_vld_o adc_vout_o adc_vout_vld_o adc_warn_o bal_end_o
+        bal_off_o phmgr_bank_o phmgr_count_o phmgr_dvid_up_o phmgr_mask_o phmgr_no_phase_o phmgr_offset_o
+        phmgr_tmr_err_o pid_dstate_o pid_duty_s6_o pid_integ_o pid_vld_s6_o prot_discharge_o prot_enable_o
+        prot_fault_evt_o prot_fault_o prot_hiccup_count_o prot_loop_run_o prot_pgood_o
+        prot_phase_fault_evt_o prot_phase_fault_o prot_ramp_o prot_regulate_o prot_run_o prot_switch_o
+        prot_tmr_err_o prot_uvlo_o prot_warn_o ref_dac_o ref_tmr_err_o ref_value_o regs_commit_o regs_en_o
+        regs_fault_clr_o regs_phase_fault_clr_o regs_recompute_o regs_tlm_clear_o rpr_lock_evt_o
+        rpr_reject_o rpr_rollback_err_o rpr_rollback_evt_o rpr_rollback_integ_o rpr_rollback_o rpr_stop_o
+        rpr_tmr_err_o rpr_violation_o tre_apply_o tre_preset_o tre_warn_o
+        adc_cause_i adc_err_i adc_iph_i adc_itot_i adc_temp_i adc_vin_i adc_vout_i adc_warn_i bal_end_i
+        bal_off_i bank_count_i dac_code_i dac_i err_s0_i fault_clr_i fault_evt_i iph_i iph_tag_i iph_vld_i
+        itot_i phase_count_i phase_fault_clr_i phase_fault_evt_i phase_fault_i phase_mask_i phase_offset_i
+        phmgr_count_i phmgr_dvid_up_i phmgr_mask_i phmgr_no_phase_i phmgr_tmr_err_i pid_dstate_i pid_duty_i
+        pid_duty_s6_i pid_integ_i pid_vld_i pid_vld_s6_i prot_discharge_i prot_enable_i prot_fault_i
+        prot_hiccup_count_i prot_pgood_i prot_phase_fault_i prot_run_i prot_tmr_err_i prot_uvlo_i
+        prot_warn_i ramp_i ref_dac_i ref_tmr_err_i ref_value_i regs_commit_i regs_recompute_i regulate_i
+        rpr_lock_evt_i rpr_reject_i rpr_rollback_err_i rpr_rollback_evt_i rpr_rollback_i
+        rpr_rollback_integ_i rpr_stop_i rpr_tmr_err_i rpr_violation_i run_i sw_en_i switch_i temp_i
+        temp_vld_i tlm_clear_i tre_apply_i tre_preset_i tre_warn_i upd_s0_i vin_i vin_vld_i vout_i
+        vout_vld_i
+  }
+  0.35 {adc_upd_o upd_i adc_upd_i tre_active_o tre_active_i}
+  0.65 {regs_cfg_fault_o regs_cfg_fault_i regs_scrub_repair_o scrub_repair_i tre_handback_o tre_handback_i}
 }
 
 set min_share 0.05
