@@ -285,6 +285,14 @@ def mask_of(slots):
     return mask
 
 
+def next_current_phase(last, mask, phases=8):
+    """The phase of the current start after one for phase last: the next
+    active phase in index order, wrapping to the lowest."""
+    active = phases_of(mask, phases)
+    above = [phase for phase in active if phase > last]
+    return above[0] if above else active[0]
+
+
 class PhaseInputs:
     """What the phase manager samples at an edge 0, as held before it."""
 

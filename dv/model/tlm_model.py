@@ -57,6 +57,7 @@ class Telemetry:
         self.energy_lo_reads = []
         self.log_events = []
         self.counter_sources = {name: [] for name in COUNTERS}
+        self.energy_deposits = []
         self.history = {}
         self.energy_hi = History()
         self.timestamp_edges = []
@@ -75,6 +76,11 @@ class Telemetry:
         their latch edge, the one in which prot_fault_evt carries them."""
         self.log_events.append((clock, fault_bits, phase_bits))
 
+    def add_energy_deposit(self, edge, value):
+        """The energy register holds value from the given edge on, and the
+        next carry adds to it."""
+        self.energy_deposits.append((edge, value))
+
     def add_counter_source(self, name, clock):
         """The source of a counter is high in the given clock."""
         self.counter_sources[name].append(clock)
@@ -86,10 +92,15 @@ class Telemetry:
         loads = []
         state = self._fresh()
         pending_clears = list(clears)
+        deposits = sorted(self.energy_deposits)
         for edge0, vout, itot in sorted(self.updates):
             while pending_clears and pending_clears[0] <= edge0:
                 pending_clears.pop(0)
                 state = self._fresh()
+            while deposits and deposits[0][0] <= edge0 + ENERGY_EDGE:
+                edge, value = deposits.pop(0)
+                state["energy"] = value
+                loads.append((edge, edge, "ENERGY", value))
             self._update(state, edge0, vout, itot, loads)
 
         # a clear wins over every load at or after it from an update started before it

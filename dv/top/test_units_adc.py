@@ -44,8 +44,8 @@ def check_schedule(env, since, until, active):
     for (edge, tag), (next_edge, next_tag) in zip(current, current[1:]):
         assert (edge - frame0) % 2 == 0, f"current start at edge {edge}, an odd frame count"
         assert next_edge - edge == 2, f"current starts at edges {edge} and {next_edge}"
-        assert next_tag == active[(active.index(tag) + 1) % len(active)], \
-            f"phase {next_tag} after phase {tag}, active {active}"
+        expected = evr_model.next_current_phase(tag, evr_model.mask_of(active))
+        assert next_tag == expected, f"phase {next_tag} after phase {tag}, active {active}"
 
 
 @cocotb.test()
@@ -58,7 +58,11 @@ async def test_frame_schedule_and_total_current(dut):
     await env.release_resets()
     m = env.map
     rng = random.Random(71)
-    await bring_up(env, quiet_writes(env) + [(m.addr("OCP"), m.put("OCP", "LIMIT", 4095, m.reset("OCP")))])
+    # no total or phase OCP at the current rails
+    await bring_up(env, quiet_writes(env) + [
+        (m.addr("OCP"), m.put("OCP", "LIMIT", 4095, m.reset("OCP"))),
+        (m.addr("OCP_PHASE"), m.put("OCP_PHASE", "LIMIT", 511, m.reset("OCP_PHASE"))),
+    ])
     reads = [m.addr("IOUT")] + [m.iph_addr(k) for k in range(env.phases)]
     for installed in (0xFF, 0b10010110, 0b00000001, 0b11110000, 0xFF):
         word = m.put("PHASE_CFG", "MANAGE", 0, m.put("PHASE_CFG", "INSTALLED", installed, m.reset("PHASE_CFG")))

@@ -200,9 +200,16 @@ async def test_reference_tmr_upsets(dut):
     assert len(registers) >= 3, f"fewer triplicated registers in u_ref than the reference, droop and DAC: {registers}"
     rng = random.Random(31)
     rewrites = []
+    loads = []
     for register, copies in sorted(registers.items()):
-        for _ in range(4):
+        for trial in range(6):
             await env.clocks(rng.randrange(3, 2 * FRAME))
+            if trial >= 4:
+                # into the clock before an edge 0, where the register loads
+                # while its upset copy still disagrees
+                await env.until(lambda: env.updates[-1] == env.clock + 1, 2 * FRAME, "an update strobe")
+                await env.clocks(FRAME - 1)
+                loads.append(env.clock + 2)
             victim = rng.randrange(3)
             name, width = copies[victim]
             handle = resolve(dut, name)
@@ -220,5 +227,6 @@ async def test_reference_tmr_upsets(dut):
     for name, seen, first, second in rewrites:
         assert first == second == seen, f"{name} holds {seen:#x} a clock after the upset, the others {first:#x}"
     assert await env.read_ok(m.addr("WARN")) & tmr_bit, "no WARN.TMR after the upsets"
+    assert loads and all(edge in env.updates for edge in loads), f"upsets meant for an edge 0 missed it: {loads}"
     # the checks read no WARN, so the model need not know of the upsets
     check_reference(env, dut)

@@ -1,0 +1,186 @@
+import random
+
+import cocotb
+
+from evr_env import commit
+from test_loop_corners import managed, poll_status, scripted
+from test_units_ref import tmr_copies
+from top_checks import MAP, PhaseCheck
+from twins import resolve
+
+FRAME = MAP.const("FRAME_LEN")
+STATUS = MAP.addr("STATUS")
+# 5 A below the cycle-by-cycle level
+SHARE_MAX = MAP.get("OCP_PHASE", "CBC", MAP.reset("OCP_PHASE")) - 40
+
+
+class Currents:
+    """A total current shared by the enabled stages, each share held below
+    the phase OCP level, with per-phase codes that replace a phase's share
+    while set."""
+
+    def __init__(self, total):
+        self.total = total
+        self.forced = {}
+
+    def __call__(self, env, phase):
+        if phase in self.forced:
+            return self.forced[phase]
+        enabled = bin(env.pwm_en or 0).count("1") or 1
+        return max(-512, min(SHARE_MAX, self.total // enabled))
+
+
+def phase_cfg(installed=0xFF, manage=1, rotate=0):
+    word = MAP.put("PHASE_CFG", "INSTALLED", installed, MAP.reset("PHASE_CFG"))
+    word = MAP.put("PHASE_CFG", "MANAGE", manage, word)
+    return MAP.put("PHASE_CFG", "ROTATE", rotate, word)
+
+
+def counts_of(words):
+    counts = []
+    for word in words:
+        count = MAP.get("STATUS", "COUNT", word)
+        if not counts or counts[-1] != count:
+            counts.append(count)
+    return counts
+
+
+@cocotb.test()
+async def test_hysteresis_band_and_dwell(dut):
+    """Totals that stay inside the band between the drop and add levels of a
+    count, and totals past them, with a dwell of 30 updates: every
+    presented set and command follows the model, which holds the count in
+    the band and adds or drops one phase per move after the dwell."""
+    currents = Currents(40)
+    env, rules = await scripted(dut, managed(dwell=30), currents=[5] * 8)
+    env.iph_source = currents
+    words = []
+    for _ in range(400):
+        words.append(await env.read_ok(STATUS))
+        if MAP.get("STATUS", "COUNT", words[-1]) == 1:
+            break
+        await env.clocks(FRAME)
+    assert counts_of(words)[-1] == 1, f"counts {counts_of(words)} at 5 A"
+    # totals inside the band of a count, past its add level and back
+    for total in (120, 200, 260, 320, 150, 60, 20, 500, 900, 40):
+        currents.total = total
+        words += await poll_status(env, FRAME * 50)
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    moves = [edge for edge, rule, _, _ in check.phase_rules if rule in ("add", "drop")]
+    dut._log.info(f"counts {counts_of(words)}, moves at {moves}")
+    assert len(counts_of(words)) > 3, f"the currents moved the count too little: {counts_of(words)}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_manage_toggle_and_replacement(dut):
+    """Clearing MANAGE restores every healthy phase in index order and setting
+    it starts from the presented set; a phase OCP with management on removes
+    the phase and an idle healthy phase takes its slot, and the count drops
+    once none is idle. Every presented set follows the model."""
+    currents = Currents(300)
+    env, rules = await scripted(dut, managed(dwell=6), currents=[5] * 8)
+    env.iph_source = currents
+    limit = MAP.get("OCP_PHASE", "LIMIT", MAP.reset("OCP_PHASE"))
+    await poll_status(env, FRAME * 40)
+    await commit(env, [(MAP.addr("PHASE_CFG"), phase_cfg(manage=0))])
+    await poll_status(env, FRAME * 10)
+    await commit(env, [(MAP.addr("PHASE_CFG"), phase_cfg(manage=1))])
+    await poll_status(env, FRAME * 20)
+    active = MAP.get("STATUS", "MASK", await env.read_ok(STATUS))
+    victims = [k for k in range(8) if active >> k & 1][:2] + [k for k in range(8) if not active >> k & 1][:1]
+    for victim in victims:
+        currents.forced[victim] = limit + 20
+        await poll_status(env, FRAME * 8)
+        currents.forced[victim] = 0
+        await poll_status(env, FRAME * 12)
+    await commit(env, [(MAP.addr("PHASE_CFG"), phase_cfg(manage=0))])
+    await poll_status(env, FRAME * 10)
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    faulted = await env.read_ok(MAP.addr("PHASE_FAULT"))
+    assert faulted, "no phase was removed"
+    rules_seen = sorted({rule for _, rule, _, _ in check.phase_rules})
+    dut._log.info(f"phase faults {faulted:#x}, rules {rules_seen}")
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_random_phase_traffic(dut):
+    """Random totals, dwell and rotation settings, MANAGE changes and phase
+    faults on a fixed seed, with STATUS read continuously; every presented
+    set and every command against the model."""
+    rng = random.Random(97)
+    currents = Currents(100)
+    env, rules = await scripted(dut, managed(dwell=4, rotate=1, rotate_updates=40), currents=[5] * 8)
+    env.iph_source = currents
+    limit = MAP.get("OCP_PHASE", "LIMIT", MAP.reset("OCP_PHASE"))
+    faults = 0
+    words = []
+    for _ in range(24):
+        roll = rng.random()
+        if roll < 0.2:
+            timing = MAP.put("PH_TIMING", "DWELL", rng.choice((0, 1, 3, 12)), MAP.reset("PH_TIMING"))
+            timing = MAP.put("PH_TIMING", "ROTATE", rng.choice((0, 5, 30)), timing)
+            await commit(env, [(MAP.addr("PH_TIMING"), timing)])
+        elif roll < 0.35:
+            await commit(env, [(MAP.addr("PHASE_CFG"), phase_cfg(manage=rng.randrange(2), rotate=rng.randrange(2)))])
+        elif roll < 0.45 and faults < 3:
+            victim = rng.randrange(8)
+            currents.forced[victim] = limit + 10
+            faults += 1
+        currents.total = rng.choice((20, 80, 200, 400, 800, 1400, 2000, 2600))
+        words += await poll_status(env, FRAME * rng.randrange(10, 40))
+        for victim in list(currents.forced):
+            currents.forced[victim] = 0
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    rules_seen = sorted({rule for _, rule, _, _ in check.phase_rules})
+    dut._log.info(f"{len(check.status_reads)} STATUS reads, rules {rules_seen}, counts {counts_of(words)}")
+    assert {"add", "drop"} <= set(rules_seen), f"rules {rules_seen}: the traffic moved the count one way only"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_phase_manager_tmr_upsets(dut):
+    """Single-copy upsets in every triplicated register of the phase manager
+    during a current ramp: the presented sets and commands still follow the
+    model, each copy is rewritten at the next edge, and WARN.TMR is set."""
+    currents = Currents(40)
+    env, rules = await scripted(dut, managed(dwell=4), currents=[5] * 8)
+    env.iph_source = currents
+    await env.write_ok(MAP.addr("WARN"), 0xFFFFFFFF)
+    tmr_bit = 1 << MAP.lsb("WARN", "TMR")
+    assert await env.read_ok(MAP.addr("WARN")) & tmr_bit == 0
+    registers = tmr_copies("u_phmgr.")
+    assert registers, "no triplicated register found in u_phmgr"
+    rng = random.Random(99)
+    rewrites = []
+    for index, (register, copies) in enumerate(sorted(registers.items())):
+        currents.total = 40 + 300 * (index % 8)
+        for _ in range(4):
+            await env.clocks(rng.randrange(2, FRAME))
+            victim = rng.randrange(3)
+            name, width = copies[victim]
+            handle = resolve(dut, name)
+            others = [resolve(dut, copies[k][0]) for k in range(3) if k != victim]
+            flip = 1 << rng.randrange(width)
+
+            def deposit(env, handle=handle, flip=flip):
+                handle.value = int(handle.value) ^ flip
+            env.at(env.clock + 1, deposit)
+            await env.clocks(2)
+            rewrites.append((name, int(handle.value), int(others[0].value), int(others[1].value)))
+        await poll_status(env, FRAME * 4)
+    for name, seen, first, second in rewrites:
+        assert first == second == seen, f"{name} holds {seen:#x} a clock after the upset, the others {first:#x}"
+    assert await env.read_ok(MAP.addr("WARN")) & tmr_bit, "no WARN.TMR after the upsets"
+    # WARN is not among the reads that the check predicts
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    dut._log.info(f"{len(rewrites)} upsets in {len(registers)} registers")

@@ -1,0 +1,254 @@
+import random
+from collections import deque
+
+import cocotb
+
+import evr_model
+from evr_env import bring_up, commit
+from test_prot_top import FRAME, bit, check_no_fault, expect_latch, field, frames, regulating
+from test_units_ref import tmr_copies
+from twins import resolve
+
+
+def quiet_writes(dut):
+    """The widest cross-check tolerance, so a Vout away from the DAC code
+    raises no ADC fault."""
+    from regmap import RegMap
+    m = RegMap()
+    return [(m.addr("ADC_CFG"), m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG")))]
+
+
+async def recover(env):
+    """Clears every fault with enable low and brings the rail up again."""
+    m = env.map
+    await env.write_ok(m.addr("CTRL"), 0)
+    env.set("en_pin_i", 0)
+    await env.clocks(4)
+    await env.write_ok(m.addr("FAULT"), 0xFFFFFFFF)
+    await env.write_ok(m.addr("PHASE_FAULT"), 0xFF)
+    await env.until(lambda: env.run_state == evr_model.RUN_OFF, FRAME * 2000, "OFF")
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    await bring_up(env)
+
+
+async def count_run(env, register, count, feed, over, what):
+    """With the count field at count, a run one sample short followed by a
+    sample inside trips nothing, and a full run latches at its last sample."""
+    m = env.map
+    word = m.put(register, "COUNT", count, m.reset(register))
+    await commit(env, [(m.addr(register), word)])
+    # the applied word loads at the edge 0 after the landing
+    await frames(env, 2)
+    minimum = {"OV": 1, "UV": 2, "OT": 2}[register]
+    need = max(count, minimum)
+    start = env.clock
+    adc = feed(need - 1, True)
+    await frames(env, need + 3)
+    check_no_fault(env, start, f"{what}, count {count}: {need - 1} samples")
+    feed(need, False)
+    latch = await expect_latch(env, start, adc, over, f"{what}, count {count}", limit=need + 4)
+    runs = [edge for edge, code, _, asked in adc.valids if asked is not None and start < edge <= latch and over(code)]
+    assert len(runs) == 2 * need - 1, f"{what}, count {count}: latched after {len(runs)} samples over, " \
+                                      f"{need - 1} + {need} expected"
+    await recover(env)
+
+
+@cocotb.test()
+async def test_detection_counts(dut):
+    """OVP, UVP and over-temperature latch on exactly COUNT consecutive
+    samples, with counts below the minimum acting as the minimum and a
+    count of 15, and a sample inside the limit restarts the run."""
+    env = await regulating(dut, quiet_writes(dut))
+    m = env.map
+    ov_limit = field(env, "OV", "LIMIT")
+    uv_limit = field(env, "UV", "LIMIT")
+    ot_limit = field(env, "OT", "LIMIT")
+
+    def vout_run(code):
+        def feed(samples, then_inside):
+            env.vout_script.extend([code] * samples + ([1500] if then_inside else []))
+            return env.vout
+        return feed
+
+    def temp_run(samples, then_inside):
+        values = deque([ot_limit + 3] * samples + ([260] if then_inside else []))
+        env.temp_code = lambda env: values.popleft() if values else 260
+        return env.temp
+
+    for count in (0, 1, 4, 15):
+        await count_run(env, "OV", count, vout_run(ov_limit + 2), lambda code: code > ov_limit, "OVP")
+    for count in (1, 3):
+        await count_run(env, "UV", count, vout_run(uv_limit - 2), lambda code: code < uv_limit, "UVP")
+    for count in (0, 5):
+        await count_run(env, "OT", count, temp_run, lambda code: code > ot_limit, "over-temperature")
+
+
+@cocotb.test()
+async def test_phase_runs(dut):
+    """Phase OCP runs are counted per phase over its own samples: with COUNT 1
+    no phase at its limit trips, with COUNT 3 two samples over, one inside and
+    two over again trip nothing, interleaved runs of two phases trip nothing
+    until one phase has three in a row, which latches at its third sample."""
+    env = await regulating(dut)
+    m = env.map
+    limit = field(env, "OCP_PHASE", "LIMIT")
+    scripts = {k: deque() for k in range(env.phases)}
+    env.iph_source = lambda env, phase: scripts[phase].popleft() if scripts[phase] else 40
+
+    async def set_count(count):
+        await commit(env, [(m.addr("OCP_PHASE"), m.put("OCP_PHASE", "COUNT", count, m.reset("OCP_PHASE")))])
+        await frames(env, 2)
+
+    await set_count(1)
+    start = env.clock
+    # four phases at the limit keep the total below the total OCP level
+    for k in range(4):
+        scripts[k].extend([limit] * 3)
+    await frames(env, 6)
+    check_no_fault(env, start, "phase samples at the limit with COUNT 1")
+
+    await set_count(3)
+    start = env.clock
+    scripts[2].extend([limit + 1, limit + 1, 40, limit + 1, limit + 1, 40])
+    scripts[5].extend([limit + 5, limit + 5, 0, limit + 5, limit + 5])
+    await frames(env, 10)
+    check_no_fault(env, start, "phase OCP runs one sample short")
+
+    scripts[6].extend([limit + 9] * 3)
+    latch = await expect_latch(env, start, env.iph, lambda code: code == limit + 9, "phase OCP on phase 6", limit=8)
+    third = [edge for edge, code, tag, asked in env.iph.valids if tag == 6 and code == limit + 9 and edge > start][2]
+    assert third <= latch, f"phase OCP latched at edge {latch}, before the third sample at edge {third}"
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 1 << 6
+
+
+@cocotb.test()
+async def test_signed_current_limits(dut):
+    """The total and phase current compares are signed: a negative OCP.LIMIT
+    trips on a positive total and not on a total below it, and a negative
+    OCP_PHASE.LIMIT trips on a sample of zero."""
+    env = await regulating(dut)
+    m = env.map
+    negative = -100 & 0x1FFF
+    env.iph_codes = [-20] * env.phases
+    await frames(env, 4)
+    start = env.clock
+    await commit(env, [(m.addr("OCP"), m.put("OCP", "LIMIT", negative, m.reset("OCP")))])
+    await frames(env, 8)
+    check_no_fault(env, start, "a total of -160 A codes below a limit of -100")
+    env.iph_codes = [0] * env.phases
+    await env.until(lambda: env.fault_n == 0, FRAME * 8, "total OCP with a negative limit")
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OCP")
+    env.iph_codes = [40] * env.phases
+    await commit(env, [(m.addr("OCP"), m.reset("OCP"))])
+    await recover(env)
+
+    env.iph_codes = [-30] * env.phases
+    await frames(env, 2)
+    await commit(env, [(m.addr("OCP_PHASE"), m.put("OCP_PHASE", "LIMIT", -5 & 0x3FF, m.reset("OCP_PHASE")))])
+    start = env.clock
+    await frames(env, 6)
+    check_no_fault(env, start, "phase samples of -30 below a phase limit of -5")
+    env.iph_codes[4] = 0
+    await env.until(lambda: env.fault_n == 0, FRAME * 6, "phase OCP with a negative limit")
+    assert await env.read_ok(m.addr("PHASE_FAULT")) == 1 << 4
+
+
+@cocotb.test()
+async def test_arming(dut):
+    """Samples over the OVP and OCP limits in OFF trip nothing and leave no
+    count behind: after the enable the latch needs a full run of samples
+    taken in the running states."""
+    env = await regulating(dut)
+    m = env.map
+    ov_limit = field(env, "OV", "LIMIT")
+    await commit(env, [(m.addr("SD_SLEW"), (1 << 18) - 1)])
+    await env.write_ok(m.addr("CTRL"), 0)
+    await env.until(lambda: env.run_state == evr_model.RUN_OFF, FRAME * 2000, "OFF")
+    await commit(env, [(m.addr("OV"), m.put("OV", "COUNT", 3, m.reset("OV")))])
+    start = env.clock
+    env.vout_source = lambda env: ov_limit + 5
+    env.iph_codes = [field(env, "OCP_PHASE", "LIMIT") + 4] * env.phases
+    await frames(env, 8)
+    check_no_fault(env, start, "OVP and OCP samples in OFF")
+    env.iph_codes = [40] * env.phases
+    await frames(env, 2)
+    await env.write_ok(m.addr("CTRL"), 1)
+    await env.until(lambda: env.fault_n == 0, FRAME * 10, "OVP after the enable")
+    latch = env.clock
+    armed = [clock for clock, state in env.run_trace if state == evr_model.RUN_SOFT_START and clock > start][0]
+    runs = [edge for edge, code, _, asked in env.vout.valids if asked is not None and armed < edge <= latch]
+    assert len(runs) >= 3, f"OVP latched at edge {latch} after {len(runs)} samples in soft start, count 3"
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OVP")
+
+
+@cocotb.test()
+async def test_uvlo_hysteresis(dut):
+    """UVLO sets after UVLO.COUNT samples below OFF, stays set between OFF
+    and ON, and clears after COUNT samples above ON, after which soft start
+    runs again; STATUS.UVLO follows."""
+    env = await regulating(dut, quiet_writes(dut))
+    m = env.map
+    off = field(env, "UVLO", "OFF")
+    on = field(env, "UVLO", "ON")
+    await commit(env, [(m.addr("UVLO"), m.put("UVLO", "COUNT", 3, m.reset("UVLO")))])
+    await frames(env, 2)
+    codes = deque([off - 1, off - 1, 600, off - 1, off - 1])
+    env.vin_code = lambda env: codes.popleft() if codes else 600
+    await frames(env, 8)
+    assert env.run_state == evr_model.RUN_REGULATE, "UVLO after two low samples with COUNT 3"
+    env.vin_code = off - 1
+    await env.until(lambda: env.run_state == evr_model.RUN_OFF, FRAME * 5, "UVLO")
+    low = [edge for edge, code, _, _ in env.vin.valids if code == off - 1]
+    status = await env.read_ok(m.addr("STATUS"))
+    assert m.get("STATUS", "UVLO", status) == 1
+    env.vin_code = (off + on) // 2 if on > off + 1 else on
+    await frames(env, 8)
+    assert m.get("STATUS", "UVLO", await env.read_ok(m.addr("STATUS"))) == 1, "UVLO cleared between OFF and ON"
+    codes = deque([on + 1, on + 1, on, on + 1, on + 1])
+    env.vin_code = lambda env: codes.popleft() if codes else on
+    await frames(env, 8)
+    assert m.get("STATUS", "UVLO", await env.read_ok(m.addr("STATUS"))) == 1, "UVLO cleared by runs of two samples"
+    env.vin_code = on + 1
+    await env.until(lambda: env.run_state == evr_model.RUN_SOFT_START, FRAME * 5, "soft start after UVLO")
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert len(low) >= 3
+
+
+@cocotb.test()
+async def test_protection_tmr_upsets(dut):
+    """Single-copy upsets in every triplicated register of the protection
+    unit while regulating: no fault, no change of run state or power good,
+    the copy is rewritten at the next edge, and WARN.TMR is set."""
+    env = await regulating(dut)
+    m = env.map
+    await env.until(lambda: env.pgood == 1, FRAME * 200, "power good")
+    await env.write_ok(m.addr("WARN"), 0xFFFFFFFF)
+    tmr_bit = bit(env, "WARN", "TMR")
+    assert await env.read_ok(m.addr("WARN")) & tmr_bit == 0
+    registers = tmr_copies("u_prot.")
+    assert len(registers) >= 10, f"only {len(registers)} triplicated registers found in u_prot"
+    rng = random.Random(91)
+    start = env.clock
+    rewrites = []
+    for register, copies in sorted(registers.items()):
+        for _ in range(3):
+            await env.clocks(rng.randrange(2, FRAME))
+            victim = rng.randrange(3)
+            name, width = copies[victim]
+            handle = resolve(dut, name)
+            others = [resolve(dut, copies[k][0]) for k in range(3) if k != victim]
+            flip = 1 << rng.randrange(width)
+
+            def deposit(env, handle=handle, flip=flip):
+                handle.value = int(handle.value) ^ flip
+            env.at(env.clock + 1, deposit)
+            await env.clocks(2)
+            rewrites.append((name, int(handle.value), int(others[0].value), int(others[1].value)))
+    for name, seen, first, second in rewrites:
+        assert first == second == seen, f"{name} holds {seen:#x} a clock after the upset, the others {first:#x}"
+    check_no_fault(env, start, "single-copy upsets in the protection unit")
+    assert [state for clock, state in env.run_trace if clock > start] == [], "the run state moved"
+    assert all(entry[5] == 1 for entry in env.pin_trace if entry[0] > start), "power good dropped"
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    assert await env.read_ok(m.addr("WARN")) & tmr_bit, "no WARN.TMR after the upsets"
+    dut._log.info(f"{len(rewrites)} upsets in {len(registers)} registers")

@@ -1,0 +1,108 @@
+import cocotb
+
+from test_tlm_top import FRAME, MEASURED, RandomSamples, build_model, compare_reads, read_round, started
+from twins import resolve
+
+
+@cocotb.test()
+async def test_reads_from_reset(dut):
+    """Every measured register read from the first clocks after reset,
+    before the first window closes and after it, against the model."""
+    env = await started(dut)
+    m = env.map
+    RandomSamples(env, 81)
+    await env.write_ok(m.addr("TLM_CTRL"), 2)
+    await read_round(env, MEASURED, 6)
+    model = build_model(env)
+    checked, mismatches = compare_reads(env, model, MEASURED)
+    assert not mismatches, "\n".join(mismatches[:12])
+    # the first window of four updates closes at the fourth
+    early = [transfer for transfer in env.apb.log
+             if not transfer.write and transfer.address == m.addr("POUT_AVG") and transfer.edge <= env.updates[3]]
+    assert early, "no POUT_AVG read before the first window closed"
+    dut._log.info(f"{checked} reads compared")
+
+
+@cocotb.test()
+async def test_long_windows_and_changes(dut):
+    """Windows of 2^9 and 2^12 updates, and window changes written in the
+    middle of a window, which take effect at the first update of the next
+    one; every read against the model."""
+    env = await started(dut)
+    m = env.map
+    RandomSamples(env, 83)
+    control = m.addr("TLM_CTRL")
+    for window, updates in ((9, 1100), (4, 40), (12, 4200), (1, 8), (6, 150)):
+        await env.write_ok(control, window)
+        end = env.clock + FRAME * updates
+        while env.clock < end:
+            await read_round(env, MEASURED, 1)
+            await env.clocks(FRAME * 24)
+    model = build_model(env)
+    checked, mismatches = compare_reads(env, model, MEASURED)
+    assert not mismatches, "\n".join(mismatches[:12])
+    dut._log.info(f"{checked} reads compared over {len(env.updates)} updates")
+
+
+@cocotb.test()
+async def test_close_updates(dut):
+    """Error conversions that answer late and then early put updates closer
+    than a frame apart; each is summed once into the averages, the peaks and
+    the energy, with windows of one and four updates."""
+    env = await started(dut)
+    m = env.map
+    RandomSamples(env, 85)
+    timeout = m.put("ADC_CFG", "TIMEOUT", 15, m.reset("ADC_CFG"))
+    await env.write_ok(m.addr("ADC_CFG"), timeout)
+    await env.write_ok(m.addr("COMMIT"), 1)
+    await env.clocks(FRAME * 4)
+    for window in (0, 2):
+        await env.write_ok(m.addr("TLM_CTRL"), window)
+        for frame in range(60):
+            env.err.latency = 14 if frame % 2 == 0 else 1
+            await read_round(env, MEASURED, 1)
+            await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
+    env.err.latency = 4
+    await env.clocks(FRAME * 4)
+    gaps = [b - a for a, b in zip(env.updates, env.updates[1:])]
+    assert min(gaps) < FRAME, f"no two updates closer than a frame: gaps {sorted(set(gaps))}"
+    model = build_model(env)
+    checked, mismatches = compare_reads(env, model, MEASURED)
+    assert not mismatches, "\n".join(mismatches[:12])
+    dut._log.info(f"{checked} reads compared, update gaps {sorted(set(gaps))}")
+
+
+@cocotb.test()
+async def test_energy_carry_and_wrap(dut):
+    """Near full power the energy register is deposited a few carries below
+    bit 32 and below 2^48: ENERGY_LO and ENERGY_HI read against the model
+    across the carry into the high half and across the wrap."""
+    env = await started(dut)
+    m = env.map
+    env.vout_source = lambda env: 4000
+    env.iph_codes = [511] * env.phases
+    register = resolve(dut, "u_tlm.u_meter.energy_q")
+    deposits = []
+    for value in ((1 << 32) - 40, (1 << 48) - 40):
+        await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
+        # halfway between two energy loads
+        await env.clocks(FRAME // 2)
+        edge = env.clock + 2
+
+        def deposit(env, value=value):
+            register.value = value
+        env.at(env.clock + 1, deposit)
+        deposits.append((edge, value))
+        for _ in range(70):
+            await env.read(m.addr("ENERGY_LO"))
+            await env.read(m.addr("ENERGY_HI"))
+            await env.clocks(FRAME - 4)
+    model = build_model(env)
+    for edge, value in deposits:
+        model.add_energy_deposit(edge, value)
+    model.run()
+    checked, mismatches = compare_reads(env, model, ("ENERGY_LO", "ENERGY_HI"))
+    assert not mismatches, "\n".join(mismatches[:12])
+    highs = {transfer.prdata for transfer in env.apb.log if transfer.address == m.addr("ENERGY_HI")}
+    assert {0, 1, 0xFFFF} <= highs, f"ENERGY_HI reads {sorted(highs)} miss the carry or the wrap"
+    dut._log.info(f"{checked} reads compared, ENERGY_HI values {sorted(highs)}")
