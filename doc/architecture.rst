@@ -510,6 +510,110 @@ voted in ``evr_regs_cfg``. During an OVP discharge the low sides stay on,
 each phase is tri-stated while its current is below the negative limit, and
 the discharge ends at ``OV_END``.
 
+Verification
+============
+
+One transaction-level model of the block, ``dv/model/``, is written from the
+specification: ``evr_model.py`` holds the controller (registers, compensator,
+reference, phase manager, transient engine, balance, ADC checks and
+protection), ``rpr_model.py`` the shadow, ``supervisor_model.py`` hiccup and
+the configuration copies, and ``tlm_model.py`` telemetry. Its own pytest
+bench (``model``) runs in ``make test``. The cocotb benches of ``dv/top/``
+drive ``evr_top`` through its pins, replay the recorded stimulus into the
+model and compare every command, phase command, register read and pin rule
+with it. They also read or deposit into the nets of ``evr_top`` that the
+specification lists for the testbench.
+
+Every unit runs at the top level. A unit has a testbench of its own only
+where its arithmetic or its state space is too deep to reach through the
+pins in reasonable time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Unit
+     - Reason
+   * - ``pid``
+     - evr_pid
+     - the fixed-point compensator against the float64 ``lfilter`` form of
+       the same difference equation, out of saturation within 2 LSB, over
+       random coefficients and every integrator writer
+   * - ``rpr``
+     - evr_rpr
+     - the interval arithmetic of both shadow channels, the vote, rollback,
+       lock and re-anchor over random and corner operands, which the loop
+       at the top reaches only in a few states
+   * - ``dpwm``, ``dpwm_2ph``
+     - evr_dpwm
+     - every channel edge, fine code, dither step and override against a
+       cycle model at eight and at two phases
+   * - ``regs``, ``regs_minimal``, ``regs_2ph``
+     - evr_regs
+     - every register, copy, signature and scrub step of the three
+       parameter sets, with deposits into single copies
+
+The other units are tested at the top level. Each bench below holds the cases
+of a former unit bench that no other top-level bench made, against the model
+or, where it names one, a rule of the specification computed in the test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Unit
+     - Cases
+   * - ``units_adc``
+     - evr_adc_if
+     - start schedule and round-robin over installed masks, IOUT and IPHk
+       reads at both signs and the rails, range and rail warnings, random
+       lost conversions and wrong tags at eight and one phase
+   * - ``units_ref``
+     - evr_ref, evr_tmr_reg
+     - soft start, DVID, soft stop, load line, both DAC clamps and zero
+       slews, every REF, DAC and ``dac_code_o`` value; single-copy upsets
+       in every triplicated register of the unit, also in the clock before
+       a load
+   * - ``units_prot``
+     - evr_prot
+     - detection counts with minimum and saturation, per-phase runs,
+       signed limits, arming, UVLO hysteresis, upsets in every triplicated
+       register
+   * - ``units_phmgr``
+     - evr_phmgr
+     - hysteresis band and dwell, MANAGE changes, replacement and faults,
+       random traffic, upsets in every triplicated register
+   * - ``units_bal``
+     - evr_bal
+     - trims under random currents, gains, limits and masks, the
+       cycle-by-cycle and diode-emulation flags
+   * - ``units_tre``
+     - evr_tre
+     - each detection condition at its threshold, timeout, exit, blanking,
+       re-arm, ramp allowance, abort and random traces
+   * - ``units_tlm``
+     - evr_tlm
+     - reads from reset, windows up to 2^12 updates and changes within a
+       window, updates closer than a frame
+
+Cases of the former unit benches that the earlier top-level benches already
+made stay there: timeouts, lost conversions, tags, cross-check, repetition
+and unsolicited strobes in ``top_prot``, hiccup in ``top_hiccup``, the
+averages, energy, log and counters in ``top_tlm``, rotation and the count
+ramp in ``loop_corners`` and ``phases``, the all-in events in
+``phase_events``, and the load-step hand-back in ``transient_loop``.
+Resets in mid-traffic are made by ``top_resets`` and ``reset_traffic``.
+
+Coverage
+--------
+
+``make coverage`` runs the same benches under Verilator with line and branch
+coverage. Benches with the same top, parameters and defines share one model,
+and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
+off the checker assertion that a deposit into a configuration copy fires, so
+the default and the minimal build are one model each. The figures and the
+cover points are in the README.
+
 Reset and clocking
 ==================
 

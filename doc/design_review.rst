@@ -53,8 +53,7 @@ yet. Those rows are also in the known-issues list of the README.
        phase at once. All-on outranks shed. The full-count bank lands with
        the full mask on the next update (DR-22 changed the landing from the
        hand-back).
-     - ``phmgr::test_allin_transient``, ``phmgr::test_allin_dvid``,
-       ``transient::test_load_step_from_one_phase``,
+     - ``transient::test_load_step_from_one_phase``,
        ``phase_events::test_fast_dvid_up_from_one_phase``
    * - DR-04
      - A commit of a new Kp with an unchanged bank select leaves the main on
@@ -114,9 +113,8 @@ yet. Those rows are also in the known-issues list of the README.
      - A faulted phase is replaced in its slot by an idle healthy phase with
        the count unchanged. The count drops only when none is idle, through
        the normal announce. The rail shuts down when none is healthy.
-     - ``phmgr::test_fault_replacement``,
-       ``phmgr::test_fault_replacement_in_slot``, ``phmgr::test_fault_no_idle``
-       and ``a_count_follows_bank`` of ``evr_phmgr_chk``;
+     - ``units_phmgr::test_manage_toggle_and_replacement``,
+       ``loop_corners::test_rotation_order_and_faulted_phase`` and ``a_count_follows_bank`` of ``evr_phmgr_chk``;
        ``phase_events::test_ocp_on_last_active_phase`` and
        ``phase_events::test_ocp_on_one_of_two_then_none`` at the top
    * - DR-09
@@ -137,7 +135,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - The current ADC converts one phase every two clocks, round-robin over
        the active phases, so each is sampled every frame.
-     - ``adc_if::test_frame_and_round_robin``
+     - ``units_adc::test_frame_schedule_and_total_current``
    * - DR-11
      - The integrator add and a programmable clamp are two carry chains in
        one stage, and the derivative multiply and add are another.
@@ -158,8 +156,9 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - A fractional pre-accumulator and a 48-bit register whose LSB keeps it
        from wrapping within a year at 360 W.
-     - ``tlm::test_energy`` (3000 updates near full power against the model,
-       the high half latched across a carry into bit 32, the wrap at 2^48);
+     - ``units_tlm::test_energy_carry_and_wrap`` (near full power against
+       the model, the high half latched across a carry into bit 32, the wrap
+       at 2^48, each from a deposit a few carries below it);
        ``top_tlm::test_energy_on_plant`` against the plant's integral of
        Vout times the inductor currents
    * - DR-14
@@ -192,8 +191,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - The reference, its ramp state and the DAC code are held in TMR
        registers.
-     - ``ref::test_upset_reference``, ``ref::test_upset_droop``,
-       ``ref::test_upset_dac``
+     - ``units_ref::test_reference_tmr_upsets``
    * - DR-17
      - An upset in the single-copy shadow set is carried into both active
        copies and the signature by the next commit, so the scrubber never
@@ -212,7 +210,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - UVP, over-temperature and UVLO need at least two consecutive samples,
        which span two updates, while an applied-register upset lasts one.
-     - the two-sample minimum by ``prot::test_detection_counts``; one
+     - the two-sample minimum by ``units_prot::test_detection_counts``; one
        update of a deposited UV, OT and UVLO limit by
        ``regs::test_applied_limit_deposit``; no trip at the top by
        ``top_config::test_applied_limit_deposits``
@@ -223,8 +221,7 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - During the discharge a phase below the negative limit is tri-stated
        until its current decays. The discharge ends at ``OV_END``.
-     - ``prot::test_ovp_discharge``,
-       ``top_prot::test_ovp_latch_and_discharge``
+     - ``top_prot::test_ovp_latch_and_discharge``
    * - DR-20
      - ``presetn`` asserted just before a clock edge during a configuration
        write changes the write enable inside the setup window of core
@@ -249,7 +246,7 @@ yet. Those rows are also in the known-issues list of the README.
      - ``transient::test_allon_limited_phase_keeps_running`` (about 30
        samples between the two levels under all-on, the limited phase held
        low, no fault); ``dpwm::test_allon_limit_holds_off``; the end flag
-       against the level in the ``bal`` benches;
+       against the level in ``units_bal::test_cycle_limits_and_diode``;
        ``transient::test_step_to_rated_load`` on the plant fails on total
        OCP (listed in the README)
    * - DR-22
@@ -378,7 +375,7 @@ yet. Those rows are also in the known-issues list of the README.
        been inside the apply exit level. A load step on top of the lag still
        starts an all-on. The specification gives the lag of the reset bank
        (about 0.52 codes per mV/us).
-     - ``tre::test_ramp_allowance``;
+     - ``units_tre::test_ramp_allowance_and_abort``;
        ``transient_loop::test_fast_dvid_up_ramp_starts_no_override`` (0.75 to
        0.85 V at 40 mV/us on the plant at 100 A)
    * - DR-34

@@ -3,14 +3,6 @@
 # NAME_RANDOM_INIT (1: registers of NAME_TOP start from a random state drawn
 # from the seed) and optionally NAME_TIMEOUT in wall-clock seconds
 
-BENCHES += tmr_reg
-tmr_reg_TOP := evr_tmr_reg
-tmr_reg_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v
-tmr_reg_TEST := dv/unit/tmr_reg/test_tmr_reg.py
-tmr_reg_PARAMS := WIDTH=12 RESET_VALUE=2651
-tmr_reg_SEED := 11
-tmr_reg_RANDOM_INIT := 1
-
 # python tests of the testbench models, run by pytest
 PYTEST_BENCHES += model
 model_DIR := dv/model
@@ -34,25 +26,6 @@ targets_min_SEED := 4
 targets_min_RANDOM_INIT := 1
 targets_min_TIMEOUT := 1500
 
-BENCHES += adc_if
-adc_if_TOP := evr_adc_if
-adc_if_FILES := rtl/evr_adc_if_track.v rtl/evr_adc_if_repeat.v rtl/evr_adc_if_xchk.v \
-  rtl/evr_adc_if_frame.v rtl/evr_adc_if_iph.v rtl/evr_adc_if.v
-adc_if_TEST := dv/unit/adc_if/test_adc_if.py
-adc_if_PARAMS := PHASES=8
-adc_if_DEFINES :=
-adc_if_SEED := 17
-adc_if_RANDOM_INIT := 1
-
-BENCHES += adc_if_2ph
-adc_if_2ph_TOP := evr_adc_if
-adc_if_2ph_FILES := $(adc_if_FILES)
-adc_if_2ph_TEST := dv/unit/adc_if/test_adc_if.py
-adc_if_2ph_PARAMS := PHASES=2
-adc_if_2ph_DEFINES :=
-adc_if_2ph_SEED := 19
-adc_if_2ph_RANDOM_INIT := 1
-
 BENCHES += pid
 pid_TOP := evr_pid
 pid_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_pid_writer.v rtl/evr_pid.v
@@ -75,37 +48,6 @@ dpwm_2ph_TEST := dv/unit/dpwm/test_dpwm.py
 dpwm_2ph_PARAMS := PHASES=2
 dpwm_2ph_SEED := 29
 dpwm_2ph_RANDOM_INIT := 1
-BENCHES += prot
-prot_TOP := evr_prot
-prot_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_prot_hiccup.v rtl/evr_prot_seq.v rtl/evr_prot.v
-prot_TEST := dv/unit/prot/test_prot.py
-prot_PARAMS := PHASES=8
-prot_SEED := 21
-prot_RANDOM_INIT := 1
-
-BENCHES += prot_2ph
-prot_2ph_TOP := evr_prot
-prot_2ph_FILES := $(prot_FILES)
-prot_2ph_TEST := dv/unit/prot/test_prot.py
-prot_2ph_PARAMS := PHASES=2
-prot_2ph_SEED := 22
-prot_2ph_RANDOM_INIT := 1
-
-BENCHES += phmgr
-phmgr_TOP := evr_phmgr
-phmgr_FILES := rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_phmgr_filter.v rtl/evr_phmgr_offset.v rtl/evr_phmgr.v
-phmgr_TEST := dv/unit/phmgr/test_phmgr.py
-phmgr_PARAMS := PHASES=8
-phmgr_SEED := 23
-phmgr_RANDOM_INIT := 1
-
-BENCHES += phmgr_2ph
-phmgr_2ph_TOP := evr_phmgr
-phmgr_2ph_FILES := $(phmgr_FILES)
-phmgr_2ph_TEST := dv/unit/phmgr/test_phmgr.py
-phmgr_2ph_PARAMS := PHASES=2
-phmgr_2ph_SEED := 24
-phmgr_2ph_RANDOM_INIT := 1
 
 BENCHES += top_regs
 top_regs_TOP := evr_top
@@ -170,13 +112,6 @@ top_random_min_SEED := 12
 PYTEST_BENCHES += header
 header_DIR := dv/scripts/check_header.py
 
-BENCHES += ref
-ref_TOP := evr_ref
-ref_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_ref.v
-ref_TEST := dv/unit/ref/test_ref.py
-ref_SEED := 31
-ref_RANDOM_INIT := 1
-
 BENCHES += regs
 regs_TOP := evr_regs
 regs_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_regs_copy.v rtl/evr_regs_word.v \
@@ -204,48 +139,6 @@ regs_2ph_PARAMS := PHASES=2 HAS_RPR=1 HAS_TRE=1
 regs_2ph_SEED := 33
 regs_2ph_RANDOM_INIT := 1
 regs_2ph_DEFINES := EVR_COPY_DEPOSITS
-
-BENCHES += bal
-bal_TOP := evr_bal
-bal_FILES := +incdir+rtl/include rtl/evr_bal.v
-bal_TEST := dv/unit/bal/test_bal.py
-bal_PARAMS := PHASES=8
-bal_SEED := 31
-bal_RANDOM_INIT := 1
-
-BENCHES += bal_2ph
-bal_2ph_TOP := evr_bal
-bal_2ph_FILES := $(bal_FILES)
-bal_2ph_TEST := dv/unit/bal/test_bal.py
-bal_2ph_PARAMS := PHASES=2
-bal_2ph_SEED := 37
-bal_2ph_RANDOM_INIT := 1
-
-BENCHES += tre
-tre_TOP := evr_tre
-tre_FILES := +incdir+rtl/include rtl/evr_tre_recip_rom.v rtl/evr_tre.v
-tre_TEST := dv/unit/tre/test_tre.py
-tre_SEED := 41
-tre_RANDOM_INIT := 1
-
-BENCHES += tlm
-tlm_TOP := evr_tlm
-tlm_FILES := +incdir+rtl/include rtl/evr_ram16.v rtl/evr_tlm_meter.v rtl/evr_tlm_log.v \
-  rtl/evr_tlm_counter.v rtl/evr_tlm.v
-tlm_TEST := dv/unit/tlm/test_tlm.py
-tlm_PARAMS := PHASES=8
-tlm_SEED := 41
-tlm_RANDOM_INIT := 1
-tlm_TIMEOUT := 1500
-
-BENCHES += tlm_2ph
-tlm_2ph_TOP := evr_tlm
-tlm_2ph_FILES := $(tlm_FILES)
-tlm_2ph_TEST := dv/unit/tlm/test_tlm.py
-tlm_2ph_PARAMS := PHASES=2
-tlm_2ph_SEED := 43
-tlm_2ph_RANDOM_INIT := 1
-tlm_2ph_TIMEOUT := 1500
 
 # phase management on the plant: the phase-switch target and rotation
 BENCHES += phases
@@ -423,3 +316,62 @@ phases_low_min_TEST := dv/top/test_phases_low.py
 phases_low_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_low_min_SEED := 42
 phases_low_min_TIMEOUT := 1500
+
+# unit behaviour at the top level against the model: the reference unit with
+# its triplicated registers
+BENCHES += units_ref
+units_ref_TOP := evr_top
+units_ref_FILES := rtl/evr_default.f
+units_ref_TEST := dv/top/test_units_ref.py
+units_ref_SEED := 61
+
+# the ADC interface at the top level: frame schedule, total current, range
+# and rail warnings, random tag faults
+BENCHES += units_adc
+units_adc_TOP := evr_top
+units_adc_FILES := rtl/evr_default.f
+units_adc_TEST := dv/top/test_units_adc.py
+units_adc_SEED := 63
+
+# telemetry at the top level: reads from reset, long windows and window
+# changes, updates closer than a frame
+BENCHES += units_tlm
+units_tlm_TOP := evr_top
+units_tlm_FILES := rtl/evr_default.f
+units_tlm_TEST := dv/top/test_units_tlm.py
+units_tlm_SEED := 65
+units_tlm_TIMEOUT := 1500
+
+# protection at the top level: detection counts, per-phase runs, signed
+# limits, arming, UVLO hysteresis and upsets in its triplicated registers
+BENCHES += units_prot
+units_prot_TOP := evr_top
+units_prot_FILES := rtl/evr_default.f
+units_prot_TEST := dv/top/test_units_prot.py
+units_prot_SEED := 67
+units_prot_TIMEOUT := 1500
+
+# the phase manager at the top level: hysteresis and dwell, MANAGE changes
+# and replacement, random traffic and upsets in its triplicated registers
+BENCHES += units_phmgr
+units_phmgr_TOP := evr_top
+units_phmgr_FILES := rtl/evr_default.f
+units_phmgr_TEST := dv/top/test_units_phmgr.py
+units_phmgr_SEED := 69
+units_phmgr_TIMEOUT := 1500
+
+# current balance at the top level: trims against the model under random
+# traffic, and the cycle-by-cycle and diode-emulation flags
+BENCHES += units_bal
+units_bal_TOP := evr_top
+units_bal_FILES := rtl/evr_default.f
+units_bal_TEST := dv/top/test_units_bal.py
+units_bal_SEED := 71
+
+# the transient engine at the top level against the model: thresholds,
+# timeout, exit, blanking, re-arm, ramp allowance, abort and random traces
+BENCHES += units_tre
+units_tre_TOP := evr_top
+units_tre_FILES := rtl/evr_default.f
+units_tre_TEST := dv/top/test_units_tre.py
+units_tre_SEED := 73
