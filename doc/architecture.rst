@@ -590,11 +590,18 @@ or, where it names one, a rule of the specification computed in the test:
    * - ``units_tre``
      - evr_tre
      - each detection condition at its threshold, timeout, exit, blanking,
-       re-arm, ramp allowance, abort and random traces
+       re-arm, ramp allowance, abort, random traces, a core reset during an
+       override and during the wait for its hand-back
    * - ``units_tlm``
      - evr_tlm
      - reads from reset, windows up to 2^12 updates and changes within a
-       window, updates closer than a frame
+       window, updates closer than a frame, the energy carry into the high
+       half and the wrap at 2^48 from deposits
+   * - ``units_cover``
+     - evr_rpr
+     - a vote with both bounds beyond the main command, and re-anchors with
+       crossed integrator limits, two coverage points that no other bench
+       reached
 
 Cases of the former unit benches that the earlier top-level benches already
 made stay there: timeouts, lost conversions, tags, cross-check, repetition
@@ -603,6 +610,15 @@ averages, energy, log and counters in ``top_tlm``, rotation and the count
 ramp in ``loop_corners`` and ``phases``, the all-in events in
 ``phase_events``, and the load-step hand-back in ``transient_loop``.
 Resets in mid-traffic are made by ``top_resets`` and ``reset_traffic``.
+
+These cases of the former unit benches are made by no bench: the two-phase
+parameter sets of evr_adc_if, evr_bal, evr_phmgr, evr_prot and evr_tlm, since
+no top-level bench sets ``EVR_PHASES`` to 2; update and command strobes and
+settings changing in arbitrary clocks of evr_bal, which the pins cannot
+produce; a current tag that names the next phase; random protection traffic
+with resets and hiccup against a cycle model; the hand-back preset with the
+sample count, the sum and the gain at their ends; and two copies of a
+triplicated register that differ from the third.
 
 Coverage
 --------

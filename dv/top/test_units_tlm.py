@@ -82,6 +82,7 @@ async def test_energy_carry_and_wrap(dut):
     env.vout_source = lambda env: 4000
     env.iph_codes = [511] * env.phases
     register = resolve(dut, "u_tlm.u_meter.energy_q")
+    await env.clocks(FRAME * 4)
     deposits = []
     for value in ((1 << 32) - 40, (1 << 48) - 40):
         await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
