@@ -599,9 +599,8 @@ or, where it names one, a rule of the specification computed in the test:
        half and the wrap at 2^48 from deposits
    * - ``units_cover``
      - evr_rpr
-     - a vote with both bounds beyond the main command, and re-anchors with
-       crossed integrator limits, two coverage points that no other bench
-       reached
+     - re-anchors with crossed integrator limits, a coverage point that no
+       other bench reached
 
 Cases of the former unit benches that the earlier top-level benches already
 made stay there: timeouts, lost conversions, tags, cross-check, repetition

@@ -376,7 +376,7 @@ units_tre_FILES := rtl/evr_default.f
 units_tre_TEST := dv/top/test_units_tre.py
 units_tre_SEED := 73
 
-# corners of the vote and the re-anchor that the other benches do not reach
+# a corner of the re-anchor that the other benches do not reach
 BENCHES += units_cover
 units_cover_TOP := evr_top
 units_cover_FILES := rtl/evr_default.f

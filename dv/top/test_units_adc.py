@@ -137,12 +137,13 @@ async def test_range_and_rail_warnings(dut):
     assert await env.read_ok(m.addr("FAULT")) == 0
 
 
-def replay_current(env, since, until):
+def replay_current(env, since, until, words=()):
     """The current converter's checks replayed by the model from the given
-    edge, at which no conversion may be in flight: every (edge, cause bits)
-    raised, and the warning bits."""
+    edge, at which no conversion may be in flight, with the reset words but
+    for the given (register, word) pairs: every (edge, cause bits) raised,
+    and the warning bits."""
     checks = evr_model.AdcChecks()
-    cfg = evr_model.RegisterFile().applied
+    cfg = evr_model.Config(dict(evr_model.RegisterFile().applied.words, **dict(words)))
     adc = env.iph
     starts = {}
     for edge, phase in adc.starts:
@@ -212,3 +213,41 @@ async def test_random_tag_faults(dut):
             await env.clocks(FRAME)
         seen = await env.read_ok(m.addr("WARN"))
         assert seen & tag_bit or not warn & tag_bit, f"WARN {seen:#x}, model warnings {warn:#x}"
+
+
+@cocotb.test()
+async def test_current_repetition_per_phase(dut):
+    """The repetition warning of the current converter compares each sample
+    with the previous sample of its own phase: every phase taking the same
+    new code in each round repeats nothing, and one phase that keeps its code
+    warns once its run reaches ADC_REPEAT; WARN.IPH_REPEAT against the model."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    repeat_bit = bit(env, "WARN", "IPH_REPEAT")
+    await commit(env, [(m.addr("ADC_REPEAT"), 3)])
+    await env.clocks(FRAME * 4)
+    rounds = {k: 0 for k in range(env.phases)}
+    held = set()
+
+    def source(env, phase):
+        rounds[phase] += 1
+        return 40 if phase in held else 10 + rounds[phase] % 200
+    env.iph_source = source
+    await env.clocks(FRAME * 3)
+    await env.write_ok(m.addr("WARN"), repeat_bit)
+    segment = env.clock
+    await env.clocks(FRAME * 12)
+    _, warn = replay_current(env, segment, env.clock - 2, [("ADC_REPEAT", 3)])
+    seen = await env.read_ok(m.addr("WARN"))
+    assert not warn & repeat_bit, f"the model warns for codes that change every round: {warn:#x}"
+    assert not seen & repeat_bit, f"WARN {seen:#x} with every phase's code changing on each of its samples"
+
+    held.add(5)
+    await env.clocks(FRAME * 8)
+    _, warn = replay_current(env, segment, env.clock - 2, [("ADC_REPEAT", 3)])
+    seen = await env.read_ok(m.addr("WARN"))
+    assert warn & repeat_bit, "the model gives no repetition warning for a held phase"
+    assert seen & repeat_bit, f"WARN {seen:#x} with phase 5 held at one code"
+    assert await env.read_ok(m.addr("FAULT")) == 0

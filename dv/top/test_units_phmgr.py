@@ -4,6 +4,7 @@ import cocotb
 
 from evr_env import commit
 from test_loop_corners import managed, poll_status, scripted
+from test_random import rising_edges
 from test_units_ref import tmr_copies
 from top_checks import MAP, PhaseCheck
 from twins import resolve
@@ -184,3 +185,47 @@ async def test_phase_manager_tmr_upsets(dut):
     check.run()
     check.assert_clean()
     dut._log.info(f"{len(rewrites)} upsets in {len(registers)} registers")
+
+
+@cocotb.test()
+async def test_replacement_takes_the_slot_offset(dut):
+    """At three active phases a phase OCP on the phase in the middle slot
+    brings in an idle phase in that slot: the presented set follows the
+    model, and every active phase starts its period at the offset of its
+    slot in the model."""
+    currents = Currents(600)
+    env, rules = await scripted(dut, managed(dwell=4), currents=[5] * 8)
+    env.iph_source = currents
+    limit = MAP.get("OCP_PHASE", "LIMIT", MAP.reset("OCP_PHASE"))
+    period = MAP.reset("PWM_PERIOD")
+    for _ in range(600):
+        if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == 3:
+            break
+        await env.clocks(FRAME)
+    await poll_status(env, FRAME * 30)
+    check = PhaseCheck(env)
+    check.run()
+    slots = list(check.model.phmgr.slots)
+    assert len(slots) == 3, f"slots {slots} before the fault"
+    victim = slots[1]
+    currents.forced[victim] = limit + 20
+    await poll_status(env, FRAME * 8)
+    await poll_status(env, FRAME * 30)
+    check = PhaseCheck(env)
+    check.run()
+    check.assert_clean()
+    offsets = check.model.phmgr.offsets(period)
+    dut._log.info(f"slots {slots} before, {check.model.phmgr.slots} after the fault of phase {victim}, offsets {offsets}")
+    assert victim not in offsets and len(offsets) == 3, f"offsets {offsets} after the fault of phase {victim}"
+    assert check.model.phmgr.slots[1] != victim
+    since = env.clock
+    await env.clocks(6 * period)
+    rises = rising_edges(env, since)
+    first = check.model.phmgr.slots[0]
+    for phase, offset in offsets.items():
+        assert len(rises[phase]) >= 4, f"phase {phase}: {len(rises[phase])} pulses in {6 * period} clocks"
+        for rise in rises[phase]:
+            reference = min(rises[first], key=lambda other: abs(other - rise))
+            assert (rise - reference - offset) % period == 0, \
+                f"phase {phase} rises at {rise}, phase {first} at {reference}, slot offset {offset}"
+    assert not rules.findings, "\n".join(rules.findings[:10])

@@ -252,3 +252,40 @@ async def test_protection_tmr_upsets(dut):
     assert await env.read_ok(m.addr("FAULT")) == 0
     assert await env.read_ok(m.addr("WARN")) & tmr_bit, "no WARN.TMR after the upsets"
     dut._log.info(f"{len(rewrites)} upsets in {len(registers)} registers")
+
+
+@cocotb.test()
+async def test_discharge_negative_limit(dut):
+    """During an OVP discharge each active phase keeps its low side on until
+    its latest sample falls below -OCP_NEG, is tri-stated until the sample
+    rises above floor(-OCP_NEG/2), and every phase is tri-stated once Vout
+    falls below OV_END. Two phases cross the limit at different times, one
+    of them at the limit exactly, which is not below it."""
+    env = await regulating(dut, quiet_writes(dut))
+    m = env.map
+    negative = 120
+    await commit(env, [(m.addr("OCP_NEG"), negative)])
+    await frames(env, 2)
+    ov_limit = field(env, "OV", "LIMIT")
+    env.vout_source = lambda env: ov_limit + 40
+    await env.until(lambda: env.fault_n == 0, FRAME * 6, "OVP")
+    await frames(env, 2)
+    assert env.pwm_en == 0xFF, f"pwm_en_o {env.pwm_en:#x} at the start of the discharge"
+    release = -(negative // 2) if negative % 2 == 0 else -(negative // 2) - 1
+    steps = (
+        ({1: -negative}, 0xFF),
+        ({1: -negative - 1}, 0xFF & ~0x02),
+        ({1: release, 6: -negative - 30}, 0xFF & ~0x42),
+        ({1: release + 1, 6: -negative - 30}, 0xFF & ~0x40),
+        ({6: release + 1}, 0xFF),
+    )
+    for codes, expected in steps:
+        env.iph_codes = [10] * env.phases
+        for phase, code in codes.items():
+            env.iph_codes[phase] = code
+        await frames(env, 2)
+        assert env.pwm_en == expected, f"pwm_en_o {env.pwm_en:#x} with currents {codes}, expected {expected:#x}"
+    ov_end = m.reset("OV_END")
+    env.vout_source = lambda env: ov_end - 1
+    await frames(env, 3)
+    assert env.pwm_en == 0, f"pwm_en_o {env.pwm_en:#x} after Vout fell below OV_END"

@@ -1,26 +1,30 @@
 import cocotb
 
+from evr_env import Env
 from test_tlm_top import FRAME, MEASURED, RandomSamples, build_model, compare_reads, read_round, started
 from twins import resolve
 
 
 @cocotb.test()
 async def test_reads_from_reset(dut):
-    """Every measured register read from the first clocks after reset,
-    before the first window closes and after it, against the model."""
-    env = await started(dut)
+    """Every measured register read in the first clocks after reset, before
+    the first update (the first two error conversions are lost, so the first
+    update comes in the third frame), and then across the first windows,
+    against the model."""
+    env = Env(dut)
+    env.err.drop_next = 2
+    await env.start()
+    await env.release_resets()
     m = env.map
     RandomSamples(env, 81)
+    await read_round(env, MEASURED, 1)
+    assert not env.updates, f"an update at edge {env.updates[:1]} before the first reads ended"
     await env.write_ok(m.addr("TLM_CTRL"), 2)
     await read_round(env, MEASURED, 6)
     model = build_model(env)
     checked, mismatches = compare_reads(env, model, MEASURED)
     assert not mismatches, "\n".join(mismatches[:12])
-    # the first window of four updates closes at the fourth
-    early = [transfer for transfer in env.apb.log
-             if not transfer.write and transfer.address == m.addr("POUT_AVG") and transfer.edge <= env.updates[3]]
-    assert early, "no POUT_AVG read before the first window closed"
-    dut._log.info(f"{checked} reads compared")
+    dut._log.info(f"{checked} reads compared, the first update at edge {env.updates[0]}")
 
 
 @cocotb.test()
