@@ -202,11 +202,12 @@ async def test_replacement_takes_the_slot_offset(dut):
         if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == 3:
             break
         await env.clocks(FRAME)
-    await poll_status(env, FRAME * 30)
+    words = await poll_status(env, FRAME * 30)
     check = PhaseCheck(env)
     check.run()
+    check.assert_clean()
     slots = list(check.model.phmgr.slots)
-    assert len(slots) == 3, f"slots {slots} before the fault"
+    assert len(slots) == 3, f"slots {slots} before the fault, counts {counts_of(words)}"
     victim = slots[1]
     currents.forced[victim] = limit + 20
     await poll_status(env, FRAME * 8)

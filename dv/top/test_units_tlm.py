@@ -111,3 +111,28 @@ async def test_energy_carry_and_wrap(dut):
     highs = {transfer.prdata for transfer in env.apb.log if transfer.address == m.addr("ENERGY_HI")}
     assert {0, 1, 0xFFFF} <= highs, f"ENERGY_HI reads {sorted(highs)} miss the carry or the wrap"
     dut._log.info(f"{checked} reads compared, ENERGY_HI values {sorted(highs)}")
+
+
+@cocotb.test()
+async def test_clear_then_read(dut):
+    """A clear written in the middle of a long window, between two updates,
+    zeroes every measured register, and reads in the clocks after it, before
+    the next window closes, return the cleared values; against the model."""
+    env = await started(dut)
+    m = env.map
+    RandomSamples(env, 87)
+    control = m.addr("TLM_CTRL")
+    clear = 1 << m.lsb("TLM_CTRL", "CLEAR")
+    await env.write_ok(control, 1)
+    await env.clocks(FRAME * 12)
+    for window in (6, 1, 6):
+        await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
+        await env.clocks(FRAME // 2)
+        await env.write_ok(control, window | clear)
+        await read_round(env, MEASURED, 3)
+        await env.clocks(FRAME * 70)
+        await read_round(env, MEASURED, 1)
+    model = build_model(env)
+    checked, mismatches = compare_reads(env, model, MEASURED)
+    assert not mismatches, "\n".join(mismatches[:12])
+    dut._log.info(f"{checked} reads compared")
