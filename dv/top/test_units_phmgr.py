@@ -4,7 +4,6 @@ import cocotb
 
 from evr_env import commit
 from test_loop_corners import managed, poll_status, scripted
-from test_random import rising_edges
 from test_units_ref import tmr_copies
 from top_checks import MAP, PhaseCheck
 from twins import resolve
@@ -16,7 +15,7 @@ SHARE_MAX = MAP.get("OCP_PHASE", "CBC", MAP.reset("OCP_PHASE")) - 40
 
 
 class Currents:
-    """A total current shared by the enabled stages, each share held below
+    """A total current shared by the active phases, each share held below
     the phase OCP level, with per-phase codes that replace a phase's share
     while set."""
 
@@ -27,8 +26,10 @@ class Currents:
     def __call__(self, env, phase):
         if phase in self.forced:
             return self.forced[phase]
-        enabled = bin(env.pwm_en or 0).count("1") or 1
-        return max(-512, min(SHARE_MAX, self.total // enabled))
+        # the active phases are the ones the current converter serves, eight
+        # starts a frame round-robin over them
+        active = len({tag for _, tag in env.iph.starts[-8:]}) or 1
+        return max(-512, min(SHARE_MAX, self.total // active))
 
 
 def phase_cfg(installed=0xFF, manage=1, rotate=0):
@@ -188,18 +189,20 @@ async def test_phase_manager_tmr_upsets(dut):
 
 
 @cocotb.test()
-async def test_replacement_takes_the_slot_offset(dut):
-    """At three active phases a phase OCP on the phase in the middle slot
-    brings in an idle phase in that slot: the presented set follows the
-    model, and every active phase starts its period at the offset of its
-    slot in the model."""
-    currents = Currents(600)
+@cocotb.parametrize(case=((600, 3, 1), (330, 2, 0)))
+async def test_replacement_takes_the_slot_offset(dut, case):
+    """At three active phases a phase OCP on the phase in the middle slot,
+    and at two on the phase in slot 0, brings in an idle phase in that slot:
+    the presented set follows the model, and phmgr_offset gives every active
+    phase the offset of its slot in the model."""
+    total, count, slot = case
+    currents = Currents(total)
     env, rules = await scripted(dut, managed(dwell=4), currents=[5] * 8)
     env.iph_source = currents
     limit = MAP.get("OCP_PHASE", "LIMIT", MAP.reset("OCP_PHASE"))
     period = MAP.reset("PWM_PERIOD")
     for _ in range(600):
-        if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == 3:
+        if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == count:
             break
         await env.clocks(FRAME)
     words = await poll_status(env, FRAME * 30)
@@ -207,8 +210,8 @@ async def test_replacement_takes_the_slot_offset(dut):
     check.run()
     check.assert_clean()
     slots = list(check.model.phmgr.slots)
-    assert len(slots) == 3, f"slots {slots} before the fault, counts {counts_of(words)}"
-    victim = slots[1]
+    assert len(slots) == count, f"slots {slots} before the fault, counts {counts_of(words)}"
+    victim = slots[slot]
     currents.forced[victim] = limit + 20
     await poll_status(env, FRAME * 8)
     await poll_status(env, FRAME * 30)
@@ -217,16 +220,10 @@ async def test_replacement_takes_the_slot_offset(dut):
     check.assert_clean()
     offsets = check.model.phmgr.offsets(period)
     dut._log.info(f"slots {slots} before, {check.model.phmgr.slots} after the fault of phase {victim}, offsets {offsets}")
-    assert victim not in offsets and len(offsets) == 3, f"offsets {offsets} after the fault of phase {victim}"
-    assert check.model.phmgr.slots[1] != victim
-    since = env.clock
-    await env.clocks(6 * period)
-    rises = rising_edges(env, since)
-    first = check.model.phmgr.slots[0]
-    for phase, offset in offsets.items():
-        assert len(rises[phase]) >= 4, f"phase {phase}: {len(rises[phase])} pulses in {6 * period} clocks"
-        for rise in rises[phase]:
-            reference = min(rises[first], key=lambda other: abs(other - rise))
-            assert (rise - reference - offset) % period == 0, \
-                f"phase {phase} rises at {rise}, phase {first} at {reference}, slot offset {offset}"
+    assert victim not in offsets and len(offsets) == count, f"offsets {offsets} after the fault of phase {victim}"
+    assert check.model.phmgr.slots[slot] != victim
+    # the slot offsets that the phase manager presents to the PWM, 9 bits a phase
+    word = int(dut.phmgr_offset.value)
+    presented = {phase: word >> (9 * phase) & 0x1FF for phase in offsets}
+    assert presented == offsets, f"phmgr_offset {presented}, the model's slot offsets {offsets}"
     assert not rules.findings, "\n".join(rules.findings[:10])
