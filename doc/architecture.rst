@@ -626,8 +626,13 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each. The figures and the
-cover points are in the README.
+the default and the minimal build are one model each: 45 benches share 9
+models. Each model is a make target of its own, so the models build side by
+side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
+jobs. The figures and the cover points are in the README. The generated
+table of ``evr_tre_recip_rom.v`` is excluded, with its reason in
+``dv/coverage/exclusions.txt``, because its line points count the override
+lengths that the benches made.
 
 Reset and clocking
 ==================

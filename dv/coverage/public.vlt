@@ -15,3 +15,9 @@ public_flat_rw -module "evr_rpr_chan" -var "saterr"
 public_flat_rw -module "evr_rpr_chan" -var "duty_o"
 public_flat_rw -module "evr_tlm_meter" -var "energy_q"
 public_flat_rw -module "evr_tlm_counter" -var "count_q"
+public_flat_rw -module "evr_regs_cfg" -var "single_q"
+public_flat_rw -module "evr_dpwm" -var "bal_off_i"
+public_flat_rw -module "evr_dpwm" -var "bal_end_i"
+public_flat_rw -module "evr_dpwm" -var "tre_allon_i"
+public_flat_rw -module "evr_dpwm" -var "tre_alloff_i"
+public_flat_rw -module "evr_dpwm" -var "switch_i"
