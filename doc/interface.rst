@@ -2109,12 +2109,12 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] LIMIT Vout code (0.6 V), [19:16] COUNT
    * - 0x130
      - OCP
-     - 0x20AF0
-     - [12:0] LIMIT total current code (350 A), [19:16] COUNT
+     - 0x20C80
+     - [12:0] LIMIT total current code (400 A), [19:16] COUNT
    * - 0x134
      - OCP_PHASE
-     - 0x16830190
-     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT, [29:20] CBC
+     - 0x168301A8
+     - [9:0] LIMIT phase current code (53 A), [19:16] COUNT, [29:20] CBC
        cycle-by-cycle limit, phase current code (45 A)
    * - 0x138
      - OCP_NEG
@@ -2172,8 +2172,10 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [17:0] upward slew above which all phases are brought in (20 mV/us)
    * - 0x16C
      - BAL
-     - 0x829
-     - [5:0] LIMIT trim in 1/1024 (4%, at most 61), [11:8] GAIN shift
+     - 0xA083D
+     - [5:0] LIMIT trim in 1/1024 (6%, at most 61), [11:8] GAIN shift of
+       the proportional trim, [19:16] IGAIN shift of the integral trim (0
+       turns the integral off)
    * - 0x170
      - DE
      - 0
@@ -3186,6 +3188,10 @@ at the first of these:
    * - exit
      - at edge 1 of a later update m, all-on ends when e[m] <=
        ``TRE_EXIT.APPLY`` and all-off ends when -e[m] <= ``TRE_EXIT.RELEASE``
+   * - ceiling
+     - at edge 1 of a later update m, all-on ends when Itot[m] > C, with
+       C = ``OCP.LIMIT`` - (``OCP.LIMIT`` >>> 2), both taken as signed codes
+       and Itot[m] the total current loaded at edge 0 of update m
    * - abort
      - in a clock of the override the run state is not REGULATE or
        ``TRE_CFG.EN`` is clear
@@ -3202,6 +3208,16 @@ lost before the event was seen. The phase currents keep rising for the
 conversion latency after the exit sample, so a longer all-on lifts the output
 well above the reference, and the loop then needs tens of microseconds to
 bring it back.
+
+The ceiling ends an all-on that starts from a high load before it can carry
+the total current into total OCP. Itot trails the phase currents by the age
+of their samples, and the total keeps rising after the ceiling is seen, so
+it is placed a quarter of ``OCP.LIMIT`` below that level (300 A at the reset
+level of 400 A). The loop then recovers the output, and its own overshoot of
+the load current must also stay below ``OCP.LIMIT``. The reset levels keep
+this order for a step to the rated 300 A: rated load <= C < ``OCP.LIMIT``,
+and N x ``OCP_PHASE.CBC`` < ``OCP.LIMIT`` (see Cycle-by-cycle limits and
+diode emulation).
 
 .. list-table::
    :header-rows: 1
@@ -3309,16 +3325,26 @@ the states held with 8 fraction bits, all shifts arithmetic:
    f2 = f2 + (f1 >>> 4) - (f2 >>> 4)            edge 2, f1 as loaded at edge 1
    a  = ((f2[0] + ... + f2[N-1]) * R[count]) >>> 16       edges 3 to 6
    e_k = a + h - f2[k]                          edge 7
-   s_k = clamp(e_k >>> GAIN, -L, L)             edge 8
+   u_k = (e_k >>> GAIN) + (q_k >>> 8)           edge 8, q_k as held before it
+   s_k = clamp(u_k, -L, L)                      edge 8
+   q_k = clamp(q_k + (e_k >>> IGAIN), -256 L, 256 L)     edge 8, unless held
 
 R[n] = ceil(65536 / n) for n from 1 to 8 and 0 otherwise, h is
-2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). The stored trim
-s_k is 0 for an inactive phase or with ``PHASE_CFG.BALANCE`` clear, and so is
-the trim in effect. Otherwise the trim in effect is t_k = clamp(s_k, -L, L),
-registered every clock from the stored trim and the present L, so a command
-uses the trim in effect of the clock before it. Inactive phases hold both filter states at
-0, so a phase that is added starts at zero trim. The average uses the phase
-count, and a count of 0 gives an average of 0. A tag of N or more is ignored.
+2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). GAIN and IGAIN
+are the fields of ``BAL``. The stored trim s_k is 0 for an inactive phase or
+with ``PHASE_CFG.BALANCE`` clear, and so is the trim in effect. Otherwise the
+trim in effect is t_k = clamp(s_k, -L, L), registered every clock from the
+stored trim and the present L, so a command uses the trim in effect of the
+clock before it. Inactive phases hold both filter states at 0, so a phase
+that is added starts at zero trim. The average uses the phase count, and a
+count of 0 gives an average of 0. A tag of N or more is ignored.
+
+q_k is the integral trim of phase k, a signed value with 8 fraction bits of
+the trim step. It is held (not changed at edge 8) when u_k >= L and
+e_k > 0, or when u_k <= -L and e_k < 0, so it does not wind up against
+the limit. It is 0 while IGAIN is 0, while the phase is inactive and while
+``PHASE_CFG.BALANCE`` is clear, so the integral state of a phase is cleared
+when it is dropped and starts from 0 when it is added. Reset clears it.
 
 Each section averages over about 16 updates, so the pair spans about one
 switching period at the default period and passes about 7% of the 800 kHz
@@ -3334,13 +3360,29 @@ strobe (edge 7) and is held until the next command:
 This equals clamp(cmd + ((cmd * t_k) >>> 10), 0, 65535). The trims used are
 the ones stored at edge 8 of the previous update.
 
-The trim is proportional. A phase that carries D current codes more than the
-average gets a trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
+A phase that carries D current codes more than the average gets a
+proportional trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
 Vout and phase inductance L, the difference current then closes a loop at
 about Vout x 2^(11 - GAIN) / (1024 x L) rad/s. For the default GAIN of 8,
 0.75 V and 100 nH this is about 9 kHz, and every step down in GAIN doubles
 it. GAIN from 6 to 10 is the useful range, because at 1.2 V and GAIN 5 or
 less the filter and the PWM delay leave too little phase margin.
+
+The integral trim removes the difference that the proportional trim leaves.
+Its zero lies at about 2^(GAIN - 8 - IGAIN) / 48 ns rad/s, so the reset
+IGAIN of 10 puts it at about 0.6 kHz with GAIN 8, well below the proportional
+loop, and at 2.6 kHz with GAIN 6. Every phase reaches the average within the
+reach of the trim, +-L/1024 of the command.
+
+Slot 0, and every slot whose offset is a multiple of the 16-clock frame,
+starts each period at the same place in the update, because the reset period
+is 26 frames. The command that its pulse uses is formed from the output
+ripple at the same point in every period, which differs from the point that
+a slot between frames sees, so without trim the frame-aligned slots carry
+much more current than the others. The trim has to hold this difference.
+After an add the added phase starts near 0 A and every trim runs to its limit
+while it catches up, so the difference shows until the trims leave the limit,
+and the integral trim then removes what the proportional trim leaves.
 
 Cycle-by-cycle limits and diode emulation
 -----------------------------------------
@@ -3363,15 +3405,28 @@ They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
 whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
 off flag is high until its next period start.
 
-``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. A phase keeps its
-cycle-by-cycle limit and its minimum off-time during a transient all-on, and a
-fired phase whose end flag is high is held low until the flag falls (see
-Transient overrides). Its current can still pass the cycle-by-cycle level by
-the rise between two of its samples, so with equal levels a limited phase
-could reach its phase OCP count and be removed. The reset values leave 5 A
-between the two levels. A long all-on can also bring every phase up to the
-cycle-by-cycle level, so N x ``OCP_PHASE.CBC`` should stay below
-``OCP.LIMIT``. The reset values do not meet this with eight phases (360 A
-against 350 A).
+A phase keeps its cycle-by-cycle limit and its minimum off-time during a
+transient all-on, and a fired phase whose end flag is high is held low until
+the flag falls (see Transient overrides). Its current can still pass the
+cycle-by-cycle level by the rise between two of its samples and the
+conversion latency and the end of the pulse, about 2N + 4 clocks, in which a
+fired phase at 12 V in and 0.75 V out gains about 6.8 A with eight phases. A long all-on can also bring
+every phase up to the cycle-by-cycle level. The levels must therefore keep
+this order, which the reset values meet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Relation
+     - Reset values
+   * - ``OCP_PHASE.CBC`` + (2N + 4) x (Vin - Vout) x 3 ns / L < ``OCP_PHASE.LIMIT``
+     - 45 A + 6.8 A < 53 A
+   * - N x ``OCP_PHASE.CBC`` < ``OCP.LIMIT``
+     - 8 x 45 A = 360 A < 400 A
+   * - rated load <= all-on ceiling < ``OCP.LIMIT``
+     - 300 A <= 300 A < 400 A
+
+The phase current at the rated load, with its ripple, stays below
+``OCP_PHASE.CBC`` (37.5 A plus about 4 A with eight phases).
 
 Reset clears the trims, the filters, the flags and the trimmed commands.
