@@ -707,6 +707,7 @@ module evr_top #(
           .err_s0_i(adc_err_s0),
           .regulate_i(prot_regulate),
           .itot_i(adc_itot),
+          .cfg_ocp_limit_i(cfg_ocp_limit),
           .pid_integ_i(pid_integ),
           .cfg_tre_apply_level_i(cfg_tre_apply_level),
           .cfg_tre_apply_slope_i(cfg_tre_apply_slope),

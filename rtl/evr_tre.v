@@ -5,6 +5,7 @@ module evr_tre (
     err_s0_i,
     regulate_i,
     itot_i,
+    cfg_ocp_limit_i,
     pid_integ_i,
     cfg_tre_apply_level_i,
     cfg_tre_apply_slope_i,
@@ -62,6 +63,7 @@ module evr_tre (
   input wire [EVR_ERR_W-1:0] err_s0_i;
   input wire regulate_i;
   input wire [EVR_ITOT_W-1:0] itot_i;
+  input wire [EVR_ITOT_W-1:0] cfg_ocp_limit_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_apply_level_i;
   input wire [EVR_ERR_W-1:0] cfg_tre_apply_slope_i;
@@ -161,8 +163,6 @@ module evr_tre (
   wire signed [PROD_W-1:0] prod;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [TERM_W-1:0] term;
-  wire signed [PRESET_SUM_W-1:0] preset_sum;
-  wire [EVR_INTEG_W-1:0] preset_next;
 
   // update strobes: edge 1 ends the clock after adc_upd
   always @(posedge clk or negedge rst_n) begin
@@ -252,11 +252,19 @@ module evr_tre (
   assign time_release = (cfg_tre_time_release_i == {EVR_TRE_TIME_W{1'b0}}) ? TIME_ONE :
       cfg_tre_time_release_i;
 
+  // all-on ceiling, a quarter of the total OCP level below it, so that the phases that the
+  // all-on drives up, and the loop that recovers the output after it, stay clear of total OCP
+  localparam integer CEILING_SHIFT = 2;
+  wire signed [DIFF_W-1:0] ocp_level = $signed({cfg_ocp_limit_i[EVR_ITOT_W-1], cfg_ocp_limit_i});
+  wire signed [DIFF_W-1:0] ceiling = ocp_level - (ocp_level >>> CEILING_SHIFT);
+  wire signed [DIFF_W-1:0] total = $signed({itot_i[EVR_ITOT_W-1], itot_i});
+  wire exit_ceiling = allon & upd_s0_q & (total > ceiling);
+
   assign timeout = remaining_q == TIME_ONE;
   assign exit_on = allon & upd_s0_q & inside_apply;
   assign exit_off = alloff & upd_s0_q & inside_release;
   assign abort = ~regulate_i | ~cfg_tre_en_i;
-  assign finish = active & (timeout | exit_on | exit_off | abort);
+  assign finish = active & (timeout | exit_on | exit_off | exit_ceiling | abort);
   assign handback = waiting & upd_i;
 
   always @(*) begin
@@ -344,6 +352,11 @@ module evr_tre (
   assign prod_hi_full = $signed(charge_p1_q) * recip_hi;
   assign prod_lo_full = $signed(charge_p1_q) * recip_lo;
   assign prod = {prod_hi_p2_q, {RECIP_LO_W{1'b0}}} + prod_lo_p2_q;
+
+  // preset
+  wire signed [PRESET_SUM_W-1:0] preset_sum;
+  wire [EVR_INTEG_W-1:0] preset_next;
+
   assign term = $signed(mean_p3_q) * $signed({1'b0, cfg_tre_gain_i});
   assign preset_sum = {pid_integ_i[EVR_INTEG_W-1], pid_integ_i} +
       {{(PRESET_SUM_W - TERM_W - EVR_TRE_GAIN_SHIFT) {term_p4_q[TERM_W-1]}}, term_p4_q,

@@ -73,6 +73,7 @@ class Bench:
             "cfg_tre_blank_i": inp.blank,
             "cfg_tre_en_i": int(inp.enable),
             "cfg_tre_gain_i": inp.gain,
+            "cfg_ocp_limit_i": inp.ocp_limit & ((1 << ITOT_BITS) - 1),
         }
         for name, value in values.items():
             if self.driven.get(name) != value:
@@ -400,16 +401,18 @@ async def test_abort(dut):
 async def test_preset(dut):
     """Preset with the sample count at its ends and the sum and gain at
     their extremes, including saturation of the integrator."""
-    bench = await start(dut, 5, time_apply=4095, time_release=4095, blank=2, exit_apply=8, exit_release=8)
+    # the highest OCP level puts the all-on ceiling at 3072, the largest total current used
+    bench = await start(dut, 5, time_apply=4095, time_release=4095, blank=2, exit_apply=8, exit_release=8,
+                        ocp_limit=4095)
     cases = [
-        (0, 0, 4095, 255, 0),
+        (0, 0, 3072, 255, 0),
         (12345 << 16, 1, -4096, 255, 3),
-        ((1 << 35) - 1000, 5, 4095, 255, 40),
+        ((1 << 35) - 1000, 5, 3072, 255, 40),
         (-(1 << 35) + 1000, 5, -4096, 255, 40),
-        (-(1 << 35), 3, 4095, 255, 256),
+        (-(1 << 35), 3, 3072, 255, 256),
         (777, 0, -3000, 0, 7),
         (-5 << 16, 50, 2000, 5, 1),
-        (3 << 20, -4096, 4095, 128, 255),
+        (3 << 20, -4096, 3072, 128, 255),
     ]
     for integ, start_itot, itot, gain, samples in cases:
         bench.inputs.integ = integ

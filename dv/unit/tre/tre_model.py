@@ -34,6 +34,7 @@ class Inputs:
     blank: int = 64
     enable: bool = True
     gain: int = 5
+    ocp_limit: int = 2800
 
 
 def reciprocal(count):
@@ -134,6 +135,8 @@ class TreModel:
             inside = {"on": err <= inp.exit_apply, "off": -err <= inp.exit_release}
             if kind is not None and inside[kind]:
                 ended = "exit"
+            if kind == "on" and inp.itot > inp.ocp_limit - (inp.ocp_limit >> 2):
+                ended = "ceiling"
             armed_level = {"on": apply_level and self.armed["on"], "off": release_level and self.armed["off"]}
 
             armed = (
