@@ -1,5 +1,6 @@
 module evr_prot #(
-    parameter integer PHASES = 8
+    parameter integer PHASES  = 8,
+    parameter integer HAS_RPR = 1
 ) (
     clk,
     rst_n,
@@ -258,7 +259,9 @@ module evr_prot #(
   wire ot_above_q;
 
   wire [EVENT_W-1:0] event_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [EVENT_W-1:0] event_d;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TMR_NUM-1:0] mismatch;
 
   wire [EVR_FAULT_W-1:0] hiccup_mask;
@@ -512,15 +515,46 @@ module evr_prot #(
 
   // state registers
 
+  // without the shadow its two fault bits are constant 0, so the fault and event registers
+  // leave them out, as synthesis would remove them and break the count of triplicated flops
+  localparam integer RPR_LOW = EVR_FAULT_RPR_LSB;
+  localparam integer RPR_HIGH = EVR_FAULT_RPR_STOP_LSB;
+  localparam integer RPR_BITS = (HAS_RPR != 0) ? 0 : RPR_HIGH - RPR_LOW + 1;
+  localparam integer FAULT_KEPT_W = EVR_FAULT_W - RPR_BITS;
+  localparam integer EVENT_KEPT_W = EVENT_W - RPR_BITS;
+
+  wire [FAULT_KEPT_W-1:0] fault_kept_q;
+  wire [FAULT_KEPT_W-1:0] fault_kept_d;
+  wire [EVENT_KEPT_W-1:0] event_kept_q;
+  wire [EVENT_KEPT_W-1:0] event_kept_d;
+
+  generate
+    if (HAS_RPR != 0) begin : g_rpr_bits
+      assign fault_kept_d = fault_d;
+      assign fault_q = fault_kept_q;
+      assign event_kept_d = event_d;
+      assign event_q = event_kept_q;
+    end else begin : g_no_rpr_bits
+      assign fault_kept_d = {fault_d[EVR_FAULT_W-1:RPR_HIGH+1], fault_d[RPR_LOW-1:0]};
+      assign fault_q = {
+        fault_kept_q[FAULT_KEPT_W-1:RPR_LOW], {RPR_BITS{1'b0}}, fault_kept_q[RPR_LOW-1:0]
+      };
+      assign event_kept_d = {event_d[EVENT_W-1:RPR_HIGH+1], event_d[RPR_LOW-1:0]};
+      assign event_q = {
+        event_kept_q[EVENT_KEPT_W-1:RPR_LOW], {RPR_BITS{1'b0}}, event_kept_q[RPR_LOW-1:0]
+      };
+    end
+  endgenerate
+
   evr_tmr_reg #(
-      .WIDTH(EVR_FAULT_W),
-      .RESET_VALUE({EVR_FAULT_W{1'b0}})
+      .WIDTH(FAULT_KEPT_W),
+      .RESET_VALUE({FAULT_KEPT_W{1'b0}})
   ) u_fault (
       .clk(clk),
       .rst_n(rst_n),
       .en_i(1'b1),
-      .d_i(fault_d),
-      .q_o(fault_q),
+      .d_i(fault_kept_d),
+      .q_o(fault_kept_q),
       .mismatch_o(mismatch[1])
   );
 
@@ -623,14 +657,14 @@ module evr_prot #(
   );
 
   evr_tmr_reg #(
-      .WIDTH(EVENT_W),
-      .RESET_VALUE({EVENT_W{1'b0}})
+      .WIDTH(EVENT_KEPT_W),
+      .RESET_VALUE({EVENT_KEPT_W{1'b0}})
   ) u_event (
       .clk(clk),
       .rst_n(rst_n),
       .en_i(1'b1),
-      .d_i(event_d),
-      .q_o(event_q),
+      .d_i(event_kept_d),
+      .q_o(event_kept_q),
       .mismatch_o(mismatch[10])
   );
 

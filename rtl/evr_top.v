@@ -801,7 +801,8 @@ module evr_top #(
   );
 
   evr_prot #(
-      .PHASES(N)
+      .PHASES (N),
+      .HAS_RPR(EVR_HAS_RPR)
   ) u_prot (
       .clk(clk),
       .rst_n(rst_core_n),
