@@ -583,17 +583,17 @@ def test_uvp_only_in_regulate():
 
 def test_total_ocp_counts_updates():
     prot, cfg = regulate()
-    assert prot.on_update(2801, cfg, 0xFF) is None
-    assert prot.on_update(2800, cfg, 0xFF) is None
-    assert prot.on_update(2801, cfg, 0xFF) is None
-    assert prot.on_update(2801, cfg, 0xFF) == "OCP"
+    assert prot.on_update(3201, cfg, 0xFF) is None
+    assert prot.on_update(3200, cfg, 0xFF) is None
+    assert prot.on_update(3201, cfg, 0xFF) is None
+    assert prot.on_update(3201, cfg, 0xFF) == "OCP"
 
 
 def test_phase_ocp_with_fixed_phases_stops_the_rail():
     prot, cfg = regulate()
     for _ in range(2):
-        assert prot.on_iph(3, 401, cfg) is None
-    assert prot.on_iph(3, 401, cfg) == "PHASE_OCP"
+        assert prot.on_iph(3, 441, cfg) is None
+    assert prot.on_iph(3, 441, cfg) == "PHASE_OCP"
     assert prot.phase_faults == 1 << 3
     assert prot.faults == 1 << m.FAULT_BITS["PHASE_OCP"]
     assert prot.run == m.RUN_FAULT
@@ -606,7 +606,7 @@ def test_phase_ocp_with_management_removes_the_phase_only():
     words["PHASE_CFG"] = MAP.put("PHASE_CFG", "MANAGE", 1, words["PHASE_CFG"])
     cfg = m.Config(words)
     for _ in range(3):
-        result = prot.on_iph(3, 401, cfg)
+        result = prot.on_iph(3, 441, cfg)
     assert result == "PHASE_OCP"
     assert prot.phase_faults == 1 << 3
     assert prot.faults == 0
