@@ -15,6 +15,7 @@ module evr_bal #(
     cfg_diode_i,
     cfg_bal_limit_i,
     cfg_bal_gain_i,
+    cfg_bal_igain_i,
     cfg_ocp_phase_cbc_i,
     cfg_ocp_neg_i,
     cfg_de_i,
@@ -41,6 +42,7 @@ module evr_bal #(
   input wire cfg_diode_i;
   input wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_i;
   input wire [EVR_COUNT_W-1:0] cfg_bal_gain_i;
+  input wire [EVR_COUNT_W-1:0] cfg_bal_igain_i;
   input wire [EVR_IPH_W-1:0] cfg_ocp_phase_cbc_i;
   input wire [EVR_IPH_W-1:0] cfg_ocp_neg_i;
   input wire [EVR_IPH_W-1:0] cfg_de_i;
@@ -74,6 +76,8 @@ module evr_bal #(
   localparam integer TRIM_MAX = 61;
   localparam integer SCALE_SHIFT = 10;
   localparam integer DELTA_W = EVR_DUTY_W + 1 + TRIM_W;
+  localparam integer INTEG_FRAC = 8;
+  localparam integer INTEG_W = TRIM_W + INTEG_FRAC;
 
   // update steps, by the edge that loads them
   localparam integer STAGES = 8;
@@ -319,25 +323,53 @@ module evr_bal #(
 
       assign filter_all[k*FILTER_W+:FILTER_W] = filter2_s2;
 
-      // distance below the average, then the gain shift and the limit
+      // distance below the average
       reg signed [ERROR_W-1:0] error_s7;
       reg signed [TRIM_W-1:0] trim_s8;
+      reg signed [INTEG_W-1:0] integ_s8;
       wire signed [ERROR_W-1:0] error_next = bias - {{(ERROR_W - FILTER_W) {filter2_s2[FILTER_W-1]}}, filter2_s2};
+
+      // proportional and integral trims, then the limit
       wire signed [ERROR_W-1:0] scaled = error_s7 >>> cfg_bal_gain_i;
-      wire signed [TRIM_W-1:0] scaled_low = scaled[TRIM_W-1:0];
-      wire signed [TRIM_W-1:0] trim_next = (scaled > limit_pos_wide) ? limit_pos :
-          (scaled < limit_neg_wide) ? limit_neg : scaled_low;
+      wire signed [TRIM_W-1:0] integ_whole = integ_s8[INTEG_W-1:INTEG_FRAC];
+      wire signed [ERROR_W:0] total = {scaled[ERROR_W-1], scaled} +
+          {{(ERROR_W + 1 - TRIM_W) {integ_whole[TRIM_W-1]}}, integ_whole};
+      wire at_high = total >= $signed({limit_pos_wide[ERROR_W-1], limit_pos_wide});
+      wire at_low = total <= $signed({limit_neg_wide[ERROR_W-1], limit_neg_wide});
+      wire signed [TRIM_W-1:0] total_low = total[TRIM_W-1:0];
+      wire signed [TRIM_W-1:0] trim_next = at_high ? limit_pos : at_low ? limit_neg : total_low;
+
+      // the integral holds while the trim sits at the limit it is pushing toward
+      wire error_up = !error_s7[ERROR_W-1] && (error_s7 != {ERROR_W{1'b0}});
+      wire error_down = error_s7[ERROR_W-1];
+      wire integ_hold = (at_high && error_up) || (at_low && error_down);
+      wire integ_on = cfg_balance_i && active && (cfg_bal_igain_i != {GAIN_W{1'b0}});
+      wire signed [ERROR_W-1:0] integ_step = error_s7 >>> cfg_bal_igain_i;
+      wire signed [ERROR_W:0] integ_sum = {integ_step[ERROR_W-1], integ_step} +
+          {{(ERROR_W + 1 - INTEG_W) {integ_s8[INTEG_W-1]}}, integ_s8};
+      wire signed [ERROR_W:0] integ_max = {
+        {(ERROR_W + 1 - LIMIT_W - INTEG_FRAC) {1'b0}}, limit, {INTEG_FRAC{1'b0}}
+      };
+      wire signed [ERROR_W:0] integ_min = -integ_max;
+      wire signed [INTEG_W-1:0] integ_next = (integ_sum > integ_max) ? integ_max[INTEG_W-1:0] :
+          (integ_sum < integ_min) ? integ_min[INTEG_W-1:0] : integ_sum[INTEG_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           error_s7 <= {ERROR_W{1'b0}};
           trim_s8  <= {TRIM_W{1'b0}};
+          integ_s8 <= {INTEG_W{1'b0}};
         end else begin
           if (load_error) begin
             error_s7 <= error_next;
           end
           if (load_trim) begin
             trim_s8 <= (cfg_balance_i && active) ? trim_next : {TRIM_W{1'b0}};
+            if (!integ_on) begin
+              integ_s8 <= {INTEG_W{1'b0}};
+            end else if (!integ_hold) begin
+              integ_s8 <= integ_next;
+            end
           end
         end
       end

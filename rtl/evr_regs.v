@@ -101,6 +101,7 @@ module evr_regs #(
     cfg_diode_o,
     cfg_bal_limit_o,
     cfg_bal_gain_o,
+    cfg_bal_igain_o,
     cfg_de_o,
     cfg_manage_o,
     cfg_rotate_o,
@@ -314,6 +315,7 @@ module evr_regs #(
   output wire cfg_diode_o;
   output wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_bal_gain_o;
+  output wire [EVR_COUNT_W-1:0] cfg_bal_igain_o;
   output wire [EVR_IPH_W-1:0] cfg_de_o;
   output wire cfg_manage_o;
   output wire cfg_rotate_o;
@@ -810,6 +812,7 @@ module evr_regs #(
       EVR_BAL_ADDR
   )+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
   assign cfg_bal_gain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_GAIN_LSB+:EVR_COUNT_W];
+  assign cfg_bal_igain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_IGAIN_LSB+:EVR_COUNT_W];
   assign cfg_de_o = applied_global[global_bit(EVR_DE_ADDR)+:EVR_IPH_W];
 
   assign cfg_kp_o = applied_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];

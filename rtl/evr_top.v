@@ -169,6 +169,7 @@ module evr_top #(
   wire cfg_diode;
   wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit;
   wire [EVR_COUNT_W-1:0] cfg_bal_gain;
+  wire [EVR_COUNT_W-1:0] cfg_bal_igain;
   wire [EVR_IPH_W-1:0] cfg_de;
   wire cfg_manage;
   wire cfg_rotate;
@@ -446,6 +447,7 @@ module evr_top #(
       .cfg_diode_o(cfg_diode),
       .cfg_bal_limit_o(cfg_bal_limit),
       .cfg_bal_gain_o(cfg_bal_gain),
+      .cfg_bal_igain_o(cfg_bal_igain),
       .cfg_de_o(cfg_de),
       .cfg_manage_o(cfg_manage),
       .cfg_rotate_o(cfg_rotate),
@@ -758,6 +760,7 @@ module evr_top #(
       .cfg_diode_i(cfg_diode),
       .cfg_bal_limit_i(cfg_bal_limit),
       .cfg_bal_gain_i(cfg_bal_gain),
+      .cfg_bal_igain_i(cfg_bal_igain),
       .cfg_ocp_phase_cbc_i(cfg_ocp_phase_cbc),
       .cfg_ocp_neg_i(cfg_ocp_neg),
       .cfg_de_i(cfg_de),

@@ -603,13 +603,15 @@ BAL_LIMIT_MAX = 61
 
 class Balance:
     """Per-phase trim from two first-order sections of the latest current
-    samples, and the trimmed command of each phase."""
+    samples, proportional plus integral, and the trimmed command of each
+    phase."""
 
     def __init__(self, phases=8):
         self.phases = phases
         self.f1 = [0] * phases
         self.f2 = [0] * phases
         self.stored = [0] * phases
+        self.integral = [0] * phases
         self.sampled = [False] * phases
 
     def limit(self, cfg):
@@ -633,13 +635,21 @@ class Balance:
         reciprocal = BAL_RECIPROCAL[count] if 0 <= count < len(BAL_RECIPROCAL) else 0
         average = (sum(self.f2) * reciprocal) >> 16
         gain = cfg.get("BAL", "GAIN")
+        integral_gain = cfg.get("BAL", "IGAIN")
         half = 1 << (gain - 1) if gain else 0
         limit = self.limit(cfg)
         for k in range(self.phases):
-            if active[k] and self.enabled(cfg):
-                self.stored[k] = clamp((average + half - self.f2[k]) >> gain, -limit, limit)
-            else:
+            if not (active[k] and self.enabled(cfg)):
                 self.stored[k] = 0
+                self.integral[k] = 0
+                continue
+            error = average + half - self.f2[k]
+            total = (error >> gain) + (self.integral[k] >> 8)
+            self.stored[k] = clamp(total, -limit, limit)
+            if integral_gain == 0:
+                self.integral[k] = 0
+            elif not ((total >= limit and error > 0) or (total <= -limit and error < 0)):
+                self.integral[k] = clamp(self.integral[k] + (error >> integral_gain), -256 * limit, 256 * limit)
         return list(self.stored)
 
     def sample(self, phase, mask):

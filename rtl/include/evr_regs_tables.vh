@@ -97,7 +97,7 @@ function [EVR_DATA_W-1:0] global_mask;
         EVR_DVID_FAST_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_BAL_ADDR:
         global_mask = field(EVR_BAL_LIMIT_LSB, EVR_BAL_LIMIT_W) |
-            field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
+            field(EVR_BAL_GAIN_LSB, BAL_GAIN_W) | field(EVR_BAL_IGAIN_LSB, BAL_GAIN_W);
         EVR_DE_ADDR: global_mask = field(0, DE_W);
         EVR_TRE_APPLY_ADDR:
         global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_LEVEL_LSB, TRE_LEVEL_W) |

@@ -125,6 +125,8 @@ class Bench:
             "cfg_diode_i": int(inp.diode),
             "cfg_bal_limit_i": inp.bal_limit,
             "cfg_bal_gain_i": inp.bal_gain,
+            # this bench checks the proportional trim, with the integral trim off
+            "cfg_bal_igain_i": 0,
             "cfg_ocp_phase_cbc_i": inp.cbc_limit & IPH_MASK,
             "cfg_ocp_neg_i": inp.ocp_neg,
             "cfg_de_i": inp.de & IPH_MASK,
