@@ -2113,8 +2113,8 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [12:0] LIMIT total current code (400 A), [19:16] COUNT
    * - 0x134
      - OCP_PHASE
-     - 0x168301A8
-     - [9:0] LIMIT phase current code (53 A), [19:16] COUNT, [29:20] CBC
+     - 0x168301B8
+     - [9:0] LIMIT phase current code (55 A), [19:16] COUNT, [29:20] CBC
        cycle-by-cycle limit, phase current code (45 A)
    * - 0x138
      - OCP_NEG
@@ -3409,8 +3409,8 @@ A phase keeps its cycle-by-cycle limit and its minimum off-time during a
 transient all-on, and a fired phase whose end flag is high is held low until
 the flag falls (see Transient overrides). Its current can still pass the
 cycle-by-cycle level by the rise between two of its samples and the
-conversion latency and the end of the pulse, about 2N + 4 clocks, in which a
-fired phase at 12 V in and 0.75 V out gains about 6.8 A with eight phases. A long all-on can also bring
+conversion latency and the end of the pulse, about 2N + 6 clocks, in which a
+fired phase at 12 V in and 0.75 V out gains about 7.4 A with eight phases. A long all-on can also bring
 every phase up to the cycle-by-cycle level. The levels must therefore keep
 this order, which the reset values meet:
 
@@ -3419,8 +3419,8 @@ this order, which the reset values meet:
 
    * - Relation
      - Reset values
-   * - ``OCP_PHASE.CBC`` + (2N + 4) x (Vin - Vout) x 3 ns / L < ``OCP_PHASE.LIMIT``
-     - 45 A + 6.8 A < 53 A
+   * - ``OCP_PHASE.CBC`` + (2N + 6) x (Vin - Vout) x 3 ns / L < ``OCP_PHASE.LIMIT``
+     - 45 A + 7.4 A < 55 A
    * - N x ``OCP_PHASE.CBC`` < ``OCP.LIMIT``
      - 8 x 45 A = 360 A < 400 A
    * - rated load <= all-on ceiling < ``OCP.LIMIT``
