@@ -241,17 +241,19 @@ yet. Those rows are also in the known-issues list of the README.
        the same level, so every limited phase latches its ``PHASE_FAULT``
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
-     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
-       resets to 45 A against the 50 A phase OCP level, and a fired phase
-       whose end flag is high stays low until the flag falls. Open in part:
-       eight phases at the reset CBC level sum to more than the reset total
-       OCP level, so a large step under all-on latches ``FAULT.OCP``.
+     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, and a
+       fired phase whose end flag is high stays low until the flag falls.
+       All-on also ends once the total current passes a ceiling a quarter of
+       ``OCP.LIMIT`` below that level. The reset levels keep CBC plus the
+       rise between two samples below the phase OCP level (45 A + 7.4 A
+       against 55 A), eight phases at CBC below total OCP (360 A against
+       400 A) and the rated load at or below the ceiling (300 A).
      - ``transient::test_allon_limited_phase_keeps_running`` (about 30
        samples between the two levels under all-on, the limited phase held
        low, no fault); ``dpwm::test_allon_limit_holds_off``; the end flag
        against the level in the ``bal`` benches;
-       ``transient::test_step_to_rated_load`` on the plant fails on total
-       OCP (listed in the README)
+       ``transient::test_step_to_rated_load`` (150 to 300 A under all-on,
+       no fault)
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and
