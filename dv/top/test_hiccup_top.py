@@ -16,6 +16,15 @@ def bit(env, register, name):
     return 1 << env.map.lsb(register, name)
 
 
+def over_total_code(env):
+    """A phase code that puts eight phases above the reset total OCP level
+    while each stays below its own OCP level."""
+    m = env.map
+    code = m.get("OCP", "LIMIT", m.reset("OCP")) // 8 + 20
+    assert code < m.get("OCP_PHASE", "LIMIT", m.reset("OCP_PHASE")), f"no code between the OCP levels: {code}"
+    return code
+
+
 class EventWatch:
     """Records the fault events and the CTRL.EN writes that the hiccup replay
     needs, one pass per clock."""
@@ -137,7 +146,7 @@ async def test_hiccup_ocp_retries(dut):
     env, watch, model = await hiccup_env(dut, m_mode, wait, retries)
     m = env.map
     start = env.clock
-    env.iph_codes = [360] * 8
+    env.iph_codes = [over_total_code(env)] * 8
     await env.until(lambda: env.run_state == evr_model.RUN_FAULT, FRAME * 80, "the retry latch")
     latched = env.clock
     await env.clocks(FRAME * 2)
@@ -301,7 +310,7 @@ async def test_hiccup_retries_zero_and_latch_mode(dut):
     mode = 1 << supervisor_model.HICCUP_MODE_BITS["OCP"]
     env, watch, model = await hiccup_env(dut, mode, 4, 0)
     m = env.map
-    env.iph_codes = [360] * 8
+    env.iph_codes = [over_total_code(env)] * 8
     await env.until(lambda: env.run_state in (evr_model.RUN_FAULT, evr_model.RUN_HICCUP), FRAME * 8, "the trip")
     await env.clocks(FRAME)
     assert env.run_state == evr_model.RUN_FAULT, f"run {STATE_NAMES.get(env.run_state)} with RETRIES 0"
@@ -337,7 +346,7 @@ async def test_hiccup_ot_during_wait(dut):
     m = env.map
     limit = m.get("OT", "LIMIT", m.reset("OT"))
     start = env.clock
-    env.iph_codes = [360] * 8
+    env.iph_codes = [over_total_code(env)] * 8
     await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 6, "the OCP hiccup")
     entered = env.clock
     env.iph_codes = [40] * 8
@@ -374,7 +383,7 @@ async def test_hiccup_mode_commit_while_set(dut):
     env, watch, model = await hiccup_env(dut, 0, 3, 2)
     m = env.map
     hiccup = m.put("HICCUP", "WAIT", 3, m.put("HICCUP", "RETRIES", 2, m.reset("HICCUP")))
-    env.iph_codes = [360] * 8
+    env.iph_codes = [over_total_code(env)] * 8
     await env.until(lambda: env.run_state == evr_model.RUN_FAULT, FRAME * 6, "the OCP latch")
     env.iph_codes = [40] * 8
     await env.clocks(FRAME * 2)
@@ -398,7 +407,7 @@ async def test_hiccup_mode_commit_while_set(dut):
 
     # hiccup to latch
     await commit(env, [(m.addr("HICCUP"), m.put("HICCUP", "WAIT", 4000, hiccup))])
-    env.iph_codes = [360] * 8
+    env.iph_codes = [over_total_code(env)] * 8
     await env.until(lambda: env.run_state == evr_model.RUN_HICCUP, FRAME * 6, "the second OCP hiccup")
     env.iph_codes = [40] * 8
     await commit(env, [(m.addr("FAULT_MODE"), 0)])

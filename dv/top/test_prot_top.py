@@ -197,7 +197,10 @@ async def high_current_updates(env, updates):
     phase is sampled high once per round, started so that the rounds return
     between two edges 0."""
     await env.until(lambda: env.clock == env.updates[-1] + FRAME - 4, FRAME * 2, "clock before edge 0")
-    env.iph_codes = [360] * 8
+    # eight phases above the total OCP level between them, each below its own OCP level
+    high = field(env, "OCP", "LIMIT") // 8 + 20
+    assert high < field(env, "OCP_PHASE", "LIMIT"), f"no phase code between the two OCP levels: {high}"
+    env.iph_codes = [high] * 8
     await env.clocks(FRAME * updates)
     env.iph_codes = [40] * 8
 
