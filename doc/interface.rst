@@ -2270,13 +2270,21 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
 
-Each set has its own KP, KI and KD reset values, listed below. The gain of
-the power stage from duty to output rises with the phase count, so a bank for
-fewer phases could be stiffer at the same crossover. A stiffer bank with two
-or more phases drives the phase currents apart faster than the balance trim
-shares them, and a stiffer bank 0 carries a large derivative state into the
-hand-back of a load step from one phase, so every set resets to the
-eight-phase values.
+Each set has its own KP, KI and KD reset values, listed below, followed by
+the crossover and phase margin of the linear loop of each bank at its own
+phase count (the averaged plant of N phases in parallel at 12 V in and 0.75 V out,
+with the eight-clock pipeline). The gain of the power stage from duty to
+output rises with the phase count, so banks 2 to 6 scale KP, KI and KD of the
+eight-phase bank by up to 8/N and hold the crossover of about 205 kHz, each
+lowered in steps of 1/32 until its margins clear 46 degrees and 7 dB. Bank 0
+keeps the eight-phase values, because a stiffer one-phase bank carries a large
+derivative state into the hand-back of a load step from one phase. Bank 1 is
+scaled by 2 only, because the integrator recompute at the drop from two
+phases to one takes over the derivative state of bank 1, and with a bank
+scaled by 4 that state moved the output at the drop by more than the 8 mV of
+the phase-switch target. The table
+is generated, with the rest of the reset words of the sets, by the loop tuning
+model of the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -2293,34 +2301,34 @@ eight-phase values.
      - 22954 (358.66)
    * - 1
      - 2
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 4324 (67.56)
+     - 13366 (0.816)
+     - 45908 (717.31)
    * - 2
      - 3
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 5563 (86.92)
+     - 17195 (1.049)
+     - 59059 (922.80)
    * - 3
      - 4
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 4189 (65.45)
+     - 12948 (0.790)
+     - 44473 (694.89)
    * - 4
      - 5
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 3392 (53.00)
+     - 10484 (0.640)
+     - 36009 (562.64)
    * - 5
      - 6
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 2815 (43.98)
+     - 8702 (0.531)
+     - 29888 (467.00)
    * - 6
      - 7
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 2403 (37.55)
+     - 7429 (0.453)
+     - 25516 (398.69)
    * - 7
      - 8
      - 2162 (33.78)
@@ -2331,6 +2339,46 @@ eight-phase values.
      - 2162 (33.78)
      - 6683 (0.408)
      - 22954 (358.66)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Phases
+     - Crossover
+     - Phase margin
+   * - 0
+     - 1
+     - 35.6 kHz
+     - 46.2 deg
+   * - 1
+     - 2
+     - 131.5 kHz
+     - 50.5 deg
+   * - 2
+     - 3
+     - 204.3 kHz
+     - 46.0 deg
+   * - 3
+     - 4
+     - 205.1 kHz
+     - 46.0 deg
+   * - 4
+     - 5
+     - 207.3 kHz
+     - 46.0 deg
+   * - 5
+     - 6
+     - 206.6 kHz
+     - 46.1 deg
+   * - 6
+     - 7
+     - 206.6 kHz
+     - 46.1 deg
+   * - 7
+     - 8
+     - 210.4 kHz
+     - 46.0 deg
 
 The shadow-channel coefficients derived at commit are read-only at
 0x700 + 0x20 s + 4w for set s and word w (KP, KI, KD, ALPHA, KAW), lower
