@@ -90,13 +90,13 @@ BASE_PHASES = 8
 SHADOW_DROP = 8
 KD_LIMIT = (511 << SHADOW_DROP) - 1
 SCALE_STEP = 1 / 32
-# Largest scale of each count, 1 where none is listed. With two or more
-# phases a stiffer bank drives the phase currents apart faster than the
-# balance trim pulls them together, so a 5 to 300 A ramp latched phase OCPs.
-# A stiffer one-phase bank made a 150 A step from one phase with the transient
-# engine on latch phase OCPs or miss its 45 mV limit. Every count keeps the
-# eight-phase bank until those limits move.
-SCALE_LIMITS = {}
+# Largest scale of each count. Counts 3 to 7 may take the full 8/N. A stiffer
+# one-phase bank made a 150 A step from one phase with the transient engine
+# on latch phase OCPs or miss its 45 mV limit, so bank 0 keeps the
+# eight-phase values. The two-phase bank at 4 carried a derivative state into
+# the drop to one phase that moved the output by more than 8 mV, so it stops
+# at 2.
+SCALE_LIMITS = {1: 1.0, 2: 2.0, 3: 8 / 3, 4: 2.0, 5: 1.6, 6: 4 / 3, 7: 8 / 7}
 MARGIN_HEADROOM = 1.0
 RESETS_INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "evr_bank_resets.vh"
 

@@ -11,9 +11,9 @@ localparam [31:0] EVR_BANK0_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK0_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK0_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK1_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK1_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK1_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK1_KP_RESET = 32'd4324;
+localparam [31:0] EVR_BANK1_KI_RESET = 32'd13366;
+localparam [31:0] EVR_BANK1_KD_RESET = 32'd45908;
 localparam [31:0] EVR_BANK1_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK1_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK1_IMAX_RESET = 32'd16000;
@@ -21,9 +21,9 @@ localparam [31:0] EVR_BANK1_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK1_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK1_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK2_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK2_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK2_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK2_KP_RESET = 32'd5563;
+localparam [31:0] EVR_BANK2_KI_RESET = 32'd17195;
+localparam [31:0] EVR_BANK2_KD_RESET = 32'd59059;
 localparam [31:0] EVR_BANK2_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK2_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK2_IMAX_RESET = 32'd16000;
@@ -31,9 +31,9 @@ localparam [31:0] EVR_BANK2_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK2_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK2_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK3_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK3_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK3_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK3_KP_RESET = 32'd4189;
+localparam [31:0] EVR_BANK3_KI_RESET = 32'd12948;
+localparam [31:0] EVR_BANK3_KD_RESET = 32'd44473;
 localparam [31:0] EVR_BANK3_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK3_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK3_IMAX_RESET = 32'd16000;
@@ -41,9 +41,9 @@ localparam [31:0] EVR_BANK3_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK3_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK3_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK4_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK4_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK4_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK4_KP_RESET = 32'd3392;
+localparam [31:0] EVR_BANK4_KI_RESET = 32'd10484;
+localparam [31:0] EVR_BANK4_KD_RESET = 32'd36009;
 localparam [31:0] EVR_BANK4_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK4_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK4_IMAX_RESET = 32'd16000;
@@ -51,9 +51,9 @@ localparam [31:0] EVR_BANK4_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK4_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK4_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK5_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK5_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK5_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK5_KP_RESET = 32'd2815;
+localparam [31:0] EVR_BANK5_KI_RESET = 32'd8702;
+localparam [31:0] EVR_BANK5_KD_RESET = 32'd29888;
 localparam [31:0] EVR_BANK5_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK5_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK5_IMAX_RESET = 32'd16000;
@@ -61,9 +61,9 @@ localparam [31:0] EVR_BANK5_IMIN_RESET = 32'd0;
 localparam [31:0] EVR_BANK5_UMAX_RESET = 32'd26000;
 localparam [31:0] EVR_BANK5_UMIN_RESET = 32'd0;
 
-localparam [31:0] EVR_BANK6_KP_RESET = 32'd2162;
-localparam [31:0] EVR_BANK6_KI_RESET = 32'd6683;
-localparam [31:0] EVR_BANK6_KD_RESET = 32'd22954;
+localparam [31:0] EVR_BANK6_KP_RESET = 32'd2403;
+localparam [31:0] EVR_BANK6_KI_RESET = 32'd7429;
+localparam [31:0] EVR_BANK6_KD_RESET = 32'd25516;
 localparam [31:0] EVR_BANK6_ALPHA_RESET = 32'd125823;
 localparam [31:0] EVR_BANK6_KAW_RESET = 32'd1638;
 localparam [31:0] EVR_BANK6_IMAX_RESET = 32'd16000;
@@ -93,13 +93,13 @@ localparam [31:0] EVR_BANK8_UMIN_RESET = 32'd0;
 
 // the same words packed by set, set s in bits [32s+31:32s]
 localparam [287:0] EVR_BANK_KP_RESETS = {
-  32'd2162, 32'd2162, 32'd2162, 32'd2162, 32'd2162, 32'd2162, 32'd2162, 32'd2162, 32'd2162
+  32'd2162, 32'd2162, 32'd2403, 32'd2815, 32'd3392, 32'd4189, 32'd5563, 32'd4324, 32'd2162
 };
 localparam [287:0] EVR_BANK_KI_RESETS = {
-  32'd6683, 32'd6683, 32'd6683, 32'd6683, 32'd6683, 32'd6683, 32'd6683, 32'd6683, 32'd6683
+  32'd6683, 32'd6683, 32'd7429, 32'd8702, 32'd10484, 32'd12948, 32'd17195, 32'd13366, 32'd6683
 };
 localparam [287:0] EVR_BANK_KD_RESETS = {
-  32'd22954, 32'd22954, 32'd22954, 32'd22954, 32'd22954, 32'd22954, 32'd22954, 32'd22954, 32'd22954
+  32'd22954, 32'd22954, 32'd25516, 32'd29888, 32'd36009, 32'd44473, 32'd59059, 32'd45908, 32'd22954
 };
 localparam [287:0] EVR_BANK_ALPHA_RESETS = {
   32'd125823,
