@@ -416,11 +416,14 @@ yet. Those rows are also in the known-issues list of the README.
        leaves the raise pending instead, and that channel delivers about n / m
        times its on-time while the full set switches again.
      - medium
-     - Open. The proposed fix holds the rotate rule until the dwell count has
-       reached ceil(P / 16) + 1 updates after a present that lowered the count,
-       so that every kept channel has had its raised period, and clears every
-       pending raise at a present that raises the count.
-     - no test yet
+     - The rotate rule waits until the dwell count D is at least
+       ((P + 15) >> 4) + 1, so every kept channel has started its raised period
+       before a swap reaches it. A clock in which the count of the mask rises
+       cancels every pending raise and the raise of a raised period in
+       progress. A kept phase replaced for a fault before its raised period
+       still loses its raise, which is stated in the specification.
+     - ``dpwm::test_dr35_raise_cancelled_by_add``,
+       ``phases::test_rotation_waits_for_raised_period``
    * - DR-36
      - The drop share adds the share term and the stretch term, although the
        stretch should scale the raised on-time. At a drop from eight phases to
@@ -432,11 +435,12 @@ yet. Those rows are also in the known-issues list of the README.
        which puts about 23 A more into the phase. Moves by current are off by
        up to a quarter of D with two kept phases.
      - low
-     - Open. The proposed fix multiplies the two factors. With
-       d = o_new - o_old, F = max(G - 256, 0), where
-       G = ((256 + (n - m) x R[m]) x (256 + ((d x Q) >>> 8))) >> 8. It costs
-       one small multiply per channel.
-     - no test yet
+     - The drop share was redesigned. The share is now the on-time that
+       raises each kept phase current by I (n - m) / (n m) through the phase
+       inductance (``PWM_PERIOD.IND``) at the present Vin, which does not
+       depend on the period length, and the stretch term multiplies the duty
+       word alone, so the raised on-time is D (P + d) / P plus the share.
+     - ``dpwm::test_dr36_stretch_scales_duty``
    * - DR-37
      - The vote that ends lock requests a rollback from the channel state at
        edge 6, and because it is made as outside lock it also re-anchors both
@@ -499,6 +503,7 @@ yet. Those rows are also in the known-issues list of the README.
        x 3328 = 6656, a pulse of 52 clocks against a duty clamp of 39. The duty
        word respects its clamp, but the pulse does not.
      - low
-     - Open. The proposed fix also limits D + 4E to the applied DMAX, which
-       evr_dpwm then takes as an input.
-     - no test yet
+     - The raised word is min(max(D + 4R, 0), max(D, DMAX)) with the applied
+       DMAX, which evr_dpwm takes as an input, and the on-time rule with its
+       MIN_ON and period less MIN_OFF limits applies to it.
+     - ``dpwm::test_dr40_raise_within_dmax``

@@ -816,10 +816,11 @@ whose start it moves d steps earlier lasts P - d clocks.
 
 A channel that is active for the period goes high at its period start for an
 on-time of max(min(D, (L - MIN_OFF) x 128), MIN_ON x 128), where L is the
-length of the period in clocks (P unless the offset moved), D is its
-duty word with the dither carry, plus 4E in the first period after a phase
-drop (see Drop share). A duty word below MIN_ON x 128 gives no pulse in that
-period. The PWM registers load the command at the edge after the
+length of the period in clocks (P unless the offset moved) and D is its
+duty word with the dither carry. In the raised period after a phase drop the
+raised word W of Drop share takes the place of the duty word. A duty word
+below MIN_ON x 128 gives no pulse in that period, and neither does a period
+shorter than MIN_ON + MIN_OFF clocks. The PWM registers load the command at the edge after the
 command strobe, and a duty update during a pulse moves its trailing edge. If
 the new edge has already passed, the pulse ends at the next clock, but never
 before MIN_ON clocks. Each channel gives at most one pulse per period. Every
@@ -828,6 +829,19 @@ start comes less than MIN_OFF clocks after the last falling edge, the rising
 edge waits until MIN_OFF has passed. A change of period, of offset, or of the
 active mask takes effect at each channel's next period start and never makes
 a runt pulse or a second pulse.
+
+When the counter takes a smaller P at a wrap, a channel whose held offset is
+at or above the new P starts its next period at count P - 1 of the new counter
+cycle (see PWM timing). That period lasts at least the new P and less than
+the old one, so its pulse follows the on-time rule like any other, and the
+channel takes its new offset at that start.
+
+The configuration check of evr_regs refuses a commit that would apply
+MIN_ON + MIN_OFF above P. Should a channel see such values, every period is
+shorter than MIN_ON + MIN_OFF and gives no pulse, so ``pwm_o`` stays low and an
+active channel keeps its low side on. A transient all-on still fires the
+channel with at least MIN_ON clocks high and MIN_OFF clocks low. The minimum
+times therefore hold for every pulse with any register values.
 
 Overrides apply in this priority:
 
@@ -851,13 +865,20 @@ progress runs to at least MIN_ON and the phase is then tri-stated.
 PWM timing
 ----------
 
+evr_dpwm registers ``phmgr_mask``, ``phmgr_offset``, MIN_ON, MIN_OFF, DMAX
+and IND once before its channels use them. In this section the mask, the
+offset input and these fields of a clock are therefore the values presented
+or applied one clock earlier, and a set that the phase manager presents at
+edge 0 reaches the channels at edge 1.
+
 A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
 A channel takes a new offset only at its period start while ``pwm_en_o`` is
 high. While ``pwm_en_o`` is low it takes the offset input every clock, so its
-first period after activation starts at its own offset. An offset at or
-above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
-the first clock loads P and the counter starts at 0 in the next one.
+first period after activation starts at its own offset. An offset (held or
+input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
+MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
+counter starts at 0 in the next one.
 
 A period start at which ``pwm_en_o`` is high, or at which the channel becomes
 active, is the only one of the channel in that counter cycle. Until the
@@ -909,32 +930,70 @@ Drop share
 ----------
 
 When the number of phases in the active mask falls from n to m, with m of 1
-or more, the kept phases take over the current of the dropped ones. Every
-channel that is in the mask both in the clock before the drop and in the
-clock of the drop raises the on-time of its next period, the first period
-start in or after the clock of the drop. That period's on-time in fine steps
-gains E = ((D2 >> 2) x F) >> 8 before the limits of the on-time rule apply,
-where D2 is the channel's duty word in the second clock after the drop and
+or more, the current of each kept phase must rise from I / n to I / m, where I
+is the total current. Every channel that is in the mask both in the clock
+before the drop and in the clock of the drop raises its next period, the
+first period start in or after the clock of the drop. The raise R, in fine
+steps, is the on-time that lifts the phase current by I (n - m) / (n m)
+through the phase inductance at the present Vin, plus a stretch term for a
+period that the offset change lengthens or shortens:
 
-F = max((n - m) x R[m] + (((o_new - o_old) x Q) >>> 8), 0)
+.. code-block:: text
 
-with R[m] = ceil(256 / m), o_old the channel's held offset and o_new its
-offset input in the clock of the drop (each at or above P acting as 0), and
-Q = floor(2^16 / P) for the P that the counter holds in the clock of the
-drop. The first term hands each kept channel its share of the dropped
-phases' on-time. The second scales the on-time of a stretched period of P +
-d clocks to carry the charge of a normal one, and shrinks it for a shortened
-one.
+   R  = A + S
+   A  = (B x G[n][m]) >> 12
+   B  = min((IND x V x Ip) >> 14, 65535)
+   V  = floor(1092267 / max(v, 64))
+   Ip = max(Itot, 0)
+   G[n][m] = T[m] - T[n]      T[k] = floor(4096 / k + 1/2),  k = 1 .. 8
+   S  = ((D2 >> 2) x Z) >>> 8
+   Z  = ((o_new - o_old) x Q) >>> 8
 
-E counts from the third clock after the period start, so the last-high
-decisions made in the period start clock and in the two clocks after it use
-D alone. Q is 0 in the clock in which the counter takes a new P and in the
-12 clocks after it, because it is divided out one bit per clock, so a drop
-in one of those clocks gets no stretch term. After reset release Q is 0
-until such a division has ended. A later drop replaces E from the third
-clock after it, in a period that is already raised too. An add, a swap that
-keeps the count, and a drop to no phase raise nothing. The skip decision and
-the dither accumulator use the duty word without E.
+B is the on-time in fine steps that raises a phase current by I, because
+L I / Vin / 93.75 ps = IND x Itot x 200 / (3 v) with IND in nH, Itot in
+0.125 A and the Vin code v in 20 mV, and 1092267 is 2^14 x 200 / 3 rounded.
+B is formed every clock from IND, V and the total current code Itot of two
+clocks earlier, and the B of the clock of the drop is used, so I is the Itot
+loaded at the edge 0 before the one that presents the drop. V is divided out
+one bit per clock. A division starts every 16 clocks, in the first clock
+after reset release and every 16th clock after it, from the Vin code of that
+clock, and V takes its result 16 clocks after the start. V is 0 until the
+first division ends.
+
+o_old is the channel's held offset and o_new its offset input in the clock of
+the drop (each at or above P acting as P - 1), Q = floor(2^16 / P) for the P
+that the counter holds in the clock of the drop, and D2 is the channel's duty
+word in the second clock after the drop. S scales the duty word of a
+stretched period of P + d clocks so that it still carries the phase current,
+and shrinks it for a shortened one. The share A does not depend on the
+length of the period, so the stretch multiplies the duty word alone.
+
+From the fourth clock after its period start, the raised period uses the
+raised word
+
+.. code-block:: text
+
+   W = min(max(D + 4R, 0), max(D, DMAX))
+
+in place of the duty word in the on-time rule, where D is the duty word of
+that clock and DMAX the applied ``DUTY_LIMIT.DMAX``. A raise therefore never
+takes a pulse past DMAX, past the period less MIN_OFF, or below MIN_ON. The
+last-high decisions made in the period start clock and in the three clocks
+after it use D alone. The skip decision and the dither accumulator use D
+without the raise.
+
+Q is 0 in the clock in which the counter takes a new P and in the 12 clocks
+after it, because it is divided out one bit per clock, so a drop in one of
+those clocks gets no stretch term. After reset release Q is 0 until such a
+division has ended. A later drop replaces R from the fourth clock after it,
+in a period that is already raised too. A clock in which the count of the
+mask rises cancels every raise that is pending and ends every raised period's
+raise at once, so an add or an all-in presented before a kept channel's
+raised period leaves nothing behind. A swap that keeps the count and a drop
+to no phase raise nothing. A kept phase that rotation would swap out before
+its raised period is protected by the dwell condition of the rotate rule of
+the phase manager. A kept phase that is replaced because of a fault before
+its raised period loses its raise.
 
 Transient overrides
 -------------------
@@ -1094,7 +1153,8 @@ above 1.
      - stage M less the phase in the highest slot (count - 1), in index
        order
    * - rotate
-     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due, and
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due,
+       D >= ((P + 15) >> 4) + 1 with P the applied ``PWM_PERIOD`` field, and
        neither an add nor a drop wanted
      - in place, if the count is 1 or more and I is not empty: the leaving
        phase is the first phase of M after the rotation pointer in cyclic
@@ -1113,7 +1173,10 @@ leaves Itot at once while the entering one starts near 0 A, and the dwell
 gives S time to recover from that dip before a move by current. A rotation
 that is due waits while an add or a drop is wanted. Otherwise its swap would
 restart the dwell, and with ``PH_TIMING.ROTATE`` at or below
-``PH_TIMING.DWELL`` the move would never be made.
+``PH_TIMING.DWELL`` the move would never be made. A rotation also waits until
+D has passed one counter cycle of the PWM (the D condition of the rotate
+rule), so that every channel kept by a drop has started its raised period
+(see Drop share) before it can be swapped out.
 
 Timers and flags
 ----------------
@@ -2081,8 +2144,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [8:0] droop resistance, 1/1024 mOhm per LSB
    * - 0x114
      - PWM_PERIOD
-     - 416
-     - [8:0] switching period in coarse steps
+     - 0x006401A0
+     - [8:0] switching period in coarse steps, [25:16] IND phase inductance,
+       1 nH per LSB (100 nH)
    * - 0x118
      - PWM_MIN
      - 0x0A0A
