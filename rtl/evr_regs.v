@@ -65,6 +65,7 @@ module evr_regs #(
     cfg_sd_slew_o,
     cfg_loadline_o,
     cfg_period_o,
+    cfg_ind_o,
     cfg_min_on_o,
     cfg_min_off_o,
     cfg_dmin_o,
@@ -278,6 +279,7 @@ module evr_regs #(
   output wire [EVR_SLEW_W-1:0] cfg_sd_slew_o;
   output wire [EVR_LL_W-1:0] cfg_loadline_o;
   output wire [EVR_COARSE_W-1:0] cfg_period_o;
+  output wire [EVR_PWM_PERIOD_IND_W-1:0] cfg_ind_o;
   output wire [EVR_MINTIME_W-1:0] cfg_min_on_o;
   output wire [EVR_MINTIME_W-1:0] cfg_min_off_o;
   output wire [EVR_DUTY_W-1:0] cfg_dmin_o;
@@ -742,6 +744,9 @@ module evr_regs #(
   assign cfg_sd_slew_o = applied_global[global_bit(EVR_SD_SLEW_ADDR)+:EVR_SLEW_W];
   assign cfg_loadline_o = applied_global[global_bit(EVR_LOADLINE_ADDR)+:EVR_LL_W];
   assign cfg_period_o = applied_global[global_bit(EVR_PWM_PERIOD_ADDR)+:EVR_COARSE_W];
+  assign cfg_ind_o = applied_global[global_bit(
+      EVR_PWM_PERIOD_ADDR
+  )+EVR_PWM_PERIOD_IND_LSB+:EVR_PWM_PERIOD_IND_W];
   assign cfg_min_on_o = applied_global[global_bit(
       EVR_PWM_MIN_ADDR
   )+EVR_PWM_MIN_ON_LSB+:EVR_MINTIME_W];

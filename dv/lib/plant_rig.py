@@ -17,7 +17,7 @@ RESULTS_ROOT = Path(__file__).resolve().parents[2] / "build" / "results"
 
 MAP = regmap.RegMap()
 FRAME = MAP.const("FRAME_LEN")
-PERIOD_RESET = MAP.reset("PWM_PERIOD")
+PERIOD_RESET = MAP.get("PWM_PERIOD", "PWM_PERIOD", MAP.reset("PWM_PERIOD"))
 MIN_ON_RESET = MAP.get("PWM_MIN", "MIN_ON", MAP.reset("PWM_MIN"))
 MIN_OFF_RESET = MAP.get("PWM_MIN", "MIN_OFF", MAP.reset("PWM_MIN"))
 VID_RESET = MAP.reset("VID")

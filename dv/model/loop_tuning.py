@@ -15,7 +15,7 @@ from plant import CLOCK_PERIOD, BuckPlant, load_step  # noqa: E402
 
 MAP = evr_model.MAP
 FRAME = MAP.const("FRAME_LEN")
-PERIOD = MAP.reset("PWM_PERIOD")
+PERIOD = MAP.get("PWM_PERIOD", "PWM_PERIOD", MAP.reset("PWM_PERIOD"))
 MIN_ON = MAP.get("PWM_MIN", "MIN_ON", MAP.reset("PWM_MIN"))
 MIN_OFF = MAP.get("PWM_MIN", "MIN_OFF", MAP.reset("PWM_MIN"))
 DMIN = MAP.get("DUTY_LIMIT", "DMIN", MAP.reset("DUTY_LIMIT"))

@@ -243,7 +243,7 @@ async def test_phase_offsets(dut):
     phases round-robin in index order, and phases outside the mask stay off."""
     env = await regulating_constant(dut)
     m = env.map
-    await check_offsets(env, dut, 0xFF, m.reset("PWM_PERIOD"))
+    await check_offsets(env, dut, 0xFF, m.get("PWM_PERIOD", "PWM_PERIOD", m.reset("PWM_PERIOD")))
     # each phase count selects its own bank, so the coefficients switch with it
     env.err_default = lambda env: (-1) ** (env.clock // 16) * 3
     writes = []

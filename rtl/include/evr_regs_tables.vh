@@ -45,7 +45,8 @@ function [EVR_DATA_W-1:0] global_mask;
         EVR_SS_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_SD_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_LOADLINE_ADDR: global_mask = field(0, EVR_LL_W);
-        EVR_PWM_PERIOD_ADDR: global_mask = field(0, EVR_COARSE_W);
+        EVR_PWM_PERIOD_ADDR:
+        global_mask = field(0, EVR_COARSE_W) | field(EVR_PWM_PERIOD_IND_LSB, EVR_PWM_PERIOD_IND_W);
         EVR_PWM_MIN_ADDR:
         global_mask = field(EVR_PWM_MIN_ON_LSB, EVR_MINTIME_W) |
             field(EVR_PWM_MIN_OFF_LSB, EVR_MINTIME_W);
