@@ -83,8 +83,10 @@ Units
      - current filters, trims
    * - evr_dpwm
      - period counter, eight trailing-edge channels with fine code and
-       dither, minimum times, overrides
-     - counter, per-channel duty, timing and accumulator
+       dither, minimum times, overrides, drop share from Itot, the Vin code
+       and ``PWM_PERIOD.IND``
+     - counter, offset bounds formed a clock ahead, per-channel duty,
+       timing and accumulator, serial reciprocals of P and Vin
    * - evr_tlm
      - averages, peaks, energy, fault log, upset and event counters,
        telemetry read data

@@ -3,7 +3,8 @@ module evr_dpwm_ch (
     rst_n,
     counting_i,
     count_i,
-    period_i,
+    period_coming_i,
+    period_coming_last_i,
     fit_wrap_i,
     fit_ahead_i,
     end_wrap_i,
@@ -11,9 +12,12 @@ module evr_dpwm_ch (
     min_on_i,
     min_off_i,
     duty_i,
+    duty_next_i,
+    dmax_i,
     share_i,
     recip_i,
     boost_i,
+    cancel_i,
     offset_i,
     mask_i,
     installed_i,
@@ -32,35 +36,32 @@ module evr_dpwm_ch (
 
   `include "evr_formats.vh"
 
-  // on-time in fine steps, one bit wider for the dither carry
-  localparam integer ON_W = EVR_COARSE_W + EVR_FINE_W + 1;
   localparam integer HIGH_W = EVR_COARSE_W + 1;
   // signed offset bounds reach below zero and up to twice the largest period
   localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
-  // drop share in fine steps with 8 fraction bits: at most 7 dropped phases, recip_i is
-  // 2^16 / P, and an offset moves by less than one period
-  localparam integer SHARE_FRAC = 8;
-  localparam integer SHARE_W = 11;
+  localparam integer STEPS_W = EVR_DUTY_W - EVR_DITHER_W;
+  // raise in fine steps: the share is at most 16 bits, recip_i is 2^16 / P, and an offset
+  // moves by less than one period, so the stretch fraction d x Q / 256 stays within 14 bits
+  localparam integer SHARE_W = 16;
   localparam integer RECIP_W = 12;
+  localparam integer STRETCH_FRAC = 8;
   localparam integer SHIFT_W = EVR_COARSE_W + 2;
   localparam integer SPAN_W = SHIFT_W + RECIP_W + 1;
-  localparam integer STRETCH_W = SPAN_W - SHARE_FRAC;
-  localparam integer FACTOR_W = 13;
-  localparam integer STEPS_W = EVR_DUTY_W - EVR_DITHER_W;
-  localparam integer PRODUCT_W = STEPS_W + FACTOR_W;
-  localparam integer EXTRA_W = PRODUCT_W - SHARE_FRAC;
-  localparam integer RAISED_W = EXTRA_W + 1;
-  localparam integer RAISED_ON_W = RAISED_W + 1;
-  localparam integer RAISED_COARSE_W = RAISED_ON_W - EVR_FINE_W;
+  localparam integer FRACTION_W = 14;
+  localparam integer PRODUCT_W = STEPS_W + 1 + FRACTION_W;
+  localparam integer STRETCH_W = PRODUCT_W - STRETCH_FRAC;
+  localparam integer RAISE_W = STRETCH_W + 1;
+  localparam integer RAISED_W = RAISE_W + EVR_DITHER_W + 1;
   localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire counting_i;
   input wire [EVR_COARSE_W-1:0] count_i;
-  input wire [EVR_COARSE_W-1:0] period_i;
+  input wire [EVR_COARSE_W-1:0] period_coming_i;
+  input wire [EVR_COARSE_W-1:0] period_coming_last_i;
   input wire [BOUND_W-1:0] fit_wrap_i;
   input wire [BOUND_W-1:0] fit_ahead_i;
   input wire [BOUND_W-1:0] end_wrap_i;
@@ -68,9 +69,12 @@ module evr_dpwm_ch (
   input wire [EVR_MINTIME_W-1:0] min_on_i;
   input wire [EVR_MINTIME_W-1:0] min_off_i;
   input wire [EVR_DUTY_W-1:0] duty_i;
+  input wire [EVR_DUTY_W-1:0] duty_next_i;
+  input wire [EVR_DUTY_W-1:0] dmax_i;
   input wire [SHARE_W-1:0] share_i;
   input wire [RECIP_W-1:0] recip_i;
   input wire boost_i;
+  input wire cancel_i;
   input wire [EVR_COARSE_W-1:0] offset_i;
   input wire mask_i;
   input wire installed_i;
@@ -86,7 +90,10 @@ module evr_dpwm_ch (
   output wire pwm_en_o;
   output wire [EVR_FINE_W-1:0] fine_o;
 
+  reg [EVR_COARSE_W-1:0] offset_in_q;
+  reg [EVR_COARSE_W-1:0] offset_in_live_q;
   reg [EVR_COARSE_W-1:0] offset_q;
+  reg [EVR_COARSE_W-1:0] offset_live_q;
   reg active_q;
   reg pending_q;
   reg pwm_q;
@@ -103,15 +110,22 @@ module evr_dpwm_ch (
   reg began_q;
   reg boost_wait_q;
   reg boost_q;
-  reg [SHARE_W-1:0] share_q;
   reg signed [SHIFT_W-1:0] shift_q;
-  reg [FACTOR_W-1:0] factor_q;
-  reg [EXTRA_W-1:0] extra_q;
+  reg signed [FRACTION_W-1:0] fraction_q;
+  reg signed [RAISE_W-1:0] raise_q;
+  reg [STEPS_W-1:0] raised_q;
   reg [1:0] stage_q;
-  reg [1:0] started_q;
+  reg [2:0] started_q;
 
-  wire [EVR_COARSE_W-1:0] offset_held;
-  wire [EVR_COARSE_W-1:0] offset_new;
+  function [EVR_COARSE_W-1:0] live;
+    input [EVR_COARSE_W-1:0] offset;
+    input [EVR_COARSE_W-1:0] period;
+    input [EVR_COARSE_W-1:0] period_last;
+    begin
+      live = (offset >= period) ? period_last : offset;
+    end
+  endfunction
+
   wire idle;
   wire [EVR_COARSE_W-1:0] offset_now;
   wire began;
@@ -130,22 +144,29 @@ module evr_dpwm_ch (
   wire boost_wait;
   wire boost;
   wire signed [SHIFT_W-1:0] shift;
-  // the fraction bits of the span and the product are dropped
+  // the fraction bits of the span and the stretch product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SPAN_W-1:0] span;
-  wire [PRODUCT_W-1:0] product;
+  wire signed [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [STRETCH_W-1:0] stretch;
-  wire signed [STRETCH_W:0] share_term;
-  wire signed [STRETCH_W:0] factor_sum;
-  wire [RAISED_W-1:0] raised;
-  wire [RAISED_ON_W-1:0] raised_on;
-  wire [RAISED_COARSE_W-1:0] raised_coarse;
-  wire [ON_W-1:0] on_time;
-  wire [HIGH_W-1:0] coarse_on;
-  wire [EVR_FINE_W-1:0] fine_on;
+  wire signed [RAISE_W-1:0] raise;
+  wire signed [RAISED_W-1:0] raised_sum;
+  wire [EVR_DUTY_W-1:0] raised_cap;
+  // the dither bits of the raised word are never read, because the carry comes from the duty word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EVR_DUTY_W-1:0] raised_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [STEPS_W-1:0] plain_steps;
+  wire [STEPS_W-1:0] raised_steps;
+  wire [STEPS_W-1:0] on_steps;
+  wire [EVR_COARSE_W-1:0] on_coarse;
+  wire [EVR_FINE_W-1:0] on_fine;
+  wire carry_over;
+  wire [HIGH_W-1:0] coarse_wide;
+  wire [HIGH_W-1:0] coarse_up;
   wire reached;
   wire exact;
+  wire [EVR_FINE_W-1:0] fine_on;
   wire duty_ok;
   wire [HIGH_W-1:0] high_next;
   wire min_on_met;
@@ -169,17 +190,32 @@ module evr_dpwm_ch (
   wire enable_next;
   wire [EVR_MINTIME_W-1:0] low_count_next;
   wire began_next;
+  wire [EVR_COARSE_W-1:0] offset_next;
 
-  // period start and distance to the next one
-  // an offset at or above the period acts as zero, so the channel keeps starting after the
-  // period shrinks below its held offset
-  assign offset_held = (offset_q >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_q;
-  assign offset_new = (offset_i >= period_i) ? {EVR_COARSE_W{1'b0}} : offset_i;
+  // offsets
+  // the offset input is registered, and both offsets are held beside their value against
+  // the period of each clock, formed a clock ahead, so no period compare sits in the start path
+  // an offset at or above the period acts as P - 1, so a period that shrinks under a held
+  // offset still gives the channel one period of at least the new P
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_in_q <= {EVR_COARSE_W{1'b0}};
+      offset_in_live_q <= {EVR_COARSE_W{1'b0}};
+      offset_q <= {EVR_COARSE_W{1'b0}};
+      offset_live_q <= {EVR_COARSE_W{1'b0}};
+    end else begin
+      offset_in_q <= offset_i;
+      offset_in_live_q <= live(offset_i, period_coming_i, period_coming_last_i);
+      offset_q <= offset_next;
+      offset_live_q <= live(offset_next, period_coming_i, period_coming_last_i);
+    end
+  end
 
   // with the enable low there is no pulse or period to cut short, so an idle channel follows
   // the offset input every clock and its first period after activation starts at that offset
   assign idle = ~enable_q;
-  assign offset_now = idle ? offset_new : offset_held;
+  assign offset_now = idle ? offset_in_live_q : offset_live_q;
+  assign offset_next = (start | idle) ? offset_in_q : offset_q;
 
   // one period start per counter cycle once the channel runs
   // an offset taken at the start may lie ahead in the same cycle, and matching it there again
@@ -189,7 +225,7 @@ module evr_dpwm_ch (
 
   // the start settles late, so it only picks among the bound compares
   assign ahead = (offset_now > count_i) & ~began;
-  assign new_wide = $signed({2'b00, offset_new});
+  assign new_wide = $signed({2'b00, offset_in_live_q});
   assign now_wide = $signed({2'b00, offset_now});
   assign fit_wrap = fit_wrap_i;
   assign fit_ahead = fit_ahead_i;
@@ -200,38 +236,48 @@ module evr_dpwm_ch (
   assign at_limit = start ? (new_wide <= end_wrap) :
       ahead ? (now_wide <= end_ahead) : (now_wide <= end_wrap);
 
-  // dither and on-time
+  // dither
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
   assign carry = start ? dither_sum[EVR_DITHER_W] : dither_carry_q;
 
-  // first period after a drop in the phase count
-  // the factor adds the stretch (new - old offset) / P of the moved period to the share of
-  // the dropped phases. Offset change, factor and extra take a clock each, and the extra
-  // counts from the third clock after the period start, so no multiply sits in the
-  // trailing-edge path
-  assign boost_wait = boost_i | boost_wait_q;
+  // raised period after a drop in the phase count
+  // offset change, stretch fraction and raise take a clock each and the raised word one more,
+  // and the raise counts from the fourth clock after the period start, so no multiply sits in
+  // the trailing-edge path
+  assign boost_wait = (boost_i | boost_wait_q) & ~cancel_i;
   assign boost = boost_q & ~start & ~(|started_q);
-  assign shift = $signed({2'b00, offset_new}) - $signed({2'b00, offset_held});
+  assign shift = $signed({2'b00, offset_in_live_q}) - $signed({2'b00, offset_live_q});
   assign span = shift_q * $signed({1'b0, recip_i});
-  assign stretch = span[SPAN_W-1:SHARE_FRAC];
-  assign share_term = {{(STRETCH_W + 1 - SHARE_W) {1'b0}}, share_q};
-  assign factor_sum = share_term + {stretch[STRETCH_W-1], stretch};
-  assign product = {{FACTOR_W{1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} *
-      {{STEPS_W{1'b0}}, factor_q};
-  assign on_time = {1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} + {{(ON_W - 1) {1'b0}}, carry};
-  assign coarse_on = on_time[ON_W-1:EVR_FINE_W];
+  assign product = $signed({1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]}) * fraction_q;
+  assign raise = $signed(
+      {{(RAISE_W - SHARE_W) {1'b0}}, share_i}
+  ) + $signed(
+      {product[PRODUCT_W-1], product[PRODUCT_W-1:STRETCH_FRAC]}
+  );
 
-  // the plain and the raised on-time are compared side by side and picked late, because the
-  // carry and the raise both follow the period start
-  assign raised = {{(RAISED_W - STEPS_W) {1'b0}}, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]} +
-      {1'b0, extra_q};
-  assign raised_on = {1'b0, raised} + {{(RAISED_ON_W - 1) {1'b0}}, carry};
-  assign raised_coarse = raised_on[RAISED_ON_W-1:EVR_FINE_W];
-  assign reached = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} >= raised_coarse) :
-      (high_next >= coarse_on);
-  assign exact = boost ? ({{(RAISED_COARSE_W - HIGH_W) {1'b0}}, high_next} == raised_coarse) :
-      (high_next == coarse_on);
-  assign fine_on = boost ? raised_on[EVR_FINE_W-1:0] : on_time[EVR_FINE_W-1:0];
+  // raised word, at least 0 and at most the larger of the duty word and DMAX
+  assign raised_sum = $signed(
+      {{(RAISED_W - EVR_DUTY_W) {1'b0}}, duty_next_i}
+  ) + $signed(
+      {raise_q, {EVR_DITHER_W{1'b0}}}
+  );
+  assign raised_cap = (duty_next_i > dmax_i) ? duty_next_i : dmax_i;
+  assign raised_next = raised_sum[RAISED_W-1] ? {EVR_DUTY_W{1'b0}} : (raised_sum > $signed(
+      {{(RAISED_W - EVR_DUTY_W) {1'b0}}, raised_cap}
+  )) ? raised_cap : raised_sum[EVR_DUTY_W-1:0];
+
+  // on-time, with the dither carry taken from the coarse compare rather than through an adder
+  assign plain_steps = duty_i[EVR_DUTY_W-1:EVR_DITHER_W];
+  assign raised_steps = raised_q;
+  assign on_steps = boost ? raised_steps : plain_steps;
+  assign on_coarse = on_steps[STEPS_W-1:EVR_FINE_W];
+  assign on_fine = on_steps[EVR_FINE_W-1:0];
+  assign carry_over = carry & (&on_fine);
+  assign coarse_wide = {1'b0, on_coarse};
+  assign coarse_up = coarse_wide + 1'b1;
+  assign reached = carry_over ? (high_next >= coarse_up) : (high_next >= coarse_wide);
+  assign exact = carry_over ? (high_next == coarse_up) : (high_next == coarse_wide);
+  assign fine_on = on_fine + {{(EVR_FINE_W - 1) {1'b0}}, carry};
   assign duty_ok = duty_i >= {{DUTY_PAD_W{1'b0}}, min_on_i, {COARSE_LSB{1'b0}}};
 
   // soft overrides end a pulse at min-on
@@ -309,14 +355,6 @@ module evr_dpwm_ch (
   // per-period state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q <= {EVR_COARSE_W{1'b0}};
-    end else if (start | idle) begin
-      offset_q <= offset_i;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       dither_acc_q   <= {EVR_DITHER_W{1'b0}};
       dither_carry_q <= 1'b0;
     end else if (start) begin
@@ -329,29 +367,27 @@ module evr_dpwm_ch (
     if (!rst_n) begin
       boost_wait_q <= 1'b0;
       boost_q <= 1'b0;
-      share_q <= {SHARE_W{1'b0}};
       shift_q <= {SHIFT_W{1'b0}};
-      factor_q <= {FACTOR_W{1'b0}};
-      extra_q <= {EXTRA_W{1'b0}};
+      fraction_q <= {FRACTION_W{1'b0}};
+      raise_q <= {RAISE_W{1'b0}};
+      raised_q <= {STEPS_W{1'b0}};
       stage_q <= 2'b00;
-      started_q <= 2'b00;
+      started_q <= 3'b000;
     end else begin
       boost_wait_q <= boost_wait & ~start;
-      if (start) begin
-        boost_q <= boost_wait;
-      end
-      stage_q   <= {stage_q[0], boost_i};
-      started_q <= {started_q[0], start};
+      boost_q <= start ? boost_wait : (boost_q & ~cancel_i);
+      stage_q <= {stage_q[0], boost_i};
+      started_q <= {started_q[1:0], start};
       if (boost_i) begin
-        share_q <= share_i;
         shift_q <= shift;
       end
       if (stage_q[0]) begin
-        factor_q <= factor_sum[STRETCH_W] ? {FACTOR_W{1'b0}} : factor_sum[FACTOR_W-1:0];
+        fraction_q <= span[STRETCH_FRAC+FRACTION_W-1:STRETCH_FRAC];
       end
       if (stage_q[1]) begin
-        extra_q <= product[PRODUCT_W-1:SHARE_FRAC];
+        raise_q <= raise;
       end
+      raised_q <= raised_next[EVR_DUTY_W-1:EVR_DITHER_W];
     end
   end
 

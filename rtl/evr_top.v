@@ -133,6 +133,7 @@ module evr_top #(
   wire [EVR_SLEW_W-1:0] cfg_sd_slew;
   wire [EVR_LL_W-1:0] cfg_loadline;
   wire [EVR_COARSE_W-1:0] cfg_period;
+  wire [EVR_PWM_PERIOD_IND_W-1:0] cfg_ind;
   wire [EVR_MINTIME_W-1:0] cfg_min_on;
   wire [EVR_MINTIME_W-1:0] cfg_min_off;
   wire [EVR_DUTY_W-1:0] cfg_dmin;
@@ -410,6 +411,7 @@ module evr_top #(
       .cfg_sd_slew_o(cfg_sd_slew),
       .cfg_loadline_o(cfg_loadline),
       .cfg_period_o(cfg_period),
+      .cfg_ind_o(cfg_ind),
       .cfg_min_on_o(cfg_min_on),
       .cfg_min_off_o(cfg_min_off),
       .cfg_dmin_o(cfg_dmin),
@@ -880,7 +882,11 @@ module evr_top #(
       .cfg_period_i(cfg_period),
       .cfg_min_on_i(cfg_min_on),
       .cfg_min_off_i(cfg_min_off),
+      .cfg_dmax_i(cfg_dmax),
+      .cfg_ind_i(cfg_ind),
       .cfg_installed_i(cfg_installed),
+      .itot_i(adc_itot),
+      .vin_i(adc_vin),
       .phase_mask_i(phmgr_mask),
       .phase_offset_i(phmgr_offset),
       .switch_i(prot_switch),

@@ -1,6 +1,7 @@
 module evr_dpwm_ch_chk #(
     parameter integer MINTIME_W = 8,
-    parameter integer COARSE_W  = 9
+    parameter integer COARSE_W  = 9,
+    parameter integer DUTY_W    = 16
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -20,7 +21,11 @@ module evr_dpwm_ch_chk #(
     input wire [MINTIME_W-1:0] min_on_i,
     input wire [MINTIME_W-1:0] min_off_i,
     input wire                 boost_i,
-    input wire                 boost
+    input wire                 cancel_i,
+    input wire                 boost,
+    input wire [   DUTY_W-1:0] duty_i,
+    input wire [   DUTY_W-1:0] dmax_i,
+    input wire [   DUTY_W-3:0] on_steps
 );
 
   localparam integer HIGH_W = MINTIME_W + 2;
@@ -52,7 +57,9 @@ module evr_dpwm_ch_chk #(
   logic              enabled_start_q;
   logic              drop_seen_q;
   logic              raised_q;
-  logic [       1:0] start_prev_q;
+  logic [       2:0] start_prev_q;
+  logic [DUTY_W-1:0] dmax_prev_q;
+  logic [DUTY_W-1:0] cap;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -73,7 +80,8 @@ module evr_dpwm_ch_chk #(
       enabled_start_q <= 1'b0;
       drop_seen_q     <= 1'b0;
       raised_q        <= 1'b0;
-      start_prev_q    <= 2'b00;
+      start_prev_q    <= 3'b000;
+      dmax_prev_q     <= '0;
     end else begin
       high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
       low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
@@ -89,9 +97,10 @@ module evr_dpwm_ch_chk #(
       end_prev_q      <= bal_end_i;
       allon_prev_q    <= allon_i;
       enabled_start_q <= (start & pwm_en_o) | (enabled_start_q & (count_i != '0));
-      drop_seen_q     <= (drop_seen_q | boost_i) & ~start;
-      raised_q        <= start ? (drop_seen_q | boost_i) : raised_q;
-      start_prev_q    <= {start_prev_q[0], start};
+      drop_seen_q     <= (drop_seen_q | boost_i) & ~start & ~cancel_i;
+      raised_q        <= (start ? (drop_seen_q | boost_i) : raised_q) & ~cancel_i;
+      start_prev_q    <= {start_prev_q[1:0], start};
+      dmax_prev_q     <= dmax_i;
     end
   end
 
@@ -123,14 +132,19 @@ module evr_dpwm_ch_chk #(
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
 
-  // the drop share raises only the first period that starts after a drop, and not in its
-  // first three clocks
+  // the drop share raises only the first period that starts after a drop, not in its first
+  // four clocks, and not past a rise of the count
   a_share_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boost |-> raised_q && !start && start_prev_q == 2'b00);
+      boost |-> raised_q && !start && start_prev_q == 3'b000);
   a_share_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raised_q && !start && start_prev_q == 2'b00 |-> boost);
+      raised_q && !start && start_prev_q == 3'b000 |-> boost);
+
+  // a raised on-time stays within the larger of the duty word and DMAX
+  assign cap = (duty_i > dmax_prev_q) ? duty_i : dmax_prev_q;
+  a_share_dmax :
+  assert property (@(posedge clk) disable iff (!rst_n) boost |-> on_steps <= cap[DUTY_W-1:2]);
 
   // no high side without the power stage enabled
   a_enabled :
@@ -175,7 +189,8 @@ endmodule
 
 bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .MINTIME_W(EVR_MINTIME_W),
-    .COARSE_W (EVR_COARSE_W)
+    .COARSE_W (EVR_COARSE_W),
+    .DUTY_W   (EVR_DUTY_W)
 ) u_ch_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -195,5 +210,9 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .min_on_i(min_on_i),
     .min_off_i(min_off_i),
     .boost_i(boost_i),
-    .boost(boost)
+    .cancel_i(cancel_i),
+    .boost(boost),
+    .duty_i(duty_i),
+    .dmax_i(dmax_i),
+    .on_steps(on_steps)
 );

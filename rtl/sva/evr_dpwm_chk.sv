@@ -1,8 +1,9 @@
 module evr_dpwm_chk #(
-    parameter integer PHASES   = 8,
-    parameter integer DUTY_W   = 16,
+    parameter integer PHASES = 8,
+    parameter integer DUTY_W = 16,
     parameter integer COARSE_W = 9,
-    parameter integer COUNT_W  = 4
+    parameter integer COUNT_W = 4,
+    parameter integer MINTIME_W = 8
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -14,11 +15,19 @@ module evr_dpwm_chk #(
     input wire [     COARSE_W-1:0] count_q,
     input wire [     COARSE_W-1:0] period_q,
     input wire [     COARSE_W-1:0] to_wrap_q,
+    input wire [    MINTIME_W-1:0] min_on_q,
+    input wire [    MINTIME_W-1:0] min_off_q,
+    input wire [     COARSE_W+1:0] fit_wrap_q,
+    input wire [     COARSE_W+1:0] fit_ahead_q,
+    input wire [     COARSE_W+1:0] end_wrap_q,
+    input wire [     COARSE_W+1:0] end_ahead_q,
     input wire [       PHASES-1:0] phase_mask_i,
     input wire [       PHASES-1:0] mask_q,
+    input wire [       PHASES-1:0] mask_before_q,
     input wire [       PHASES-1:0] boost,
-    input wire [      COUNT_W-1:0] count_before,
-    input wire [      COUNT_W-1:0] count_after,
+    input wire                     rise,
+    input wire [      COUNT_W-1:0] count_before_q,
+    input wire [      COUNT_W-1:0] count_now_q,
     input wire [             11:0] recip
 );
 
@@ -31,6 +40,8 @@ module evr_dpwm_chk #(
   logic                at_end;
   logic                stepped;
   logic [COARSE_W-1:0] count_prev_q;
+  logic [COARSE_W+1:0] window_min;
+  logic [COARSE_W+1:0] end_margin;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,15 +71,45 @@ module evr_dpwm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       recip != '0 |-> recip_low <= RECIP_ONE && recip_high > RECIP_ONE);
 
+  // the mask reaches the channels one clock late, and its counts follow it
+  a_mask_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> mask_q == $past(phase_mask_i));
+  a_count_now :
+  assert property (@(posedge clk) disable iff (!rst_n) count_now_q == COUNT_W'($countones(mask_q)));
+  a_count_before :
+  assert property (@(posedge clk) disable iff (!rst_n) count_before_q == COUNT_W'($countones(
+      mask_before_q
+  )));
+
   // drop share: only kept phases, only when the count falls to one or more
   a_share_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (boost & ~(phase_mask_i & mask_q)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (boost & ~(mask_q & mask_before_q)) == '0);
   a_share_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boost != '0 |-> count_after < count_before && count_after != '0);
+      boost != '0 |-> count_now_q < count_before_q && count_now_q != '0);
   a_share_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_after < count_before && count_after != '0 |-> boost == (phase_mask_i & mask_q));
+      count_now_q < count_before_q && count_now_q != '0 |-> boost == (mask_q & mask_before_q));
+  a_share_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) rise == (count_now_q > count_before_q));
+
+  // offset bounds formed a clock ahead equal those of the registered count and minimum times
+  assign window_min = (COARSE_W + 2)'(min_on_q) + (COARSE_W + 2)'(min_off_q);
+  assign end_margin = (COARSE_W + 2)'(min_off_q) + 1'b1;
+  a_fit_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting_q |-> fit_wrap_q == window_min - (COARSE_W + 2)'(to_wrap_q));
+  a_fit_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting_q |-> fit_ahead_q == window_min + (COARSE_W + 2)'(count_q));
+  a_end_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting_q |-> end_wrap_q == end_margin - (COARSE_W + 2)'(to_wrap_q));
+  a_end_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting_q |-> end_ahead_q == end_margin + (COARSE_W + 2)'(count_q));
+  a_min_times :
+  assert property (@(posedge clk) disable iff (!rst_n) min_on_q != '0 && min_off_q != '0);
 
   // period counter
   a_period_floor :
@@ -85,10 +126,11 @@ module evr_dpwm_chk #(
 endmodule
 
 bind evr_dpwm evr_dpwm_chk #(
-    .PHASES  (PHASES),
-    .DUTY_W  (EVR_DUTY_W),
+    .PHASES(PHASES),
+    .DUTY_W(EVR_DUTY_W),
     .COARSE_W(EVR_COARSE_W),
-    .COUNT_W (EVR_PH_COUNT_W)
+    .COUNT_W(EVR_PH_COUNT_W),
+    .MINTIME_W(EVR_MINTIME_W)
 ) u_dpwm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -100,10 +142,18 @@ bind evr_dpwm evr_dpwm_chk #(
     .count_q(count_q),
     .period_q(period_q),
     .to_wrap_q(to_wrap_q),
+    .min_on_q(min_on_q),
+    .min_off_q(min_off_q),
+    .fit_wrap_q(fit_wrap_q),
+    .fit_ahead_q(fit_ahead_q),
+    .end_wrap_q(end_wrap_q),
+    .end_ahead_q(end_ahead_q),
     .phase_mask_i(phase_mask_i),
     .mask_q(mask_q),
+    .mask_before_q(mask_before_q),
     .boost(boost),
-    .count_before(count_before),
-    .count_after(count_after),
+    .rise(rise),
+    .count_before_q(count_before_q),
+    .count_now_q(count_now_q),
     .recip(recip)
 );

@@ -4,6 +4,8 @@ The model is stepped once per clock.  step() takes the inputs as they are
 during the current clock (sampled at the coming rising edge) and moves to the
 next clock, whose outputs pwm(), enable() and fine() then give.  Times are
 clock indices counted from the clock in which rst_n is released (clock 0).
+The mask, the offsets and the minimum times reach the channels one clock after
+they are driven, as the specification states.
 """
 
 from dataclasses import dataclass
@@ -20,11 +22,39 @@ RESET_PERIOD = 416
 SHARE_FRAC = 8
 RECIP_FRAC = 16
 RECIP_CLOCKS = 13
+DMAX_RESET = 51968
+IND_RESET = 100
+MIN_TIME_RESET = 10
+VIN_NUMERATOR = 1092267
+VIN_FLOOR = 64
+VIN_CLOCKS = 16
+BASE_SHIFT = 14
+BASE_MAX = (1 << 16) - 1
 
 
-def share_inverse(count):
-    """ceil(256 / m), the inverse of the kept count in a drop share."""
-    return -(-(1 << SHARE_FRAC) // count)
+def inverse(count):
+    """4096 / k rounded, the table T of the drop share."""
+    return (4096 + count // 2) // count if count else 0
+
+
+def share_gain(before, after):
+    """G[n][m] = T[m] - T[n]."""
+    return inverse(after) - inverse(before)
+
+
+def vin_inverse(vin):
+    """V = floor(1092267 / max(v, 64))."""
+    return VIN_NUMERATOR // max(vin, VIN_FLOOR)
+
+
+def base_share(ind, vin_inv, itot):
+    """B, the on-time in fine steps that raises a phase current by the total current."""
+    return min((ind * vin_inv * max(itot, 0)) >> BASE_SHIFT, BASE_MAX)
+
+
+def raised_word(duty, raise_steps, dmax):
+    """W = min(max(D + 4R, 0), max(D, DMAX))."""
+    return min(max(duty + (raise_steps << DITHER_BITS), 0), max(duty, dmax))
 
 
 @dataclass
@@ -45,6 +75,10 @@ class Inputs:
     bal_off: list
     allon: bool = False
     alloff: bool = False
+    dmax: int = DMAX_RESET
+    ind: int = IND_RESET
+    itot: int = 0
+    vin: int = 600
 
 
 @dataclass
@@ -69,11 +103,11 @@ class Channel:
     share_wait: bool = False
     share: bool = False
     share_start: int = None
-    drop_share: int = 0
     shift: int = 0
-    factor: int = 0
+    fraction: int = 0
     stage: tuple = (False, False)
-    extra: int = 0
+    raise_steps: int = 0
+    raised: int = 0
 
 
 class DpwmModel:
@@ -89,10 +123,22 @@ class DpwmModel:
         self.period = RESET_PERIOD
         self.duty = [0] * self.phases
         self.load = False
+        self.mask = [False] * self.phases
         self.mask_before = [False] * self.phases
+        self.offset_in = [0] * self.phases
+        self.min_on = MIN_TIME_RESET
+        self.min_off = MIN_TIME_RESET
         self.recip_period = 0
         self.recip_wait = 0
         self.inverse = 0
+        self.vin_divisor = VIN_FLOOR
+        self.vin_inv = 0
+        self.scale = 0
+        self.itot_pos = 0
+        self.base = 0
+        self.base_drop = 0
+        self.gain = 0
+        self.share = 0
         self.channels = [Channel(k) for k in range(self.phases)]
 
     def note(self, name):
@@ -124,22 +170,44 @@ class DpwmModel:
         return (1 << RECIP_FRAC) // self.period
 
     def step(self, inputs):
-        min_on = max(inputs.min_on, 1)
-        min_off = max(inputs.min_off, 1)
+        min_on = self.min_on
+        min_off = self.min_off
 
-        # a drop in the number of active phases
+        # a drop or a rise in the number of active phases, as the channels see the mask
         before = sum(self.mask_before)
-        after = sum(bool(m) for m in inputs.mask)
-        # Q of the clock before, which the factor of a drop in that clock uses
+        after = sum(self.mask)
+        # Q of the clock before, which the stretch of a drop in that clock uses
         inverse = self.period_inverse()
-        self.drop = None
-        if 0 < after < before:
-            self.drop = (before - after) * share_inverse(after)
+        self.drop = 0 < after < before
+        self.rise = after > before
+        if self.drop:
             self.note("drop_share")
+        if self.rise:
+            self.note("share_cancel")
         for channel in self.channels:
             self.step_channel(channel, inputs, min_on, min_off)
-        self.mask_before = [bool(m) for m in inputs.mask]
         self.inverse = inverse
+
+        # share of the drop: B and G taken in the clock of the drop, A two clocks later
+        self.share = (self.base_drop * self.gain) >> 12
+        if self.drop:
+            self.base_drop = self.base
+            self.gain = share_gain(before, after)
+        self.base = min((self.scale * self.itot_pos) >> BASE_SHIFT, BASE_MAX)
+        self.scale = inputs.ind * self.vin_inv
+        self.itot_pos = max(inputs.itot, 0)
+        phase = self.time % VIN_CLOCKS
+        if phase == 0:
+            self.vin_divisor = max(inputs.vin, VIN_FLOOR)
+        if phase == VIN_CLOCKS - 1:
+            self.vin_inv = VIN_NUMERATOR // self.vin_divisor
+
+        # registered mask, offsets and minimum times
+        self.mask_before = self.mask
+        self.mask = [bool(m) for m in inputs.mask]
+        self.offset_in = list(inputs.offset)
+        self.min_on = max(inputs.min_on, 1)
+        self.min_off = max(inputs.min_off, 1)
 
         # duty registers and their strobe
         if inputs.load:
@@ -159,7 +227,7 @@ class DpwmModel:
         self.time += 1
 
     def live_offset(self, offset):
-        return 0 if offset >= self.period else offset
+        return self.period - 1 if offset >= self.period else offset
 
     def on_target(self, duty, carry, allowed, min_on, cut):
         """Target on-time of a pulse in fine steps."""
@@ -169,33 +237,38 @@ class DpwmModel:
         return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
 
     def share_step(self, ch, inputs, start, held):
-        """Drop-share state of one channel for the next clock; returns the extra on-time in
-        fine steps that applies in this clock."""
+        """Drop-share state of one channel for the next clock; returns the raised word in
+        steps that applies in this clock, or None."""
         k = ch.index
         t = self.time
-        extra = 0
-        if ch.share and not start and t >= ch.share_start + 3:
-            extra = ch.extra
+        raised = None
+        if ch.share and not start and t >= ch.share_start + 4:
+            raised = ch.raised
 
-        # offset change in the clock of the drop, factor in the next, extra in the one after
+        # the raised word of the next clock, from its duty word and the raise and DMAX of this one
+        duty_next = inputs.duty[k] if inputs.load else self.duty[k]
+        ch.raised = raised_word(duty_next, ch.raise_steps, inputs.dmax) >> DITHER_BITS
+
+        # offset change in the clock of the drop, stretch fraction in the next, raise in the one after
         if ch.stage[1]:
-            ch.extra = ((self.duty[k] >> DITHER_BITS) * ch.factor) >> SHARE_FRAC
+            ch.raise_steps = self.share + (((self.duty[k] >> DITHER_BITS) * ch.fraction) >> SHARE_FRAC)
         if ch.stage[0]:
-            ch.factor = max(ch.drop_share + ((ch.shift * self.inverse) >> SHARE_FRAC), 0)
-        kept = self.drop is not None and inputs.mask[k] and self.mask_before[k]
+            ch.fraction = (ch.shift * self.inverse) >> SHARE_FRAC
+        kept = self.drop and self.mask[k] and self.mask_before[k]
         if kept:
-            ch.drop_share = self.drop
-            ch.shift = self.live_offset(inputs.offset[k]) - held
+            ch.shift = self.live_offset(self.offset_in[k]) - held
             if ch.shift:
                 self.note("drop_share_stretch")
         ch.stage = (kept, ch.stage[0])
+        wait = (kept or ch.share_wait) and not self.rise
         if start:
-            ch.share = kept or ch.share_wait
+            ch.share = wait
             ch.share_start = t
             ch.share_wait = False
         else:
-            ch.share_wait = ch.share_wait or kept
-        return extra
+            ch.share = ch.share and not self.rise
+            ch.share_wait = wait
+        return raised
 
     def plan_end(self, ch, duty, carry, clocks_next, distance, min_on, min_off, cut):
         """Decide whether the clock after this one is the pulse's last high clock.
@@ -236,7 +309,7 @@ class DpwmModel:
         held = self.live_offset(ch.offset)
         hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
         go = inputs.switch and not inputs.bal_off[k] and not inputs.alloff
-        run = go and inputs.mask[k] and not hard
+        run = go and self.mask[k] and not hard
         # a switch-off or tri-state seen during a pulse holds for the rest of it,
         # the current limit counts only while it is high
         if not inputs.switch:
@@ -251,27 +324,28 @@ class DpwmModel:
 
         # with the enable low the channel follows the offset input
         if not ch.enable:
-            if ch.offset != inputs.offset[k]:
+            if ch.offset != self.offset_in[k]:
                 self.note("idle_offset")
-            ch.offset = inputs.offset[k]
+            ch.offset = self.offset_in[k]
         # a running channel starts one period per counter cycle, so an offset taken at its
         # start is reached in the next cycle even when it lies ahead
         began = ch.began and self.count != 0
         start = self.counting and self.count == self.live_offset(ch.offset) and not began
         ch.began = (start and (ch.enable or run)) or began
-        extra = self.share_step(ch, inputs, start, held)
+        raised = self.share_step(ch, inputs, start, held)
         word = duty
-        duty += extra << DITHER_BITS
-        if extra:
-            self.note("share_pulse")
-        if start and ch.enable and self.live_offset(inputs.offset[k]) > self.count:
+        if raised is not None:
+            if raised != duty >> DITHER_BITS:
+                self.note("share_pulse")
+            duty = (raised << DITHER_BITS) | (duty & (DITHER_STEPS - 1))
+        if start and ch.enable and self.live_offset(self.offset_in[k]) > self.count:
             self.note("offset_later")
         if began and self.count == self.live_offset(ch.offset):
             self.note("start_held")
 
         # next period start, counted in clocks from this one
         if start:
-            target = self.live_offset(inputs.offset[k])
+            target = self.live_offset(self.offset_in[k])
         else:
             target = self.live_offset(ch.offset)
         if start or began or target <= self.count:
@@ -282,7 +356,7 @@ class DpwmModel:
         # all-on fires a channel that has not been stopped since its last period start
         ch.held_off = not go or hard or (ch.held_off and not start)
         fired = inputs.allon and not ch.held_off and not ch.stopping
-        if fired and not inputs.mask[k]:
+        if fired and not self.mask[k]:
             self.note("shed_fired")
 
         carry = ch.carry
@@ -291,7 +365,7 @@ class DpwmModel:
             carry = total >> DITHER_BITS
             ch.acc = total & (DITHER_STEPS - 1)
             ch.carry = carry
-            ch.offset = inputs.offset[k]
+            ch.offset = self.offset_in[k]
 
         was_high = ch.high
         if hard:

@@ -117,6 +117,10 @@ class Bench:
             "bal_off_i": pack(inp.bal_off, 1),
             "tre_allon_i": int(inp.allon),
             "tre_alloff_i": int(inp.alloff),
+            "cfg_dmax_i": inp.dmax,
+            "cfg_ind_i": inp.ind,
+            "itot_i": inp.itot & ((1 << 13) - 1),
+            "vin_i": inp.vin,
         }
         for name, value in values.items():
             if self.driven.get(name) != value:
@@ -391,8 +395,7 @@ async def test_period_and_offset_changes(dut):
 
 @cocotb.test()
 async def test_delayed_rise(dut):
-    """A raised minimum off-time delays the next rise, and a period that shrinks
-    under a held offset starts the channel's period during its pulse."""
+    """A raised minimum off-time delays the next rise."""
     period = 416
     bench = Bench(dut, 10)
     await bench.start()
@@ -412,16 +415,40 @@ async def test_delayed_rise(dut):
     assert late.clocks == period - 40 - 50, f"delayed pulse {late.clocks} clocks"
     assert after.rise - (late.rise + late.clocks) == 50 and after.clocks == period - 50
 
-    # shrink the period while the last slot's pulse runs over the counter wrap
-    await bench.start()
-    bench.load([DUTY_MASK] * PHASES)
-    await bench.run(2 * period + 1)
-    while bench.model.count != period - 8:
-        await bench.clock()
-    assert bench.model.pwm(PHASES - 1), "last slot not high at the wrap"
-    bench.inputs.period = 100
-    await bench.run(4 * period)
-    bench.require(["start_while_high"])
+
+@cocotb.test()
+async def test_period_shrinks_under_offsets(dut):
+    """A period that shrinks below held offsets: each such channel starts its next period at
+    count P - 1 of the new counter cycle, so no pulse is delayed, skipped or cut, whether the
+    pulse runs over the wrap or not."""
+    old, new, coarse = 416, 100, 30
+    word = coarse << 7
+    for lead in (8, 40, 200):
+        bench = Bench(dut, 31 + lead)
+        await bench.start()
+        bench.load([word] * PHASES)
+        await bench.run(2 * old + 1)
+        while bench.model.count != old - lead:
+            await bench.clock()
+        bench.inputs.period = new
+        change = bench.time
+        # the wrap that takes the new period, in the clock after count old - 1
+        wrap = change + lead
+        await bench.run(6 * new)
+        for k in range(PHASES):
+            offset = slot_offsets(old)[k]
+            where = f"channel {k} (offset {offset}), period {old} to {new} with {lead} clocks left"
+            rises = [rise for rise in bench.rises(k) if rise > change]
+            pulses = [pulse.clocks for pulse in bench.pulses[k] if pulse.rise > change]
+            # a start still to come in the old cycle, then the held offset acts as P - 1 of the
+            # new period, or as itself below it
+            wanted = [change + offset - (old - lead) + 1] if offset >= old - lead else []
+            wanted.append(wrap + (offset if offset < new else new - 1) + 1)
+            assert rises[: len(wanted)] == wanted, f"{where}: rises {rises[:3]}, expected {wanted}"
+            rises = rises[len(wanted) - 1:]
+            gaps = [after - before for before, after in zip(rises, rises[1:])]
+            assert all(gap == new for gap in gaps), f"{where}: rise spacing {gaps}"
+            assert all(clocks == coarse for clocks in pulses), f"{where}: pulses {pulses}"
 
 
 @cocotb.test()
@@ -514,8 +541,10 @@ async def test_random_traffic(dut):
     """Everything at once on one seed."""
     bench = Bench(dut, 8)
     await bench.start()
-    # the balance inputs draw from their own generator and leave the main sequence unchanged
+    # the balance and drop-share inputs draw from their own generators and leave the main
+    # sequence unchanged
     balance_rng = random.Random(80)
+    share_rng = random.Random(81)
 
     def stimulus(b):
         inp = b.inputs
@@ -552,6 +581,12 @@ async def test_random_traffic(dut):
         if rng.random() < 1 / 3000:
             inp.min_on = rng.choice([5, 10, 20])
             inp.min_off = rng.choice([5, 10, 20])
+        if share_rng.random() < 1 / 200:
+            inp.itot = share_rng.choice([0, -8, 40, 320, 800, 2400, 4095, share_rng.randrange(-4096, 4096)])
+            inp.vin = share_rng.choice([0, 63, 64, 400, 600, 700, 1023, share_rng.randrange(1024)])
+        if share_rng.random() < 1 / 2000:
+            inp.ind = share_rng.choice([0, 1, 100, 470, 1023])
+            inp.dmax = share_rng.choice([0, 5000, 20000, 51968, 65535])
 
     # the override mix leaves few pulses per channel, so the run goes on, up to four times
     # its length, until every listed case has come up
@@ -570,6 +605,8 @@ async def test_random_traffic(dut):
             "fault_end",
             "limit_cut_end",
             "off_end",
+            "share_pulse",
+            "share_cancel",
         ],
         3 * STRETCH * 80 * 416,
         stimulus,
@@ -1137,15 +1174,16 @@ def manager_offsets(count, period):
 def check_moved_rises(bench, k, change, old, new, period, coarse, fine):
     """The channel takes the new offset at its first period start from the change on, and
     the period that follows runs to the new offset in the next counter cycle."""
-    taken = first_start(old, period, change)
+    # the channel sees the new offset one clock after it is driven
+    taken = first_start(old, period, change + 1)
     following = taken + period + new - old
-    rises = [rise for rise in bench.rises(k) if rise > change]
+    rises = [rise for rise in bench.rises(k) if rise > change + 1]
     wanted = [taken + 1, following + 1]
     while wanted[-1] + period < bench.time - coarse - 2:
         wanted.append(wanted[-1] + period)
     where = f"channel {k}: offset {old} to {new} in clock {change} (counter {counter_at(change, period)})"
     assert rises[: len(wanted)] == wanted, f"{where}: rises {rises[:len(wanted) + 1]}, expected {wanted}"
-    pulses = [(p.clocks, p.fine) for p in bench.pulses[k] if p.rise > change]
+    pulses = [(p.clocks, p.fine) for p in bench.pulses[k] if p.rise > change + 1]
     assert pulses and all(p == (coarse, fine) for p in pulses), f"{where}: pulses {pulses}"
 
 
@@ -1211,21 +1249,62 @@ async def test_offset_moves(dut):
             assert all(p == (coarse, fine) for p in pulses), f"{where}: pulses {pulses}"
 
 
-def share_on_time(word, dropped, kept, shift, period, min_on, min_off):
-    """On-time in fine steps of a kept channel's first period after a drop from the rule:
-    E = ((D >> 2) x F) >> 8 with F = (n - m) x ceil(256 / m) + ((new - old) x floor(2^16 / P)) >> 8,
-    limited by the period of P + shift clocks."""
-    factor = max(dropped * -(-256 // kept) + ((shift * ((1 << 16) // period)) >> 8), 0)
-    extra = ((word >> DITHER_BITS) * factor) >> 8
-    wanted = (word >> DITHER_BITS) + extra
-    return max(min(wanted, (period + shift - min_off) * FINE_STEPS), min_on * FINE_STEPS)
+ITOT_LSB = 0.125
+VIN_LSB = 0.02
+FINE_SECONDS = 3e-9 / FINE_STEPS
+
+
+def spec_raise(word, before, after, shift, period, itot, vin=600, ind=100):
+    """Raise R in fine steps by the rule of the specification:
+    R = ((B x G[n][m]) >> 12) + (((D >> 2) x Z) >> 8)."""
+    table = [0] + [(4096 + k // 2) // k for k in range(1, 9)]
+    base = min((ind * (1092267 // max(vin, 64)) * max(itot, 0)) >> 14, 65535)
+    share = (base * (table[after] - table[before])) >> 12
+    fraction = (shift * ((1 << 16) // period)) >> 8
+    return share + (((word >> DITHER_BITS) * fraction) >> 8)
+
+
+def spec_raised_on_time(word, before, after, shift, period, min_on, min_off, itot, dmax=51968, vin=600, ind=100):
+    """On-time in fine steps of a kept channel's raised period, word without dither bits."""
+    raised = min(max(word + 4 * spec_raise(word, before, after, shift, period, itot, vin, ind), 0), max(word, dmax))
+    return max(min(raised >> DITHER_BITS, (period + shift - min_off) * FINE_STEPS), min_on * FINE_STEPS)
+
+
+def physical_raise(before, after, itot, vin=600, ind=100):
+    """On-time in fine steps that lifts a phase current by I (n - m) / (n m) through L at Vin,
+    in floating point."""
+    current = itot * ITOT_LSB * (before - after) / (before * after)
+    return ind * 1e-9 * current / (vin * VIN_LSB) / FINE_SECONDS
+
+
+async def drop_and_measure(bench, before, after, point, period, settle=3):
+    """Drops the count from before to after with the manager's slot offsets when the counter
+    is at point, and returns the drive clock and the on-times of each kept channel's pulses
+    that rise from the clock in which the channels see the drop."""
+    old = manager_offsets(before, period)
+    new = manager_offsets(after, period)
+    bench.inputs.mask = [k < before for k in range(PHASES)]
+    bench.inputs.offset = [old[k] if k < before else 0 for k in range(PHASES)]
+    await bench.run(settle * period)
+    while bench.model.count != point:
+        await bench.clock()
+    change = bench.time
+    bench.inputs.mask = [k < after for k in range(PHASES)]
+    bench.inputs.offset = [new[k] if k < after else 0 for k in range(PHASES)]
+    await bench.run(4 * period)
+    # a period that starts in the clock the drop is driven still sees the old mask
+    seen = {}
+    for k in range(after):
+        seen[k] = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[k] if p.rise > change + 1]
+    return change, old, new, seen
 
 
 @cocotb.test()
 async def test_drop_share(dut):
-    """A drop of one phase raises the on-time of every kept channel's next period by the
-    dropped share and the stretch of its moved period, once, wherever in the counter cycle the
-    drop lands; an add raises nothing."""
+    """A drop raises every kept channel's next period once, by the on-time that lifts its
+    current by I (n - m) / (n m) through the phase inductance plus the stretch of its moved
+    period, wherever in the counter cycle the drop lands, for several loads and input
+    voltages; an add raises nothing."""
     period, min_on, min_off = 416, 10, 10
     coarse, fine = 40, 8
     word = (coarse << 7) | (fine << 2)
@@ -1235,26 +1314,21 @@ async def test_drop_share(dut):
     bench.load([word] * PHASES)
     high = min(3, PHASES)
     points = [0, 1, 2, 5, 60, 138, 139, 140, 207, 208, 209, 300, 415]
-    for point in points:
+    loads = [(320, 600), (0, 600), (640, 500), (200, 700), (-40, 600)]
+    for index, point in enumerate(points):
+        itot, vin = loads[index % len(loads)]
+        bench.inputs.itot, bench.inputs.vin = itot, vin
         for count in range(high, 1, -1):
-            old = manager_offsets(count, period)
-            new = manager_offsets(count - 1, period)
-            bench.inputs.mask = [k < count for k in range(PHASES)]
-            bench.inputs.offset = [old[k] if k < count else 0 for k in range(PHASES)]
-            await bench.run(3 * period)
-            while bench.model.count != point:
-                await bench.clock()
-            change = bench.time
-            bench.inputs.mask[count - 1] = False
-            bench.inputs.offset = [new[k] if k < count - 1 else 0 for k in range(PHASES)]
-            await bench.run(4 * period)
+            change, old, new, seen = await drop_and_measure(bench, count, count - 1, point, period)
             for k in range(count - 1):
-                pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[k] if p.rise > change]
-                shift = new[k] - old[k]
-                first = share_on_time(word, 1, count - 1, shift, period, min_on, min_off)
-                where = f"channel {k}: drop {count} to {count - 1} at counter {point}"
-                assert first > normal, f"{where}: share gives {first}"
-                assert pulses[:3] == [first, normal, normal], f"{where}: on-times {pulses[:3]}, expected {first} once"
+                first = spec_raised_on_time(word, count, count - 1, new[k] - old[k], period, min_on, min_off, itot,
+                                            vin=vin)
+                where = f"channel {k}: drop {count} to {count - 1} at counter {point}, Itot {itot}, Vin {vin}"
+                assert seen[k][:3] == [first, normal, normal], f"{where}: on-times {seen[k][:3]}, expected {first} once"
+                if new[k] == old[k] and itot > 0:
+                    # the share is the physical on-time within the rounding of the reciprocals
+                    physical = physical_raise(count, count - 1, itot, vin)
+                    assert abs(first - normal - physical) <= 0.01 * physical + 2, f"{where}: {first - normal} against {physical:.1f}"
 
             # the add back raises nothing
             change = bench.time
@@ -1264,4 +1338,154 @@ async def test_drop_share(dut):
             for k in range(count):
                 pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[k] if p.rise > change]
                 assert pulses and set(pulses) == {normal}, f"channel {k}: add to {count}: on-times {pulses}"
-    bench.require(["drop_share", "share_pulse"])
+    bench.require(["drop_share", "share_pulse", "share_cancel"])
+
+
+@cocotb.test()
+async def test_dr36_stretch_scales_duty(dut):
+    """The stretch of a moved period scales the duty word, and the share adds to it: with no
+    current the raised on-time is D (P + d) / P, for a period shortened and a period
+    lengthened by the move, and a current adds the share on top of that."""
+    period, min_on, min_off = 416, 10, 10
+    coarse = 40
+    word = coarse << 7
+    bench = Bench(dut, 36)
+    await bench.start()
+    bench.load([word] * PHASES)
+    # (count before, count after, kept phase watched): a drop to one phase moves phase 1 from
+    # its slot to offset 0, and a drop from three to two moves it from slot 1 later
+    cases = [(PHASES, 1, 1)] + ([(3, 2, 1)] if PHASES > 2 else [])
+    for itot in (0, 480):
+        bench.inputs.itot = itot
+        for before, after, keep in cases:
+            old = manager_offsets(before, period)
+            new = manager_offsets(after, period)
+            kept = [k for k in range(PHASES) if k < before and (k == keep or after > 1)][:after]
+            bench.inputs.mask = [k < before for k in range(PHASES)]
+            bench.inputs.offset = [old[k] if k < before else 0 for k in range(PHASES)]
+            await bench.run(3 * period)
+            while bench.model.count != 5:
+                await bench.clock()
+            change = bench.time
+            bench.inputs.mask = [k in kept for k in range(PHASES)]
+            bench.inputs.offset = [0] * PHASES
+            for slot, k in enumerate(kept):
+                bench.inputs.offset[k] = new[slot]
+            await bench.run(3 * period)
+            shift = new[kept.index(keep)] - old[keep]
+            pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[keep] if p.rise > change + 1]
+            want = spec_raised_on_time(word, before, after, shift, period, min_on, min_off, itot)
+            where = f"drop {before} to {after}, phase {keep} from offset {old[keep]} by {shift}, Itot {itot}"
+            assert pulses[:2] == [want, coarse * FINE_STEPS], f"{where}: on-times {pulses[:2]}, expected {want} once"
+            scaled = coarse * FINE_STEPS * (period + shift) / period
+            share = physical_raise(before, after, itot)
+            assert abs(want - scaled - share) <= 0.01 * (scaled + share) + 4, f"{where}: {want} against {scaled:.1f} + {share:.1f}"
+    bench.require(["drop_share_stretch", "share_pulse"])
+
+
+@cocotb.test()
+async def test_dr40_raise_within_dmax(dut):
+    """A raise never takes a pulse past DMAX: with DMAX at 5000 and the 0.75 V duty word of
+    3328, a drop at a high current gives the kept phases a pulse of DMAX, and a duty word above
+    DMAX (a balance trim) is not raised at all."""
+    period, min_on, min_off = 416, 10, 10
+    dmax = 5000
+    bench = Bench(dut, 40)
+    await bench.start()
+    bench.inputs.dmax = dmax
+    bench.inputs.itot = 1600
+    for word in (3328, 5120):
+        bench.load([word] * PHASES)
+        for point in (0, 100, 300):
+            change, old, new, seen = await drop_and_measure(bench, 2, 1, point, period)
+            shift = new[0] - old[0]
+            want = spec_raised_on_time(word, 2, 1, shift, period, min_on, min_off, 1600, dmax=dmax)
+            where = f"word {word}, drop at counter {point}"
+            assert want == max(word, dmax) >> DITHER_BITS, f"{where}: the case does not reach the cap ({want})"
+            assert seen[0][:2] == [want, word >> DITHER_BITS], f"{where}: on-times {seen[0][:2]}, expected {want} once"
+    bench.require(["share_pulse"])
+
+
+@cocotb.test()
+async def test_dr35_raise_cancelled_by_add(dut):
+    """A rise of the count cancels a pending raise and ends a raise in progress, so a kept
+    channel delivers no raised pulse while the larger set switches again. An add that comes
+    after a raised pulse has passed D ends that pulse at the next clock."""
+    period, min_on, min_off = 416, 10, 10
+    coarse = 40
+    word = coarse << 7
+    normal = coarse * FINE_STEPS
+    bench = Bench(dut, 35)
+    await bench.start()
+    bench.inputs.itot = 480
+    bench.load([word] * PHASES)
+    count = min(3, PHASES)
+    old = manager_offsets(count, period)
+    new = manager_offsets(count - 1, period)
+    target = count - 2
+    point = (old[target] - 8) % period
+    # (counter at the drop, clocks to the add): pending raises, and a raised pulse of the last
+    # kept channel that the add reaches before D and after it
+    cases = [(10, 16), (10, 100), (0, 30), (200, 40), (point, 20), (point, 56)]
+    for point, delay in cases:
+        bench.inputs.mask = [k < count for k in range(PHASES)]
+        bench.inputs.offset = [old[k] if k < count else 0 for k in range(PHASES)]
+        await bench.run(3 * period)
+        while bench.model.count != point:
+            await bench.clock()
+        change = bench.time
+        bench.inputs.mask = [k < count - 1 for k in range(PHASES)]
+        bench.inputs.offset = [new[k] if k < count - 1 else 0 for k in range(PHASES)]
+        await bench.run(delay)
+        added = bench.time
+        bench.inputs.mask = [k < count for k in range(PHASES)]
+        bench.inputs.offset = [old[k] if k < count else 0 for k in range(PHASES)]
+        await bench.run(4 * period)
+        for k in range(count - 1):
+            where = f"channel {k}: drop at counter {point}, add {delay} clocks later"
+            pulses = [(p.rise, p.clocks, p.fine) for p in bench.pulses[k] if p.rise > change + 1]
+            late = [pulse for pulse in pulses if pulse[0] + coarse < added + 4]
+            for rise, clocks, fine in pulses:
+                if (rise, clocks, fine) in late:
+                    # the raise held the pulse past D, and the add ends it at the next clock
+                    assert clocks == added + 4 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
+                else:
+                    assert clocks * FINE_STEPS + fine == normal, f"{where}: pulse at {rise}: {clocks} clocks after the add"
+            assert len(late) == (1 if (k == target and delay == 56) else 0), f"{where}: pulses {pulses[:3]}"
+    bench.require(["drop_share", "share_cancel"])
+
+
+@cocotb.test()
+async def test_min_times_above_period(dut):
+    """MIN_ON + MIN_OFF above the period: no pulse in any period, the active channels keep
+    their low side on, and an all-on still fires every channel with both minimum times."""
+    period = 416
+    bench = Bench(dut, 41)
+    await bench.start()
+    bench.load([(100 << 7)] * PHASES)
+    await bench.run(2 * period)
+    bench.inputs.min_on, bench.inputs.min_off = 200, 250
+    await bench.run(2)
+    quiet = bench.time
+    await bench.run(3 * period)
+    for k in range(PHASES):
+        rises = [rise for rise in bench.rises(k) if rise > quiet + period]
+        assert not rises, f"channel {k}: rises {rises[:3]} with MIN_ON + MIN_OFF above the period"
+        assert all(bench.enable_at(k, clock) for clock in range(quiet + period, bench.time)), f"channel {k}: low side released"
+    # under all-on a one-clock end flag every 300 clocks ends each fired pulse
+    def limit(b):
+        b.inputs.bal_end = [(b.time - fire) % 300 == 299] * PHASES
+
+    bench.inputs.allon = True
+    fire = bench.time
+    await bench.run(3 * period, limit)
+    bench.inputs.allon = False
+    bench.inputs.bal_end = [False] * PHASES
+    await bench.run(2 * period)
+    for k in range(PHASES):
+        pulses = [p for p in bench.pulses[k] if p.rise > fire]
+        assert len(pulses) >= 2, f"channel {k}: {len(pulses)} fired pulses"
+        assert all(p.clocks >= 200 for p in pulses), f"channel {k}: pulses {[p.clocks for p in pulses]}"
+        gaps = [after.rise - (before.rise + before.clocks) for before, after in zip(pulses, pulses[1:])]
+        assert all(gap >= 250 for gap in gaps), f"channel {k}: low times {gaps}"
+    bench.require(["skip_window", "allon_rise"])
