@@ -225,8 +225,13 @@ module evr_phmgr #(
 
   // a swap restarts the dwell, so a due rotation waits for a wanted move to keep it from
   // being put off for good when ROTATE is shorter than DWELL
+  // it also waits one PWM counter cycle after a present or swap, so that every channel kept by
+  // a drop has started its raised period before it can leave
+  wire [EVR_COARSE_W:0] cycle_wait = {5'd0, cfg_period_i[EVR_COARSE_W-1:4]} +
+      {9'd0, |cfg_period_i[3:0]} + 1'b1;
+  wire cycle_passed = dwell_q >= {{(TIMER_W - EVR_COARSE_W - 1) {1'b0}}, cycle_wait};
   wire rotate_due = rotate_on && !tre_active_i && (timer_next >= {1'b0, cfg_rotate_time_i}) &&
-      !add_wanted && !drop_wanted;
+      cycle_passed && !add_wanted && !drop_wanted;
 
   // phase in the highest slot
   reg [N-1:0] last_slot;
