@@ -952,7 +952,7 @@ period that the offset change lengthens or shortens:
 B is the on-time in fine steps that raises a phase current by I, because
 L I / Vin / 93.75 ps = IND x Itot x 200 / (3 v) with IND in nH, Itot in
 0.125 A and the Vin code v in 20 mV, and 1092267 is 2^14 x 200 / 3 rounded.
-B is formed every clock from IND, V and the total current code Itot of two
+B is formed every clock from IND, V and the total current code Itot of three
 clocks earlier, and the B of the clock of the drop is used, so I is the Itot
 loaded at the edge 0 before the one that presents the drop. V is divided out
 one bit per clock. A division starts every 16 clocks, in the first clock

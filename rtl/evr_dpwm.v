@@ -61,6 +61,8 @@ module evr_dpwm #(
   localparam [EVR_VIN_W-1:0] VIN_FLOOR = 10'd64;
   localparam integer IP_W = EVR_ITOT_W - 1;
   localparam integer SCALE_W = IND_W + VDIV_W;
+  localparam integer IP_SLICE = IP_W / 3;
+  localparam integer SLICE_W = SCALE_W + IP_SLICE;
   localparam integer BPROD_W = SCALE_W + IP_W;
   localparam integer BSHIFT = 14;
   localparam integer SHARE_W = 16;
@@ -123,6 +125,9 @@ module evr_dpwm #(
   reg [VDIV_W-1:0] vin_recip_q;
   reg [SCALE_W-1:0] scale_q;
   reg [IP_W-1:0] itot_pos_q;
+  reg [SLICE_W-1:0] base_high_q;
+  reg [SLICE_W-1:0] base_middle_q;
+  reg [SLICE_W-1:0] base_low_q;
   reg [SHARE_W-1:0] base_q;
   reg [SHARE_W-1:0] base_drop_q;
   reg [GAIN_W-1:0] gain_q;
@@ -329,17 +334,25 @@ module evr_dpwm #(
   end
 
   // on-time in fine steps that raises a phase current by the total current
-  assign base_product = scale_q * itot_pos_q;
+  // the product with the current is formed in three slices and summed a clock later
+  assign base_product = {base_high_q, {(2 * IP_SLICE) {1'b0}}} +
+      {{IP_SLICE{1'b0}}, base_middle_q, {IP_SLICE{1'b0}}} + {{(2 * IP_SLICE) {1'b0}}, base_low_q};
   assign base_full = base_product[BPROD_W-1:BSHIFT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_q <= {SCALE_W{1'b0}};
       itot_pos_q <= {IP_W{1'b0}};
+      base_high_q <= {SLICE_W{1'b0}};
+      base_middle_q <= {SLICE_W{1'b0}};
+      base_low_q <= {SLICE_W{1'b0}};
       base_q <= {SHARE_W{1'b0}};
     end else begin
       scale_q <= cfg_ind_i * vin_recip_q;
       itot_pos_q <= itot_i[EVR_ITOT_W-1] ? {IP_W{1'b0}} : itot_i[IP_W-1:0];
+      base_high_q <= scale_q * itot_pos_q[IP_W-1:2*IP_SLICE];
+      base_middle_q <= scale_q * itot_pos_q[2*IP_SLICE-1:IP_SLICE];
+      base_low_q <= scale_q * itot_pos_q[IP_SLICE-1:0];
       base_q <= (|base_full[BPROD_W-BSHIFT-1:SHARE_W]) ? SHARE_MAX : base_full[SHARE_W-1:0];
     end
   end

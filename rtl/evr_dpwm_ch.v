@@ -43,13 +43,13 @@ module evr_dpwm_ch (
   localparam integer DUTY_PAD_W = EVR_DUTY_W - EVR_MINTIME_W - COARSE_LSB;
   localparam integer STEPS_W = EVR_DUTY_W - EVR_DITHER_W;
   // raise in fine steps: the share is at most 16 bits, recip_i is 2^16 / P, and an offset
-  // moves by less than one period, so the stretch fraction d x Q / 256 stays within 14 bits
+  // moves by less than one period, so the stretch fraction d x Q / 256 lies in -256 to 255
   localparam integer SHARE_W = 16;
   localparam integer RECIP_W = 12;
   localparam integer STRETCH_FRAC = 8;
   localparam integer SHIFT_W = EVR_COARSE_W + 2;
   localparam integer SPAN_W = SHIFT_W + RECIP_W + 1;
-  localparam integer FRACTION_W = 14;
+  localparam integer FRACTION_W = 9;
   localparam integer PRODUCT_W = STEPS_W + 1 + FRACTION_W;
   localparam integer STRETCH_W = PRODUCT_W - STRETCH_FRAC;
   localparam integer RAISE_W = STRETCH_W + 1;
@@ -112,7 +112,8 @@ module evr_dpwm_ch (
   reg boost_q;
   reg signed [SHIFT_W-1:0] shift_q;
   reg signed [FRACTION_W-1:0] fraction_q;
-  reg signed [RAISE_W-1:0] raise_q;
+  reg [SHARE_W-1:0] share_q;
+  reg signed [STRETCH_W-1:0] stretch_q;
   reg [STEPS_W-1:0] raised_q;
   reg [1:0] stage_q;
   reg [2:0] started_q;
@@ -149,7 +150,6 @@ module evr_dpwm_ch (
   wire signed [SPAN_W-1:0] span;
   wire signed [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [RAISE_W-1:0] raise;
   wire signed [RAISED_W-1:0] raised_sum;
   wire [EVR_DUTY_W-1:0] raised_cap;
   // the dither bits of the raised word are never read, because the carry comes from the duty word
@@ -241,25 +241,23 @@ module evr_dpwm_ch (
   assign carry = start ? dither_sum[EVR_DITHER_W] : dither_carry_q;
 
   // raised period after a drop in the phase count
-  // offset change, stretch fraction and raise take a clock each and the raised word one more,
+  // offset change, stretch fraction and stretch take a clock each and the raised word one more,
   // and the raise counts from the fourth clock after the period start, so no multiply sits in
   // the trailing-edge path
+  // the share is added to the stretch only in the raised word, to keep it out of the product
   assign boost_wait = (boost_i | boost_wait_q) & ~cancel_i;
   assign boost = boost_q & ~start & ~(|started_q);
   assign shift = $signed({2'b00, offset_in_live_q}) - $signed({2'b00, offset_live_q});
   assign span = shift_q * $signed({1'b0, recip_i});
   assign product = $signed({1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]}) * fraction_q;
-  assign raise = $signed(
-      {{(RAISE_W - SHARE_W) {1'b0}}, share_i}
-  ) + $signed(
-      {product[PRODUCT_W-1], product[PRODUCT_W-1:STRETCH_FRAC]}
-  );
 
   // raised word, at least 0 and at most the larger of the duty word and DMAX
   assign raised_sum = $signed(
       {{(RAISED_W - EVR_DUTY_W) {1'b0}}, duty_next_i}
   ) + $signed(
-      {raise_q, {EVR_DITHER_W{1'b0}}}
+      {{(RAISED_W - SHARE_W - EVR_DITHER_W) {1'b0}}, share_q, {EVR_DITHER_W{1'b0}}}
+  ) + $signed(
+      {stretch_q[STRETCH_W-1], stretch_q, {EVR_DITHER_W{1'b0}}}
   );
   assign raised_cap = (duty_next_i > dmax_i) ? duty_next_i : dmax_i;
   assign raised_next = raised_sum[RAISED_W-1] ? {EVR_DUTY_W{1'b0}} : (raised_sum > $signed(
@@ -369,7 +367,8 @@ module evr_dpwm_ch (
       boost_q <= 1'b0;
       shift_q <= {SHIFT_W{1'b0}};
       fraction_q <= {FRACTION_W{1'b0}};
-      raise_q <= {RAISE_W{1'b0}};
+      share_q <= {SHARE_W{1'b0}};
+      stretch_q <= {STRETCH_W{1'b0}};
       raised_q <= {STEPS_W{1'b0}};
       stage_q <= 2'b00;
       started_q <= 3'b000;
@@ -385,7 +384,8 @@ module evr_dpwm_ch (
         fraction_q <= span[STRETCH_FRAC+FRACTION_W-1:STRETCH_FRAC];
       end
       if (stage_q[1]) begin
-        raise_q <= raise;
+        share_q   <= share_i;
+        stretch_q <= product[PRODUCT_W-1:STRETCH_FRAC];
       end
       raised_q <= raised_next[EVR_DUTY_W-1:EVR_DITHER_W];
     end

@@ -135,6 +135,7 @@ class DpwmModel:
         self.vin_inv = 0
         self.scale = 0
         self.itot_pos = 0
+        self.product = 0
         self.base = 0
         self.base_drop = 0
         self.gain = 0
@@ -193,7 +194,8 @@ class DpwmModel:
         if self.drop:
             self.base_drop = self.base
             self.gain = share_gain(before, after)
-        self.base = min((self.scale * self.itot_pos) >> BASE_SHIFT, BASE_MAX)
+        self.base = min(self.product >> BASE_SHIFT, BASE_MAX)
+        self.product = self.scale * self.itot_pos
         self.scale = inputs.ind * self.vin_inv
         self.itot_pos = max(inputs.itot, 0)
         phase = self.time % VIN_CLOCKS
