@@ -263,6 +263,14 @@ phases_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_min_SEED := 42
 phases_min_TIMEOUT := 1500
 
+# a rotation waits one PWM counter cycle after a present or swap
+BENCHES += phase_rotation
+phase_rotation_TOP := evr_top
+phase_rotation_FILES := rtl/evr_default.f
+phase_rotation_TEST := dv/top/test_phase_rotation.py
+phase_rotation_SEED := 47
+phase_rotation_TIMEOUT := 1500
+
 # phase OCP with management, a fast upward DVID from one phase, and a DVID
 # ramp that crosses the drop levels during a load release
 BENCHES += phase_events
