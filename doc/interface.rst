@@ -3483,8 +3483,14 @@ less the filter and the PWM delay leave too little phase margin.
 The integral trim removes the difference that the proportional trim leaves.
 Its zero lies at about 2^(GAIN - 8 - IGAIN) / 48 ns rad/s, so the reset
 IGAIN of 10 puts it at about 0.6 kHz with GAIN 8, well below the proportional
-loop, and at 2.6 kHz with GAIN 6. Every phase reaches the average within the
-reach of the trim, +-L/1024 of the command.
+loop, and at 2.6 kHz with GAIN 6.
+
+With the reset ``BAL`` word, on a board whose phases need trims inside the
+limit, every active phase settles near the average after a load step, an add
+or a drop. From 300 us after the event, the current of each phase averaged
+over 15 us is within half a trim step plus 0.5 A of the mean of the active
+phases, where a trim step moves a phase by about Vout / (1024 x R) for a
+phase resistance R (1.2 A at 0.75 V and 0.3 mOhm for half a step).
 
 Slot 0, and every slot whose offset is a multiple of the 16-clock frame,
 starts each period at the same place in the update, because the reset period
