@@ -240,17 +240,19 @@ yet. Those rows are also in the known-issues list of the README.
        the same level, so every limited phase latches its ``PHASE_FAULT``
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
-     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
-       resets to 45 A against the 50 A phase OCP level, and a fired phase
-       whose end flag is high stays low until the flag falls. Open in part:
-       eight phases at the reset CBC level sum to more than the reset total
-       OCP level, so a large step under all-on latches ``FAULT.OCP``.
+     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, and a
+       fired phase whose end flag is high stays low until the flag falls.
+       All-on also ends once the total current passes a ceiling a quarter of
+       ``OCP.LIMIT`` below that level. The reset levels keep CBC plus the
+       rise between two samples below the phase OCP level (45 A + 7.4 A
+       against 55 A), eight phases at CBC below total OCP (360 A against
+       400 A) and the rated load at or below the ceiling (300 A).
      - ``transient::test_allon_limited_phase_keeps_running`` (about 30
        samples between the two levels under all-on, the limited phase held
        low, no fault); ``dpwm::test_allon_limit_holds_off``; the end flag
        against the level in ``units_bal::test_cycle_limits_and_diode``;
-       ``transient::test_step_to_rated_load`` on the plant fails on total
-       OCP (listed in the README)
+       ``transient::test_step_to_rated_load`` (150 to 300 A under all-on,
+       no fault)
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and
@@ -437,11 +439,14 @@ yet. Those rows are also in the known-issues list of the README.
        leaves the raise pending instead, and that channel delivers about n / m
        times its on-time while the full set switches again.
      - medium
-     - Open. The proposed fix holds the rotate rule until the dwell count has
-       reached ceil(P / 16) + 1 updates after a present that lowered the count,
-       so that every kept channel has had its raised period, and clears every
-       pending raise at a present that raises the count.
-     - no test yet
+     - The rotate rule waits until the dwell count D is at least
+       ((P + 15) >> 4) + 1, so every kept channel has started its raised period
+       before a swap reaches it. A clock in which the count of the mask rises
+       cancels every pending raise and the raise of a raised period in
+       progress. A kept phase replaced for a fault before its raised period
+       still loses its raise, which is stated in the specification.
+     - ``dpwm::test_dr35_raise_cancelled_by_add``,
+       ``phases::test_rotation_waits_for_raised_period``
    * - DR-36
      - The drop share adds the share term and the stretch term, although the
        stretch should scale the raised on-time. At a drop from eight phases to
@@ -453,11 +458,12 @@ yet. Those rows are also in the known-issues list of the README.
        which puts about 23 A more into the phase. Moves by current are off by
        up to a quarter of D with two kept phases.
      - low
-     - Open. The proposed fix multiplies the two factors. With
-       d = o_new - o_old, F = max(G - 256, 0), where
-       G = ((256 + (n - m) x R[m]) x (256 + ((d x Q) >>> 8))) >> 8. It costs
-       one small multiply per channel.
-     - no test yet
+     - The drop share was redesigned. The share is now the on-time that
+       raises each kept phase current by I (n - m) / (n m) through the phase
+       inductance (``PWM_PERIOD.IND``) at the present Vin, which does not
+       depend on the period length, and the stretch term multiplies the duty
+       word alone, so the raised on-time is D (P + d) / P plus the share.
+     - ``dpwm::test_dr36_stretch_scales_duty``
    * - DR-37
      - The vote that ends lock requests a rollback from the channel state at
        edge 6, and because it is made as outside lock it also re-anchors both
@@ -520,9 +526,10 @@ yet. Those rows are also in the known-issues list of the README.
        x 3328 = 6656, a pulse of 52 clocks against a duty clamp of 39. The duty
        word respects its clamp, but the pulse does not.
      - low
-     - Open. The proposed fix also limits D + 4E to the applied DMAX, which
-       evr_dpwm then takes as an input.
-     - no test yet
+     - The raised word is min(max(D + 4R, 0), max(D, DMAX)) with the applied
+       DMAX, which evr_dpwm takes as an input, and the on-time rule with its
+       MIN_ON and period less MIN_OFF limits applies to it.
+     - ``dpwm::test_dr40_raise_within_dmax``
    * - DR-41
      - On an update that announces a recompute and rejects the shadow pair,
        the re-anchor of edge 8 is lost, because the channels take at the next

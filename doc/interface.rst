@@ -1030,10 +1030,11 @@ whose start it moves d steps earlier lasts P - d clocks.
 
 A channel that is active for the period goes high at its period start for an
 on-time of max(min(D, (L - MIN_OFF) x 128), MIN_ON x 128), where L is the
-length of the period in clocks (P unless the offset moved), D is its
-duty word with the dither carry, plus 4E in the first period after a phase
-drop (see Drop share). A duty word below MIN_ON x 128 gives no pulse in that
-period. The PWM registers load the command at the edge after the
+length of the period in clocks (P unless the offset moved) and D is its
+duty word with the dither carry. In the raised period after a phase drop the
+raised word W of Drop share takes the place of the duty word. A duty word
+below MIN_ON x 128 gives no pulse in that period, and neither does a period
+shorter than MIN_ON + MIN_OFF clocks. The PWM registers load the command at the edge after the
 command strobe, and a duty update during a pulse moves its trailing edge. If
 the new edge has already passed, the pulse ends at the next clock, but never
 before MIN_ON clocks. Each channel gives at most one pulse per period. Every
@@ -1042,6 +1043,19 @@ start comes less than MIN_OFF clocks after the last falling edge, the rising
 edge waits until MIN_OFF has passed. A change of period, of offset, or of the
 active mask takes effect at each channel's next period start and never makes
 a runt pulse or a second pulse.
+
+When the counter takes a smaller P at a wrap, a channel whose held offset is
+at or above the new P starts its next period at count P - 1 of the new counter
+cycle (see PWM timing). That period lasts at least the new P and less than
+the old one, so its pulse follows the on-time rule like any other, and the
+channel takes its new offset at that start.
+
+The configuration check of evr_regs refuses a commit that would apply
+MIN_ON + MIN_OFF above P. Should a channel see such values, every period is
+shorter than MIN_ON + MIN_OFF and gives no pulse, so ``pwm_o`` stays low and an
+active channel keeps its low side on. A transient all-on still fires the
+channel with at least MIN_ON clocks high and MIN_OFF clocks low. The minimum
+times therefore hold for every pulse with any register values.
 
 Overrides apply in this priority:
 
@@ -1065,13 +1079,20 @@ progress runs to at least MIN_ON and the phase is then tri-stated.
 PWM timing
 ----------
 
+evr_dpwm registers ``phmgr_mask``, ``phmgr_offset``, MIN_ON, MIN_OFF, DMAX
+and IND once before its channels use them. In this section the mask, the
+offset input and these fields of a clock are therefore the values presented
+or applied one clock earlier, and a set that the phase manager presents at
+edge 0 reaches the channels at edge 1.
+
 A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
 A channel takes a new offset only at its period start while ``pwm_en_o`` is
 high. While ``pwm_en_o`` is low it takes the offset input every clock, so its
-first period after activation starts at its own offset. An offset at or
-above P acts as 0, and MIN_ON or MIN_OFF of 0 acts as 1. After reset release
-the first clock loads P and the counter starts at 0 in the next one.
+first period after activation starts at its own offset. An offset (held or
+input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
+MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
+counter starts at 0 in the next one.
 
 A period start at which ``pwm_en_o`` is high, or at which the channel becomes
 active, is the only one of the channel in that counter cycle. Until the
@@ -1123,32 +1144,70 @@ Drop share
 ----------
 
 When the number of phases in the active mask falls from n to m, with m of 1
-or more, the kept phases take over the current of the dropped ones. Every
-channel that is in the mask both in the clock before the drop and in the
-clock of the drop raises the on-time of its next period, the first period
-start in or after the clock of the drop. That period's on-time in fine steps
-gains E = ((D2 >> 2) x F) >> 8 before the limits of the on-time rule apply,
-where D2 is the channel's duty word in the second clock after the drop and
+or more, the current of each kept phase must rise from I / n to I / m, where I
+is the total current. Every channel that is in the mask both in the clock
+before the drop and in the clock of the drop raises its next period, the
+first period start in or after the clock of the drop. The raise R, in fine
+steps, is the on-time that lifts the phase current by I (n - m) / (n m)
+through the phase inductance at the present Vin, plus a stretch term for a
+period that the offset change lengthens or shortens:
 
-F = max((n - m) x R[m] + (((o_new - o_old) x Q) >>> 8), 0)
+.. code-block:: text
 
-with R[m] = ceil(256 / m), o_old the channel's held offset and o_new its
-offset input in the clock of the drop (each at or above P acting as 0), and
-Q = floor(2^16 / P) for the P that the counter holds in the clock of the
-drop. The first term hands each kept channel its share of the dropped
-phases' on-time. The second scales the on-time of a stretched period of P +
-d clocks to carry the charge of a normal one, and shrinks it for a shortened
-one.
+   R  = A + S
+   A  = (B x G[n][m]) >> 12
+   B  = min((IND x V x Ip) >> 14, 65535)
+   V  = floor(1092267 / max(v, 64))
+   Ip = max(Itot, 0)
+   G[n][m] = T[m] - T[n]      T[k] = floor(4096 / k + 1/2),  k = 1 .. 8
+   S  = ((D2 >> 2) x Z) >>> 8
+   Z  = ((o_new - o_old) x Q) >>> 8
 
-E counts from the third clock after the period start, so the last-high
-decisions made in the period start clock and in the two clocks after it use
-D alone. Q is 0 in the clock in which the counter takes a new P and in the
-12 clocks after it, because it is divided out one bit per clock, so a drop
-in one of those clocks gets no stretch term. After reset release Q is 0
-until such a division has ended. A later drop replaces E from the third
-clock after it, in a period that is already raised too. An add, a swap that
-keeps the count, and a drop to no phase raise nothing. The skip decision and
-the dither accumulator use the duty word without E.
+B is the on-time in fine steps that raises a phase current by I, because
+L I / Vin / 93.75 ps = IND x Itot x 200 / (3 v) with IND in nH, Itot in
+0.125 A and the Vin code v in 20 mV, and 1092267 is 2^14 x 200 / 3 rounded.
+B is formed every clock from IND, V and the total current code Itot of three
+clocks earlier, and the B of the clock of the drop is used, so I is the Itot
+loaded at the edge 0 before the one that presents the drop. V is divided out
+one bit per clock. A division starts every 16 clocks, in the first clock
+after reset release and every 16th clock after it, from the Vin code of that
+clock, and V takes its result 16 clocks after the start. V is 0 until the
+first division ends.
+
+o_old is the channel's held offset and o_new its offset input in the clock of
+the drop (each at or above P acting as P - 1), Q = floor(2^16 / P) for the P
+that the counter holds in the clock of the drop, and D2 is the channel's duty
+word in the second clock after the drop. S scales the duty word of a
+stretched period of P + d clocks so that it still carries the phase current,
+and shrinks it for a shortened one. The share A does not depend on the
+length of the period, so the stretch multiplies the duty word alone.
+
+From the fourth clock after its period start, the raised period uses the
+raised word
+
+.. code-block:: text
+
+   W = min(max(D + 4R, 0), max(D, DMAX))
+
+in place of the duty word in the on-time rule, where D is the duty word of
+that clock and DMAX the applied ``DUTY_LIMIT.DMAX``. A raise therefore never
+takes a pulse past DMAX, past the period less MIN_OFF, or below MIN_ON. The
+last-high decisions made in the period start clock and in the three clocks
+after it use D alone. The skip decision and the dither accumulator use D
+without the raise.
+
+Q is 0 in the clock in which the counter takes a new P and in the 12 clocks
+after it, because it is divided out one bit per clock, so a drop in one of
+those clocks gets no stretch term. After reset release Q is 0 until such a
+division has ended. A later drop replaces R from the fourth clock after it,
+in a period that is already raised too. A clock in which the count of the
+mask rises cancels every raise that is pending and ends every raised period's
+raise at once, so an add or an all-in presented before a kept channel's
+raised period leaves nothing behind. A swap that keeps the count and a drop
+to no phase raise nothing. A kept phase that rotation would swap out before
+its raised period is protected by the dwell condition of the rotate rule of
+the phase manager. A kept phase that is replaced because of a fault before
+its raised period loses its raise.
 
 Transient overrides
 -------------------
@@ -1308,7 +1367,8 @@ above 1.
      - stage M less the phase in the highest slot (count - 1), in index
        order
    * - rotate
-     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due, and
+     - ``PHASE_CFG.ROTATE`` set, ``tre_active`` low, a rotation due,
+       D >= ((P + 15) >> 4) + 1 with P the applied ``PWM_PERIOD`` field, and
        neither an add nor a drop wanted
      - in place, if the count is 1 or more and I is not empty: the leaving
        phase is the first phase of M after the rotation pointer in cyclic
@@ -1327,7 +1387,10 @@ leaves Itot at once while the entering one starts near 0 A, and the dwell
 gives S time to recover from that dip before a move by current. A rotation
 that is due waits while an add or a drop is wanted. Otherwise its swap would
 restart the dwell, and with ``PH_TIMING.ROTATE`` at or below
-``PH_TIMING.DWELL`` the move would never be made.
+``PH_TIMING.DWELL`` the move would never be made. A rotation also waits until
+D has passed one counter cycle of the PWM (the D condition of the rotate
+rule), so that every channel kept by a drop has started its raised period
+(see Drop share) before it can be swapped out.
 
 Timers and flags
 ----------------
@@ -2389,8 +2452,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [8:0] droop resistance, 1/1024 mOhm per LSB
    * - 0x114
      - PWM_PERIOD
-     - 416
-     - [8:0] switching period in coarse steps
+     - 0x006401A0
+     - [8:0] switching period in coarse steps, [25:16] IND phase inductance,
+       1 nH per LSB (100 nH)
    * - 0x118
      - PWM_MIN
      - 0x0A0A
@@ -2417,12 +2481,12 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [11:0] LIMIT Vout code (0.6 V), [19:16] COUNT
    * - 0x130
      - OCP
-     - 0x20AF0
-     - [12:0] LIMIT total current code (350 A), [19:16] COUNT
+     - 0x20C80
+     - [12:0] LIMIT total current code (400 A), [19:16] COUNT
    * - 0x134
      - OCP_PHASE
-     - 0x16830190
-     - [9:0] LIMIT phase current code (50 A), [19:16] COUNT, [29:20] CBC
+     - 0x168301B8
+     - [9:0] LIMIT phase current code (55 A), [19:16] COUNT, [29:20] CBC
        cycle-by-cycle limit, phase current code (45 A)
    * - 0x138
      - OCP_NEG
@@ -2480,8 +2544,10 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [17:0] upward slew above which all phases are brought in (20 mV/us)
    * - 0x16C
      - BAL
-     - 0x829
-     - [5:0] LIMIT trim in 1/1024 (4%, at most 61), [11:8] GAIN shift
+     - 0xA083D
+     - [5:0] LIMIT trim in 1/1024 (6%, at most 61), [11:8] GAIN shift of
+       the proportional trim, [19:16] IGAIN shift of the integral trim (0
+       turns the integral off)
    * - 0x170
      - DE
      - 0
@@ -2576,13 +2642,21 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
 
-Each set has its own KP, KI and KD reset values, listed below. The gain of
-the power stage from duty to output rises with the phase count, so a bank for
-fewer phases could be stiffer at the same crossover. A stiffer bank with two
-or more phases drives the phase currents apart faster than the balance trim
-shares them, and a stiffer bank 0 carries a large derivative state into the
-hand-back of a load step from one phase, so every set resets to the
-eight-phase values.
+Each set has its own KP, KI and KD reset values, listed below, followed by
+the crossover and phase margin of the linear loop of each bank at its own
+phase count (the averaged plant of N phases in parallel at 12 V in and 0.75 V out,
+with the eight-clock pipeline). The gain of the power stage from duty to
+output rises with the phase count, so banks 2 to 6 scale KP, KI and KD of the
+eight-phase bank by up to 8/N and hold the crossover of about 205 kHz, each
+lowered in steps of 1/32 until its margins clear 46 degrees and 7 dB. Bank 0
+keeps the eight-phase values, because a stiffer one-phase bank carries a large
+derivative state into the hand-back of a load step from one phase. Bank 1 is
+scaled by 2 only, because the integrator recompute at the drop from two
+phases to one takes over the derivative state of bank 1, and with a bank
+scaled by 4 that state moved the output at the drop by more than the 8 mV of
+the phase-switch target. The table
+is generated, with the rest of the reset words of the sets, by the loop tuning
+model of the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -2599,34 +2673,34 @@ eight-phase values.
      - 22954 (358.66)
    * - 1
      - 2
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 4324 (67.56)
+     - 13366 (0.816)
+     - 45908 (717.31)
    * - 2
      - 3
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 5563 (86.92)
+     - 17195 (1.049)
+     - 59059 (922.80)
    * - 3
      - 4
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 4189 (65.45)
+     - 12948 (0.790)
+     - 44473 (694.89)
    * - 4
      - 5
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 3392 (53.00)
+     - 10484 (0.640)
+     - 36009 (562.64)
    * - 5
      - 6
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 2815 (43.98)
+     - 8702 (0.531)
+     - 29888 (467.00)
    * - 6
      - 7
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 2403 (37.55)
+     - 7429 (0.453)
+     - 25516 (398.69)
    * - 7
      - 8
      - 2162 (33.78)
@@ -2637,6 +2711,46 @@ eight-phase values.
      - 2162 (33.78)
      - 6683 (0.408)
      - 22954 (358.66)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Phases
+     - Crossover
+     - Phase margin
+   * - 0
+     - 1
+     - 35.6 kHz
+     - 46.2 deg
+   * - 1
+     - 2
+     - 131.5 kHz
+     - 50.5 deg
+   * - 2
+     - 3
+     - 204.3 kHz
+     - 46.0 deg
+   * - 3
+     - 4
+     - 205.1 kHz
+     - 46.0 deg
+   * - 4
+     - 5
+     - 207.3 kHz
+     - 46.0 deg
+   * - 5
+     - 6
+     - 206.6 kHz
+     - 46.1 deg
+   * - 6
+     - 7
+     - 206.6 kHz
+     - 46.1 deg
+   * - 7
+     - 8
+     - 210.4 kHz
+     - 46.0 deg
 
 The shadow-channel coefficients derived at commit are read-only at
 0x700 + 0x20 s + 4w for set s and word w (KP, KI, KD, ALPHA, KAW), lower
@@ -3635,6 +3749,10 @@ at the first of these:
    * - exit
      - at edge 1 of a later update m, all-on ends when e[m] <=
        ``TRE_EXIT.APPLY`` and all-off ends when -e[m] <= ``TRE_EXIT.RELEASE``
+   * - ceiling
+     - at edge 1 of a later update m, all-on ends when Itot[m] > C, with
+       C = ``OCP.LIMIT`` - (``OCP.LIMIT`` >>> 2), both taken as signed codes
+       and Itot[m] the total current loaded at edge 0 of update m
    * - abort
      - in a clock of the override the run state is not REGULATE or
        ``TRE_CFG.EN`` is clear
@@ -3651,6 +3769,16 @@ lost before the event was seen. The phase currents keep rising for the
 conversion latency after the exit sample, so a longer all-on lifts the output
 well above the reference, and the loop then needs tens of microseconds to
 bring it back.
+
+The ceiling ends an all-on that starts from a high load before it can carry
+the total current into total OCP. Itot trails the phase currents by the age
+of their samples, and the total keeps rising after the ceiling is seen, so
+it is placed a quarter of ``OCP.LIMIT`` below that level (300 A at the reset
+level of 400 A). The loop then recovers the output, and its own overshoot of
+the load current must also stay below ``OCP.LIMIT``. The reset levels keep
+this order for a step to the rated 300 A: rated load <= C < ``OCP.LIMIT``,
+and N x ``OCP_PHASE.CBC`` < ``OCP.LIMIT`` (see Cycle-by-cycle limits and
+diode emulation).
 
 .. list-table::
    :header-rows: 1
@@ -3758,16 +3886,26 @@ the states held with 8 fraction bits, all shifts arithmetic:
    f2 = f2 + (f1 >>> 4) - (f2 >>> 4)            edge 2, f1 as loaded at edge 1
    a  = ((f2[0] + ... + f2[N-1]) * R[count]) >>> 16       edges 3 to 6
    e_k = a + h - f2[k]                          edge 7
-   s_k = clamp(e_k >>> GAIN, -L, L)             edge 8
+   u_k = (e_k >>> GAIN) + (q_k >>> 8)           edge 8, q_k as held before it
+   s_k = clamp(u_k, -L, L)                      edge 8
+   q_k = clamp(q_k + (e_k >>> IGAIN), -256 L, 256 L)     edge 8, unless held
 
 R[n] = ceil(65536 / n) for n from 1 to 8 and 0 otherwise, h is
-2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). The stored trim
-s_k is 0 for an inactive phase or with ``PHASE_CFG.BALANCE`` clear, and so is
-the trim in effect. Otherwise the trim in effect is t_k = clamp(s_k, -L, L),
-registered every clock from the stored trim and the present L, so a command
-uses the trim in effect of the clock before it. Inactive phases hold both filter states at
-0, so a phase that is added starts at zero trim. The average uses the phase
-count, and a count of 0 gives an average of 0. A tag of N or more is ignored.
+2^(GAIN - 1) (0 for GAIN 0), and L = min(``BAL.LIMIT``, 61). GAIN and IGAIN
+are the fields of ``BAL``. The stored trim s_k is 0 for an inactive phase or
+with ``PHASE_CFG.BALANCE`` clear, and so is the trim in effect. Otherwise the
+trim in effect is t_k = clamp(s_k, -L, L), registered every clock from the
+stored trim and the present L, so a command uses the trim in effect of the
+clock before it. Inactive phases hold both filter states at 0, so a phase
+that is added starts at zero trim. The average uses the phase count, and a
+count of 0 gives an average of 0. A tag of N or more is ignored.
+
+q_k is the integral trim of phase k, a signed value with 8 fraction bits of
+the trim step. It is held (not changed at edge 8) when u_k >= L and
+e_k > 0, or when u_k <= -L and e_k < 0, so it does not wind up against
+the limit. It is 0 while IGAIN is 0, while the phase is inactive and while
+``PHASE_CFG.BALANCE`` is clear, so the integral state of a phase is cleared
+when it is dropped and starts from 0 when it is added. Reset clears it.
 
 Each section averages over about 16 updates, so the pair spans about one
 switching period at the default period and passes about 7% of the 800 kHz
@@ -3783,13 +3921,35 @@ strobe (edge 7) and is held until the next command:
 This equals clamp(cmd + ((cmd * t_k) >>> 10), 0, 65535). The trims used are
 the ones stored at edge 8 of the previous update.
 
-The trim is proportional. A phase that carries D current codes more than the
-average gets a trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
+A phase that carries D current codes more than the average gets a
+proportional trim of about -D x 2^(8 - GAIN) / 1024. With output voltage
 Vout and phase inductance L, the difference current then closes a loop at
 about Vout x 2^(11 - GAIN) / (1024 x L) rad/s. For the default GAIN of 8,
 0.75 V and 100 nH this is about 9 kHz, and every step down in GAIN doubles
 it. GAIN from 6 to 10 is the useful range, because at 1.2 V and GAIN 5 or
 less the filter and the PWM delay leave too little phase margin.
+
+The integral trim removes the difference that the proportional trim leaves.
+Its zero lies at about 2^(GAIN - 8 - IGAIN) / 48 ns rad/s, so the reset
+IGAIN of 10 puts it at about 0.6 kHz with GAIN 8, well below the proportional
+loop, and at 2.6 kHz with GAIN 6.
+
+With the reset ``BAL`` word, on a board whose phases need trims inside the
+limit, every active phase settles near the average after a load step, an add
+or a drop. From 300 us after the event, the current of each phase averaged
+over 15 us is within half a trim step plus 0.5 A of the mean of the active
+phases, where a trim step moves a phase by about Vout / (1024 x R) for a
+phase resistance R (1.2 A at 0.75 V and 0.3 mOhm for half a step).
+
+Slot 0, and every slot whose offset is a multiple of the 16-clock frame,
+starts each period at the same place in the update, because the reset period
+is 26 frames. The command that its pulse uses is formed from the output
+ripple at the same point in every period, which differs from the point that
+a slot between frames sees, so without trim the frame-aligned slots carry
+much more current than the others. The trim has to hold this difference.
+After an add the added phase starts near 0 A and every trim runs to its limit
+while it catches up, so the difference shows until the trims leave the limit,
+and the integral trim then removes what the proportional trim leaves.
 
 Cycle-by-cycle limits and diode emulation
 -----------------------------------------
@@ -3812,15 +3972,28 @@ They do not depend on ``PHASE_CFG.BALANCE``. The PWM ends the pulse of a phase
 whose end flag is high, no earlier than MIN_ON, and tri-states a phase whose
 off flag is high until its next period start.
 
-``OCP_PHASE.CBC`` should be set below ``OCP_PHASE.LIMIT``. A phase keeps its
-cycle-by-cycle limit and its minimum off-time during a transient all-on, and a
-fired phase whose end flag is high is held low until the flag falls (see
-Transient overrides). Its current can still pass the cycle-by-cycle level by
-the rise between two of its samples, so with equal levels a limited phase
-could reach its phase OCP count and be removed. The reset values leave 5 A
-between the two levels. A long all-on can also bring every phase up to the
-cycle-by-cycle level, so N x ``OCP_PHASE.CBC`` should stay below
-``OCP.LIMIT``. The reset values do not meet this with eight phases (360 A
-against 350 A).
+A phase keeps its cycle-by-cycle limit and its minimum off-time during a
+transient all-on, and a fired phase whose end flag is high is held low until
+the flag falls (see Transient overrides). Its current can still pass the
+cycle-by-cycle level by the rise between two of its samples and the
+conversion latency and the end of the pulse, about 2N + 6 clocks, in which a
+fired phase at 12 V in and 0.75 V out gains about 7.4 A with eight phases. A long all-on can also bring
+every phase up to the cycle-by-cycle level. The levels must therefore keep
+this order, which the reset values meet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Relation
+     - Reset values
+   * - ``OCP_PHASE.CBC`` + (2N + 6) x (Vin - Vout) x 3 ns / L < ``OCP_PHASE.LIMIT``
+     - 45 A + 7.4 A < 55 A
+   * - N x ``OCP_PHASE.CBC`` < ``OCP.LIMIT``
+     - 8 x 45 A = 360 A < 400 A
+   * - rated load <= all-on ceiling < ``OCP.LIMIT``
+     - 300 A <= 300 A < 400 A
+
+The phase current at the rated load, with its ripple, stays below
+``OCP_PHASE.CBC`` (37.5 A plus about 4 A with eight phases).
 
 Reset clears the trims, the filters, the flags and the trimmed commands.

@@ -133,6 +133,7 @@ module evr_top #(
   wire [EVR_SLEW_W-1:0] cfg_sd_slew;
   wire [EVR_LL_W-1:0] cfg_loadline;
   wire [EVR_COARSE_W-1:0] cfg_period;
+  wire [EVR_PWM_PERIOD_IND_W-1:0] cfg_ind;
   wire [EVR_MINTIME_W-1:0] cfg_min_on;
   wire [EVR_MINTIME_W-1:0] cfg_min_off;
   wire [EVR_DUTY_W-1:0] cfg_dmin;
@@ -169,6 +170,7 @@ module evr_top #(
   wire cfg_diode;
   wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit;
   wire [EVR_COUNT_W-1:0] cfg_bal_gain;
+  wire [EVR_COUNT_W-1:0] cfg_bal_igain;
   wire [EVR_IPH_W-1:0] cfg_de;
   wire cfg_manage;
   wire cfg_rotate;
@@ -415,6 +417,7 @@ module evr_top #(
       .cfg_sd_slew_o(cfg_sd_slew),
       .cfg_loadline_o(cfg_loadline),
       .cfg_period_o(cfg_period),
+      .cfg_ind_o(cfg_ind),
       .cfg_min_on_o(cfg_min_on),
       .cfg_min_off_o(cfg_min_off),
       .cfg_dmin_o(cfg_dmin),
@@ -451,6 +454,7 @@ module evr_top #(
       .cfg_diode_o(cfg_diode),
       .cfg_bal_limit_o(cfg_bal_limit),
       .cfg_bal_gain_o(cfg_bal_gain),
+      .cfg_bal_igain_o(cfg_bal_igain),
       .cfg_de_o(cfg_de),
       .cfg_manage_o(cfg_manage),
       .cfg_rotate_o(cfg_rotate),
@@ -714,6 +718,7 @@ module evr_top #(
           .err_s0_i(adc_err_s0),
           .regulate_i(prot_regulate),
           .itot_i(adc_itot),
+          .cfg_ocp_limit_i(cfg_ocp_limit),
           .pid_integ_i(pid_integ),
           .cfg_tre_apply_level_i(cfg_tre_apply_level),
           .cfg_tre_apply_slope_i(cfg_tre_apply_slope),
@@ -764,6 +769,7 @@ module evr_top #(
       .cfg_diode_i(cfg_diode),
       .cfg_bal_limit_i(cfg_bal_limit),
       .cfg_bal_gain_i(cfg_bal_gain),
+      .cfg_bal_igain_i(cfg_bal_igain),
       .cfg_ocp_phase_cbc_i(cfg_ocp_phase_cbc),
       .cfg_ocp_neg_i(cfg_ocp_neg),
       .cfg_de_i(cfg_de),
@@ -807,7 +813,8 @@ module evr_top #(
   );
 
   evr_prot #(
-      .PHASES(N)
+      .PHASES (N),
+      .HAS_RPR(EVR_HAS_RPR)
   ) u_prot (
       .clk(clk),
       .rst_n(rst_core_n),
@@ -887,7 +894,11 @@ module evr_top #(
       .cfg_period_i(cfg_period),
       .cfg_min_on_i(cfg_min_on),
       .cfg_min_off_i(cfg_min_off),
+      .cfg_dmax_i(cfg_dmax),
+      .cfg_ind_i(cfg_ind),
       .cfg_installed_i(cfg_installed),
+      .itot_i(adc_itot),
+      .vin_i(adc_vin),
       .phase_mask_i(phmgr_mask),
       .phase_offset_i(phmgr_offset),
       .switch_i(prot_switch),

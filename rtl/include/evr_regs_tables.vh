@@ -45,7 +45,8 @@ function [EVR_DATA_W-1:0] global_mask;
         EVR_SS_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_SD_SLEW_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_LOADLINE_ADDR: global_mask = field(0, EVR_LL_W);
-        EVR_PWM_PERIOD_ADDR: global_mask = field(0, EVR_COARSE_W);
+        EVR_PWM_PERIOD_ADDR:
+        global_mask = field(0, EVR_COARSE_W) | field(EVR_PWM_PERIOD_IND_LSB, EVR_PWM_PERIOD_IND_W);
         EVR_PWM_MIN_ADDR:
         global_mask = field(EVR_PWM_MIN_MIN_ON_LSB, EVR_MINTIME_W) |
             field(EVR_PWM_MIN_MIN_OFF_LSB, EVR_MINTIME_W);
@@ -97,7 +98,7 @@ function [EVR_DATA_W-1:0] global_mask;
         EVR_DVID_FAST_ADDR: global_mask = field(0, EVR_SLEW_W);
         EVR_BAL_ADDR:
         global_mask = field(EVR_BAL_LIMIT_LSB, EVR_BAL_LIMIT_W) |
-            field(EVR_BAL_GAIN_LSB, BAL_GAIN_W);
+            field(EVR_BAL_GAIN_LSB, BAL_GAIN_W) | field(EVR_BAL_IGAIN_LSB, BAL_GAIN_W);
         EVR_DE_ADDR: global_mask = field(0, DE_W);
         EVR_TRE_APPLY_ADDR:
         global_mask = (HAS_TRE != 0) ? (field(EVR_TRE_APPLY_LEVEL_LSB, TRE_LEVEL_W) |
