@@ -100,6 +100,23 @@ def load_ramp(start, end, low, high):
     return Waveform([(start, low), (end, high)])
 
 
+# spread of a built eight-phase board: inductance within 8%, DCR within 12%,
+# and a switch-node offset per phase that stands for unequal dead times and
+# driver delays (1 mV is about 0.1 ns of on-time at 12 V in)
+MISMATCH_INDUCTANCE = (1.04, 0.95, 1.08, 0.97, 0.92, 1.02, 1.06, 0.96)
+MISMATCH_DCR = (1.10, 0.92, 1.04, 0.88, 1.12, 0.97, 1.06, 0.91)
+MISMATCH_OFFSET = (3.0e-3, -2.0e-3, 1.0e-3, -3.0e-3, 2.0e-3, 0.0, -1.0e-3, 2.5e-3)
+
+
+def mismatched(phases=8, inductance=100e-9, dcr=0.3e-3):
+    """Keyword arguments of BuckPlant for the mismatched board."""
+    return {
+        "inductance": [inductance * scale for scale in MISMATCH_INDUCTANCE[:phases]],
+        "dcr": [dcr * scale for scale in MISMATCH_DCR[:phases]],
+        "switch_offset": list(MISMATCH_OFFSET[:phases]),
+    }
+
+
 class BuckPlant:
     """N-phase synchronous buck with a shared output capacitor and ESR.
 
@@ -113,6 +130,9 @@ class BuckPlant:
     constant, so the inductors are integrated with the trapezoidal rule on the
     clock-average switch voltage, which keeps the volt-seconds of a fine edge
     exact, and the capacitor gets the exact charge of the kinked ramp.
+
+    switch_offset adds a constant voltage per phase to the switch node while
+    its stage is enabled, so equal duties give unequal phase currents.
     """
 
     def __init__(
@@ -130,10 +150,12 @@ class BuckPlant:
         vout=0.0,
         currents=None,
         clock_period=CLOCK_PERIOD,
+        switch_offset=0.0,
     ):
         self.phases = phases
         self.inductance = self._per_phase(inductance)
         self.dcr = self._per_phase(dcr)
+        self.switch_offset = self._per_phase(switch_offset)
         self.capacitance = float(capacitance)
         self.esr = float(esr)
         self.vin_wave = as_waveform(vin)
@@ -214,6 +236,7 @@ class BuckPlant:
         gain = self._gain
         previous_pwm = self.previous_pwm
         fine_held = self.fine_held
+        switch_offset = self.switch_offset
 
         # classify each phase over the clock
         linear_sum = 0.0
@@ -238,6 +261,7 @@ class BuckPlant:
                     charge += vin * on_time * (dt - on_time) / (2.0 * self.inductance[k])
                 else:
                     v_switch = 0.0
+                v_switch += switch_offset[k]
             elif i_start > 0.0:
                 v_switch = -diode
                 slope = (-diode - vout - self.dcr[k] * i_start) / self.inductance[k]

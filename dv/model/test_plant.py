@@ -6,7 +6,7 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from plant import CLOCK_PERIOD, FINE_STEP, BuckPlant, Waveform, load_step
+from plant import CLOCK_PERIOD, FINE_STEP, BuckPlant, Waveform, load_step, mismatched
 
 # the pin models sit beside the other testbench helpers
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
@@ -384,6 +384,46 @@ def test_current_sharing_set_by_dcr():
     for seen, want in zip(averages, expected):
         assert seen == pytest.approx(want, abs=0.05)
     assert averages[0] - averages[1] == pytest.approx(2.4, rel=0.01)
+
+
+def test_switch_offset_splits_equal_duties():
+    # with equal duties each phase averages D x Vin + offset_k = Vout + DCR_k x I_k
+    dcr = 3e-3
+    load_resistance = 10e-3
+    phases = 2
+    on_clocks = 26
+    offsets = [4e-3, -2e-3]
+    duty = on_clocks / PERIOD
+    conductance = 1.0 / load_resistance
+    vout = sum((duty * VIN + offset) / dcr for offset in offsets) / (phases / dcr + conductance)
+    expected = [(duty * VIN + offset - vout) / dcr for offset in offsets]
+
+    plant = BuckPlant(phases=phases, dcr=dcr, load_conductance=conductance, vout=vout, currents=expected,
+                      switch_offset=offsets)
+    masks = interleaved_pwm(on_clocks, phases=phases)
+    run_periods(plant, masks, 0, 250, enable=3)
+    sums = [0.0] * phases
+    count = 0
+    for _ in range(10):
+        for mask in masks:
+            plant.step(mask, 3, 0)
+            for k in range(phases):
+                sums[k] += plant.current[k]
+            count += 1
+    averages = [total / count for total in sums]
+    for seen, want in zip(averages, expected):
+        assert seen == pytest.approx(want, abs=0.05)
+    assert averages[0] - averages[1] == pytest.approx(2.0, rel=0.01)
+
+
+def test_mismatched_board_arguments():
+    arguments = mismatched()
+    plant = BuckPlant(**arguments)
+    assert len(set(plant.inductance)) == PHASES and len(set(plant.dcr)) == PHASES
+    assert max(abs(scale - INDUCTANCE) for scale in plant.inductance) <= 0.08 * INDUCTANCE + 1e-15
+    assert max(abs(scale - DCR) for scale in plant.dcr) <= 0.12 * DCR + 1e-12
+    assert plant.switch_offset == arguments["switch_offset"]
+    assert len(BuckPlant(phases=2, **mismatched(phases=2)).switch_offset) == 2
 
 
 def test_vin_step_and_temperature_script():
