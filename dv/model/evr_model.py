@@ -285,6 +285,13 @@ def mask_of(slots):
     return mask
 
 
+def rotation_wait(period):
+    """Dwell count at which a rotation may swap: one counter cycle of the PWM
+    after a present, so every channel kept by a drop has started its raised
+    period."""
+    return ((period + 15) >> 4) + 1
+
+
 class PhaseInputs:
     """What the phase manager samples at an edge 0, as held before it."""
 
@@ -295,6 +302,7 @@ class PhaseInputs:
         self.dwell = cfg.get("PH_TIMING", "DWELL")
         self.rotate_limit = cfg.get("PH_TIMING", "ROTATE")
         self.filter_shift = cfg.get("PH_FILTER", "PH_FILTER")
+        self.period = cfg.word("PWM_PERIOD") & 0x1FF
         self.thresholds = [None] + [
             (signed(cfg.word(f"PH_THRESH{n}") & 0x1FFF, 13), signed(cfg.word(f"PH_THRESH{n}") >> 16 & 0x1FFF, 13))
             for n in range(1, 9)
@@ -406,7 +414,7 @@ class PhaseManager:
             self._stage(phases_of(active & ~(1 << leaving), self.phases), "drop")
             rule = "drop"
         elif (not inputs.tre_active and rotation_due and inputs.manage and inputs.rotate
-              and not add_wanted and not drop_wanted):
+              and self.dwell >= rotation_wait(inputs.period) and not add_wanted and not drop_wanted):
             rule = "rotate"
             if self.count >= 1 and idle:
                 order = [(self.pointer + 1 + step) % self.phases for step in range(self.phases)]
@@ -595,6 +603,35 @@ def pulse_on_time(duty, period, min_on, min_off):
     return max(min(duty, (period - min_off) * 128), min_on * 128)
 
 
+# drop share
+
+SHARE_RECIPROCAL = [0] + [(8192 + k) // (2 * k) for k in range(1, 9)]
+SHARE_VIN_NUMERATOR = 1092267
+
+
+def drop_share_raise(before, after, itot, vin_code, inductance, duty2, offset_old, offset_new, period,
+                     stretch=True):
+    """Raise R in fine steps of a channel kept by a drop from before to after
+    phases: the on-time that lifts its current by I (n - m) / (n m) through
+    IND at the Vin code, plus the stretch of the duty word for a period that
+    the offset change lengthens or shortens (none while Q is being formed)."""
+    share = SHARE_RECIPROCAL[after] - SHARE_RECIPROCAL[before]
+    vin_factor = SHARE_VIN_NUMERATOR // max(vin_code, 64)
+    base = min((inductance * vin_factor * max(itot, 0)) >> 14, 65535)
+    raise_share = (base * share) >> 12
+    period = effective_period(period)
+    if not stretch:
+        return raise_share
+    moved = min(offset_new, period - 1) - min(offset_old, period - 1)
+    scale = (moved * (65536 // period)) >> 8
+    return raise_share + (((duty2 >> 2) * scale) >> 8)
+
+
+def raised_word(duty, raise_fine, dmax):
+    """The word of a raised period in place of the duty word."""
+    return min(max(duty + 4 * raise_fine, 0), max(duty, dmax))
+
+
 # current balance
 
 BAL_RECIPROCAL = [0] + [-(-65536 // n) for n in range(1, 9)]
@@ -610,6 +647,7 @@ class Balance:
         self.f1 = [0] * phases
         self.f2 = [0] * phases
         self.stored = [0] * phases
+        self.integral = [0] * phases
         self.sampled = [False] * phases
 
     def limit(self, cfg):
@@ -633,14 +671,31 @@ class Balance:
         reciprocal = BAL_RECIPROCAL[count] if 0 <= count < len(BAL_RECIPROCAL) else 0
         average = (sum(self.f2) * reciprocal) >> 16
         gain = cfg.get("BAL", "GAIN")
+        integral_gain = self.integral_gain(cfg)
         half = 1 << (gain - 1) if gain else 0
         limit = self.limit(cfg)
         for k in range(self.phases):
-            if active[k] and self.enabled(cfg):
-                self.stored[k] = clamp((average + half - self.f2[k]) >> gain, -limit, limit)
-            else:
+            if not (active[k] and self.enabled(cfg)):
                 self.stored[k] = 0
+                self.integral[k] = 0
+                continue
+            error = average + half - self.f2[k]
+            if not integral_gain:
+                self.integral[k] = 0
+            proportional = (error >> gain) + (self.integral[k] >> 8)
+            self.stored[k] = clamp(proportional, -limit, limit)
+            held = (proportional >= limit and error > 0) or (proportional <= -limit and error < 0)
+            if integral_gain and not held:
+                self.integral[k] = clamp(self.integral[k] + (error >> integral_gain), -256 * limit, 256 * limit)
         return list(self.stored)
+
+    @staticmethod
+    def integral_gain(cfg):
+        """BAL.IGAIN, 0 where the register has no integral field."""
+        try:
+            return cfg.get("BAL", "IGAIN")
+        except (KeyError, AttributeError, TypeError):
+            return 0
 
     def sample(self, phase, mask):
         if mask >> phase & 1:
@@ -693,6 +748,8 @@ class AdcChecks:
         self.tag_mismatches = 0
         self.xchk_fails = 0
         self.warn_events = 0
+        self.tag_warnings = 0
+        self.latency = None
         self.causes = 0
 
     def timeout_limit(self, cfg):
@@ -726,28 +783,43 @@ class AdcChecks:
         return self._accepted(adc, phase, code, cfg, 0, 0)
 
     def _current_valid(self, edge, code, cfg, tag):
-        """The oldest outstanding start of the sample's phase answers it and
-        every older start is lost, one tag mismatch each. A tag that matches
-        no start consumes none and counts one mismatch."""
+        """A sample goes to the start whose age equals the latency of the
+        last sample matched by tag, if there is one, and is a wrong
+        conversion when that start's phase differs from its tag. Otherwise
+        the oldest outstanding start of its phase answers it, and its age
+        becomes the latency. Every older start is lost, and each lost start,
+        each wrong conversion and each tag that matches no start counts one
+        mismatch; a sample with any mismatch gives one WARN.TAG."""
         queue = self.outstanding["IPH"]
         limit = effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1)
-        match = next((index for index, (_, phase) in enumerate(queue) if phase == tag), None)
-        if match is None:
-            lost = 1
+        timed = None
+        if self.latency is not None:
+            timed = next((index for index, (start, _) in enumerate(queue) if edge - start == self.latency), None)
+        if timed is not None:
+            accepted = queue[timed][1] == tag
+            lost = timed + (0 if accepted else 1)
+            del queue[:timed + 1]
         else:
-            lost = match
-            del queue[:match + 1]
+            match = next((index for index, (_, phase) in enumerate(queue) if phase == tag), None)
+            accepted = match is not None
+            if accepted:
+                lost = match
+                self.latency = edge - queue[match][0]
+                del queue[:match + 1]
+            else:
+                lost = 1
         warn = 0
         causes = 0
         if lost:
             warn |= 1 << WARN_BITS["TAG"]
+            self.tag_warnings += 1
             self.tag_mismatches += lost
             if self.tag_mismatches >= limit:
                 causes |= 1 << CAUSE_BITS["TAG"]
                 self.tag_mismatches = 0
         self.warn_events |= warn
         self.causes |= causes
-        if match is None:
+        if not accepted:
             return False, warn, causes
         self.tag_mismatches = 0
         return self._accepted("IPH", tag, code, cfg, warn, causes)

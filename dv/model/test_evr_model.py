@@ -410,7 +410,8 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
     pm.edge0(fixed)
     pm.edge0(fixed)
     timing = (4 << 16) | 1
-    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    # a short period keeps the rotation wait after a present at 3 updates
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing, PWM_PERIOD=32)
     settle_filter(pm, 40.0)
     for _ in range(30):
         pm.edge0(inputs)
@@ -426,6 +427,25 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
     assert rules.count("rotate") >= 30
     # a rotation is in place, so it never waits for a present
     assert "present" not in rules
+
+
+def test_rotation_waits_one_counter_cycle_after_a_present():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (1 << 16) | 1
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    settle_filter(pm, 40.0)
+    rules = [pm.edge0(inputs) for _ in range(80)]
+    assert pm.count == 2
+    wait = m.rotation_wait(416)
+    assert wait == 27
+    last_present = max(index for index, rule in enumerate(rules) if rule == "present")
+    rotations = [index for index, rule in enumerate(rules) if rule == "rotate"]
+    # the dwell count is 0 after the present and steps once per update
+    assert rotations and rotations[0] == last_present + wait + 1
+    assert all(later - earlier == wait + 1 for earlier, later in zip(rotations, rotations[1:]))
 
 
 def test_filter_follows_itot_with_its_shift():
@@ -729,6 +749,50 @@ def test_unmatched_tag_keeps_starts():
     assert adc.tag_mismatches == 0
 
 
+def test_lost_start_with_one_phase_counts_once():
+    # every start carries tag 0; the sample of the next start comes at the
+    # learned latency, so the lost start is passed over and counted
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 0, phase=0)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0] and adc.latency == 3
+    adc.start("IPH", 16, phase=0)
+    adc.start("IPH", 32, phase=0)
+    accepted, warn, causes = adc.valid("IPH", 35, 7, cfg, tag=0)
+    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0
+    assert adc.outstanding["IPH"] == [] and adc.tag_warnings == 1
+
+
+def test_wrong_tag_naming_next_phase_counts_once():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    for n in range(3):
+        adc.start("IPH", 2 * n, phase=n)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0]
+    # the sample of phase 1 carries tag 2 and is consumed as a wrong conversion
+    accepted, warn, _ = adc.valid("IPH", 5, 7, cfg, tag=2)
+    assert not accepted and warn == 1 << m.WARN_BITS["TAG"]
+    assert adc.outstanding["IPH"] == [(4, 2)]
+    accepted, warn, _ = adc.valid("IPH", 7, 7, cfg, tag=2)
+    assert accepted and warn == 0
+    assert adc.tag_warnings == 1 and adc.tag_mismatches == 0
+
+
+def test_consecutive_wrong_tags_reach_limit():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    limit = cfg.get("ADC_CFG", "TAG_LIMIT")
+    adc.start("IPH", 0, phase=0)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0]
+    causes = []
+    for n in range(1, limit + 1):
+        adc.start("IPH", 2 * n, phase=n % 8)
+        causes.append(adc.valid("IPH", 2 * n + 3, 7, cfg, tag=(n + 1) % 8)[2])
+    assert causes[:-1] == [0] * (limit - 1)
+    assert causes[-1] == 1 << m.CAUSE_BITS["TAG"]
+    assert adc.tag_warnings == limit
+
+
 def test_cross_check_formula_and_rail_skip():
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
@@ -839,6 +903,49 @@ def test_balance_trim_clamped_and_saturated():
     bal.stored = [500, -500]
     assert bal.trimmed(65535, 0b11, cfg) == [65535, (65535 * (1024 - 61)) >> 10]
     assert bal.trimmed(65535, 0b01, cfg) == [65535, 65535]
+
+
+class IntegralConfig:
+    """The reset configuration with the balance fields given directly."""
+
+    def __init__(self, limit, gain, integral_gain):
+        self.base = balance_config()
+        self.fields = {"LIMIT": limit, "GAIN": gain, "IGAIN": integral_gain}
+
+    def get(self, register, name):
+        if register == "BAL":
+            return self.fields[name]
+        return self.base.get(register, name)
+
+
+def test_balance_integral_trim_runs_to_the_limit_and_holds():
+    bal = m.Balance(2)
+    cfg = IntegralConfig(61, 8, 4)
+    bal.sample(0, 0b11)
+    bal.sample(1, 0b11)
+    for _ in range(300):
+        bal.update([120, 80], 0b11, 2, cfg)
+    # the proportional part alone gives -20 and +20
+    error = [(100 << 8) + 128 - (120 << 8), (100 << 8) + 128 - (80 << 8)]
+    assert [value >> 8 for value in error] == [-20, 20]
+    assert bal.stored == [-61, 61]
+    held = list(bal.integral)
+    bal.update([120, 80], 0b11, 2, cfg)
+    assert bal.integral == held
+    assert -256 * 61 <= held[0] < 0 < held[1] <= 256 * 61
+    # a dropped phase clears its integral
+    bal.update([120, 80], 0b01, 1, cfg)
+    assert bal.integral[1] == 0 and bal.stored[1] == 0
+
+
+def test_balance_integral_off_at_zero_shift():
+    bal = m.Balance(2)
+    cfg = IntegralConfig(61, 8, 0)
+    bal.sample(0, 0b11)
+    bal.sample(1, 0b11)
+    for _ in range(300):
+        bal.update([120, 80], 0b11, 2, cfg)
+    assert bal.stored == [-20, 20] and bal.integral == [0, 0]
 
 
 # integrator writers and continuity
@@ -1082,7 +1189,7 @@ def test_phase_manager_agrees_with_the_clock_level_model(seed):
 
         inputs = StubInputs()
         inputs.installed, inputs.manage, inputs.rotate = 0xFF, True, bool(rotate)
-        inputs.dwell, inputs.rotate_limit, inputs.filter_shift = 30, 40, 2
+        inputs.dwell, inputs.rotate_limit, inputs.filter_shift, inputs.period = 30, 40, 2, 416
         inputs.thresholds = [None] + list(zip(adds, drops))
         inputs.run, inputs.faulted, inputs.tre_active = run, fault, bool(tre)
         inputs.dvid_up = run == m.RUN_REGULATE and ref < vid << 16 and slew > 125829
