@@ -423,3 +423,72 @@ phases_low_min_TEST := dv/top/test_phases_low.py
 phases_low_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_low_min_SEED := 42
 phases_low_min_TIMEOUT := 1500
+
+# a load step of 30 A per phase from one, two, four and eight fixed phases,
+# each on the bank of its count, against the load-step limits
+BENCHES += banks
+banks_TOP := evr_top
+banks_FILES := rtl/evr_default.f
+banks_TEST := dv/top/test_banks.py
+banks_SEED := 61
+banks_TIMEOUT := 1500
+
+BENCHES += banks_min
+banks_min_TOP := evr_top
+banks_min_FILES := rtl/evr_minimal.f
+banks_min_TEST := dv/top/test_banks.py
+banks_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+banks_min_SEED := 62
+banks_min_TIMEOUT := 1500
+
+# current conversions lost or returned with a wrong tag, with one active
+# phase and with several: one WARN.TAG each, and the mismatch count
+BENCHES += adc_warnings
+adc_warnings_TOP := evr_top
+adc_warnings_FILES := rtl/evr_default.f
+adc_warnings_TEST := dv/top/test_adc_warnings.py
+adc_warnings_SEED := 63
+
+# DVID ramps at 1 and 40 mV/us, up and down, at 100 A on the plant: the
+# excursion past the target after the ramp
+BENCHES += dvid
+dvid_TOP := evr_top
+dvid_FILES := rtl/evr_default.f
+dvid_TEST := dv/top/test_dvid.py
+dvid_SEED := 65
+dvid_TIMEOUT := 1500
+
+BENCHES += dvid_min
+dvid_min_TOP := evr_top
+dvid_min_FILES := rtl/evr_minimal.f
+dvid_min_TEST := dv/top/test_dvid.py
+dvid_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+dvid_min_SEED := 66
+dvid_min_TIMEOUT := 1500
+
+# the drop share at the top against the model: the stretch of a moved
+# offset, the raise held to DMAX, a raise cancelled by an add and a rotation
+# that waits for the raised period
+BENCHES += drop_share
+drop_share_TOP := evr_top
+drop_share_FILES := rtl/evr_default.f
+drop_share_TEST := dv/top/test_drop_share.py
+drop_share_SEED := 67
+
+# PWM period rules at the top: a shorter period past held offsets, and
+# commits refused for minimum times above the period
+BENCHES += pwm_rules
+pwm_rules_TOP := evr_top
+pwm_rules_FILES := rtl/evr_default.f
+pwm_rules_TEST := dv/top/test_pwm_rules.py
+pwm_rules_SEED := 69
+pwm_rules_TIMEOUT := 1200
+
+# current sharing on the mismatched board: after a load step, through every
+# add and drop, and the phase peaks on the phase-switch ramp
+BENCHES += sharing
+sharing_TOP := evr_top
+sharing_FILES := rtl/evr_default.f
+sharing_TEST := dv/top/test_sharing.py
+sharing_SEED := 71
+sharing_TIMEOUT := 1500

@@ -42,6 +42,7 @@ AFTER_MOVE = 15e-6
 # counts, as a quicker look at their moves; the target run uses 300 A
 RAMP_TOP = float(os.environ.get("EVR_RAMP_HIGH", RAMP_HIGH))
 ITOT_LSB = 0.125
+CBC_AMPS = MAP.get("OCP_PHASE", "CBC", MAP.reset("OCP_PHASE")) * 0.125
 
 
 def counts_passed(top):
@@ -91,6 +92,13 @@ async def test_phase_switch_ramp(dut):
         (start + ramp_time + 20e-6, RAMP_TOP), (start + 2 * ramp_time + 20e-6, RAMP_LOW),
     ]))
     rig = Rig(dut, plant, keep_vout=True)
+    peaks = [0.0] * plant.phases
+
+    def watch(board):
+        for phase, current in enumerate(plant.current):
+            if current > peaks[phase]:
+                peaks[phase] = current
+    rig.board.observers.append(watch)
     await rig.bring_up()
     await rig.commit([
         (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
@@ -131,6 +139,8 @@ async def test_phase_switch_ramp(dut):
         "rule_findings": len(findings),
         "violations": violations,
         "rejections": rejections,
+        "peak_phase_a": [round(value, 2) for value in peaks],
+        "cbc_a": CBC_AMPS,
         "target_met": bool(moves) and worst["move_mv"] <= MOVE_LIMIT * 1e3,
     }
     write_result(BENCH, "phase_switch" if RAMP_TOP == RAMP_HIGH else "phase_switch_low", figures)
@@ -140,7 +150,14 @@ async def test_phase_switch_ramp(dut):
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
     assert len(adds) >= top_count - 1 and len(drops) >= top_count - 1, f"not every count passed: {changes}; {report}"
     assert MAP.get("STATUS", "COUNT", end_status) == 1, f"count at 5 A: {report}"
-    assert worst["move_mv"] <= MOVE_LIMIT * 1e3, f"a phase change moved the output {worst}"
+    # a phase at the cycle-by-cycle level is already being limited, a few
+    # amperes below its phase OCP level
+    missed = []
+    if worst["move_mv"] > MOVE_LIMIT * 1e3:
+        missed.append(f"a phase change moved the output {worst}")
+    if max(peaks) >= CBC_AMPS:
+        missed.append(f"a phase current reached the {CBC_AMPS} A cycle-by-cycle level: {peaks}")
+    assert not missed, "; ".join(missed)
     assert not findings, "\n".join(findings[:10])
     # every bank switch of a fault-free run keeps the main command inside the shadow's bounds
     assert violations == 0 and rejections == 0, f"{violations} violations, {rejections} rejections; {report}"
