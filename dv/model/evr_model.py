@@ -647,7 +647,6 @@ class Balance:
         self.f1 = [0] * phases
         self.f2 = [0] * phases
         self.stored = [0] * phases
-        self.integral = [0] * phases
         self.sampled = [False] * phases
 
     def limit(self, cfg):
@@ -671,31 +670,14 @@ class Balance:
         reciprocal = BAL_RECIPROCAL[count] if 0 <= count < len(BAL_RECIPROCAL) else 0
         average = (sum(self.f2) * reciprocal) >> 16
         gain = cfg.get("BAL", "GAIN")
-        integral_gain = self.integral_gain(cfg)
         half = 1 << (gain - 1) if gain else 0
         limit = self.limit(cfg)
         for k in range(self.phases):
-            if not (active[k] and self.enabled(cfg)):
+            if active[k] and self.enabled(cfg):
+                self.stored[k] = clamp((average + half - self.f2[k]) >> gain, -limit, limit)
+            else:
                 self.stored[k] = 0
-                self.integral[k] = 0
-                continue
-            error = average + half - self.f2[k]
-            if not integral_gain:
-                self.integral[k] = 0
-            proportional = (error >> gain) + (self.integral[k] >> 8)
-            self.stored[k] = clamp(proportional, -limit, limit)
-            held = (proportional >= limit and error > 0) or (proportional <= -limit and error < 0)
-            if integral_gain and not held:
-                self.integral[k] = clamp(self.integral[k] + (error >> integral_gain), -256 * limit, 256 * limit)
         return list(self.stored)
-
-    @staticmethod
-    def integral_gain(cfg):
-        """BAL.IGAIN, 0 where the register has no integral field."""
-        try:
-            return cfg.get("BAL", "IGAIN")
-        except (KeyError, AttributeError, TypeError):
-            return 0
 
     def sample(self, phase, mask):
         if mask >> phase & 1:

@@ -905,49 +905,6 @@ def test_balance_trim_clamped_and_saturated():
     assert bal.trimmed(65535, 0b01, cfg) == [65535, 65535]
 
 
-class IntegralConfig:
-    """The reset configuration with the balance fields given directly."""
-
-    def __init__(self, limit, gain, integral_gain):
-        self.base = balance_config()
-        self.fields = {"LIMIT": limit, "GAIN": gain, "IGAIN": integral_gain}
-
-    def get(self, register, name):
-        if register == "BAL":
-            return self.fields[name]
-        return self.base.get(register, name)
-
-
-def test_balance_integral_trim_runs_to_the_limit_and_holds():
-    bal = m.Balance(2)
-    cfg = IntegralConfig(61, 8, 4)
-    bal.sample(0, 0b11)
-    bal.sample(1, 0b11)
-    for _ in range(300):
-        bal.update([120, 80], 0b11, 2, cfg)
-    # the proportional part alone gives -20 and +20
-    error = [(100 << 8) + 128 - (120 << 8), (100 << 8) + 128 - (80 << 8)]
-    assert [value >> 8 for value in error] == [-20, 20]
-    assert bal.stored == [-61, 61]
-    held = list(bal.integral)
-    bal.update([120, 80], 0b11, 2, cfg)
-    assert bal.integral == held
-    assert -256 * 61 <= held[0] < 0 < held[1] <= 256 * 61
-    # a dropped phase clears its integral
-    bal.update([120, 80], 0b01, 1, cfg)
-    assert bal.integral[1] == 0 and bal.stored[1] == 0
-
-
-def test_balance_integral_off_at_zero_shift():
-    bal = m.Balance(2)
-    cfg = IntegralConfig(61, 8, 0)
-    bal.sample(0, 0b11)
-    bal.sample(1, 0b11)
-    for _ in range(300):
-        bal.update([120, 80], 0b11, 2, cfg)
-    assert bal.stored == [-20, 20] and bal.integral == [0, 0]
-
-
 # integrator writers and continuity
 
 def test_recompute_keeps_the_command_with_a_new_kp():

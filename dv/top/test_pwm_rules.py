@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import Timer
 
 from evr_env import Env, bring_up, fast_reader
 from pins import CLOCK_PS, PulseMonitor
@@ -49,9 +50,26 @@ def rises_per_cycle(monitor, cycles, phases):
     return table
 
 
+# the commit is written at this count of the counter, so it lands after the
+# period starts of slots 6 and 7 and the new offsets are presented after them
+COMMIT_COUNT = 340
+
+
 async def period_change(rig, period, settle):
-    await rig.commit([(MAP.addr("PWM_PERIOD"), period_word(period))])
+    """A new period written into the shadow set and committed late in a
+    counter cycle, so that every channel still holds its old offset when the
+    counter takes the new period at the wrap."""
+    await rig.write(MAP.addr("PWM_PERIOD"), period_word(period))
+    monitor = rig.board.monitor
+    seen = len(monitor.pulses[0])
+    while len(monitor.pulses[0]) == seen:
+        await Timer(3, unit="ns")
+    zero = monitor.pulses[0][-1].rise
+    await Timer((zero + COMMIT_COUNT - rig.clock) * 3, unit="ns")
+    await rig.write(MAP.addr("COMMIT"), 1)
     committed = rig.clock
+    while await rig.read(MAP.addr("COMMIT")):
+        pass
     await rig.run(settle)
     return committed
 
