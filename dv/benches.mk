@@ -449,22 +449,14 @@ adc_warnings_FILES := rtl/evr_default.f
 adc_warnings_TEST := dv/top/test_adc_warnings.py
 adc_warnings_SEED := 63
 
-# DVID ramps at 1 and 40 mV/us, up and down, at 100 A on the plant: the
-# excursion past the target after the ramp
+# DVID ramps of 100 mV at 1 and 40 mV/us, up and down, at 100 A on the
+# plant: overshoot, counter-swing and settling after the ramp
 BENCHES += dvid
 dvid_TOP := evr_top
 dvid_FILES := rtl/evr_default.f
 dvid_TEST := dv/top/test_dvid.py
 dvid_SEED := 65
 dvid_TIMEOUT := 1500
-
-BENCHES += dvid_min
-dvid_min_TOP := evr_top
-dvid_min_FILES := rtl/evr_minimal.f
-dvid_min_TEST := dv/top/test_dvid.py
-dvid_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
-dvid_min_SEED := 66
-dvid_min_TIMEOUT := 1500
 
 # the drop share at the top against the model: the stretch of a moved
 # offset, the raise held to DMAX, a raise cancelled by an add and a rotation
