@@ -476,11 +476,22 @@ pwm_rules_TEST := dv/top/test_pwm_rules.py
 pwm_rules_SEED := 69
 pwm_rules_TIMEOUT := 1200
 
-# current sharing on the mismatched board: after a load step, through every
-# add and drop, and the phase peaks on the phase-switch ramp
+# current sharing on the mismatched board: after a load step, and the phase
+# peaks on the phase-switch ramp
 BENCHES += sharing
 sharing_TOP := evr_top
 sharing_FILES := rtl/evr_default.f
 sharing_TEST := dv/top/test_sharing.py
 sharing_SEED := 71
 sharing_TIMEOUT := 1500
+
+# current sharing on the mismatched board at a load level inside every count
+# from one to eight and back, 500 us each; it runs for about 20 minutes, so it
+# is left out of make test and run as make test BENCH=sharing_moves
+SLOW_BENCHES += sharing_moves
+BENCHES += sharing_moves
+sharing_moves_TOP := evr_top
+sharing_moves_FILES := rtl/evr_default.f
+sharing_moves_TEST := dv/top/test_sharing_moves.py
+sharing_moves_SEED := 73
+sharing_moves_TIMEOUT := 2400
