@@ -28,6 +28,8 @@ RIPPLE_ALLOWANCE = 0.5
 # the integral trim's zero lies near 0.6 kHz with the reset gains, so the
 # shares are judged well after its time constant of about 270 us
 SETTLE = 500e-6
+# from here on every window must hold the shares
+HOLD_FROM = 300e-6
 
 
 def bal_fields():
@@ -117,20 +119,23 @@ async def mismatched_rig(dut, load, writes):
 
 @cocotb.test()
 async def test_shares_after_load_step(dut):
-    """Eight fixed phases on the mismatched board: at 60 A, and SETTLE after a
-    step to 240 A at 1 A/ns, every phase carries the average within a trim
-    step and the ripple allowance. The spread is also reported every 100 us
-    after the step."""
+    """Eight fixed phases on the mismatched board: at 60 A, and in every
+    window from 300 us to 500 us after a step to 240 A at 1 A/ns, every phase
+    carries the average within a trim step and the ripple allowance. The
+    spread is reported every 100 us after the step."""
     plant, rig, recorder = await mismatched_rig(dut, 60.0, [])
     await rig.run(SETTLE)
     before_mean, before = share_check(plant, recorder, range(8), 60.0, rig.clock)
     step_time = (rig.clock + 100) * 3e-9
     plant.load_wave = load_step(step_time, 60.0, 240.0, 1.0)
     spread = []
-    for _ in range(round(SETTLE / 100e-6)):
+    late = []
+    for index in range(round(SETTLE / 100e-6)):
         await rig.run(100e-6)
         _, rows = share_check(plant, recorder, range(8), 240.0, rig.clock)
         spread.append(max(abs(row["from_mean"]) for row in rows))
+        if (index + 1) * 100e-6 >= HOLD_FROM:
+            late.append((index + 1, rows))
     after = rows
     report = await rig.status_report()
     figures = {"make_target": MAKE_TARGET, "settle_us": SETTLE * 1e6, "at_60a": before, "at_240a": after,
@@ -139,7 +144,8 @@ async def test_shares_after_load_step(dut):
     write_result(BENCH, "after_step", figures)
     dut._log.info(f"shares after a step: {figures}")
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
-    for what, rows in (("60 A", before), ("240 A", after)):
+    judged = [("60 A", before)] + [(f"240 A, {hundreds}00 us after the step", rows) for hundreds, rows in late]
+    for what, rows in judged:
         apart = [row for row in rows if abs(row["from_mean"]) > row["allowed"]]
         assert not apart, f"at {what} phases away from the average: {apart}"
 
