@@ -18,6 +18,9 @@ VIN_CODE = 600
 START_DUTY = 3328
 # one fine step of dither carry on top of the word
 DITHER = 4
+# per-phase current codes: 12.5 A holds two phases, 9 A drops to one
+HOLD_CURRENT = 100
+LOW_CURRENT = 72
 
 
 def phase_cfg(installed, manage=0, rotate=0, balance=1):
@@ -206,7 +209,7 @@ async def managed_two(dut, rotate, rotate_updates):
     """Eight phases managed down to two by a scripted 12.5 A per phase, with
     the balance off so that every channel's word is the main command."""
     timing = MAP.put("PH_TIMING", "DWELL", 2, MAP.put("PH_TIMING", "ROTATE", rotate_updates, 0))
-    env, record = await scripted(dut, 0xFF, [100] * 8, [
+    env, record = await scripted(dut, 0xFF, [HOLD_CURRENT] * 8, [
         (MAP.addr("PH_TIMING"), timing),
         (MAP.addr("PH_FILTER"), 0),
     ], manage=1, rotate=rotate, balance=0)
@@ -238,9 +241,7 @@ async def test_dr35_raise_cancelled_by_add(dut):
     rise = await after_counter_zero(env, record, kept)
     since = env.clock
 
-    def low(env, phase):
-        return 72
-    env.iph_source = low
+    env.iph_source = lambda env, phase: LOW_CURRENT
 
     def add_after_drop(env, clock, mask):
         if bin(mask).count("1") == 1:
@@ -257,7 +258,7 @@ async def test_dr35_raise_cancelled_by_add(dut):
     assert add_clock < next_start - 4, f"add at clock {add_clock}, kept phase's next start at {next_start}"
     duty = duty_before(env, kept, next_start)
     dmax = MAP.get("DUTY_LIMIT", "DMAX", MAP.reset("DUTY_LIMIT"))
-    raise_fine = evr_model.drop_share_raise(2, 1, 2 * 100, VIN_CODE, INDUCTANCE, duty, 0, 0, PERIOD)
+    raise_fine = evr_model.drop_share_raise(2, 1, 2 * LOW_CURRENT, VIN_CODE, INDUCTANCE, duty, 0, 0, PERIOD)
     pulses = record.pulses(kept, drop_clock + 1, next_start + PERIOD)
     figures = {
         "make_target": MAKE_TARGET, "kept_phase": kept, "period_start_before": rise, "drop_clock": drop_clock,
@@ -281,13 +282,13 @@ async def test_dr35_rotation_waits_for_raised_period(dut):
     the model's raised word, before it is swapped out."""
     env, record = await managed_two(dut, rotate=1, rotate_updates=1)
     since = env.clock
-    env.iph_source = lambda env, phase: 72
+    env.iph_source = lambda env, phase: LOW_CURRENT
     await env.clocks(PERIOD * 3)
     drop = presented_drop(record, since, 2, 1)
     assert drop is not None, f"no drop to one phase: {record.changes(since)[:6]}"
     kept = min(k for k in range(8) if drop[2] >> k & 1)
     dmax = MAP.get("DUTY_LIMIT", "DMAX", MAP.reset("DUTY_LIMIT"))
-    duty, raise_fine, word, on_time, _ = expected_raise(env, 2, 1, kept, drop, 2 * 100, dmax)
+    duty, raise_fine, word, on_time, _ = expected_raise(env, 2, 1, kept, drop, 2 * LOW_CURRENT, dmax)
     swaps = [(clock, mask) for clock, mask, _ in record.changes(drop[0] + 1) if mask != drop[2]]
     assert swaps, "no rotation after the drop"
     swap_clock = swaps[0][0]
