@@ -44,6 +44,7 @@ module evr_rpr (
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
+    pid_state_err_i,
     rpr_duty_s7_o,
     rpr_vld_s7_o,
     rpr_rollback_o,
@@ -73,10 +74,12 @@ module evr_rpr (
   localparam integer ROM_STEP_W = 16;
   localparam integer ROM_FRAC_W = 4;
   localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
-  localparam integer RECIP_LO_W = 9;
-  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_LO_W;
+  localparam integer RECIP_LO_W = 6;
+  localparam integer RECIP_MID_W = 6;
+  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_MID_W - RECIP_LO_W;
   localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
   localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
+  localparam integer FFPROD_MID_W = EVR_VIN_W + RECIP_MID_W;
   localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
   localparam integer FFPROD_SHIFT = 10;
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
@@ -130,6 +133,7 @@ module evr_rpr (
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
+  input wire pid_state_err_i;
   output wire [EVR_DUTY_W-1:0] rpr_duty_s7_o;
   output wire rpr_vld_s7_o;
   output wire rpr_rollback_o;
@@ -150,6 +154,7 @@ module evr_rpr (
   reg vld_s3;
   reg vld_s4;
   reg vld_s5;
+  reg vld_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,12 +163,14 @@ module evr_rpr (
       vld_s3 <= 1'b0;
       vld_s4 <= 1'b0;
       vld_s5 <= 1'b0;
+      vld_s6 <= 1'b0;
     end else begin
       vld_s1 <= upd_s0_i;
       vld_s2 <= vld_s1;
       vld_s3 <= vld_s2;
       vld_s4 <= vld_s3;
       vld_s5 <= vld_s4;
+      vld_s6 <= vld_s5;
     end
   end
 
@@ -203,6 +210,7 @@ module evr_rpr (
   reg [ROM_STEP_W-1:0] recip_step_s1;
   reg [ROM_FRAC_W-1:0] recip_frac_s1;
   reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
+  reg [FFPROD_MID_W-1:0] ffprod_mid_s1;
   reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
   reg [EVR_RECIP_W-1:0] recip_base_s2;
   reg [ROM_STEP_W-1:0] recip_drop_s2;
@@ -240,7 +248,11 @@ module evr_rpr (
   );
 
   assign recip_interp = recip_step_s1 * recip_frac_s1;
-  assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
+  // three pieces of the reciprocal keep each multiply of edge 1 short, and
+  // edge 2 adds them in one carry-propagate add
+  assign ffprod = {ffprod_hi_s1, {(RECIP_MID_W + RECIP_LO_W) {1'b0}}} +
+      {{RECIP_HI_W{1'b0}}, ffprod_mid_s1, {RECIP_LO_W{1'b0}}} +
+      {{(RECIP_HI_W + RECIP_MID_W) {1'b0}}, ffprod_lo_s1};
   wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
 
   always @(posedge clk or negedge rst_n) begin
@@ -249,12 +261,14 @@ module evr_rpr (
       recip_step_s1 <= {ROM_STEP_W{1'b0}};
       recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
       ffprod_hi_s1  <= {FFPROD_HI_W{1'b0}};
+      ffprod_mid_s1 <= {FFPROD_MID_W{1'b0}};
       ffprod_lo_s1  <= {FFPROD_LO_W{1'b0}};
     end else if (upd_s0_i) begin
       recip_base_s1 <= rom_base;
       recip_step_s1 <= rom_step;
       recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
-      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
+      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_MID_W+RECIP_LO_W];
+      ffprod_mid_s1 <= cfg_vin_nom_i * recip_s0[RECIP_MID_W+RECIP_LO_W-1:RECIP_LO_W];
       ffprod_lo_s1  <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
     end
   end
@@ -278,20 +292,26 @@ module evr_rpr (
   end
 
   // width limit, scaled by the factor like the pair but never below the
-  // field, because the guard and the rounding steps do not shrink with f
-  reg  [ LIMIT_W-1:0] width_limit_s3;
+  // field, because the guard and the rounding steps do not shrink with f.
+  // The floor is chosen after the multiply, so that the multiply starts from
+  // the register.
+  reg [LIMIT_W-1:0] width_limit_s3;
 
-  wire [EVR_FF_W-1:0] width_factor = (|factor_s2[EVR_FF_W-1:EVR_FF_FRAC]) ? factor_s2 : FF_ONE;
+  wire width_scaled = |factor_s2[EVR_FF_W-1:EVR_FF_FRAC];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ WPROD_W-1:0] width_prod = cfg_rpr_width_i * width_factor;
+  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       width_limit_s3 <= {LIMIT_W{1'b0}};
     end else if (vld_s2) begin
-      width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+      if (width_scaled) begin
+        width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+      end else begin
+        width_limit_s3 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+      end
     end
   end
 
@@ -314,8 +334,6 @@ module evr_rpr (
   wire [EVR_SATERR_W-1:0] up_saterr;
   wire [EVR_ERR_W-1:0] lo_ep;
   wire [EVR_ERR_W-1:0] up_ep;
-  wire [SDSTATE_W-1:0] lo_anchor_dstate;
-  wire [SDSTATE_W-1:0] up_anchor_dstate;
   wire [P_W-1:0] lo_pnext;
   wire [P_W-1:0] up_pnext;
   wire [EVR_SINTEG_W-1:0] lo_recomp;
@@ -331,9 +349,15 @@ module evr_rpr (
   wire up_held;
   wire lo_state_out;
   wire up_state_out;
+  wire lo_state_far;
+  wire up_state_far;
   wire [SDSTATE_W-1:0] rollback_dmid;
   wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
 
+  // Each channel is kept as its own instance, because many registers of the
+  // two channels load equal values, and joined they would move both bounds
+  // together on one upset.
+  (* keep_hierarchy = "yes" *)
   evr_rpr_chan #(
       .UPPER(0)
   ) u_lower (
@@ -346,6 +370,7 @@ module evr_rpr (
       .vld_s3_i(vld_s3),
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
+      .vld_s6_i(vld_s6),
       .err_s0_i(err_s0_i),
       .run_s0_i(run_s0),
       .hold_s0_i(hold_s0),
@@ -377,6 +402,7 @@ module evr_rpr (
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .factor_i(factor_s2),
       .other_p_i(up_p),
       .other_integ_i(up_integ),
@@ -386,22 +412,23 @@ module evr_rpr (
       .other_pnext_i(up_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .other_anchor_dstate_i(up_anchor_dstate),
+      .other_recomp_i(up_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_lo),
       .integ_o(lo_integ),
       .dstate_o(lo_dstate),
       .saterr_o(lo_saterr),
       .ep_o(lo_ep),
-      .anchor_dstate_o(lo_anchor_dstate),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
       .recomp_o(lo_recomp),
       .duty_o(lo_duty),
       .held_o(lo_held),
-      .state_out_o(lo_state_out)
+      .state_out_o(lo_state_out),
+      .state_far_o(lo_state_far)
   );
 
+  (* keep_hierarchy = "yes" *)
   evr_rpr_chan #(
       .UPPER(1)
   ) u_upper (
@@ -414,6 +441,7 @@ module evr_rpr (
       .vld_s3_i(vld_s3),
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
+      .vld_s6_i(vld_s6),
       .err_s0_i(err_s0_i),
       .run_s0_i(run_s0),
       .hold_s0_i(hold_s0),
@@ -445,6 +473,7 @@ module evr_rpr (
       .cfg_next_imax_i(cfg_next_imax_i),
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .factor_i(factor_s2),
       .other_p_i(lo_p),
       .other_integ_i(lo_integ),
@@ -454,20 +483,20 @@ module evr_rpr (
       .other_pnext_i(lo_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
-      .other_anchor_dstate_i(lo_anchor_dstate),
+      .other_recomp_i(lo_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_up),
       .integ_o(up_integ),
       .dstate_o(up_dstate),
       .saterr_o(up_saterr),
       .ep_o(up_ep),
-      .anchor_dstate_o(up_anchor_dstate),
       .p_o(up_p),
       .pnext_o(up_pnext),
       .recomp_o(up_recomp),
       .duty_o(up_duty),
       .held_o(up_held),
-      .state_out_o(up_state_out)
+      .state_out_o(up_state_out),
+      .state_far_o(up_state_far)
   );
 
   // bounds and vote
@@ -493,6 +522,9 @@ module evr_rpr (
       .held_up_i(up_held),
       .state_out_lo_i(lo_state_out),
       .state_out_up_i(up_state_out),
+      .state_far_lo_i(lo_state_far),
+      .state_far_up_i(up_state_far),
+      .pid_state_err_i(pid_state_err_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .width_limit_i(width_limit_s3),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
