@@ -497,7 +497,7 @@ sharing_SEED := 71
 sharing_TIMEOUT := 1500
 
 # current sharing on the mismatched board at a load level inside every count
-# from one to eight and back, 500 us each; it runs for about 20 minutes, so it
+# from one to eight and back, 500 us each; it runs for 40 minutes or more, so it
 # is left out of make test and run as make test BENCH=sharing_moves
 SLOW_BENCHES += sharing_moves
 BENCHES += sharing_moves
@@ -505,7 +505,7 @@ sharing_moves_TOP := evr_top
 sharing_moves_FILES := rtl/evr_default.f
 sharing_moves_TEST := dv/top/test_sharing_moves.py
 sharing_moves_SEED := 73
-sharing_moves_TIMEOUT := 2400
+sharing_moves_TIMEOUT := 5400
 # the shadow and its configuration at the top level: upsets in one copy of the
 # applied words that the main and the shadow both read, a bank switch while a
 # copy of the new set differs, and a shadow upset while a write waits

@@ -42,6 +42,9 @@ async def test_shares_through_adds_and_drops(dut):
         failures += [f"at {load:.0f} A on {len(active)} phases: phase {row['phase']} is {row['from_mean']} A "
                      f"from the average, allowed {row['allowed']} A" for row in rows
                      if abs(row["from_mean"]) > row["allowed"]]
+        # the figures of every level so far, so a run cut short keeps them
+        write_result(BENCH, "adds_and_drops", {"make_target": MAKE_TARGET, "levels": results,
+                                               "peak_phase_a": [round(value, 1) for value in recorder.peak]})
     report = await rig.status_report()
     write_result(BENCH, "adds_and_drops", {"make_target": MAKE_TARGET, "levels": results,
                                            "peak_phase_a": [round(value, 1) for value in recorder.peak]})
