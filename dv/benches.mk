@@ -506,6 +506,7 @@ sharing_moves_FILES := rtl/evr_default.f
 sharing_moves_TEST := dv/top/test_sharing_moves.py
 sharing_moves_SEED := 73
 sharing_moves_TIMEOUT := 5400
+
 # the shadow and its configuration at the top level: upsets in one copy of the
 # applied words that the main and the shadow both read, a bank switch while a
 # copy of the new set differs, and a shadow upset while a write waits
