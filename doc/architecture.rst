@@ -3,14 +3,18 @@ Estuary-VR architecture
 =========================
 
 Estuary-VR regulates one core rail through up to eight interleaved buck
-phases. Every 16 clocks the error ADC delivers one sample, and within ten
-clocks of that sample the main compensator has produced a duty command,
-checked it against a reduced-precision shadow, and loaded it into the PWM
-registers. The supervisory state of the protection unit, the phase manager
-and the shadow voter is triplicated and voted per bit. The configuration is
+phases. The error ADC is started every 16 clocks, and within ten clocks of
+each sample the main compensator has produced a duty command, checked it
+against a reduced-precision shadow, and loaded it into the PWM registers. The
+main compensator also checks its own registers by parity, and in the default
+build a state error restores its state from the shadow. The supervisory state
+of the protection unit, the phase manager and the shadow voter is triplicated
+and voted per bit. The configuration is
 held as a shadow set for software and an active set in two copies with a
 signature per set, which a scrubber compares continuously, and the loop reads
-only applied registers that reload from agreeing copies once per update.
+only applied registers that reload from agreeing copies once per update. The
+applied words that the main compensator and the shadow both read are
+triplicated and voted.
 
 .. code-block:: text
 
@@ -42,49 +46,55 @@ Units
      - Main state
    * - evr_regs
      - APB3 slave, shadow and active configuration in two copies with a
-       signature per set, commit, scrub, applied registers, status,
-       interrupt
-     - shadow set, copies A and B, signatures, applied and next registers,
-       scrub position, sticky status
+       signature per set, commit check and commit, scrub, applied registers,
+       status, interrupt
+     - shadow set with a parity bit per word, copies A and B, signatures,
+       applied and next registers (the shared words triplicated), scrub
+       position, sticky status
    * - evr_adc_if
-     - frame timer, conversion starts, capture, timeout, tag, cross-check,
-       repetition and range checks, total current
-     - latest samples, outstanding conversions, counters
+     - frame timer, conversion starts, capture, timeout, timed and tag match
+       of current samples, cross-check, repetition and range checks, total
+       current
+     - latest samples, outstanding conversions, age of the last tag match,
+       counters
    * - evr_ref
      - reference ramps, DVID slew, load line, DAC code
      - reference with 16 fraction bits
    * - evr_pid
      - main compensator, anti-windup, clamps, Vin feed-forward, integrator
        writers (start value, rollback, hand-back preset, continuity
-       recompute), transient hold
+       recompute), transient hold, parity state check
      - 36-bit integrator, derivative state, previous error, saturation error,
-       pending rollback
+       pending rollback, parity bits
    * - evr_rpr
      - two reduced-precision shadow channels in interval arithmetic, bounds,
-       bound check, vote, rollback, lock
-     - channel integrators, derivative states and errors, triplicated voter
-       state
+       bound and state check, vote, agreement and re-anchor, rollback,
+       state-error repair, lock
+     - channel integrators, derivative states, errors and recompute values,
+       triplicated voter and repair state
    * - evr_phmgr
      - phase count from the filtered total current with hysteresis and
        dwell, announce on the bank select, slot offsets from the 1/N table,
-       rotation, faulted-phase replacement, all-in
+       rotation after one PWM counter cycle, faulted-phase replacement,
+       all-in
      - triplicated mask, count, staged set, offsets, timers, filter
    * - evr_tre
      - load-step detection from the error level and slope, all-on and
-       all-off overrides, hand-back preset from the charge delivered
+       all-off overrides, all-on ceiling on Itot, hand-back preset from the
+       charge delivered
      - override state, timers, charge sum, blanking count
    * - evr_prot
      - run-state sequencer, fault detection and latches, OVP discharge,
        power good
      - triplicated state, latches, counters
    * - evr_bal
-     - per-phase current-sharing trim, cycle-by-cycle limit and diode
-       emulation flags
-     - current filters, trims
+     - per-phase proportional and integral current-sharing trim,
+       cycle-by-cycle limit and diode emulation flags
+     - current filters, integral trims, trims
    * - evr_dpwm
      - period counter, eight trailing-edge channels with fine code and
        dither, minimum times, overrides, drop share from Itot, the Vin code
-       and ``PWM_PERIOD.IND``
+       and ``PWM_PERIOD.IND``, limited to DMAX
      - counter, offset bounds formed a clock ahead, per-channel duty,
        timing and accumulator, serial reciprocals of P and Vin
    * - evr_tlm
@@ -167,9 +177,10 @@ Configuration
    * - ``regs_recompute``
      - 1
      - evr_pid, evr_rpr
-     - high from edge 2 of an update to its last clock when the next edge 0
-       loads the applied bank registers from another set or from a commit
-       that landed at this edge 0
+     - high from edge 2 of an update to its last clock when the next words
+       load from the selected set at that edge 2 and that set differs from
+       the set of the applied bank words, or a commit has landed since the
+       next words last loaded from the copies
    * - ``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``,
        ``cfg_next_skp_lo``, ``cfg_next_skp_up``
      - 18, 18, 18, 10, 10
@@ -209,12 +220,19 @@ Compensator, shadow and vote
      - 16, 1
      - evr_rpr
      - main command after edge 6 and its strobe
+   * - ``pid_state_err``
+     - 1
+     - evr_rpr, evr_regs
+     - pulse with ``pid_vld_s6``: a parity group of evr_pid started to
+       mismatch since the previous edge 6. It sets ``WARN.STATE`` and, in
+       the default build, requests the state-error repair
    * - ``pid_integ``, ``pid_dstate``
      - 36, 34
      - evr_rpr, evr_tre
-     - main integrator and derivative state, sampled at edge 4 for a
-       re-anchor; the shadow forms the anchored saturation error itself, so
-       ``pid_saterr`` is an observation net only
+     - main integrator and derivative state, sampled by the shadow at edge 4
+       for the state check, the agreement and a re-anchor. The shadow forms
+       the anchored saturation error itself, so ``pid_saterr`` is an
+       observation net only
    * - ``adc_upd_s0``, ``prot_loop_run``, ``regs_commit``
      - 1 each
      - evr_rpr
@@ -230,8 +248,8 @@ Compensator, shadow and vote
      - 1, 36, 34, 9
      - evr_pid
      - integrator, derivative state and previous error loaded from the shadow
-       midpoint, requested at the vote and applied by the main on the next
-       update
+       midpoint, requested at the vote or by a state-error repair before the
+       next edge 0, which applies them in the main
    * - ``rpr_lock``
      - 1
      - evr_regs
@@ -248,8 +266,8 @@ Compensator, shadow and vote
    * - ``rpr_tmr_err``
      - 1
      - evr_regs, evr_tlm
-     - mismatch in the voter's triplicated state, rollback request or fault
-       pulses
+     - mismatch in the voter's triplicated state, rollback request, repair
+       state or fault pulses
 
 Transient engine
 ----------------
@@ -310,6 +328,8 @@ Protection and telemetry
 
 In the minimal build the nets of evr_rpr and evr_tre are tied low, and
 ``cfg_next_skp_*`` and the shadow coefficients are not generated.
+``pid_state_err`` then only sets ``WARN.STATE``, and the main state is not
+repaired.
 
 Pipeline
 ========
@@ -341,20 +361,21 @@ one update sees one configuration.
      - integrator and derivative state written
      - evr_pid
    * - 4
-     - P + I + D and its room to the output limits
+     - P + I + D and P + I, each with its room to the output limits
      - evr_pid
    * - 5
-     - output clamp, feed-forward product pieces, saturation error
+     - output clamp, feed-forward product pieces, saturation error from the
+       clamp of P + I
      - evr_pid
    * - 6
-     - duty sum and clamp, main command
+     - duty sum and clamp, main command, state-error pulse
      - evr_pid
    * - 7
      - shadow vote: voted command
      - evr_rpr
    * - 8
-     - per-phase balance trim
-     - evr_bal
+     - per-phase balance trim, shadow re-anchor
+     - evr_bal, evr_rpr
    * - 9
      - PWM registers loaded
      - evr_dpwm
@@ -367,8 +388,8 @@ The phase average of ``evr_bal`` multiplies the 21-bit current sum by the
 17-bit reciprocal of the phase count in nine slices of at most two
 reciprocal bits, loaded at edge 5 and summed at edge 6, because products of
 eight and nine bits missed the clock by up to 61 ps. The recursive terms
-(alpha·D and Kaw·s) depend only on the previous update, which ended at least
-ten clocks before the next sample, so they are formed ahead of time. The
+(alpha·D and Kaw·s) depend only on state that the previous update has
+written by its edge 5, so they are formed ahead of time. The
 clamps compare the operands of the add they limit in parallel rather than its
 result. The reciprocal of Vin comes from a 61-entry constant table with
 linear interpolation, recomputed once per frame off the update path. No
@@ -382,6 +403,42 @@ bounds ready at edge 6, so the vote costs one edge and the latency is nine
 clocks in the default build, one inside the limit of ten. The minimal build
 has no vote, so its balance trim is at edge 7 and its PWM load at edge 8.
 
+Edge 0 follows the error valid strobe, and the latency of the error converter
+may change by up to 7 clocks from one conversion to the next, so consecutive
+edges 0 are 9 to 23 clocks apart and the spacing may change on every update.
+The pipeline, the main compensator and the shadow keep every rule at every
+spacing in that range, because the last work of an update that the next one
+reads, the shadow re-anchor at edge 8, is complete before the next edge 0. The
+drop share, the slope of the transient engine, the error cross-check and
+telemetry time count frames of 16 clocks and are specified for updates 16
+clocks apart.
+
+Main compensator
+================
+
+The anti-windup input is the clamp error of P + I alone, and the continuity
+recompute at a bank switch or commit starts from the clamp of P + I less the
+new P and keeps the derivative state out as well. A derivative kick that
+drives u into the output clamp, as at the end of a fast DVID ramp or at a load
+step, therefore neither winds the integrator against the error nor moves it at
+a switch. v = P + I is formed at edge 4 beside u with its own room to UMAX
+and UMIN, and its clamp serves the saturation error at edge 5 and the
+recompute from edge 5 to edge 7.
+
+Every register of evr_pid and of its writer block, except the triplicated
+stage strobes, belongs to a parity group whose even parity bit loads with the
+group and is compared with it in every clock. A group is followed on its own
+and reports only the clock in which it starts to mismatch, so a group that
+stays wrong cannot hide a later upset in another, and one upset gives one
+pulse on ``pid_state_err``, with the next ``pid_vld_s6``. Every writer loads the
+parity of what it writes, so the check never fires in a fault-free run. The
+parity trees sit after the logic that forms their registers, so no add or
+multiply is added to a stage, and each edge-1 product register has a parity
+bit of its own to keep its tree at most six levels deep. The applied settings
+are checked in evr_regs and are not covered. A testbench that deposits into
+the covered registers defines ``EVR_PID_DEPOSITS``, which leaves out the
+checker assertions that compare register contents with the values written.
+
 Shadow and vote
 ===============
 
@@ -390,16 +447,48 @@ integrators, the lower channel rounding toward minus infinity and the upper
 toward plus infinity. Each product takes its coefficient word by the sign of
 its own operand, and a subtracted term comes from the other channel, so the
 main command lies between the two channel commands in a fault-free run. The
-shadow forms its own feed-forward factor from the Vin code through its own
-instance of the reciprocal table, which its two channels share, and the unit
-is kept as its own hierarchy so that synthesis cannot share that path with
-the main. The voter state (the violation and rejection runs, the rollback
-count, the relock window and the lock flag) is one ``evr_tmr_reg``, and the
-rollback request and the two fault pulses are two more. A rollback is a
-request that the main takes as the base of its next accumulate, together with
-a derivative state and a previous error that replace its own, and lock
-selects the derated set through the bank select of evr_regs, so it reaches
-every compensator through the normal recompute frame.
+saturation error of a channel is formed from its own integrator and the other
+channel's P, and its recompute value from the clamp of its own P + I less the
+other channel's new P, both as in the main. The shadow forms its own
+feed-forward factor from the Vin code through its own instance of the
+reciprocal table, which its two channels share, and the unit is kept as its
+own hierarchy so that synthesis cannot share that path with the main. Each
+channel is an ``evr_rpr_chan`` instance that synthesis also keeps apart,
+because many registers of the two channels load equal values, and merged they
+would move both bounds together on one upset. The voter state (the violation
+and rejection runs, the rollback count, the relock window and the lock flag)
+is one ``evr_tmr_reg``, and the rollback request, the two fault pulses and
+the repair state are three more. A rollback is a request that the main takes
+as the base of its next accumulate, together with a derivative state and a
+previous error that replace its own, and lock selects the derated set through
+the bank select of evr_regs, so it reaches every compensator through the
+normal recompute frame.
+
+A re-anchor loads both channels at edge 8 from the main integrator and
+derivative state sampled at edge 4, each with its own rounding, and replaces
+the recompute value of each channel with one formed from the loaded state.
+Apart from a rejected pair, which is re-anchored so that a channel upset does
+not leave it rejected, the channels are re-anchored only when the main agrees
+with the shadow. The main agrees when its command lies within the channel
+commands widened by ``RPR_CFG.FINE`` and its integrator and derivative state
+lie within the channel pairs widened by FINE. The state terms are compared at
+edge 4 beside the state check against the pairs widened by GUARD, which
+applies while a channel command is held. A fault-free main agrees on every
+update, so every pair starts from the one re-anchored on the update before
+and is one update wide. A vote that requests a rollback re-anchors no
+channel.
+
+evr_rpr answers ``pid_state_err`` with the repair of a rollback. The vote of
+the update takes a pulse that arrives up to its edge 7. After a vote that
+leaves the request open (voter enabled and outside lock, pair not rejected,
+no rollback requested), a later pulse sets ``rpr_rollback`` and the rollback
+values at the edge that samples it, up to the clock before the next edge 0.
+The repair raises ``WARN.ROLLBACK`` and steps ``ROLLBACKS`` but leaves the
+four counts of the voter unchanged, so a repaired upset never leads to lock.
+It joins the rollback of a third violation or a lock exit, waits for the next
+vote after a rejected pair, and is dropped in lock, at lock entry, with
+``RPR_CFG.EN`` clear, or when a request is already set. The repair outranks a
+hand-back preset and a recompute at the edge 0 that takes it.
 
 Phase management and the transient engine
 ==========================================
@@ -408,9 +497,23 @@ evr_phmgr decides at every edge 0 and stages a new set one update ahead. The
 staged count drives the bank select, so evr_regs loads the new bank at the
 edge 0 that presents the new mask and offsets, and the compensators
 recompute their integrators in the frame between. Rotation and the
-replacement of a faulted phase work in place and keep the count. The offsets
-come from a two-stage pipeline (period times 1/count, then one multiply per
-slot) instead of a walk over the phases.
+replacement of a faulted phase work in place and keep the count. A due
+rotation also waits until one PWM counter cycle has passed since the last
+present or swap, so that every channel kept by a drop has started its raised
+period before it can be swapped out. The offsets come from a two-stage
+pipeline (period times 1/count, then one multiply per slot) instead of a walk
+over the phases.
+
+At a drop from n to m phases evr_dpwm raises the next period of every kept
+channel by the on-time that lifts its current by Itot (n - m) / (n m)
+through the phase inductance ``PWM_PERIOD.IND`` at the present Vin, plus a
+stretch term for a period that the offset change lengthens or shortens. The
+reciprocals of the Vin code and of the period are divided out one bit per
+clock, and the products are formed in slices a stage apart, so the share
+stays off the critical paths. The raised word never takes a pulse past
+``DUTY_LIMIT.DMAX`` or the period less MIN_OFF. A clock in which the count
+rises cancels every pending raise, and a phase replaced for a fault before its
+raised period loses its raise.
 
 evr_tre compares each error sample with its apply and release levels and
 with the two-sample slope at edge 1. A level that has started an override is
@@ -425,6 +528,24 @@ input of every PWM channel, holds the integrators and the phase manager's
 moves, and makes a pending commit wait. The hand-back preset adds the gain
 times the mean change of the total current over the event to the integrator
 held at its start, with the mean taken through a constant table of 1/k.
+
+An all-on also ends at edge 1 of an update whose total current exceeds the
+ceiling ``OCP.LIMIT`` - (``OCP.LIMIT`` >>> 2), so an all-on that starts from a
+high load cannot carry Itot into total OCP. At the reset levels the ceiling
+(300 A) equals the rated load and lies below the total OCP level of 400 A.
+Eight phases at the cycle-by-cycle level of 45 A also stay below that level,
+and the phase OCP level of 55 A leaves room for the rise of a phase after its
+cycle-by-cycle limit fires.
+
+Current balance
+===============
+
+The balance trim of a phase is a proportional term plus an integral trim.
+The integral trim accumulates the filtered difference between the phase
+current and the mean, shifted by ``BAL.IGAIN`` (0 turns it off). It is held
+while the sum of the two terms is at the trim limit in the direction of the
+difference and is cleared for an inactive phase, so it removes what the
+proportional trim leaves without winding up.
 
 Telemetry
 =========
@@ -456,18 +577,26 @@ Configuration path
 Software writes the shadow set and then ``COMMIT``. The commit lands at the
 next edge 0, when copy A, copy B and the signature of every set load in one
 clock. Each stored word sits in an ``evr_regs_word`` instance, which holds the
-shadow word and the two copies, and each copy and each signature is its own
-``evr_regs_copy`` instance kept by synthesis as a separate hierarchy, so the
-copies cannot be merged. ``evr_regs_cfg`` holds the ten sets (the global set
-and banks 0 to 8, each bank with the derived shadow-channel pairs of its
-coefficients), the applied registers and the next-value registers. The reset
-words of the bank sets are a constant table in ``evr_bank_resets.vh``, which
-``dv/model/loop_tuning.py --write-resets`` generates from the eight-phase
-bank.
-``evr_regs_sig`` keeps the stored signatures and a signature of the shadow
-set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself holds the
-bus decode, the triplicated commit flags, the live registers and the read
-multiplexer.
+shadow word with an even parity bit over its defined bits and the two copies,
+and each copy and each signature is its own ``evr_regs_copy`` instance kept by
+synthesis as a separate hierarchy, so the copies cannot be merged.
+``evr_regs_cfg`` holds the ten sets (the global set and banks 0 to 8, each
+bank with the derived shadow-channel pairs of its coefficients), the applied
+registers and the next-value registers. The reset words of the sets are a
+constant table in ``evr_bank_resets.vh``, which ``dv/model/loop_tuning.py
+--write-resets`` generates with its own KP, KI and KD for the bank of each
+phase count. ``evr_regs_sig`` keeps the stored signatures and a signature of
+the shadow set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself
+holds the bus decode, the triplicated commit flags, the live registers and the
+read multiplexer.
+
+A commit is refused at the edge at which it would land when the shadow set
+gives MIN_ON + MIN_OFF above the period (each as the PWM acts on it) or a
+shadow word fails its parity check. A refused commit clears ``COMMIT.PENDING``
+and the flag of a waiting write, changes no copy, signature or applied word,
+pulses neither ``regs_commit`` nor ``regs_recompute``, and sets
+``WARN.CFG_ERR`` at the next edge. The shadow set is then refreshed from copy
+A, so software must write its changes again.
 
 The signature of the shadow set is not computed by a walk after ``COMMIT``,
 because a walk of 44 words for the global set does not fit between a late
@@ -483,14 +612,29 @@ the signature is always ready at the landing, and the refresh of the shadow
 set stays off until then.
 
 At every edge 0 the applied global words load copy A where the copies agree.
-The applied ``OV``, ``OCP``, ``OCP_PHASE`` and ``ADC_CFG`` words are
-``evr_tmr_reg`` instances that hold only the defined bits of their word,
-because a single upset in them could complete a check within one update.
-The bank words take one more stage: the set is chosen at edge 1 from
-``phmgr_bank`` and ``rpr_lock``, the next words are taken at edge 2 with the
-same rule, and edge 0 loads them. ``cfg_next_*`` are these next words, so the
-compensators recompute their integrators from exactly the values that the
-next edge 0 loads, and no 9:1 set multiplexer sits in front of a multiplier.
+The applied ``OV``, ``OCP``, ``OCP_PHASE``, ``ADC_CFG``, ``OV_END`` and
+``PHASE_CFG`` words are ``evr_tmr_reg`` instances that hold only the defined
+bits of their word, because a single upset in them could complete a check
+within one update or leave an effect that outlasts it. ``FF``,
+``DUTY_LIMIT``, ``INTEG_START`` and the bank IMAX, IMIN, UMAX and UMIN, in
+the applied and in the next-value register, are voted the same way, because
+the main compensator and both shadow channels read them, and an upset in a
+single copy would move all three alike without a violation. The registers
+that select the bank, the strobes of edges 1 and 2, the landed flag and
+``regs_recompute`` are triplicated for the same reason. The coefficient words
+go to the main only and the derived pairs to the channels only, so an upset
+in them is judged by the voter.
+
+The bank words take one more stage. The set is chosen at edge 1 from
+``phmgr_bank`` and ``rpr_lock``. At edge 2 the next words load copy A of that
+set only if copy A equals copy B in every word of it, the derived pairs
+included, and otherwise keep the applied words and their set. A bank switch
+to a set whose copies differ is therefore put off as a whole until the
+scrubber has repaired the set, and the main words and the derived pairs
+always come from one set. Edge 0 loads the next words. ``cfg_next_*`` are
+these next words, so the compensators recompute their integrators from
+exactly the values that the next edge 0 loads, and no 9:1 set multiplexer
+sits in front of a multiplier.
 While no software write awaits a commit, the shadow set is refreshed from copy
 A where the copies agree, so an upset in it cannot be committed later.
 
@@ -503,7 +647,8 @@ Protection
 ==========
 
 evr_prot counts consecutive out-of-limit samples for each fault and latches
-the fault in triplicated registers. A latched shutdown fault drives the kill
+the fault in triplicated registers, which in the minimal build leave out the
+two shadow fault bits. A latched shutdown fault drives the kill
 input of the PWM combinationally from the voted latches, so the PWM goes low
 at the next edge. UVP, over-temperature and UVLO need at least two samples,
 so an upset in an applied limit register, which lasts one update, cannot trip
@@ -511,6 +656,14 @@ them. The applied words of OVP, total and phase OCP and the ADC checks are
 voted in ``evr_regs_cfg``. During an OVP discharge the low sides stay on,
 each phase is tri-stated while its current is below the negative limit, and
 the discharge ends at ``OV_END``.
+
+evr_adc_if matches a current sample by time before it matches by tag. It
+keeps the age at which the last sample matched by tag found its start, and a
+sample that arrives while an outstanding start has that age answers that
+start, accepted if the tag names its phase and counted as one tag mismatch
+otherwise. Any other sample answers the oldest outstanding start of its tag.
+With a converter of fixed latency each lost conversion and each wrong tag
+therefore counts exactly one mismatch, also with one active phase.
 
 Verification
 ============
@@ -541,11 +694,17 @@ pins in reasonable time:
      - the fixed-point compensator against the float64 ``lfilter`` form of
        the same difference equation, out of saturation within 2 LSB, over
        random coefficients and every integrator writer
+   * - ``pid_upsets``
+     - evr_pid
+     - an upset in every register and parity bit of the state check, in
+       random clocks, with exactly one state-error pulse each, and the bound
+       checker turned off
    * - ``rpr``
      - evr_rpr
-     - the interval arithmetic of both shadow channels, the vote, rollback,
-       lock and re-anchor over random and corner operands, which the loop
-       at the top reaches only in a few states
+     - the interval arithmetic of both shadow channels, the vote, agreement,
+       rollback, state-error repair, lock and re-anchor over random and
+       corner operands, update spacings of 9 to 23 clocks and the held upset
+       bound, which the loop at the top reaches only in a few states
    * - ``dpwm``, ``dpwm_2ph``
      - evr_dpwm
      - every channel edge, fine code, dither step and override against a
@@ -604,6 +763,75 @@ or, where it names one, a rule of the specification computed in the test:
      - re-anchors with crossed integrator limits, a coverage point that no
        other bench reached
 
+The other top-level benches are listed below. A bench with a ``_min`` twin
+also runs on the minimal build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Cases
+   * - ``targets``, ``targets_min``
+     - soft start, load step, latency and pulse rules against the targets
+   * - ``top_regs``, ``top_regs_min``, ``top_config``, ``top_config_min``
+     - registers, commits and configuration upsets through the bus
+   * - ``top_resets``, ``top_resets_rand``, ``top_resets_min``,
+       ``reset_traffic``, ``reset_traffic_min``
+     - resets, also from a random register state and in mid-traffic
+   * - ``top_prot``, ``top_prot_min``, ``top_hiccup``, ``top_hiccup_min``
+     - ADC checks, protection and hiccup
+   * - ``top_random``, ``top_random_min``
+     - the compensator, clamps, feed-forward, offsets, balance trim and
+       commits in scripted and random traffic against the model
+   * - ``top_tlm``, ``top_tlm_min``
+     - averages, energy, fault log and counters
+   * - ``phases``, ``phases_min``, ``phase_events``, ``phase_events_min``
+     - the phase-switch target, rotation, phase OCP with management and DVID
+       ramps across the drop levels
+   * - ``phase_rotation``
+     - a rotation that waits one PWM counter cycle after a present or swap
+   * - ``phases_low``, ``phases_low_min``
+     - offsets, periods, on-times and inductor currents of every move at the
+       low counts, for study
+   * - ``loop_corners``, ``loop_corners_min``
+     - rail codes with the integrator clamped, rotation with a faulted
+       phase, every count on a current ramp, saturation recovery
+   * - ``banks``, ``banks_min``
+     - a load step from one, two, four and eight fixed phases, each on the
+       bank of its count
+   * - ``transient``, ``transient_loop``
+     - the transient engine on the plant against the load-step target and
+       the model
+   * - ``dvid``, ``dvid_end``
+     - the end of DVID ramps at 1 and 40 mV/us, up and down
+   * - ``drop_share``
+     - the stretch of a moved offset, the raise held to DMAX, a raise
+       cancelled by an add and a rotation that waits for the raised period
+   * - ``pwm_rules``
+     - a shorter period past held offsets and commits refused for minimum
+       times above the period
+   * - ``sharing``, ``sharing_moves``
+     - current sharing on a mismatched board after a load step, on the
+       phase-switch ramp and at a level inside every count
+   * - ``adc_warnings``
+     - lost conversions and wrong tags with one and with several active
+       phases
+   * - ``rpr_top``
+     - the shadow on the plant with a load step and a commit, main upsets,
+       a held integrator upset at the release of the clamp, latency and a
+       converter of varying latency
+   * - ``rpr_cfg``
+     - upsets in one copy of the shared applied words, a bank switch to a
+       set with a differing copy and a shadow upset while a write waits
+   * - ``pid_state``
+     - an upset in each covered register of evr_pid, reported and repaired
+       against the model, and a fault-free run without a state error
+   * - ``upsets``, ``upsets_second``
+     - the upset campaign against an upset-free twin
+
+``upsets``, ``upsets_second``, ``phases_low``, ``phases_low_min`` and
+``sharing_moves`` run for a long time and are left out of ``make test``.
+
 Cases of the former unit benches that the earlier top-level benches already
 made stay there: timeouts, lost conversions, tags, cross-check, repetition
 and unsolicited strobes in ``top_prot``, hiccup in ``top_hiccup``, the
@@ -628,7 +856,7 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 45 benches share 9
+the default and the minimal build are one model each: 55 benches share 10
 models. Each model is a make target of its own, so the models build side by
 side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
 jobs. The figures and the cover points are in the README. The generated
