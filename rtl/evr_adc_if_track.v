@@ -43,6 +43,7 @@ module evr_adc_if_track #(
   wire                 any_timed;
   wire                 timed;
   wire                 timed_good;
+  wire                 older_hit;
   wire                 consume;
   wire    [ PTR_W-1:0] taken;
   wire    [TIME_W-1:0] taken_age;
@@ -91,11 +92,14 @@ module evr_adc_if_track #(
   assign any_timed = |timed_by_age;
 
   // a result goes to the start of the learnt latency if there is one, and is wrong
-  // there if the tag differs; otherwise to the oldest start of its tag. it pops that
-  // start and every older one, which are lost. a result that matches nothing pops
-  // nothing and leaves the oldest start free to expire
-  assign timed = valid_i & any_timed;
+  // there if the tag differs, unless an older start carries the tag; otherwise it goes
+  // to the oldest start of its tag. the older start wins so that a latency that grows
+  // is learnt again instead of shifting every later result onto the next start. it
+  // pops that start and every older one, which are lost. a result that matches
+  // nothing pops nothing and leaves the oldest start free to expire
   assign timed_good = equal_by_age[timed_index];
+  assign older_hit = any_hit & (first_hit < timed_index);
+  assign timed = valid_i & any_timed & (timed_good | ~older_hit);
   assign accept_o = timed ? timed_good : (valid_i & any_hit);
   assign wrong_o = timed & ~timed_good;
   assign lost_o = timed ? timed_index : first_hit;
@@ -111,7 +115,7 @@ module evr_adc_if_track #(
     if (!rst_n) begin
       lat_q <= {TIME_W{1'b0}};
       lat_known_q <= 1'b0;
-    end else if ((TAGGED != 0) && valid_i && !any_timed && any_hit) begin
+    end else if ((TAGGED != 0) && valid_i && !timed && any_hit) begin
       lat_q <= taken_age;
       lat_known_q <= 1'b1;
     end

@@ -24,7 +24,10 @@ module evr_adc_if_track_chk #(
     input wire [ PTR_W-1:0] wr_ptr_q,
     input wire [ PTR_W-1:0] rd_ptr_q,
     input wire [   PTR_W:0] count_q,
-    input wire [TIME_W-1:0] lat_q
+    input wire [TIME_W-1:0] lat_q,
+    input wire              any_timed,
+    input wire [ PTR_W-1:0] timed_index,
+    input wire              timed_good
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
@@ -77,6 +80,16 @@ module evr_adc_if_track_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wrong_o |-> valid_i && pending &&
       !accept_o && !miss_o && (TAGGED != 0) && hit_data != tag_i && hit_age == lat_q);
 
+  // a start at the learnt latency takes a sample of its own phase, and gives way only
+  // to an older start of the sample's phase
+  a_timed_good :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_i && any_timed && timed_good) |->
+      accept_o && (lost_o == timed_index));
+
+  a_older_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) (accept_o && any_timed && (lost_o != timed_index))
+      |-> !timed_good && (lost_o < timed_index) && (hit_data == tag_i));
+
   a_expire_head :
   assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> pending && !accept_o && !wrong_o &&
       (head_age >= timeout_i));
@@ -120,5 +133,8 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
     .count_q(count_q),
-    .lat_q(lat_q)
+    .lat_q(lat_q),
+    .any_timed(any_timed),
+    .timed_index(timed_index),
+    .timed_good(timed_good)
 );
