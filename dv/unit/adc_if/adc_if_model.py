@@ -192,8 +192,9 @@ class AdcIfModel:
                 cause |= 1 << TIMEOUT_CAUSE[name]
 
         # a current sample goes to the start whose age is the latency learnt from the
-        # last sample matched by tag, and is wrong there if the phases differ; without
-        # such a start it answers the oldest outstanding start of its own phase. Every
+        # last sample matched by tag, and is wrong there if the phases differ and no
+        # older start has the sample's phase; otherwise it answers the oldest
+        # outstanding start of its own phase. Every
         # start older than the one it takes is lost. A sample that matches no start
         # uses up none, so the oldest may still expire at this edge.
         queue = self.outstanding["iph"]
@@ -202,6 +203,8 @@ class AdcIfModel:
             channels = [start["channel"] for start in queue]
             ages = [n - start["edge"] for start in queue]
             timed = ages.index(self.latency) if self.latency in ages else None
+            if timed is not None and channels[timed] != i.iph_tag and i.iph_tag in channels[:timed]:
+                timed = None
             if timed is not None:
                 answered = timed
                 good = channels[timed] == i.iph_tag
