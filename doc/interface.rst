@@ -980,8 +980,10 @@ ways.
 #. Timed: while LAT is known and an outstanding start has age LAT, the sample
    goes to that start (current starts are two clocks apart, so there is at
    most one). If the phase of the start equals the tag, the sample is
-   accepted. Otherwise it is a wrong conversion: the start is consumed, the
-   code is discarded, and it counts as one tag mismatch.
+   accepted. If it differs and an outstanding start older than it has the
+   phase of the tag, the sample is matched by tag instead (rule 2). Otherwise
+   it is a wrong conversion: the start is consumed, the code is discarded, and
+   it counts as one tag mismatch.
 #. By tag: otherwise the sample answers the oldest outstanding start whose
    phase equals its tag, is accepted, and LAT takes the age of that start. A
    sample whose tag matches no outstanding start is discarded, consumes no
@@ -996,9 +998,34 @@ starts have been counted, so k consecutive lost starts raise TAG exactly when
 k is at least the limit. With a converter of fixed latency, each lost
 conversion and each conversion with a wrong tag therefore counts exactly one
 mismatch, also with one active phase, whose starts all carry the same tag.
-A latency that changes by two or more clocks between samples can be taken
-for a lost conversion. A lost start raises no timeout, and a start that is
-neither answered, consumed nor passed over times out. A valid strobe with no
+At a fixed latency no start older than the one at age LAT is outstanding
+unless a conversion was lost, so a tag that names the next phase consumes
+the start at age LAT and counts one mismatch.
+
+The latency of the current converter can change from one conversion to the
+next. Because codes return in order and starts are two clocks apart, it
+falls by at most one clock per conversion. A fall, or a rise by an odd
+number of clocks, leaves no outstanding start at age LAT, so the sample is
+matched by tag and LAT follows. When the latency rises by 2m clocks, start
+k + m has age LAT as the sample of start k arrives. With the active phases
+unchanged, its phase differs from the tag unless m is a multiple of the
+number of active phases. Start k is then the older start with the tag's
+phase, so it answers the sample by tag, and LAT takes the new latency with
+no mismatch. With eight active phases a rise of 2 clocks is followed in this
+way. Where m is a multiple of the phase count (every rise with one active
+phase), start k + m takes the sample, and starts k to k + m - 1 count as
+lost.
+
+A lost conversion followed by a sample whose wrong tag names the phase of the
+lost start cannot be told apart from a rise of 2 clocks. The lost start
+answers that sample, and LAT becomes 2 clocks longer than the latency of the
+converter. Every later sample then finds the start before its own at age
+LAT, consumes it as a wrong conversion, and leaves its own start to the next
+sample, so cause TAG is raised after ``ADC_CFG.TAG_LIMIT`` samples. This
+lasts until the latency of the converter changes or the core is reset.
+
+A lost start raises no timeout, and a start that is neither answered,
+consumed nor passed over times out. A valid strobe with no
 current start outstanding is ignored, and a tag of N or more never matches.
 The starts that a sample answers, consumes or passes over leave at the edge
 that samples its valid strobe, and ``WARN.TAG`` and the cause follow one
