@@ -1861,10 +1861,28 @@ made at the first edge 2 after the scrubber has repaired the set, with
 ``regs_recompute``. The main words and the derived pairs always come from
 one set.
 
+A switch that is put off breaks the rule that an add or a drop lands on the
+same update as its bank switch. The phase count changes at its update, and
+the bank follows once the set is repaired, so for that time the phases run
+with the bank of the old count. With one upset the delay is longest when the
+upset hits the first word of the bank set in the clock after the scrubber
+has read that word, just before the edge 2 that would have made the switch.
+The next pass finds it, and the rewrite comes one pass plus the number of
+words in the set plus one clock after that edge 2. This is 185 clocks in
+the default build (a pass of 170 clocks and 14 words in a bank set) and 135
+clocks in the minimal build (125 clocks and 9 words). The first edge 2 that sees the
+repaired set is at least 186 (default) or 136 (minimal) clocks after the one
+that put the switch off. With updates 16 clocks apart the switch is made at
+most 12 updates (192 clocks) later in the default build and 9 updates (144
+clocks) later in the minimal build, so the applied bank follows the phase
+count by at most that many updates. A commit that lands in the meantime
+loads both copies and ends the delay at its next edge 2.
+
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
 ``tre_active`` low. A bank change does not wait, so an add or a drop lands on
-the same update as its bank switch also during an override.
+the same update as its bank switch also during an override, unless the
+switch is put off as above.
 
 ``regs_recompute`` rises at edge 2 of an update at which the next words load
 from the selected set, when that set differs from the set that the applied
