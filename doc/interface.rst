@@ -1841,6 +1841,12 @@ applied words), the update strobes at edges 1 and 2, the landed flag and
 ``regs_recompute`` are triplicated too, because the main compensator and the
 shadow channels both follow them.
 
+A copy of an applied or next word in the table, or of one of these bank
+registers, that differs from the other two sets ``WARN.TMR``, as for the
+global words above. Every copy is rewritten with the voted value at each
+clock, so a single upset is seen for one clock and sets the bit once, at
+the edge after that clock.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
