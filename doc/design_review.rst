@@ -55,8 +55,7 @@ yet. Those rows are also in the known-issues list of the README.
        phase at once. All-on outranks shed. The full-count bank lands with
        the full mask on the next update (DR-22 changed the landing from the
        hand-back).
-     - ``phmgr::test_allin_transient``, ``phmgr::test_allin_dvid``,
-       ``transient::test_load_step_from_one_phase``,
+     - ``transient::test_load_step_from_one_phase``,
        ``phase_events::test_fast_dvid_up_from_one_phase``
    * - DR-04
      - A commit of a new Kp with an unchanged bank select leaves the main on
@@ -116,9 +115,8 @@ yet. Those rows are also in the known-issues list of the README.
      - A faulted phase is replaced in its slot by an idle healthy phase with
        the count unchanged. The count drops only when none is idle, through
        the normal announce. The rail shuts down when none is healthy.
-     - ``phmgr::test_fault_replacement``,
-       ``phmgr::test_fault_replacement_in_slot``, ``phmgr::test_fault_no_idle``
-       and ``a_count_follows_bank`` of ``evr_phmgr_chk``;
+     - ``units_phmgr::test_manage_toggle_and_replacement``,
+       ``loop_corners::test_rotation_order_and_faulted_phase`` and ``a_count_follows_bank`` of ``evr_phmgr_chk``;
        ``phase_events::test_ocp_on_last_active_phase`` and
        ``phase_events::test_ocp_on_one_of_two_then_none`` at the top
    * - DR-09
@@ -139,7 +137,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - The current ADC converts one phase every two clocks, round-robin over
        the active phases, so each is sampled every frame.
-     - ``adc_if::test_frame_and_round_robin``
+     - ``units_adc::test_frame_schedule_and_total_current``
    * - DR-11
      - The integrator add and a programmable clamp are two carry chains in
        one stage, and the derivative multiply and add are another.
@@ -160,8 +158,9 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - A fractional pre-accumulator and a 48-bit register whose LSB keeps it
        from wrapping within a year at 360 W.
-     - ``tlm::test_energy`` (3000 updates near full power against the model,
-       the high half latched across a carry into bit 32, the wrap at 2^48);
+     - ``units_tlm::test_energy_carry_and_wrap`` (near full power against
+       the model, the high half latched across a carry into bit 32, the wrap
+       at 2^48, each from a deposit a few carries below it);
        ``top_tlm::test_energy_on_plant`` against the plant's integral of
        Vout times the inductor currents
    * - DR-14
@@ -194,8 +193,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - The reference, its ramp state and the DAC code are held in TMR
        registers.
-     - ``ref::test_upset_reference``, ``ref::test_upset_droop``,
-       ``ref::test_upset_dac``
+     - ``units_ref::test_reference_tmr_upsets``
    * - DR-17
      - An upset in the single-copy shadow set is carried into both active
        copies and the signature by the next commit, so the scrubber never
@@ -214,7 +212,7 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - UVP, over-temperature and UVLO need at least two consecutive samples,
        which span two updates, while an applied-register upset lasts one.
-     - the two-sample minimum by ``prot::test_detection_counts``; one
+     - the two-sample minimum by ``units_prot::test_detection_counts``; one
        update of a deposited UV, OT and UVLO limit by
        ``regs::test_applied_limit_deposit``; no trip at the top by
        ``top_config::test_applied_limit_deposits``
@@ -225,8 +223,7 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - During the discharge a phase below the negative limit is tri-stated
        until its current decays. The discharge ends at ``OV_END``.
-     - ``prot::test_ovp_discharge``,
-       ``top_prot::test_ovp_latch_and_discharge``
+     - ``top_prot::test_ovp_latch_and_discharge``
    * - DR-20
      - ``presetn`` asserted just before a clock edge during a configuration
        write changes the write enable inside the setup window of core
@@ -243,17 +240,19 @@ yet. Those rows are also in the known-issues list of the README.
        the same level, so every limited phase latches its ``PHASE_FAULT``
        and the rail ends in ``FAULT.NO_PHASE``.
      - high
-     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, which
-       resets to 45 A against the 50 A phase OCP level, and a fired phase
-       whose end flag is high stays low until the flag falls. Open in part:
-       eight phases at the reset CBC level sum to more than the reset total
-       OCP level, so a large step under all-on latches ``FAULT.OCP``.
+     - The cycle-by-cycle limit has its own level, ``OCP_PHASE.CBC``, and a
+       fired phase whose end flag is high stays low until the flag falls.
+       All-on also ends once the total current passes a ceiling a quarter of
+       ``OCP.LIMIT`` below that level. The reset levels keep CBC plus the
+       rise between two samples below the phase OCP level (45 A + 7.4 A
+       against 55 A), eight phases at CBC below total OCP (360 A against
+       400 A) and the rated load at or below the ceiling (300 A).
      - ``transient::test_allon_limited_phase_keeps_running`` (about 30
        samples between the two levels under all-on, the limited phase held
        low, no fault); ``dpwm::test_allon_limit_holds_off``; the end flag
-       against the level in the ``bal`` benches;
-       ``transient::test_step_to_rated_load`` on the plant fails on total
-       OCP (listed in the README)
+       against the level in ``units_bal::test_cycle_limits_and_diode``;
+       ``transient::test_step_to_rated_load`` (150 to 300 A under all-on,
+       no fault)
    * - DR-22
      - The bank was held during a transient override while the recompute
        flag stayed high, so every held update took the recompute writer and
@@ -402,7 +401,7 @@ yet. Those rows are also in the known-issues list of the README.
        been inside the apply exit level. A load step on top of the lag still
        starts an all-on. The specification gives the lag of the reset bank
        (about 0.52 codes per mV/us).
-     - ``tre::test_ramp_allowance``;
+     - ``units_tre::test_ramp_allowance_and_abort``;
        ``transient_loop::test_fast_dvid_up_ramp_starts_no_override`` (0.75 to
        0.85 V at 40 mV/us on the plant at 100 A)
    * - DR-34
@@ -440,11 +439,14 @@ yet. Those rows are also in the known-issues list of the README.
        leaves the raise pending instead, and that channel delivers about n / m
        times its on-time while the full set switches again.
      - medium
-     - Open. The proposed fix holds the rotate rule until the dwell count has
-       reached ceil(P / 16) + 1 updates after a present that lowered the count,
-       so that every kept channel has had its raised period, and clears every
-       pending raise at a present that raises the count.
-     - no test yet
+     - The rotate rule waits until the dwell count D is at least
+       ((P + 15) >> 4) + 1, so every kept channel has started its raised period
+       before a swap reaches it. A clock in which the count of the mask rises
+       cancels every pending raise and the raise of a raised period in
+       progress. A kept phase replaced for a fault before its raised period
+       still loses its raise, which is stated in the specification.
+     - ``dpwm::test_dr35_raise_cancelled_by_add``,
+       ``phases::test_rotation_waits_for_raised_period``
    * - DR-36
      - The drop share adds the share term and the stretch term, although the
        stretch should scale the raised on-time. At a drop from eight phases to
@@ -456,11 +458,12 @@ yet. Those rows are also in the known-issues list of the README.
        which puts about 23 A more into the phase. Moves by current are off by
        up to a quarter of D with two kept phases.
      - low
-     - Open. The proposed fix multiplies the two factors. With
-       d = o_new - o_old, F = max(G - 256, 0), where
-       G = ((256 + (n - m) x R[m]) x (256 + ((d x Q) >>> 8))) >> 8. It costs
-       one small multiply per channel.
-     - no test yet
+     - The drop share was redesigned. The share is now the on-time that
+       raises each kept phase current by I (n - m) / (n m) through the phase
+       inductance (``PWM_PERIOD.IND``) at the present Vin, which does not
+       depend on the period length, and the stretch term multiplies the duty
+       word alone, so the raised on-time is D (P + d) / P plus the share.
+     - ``dpwm::test_dr36_stretch_scales_duty``
    * - DR-37
      - The vote that ends lock requests a rollback from the channel state at
        edge 6, and because it is made as outside lock it also re-anchors both
@@ -523,9 +526,10 @@ yet. Those rows are also in the known-issues list of the README.
        x 3328 = 6656, a pulse of 52 clocks against a duty clamp of 39. The duty
        word respects its clamp, but the pulse does not.
      - low
-     - Open. The proposed fix also limits D + 4E to the applied DMAX, which
-       evr_dpwm then takes as an input.
-     - no test yet
+     - The raised word is min(max(D + 4R, 0), max(D, DMAX)) with the applied
+       DMAX, which evr_dpwm takes as an input, and the on-time rule with its
+       MIN_ON and period less MIN_OFF limits applies to it.
+     - ``dpwm::test_dr40_raise_within_dmax``
    * - DR-41
      - On an update that announces a recompute and rejects the shadow pair,
        the re-anchor of edge 8 is lost, because the channels take at the next

@@ -66,6 +66,7 @@ module evr_regs #(
     cfg_sd_slew_o,
     cfg_loadline_o,
     cfg_period_o,
+    cfg_ind_o,
     cfg_min_on_o,
     cfg_min_off_o,
     cfg_dmin_o,
@@ -102,6 +103,7 @@ module evr_regs #(
     cfg_diode_o,
     cfg_bal_limit_o,
     cfg_bal_gain_o,
+    cfg_bal_igain_o,
     cfg_de_o,
     cfg_manage_o,
     cfg_rotate_o,
@@ -280,6 +282,7 @@ module evr_regs #(
   output wire [EVR_SLEW_W-1:0] cfg_sd_slew_o;
   output wire [EVR_LL_W-1:0] cfg_loadline_o;
   output wire [EVR_COARSE_W-1:0] cfg_period_o;
+  output wire [EVR_PWM_PERIOD_IND_W-1:0] cfg_ind_o;
   output wire [EVR_MINTIME_W-1:0] cfg_min_on_o;
   output wire [EVR_MINTIME_W-1:0] cfg_min_off_o;
   output wire [EVR_DUTY_W-1:0] cfg_dmin_o;
@@ -316,6 +319,7 @@ module evr_regs #(
   output wire cfg_diode_o;
   output wire [EVR_BAL_LIMIT_W-1:0] cfg_bal_limit_o;
   output wire [EVR_COUNT_W-1:0] cfg_bal_gain_o;
+  output wire [EVR_COUNT_W-1:0] cfg_bal_igain_o;
   output wire [EVR_IPH_W-1:0] cfg_de_o;
   output wire cfg_manage_o;
   output wire cfg_rotate_o;
@@ -756,6 +760,9 @@ module evr_regs #(
   assign cfg_sd_slew_o = applied_global[global_bit(EVR_SD_SLEW_ADDR)+:EVR_SLEW_W];
   assign cfg_loadline_o = applied_global[global_bit(EVR_LOADLINE_ADDR)+:EVR_LL_W];
   assign cfg_period_o = applied_global[global_bit(EVR_PWM_PERIOD_ADDR)+:EVR_COARSE_W];
+  assign cfg_ind_o = applied_global[global_bit(
+      EVR_PWM_PERIOD_ADDR
+  )+EVR_PWM_PERIOD_IND_LSB+:EVR_PWM_PERIOD_IND_W];
   assign cfg_min_on_o = applied_global[global_bit(
       EVR_PWM_MIN_ADDR
   )+EVR_PWM_MIN_MIN_ON_LSB+:EVR_MINTIME_W];
@@ -824,6 +831,7 @@ module evr_regs #(
       EVR_BAL_ADDR
   )+EVR_BAL_LIMIT_LSB+:EVR_BAL_LIMIT_W];
   assign cfg_bal_gain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_GAIN_LSB+:EVR_COUNT_W];
+  assign cfg_bal_igain_o = applied_global[global_bit(EVR_BAL_ADDR)+EVR_BAL_IGAIN_LSB+:EVR_COUNT_W];
   assign cfg_de_o = applied_global[global_bit(EVR_DE_ADDR)+:EVR_IPH_W];
 
   assign cfg_kp_o = applied_bank[EVR_BANK_KP_OFS*8+:EVR_COEF_W];

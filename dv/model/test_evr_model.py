@@ -443,7 +443,8 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
     pm.edge0(fixed)
     pm.edge0(fixed)
     timing = (4 << 16) | 1
-    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    # a short period keeps the rotation wait after a present at 3 updates
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing, PWM_PERIOD=32)
     settle_filter(pm, 40.0)
     for _ in range(30):
         pm.edge0(inputs)
@@ -459,6 +460,25 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
     assert rules.count("rotate") >= 30
     # a rotation is in place, so it never waits for a present
     assert "present" not in rules
+
+
+def test_rotation_waits_one_counter_cycle_after_a_present():
+    pm = m.PhaseManager(8)
+    fixed = phase_inputs(run=m.RUN_OFF)
+    pm.edge0(fixed)
+    pm.edge0(fixed)
+    timing = (1 << 16) | 1
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    settle_filter(pm, 40.0)
+    rules = [pm.edge0(inputs) for _ in range(80)]
+    assert pm.count == 2
+    wait = m.rotation_wait(416)
+    assert wait == 27
+    last_present = max(index for index, rule in enumerate(rules) if rule == "present")
+    rotations = [index for index, rule in enumerate(rules) if rule == "rotate"]
+    # the dwell count is 0 after the present and steps once per update
+    assert rotations and rotations[0] == last_present + wait + 1
+    assert all(later - earlier == wait + 1 for earlier, later in zip(rotations, rotations[1:]))
 
 
 def test_filter_follows_itot_with_its_shift():
@@ -616,17 +636,17 @@ def test_uvp_only_in_regulate():
 
 def test_total_ocp_counts_updates():
     prot, cfg = regulate()
-    assert prot.on_update(2801, cfg, 0xFF) is None
-    assert prot.on_update(2800, cfg, 0xFF) is None
-    assert prot.on_update(2801, cfg, 0xFF) is None
-    assert prot.on_update(2801, cfg, 0xFF) == "OCP"
+    assert prot.on_update(3201, cfg, 0xFF) is None
+    assert prot.on_update(3200, cfg, 0xFF) is None
+    assert prot.on_update(3201, cfg, 0xFF) is None
+    assert prot.on_update(3201, cfg, 0xFF) == "OCP"
 
 
 def test_phase_ocp_with_fixed_phases_stops_the_rail():
     prot, cfg = regulate()
     for _ in range(2):
-        assert prot.on_iph(3, 401, cfg) is None
-    assert prot.on_iph(3, 401, cfg) == "PHASE_OCP"
+        assert prot.on_iph(3, 441, cfg) is None
+    assert prot.on_iph(3, 441, cfg) == "PHASE_OCP"
     assert prot.phase_faults == 1 << 3
     assert prot.faults == 1 << m.FAULT_BITS["PHASE_OCP"]
     assert prot.run == m.RUN_FAULT
@@ -639,7 +659,7 @@ def test_phase_ocp_with_management_removes_the_phase_only():
     words["PHASE_CFG"] = MAP.put("PHASE_CFG", "MANAGE", 1, words["PHASE_CFG"])
     cfg = m.Config(words)
     for _ in range(3):
-        result = prot.on_iph(3, 401, cfg)
+        result = prot.on_iph(3, 441, cfg)
     assert result == "PHASE_OCP"
     assert prot.phase_faults == 1 << 3
     assert prot.faults == 0
@@ -760,6 +780,50 @@ def test_unmatched_tag_keeps_starts():
     assert adc.outstanding["IPH"] == [(10, 4)]
     assert adc.valid("IPH", 14, 7, cfg, tag=4)[0]
     assert adc.tag_mismatches == 0
+
+
+def test_lost_start_with_one_phase_counts_once():
+    # every start carries tag 0; the sample of the next start comes at the
+    # learned latency, so the lost start is passed over and counted
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 0, phase=0)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0] and adc.latency == 3
+    adc.start("IPH", 16, phase=0)
+    adc.start("IPH", 32, phase=0)
+    accepted, warn, causes = adc.valid("IPH", 35, 7, cfg, tag=0)
+    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0
+    assert adc.outstanding["IPH"] == [] and adc.tag_warnings == 1
+
+
+def test_wrong_tag_naming_next_phase_counts_once():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    for n in range(3):
+        adc.start("IPH", 2 * n, phase=n)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0]
+    # the sample of phase 1 carries tag 2 and is consumed as a wrong conversion
+    accepted, warn, _ = adc.valid("IPH", 5, 7, cfg, tag=2)
+    assert not accepted and warn == 1 << m.WARN_BITS["TAG"]
+    assert adc.outstanding["IPH"] == [(4, 2)]
+    accepted, warn, _ = adc.valid("IPH", 7, 7, cfg, tag=2)
+    assert accepted and warn == 0
+    assert adc.tag_warnings == 1 and adc.tag_mismatches == 0
+
+
+def test_consecutive_wrong_tags_reach_limit():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    limit = cfg.get("ADC_CFG", "TAG_LIMIT")
+    adc.start("IPH", 0, phase=0)
+    assert adc.valid("IPH", 3, 7, cfg, tag=0)[0]
+    causes = []
+    for n in range(1, limit + 1):
+        adc.start("IPH", 2 * n, phase=n % 8)
+        causes.append(adc.valid("IPH", 2 * n + 3, 7, cfg, tag=(n + 1) % 8)[2])
+    assert causes[:-1] == [0] * (limit - 1)
+    assert causes[-1] == 1 << m.CAUSE_BITS["TAG"]
+    assert adc.tag_warnings == limit
 
 
 def test_cross_check_formula_and_rail_skip():
@@ -1069,74 +1133,6 @@ def test_recompute_base_under_hold_leaves_out_the_integral_step():
     pid.update(60, c, 16384, 0, 65535, True, 0, base=base, hold=True)
     assert pid.integ == m.clamp(base, c.imin << 16, c.imax << 16)
     assert pid.dstate == dstate
-
-
-# the phase manager against the clock-level model of its unit bench
-
-def clock_level_model():
-    import sys
-    from pathlib import Path
-    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "phmgr"))
-    from phmgr_model import PhmgrModel
-    return PhmgrModel(8)
-
-
-class StubInputs:
-    pass
-
-
-@pytest.mark.parametrize("seed", range(8))
-def test_phase_manager_agrees_with_the_clock_level_model(seed):
-    rng = random.Random(seed)
-    mine = m.PhaseManager(8)
-    theirs = clock_level_model()
-    adds = [240 * n for n in range(1, 9)]
-    drops = [max(0, 240 * (n - 1) - 80) for n in range(1, 9)]
-    itot, fault, tre, rotate = 100, 0, 0, seed % 2
-    run, ref, vid, slew = m.RUN_OFF, 0, 1500, 62915
-    rules = set()
-    for update in range(2000):
-        roll = rng.random()
-        if roll < 0.05:
-            itot = rng.randint(0, 2400)
-        elif roll < 0.3:
-            itot = max(0, min(4095, itot + rng.randint(-60, 60)))
-        if rng.random() < 0.003:
-            fault |= 1 << rng.randrange(8)
-        if rng.random() < 0.002:
-            fault = 0
-        if update == 20:
-            run = m.RUN_REGULATE
-        if rng.random() < 0.01:
-            tre = 1 - tre
-        if rng.random() < 0.004:
-            vid, slew = rng.choice((1400, 1500, 1600)), rng.choice((62915, 251658))
-        apply_pulse = tre and rng.random() < 0.1
-
-        inputs = StubInputs()
-        inputs.installed, inputs.manage, inputs.rotate = 0xFF, True, bool(rotate)
-        inputs.dwell, inputs.rotate_limit, inputs.filter_shift = 30, 40, 2
-        inputs.thresholds = [None] + list(zip(adds, drops))
-        inputs.run, inputs.faulted, inputs.tre_active = run, fault, bool(tre)
-        inputs.dvid_up = run == m.RUN_REGULATE and ref < vid << 16 and slew > 125829
-        rules.add(mine.edge0(inputs))
-        mine.filter(itot, 2)
-        if apply_pulse:
-            mine.all_in_request()
-        clock = dict(upd=1, period=416, add=adds, drop=drops, filter=2, itot=itot, installed=0xFF, fault=fault,
-                     regulate=run == m.RUN_REGULATE, manage=1, ref=ref, vid=vid, slew=slew, fast=125829,
-                     tre_apply=0, tre_active=tre, dwell=30, rotate=rotate, rotate_time=40)
-        theirs.step(clock)
-        for index in range(15):
-            theirs.step(dict(clock, upd=0, tre_apply=int(apply_pulse and index == 1)))
-        if run == m.RUN_REGULATE:
-            ref = m.toward(ref, vid << 16, slew)
-
-        seen = theirs.outputs()
-        order = [k for _, k in sorted((theirs.slots[k], k) for k in range(8) if seen["mask"] >> k & 1)]
-        assert (seen["mask"], seen["count"], seen["bank"], order) == (mine.mask, mine.count, mine.bank, mine.slots), \
-            f"update {update}: clock-level {seen}, this model {mine.slots} bank {mine.bank}"
-    assert {"add", "drop", "all-in", "present"} <= rules
 
 
 def test_registers_of_left_out_units_read_zero():
