@@ -792,8 +792,9 @@ class AdcChecks:
     def _current_valid(self, edge, code, cfg, tag):
         """A sample goes to the start whose age equals the latency of the
         last sample matched by tag, if there is one, and is a wrong
-        conversion when that start's phase differs from its tag. Otherwise
-        the oldest outstanding start of its phase answers it, and its age
+        conversion when that start's phase differs from its tag and no older
+        start has the tag's phase. Otherwise the oldest outstanding start of
+        its phase answers it, and its age
         becomes the latency. Every older start is lost, and each lost start,
         each wrong conversion and each tag that matches no start counts one
         mismatch; a sample with any mismatch gives one WARN.TAG."""
@@ -802,6 +803,8 @@ class AdcChecks:
         timed = None
         if self.latency is not None:
             timed = next((index for index, (start, _) in enumerate(queue) if edge - start == self.latency), None)
+        if timed is not None and queue[timed][1] != tag and any(phase == tag for _, phase in queue[:timed]):
+            timed = None
         if timed is not None:
             accepted = queue[timed][1] == tag
             lost = timed + (0 if accepted else 1)

@@ -811,6 +811,47 @@ def test_wrong_tag_naming_next_phase_counts_once():
     assert adc.tag_warnings == 1 and adc.tag_mismatches == 0
 
 
+def current_run(adc, cfg, latencies, phases):
+    """Starts two clocks apart over the given phases, each answered with its
+    own tag after its latency; (accepted, warn, causes) of every sample."""
+    events = {}
+    for n, latency in enumerate(latencies):
+        events.setdefault(2 * n, []).append(("start", n % phases))
+        events.setdefault(2 * n + latency, []).append(("valid", n % phases))
+    results = []
+    for edge in sorted(events):
+        for kind, phase in sorted(events[edge], key=lambda event: event[0] == "start"):
+            if kind == "valid":
+                results.append(adc.valid("IPH", edge, 7, cfg, tag=phase))
+            else:
+                adc.start("IPH", edge, phase=phase)
+    return results
+
+
+def test_latency_rise_answers_older_start():
+    # eight phases at 6 clocks, then 8: the start at age 6 has the next phase,
+    # so the older start of the tag's phase answers and the latency follows
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    results = current_run(adc, cfg, [6] * 12 + [8] * 20, 8)
+    assert all(accepted for accepted, _, _ in results)
+    assert all(warn == 0 and causes == 0 for _, warn, causes in results)
+    assert adc.latency == 8 and adc.tag_warnings == 0
+
+
+def test_latency_rise_with_one_phase_counts_lost():
+    # one phase: the start at age 6 has the tag's phase and takes the sample,
+    # the start before it is lost once, and every later sample goes to the
+    # start after its own, so the last one finds no start left
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    results = current_run(adc, cfg, [6] * 12 + [8] * 20, 1)
+    assert all(causes == 0 for _, _, causes in results)
+    assert adc.tag_warnings == 1 and adc.latency == 6
+    assert all(accepted for accepted, _, _ in results[:-1])
+    assert results[-1] == (False, 0, 0)
+
+
 def test_consecutive_wrong_tags_reach_limit():
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
