@@ -251,3 +251,85 @@ async def test_current_repetition_per_phase(dut):
     assert warn & repeat_bit, "the model gives no repetition warning for a held phase"
     assert seen & repeat_bit, f"WARN {seen:#x} with phase 5 held at one code"
     assert await env.read_ok(m.addr("FAULT")) == 0
+
+
+def current_samples(env, until):
+    """The current converter's checks replayed by the model from reset to edge
+    until: (edge, tag, accepted, warning bits, cause bits) for every sample, and
+    the latest accepted code of each phase."""
+    checks = evr_model.AdcChecks()
+    cfg = evr_model.RegisterFile().applied
+    adc = env.iph
+    valids = {}
+    for edge, code, tag, _ in adc.valids:
+        valids.setdefault(edge, []).append((code, tag))
+    starts = {}
+    for edge, phase in adc.starts:
+        starts.setdefault(edge, []).append(phase)
+    samples = []
+    latest = {}
+    for edge in range(until + 1):
+        for code, tag in valids.get(edge, ()):
+            accepted, warn, causes = checks.valid("IPH", edge, code, cfg, tag)
+            samples.append((edge, tag, accepted, warn, causes))
+            if accepted:
+                latest[tag] = code
+        checks.expire(edge, cfg)
+        for phase in starts.get(edge, ()):
+            checks.start("IPH", edge, phase)
+    return samples, latest, checks.causes
+
+
+@cocotb.test()
+async def test_current_latency_rise(dut):
+    """Eight phases, the current converter at 6 clocks and then at 8 from one
+    conversion on. The sample after the step answers its own start by tag and
+    the block learns the new latency: no ADC fault, WARN.TAG at the step as the
+    model gives it (at most one sample's worth) and none later, and every phase
+    register holds the latest code that the model accepted."""
+    env = Env(dut, latencies={"IPH": 6})
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    adc = env.iph
+    tag_bit = bit(env, "WARN", "TAG")
+    generation = [0]
+    env.iph_source = lambda env, phase: 40 + 8 * generation[0] + phase
+    await env.clocks(FRAME * 4)
+    await env.write_ok(m.addr("WARN"), tag_bit)
+    assert not (await env.read_ok(m.addr("WARN"))) & tag_bit, "WARN.TAG set before the step"
+
+    # the step
+    since = env.clock + 1
+    adc.latency = 8
+    await env.clocks(FRAME * 2)
+    samples, _, _ = current_samples(env, env.clock - 2)
+    stepped = [sample for sample in samples if sample[0] >= since]
+    phases = {phase for edge, phase in adc.starts if edge >= since}
+    assert phases == set(range(8)), f"phases started after the step: {sorted(phases)}"
+    warned = [sample for sample in stepped if sample[3] & tag_bit]
+    assert len(warned) <= 1, f"the model warns on {len(warned)} samples at the step"
+    seen = (await env.read_ok(m.addr("WARN"))) & tag_bit
+    assert seen == (tag_bit if warned else 0), f"WARN.TAG {seen:#x} at the step, model samples {warned}"
+    await env.write_ok(m.addr("WARN"), tag_bit)
+    settled = env.clock + 1
+
+    # fresh codes for every phase, read back after two samples of each
+    for step in range(1, 5):
+        generation[0] = step
+        await env.clocks(FRAME * 2)
+        samples, latest, causes = current_samples(env, env.clock)
+        for phase in range(8):
+            value = await env.read_ok(m.iph_addr(phase))
+            assert value == latest.get(phase), \
+                f"generation {step}: IPH{phase} reads {value}, model's latest accepted code {latest.get(phase)}"
+        assert causes == 0, f"generation {step}: model causes {causes:#x}"
+
+    samples, _, _ = current_samples(env, env.clock - 2)
+    later = [sample for sample in samples if sample[0] >= since]
+    refused = [sample for sample in later if not sample[2]]
+    assert later and not refused, f"the model refuses {len(refused)} of {len(later)} samples after the step"
+    assert not [sample for sample in later if sample[0] >= settled and sample[3] & tag_bit]
+    check_no_fault(env, since, "current latency step of two clocks")
+    assert await env.read_ok(m.addr("ADC_CAUSE")) == 0
+    assert not (await env.read_ok(m.addr("WARN"))) & tag_bit, "WARN.TAG after the step"
