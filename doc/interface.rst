@@ -1939,9 +1939,9 @@ has read that word, just before the edge 2 that would have made the switch.
 The next pass finds it, and the rewrite comes one pass plus the number of
 words in the set plus one clock after that edge 2. This is 185 clocks in
 the default build (a pass of 170 clocks and 14 words in a bank set) and 135
-clocks in the minimal build (125 clocks and 9 words). The first edge 2 that sees the
-repaired set is at least 186 (default) or 136 (minimal) clocks after the one
-that put the switch off. With updates 16 clocks apart the switch is made at
+clocks in the minimal build (125 clocks and 9 words). The first edge 2 that
+sees the repaired set is at least 186 (default) or 136 (minimal) clocks
+after the one that put the switch off. With updates 16 clocks apart the switch is made at
 most 12 updates (192 clocks) later in the default build and 9 updates (144
 clocks) later in the minimal build, so the applied bank follows the phase
 count by at most that many updates. A commit that lands in the meantime
