@@ -980,8 +980,10 @@ ways.
 #. Timed: while LAT is known and an outstanding start has age LAT, the sample
    goes to that start (current starts are two clocks apart, so there is at
    most one). If the phase of the start equals the tag, the sample is
-   accepted. Otherwise it is a wrong conversion: the start is consumed, the
-   code is discarded, and it counts as one tag mismatch.
+   accepted. If it differs and an outstanding start older than it has the
+   phase of the tag, the sample is matched by tag instead (rule 2). Otherwise
+   it is a wrong conversion: the start is consumed, the code is discarded, and
+   it counts as one tag mismatch.
 #. By tag: otherwise the sample answers the oldest outstanding start whose
    phase equals its tag, is accepted, and LAT takes the age of that start. A
    sample whose tag matches no outstanding start is discarded, consumes no
@@ -996,9 +998,34 @@ starts have been counted, so k consecutive lost starts raise TAG exactly when
 k is at least the limit. With a converter of fixed latency, each lost
 conversion and each conversion with a wrong tag therefore counts exactly one
 mismatch, also with one active phase, whose starts all carry the same tag.
-A latency that changes by two or more clocks between samples can be taken
-for a lost conversion. A lost start raises no timeout, and a start that is
-neither answered, consumed nor passed over times out. A valid strobe with no
+At a fixed latency no start older than the one at age LAT is outstanding
+unless a conversion was lost, so a tag that names the next phase consumes
+the start at age LAT and counts one mismatch.
+
+The latency of the current converter can change from one conversion to the
+next. Because codes return in order and starts are two clocks apart, it
+falls by at most one clock per conversion. A fall, or a rise by an odd
+number of clocks, leaves no outstanding start at age LAT, so the sample is
+matched by tag and LAT follows. When the latency rises by 2m clocks, start
+k + m has age LAT as the sample of start k arrives. With the active phases
+unchanged, its phase differs from the tag unless m is a multiple of the
+number of active phases. Start k is then the older start with the tag's
+phase, so it answers the sample by tag, and LAT takes the new latency with
+no mismatch. With eight active phases a rise of 2 clocks is followed in this
+way. Where m is a multiple of the phase count (every rise with one active
+phase), start k + m takes the sample, and starts k to k + m - 1 count as
+lost.
+
+A lost conversion followed by a sample whose wrong tag names the phase of the
+lost start cannot be told apart from a rise of 2 clocks. The lost start
+answers that sample, and LAT becomes 2 clocks longer than the latency of the
+converter. Every later sample then finds the start before its own at age
+LAT, consumes it as a wrong conversion, and leaves its own start to the next
+sample, so cause TAG is raised after ``ADC_CFG.TAG_LIMIT`` samples. This
+lasts until the latency of the converter changes or the core is reset.
+
+A lost start raises no timeout, and a start that is neither answered,
+consumed nor passed over times out. A valid strobe with no
 current start outstanding is ignored, and a tag of N or more never matches.
 The starts that a sample answers, consumes or passes over leave at the edge
 that samples its valid strobe, and ``WARN.TAG`` and the cause follow one
@@ -1877,6 +1904,12 @@ applied words), the update strobes at edges 1 and 2, the landed flag and
 ``regs_recompute`` are triplicated too, because the main compensator and the
 shadow channels both follow them.
 
+A copy of an applied or next word in the table, or of one of these bank
+registers, that differs from the other two sets ``WARN.TMR``, as for the
+global words above. Every copy is rewritten with the voted value at each
+clock, so a single upset is seen for one clock and sets the bit once, at
+the edge after that clock.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
@@ -1897,10 +1930,28 @@ made at the first edge 2 after the scrubber has repaired the set, with
 ``regs_recompute``. The main words and the derived pairs always come from
 one set.
 
+A switch that is put off breaks the rule that an add or a drop lands on the
+same update as its bank switch. The phase count changes at its update, and
+the bank follows once the set is repaired, so for that time the phases run
+with the bank of the old count. With one upset the delay is longest when the
+upset hits the first word of the bank set in the clock after the scrubber
+has read that word, just before the edge 2 that would have made the switch.
+The next pass finds it, and the rewrite comes one pass plus the number of
+words in the set plus one clock after that edge 2. This is 185 clocks in
+the default build (a pass of 170 clocks and 14 words in a bank set) and 135
+clocks in the minimal build (125 clocks and 9 words). The first edge 2 that
+sees the repaired set is at least 186 (default) or 136 (minimal) clocks
+after the one that put the switch off. With updates 16 clocks apart the switch is made at
+most 12 updates (192 clocks) later in the default build and 9 updates (144
+clocks) later in the minimal build, so the applied bank follows the phase
+count by at most that many updates. A commit that lands in the meantime
+loads both copies and ends the delay at its next edge 2.
+
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
 ``tre_active`` low. A bank change does not wait, so an add or a drop lands on
-the same update as its bank switch also during an override.
+the same update as its bank switch also during an override, unless the
+switch is put off as above.
 
 ``regs_recompute`` rises at edge 2 of an update at which the next words load
 from the selected set, when that set differs from the set that the applied
