@@ -14,7 +14,13 @@ the rollback of the derivative state, the held-state check and the voted
 applied words, made from the requirements, the specification and the README
 only, with an averaged model of the plant for DR-33. Row DR-41 comes from a
 unit test of the shadow lock exit, row DR-42 from the upset campaign and row
-DR-43 from a top-level run of a DVID ramp on the plant. A row whose fix reads
+DR-43 from a top-level run of a DVID ramp on the plant. Rows DR-44 to DR-53
+come from a review of the changed rules of the state check, the shadow
+re-anchor and repair, the update spacing, the voted shared words, refused
+commits, the bank hold, the timed current-tag match, the drop share, the
+integral balance trim and the all-on ceiling, made from the requirements and
+the changed sections of the specification only. That review was made while
+the RTL of the same rules was being written, not before it. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -539,7 +545,7 @@ yet. Those rows are also in the known-issues list of the README.
        votes in a row).
      - low
      - A re-anchor also loads the recompute value formed from the anchored
-       state, R_x = clamp(clamp(P_x + I_x + D_x) - P'_other - D_other),
+       state (today R_x = clamp(clamp(P_x + I_x) - P'_other), see DR-43),
        computed from edge 5 to edge 7 beside the vote. A re-anchor in lock
        copies R_x with the rest of the channel.
      - ``rpr::test_dr37_lock_exit_rejected_pair`` (exactly one rejected
@@ -575,5 +581,113 @@ yet. Those rows are also in the known-issues list of the README.
        override while D held u at UMIN raised the integrator by 355 duty LSB.
        The end of a ramp is bounded at both slew limits under "DVID
        transitions".
-     - ``dvid_end`` (four ramps, with ``RPR_CFG.EN`` clear until the shadow
-       channels take the same rule)
+     - ``dvid_end`` (four ramps, with ``RPR_CFG.EN`` clear),
+       ``dvid::test_up_fastest`` (shadow on, listed: the 40 mV/us upward ramp
+       still misses its bounds), ``dvid::test_up_slowest``,
+       ``dvid::test_down_fastest``, ``dvid::test_down_slowest``
+   * - DR-44
+     - The parity bit of each group of the main state loads in the same clock
+       as the group from the values written, so an XOR tree of up to 38
+       inputs follows the edge-3 integrator add and clamp and each edge-1
+       multiply, against a stage budget of one multiply or one add.
+     - medium
+     - Each edge-1 register has a parity bit of its own, which keeps the tree
+       after a multiply short. The unit alone met the clock by +16.4 ps in a
+       synthesis run of evr_pid. The whole design is timed by ``make synth``.
+     - ``make synth`` (see the README for the figure of the design as
+       delivered)
+   * - DR-45
+     - An upset in a pipeline register after its last read of the update
+       (``kd_eprev_s1`` after edge 2) changes no command but raises
+       ``pid_state_err``, and the repair replaces the main state with the
+       shadow's, which moves the command.
+     - low
+     - Accepted. The specification bounds the move of such a repair by half
+       the pair width plus GUARD.
+     - ``pid_upsets::test_state_check_sees_upsets`` (every covered register
+       reported); the move is not measured by a test
+   * - DR-46
+     - "ADC interfaces" let the latency of every converter change from one
+       conversion to the next, while the timed match of the current ADC needs
+       a steady latency. With eight phases and a current latency that steps
+       from 6 to 8 clocks, each sample found the next start at the learnt age,
+       was discarded as a wrong conversion and dropped its own start as lost,
+       so no sample was accepted again and cause TAG raised the ADC fault.
+     - high
+     - A sample whose timed start carries another phase answers an older
+       outstanding start of its tag's phase by tag, and the learnt latency
+       follows. The update-spacing rule covers the error converter only. A
+       lost conversion followed by a wrong tag that names the lost phase can
+       still set the learnt latency two clocks long (open, in the README).
+     - ``units_adc::test_current_latency_rise``,
+       ``model::test_latency_rise_answers_older_start``
+   * - DR-47
+     - The claim that every rule holds for update spacings of 9 to 23 clocks
+       also covered units whose rules count 16-clock frames (the Vin division
+       of the drop share, the slope of the transient engine, the frame
+       cross-check), which no test ran at those spacings.
+     - medium
+     - The claim is limited to the pipeline, the main compensator and the
+       shadow, which the tests run at those spacings.
+     - ``rpr::test_dr27_update_spacing``,
+       ``rpr_top::test_varying_converter_latency``
+   * - DR-48
+     - A rejected pair with a state-error repair pending is re-anchored from a
+       main that holds the error, so the repair at the next vote restores the
+       upset value.
+     - low
+     - Accepted, because it needs two upsets (a main upset does not reject the
+       pair). The specification states it.
+     - no test
+   * - DR-49
+     - A bank switch put off while the new set has differing copies lets the
+       phase count change on its own update while the bank follows only after
+       the scrubber has repaired the set, so the rule that each add or drop
+       lands with its bank switch is broken for that time.
+     - low
+     - Accepted and stated in "Configuration": with one upset the switch
+       comes at most 12 updates late in the default build and 9 in the
+       minimal build, and a commit ends the delay.
+     - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold); the
+       longest delay is not tested
+   * - DR-50
+     - The main and both channels read single registers outside evr_regs
+       that no vote covers: the captured error code, the captured Vin code
+       and the run, hold and active flags. An upset of the top bit of the Vin
+       code changes the feed-forward factor of all three alike, so the command
+       moves with no violation until the next Vin sample.
+     - medium
+     - Open. A copy of the captured error and Vin codes for the shadow, kept
+       apart in synthesis, would show such an upset as a violation and would
+       also split the load on ``err_s0`` that limits the timing of the shadow.
+     - no test yet
+   * - DR-51
+     - The drop-share raise lifts the kept phases in one period while the
+       dropped phase, tri-stated, still delivers its decaying current through
+       the low-side diode, about 14 uC at a 4 to 3 drop at 80 A, which lifts
+       the 3 mF output by about 4.7 mV.
+     - medium
+     - Measured, not spread: drops show an early overshoot of 3.6 to 4.9 mV
+       about 100 clocks after the present, inside the 8 mV target.
+     - ``phases::test_phase_switch_ramp``, ``phases_min::test_phase_switch_ramp``
+   * - DR-52
+     - The slot-0 excess is explained (a slot whose offset is a multiple of
+       the 16-clock frame sees the command at the same point of the output
+       ripple in every period) and left to the balance trim, which spends part
+       of its 6% reach on it and shows the excess again after every add until
+       the trims leave their limit.
+     - medium
+     - Open. The integral trim removes the steady part. The cause in the
+       command timing of the PWM channels is not removed.
+     - ``sharing::test_shares_after_load_step``,
+       ``sharing::test_ramp_phase_peaks`` (both listed)
+   * - DR-53
+     - A commit refused at its landing edge discards every shadow write since
+       the last landing, and the shadow-word parity and minimum-time checks
+       of all shadow words feed the landing enable in one clock.
+     - low
+     - Accepted as specified: software writes its changes again. The depth
+       of the landing enable is timed by ``make synth``.
+     - ``regs::test_min_times_refuse_commit``,
+       ``regs::test_dr28_shadow_upset_refuses_commit``,
+       ``pwm_rules::test_min_times_above_period_refused``
