@@ -146,6 +146,7 @@ async def test_shared_word_upsets_masked(dut):
     checked = [result[0][0] for result in check.results if result[1] and result[0][0] >= start]
     assert checked and checked[-1] > made[-1][3] + 2 * FRAME, "the loop check ends before the last deposit"
     assert not any(warned[name] for name in SHADOW_WARN), f"shadow warnings after masked upsets: {warned}"
+    assert warned["TMR"], f"no WARN.TMR after upsets of single copies: {warned}"
     assert fault == 0, f"FAULT {fault:#x}"
 
 
