@@ -106,8 +106,9 @@ async def test_shared_word_upsets_masked(dut):
     one copy of every applied and next word that the main compensator and the
     shadow channels both read (DUTY_LIMIT, FF, INTEG_START, and IMAX, IMIN,
     UMAX and UMIN of the bank) is masked by the vote: every main and voted
-    command equals the model's, which never sees the upsets, and no shadow
-    warning is raised within two updates or later."""
+    command equals the model's, which never sees the upsets, no shadow
+    warning is raised within two updates or later, and WARN.TMR records the
+    differing copies."""
     env = await scripted(dut)
     m = env.map
     env.err_script.extend(ERROR_PATTERN * 40)
