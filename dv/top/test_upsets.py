@@ -60,10 +60,10 @@ STEP_SPAN = int(round(30e-6 / (FRAME * CLOCK_PERIOD)))
 STEP_REST = 30e-6
 RAMP_LOW = 10.0
 RAMP_HIGH = 100.0
-RAMP_TIME = 45e-6
-RAMP_HOLD = 10e-6
-RAMP_REST = 15e-6
-RAMP_DWELL = 208
+RAMP_TIME = 22.5e-6
+RAMP_HOLD = 5e-6
+RAMP_REST = 10e-6
+RAMP_DWELL = 104
 RAMP_BEFORE = 40
 RAMP_AFTER = 120
 DVID_SPAN = 260
@@ -551,8 +551,8 @@ class Campaign:
                          (top + RAMP_HOLD + RAMP_TIME, RAMP_LOW)])
 
     async def ramp_block(self, pending):
-        """Phase adds and drops on a 10 to 100 A ramp and back, with the phase
-        manager on and a 10 us dwell. A first ramp without upsets finds the
+        """Phase adds and drops on a 10 to 100 A ramp and back at 4 A/us, with
+        the phase manager on and a 5 us dwell. A first ramp without upsets finds the
         updates of the count changes, and each upset falls a drawn number of
         updates before or after one of them."""
         twins = self.twins
@@ -666,7 +666,7 @@ async def test_upset_campaign(dut):
     up = (twins.clock + 10) * CLOCK_PERIOD
     twins.set_load(Waveform([(up, 0.0), (up + 5e-6, RAMP_LOW)]))
     await campaign.commit([(PHASE_CFG, 0x5FF), (PH_TIMING, (0x5161 << 16) | RAMP_DWELL)])
-    await campaign.run(120e-6)
+    await campaign.run(80e-6)
     await campaign.write(WARN, WARN_ALL)
     await campaign.block("ramp", campaign.ramp_block, by_condition["ramp"])
 
