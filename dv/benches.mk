@@ -349,6 +349,7 @@ rpr_top_TEST := dv/top/test_rpr_top.py
 rpr_top_SEED := 43
 rpr_top_RANDOM_INIT := 1
 rpr_top_TIMEOUT := 900
+rpr_top_DEFINES := EVR_PID_DEPOSITS
 
 # upset campaign against an upset-free twin, spread over a load step, phase
 # moves, steady load and DVID ramps; it runs for several minutes, so it has
@@ -455,3 +456,4 @@ pid_state_FILES := rtl/evr_default.f
 pid_state_TEST := dv/top/test_pid_state.py
 pid_state_SEED := 67
 pid_state_TIMEOUT := 900
+pid_state_DEFINES := EVR_PID_DEPOSITS

@@ -1314,17 +1314,23 @@ class Controller:
         base = None
         self.writer = "accumulate"
         lock_before = self.shadow is not None and self.shadow.lock and not landed
-        # an upset of the main's own rollback request takes the rollback
-        # values last requested, which the channels do not take
+        # an upset of the main's own rollback request takes the stored
+        # rollback values, which every edge 0 clears, and the channels take
+        # nothing
         main_rollback = self.main_rollback
         self.main_rollback = False
         if run_compute not in RUNNING:
             self.writer = "start"
-        elif self.shadow is not None and (self.shadow.rollback_pending or main_rollback):
+        elif self.shadow is not None and self.shadow.rollback_pending:
             # the rollback replaces D[n-1] and e[n-1] with the integrator base
             base = self.shadow.rollback_integ
             self.pid.dstate = self.shadow.rollback_dstate
             self.pid.e_prev = self.shadow.rollback_err
+            self.writer = "rollback"
+        elif main_rollback:
+            base = 0
+            self.pid.dstate = 0
+            self.pid.e_prev = 0
             self.writer = "rollback"
         elif preset is not None:
             base = preset
