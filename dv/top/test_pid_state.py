@@ -1,6 +1,7 @@
 import math
 import random
 import re
+from pathlib import Path
 
 import cocotb
 
@@ -19,35 +20,31 @@ WARN_ALL = (1 << 20) - 1
 EARLY = 2
 LATE = 10
 
-# every register that the state check covers, as the main compensator's
-# section names them under u_pid, with when it is upset and what the upset
-# does to the state that the next update carries
-STATE_REGISTERS = [
-    ("run_s0", LATE, None), ("vin_s0", LATE, None), ("recip_s0", LATE, None), ("recip_ok_s0", LATE, None),
-    ("err_prev", LATE, "err_prev"),
-    ("kp_e_s1", LATE, None), ("ki_e_s1", LATE, None), ("kd_e_s1", LATE, None), ("kd_eprev_s1", LATE, None),
-    ("kaw_shi_s1", LATE, None), ("kaw_slo_s1", LATE, None), ("alpha_dhh_s1", LATE, None),
-    ("alpha_dhl_s1", LATE, None), ("alpha_dlh_s1", LATE, None), ("alpha_dll_s1", LATE, None),
-    ("iroom_hi_s1", LATE, None), ("iroom_lo_s1", LATE, None), ("ffprod_hi_s1", LATE, None),
-    ("ffprod_lo_s1", LATE, None), ("u_crossed_s1", LATE, None), ("d_crossed_s1", LATE, None),
-    ("recip_base_s1", LATE, None), ("recip_step_s1", LATE, None), ("recip_frac_s1", LATE, None),
-    ("factor_s2", LATE, None), ("integ_inc_s2", LATE, None), ("dpart_hi_s2", LATE, None),
-    ("dpart_lo_s2", LATE, None), ("dfit_s2", LATE, None), ("dfit_up_s2", LATE, None),
-    ("dfit_down_s2", LATE, None), ("proom_hi_s2", LATE, None), ("proom_lo_s2", LATE, None),
-    ("recip_base_s2", LATE, None), ("recip_drop_s2", LATE, None),
-    ("integ", LATE, "integ"), ("recip_next", EARLY, None), ("recip_next_ok", EARLY, None),
-    ("dstate", LATE, "dstate"),
-    ("u_s4", LATE, None), ("u_frac_s4", LATE, None), ("u_above_s4", LATE, None), ("u_under_s4", LATE, None),
-    ("vroom_hi_s4", LATE, None), ("vroom_lo_s4", LATE, None), ("v_under_s4", LATE, None),
-    ("duty_hi_s5", LATE, None), ("duty_lo_s5", LATE, None), ("saterr", EARLY, None),
-    ("pid_duty_s6_o", LATE, None),
-    ("u_writer.base_o", LATE, None), ("u_writer.ki_on_o", LATE, None), ("u_writer.kaw_on_o", LATE, None),
-    ("u_writer.rollback_pending", LATE, "rollback"),
-    ("u_writer.rollback_value", LATE, None), ("u_writer.rollback_dstate", LATE, None),
-    ("u_writer.rollback_err", LATE, None),
-    ("u_writer.diff_s5", LATE, None), ("u_writer.kpe_s5", LATE, None), ("u_writer.room_hi_s6", LATE, None),
-    ("u_writer.room_lo_s6", LATE, None), ("u_writer.recompute_o", LATE, None),
-]
+# how an upset of a register other than the late, command-free default is
+# made and what it does to the state that the next update carries
+EARLY_REGISTERS = ("recip_next", "recip_next_ok", "saterr")
+CARRIED = {"integ": "integ", "dstate": "dstate", "err_prev": "err_prev", "u_writer.rollback_pending": "rollback"}
+SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
+
+
+def state_registers(spec=SPEC):
+    """The registers of the state check's group table, in table order, as
+    the main compensator's section names them under u_pid."""
+    text = spec.read_text()
+    if "\nState check\n" not in text:
+        return []
+    section = text[text.index("\nState check\n"):]
+    table = section[section.index(".. list-table::"):]
+    rows = []
+    for row in re.split(r"\n   \* - ", table.split("\nNot covered")[0])[1:]:
+        cells = re.split(r"\n     - ", row)
+        if len(cells) == 3 and cells[0].strip() != "Group":
+            rows.extend(re.findall(r"``([\w.]+)``", cells[2]))
+    return rows
+
+
+STATE_REGISTERS = [(name, EARLY if name in EARLY_REGISTERS else LATE, CARRIED.get(name))
+                   for name in state_registers()]
 
 MODEL_STATE = {"integ": ("integ", 36), "dstate": ("dstate", 34), "err_prev": ("e_prev", 9)}
 
@@ -115,6 +112,7 @@ async def test_state_upsets_reported_and_repaired(dut):
     state and every command are those of the model, which takes the same
     upsets, the same state errors and the shadow's rollback. No other
     pid_state_err pulse is seen."""
+    assert STATE_REGISTERS, f"no register table under State check in {SPEC}"
     env = await regulating(dut)
     m = env.map
     pulses = Pulses(env)
