@@ -301,8 +301,10 @@ yet. Those rows are also in the known-issues list of the README.
        UMAX and UMIN in the applied and next bank registers) is
        triplicated and voted per bit, as are the registers that select the
        bank, so a single upset is masked and sets ``WARN.TMR``.
-     - ``regs::test_shared_words_voted``; the top-level deposits are not
-       yet written
+     - ``regs::test_shared_words_voted``,
+       ``rpr_cfg::test_shared_word_upsets_masked`` (sign or top bit and a
+       second high bit of one copy of each word, every command against the
+       model)
    * - DR-26
      - A bank switch while one word of the new set has differing copies
        keeps that word of the old bank while its derived shadow pair loads,
@@ -312,7 +314,9 @@ yet. Those rows are also in the known-issues list of the README.
      - A set whose copies differ in any word is not switched to. Every next
        word keeps the applied set until the scrubber has repaired the new
        set, and the switch then comes with ``regs_recompute``.
-     - ``regs::test_dr26_bank_switch_waits_for_repair``
+     - ``regs::test_dr26_bank_switch_waits_for_repair``,
+       ``rpr_cfg::test_bank_switch_waits_for_repair`` (a drop from four
+       phases to three at the top, against the model)
    * - DR-27
      - The specification allows a different latency for each conversion,
        so two updates can come fewer than nine clocks apart, and the
@@ -335,7 +339,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Every shadow word holds a parity bit, checked at the landing edge. A
        parity error refuses the commit, sets ``WARN.CFG_ERR`` and discards
        the shadow writes, and no copy or signature changes.
-     - ``regs::test_dr28_shadow_upset_refuses_commit``
+     - ``regs::test_dr28_shadow_upset_refuses_commit``,
+       ``rpr_cfg::test_shadow_upset_refuses_commit``
    * - DR-29
      - The reset apply level of 40 error codes (50 mV) lies above the 45 mV
        load-step target, so the transient engine fires too late from one
@@ -553,7 +558,10 @@ yet. Those rows are also in the known-issues list of the README.
        shadow.
      - ``pid::test_state_check_quiet_on_every_writer``,
        ``pid_upsets::test_state_check_sees_upsets``,
-       ``pid::test_rollback_restores_state``
+       ``pid::test_rollback_restores_state``,
+       ``pid_state::test_state_upsets_reported_and_repaired`` (every
+       register of the table at the top, repair against the model),
+       ``pid_state::test_fault_free_state_check_quiet``; ``make upsets``
    * - DR-43
      - After an upward DVID ramp at 40 mV/us from 0.75 V to 0.85 V at 100 A
        the derivative term drives u below UMIN for about 25 updates. The
