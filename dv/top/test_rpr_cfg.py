@@ -106,8 +106,9 @@ async def test_shared_word_upsets_masked(dut):
     one copy of every applied and next word that the main compensator and the
     shadow channels both read (DUTY_LIMIT, FF, INTEG_START, and IMAX, IMIN,
     UMAX and UMIN of the bank) is masked by the vote: every main and voted
-    command equals the model's, which never sees the upsets, and no shadow
-    warning is raised within two updates or later."""
+    command equals the model's, which never sees the upsets, no shadow
+    warning is raised within two updates or later, and WARN.TMR records the
+    differing copies."""
     env = await scripted(dut)
     m = env.map
     env.err_script.extend(ERROR_PATTERN * 40)
@@ -146,6 +147,7 @@ async def test_shared_word_upsets_masked(dut):
     checked = [result[0][0] for result in check.results if result[1] and result[0][0] >= start]
     assert checked and checked[-1] > made[-1][3] + 2 * FRAME, "the loop check ends before the last deposit"
     assert not any(warned[name] for name in SHADOW_WARN), f"shadow warnings after masked upsets: {warned}"
+    assert warned["TMR"], f"no WARN.TMR after upsets of single copies: {warned}"
     assert fault == 0, f"FAULT {fault:#x}"
 
 
