@@ -425,7 +425,7 @@ yet. Those rows are also in the known-issues list of the README.
        progress. A kept phase replaced for a fault before its raised period
        still loses its raise, which is stated in the specification.
      - ``dpwm::test_dr35_raise_cancelled_by_add``,
-       ``phases::test_rotation_waits_for_raised_period``
+       ``phase_rotation::test_rotation_waits_for_raised_period``
    * - DR-36
      - The drop share adds the share term and the stretch term, although the
        stretch should scale the raised on-time. At a drop from eight phases to

@@ -26,12 +26,13 @@ async def test_rotation_waits_for_raised_period(dut):
         (MAP.addr("PHASE_CFG"), phase_cfg(rotate=1)),
         (MAP.addr("PH_TIMING"), ph_timing(dwell=8, rotate=1)),
     ])
-    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    # switching starts here, so the sheds after soft start are seen as well
+    await rig.write(MAP.addr("CTRL"), 1)
 
     # the presented count and mask, read back to back, and each change with its clock
     changes = []
     last = None
-    end = rig.clock + clocks_for(150e-6)
+    end = rig.clock + clocks_for(180e-6)
     while rig.clock < end:
         status = await rig.read(MAP.addr("STATUS"))
         now = (MAP.get("STATUS", "COUNT", status), MAP.get("STATUS", "MASK", status))
@@ -58,6 +59,7 @@ async def test_rotation_waits_for_raised_period(dut):
     write_result(BENCH, "rotation_wait", figures)
     dut._log.info(f"rotation wait: {figures}")
 
+    assert rig.recorder.pgood == 1, f"pgood_o low at the end; {report}"
     assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
     assert drops >= 3 and len(swaps) >= 10, f"too few moves: {drops} drops, {len(swaps)} swaps; {report}"
     early = [swap for swap in swaps if swap["after_change"] < (WAIT_UPDATES - 1) * UPDATE_CLOCKS]
