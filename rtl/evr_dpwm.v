@@ -36,10 +36,6 @@ module evr_dpwm #(
   localparam [EVR_COARSE_W-1:0] PERIOD_FLOOR = PERIOD_MIN[EVR_COARSE_W-1:0];
   localparam [EVR_COARSE_W-1:0] PERIOD_RESET = EVR_PWM_PERIOD_RESET[EVR_COARSE_W-1:0];
   localparam [EVR_MINTIME_W-1:0] MINTIME_FLOOR = {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1};
-  localparam [EVR_MINTIME_W-1:0] MIN_ON_RESET =
-      EVR_PWM_MIN_RESET[EVR_PWM_MIN_ON_LSB+:EVR_MINTIME_W];
-  localparam [EVR_MINTIME_W-1:0] MIN_OFF_RESET =
-      EVR_PWM_MIN_RESET[EVR_PWM_MIN_OFF_LSB+:EVR_MINTIME_W];
   localparam integer IND_W = EVR_PWM_PERIOD_IND_W;
   localparam integer COUNT_W = EVR_PH_COUNT_W;
   localparam integer BOUND_W = EVR_COARSE_W + 2;
@@ -236,8 +232,8 @@ module evr_dpwm #(
   // the count while the start lies ahead, so both tests on it are offset compares
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_on_q <= MIN_ON_RESET;
-      min_off_q <= MIN_OFF_RESET;
+      min_on_q <= MINTIME_FLOOR;
+      min_off_q <= MINTIME_FLOOR;
       fit_wrap_q <= {BOUND_W{1'b0}};
       fit_ahead_q <= {BOUND_W{1'b0}};
       end_wrap_q <= {BOUND_W{1'b0}};
