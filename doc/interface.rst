@@ -900,7 +900,9 @@ carries the fine code with the dither carry when the pulse ends at its duty
 count, and 0 when the pulse was shortened by the period end, held out to
 MIN_ON, or ended by an override. The last high clock is at least MIN_OFF
 clocks before the next period start, so in a period of P clocks the longest
-pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low clocks before it, and a
+pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low
+clocks before it, and MIN_OFF + 1 after a pulse whose fine code was not 0,
+because the delay cell stretches that pulse into its first low clock. A
 waiting rise is kept only while at least MIN_ON clocks would remain before
 the period end less MIN_OFF. Otherwise the period is skipped. MIN_OFF applies
 to every low time of ``pwm_o``, across tri-state, kill and fault too.
@@ -1006,7 +1008,8 @@ period start at which none of them is present. A pulse that a switch-off or a
 balance tri-state is already ending is not fired either. The active mask does
 not matter, so shed phases fire too. A fired channel that is low rises at the
 end of the first clock in which it has been low for at least MIN_OFF clocks
-and its cycle-by-cycle end flag is low, without waiting for its period start.
+(MIN_OFF + 1 after a stretched falling edge) and its cycle-by-cycle end flag
+is low, without waiting for its period start.
 A pulse that is already high continues unless its last high clock has been
 decided. While the channel is fired, neither its duty word nor the period end
 ends the pulse. The end flag still does, as in normal operation, and the pulse

@@ -54,7 +54,9 @@ module evr_dpwm_ch (
   localparam integer STRETCH_W = PRODUCT_W - STRETCH_FRAC;
   localparam integer RAISE_W = STRETCH_W + 1;
   localparam integer RAISED_W = RAISE_W + EVR_DITHER_W + 1;
-  localparam [EVR_MINTIME_W-1:0] LOW_MAX = {EVR_MINTIME_W{1'b1}};
+  // the low count reaches MIN_OFF + 1 for a rise after a stretched falling edge
+  localparam integer LOW_W = EVR_MINTIME_W + 1;
+  localparam [LOW_W-1:0] LOW_MAX = {LOW_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -101,7 +103,7 @@ module evr_dpwm_ch (
   reg last_q;
   reg enable_q;
   reg [HIGH_W-1:0] high_count_q;
-  reg [EVR_MINTIME_W-1:0] low_count_q;
+  reg [LOW_W-1:0] low_count_q;
   reg [EVR_FINE_W-1:0] fine_q;
   reg [EVR_DITHER_W-1:0] dither_acc_q;
   reg dither_carry_q;
@@ -188,7 +190,8 @@ module evr_dpwm_ch (
   wire pending_next;
   wire active_next;
   wire enable_next;
-  wire [EVR_MINTIME_W-1:0] low_count_next;
+  wire [LOW_W-1:0] low_need;
+  wire [LOW_W-1:0] low_count_next;
   wire began_next;
   wire [EVR_COARSE_W-1:0] offset_next;
 
@@ -301,7 +304,10 @@ module evr_dpwm_ch (
   assign stop_hard = kill_i | fault_i | ~installed_i;
   assign run = go & mask_i & ~stop_hard;
   assign rise_request = start ? run : (pending_q & go);
-  assign low_ready = low_count_q >= min_off_i;
+  // the delay cell stretches a pulse with a nonzero fine code into its first low clock, so the
+  // next rise waits one clock more to keep MIN_OFF at the power stage
+  assign low_need = {1'b0, min_off_i} + {{(LOW_W - 1) {1'b0}}, |fine_q};
+  assign low_ready = low_count_q >= low_need;
   // a fired channel waits out its end flag as well, because a limited phase that kept
   // switching at MIN_ON and MIN_OFF would run on up to its phase OCP level
   assign rise = fired ? (low_ready & ~bal_end_i) : (rise_request & window_ok & low_ready & duty_ok);
@@ -313,8 +319,8 @@ module evr_dpwm_ch (
   assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
   assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q | fired));
-  assign low_count_next = pwm_next ? {EVR_MINTIME_W{1'b0}} :
-      pwm_q ? {{(EVR_MINTIME_W - 1) {1'b0}}, 1'b1} :
+  assign low_count_next = pwm_next ? {LOW_W{1'b0}} :
+      pwm_q ? {{(LOW_W - 1) {1'b0}}, 1'b1} :
       (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;
   assign began_next = (start & (enable_q | run)) | began;
 

@@ -25,7 +25,8 @@ module evr_dpwm_ch_chk #(
     input wire                 boost,
     input wire [   DUTY_W-1:0] duty_i,
     input wire [   DUTY_W-1:0] dmax_i,
-    input wire [   DUTY_W-3:0] on_steps
+    input wire [   DUTY_W-3:0] on_steps,
+    input wire [          4:0] fine_o
 );
 
   localparam integer HIGH_W = MINTIME_W + 2;
@@ -59,6 +60,7 @@ module evr_dpwm_ch_chk #(
   logic              raised_q;
   logic [       2:0] start_prev_q;
   logic [DUTY_W-1:0] dmax_prev_q;
+  logic [       4:0] fine_prev_q;
   logic [DUTY_W-1:0] cap;
 
   // own run lengths up to the previous clock, and the limits that were applied
@@ -82,6 +84,7 @@ module evr_dpwm_ch_chk #(
       raised_q        <= 1'b0;
       start_prev_q    <= 3'b000;
       dmax_prev_q     <= '0;
+      fine_prev_q     <= '0;
     end else begin
       high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
       low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
@@ -101,6 +104,7 @@ module evr_dpwm_ch_chk #(
       raised_q        <= (start ? (drop_seen_q | boost_i) : raised_q) & ~cancel_i;
       start_prev_q    <= {start_prev_q[1:0], start};
       dmax_prev_q     <= dmax_i;
+      fine_prev_q     <= fine_o;
     end
   end
 
@@ -123,6 +127,11 @@ module evr_dpwm_ch_chk #(
   // minimum off-time before every rising edge
   a_min_off :
   assert property (@(posedge clk) disable iff (!rst_n) rose |-> low_run_q >= min_off_prev_q);
+
+  // and one clock more after a falling edge that the delay cell stretches
+  a_min_off_fine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rose && fine_prev_q != '0 |-> low_run_q > min_off_prev_q);
 
   // one rising edge per channel period, except for the pulses that all-on fires
   a_one_rise :
@@ -214,5 +223,6 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .boost(boost),
     .duty_i(duty_i),
     .dmax_i(dmax_i),
-    .on_steps(on_steps)
+    .on_steps(on_steps),
+    .fine_o(fine_o)
 );

@@ -24,7 +24,7 @@ RECIP_FRAC = 16
 RECIP_CLOCKS = 13
 DMAX_RESET = 51968
 IND_RESET = 100
-MIN_TIME_RESET = 10
+MIN_TIME_RESET = 1
 VIN_NUMERATOR = 1092267
 VIN_FLOOR = 64
 VIN_CLOCKS = 16
@@ -409,7 +409,8 @@ class DpwmModel:
                 self.note("start_while_fired" if fired else "start_while_high")
         else:
             low_clocks = None if ch.fall_time is None else t - ch.fall_time + 1
-            low_ok = low_clocks is None or low_clocks >= min_off
+            # a stretched falling edge takes part of the first low clock, so the rise waits one more
+            low_ok = low_clocks is None or low_clocks >= min_off + (1 if ch.fine else 0)
             window = distance - min_off
             ch.waiting = False
             if fired:
