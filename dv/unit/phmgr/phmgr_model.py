@@ -164,8 +164,10 @@ class PhmgrModel:
         rotate_on = x["manage"] and x["rotate"] and x["regulate"]
         add_wanted = (self.add_flag or self.count == 0) and self.count < popcount(healthy)
         drop_wanted = self.drop_flag and self.count > 1
+        # a rotation also waits one PWM counter cycle after a present or swap
+        cycle_passed = self.dwell >= ((x["period"] + 15) >> 4) + 1
         rotate_due = (rotate_on and not x["tre_active"] and self.timer + 1 >= x["rotate_time"]
-                      and not add_wanted and not drop_wanted)
+                      and cycle_passed and not add_wanted and not drop_wanted)
 
         if self.staged is not None:
             present = ready
