@@ -285,6 +285,13 @@ def mask_of(slots):
     return mask
 
 
+def rotation_wait(period):
+    """Dwell count at which a rotation may swap: one counter cycle of the PWM
+    after a present, so every channel kept by a drop has started its raised
+    period."""
+    return ((period + 15) >> 4) + 1
+
+
 class PhaseInputs:
     """What the phase manager samples at an edge 0, as held before it."""
 
@@ -295,6 +302,7 @@ class PhaseInputs:
         self.dwell = cfg.get("PH_TIMING", "DWELL")
         self.rotate_limit = cfg.get("PH_TIMING", "ROTATE")
         self.filter_shift = cfg.get("PH_FILTER", "PH_FILTER")
+        self.period = cfg.word("PWM_PERIOD") & 0x1FF
         self.thresholds = [None] + [
             (signed(cfg.word(f"PH_THRESH{n}") & 0x1FFF, 13), signed(cfg.word(f"PH_THRESH{n}") >> 16 & 0x1FFF, 13))
             for n in range(1, 9)
@@ -406,7 +414,7 @@ class PhaseManager:
             self._stage(phases_of(active & ~(1 << leaving), self.phases), "drop")
             rule = "drop"
         elif (not inputs.tre_active and rotation_due and inputs.manage and inputs.rotate
-              and not add_wanted and not drop_wanted):
+              and self.dwell >= rotation_wait(inputs.period) and not add_wanted and not drop_wanted):
             rule = "rotate"
             if self.count >= 1 and idle:
                 order = [(self.pointer + 1 + step) % self.phases for step in range(self.phases)]

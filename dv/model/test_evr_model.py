@@ -410,7 +410,8 @@ def test_rotation_swaps_in_place_and_walks_the_phases():
     pm.edge0(fixed)
     pm.edge0(fixed)
     timing = (4 << 16) | 1
-    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing)
+    # a short period keeps the rotation wait after a present at 3 updates
+    inputs = phase_inputs(PHASE_CFG=managed(rotate=1), PH_TIMING=timing, PWM_PERIOD=32)
     settle_filter(pm, 40.0)
     for _ in range(30):
         pm.edge0(inputs)
@@ -1082,7 +1083,7 @@ def test_phase_manager_agrees_with_the_clock_level_model(seed):
 
         inputs = StubInputs()
         inputs.installed, inputs.manage, inputs.rotate = 0xFF, True, bool(rotate)
-        inputs.dwell, inputs.rotate_limit, inputs.filter_shift = 30, 40, 2
+        inputs.dwell, inputs.rotate_limit, inputs.filter_shift, inputs.period = 30, 40, 2, 416
         inputs.thresholds = [None] + list(zip(adds, drops))
         inputs.run, inputs.faulted, inputs.tre_active = run, fault, bool(tre)
         inputs.dvid_up = run == m.RUN_REGULATE and ref < vid << 16 and slew > 125829
