@@ -181,11 +181,13 @@ module evr_dpwm_ch_chk #(
   a_cut_end :
   assert property (@(posedge clk) disable iff (!rst_n) cut_due |-> ##2 (!pwm_o || !pwm_prev_q));
 
-  // all-on: a fired channel rises once MIN_OFF has passed and its end flag is low, holds its
-  // pulse until the current limit, and keeps the stage enabled
+  // all-on: a fired channel rises once MIN_OFF has passed (one clock more after a stretched
+  // falling edge) and its end flag is low, holds its pulse until the current limit, and keeps
+  // the stage enabled
   a_allon_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fired && !pwm_o && !bal_end_i && low_run_q + 1'b1 >= LOW_W'(min_off_i) |=> pwm_o);
+      fired && !pwm_o && !bal_end_i &&
+      low_run_q + 1'b1 >= LOW_W'(min_off_i) + LOW_W'(fine_o != '0) |=> pwm_o);
   a_allon_limit_low :
   assert property (@(posedge clk) disable iff (!rst_n) fired && bal_end_i && !pwm_o |=> !pwm_o);
   a_allon_hold :
