@@ -12,7 +12,9 @@ and from the top-level runs. Row DR-32 comes from a unit test of the shadow.
 Rows DR-33 to DR-40 come from a review of the drop share, the level re-arm,
 the rollback of the derivative state, the held-state check and the voted
 applied words, made from the requirements, the specification and the README
-only, with an averaged model of the plant for DR-33. A row whose fix reads
+only, with an averaged model of the plant for DR-33. Row DR-41 comes from a
+unit test of the shadow lock exit, row DR-42 from the upset campaign and row
+DR-43 from a top-level run of a DVID ramp on the plant. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -296,32 +298,46 @@ yet. Those rows are also in the known-issues list of the README.
        registers, so an upset in the sign of IMAX drives all three
        integrators to the same wrong value and no violation is raised.
      - high
-     - None yet. The fix is a separate applied limit set for the shadow,
-       loaded from copy B.
-     - not yet written (listed in the README)
+     - Every applied word that the main compensator and the shadow channels
+       both read (``FF``, ``DUTY_LIMIT``, ``INTEG_START``, and IMAX, IMIN,
+       UMAX and UMIN in the applied and next bank registers) is
+       triplicated and voted per bit, as are the registers that select the
+       bank, so a single upset is masked and sets ``WARN.TMR``.
+     - ``regs::test_shared_words_voted``; the top-level deposits are not
+       yet written
    * - DR-26
      - A bank switch while one word of the new set has differing copies
        keeps that word of the old bank while its derived shadow pair loads,
        so the main and the shadow disagree until the scrub repair, which
        then changes the word without a recompute.
      - medium
-     - None yet (listed in the README).
-     - not yet written
+     - A set whose copies differ in any word is not switched to. Every next
+       word keeps the applied set until the scrubber has repaired the new
+       set, and the switch then comes with ``regs_recompute``.
+     - ``regs::test_dr26_bank_switch_waits_for_repair``
    * - DR-27
      - The specification allows a different latency for each conversion,
        so two updates can come fewer than nine clocks apart, and the
        recompute, re-anchor and rollback assume 16.
      - medium
-     - None yet. The testbench converters answer with a fixed latency per
-       converter (listed in the README).
-     - not yet written
+     - The latency of the error converter may change by up to 7 clocks from
+       one conversion to the next, so edges 0 are 9 to 23 clocks apart. The
+       shadow ends its work on an update at edge 8, including the recompute
+       value of a re-anchor, and a state-error repair after the vote is
+       requested only up to the edge before the next edge 0.
+     - ``rpr::test_dr27_update_spacing`` (spacings of 9 to 23 clocks, changed
+       on every update, with re-anchors, recomputes, rollbacks and repairs,
+       bit exact against the model); ``rpr_top::test_varying_converter_latency``
+       at the top
    * - DR-28
      - A shadow upset while a software write waits for its commit is
        committed into both copies, and the first scrub pass takes the
        signature mismatch as a signature repair.
      - medium
-     - None yet (listed in the README).
-     - not yet written
+     - Every shadow word holds a parity bit, checked at the landing edge. A
+       parity error refuses the commit, sets ``WARN.CFG_ERR`` and discards
+       the shadow writes, and no copy or signature changes.
+     - ``regs::test_dr28_shadow_upset_refuses_commit``
    * - DR-29
      - The reset apply level of 40 error codes (50 mV) lies above the 45 mV
        load-step target, so the transient engine fires too late from one
@@ -354,11 +370,17 @@ yet. Those rows are also in the known-issues list of the README.
      - high
      - While either channel's command is held, the main integrator and
        derivative state are checked against the channel pairs widened by
-       GUARD, and every inside vote re-anchors both channels, so the pair
-       parts by one update's step only.
+       GUARD. The re-anchor needs agreement of the command and of the state
+       within the channel pairs widened by FINE, which a fault-free main
+       meets on every update, so every pair is one update wide, also behind
+       the clamp. An upset passes only inside the state pair widened by
+       GUARD, at most 192 duty LSB in I and 74 in D with the error held at
+       -256 and the reset bank, and is then taken into both channels.
      - ``rpr::test_main_upset_in_saturation``,
        ``rpr::test_main_dstate_upset_in_saturation``,
-       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``
+       ``rpr::test_held_upset_bound``,
+       ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``,
+       ``rpr_top::test_held_integrator_upset_at_release``
    * - DR-33
      - An upward DVID ramp at 40 mV/us, the top of the required range, moves
        the reference by 1.92 mV per update. With the reset bank the integrator
@@ -509,3 +531,50 @@ yet. Those rows are also in the known-issues list of the README.
        DMAX, which evr_dpwm takes as an input, and the on-time rule with its
        MIN_ON and period less MIN_OFF limits applies to it.
      - ``dpwm::test_dr40_raise_within_dmax``
+   * - DR-41
+     - On an update that announces a recompute and rejects the shadow pair,
+       the re-anchor of edge 8 is lost, because the channels take at the next
+       edge 0 the recompute value formed at edge 5 from their state before the
+       re-anchor. The pair is rejected once more, and one more command passes
+       unchecked (a lock exit with a channel upset gave up to three rejected
+       votes in a row).
+     - low
+     - A re-anchor also loads the recompute value formed from the anchored
+       state, R_x = clamp(clamp(P_x + I_x + D_x) - P'_other - D_other),
+       computed from edge 5 to edge 7 beside the vote. A re-anchor in lock
+       copies R_x with the rest of the channel.
+     - ``rpr::test_dr37_lock_exit_rejected_pair`` (exactly one rejected
+       vote), ``rpr::test_dr41_reanchor_on_announcing_update``
+   * - DR-42
+     - Seven of 300 upsets in the campaign were missed: low bits of the main
+       integrator, the saturation error, ``kd_eprev_s1`` and the reciprocal
+       path (``recip_s0``, ``recip_step_s1``, ``recip_next``). Each moves the
+       command by less than the guard of the shadow bounds, so no violation is
+       raised, and the main carries the wrong state on.
+     - medium
+     - Every register of evr_pid and its writer block, except the triplicated
+       stage strobes, belongs to a parity group whose bit loads from the
+       values written and is compared every clock. A mismatch raises
+       ``pid_state_err`` with the next command strobe, which sets
+       ``WARN.STATE`` and, in the default build, requests a rollback from the
+       shadow.
+     - ``pid::test_state_check_quiet_on_every_writer``,
+       ``pid_upsets::test_state_check_sees_upsets``,
+       ``pid::test_rollback_restores_state``
+   * - DR-43
+     - After an upward DVID ramp at 40 mV/us from 0.75 V to 0.85 V at 100 A
+       the derivative term drives u below UMIN for about 25 updates. The
+       back-calculation took the clamp error of P + I + D and raised the
+       integrator by about 3200 duty LSB against a negative error, so the
+       output rose to 891.4 mV against an ``OV.LIMIT`` of 900 mV and stayed
+       beyond 20 codes of error for about 15 us.
+     - medium
+     - The anti-windup input is the clamp error of P + I only, and the
+       continuity recompute starts from the clamp of P + I instead of the
+       clamped command less D, in the main and in both shadow channels. The
+       recompute had the same fault: a phase drop that landed after a release
+       override while D held u at UMIN raised the integrator by 355 duty LSB.
+       The end of a ramp is bounded at both slew limits under "DVID
+       transitions".
+     - ``dvid_end`` (four ramps, with ``RPR_CFG.EN`` clear until the shadow
+       channels take the same rule)

@@ -250,9 +250,10 @@ ADC interfaces
 All ADC interfaces are synchronous to ``clk``. A start is a one-clock pulse.
 The converter samples its input at the rising edge at which its start is high
 and returns the code with a one-clock valid strobe L clocks later, where
-1 <= L <= ``ADC_CFG.TIMEOUT``. The block captures a code in the clock of its
-valid strobe. A valid strobe with no conversion of that ADC outstanding is
-ignored.
+1 <= L <= ``ADC_CFG.TIMEOUT``. The L of the error converter may change from
+one conversion to the next by at most the change given under "Update
+spacing". The block captures a code in the clock of its valid strobe. A valid
+strobe with no conversion of that ADC outstanding is ignored.
 
 The frame is 16 clocks. The frame counter runs freely from reset release,
 and the first frame begins at the first clock edge after release. At frame
@@ -426,7 +427,8 @@ is not reported.
    * - 3
      - integrator and derivative state written
    * - 4
-     - u = P + I + D and its room to UMAX and UMIN
+     - u = P + I + D and its room to UMAX and UMIN; v = P + I and its room
+       to UMAX and UMIN
    * - 5
      - output clamp, feed-forward product pieces, saturation error kept
    * - 6
@@ -455,7 +457,7 @@ eight.
 The testbench may read these internal nets of ``evr_top`` by name:
 ``adc_upd`` (high in the clock before edge 0), ``adc_err_s0``,
 ``pid_duty_s6`` and ``pid_vld_s6`` (the main command and its one-clock strobe
-after edge 6), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
+after edge 6), ``pid_state_err`` (see State check), ``cmd_duty`` and ``cmd_vld`` (the command into the PWM),
 ``dpwm_load``, ``prot_run``, ``pid_integ`` (the main integrator, read only;
 the register that a deposit must reach is named under "Testbench nets" of the
 shadow), the
@@ -463,6 +465,24 @@ transient nets ``tre_allon``, ``tre_alloff``, ``tre_active``,
 ``tre_handback`` and ``tre_preset`` (0 in the minimal build), and the
 three copies ``u_copy0.q``, ``u_copy1.q``, ``u_copy2.q`` of every
 ``evr_tmr_reg`` instance.
+
+Update spacing
+--------------
+
+Edge 0 follows the error valid strobe, so the spacing of two updates is 16
+clocks plus the change of the error conversion latency between them. The
+latency of the error converter may change from one conversion to the next by
+up to 7 clocks in either direction, within 1 <= L <= ``ADC_CFG.TIMEOUT``, so
+two consecutive edges 0 are between 9 and 23 clocks apart, and the spacing
+may change on every update. The update pipeline from edge 0 to the PWM load,
+the main compensator and the shadow hold every rule of this specification at
+every spacing in that range. The last work of an update that the next one
+reads is the shadow re-anchor at edge 8, so a rollback request, a recompute
+value and the re-anchored channel state are all complete before the next
+edge 0. Rules of other units that count frames of 16 clocks (the drop share,
+the two-sample slope of the transient engine, the error cross-check and
+telemetry time) are given for updates 16 clocks apart. A larger change of
+latency is outside the specification.
 
 Ordering on one update
 ----------------------
@@ -510,12 +530,18 @@ when lo exceeds hi.
                  IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
-   s[n]  = sat18((uc[n] - u[n]) >>> 16)
+   v[n]  = P[n] + I[n]
+   s[n]  = sat18((clamp(v[n], UMIN << 16, UMAX << 16) - v[n]) >>> 16)
    uf[n] = uc[n] >>> 14
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
-input w[n] is s[n-1]. The integrator writers below replace both. Two fraction
+input w[n] is s[n-1]. The integrator writers below replace both. The
+anti-windup input is the clamp error of P + I only. A derivative kick that
+drives u into the output clamp, as at the end of a fast DVID ramp or at a load
+step, therefore does not wind the integrator against the error, while an
+integrator that runs into the clamp behind a held error is still pulled back.
+Two fraction
 bits of the clamped sum reach the feed-forward multiply, so the rounding error
 of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
 every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
@@ -587,7 +613,7 @@ the difference from the last sample taken during it.
 
 The command of a held update is formed as usual from P[n], the held I[n] and
 D[n], the output clamp and the feed-forward factor, and s[n] is computed from
-it. The PWM does not use that command while the override lasts, but the shadow
+P[n] and the held I[n]. The PWM does not use that command while the override lasts, but the shadow
 voter checks it like any other.
 
 Continuity recompute
@@ -603,15 +629,19 @@ the spare clocks of that frame evr_pid forms
 
 .. code-block:: text
 
-   R[n] = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n], IMIN' << 16, IMAX' << 16)
+   vc[n] = clamp(v[n], UMIN << 16, UMAX << 16)
+   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10), IMIN' << 16, IMAX' << 16)
 
 and update n+1, if no writer above applies, takes B[n+1] = R[n] with
-w[n+1] = 0. The anti-windup input is zero because uc[n] already holds the
-output clamp. The derivative state D[n] is kept. Every term has 16 fraction
-bits and only left shifts occur, so R[n] is exact. With the same error on both
-updates and R[n] inside the new limits, u[n+1] - uc[n] is the new integral
-step plus the change of the derivative state, as on an update without a
-switch.
+w[n+1] = 0. The anti-windup input is zero because vc[n] already holds the
+clamp of P + I. The derivative state D[n] is kept, and like the anti-windup
+the recompute leaves it out, so a switch that lands while a derivative kick
+holds u in the output clamp does not move the integrator by the kick. Every
+term has 16 fraction bits and only left shifts occur, so R[n] is exact. With
+the same error on both updates and R[n] inside the new limits, u[n+1] - u[n]
+is the new integral step plus the change of the derivative state, as on an
+update without a switch, and u[n+1] - uc[n] is the same whenever u[n] is
+inside the output clamp.
 
 .. list-table::
    :header-rows: 1
@@ -619,12 +649,11 @@ switch.
    * - Edge
      - Recompute work
    * - 4 of update n
-     - the low 14 bits of u[n] are kept beside the output-clamp operands
+     - v[n] = P[n] + I[n] beside its room to UMAX and UMIN
    * - 5
-     - uc[n] - D[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that
-       clock
+     - vc[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that clock
    * - 6
-     - room from uc[n] - D[n] to IMAX' << 16 and to IMIN' << 16
+     - room from vc[n] to IMAX' << 16 and to IMIN' << 16
    * - 7
      - R[n] with its clamp, ``cfg_next_imax`` and ``cfg_next_imin`` as held in
        the clocks before edges 6 and 7
@@ -698,6 +727,126 @@ the first update loads it.
      - 1
      - high for one clock after the edge that loads ``pid_duty_s6``
      - edge 6
+   * - ``pid_state_err``
+     - 1
+     - state error, see State check
+     - edge 6
+
+State check
+-----------
+
+Every register of evr_pid and of its writer block, except the triplicated
+stage strobes, belongs to one parity group in the table below. Each group has
+one parity bit, which loads in the same clock as the group's registers from
+the even parity of the values written into them, and resets with them to the
+parity of their reset values. In every clock the parity of the registers as
+they stand is compared with the bit, so any single-bit change of a covered
+register, or of a parity bit, is a mismatch from the clock after the change
+until the group is next written. A write always loads the parity of what it
+writes, so the check never fires in a fault-free run, whichever writer
+(start value, rollback, hand-back preset, recompute, hold or accumulate)
+supplies the state.
+
+A mismatch appears in a clock when a group mismatches in that clock and did
+not in the clock before. Each group is followed on its own, so a group that
+stays wrong does not hide a later upset in another group. ``pid_state_err`` is high in the clock
+after edge 6 of update n, together with ``pid_vld_s6``, when a mismatch
+appeared in a clock from the clock after edge 6 of update n-1 to the clock
+before edge 6 of update n. It is therefore a one-clock pulse, at most one per
+update, and one upset gives one pulse. An upset that stays in a register until
+the group is rewritten is reported once, on the first edge 6 after it.
+
+In the default build evr_rpr takes ``pid_state_err`` as the request for a
+rollback (see the shadow's timing), so the main integrator, derivative state
+and previous error restart from the shadow, as after three violations. Every
+pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
+error sets ``WARN.STATE`` only, and the state is not repaired.
+
+The groups and their registers, named as they sit under ``u_pid`` in
+``evr_top`` (the writer block is ``u_pid.u_writer``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Written at
+     - Registers
+   * - edge 0
+     - every edge 0
+     - ``run_s0``, ``vin_s0``, ``recip_s0``, ``recip_ok_s0``
+   * - previous error
+     - edge 1, and edge 0 of a rollback update
+     - ``err_prev``
+   * - edge 1, each register a group of its own
+     - every edge 1
+     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
+       ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
+       ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
+       ``ffprod_hi_s1``, ``ffprod_lo_s1``, ``u_crossed_s1``,
+       ``d_crossed_s1``, ``recip_base_s1``, ``recip_step_s1``,
+       ``recip_frac_s1``
+   * - edge 2
+     - every edge 2
+     - ``factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``, ``dpart_lo_s2``,
+       ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``, ``proom_hi_s2``,
+       ``proom_lo_s2``, ``recip_base_s2``, ``recip_drop_s2``
+   * - edge 3
+     - every edge 3
+     - ``integ``, ``recip_next``, ``recip_next_ok``
+   * - derivative state
+     - edge 3, and edge 0 of a rollback update
+     - ``dstate``
+   * - edge 4
+     - every edge 4
+     - ``u_s4``, ``u_above_s4``, ``u_under_s4``, ``v_s4``,
+       ``vroom_hi_s4``, ``vroom_lo_s4``, ``v_under_s4``
+   * - edge 5
+     - every edge 5
+     - ``duty_hi_s5``, ``duty_lo_s5``, ``saterr``
+   * - command
+     - every edge 6
+     - ``pid_duty_s6_o``
+   * - writer base
+     - every edge 0
+     - ``u_writer.base_o``, ``u_writer.ki_on_o``, ``u_writer.kaw_on_o``
+   * - rollback request
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0
+     - ``u_writer.rollback_pending``
+   * - rollback values
+     - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
+       every edge 0, which clears them
+     - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
+       ``u_writer.rollback_err``
+   * - recompute
+     - edges 5, 6 and 7
+     - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
+       ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
+       ``u_writer.recompute_o`` (edge 7), one parity bit per edge
+
+Not covered are the stage strobes, whose three copies are voted, the
+registers of the check itself (the mismatch of the clock before and the
+pending flag), the applied settings and next-bank values, which evr_regs holds
+and checks, and the inputs from other units. The reciprocal table and the
+multipliers are logic and hold no state. A pipeline register that is upset
+after its last read of the update (for example ``kd_eprev_s1`` after edge 2)
+changes no command, and it is still reported. Its repair replaces the main
+state with the shadow's midpoint state, so the next command moves from the
+main's path to the midpoint command, by at most half the width of the pair
+plus ``RPR_GUARD.GUARD``, because a main command outside the bounds would
+already have been replaced by the midpoint.
+
+A testbench that deposits upsets into these registers defines
+``EVR_PID_DEPOSITS``, which leaves out the checks of the bound checker of
+evr_pid that compare register contents with the values written. The checks
+of the strobes, of the applied settings and of the pulse timing stay in.
+
+The parity tree of a group sits after the logic that forms its registers, so
+no carry-propagate add or multiply is added to a stage, and the latency is
+unchanged. The edge-1 registers each take a parity bit of their own, so that
+the tree after each product is at most six levels deep. The parity bits are
+``parity`` and ``parity_s1`` under ``u_pid`` and ``parity`` under
+``u_pid.u_writer``.
 
 Reference
 =========
@@ -731,6 +880,54 @@ written. ``WARN.TMR`` also records a mismatch in these registers.
 The reference, the droop and the DAC code are held in triplicated registers,
 because an upset in them would move the rail in a way that the error, the
 shadow channels and the ADC cross-check would all follow.
+
+DVID transitions
+----------------
+
+A DVID ramp of 100 mV at 100 A ends within the bounds below on the plant of
+the requirements (12 V in, eight phases of 100 nH, 3 mF with 0.1 mOhm ESR),
+with eight fixed phases, the reset bank, the load line at 0 and the transient
+engine enabled at its reset levels. The upward ramp runs from 0.75 V to
+0.85 V and the downward ramp from 0.75 V to 0.65 V. The overshoot is the
+largest excursion of Vout past the new VID in the direction of the ramp, and
+the counter-swing the largest excursion to the other side, both taken from the
+first clock at which Vout reaches the new VID until 40 us after the reference
+lands. The settling time is counted from the clock at which the reference
+lands to the last clock at which Vout is more than 1% from the new VID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slew
+     - Direction
+     - Overshoot
+     - Counter-swing
+     - Settling
+   * - 40 mV/us
+     - up
+     - 30 mV
+     - 10 mV
+     - 10 us
+   * - 40 mV/us
+     - down
+     - 15 mV
+     - 10 mV
+     - 10 us
+   * - 1 mV/us
+     - up
+     - 3 mV
+     - 3 mV
+     - 10 us
+   * - 1 mV/us
+     - down
+     - 3 mV
+     - 3 mV
+     - 10 us
+
+At 40 mV/us the output capacitance draws 120 A, which eight phases shed at
+only about 68 A/us at 0.85 V, so an upward ramp at that slew always ends with
+an overshoot. The bound of 30 mV leaves 20 mV to the reset ``OV.LIMIT`` of
+900 mV at the end of the upward ramp.
 
 ADC checks
 ==========
@@ -775,20 +972,37 @@ edge that completes it. A timeout is complete at the edge that is
 dropped, so a late code is ignored. A valid strobe in the same clock as its
 start does not answer it.
 
-A current sample answers the oldest outstanding current start whose phase
-equals its tag. Every outstanding start older than that one is dropped as
-lost, and each lost start counts as one tag mismatch: the sample raises one
-``WARN.TAG`` and the consecutive-mismatch count steps once per lost start.
-The count raises cause TAG when it reaches ``ADC_CFG.TAG_LIMIT``. A sample
-whose tag matches no outstanding start is discarded, consumes no start,
-raises ``WARN.TAG`` and steps the count by one. A matching sample clears the
-count after its lost starts have been counted, so k consecutive lost starts
-raise TAG exactly when k is at least the limit. A lost start raises no
-timeout, and a start that is neither answered nor passed over times out. A
-valid strobe with no current start outstanding is ignored, and a tag of N or
-more never matches. The starts that a sample answers or passes over leave at
-the edge that samples its valid strobe, and ``WARN.TAG`` and the cause follow
-one clock after the accepted sample is reported. The first sample after reset never counts as a
+The age of a current start is the number of clocks from its start edge. The
+block keeps LAT, the age at which the last sample matched by tag found its
+start. LAT is unknown after reset. A current sample is matched in one of two
+ways.
+
+#. Timed: while LAT is known and an outstanding start has age LAT, the sample
+   goes to that start (current starts are two clocks apart, so there is at
+   most one). If the phase of the start equals the tag, the sample is
+   accepted. Otherwise it is a wrong conversion: the start is consumed, the
+   code is discarded, and it counts as one tag mismatch.
+#. By tag: otherwise the sample answers the oldest outstanding start whose
+   phase equals its tag, is accepted, and LAT takes the age of that start. A
+   sample whose tag matches no outstanding start is discarded, consumes no
+   start and counts as one mismatch.
+
+Every outstanding start older than the one that a sample answers or consumes
+is dropped as lost and counts as one mismatch. A sample that counts one or
+more mismatches raises one ``WARN.TAG``, and the consecutive-mismatch count
+steps by their number. The count raises cause TAG when it reaches
+``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count after its lost
+starts have been counted, so k consecutive lost starts raise TAG exactly when
+k is at least the limit. With a converter of fixed latency, each lost
+conversion and each conversion with a wrong tag therefore counts exactly one
+mismatch, also with one active phase, whose starts all carry the same tag.
+A latency that changes by two or more clocks between samples can be taken
+for a lost conversion. A lost start raises no timeout, and a start that is
+neither answered, consumed nor passed over times out. A valid strobe with no
+current start outstanding is ignored, and a tag of N or more never matches.
+The starts that a sample answers, consumes or passes over leave at the edge
+that samples its valid strobe, and ``WARN.TAG`` and the cause follow one
+clock after the accepted sample is reported. The first sample after reset never counts as a
 repetition, each run of repeats gives one warning, and ``ADC_REPEAT`` = 0
 turns the warning off. The cross-check count is cleared whenever the run
 state is not REGULATE, and a frame whose error or Vout conversion timed out
@@ -1565,6 +1779,34 @@ so an upset in the single-copy shadow set is not carried into a later commit.
 A word whose copies differ keeps its shadow value. The flag that records a
 waiting write is triplicated.
 
+Each shadow word of the global and bank sets also holds an even parity bit
+over its defined bits. The bit is written with the word by a shadow write and
+by the refresh. The parity of every shadow word is checked at the landing
+edge, and a single upset in a shadow word or its parity bit while a write
+waits or a commit is pending refuses the commit (see Refused commits)
+instead of being committed into both copies.
+
+Refused commits
+---------------
+
+A pending commit is judged at the edge at which it would land (edge 0 with
+``tre_active`` low in the clock before). It is refused when either of these
+holds for the shadow set:
+
+* the minimum times do not fit in the period, that is ON + OFF > P, with
+  P = max(``PWM_PERIOD[8:0]``, 32), ON = max(``PWM_MIN.MIN_ON``, 1) and
+  OFF = max(``PWM_MIN.MIN_OFF``, 1), the values that the PWM would act on;
+* a shadow word of any set fails its parity check.
+
+At that edge a refused commit clears ``COMMIT.PENDING`` and the flag of a
+waiting shadow write. It changes no copy, signature or applied word, does
+not pulse ``regs_commit`` or ``regs_recompute`` and does not restart the
+scrub pass. ``WARN.CFG_ERR`` sets at the next edge. Because the flag of a
+waiting write is clear, the shadow set is refreshed from copy A from the
+next clock, so every shadow write made since the last landing is discarded
+and the shadow set reads the active set again. Software then writes its
+changes again and commits. A set with ON + OFF equal to P is accepted.
+
 Applied registers
 -----------------
 
@@ -1575,8 +1817,9 @@ copy therefore never reaches the loop, and an upset in an applied register
 lasts one update.
 
 The applied words of ``OV``, ``OCP``, ``OCP_PHASE``, ``ADC_CFG``,
-``OV_END`` and ``PHASE_CFG`` are triplicated and voted per bit, and each
-copy is rewritten with the voted word at every clock. A single upset in one
+``OV_END``, ``PHASE_CFG``, ``FF``, ``DUTY_LIMIT`` and ``INTEG_START`` are
+triplicated and voted per bit, and each copy is rewritten with the voted word
+at every clock. A single upset in one
 of them would otherwise act before the next edge 0 reloads the word and
 leave an effect that outlasts the update. The checks of the first four can
 complete within one update (a count of 1, several samples of one phase per
@@ -1589,6 +1832,54 @@ A copy that differs from the other two sets ``WARN.TMR``. The other applied
 words feed checks that need at least two samples, which span two updates,
 or no check that latches, and their effects end with the update.
 
+The main compensator and both shadow channels read the applied words listed
+below. An upset in a single copy of one of them would move all three alike,
+so the voter would raise no violation. Each is therefore triplicated and
+voted per bit, in the applied and, for the bank words, also in the next-value
+register, and an upset in one copy is masked. The coefficient words go to the
+main compensator only and the derived pairs to the shadow channels only, so
+an upset there parts the main result from the bounds and is judged by the
+voter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Fields read by both
+     - Register of one copy (under ``u_regs.u_cfg``), bit n = n-th defined bit
+   * - ``DUTY_LIMIT``
+     - DMIN, DMAX
+     - ``g_global[7].g_voted.u_applied.u_copy0.q``, DMIN top bit 15, DMAX top
+       bit 31
+   * - ``FF``
+     - VIN_NOM, EN
+     - ``g_global[8].g_voted.u_applied.u_copy0.q``, VIN_NOM top bit 9, EN bit 10
+   * - ``INTEG_START``
+     - the start value
+     - ``g_global[22].g_voted.u_applied.u_copy0.q``, sign bit 17
+   * - IMAX of the bank
+     - ``cfg_imax``, ``cfg_next_imax``
+     - ``g_applied[5].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[5].g_voted.u_next.u_copy0.q``, sign bit 17
+   * - IMIN of the bank
+     - ``cfg_imin``, ``cfg_next_imin``
+     - ``g_applied[6].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[6].g_voted.u_next.u_copy0.q``, sign bit 17
+   * - UMAX of the bank
+     - ``cfg_umax``
+     - ``g_applied[7].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[7].g_voted.u_next.u_copy0.q``, top bit 15
+   * - UMIN of the bank
+     - ``cfg_umin``
+     - ``g_applied[8].g_voted.u_applied.u_copy0.q`` and
+       ``g_applied[8].g_voted.u_next.u_copy0.q``, top bit 15
+
+The other copies are ``u_copy1`` and ``u_copy2``. The registers that select
+the bank (the selected set, the set of the next words, the set of the
+applied words), the update strobes at edges 1 and 2, the landed flag and
+``regs_recompute`` are triplicated too, because the main compensator and the
+shadow channels both follow them.
+
 The applied bank words (the nine bank words and, in the default build, the
 derived pairs, which give ``cfg_skp_lo``, ``cfg_skp_up`` and the like) come
 from one selected set and load through a next-value register.
@@ -1596,18 +1887,28 @@ from one selected set and load through a next-value register.
 #. At edge 1 the set for the next edge 0 is selected. It is set 8 while
    ``rpr_lock`` is high, and otherwise bank ``phmgr_bank`` - 1, where a
    count of 0 takes bank 0 and a count above 8 takes bank 7.
-#. At edge 2 each next word loads copy A of the selected set where copy A
-   equals copy B, and otherwise the applied word that it will replace.
+#. At edge 2, if copy A equals copy B in every word of the selected set
+   (the derived pairs included), every next word loads copy A of the
+   selected set. Otherwise every next word loads the applied word that it
+   will replace, and the set that the next words come from stays the set of
+   the applied words.
 #. At the next edge 0 the applied bank words load the next words.
+
+A bank switch to a set whose copies differ in any word is therefore put off
+as a whole. The applied words stay those of the old set, and the switch is
+made at the first edge 2 after the scrubber has repaired the set, with
+``regs_recompute``. The main words and the derived pairs always come from
+one set.
 
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
 ``tre_active`` low. A bank change does not wait, so an add or a drop lands on
 the same update as its bank switch also during an override.
 
-``regs_recompute`` rises at edge 2 of an update when the selected set differs
-from the set that the applied bank words came from, or when a commit landed at
-edge 0 of this update, and it falls at the next edge 0. While it is high,
+``regs_recompute`` rises at edge 2 of an update at which the next words load
+from the selected set, when that set differs from the set that the applied
+bank words came from or when a commit has landed since the next words last
+loaded from the copies, and it falls at the next edge 0. While it is high,
 ``cfg_next_kp``, ``cfg_next_imax``, ``cfg_next_imin``, ``cfg_next_skp_lo``
 and ``cfg_next_skp_up`` hold the fields of the next words, which are exactly
 the values that the next edge 0 loads if it is not held. Because applied
@@ -1676,10 +1977,13 @@ them.
      - Allowed
    * - a shadow word of a clean set
      - differs from copy A until the next rising edge, which refreshes it
+   * - a shadow word or its parity bit while a write waits or a commit is
+       pending
+     - the next landing edge refuses the commit
    * - an applied word
      - made in the clock after edge 0, it lasts until the next edge 0, which
        reloads it
-   * - one copy of a triplicated applied word
+   * - one copy of a triplicated applied or next word
      - never seen at the output, and rewritten at the next rising edge
    * - copy A, copy B or a stored signature
      - differs until the scrubber rewrites it; not in the clock of a landing
@@ -1733,6 +2037,10 @@ access edge still counts. ``cfg_tlm_window`` is
    * - ``WARN.TMR``
      - ``rpr_tmr_err``, besides the mismatches of the other triplicated
        registers
+   * - ``WARN.STATE``
+     - pulse ``pid_state_err``
+   * - ``WARN.CFG_ERR``
+     - a refused commit (see Refused commits)
 
 A ``WARN`` bit sets at the edge after the clock of its pulse.
 
@@ -1795,7 +2103,7 @@ Live registers
      - [0] ERR_REPEAT, [1] VOUT_REPEAT, [2] VIN_REPEAT, [3] IPH_REPEAT,
        [4] TEMP_REPEAT, [5] ERR_RAIL, [6] RANGE, [7] TAG, [8] OT, [9] UVLO,
        [10] PHASE, [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK,
-       [15] TMR, [16] TRANSIENT, [17] HICCUP
+       [15] TMR, [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR
    * - 0x01C
      - IRQ_FAULT_EN
      - RW
@@ -1805,7 +2113,7 @@ Live registers
      - IRQ_WARN_EN
      - RW
      - 0
-     - [17:0] interrupt enable per WARN bit
+     - [19:0] interrupt enable per WARN bit
    * - 0x024
      - PHASE_FAULT
      - W1C
@@ -2506,6 +2814,16 @@ Concurrent requests
      - the write wins, and the set stops being refreshed until a commit lands
    * - ``rpr_lock`` and a bank change at one edge 1
      - set 8 is selected
+   * - a bank change to a set whose copies differ in any word
+     - the applied bank words keep the old set until the scrubber has
+       repaired the new one, and the switch then comes with
+       ``regs_recompute``
+   * - a commit whose landing edge finds ON + OFF > P or a shadow parity
+       error
+     - refused: ``COMMIT.PENDING`` clears, ``WARN.CFG_ERR`` sets, the active
+       set and the applied words stay, and the shadow writes are discarded
+   * - a refused commit and a bank change on one update
+     - the bank change goes ahead from the unchanged active set
    * - a read of 0x700 to 0x81C at the edge of a scrub rewrite or a landing
      - returns copy A as it stood before the edge
 
@@ -2604,15 +2922,15 @@ saturation error held by the channel and B_x the integrator base (see
    uc_x    = clamp(u_x, UMIN, UMAX)
    duty_x  = clamp(rnd_x(uc_x * f, 14), DMIN, DMAX)
 
-   m_lo    = P_up + I_lo[n] + D_up[n]
-   m_up    = P_lo + I_up[n] + D_lo[n]
+   m_lo    = P_up + I_lo[n]
+   m_up    = P_lo + I_up[n]
    s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The
 saturation error of a channel comes from a mixed sum m_x of its own
-integrator and the other channel's P and D, because the anti-windup subtracts
-P and D. f is the main's feed-forward factor. evr_rpr forms it
+integrator and the other channel's P, because the main's anti-windup takes the
+clamp error of P + I and so subtracts P. f is the main's feed-forward factor. evr_rpr forms it
 again from the Vin code and the ``FF`` settings by the rule under
 "Feed-forward", at the same edges as the main, so an upset in the main's
 factor shows as a violation.
@@ -2657,26 +2975,31 @@ outranks this hold. The saturation errors are formed from the held state as
 on any other update.
 
 On a recompute the channels form, in the frame of update n, the integrator
-that keeps the command continuous under the next applied registers. Each
-subtracted term is taken from the other channel:
+that keeps the command continuous under the next applied registers. Like
+the main's, it takes the clamp of P + I and leaves D out, and the subtracted
+term is taken from the other channel:
 
 .. code-block:: text
 
    P'_x = 4 * pick_x(SKP', e[n]) * e[n]
-   R_lo = clamp(uc_lo[n] - P'_up - D_up[n], IMIN', IMAX')
-   R_up = clamp(uc_up[n] - P'_lo - D_lo[n], IMIN', IMAX')
+   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
-The main does the same with R = clamp(uc[n] - ((Kp' * e[n]) << 10) - D[n],
-IMIN' << 16, IMAX' << 16).
+The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
+IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
+the clamped sum is the channel's own P + I, not the mixed sum m_x of the
+anti-windup, because R rises with P while the anti-windup falls with it.
 
 Re-anchor
 ---------
 
-A re-anchor loads both channels from the main state of the same update, each
-with its own rounding. I and D are sampled at edge 4, the edge at which the
-main forms u from them, and the channels load at edge 8:
+The channel state rounds outward on every update, so a pair that is never
+re-anchored widens without end. A re-anchor loads both channels from the
+main state of the same update, each with its own rounding. I and D are
+sampled at edge 4, the edge at which the main forms u from them, and the
+channels load at edge 8:
 
 .. code-block:: text
 
@@ -2686,32 +3009,37 @@ main forms u from them, and the channels load at edge 8:
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
    ep   = e[n]
+   R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
-loaded I_x and D_x, and s_x is 0 while the run state does not run the loop.
-The main's own saturation error is not copied, and neither is main state
-that changes after edge 4, because an upset there has not reached the voted
+loaded I_x, and s_x is 0 while the run state does not run the loop.
+R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
+under "Integrator writers"), so when the next update takes the recompute,
+its base comes from the re-anchored state and not from the state before it.
+The main's own saturation error is not copied, and neither is main state that
+changes after edge 4, because an upset there has not reached the voted
 command. It is caught on the next update instead of being carried into both
 channels.
 
-In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x
-and ep are copied as they stand at edge 8.
+In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
+ep and R_x are copied as they stand at edge 8.
 
 Bounds and vote
 ---------------
 
-At edge 6 the bounds, the midpoint of the two channel commands, the two
-rejection flags and the half-width flag are registered:
+At edge 6 the bounds, the midpoint of the two channel commands, the command
+band and the two rejection flags are registered:
 
 .. code-block:: text
 
    L        = duty_lo - GUARD
    U        = duty_up + GUARD
    mid      = (duty_lo + duty_up) >> 1
+   band     = duty_lo - FINE .. duty_up + FINE
    limit    = (WIDTH x max(f, 16384)) >> 14
    inverted = L > U
    wide     = U - L > limit
-   half     = U - L > limit >> 1
 
 WIDTH is a width at the nominal Vin. Below the nominal Vin the channel
 commands and their difference grow with the feed-forward factor f, so the
@@ -2724,22 +3052,29 @@ it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
 rnd_x(uc_x f, 14) < DMIN or DMIN > DMAX. A held command does not follow the
 state, so while either channel's command is held the voter also checks the
 main integrator I and derivative state D (``pid_integ`` and ``pid_dstate`` as
-sampled at edge 4) against the channel state of the same update:
+sampled at edge 4) against the channel state of the same update. The same
+state, widened by FINE instead of GUARD, decides on every update whether the
+main agrees with the shadow:
 
 .. code-block:: text
 
    held     = held_lo or held_up
    state_ok = not held or (I_lo - GUARD <= I / 2^16 <= I_up + GUARD
                            and D_lo - GUARD <= D / 2^16 <= D_up + GUARD)
+   agree    = duty_lo - FINE <= m <= duty_up + FINE
+              and I_lo - FINE <= I / 2^16 <= I_up + FINE
+              and D_lo - FINE <= D / 2^16 <= D_up + FINE
 
-The held flags are registered at edge 5, and held and state_ok at edge 6.
+The state terms of agree are compared at edge 4 beside those of state_ok,
+the held flags are registered at edge 5, and held and state_ok at edge 6. I_x
+and D_x are the channel state of the update, before any re-anchor.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
 voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
 wide. m is inside when L <= m <= U and state_ok holds, and close when in
-addition abs(m - mid) <= FINE. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are
-the fields of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that
-applies decides:
+addition agree holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
+of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that applies
+decides:
 
 .. list-table::
    :header-rows: 1
@@ -2752,7 +3087,7 @@ applies decides:
      - ``WARN.REJECT``, re-anchor both channels
    * - inside
      - m
-     - re-anchor both channels if close, if half, or if held
+     - re-anchor both channels if close
    * - outside, with the rollback count at 2 and the relock window open
      - mid
      - ``WARN.VIOLATION``, enter lock
@@ -2761,17 +3096,41 @@ applies decides:
      - ``WARN.VIOLATION``, the third consecutive one requests a rollback
        with ``WARN.ROLLBACK``
 
-A held pair is re-anchored on every inside vote, because behind the clamp
-the channel integrators part by about 4 abs(e) plus the spread of the SKI and
-SKAW words, about 1300 duty LSB at the error rail with the reset bank. An
-upset of the main integrator in the clamp would then pass both the command
-check and the state check, and the re-anchor that follows the release of the
-clamp would take it into both channels. Re-anchored on every update, the pair
-parts by one update's step only (about 130 duty LSB at the rail with the
-reset bank), so the state check finds an upset larger than that step and
-GUARD on the first update that uses it. The state check passes on the same
-sample that the re-anchor loads, so a re-anchor never loads a main state
-outside the widened pairs.
+A vote that requests a rollback re-anchors no channel, whatever its case
+(see "Lock" and "State-error repair"). Apart from the rejection, a re-anchor
+from the main needs agreement within the fine band, as the requirement
+states. A rejected pair has no agreement to judge, and without a re-anchor a
+channel upset would leave it rejected until ``FAULT.RPR``.
+
+The fine band is the channel pair widened by FINE, not a fixed band around
+the midpoint. The pair is the arithmetic uncertainty of the present update:
+the interval of each coefficient word times its operand (abs(e) for SKP and
+SKI, abs(de) for SKD, D for SALPHA and s for SKAW) and one rounding step per
+term, added to a pair re-anchored on the update before. The main does not sit
+at the midpoint of that pair, because K / 256 lies anywhere between its two
+words. With the reset bank and the error at its rail, P alone puts the main
+about 60 duty LSB off the midpoint, and the anti-windup of a saturated update
+parts the integrators by up to about 200 duty LSB after a rail-to-rail error
+step, so a fixed band would stop the re-anchor exactly where the pair grows
+fastest. A fault-free main lies inside both the command pair and the state
+pair, so it agrees on every update and every pair is one update wide. The
+state terms keep the rule working while a command is held, because a held
+command carries no information about the state. Without them the channel
+integrators part behind the clamp, and an upset of the main integrator inside
+that spread would be taken into both channels when the clamp releases.
+
+Because a held update compares the main state with a pair that is one update
+wide, an upset of the main integrator is found on the first update that uses
+it unless it leaves I inside the state pair widened by GUARD. With the reset
+bank and the error held at -256 in the output clamp, the integrator pair is
+at most 128 duty LSB wide and the derivative pair at most 10, so an upset of
+more than 192 duty LSB in I, or more than 74 in D, is a violation at once
+(``rpr::test_held_upset_bound``, ``make test BENCH=rpr``). While the error
+walks into the rail at 6 codes per update, the pairs reach about 155 and 110.
+A smaller upset passes, like a command upset inside the bounds, and the next
+agreeing vote takes it into both channels. The state check passes on the
+same sample that the re-anchor loads, so a re-anchor never loads a main state
+outside the pairs widened by GUARD.
 
 The voter keeps four counts, all in triplicated registers together with the
 lock flag:
@@ -2791,11 +3150,12 @@ lock flag:
      - +1 on a rejection, saturating at 511, 0 on any other vote
    * - rollback count
      - 2
-     - +1 on a rollback, saturating at 2. 0 on any other vote that leaves
-       the relock window at 0
+     - +1 on the rollback of a third violation, saturating at 2. 0 on any
+       other vote that leaves the relock window at 0
    * - relock window
      - 12
-     - RELOCK on a rollback, otherwise 1 less while above 0
+     - RELOCK on the rollback of a third violation, otherwise 1 less while
+       above 0
 
 The relock window is open while it is above 0 before the vote, so a
 violation enters lock only in the RELOCK votes after the second rollback. A
@@ -2803,14 +3163,16 @@ RELOCK of 0 never lets the rollback count reach 2, so it turns lock off. When
 the rejection run reaches REJECT + 1, ``FAULT.RPR`` is raised
 (``rpr_lock_evt``), or ``FAULT.RPR_STOP`` (``rpr_stop``) in lock.
 
-A rollback sets ``rpr_rollback`` at edge 7 and clears it at the next edge 0,
-so it is high from the vote to the clock in which ``adc_upd`` starts the next
-update, and the main takes it at that edge 0. The request is held in a
+A rollback requested by a vote sets ``rpr_rollback`` at edge 7 and clears it
+at the next edge 0, so it is high from the vote to the clock in which
+``adc_upd`` starts the next update, and the main takes it at that edge 0. A
+state-error repair can also set it after edge 7 (see "State-error repair").
+The request is held in a
 triplicated register of its own, because it writes the main and both
 channels at once, and an upset of a single flop there would move all three
 to stale values without a violation. The rollback values are loaded
-at edge 7 from the channel state as it stands at edge 6 and hold until the
-next request:
+with the request from the channel state as it stands at edge 6 of the same
+update and hold until the next request:
 
 .. code-block:: text
 
@@ -2869,9 +3231,81 @@ A commit that lands on the update whose vote enters lock does not end that
 lock, because the exit is decided at edge 1, before the vote.
 
 With ``RPR_CFG.EN`` clear the voter passes m on every update, raises no
-pulse, requests no rollback, drops an owed exit rollback, holds the four
-counts at 0 and the lock flag clear, and re-anchors both channels on every
-update.
+pulse, requests no rollback, drops an owed exit rollback and a pending
+repair, holds the four counts at 0 and the lock flag clear, and re-anchors
+both channels on every update.
+
+State-error repair
+------------------
+
+evr_pid checks the parity or residue of its integrator, derivative state,
+previous error and feed-forward path, and pulses ``pid_state_err`` for one
+clock, at most once per update, when a check sees a single-bit change.
+evr_rpr answers the pulse with the repair of a rollback: the main integrator,
+derivative state and previous error are loaded from the shadow by the
+rollback request, with the rollback values of "Bounds and vote", at the first
+edge 0 that a request can reach. The repair raises ``WARN.ROLLBACK`` with
+``rpr_rollback_evt`` and steps the ``ROLLBACKS`` counter, but it leaves the
+four counts of the voter unchanged, so a repaired upset never leads to lock.
+
+The pulse is sampled at every edge. Counted from the update n whose vote
+comes next or has just been made, and with S the spacing to update n + 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge that samples the pulse
+     - Answer
+   * - 0 to 6 of update n
+     - the repair is pending, and the vote of update n takes it at edge 7
+   * - 7 of update n (the pulse in the clock of ``pid_vld_s6``)
+     - the vote of update n takes it at edge 7
+   * - 8 to S - 1 of update n, after a vote that left the request open
+     - ``rpr_rollback`` and the rollback values load at that edge, and
+       ``rpr_rollback_evt`` is high in the next clock
+   * - 8 to S - 1, after any other vote, and S (the pulse in the clock of
+       ``adc_upd``)
+     - as for edges 0 to 6 of update n + 1
+
+A vote leaves the request open when ``RPR_CFG.EN`` is set, the voter is
+outside lock after the vote, the pair is not rejected and the vote requests
+no rollback. The request then reaches edge 0 of update n + 1, and with S of 9
+(see "Update spacing") edge 8 is the only edge of that window.
+
+A vote that takes a repair decides it by its own case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vote
+     - Repair
+   * - inside or outside, no other rollback
+     - rollback requested, ``WARN.ROLLBACK``, no re-anchor; the command and
+       the four counts follow the case as usual
+   * - third violation, or lock exit
+     - joins that rollback, one ``WARN.ROLLBACK`` (also on a lock exit,
+       which has none of its own)
+   * - rejected pair
+     - stays pending for the next vote; the pair is re-anchored from the
+       main as on any rejection, so the repair then restores the main state
+       that carries the reported error (this needs a second upset that
+       rejects the pair)
+   * - lock entry, or in lock
+     - dropped, because the lock exit rolls the main back
+   * - ``RPR_CFG.EN`` clear
+     - dropped
+
+A pulse is also dropped when it meets a request that is already set, because
+that request replaces the same main state at the coming edge 0, and while
+lock holds or ``RPR_CFG.EN`` is clear. A pending repair is held in a
+triplicated register with the open flag of the request window.
+
+The repair is a rollback for every other rule. It outranks a transient
+hand-back preset and a bank-switch or commit recompute at the edge 0 that
+takes it, in the main and in both channels, so the preset of that hand-back
+is not used. On an update that announces a recompute, the integrator value is
+the recompute midpoint, as for any rollback, so the command stays continuous
+across the switch. A start value drops it as a whole.
 
 Timing
 ------
@@ -2890,29 +3324,35 @@ Timing
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f
    * - 3
-     - u_x, m_x and their room to the output limits; P'_x; width limit
+     - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
+       width limit
    * - 4
-     - uc_x and s_x written; duty product pieces; main I and D sampled for
+     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
        a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD
+       GUARD and by FINE
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum
+       the anchored mixed sum; anchored sum P_x + I_x and its room to the
+       output limits; IMIN' and IMAX' kept
    * - 6
-     - L, U, mid, inverted, wide, held, state_ok; midpoint of R_x; anchored
-       s_x
+     - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
+       anchored s_x; anchored sum clamped
    * - 7
-     - vote: ``rpr_duty_s7``, pulses, rollback request, lock
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
+       with its clamp compares beside the sum
    * - 8
-     - re-anchor
+     - re-anchor, with R_x
+   * - 8 to S - 1
+     - rollback request of a state-error repair after an open vote
 
 ``rpr_vld_s7`` is high in the clock after edge 7 of every update, and the
-five event pulses are high in the same clock. The two fault pulses
+five event pulses are high in the same clock, except ``rpr_rollback_evt`` of
+a repair requested after the vote, which is high in the clock after the edge
+that sets the request. The two fault pulses
 ``rpr_lock_evt`` and ``rpr_stop`` come from a triplicated register, because
 a single upset there would latch a fault, and ``FAULT.RPR_STOP`` stops the
-rail. ``rpr_lock`` and the three
-rollback values change at edge 7, and ``rpr_lock`` also falls on lock
-exit as described above. ``rpr_duty_s7`` is 0 from reset until the first
+rail. ``rpr_lock`` changes at edge 7 and also falls on lock exit as
+described above. The three rollback values change with the request. ``rpr_duty_s7`` is 0 from reset until the first
 update reaches edge 7, and every count, flag and channel register resets to
 0.
 
@@ -3004,6 +3444,10 @@ there.
      - in
      - 1, 1, 36
      - override in progress, hand-back and preset, edge 0
+   * - ``pid_state_err_i``
+     - in
+     - 1
+     - ``pid_state_err``, state-error pulse of evr_pid, every edge
    * - ``rpr_duty_s7_o``, ``rpr_vld_s7_o``
      - out
      - 16, 1
@@ -3038,7 +3482,8 @@ there.
      - out
      - 1
      - high in the clock after a clock in which the copies of the voter
-       state, of the rollback request or of the fault pulses differ
+       state, of the rollback request, of the repair state or of the fault
+       pulses differ
 
 Why the bounds hold
 -------------------
@@ -3059,16 +3504,16 @@ the main's. One update keeps this, term by term:
 * Clamps and saturation are monotone, with the same limits as the main, so
   they keep the order.
 * The anti-windup makes the integrator update a function
-  g = I + Kaw x s(P + I + D) of the previous update, where s(u) is
-  clamp(u) - u. For Kaw of 1 or less, g rises with I and falls with P and D,
-  so its lowest value takes the lowest I and the highest P and D, which is
-  the mixed sum m_lo. With the lower channel's own u, s_lo would lie above
+  g = I + Kaw x s(P + I) of the previous update, where s(v) is
+  clamp(v) - v. For Kaw of 1 or less, g rises with I and falls with P, so
+  its lowest value takes the lowest I and the highest P, which is the mixed
+  sum m_lo. With the lower channel's own u, s_lo would lie above
   the main's s in saturation and the pair would invert. With the upper
   channel's whole u, each integrator would be driven by the other one's and
   the pair would part by a factor of 1 + Kaw on every update in saturation.
   With m_x the width contracts by 1 - Kaw in saturation instead.
-* The recompute subtracts P' and D, so its lowest value takes the highest
-  P' and D, which are the upper channel's.
+* The recompute rises with P and I and falls with P', so its lowest value
+  takes the lower channel's P and I and the upper channel's P'.
 * uc_x >= 0, f >= 0, and 4 uc_lo <= floor(4 uc), so
   floor(uc_lo f / 2^14) <= duty <= ceil(uc_up f / 2^14).
 
@@ -3081,17 +3526,17 @@ and duty_lo <= m <= duty_up. The guard covers what the intervals do not: an
 upper word held at 511 below K / 256, a negative SALPHA or SKAW (whose product
 with an interval operand needs the other channel's operand), a KAW above 1.0,
 and the main's rounding of s toward minus infinity, which can put the lower
-integrator up to about one duty LSB above the main in saturation. Because the
-integer state rounds outward on every update without a re-anchor, the width
-grows while the main stays away from the midpoint. This happens in
-saturation, where the integrators part behind the output clamp, and while a
-large error is held without saturation, where the integrator pair grows by
-about abs(e) / 64 per update because the SKI words sit unevenly around K. In
-both cases the main stays off the midpoint by more than FINE. A pair that has
-grown past half the limit with the main inside it is therefore re-anchored, so
-that the growth ends before the width limit, where a rejection would pass the
-main without a check. A pair is still rejected when it passes the width limit
-within one update, as after an upset in a channel.
+integrator up to about one duty LSB above the main in saturation, which a
+FINE of 1 or more also covers in the agreement.
+
+The same order makes the main agree with the shadow on every fault-free
+update, so every update starts from a pair re-anchored on the update before,
+and the width never builds up over updates. That holds in saturation, where
+the integrators would otherwise part behind the output clamp, and while a
+large error is held without saturation, where the integrator pair would
+otherwise grow by about abs(e) / 64 per update because the SKI words sit
+unevenly around K. A pair is rejected only when one update's arithmetic is
+wider than the limit, as after an upset in a channel.
 
 Reset settings
 --------------
@@ -3104,23 +3549,24 @@ at the nominal Vin, in duty words:
    2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
 
 The reset P and D words differ by one (4 duty LSB per error LSB), and every
-other term adds one rounding step. On the 0 to 150 A step at 1 A/ns the output
+other term adds one rounding step. In saturation the anti-windup adds about
+abs(s) / 64 for the interval of the SKAW words and KAW times the width of the
+mixed sums. Because every fault-free update re-anchors, this is the width of
+every fault-free pair. On the 0 to 150 A step at 1 A/ns the output
 stays within the 45 mV target (36 error LSB), and the capacitor and ESR let
 the error change by at most about 6 LSB per update, which gives about 350 duty
-words. The update after a recompute counts P and D twice, once in the
-recomputed base and once in its own sum, so its pair is wider by about 4
-abs(e) and the width of D. The reset WIDTH of 3072 leaves room for the widest
-fault-free pair, about 2500, which comes on leaving saturation at the ADC
-rail. There the P words differ by up to 1024, and the integrators, which
-parted behind the output clamp, differ by about as much again. Half the limit
-(1536 at the nominal Vin) is the width at which the growth of updates without
-a re-anchor is cut back. In a brown-out the Vin code falls toward 0 and f
+words. The update after a recompute counts P twice, once in the recomputed
+base and once in its own sum, so its pair is wider by about 4 abs(e). The widest fault-free pair with the reset bank,
+about 1300, comes on an error step from one ADC rail to the other, where the
+P words differ by up to 1024 and the anti-windup of the saturated update parts
+the integrators. The reset WIDTH of 3072 leaves room for it and for banks
+with larger words. In a brown-out the Vin code falls toward 0 and f
 saturates at 65535, so the P words alone part by 4080 duty words at the error
 rail, against a limit of 12287. The reset GUARD of 64 is margin only, since
 the intervals hold the main exactly, and it also covers the main's rounding of
-s in the state check while a command is held. A FINE of 16 keeps steady regulation
-re-anchoring on every update, where the main sits within a few duty words of
-the midpoint.
+s in the state check while a command is held. FINE widens the pairs of the
+agreement by the same margin. The reset FINE of 16 covers the main's rounding
+of s with room to spare.
 
 Testbench nets
 --------------
@@ -3157,6 +3603,9 @@ both builds:
    * - ``g_rpr.u_rpr.u_vote.u_fault``
      - the triplicated fault pulses (``evr_tmr_reg``, 2 bits): [1]
        ``rpr_lock_evt``, [0] ``rpr_stop``
+   * - ``g_rpr.u_rpr.u_vote.u_repair``
+     - the triplicated repair state (``evr_tmr_reg``, 2 bits): [1] request
+       window open, [0] repair pending
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``

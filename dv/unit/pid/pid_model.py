@@ -190,7 +190,9 @@ class PidModel:
         uc = clamp(u, umin, umax)
         if uc != u:
             clamps.add("u")
-        saterr = sat((uc - u) >> 16, 18) if run else 0
+        # the anti-windup takes the clamp error of P + I, without D
+        v = p + integ
+        saterr = sat((clamp(v, umin, umax) - v) >> 16, 18) if run else 0
         # two fraction bits of the clamped sum reach the feed-forward multiply
         ui = uc >> 16
         ui_frac = uc >> 14
@@ -211,7 +213,7 @@ class PidModel:
         next_kp = to_signed(next_bank.kp, 18)
         next_imax = to_signed(next_bank.imax, 18) << 16
         next_imin = to_signed(next_bank.imin, 18) << 16
-        self.recompute = clamp(uc - ((next_kp * err) << 10) - dstate, next_imin, next_imax)
+        self.recompute = clamp(clamp(v, umin, umax) - ((next_kp * err) << 10), next_imin, next_imax)
 
         self.integ = integ
         self.dstate = dstate
