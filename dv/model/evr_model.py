@@ -4,6 +4,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
+import rpr_model  # noqa: E402
 
 MAP = regmap.RegMap()
 
@@ -158,6 +159,7 @@ class Compensator:
         self.u = 0
         self.uc = 0
         self.ui = 0
+        self.vc = 0
         self.duty = 0
         self.recompute = 0
 
@@ -183,7 +185,11 @@ class Compensator:
                 i = clamp(start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2), c.imin << 16, c.imax << 16)
         u = p + i + d
         uc = clamp(u, c.umin << 16, c.umax << 16)
-        s = saturate((uc - u) >> 16, 18) if running else 0
+        # the anti-windup sees the clamp error of P + I only, so a derivative
+        # kick into the clamp does not wind the integrator
+        v = p + i
+        vc = clamp(v, c.umin << 16, c.umax << 16)
+        s = saturate((vc - v) >> 16, 18) if running else 0
         ui = uc >> 16
         uf = uc >> 14
         duty = clamp((uf * f) >> 16, dmin, dmax)
@@ -191,6 +197,7 @@ class Compensator:
         self.integ = i
         self.dstate = d
         self.s_prev = s
+        self.vc = vc
         self.u = u
         self.uc = uc
         self.ui = ui
@@ -198,10 +205,11 @@ class Compensator:
         return duty
 
     def continuity(self, e, next_coeffs):
-        """R[n] from this update's clamped sum and derivative state, with the
-        Kp and integrator limits that the next edge 0 loads."""
+        """R[n] from this update's clamp of P + I, with the Kp and integrator
+        limits that the next edge 0 loads. The derivative state is left out,
+        as in the anti-windup."""
         c = next_coeffs
-        value = self.uc - ((c.kp * e) << 10) - self.dstate
+        value = self.vc - ((c.kp * e) << 10)
         self.recompute = clamp(value, c.imin << 16, c.imax << 16)
         return self.recompute
 
@@ -1040,6 +1048,9 @@ class RegisterFile:
         self.bank_select = 0
         self.applied_bank = {word: self.active[self.map.bank_addr(0, word)] for word in BANK_WORDS}
         self.applied = self._view(self.applied_words, self.bank_select)
+        self.parity_error = False
+        self.refused = []
+        self.differing = []
 
     def _reset_value(self, register):
         """Registers of a unit that the build leaves out read 0."""
@@ -1090,12 +1101,39 @@ class RegisterFile:
         self.applied = Config(named)
         landed = False
         if self.pending and not hold:
-            self.active = dict(self.shadow)
-            self._derive_shadow_coefficients()
             self.pending = False
             self.waiting = False
+            reason = self.refusal()
+            if reason is not None:
+                # refused: nothing loads, and the shadow set reads the active set again
+                self.refused.append(reason)
+                self.parity_error = False
+                self.shadow = dict(self.active)
+                return False
+            self.active = dict(self.shadow)
+            self._derive_shadow_coefficients()
             landed = True
         return landed
+
+    def refusal(self):
+        """Why the pending commit is refused at its landing edge, or None:
+        minimum times that do not fit in the period, or a shadow word whose
+        parity an upset has broken (parity_error, set by the test)."""
+        period = max(self.shadow[self.names["PWM_PERIOD"]] & 0x1FF, 32)
+        word = self.shadow[self.names["PWM_MIN"]]
+        on = max(word & 0xFF, 1)
+        off = max(word >> 8 & 0xFF, 1)
+        if on + off > period:
+            return "minimum times"
+        if self.parity_error:
+            return "parity"
+        return None
+
+    def set_differs(self, number, edge):
+        """True when the copies of set number (1 + bank for a bank) differ at
+        the given edge, from the (set, first edge, repair edge) entries in
+        differing that a test gives for its copy upsets."""
+        return any(entry == number and first <= edge < repair for entry, first, repair in self.differing)
 
     def next_bank(self, bank):
         """The bank words that the next edge 0 loads from the selected set."""
@@ -1139,6 +1177,10 @@ def phases_to_bank(count):
     return max(count, 1) - 1
 
 
+# the derated set that the lock selects
+LOCK_SET = 8
+
+
 # the controller
 
 class Controller:
@@ -1154,8 +1196,9 @@ class Controller:
     # They differ only when a bank change is announced during an override.
     hold_outranks_recompute = False
 
-    def __init__(self, phases=8, has_rpr=True, has_tre=True):
+    def __init__(self, phases=8, has_rpr=True, has_tre=True, shadow=False):
         self.phases = phases
+        self.shadow = rpr_model.ShadowModel() if shadow and has_rpr else None
         self.regs = RegisterFile(phases, has_rpr, has_tre)
         self.pid = Compensator()
         self.ref = Reference()
@@ -1186,6 +1229,15 @@ class Controller:
         self.en_pin = False
         self.tre = TransientEngine()
         self.recompute_pending = False
+        self.next_set = 0
+        self.landed_since = False
+        if self.shadow is not None:
+            self.shadow.reset()
+        self.vote = None
+        self.voted = 0
+        self.deposits = {}
+        self.state_errors = set()
+        self.main_rollback = False
         self.phase_fault_edges = {}
         self.phase_rule = None
         self.writer = None
@@ -1236,6 +1288,10 @@ class Controller:
             timed = False
         else:
             timed = True
+        # an upset that the test has made in the model's state before this edge 0
+        deposit = self.deposits.pop(edge, None)
+        if deposit is not None:
+            deposit(self)
         self.itot = self.sum_itot()
         hold, handback = (False, False)
         if self.regs.has_tre:
@@ -1243,7 +1299,7 @@ class Controller:
                 self.tre.abort(self.run_at, edge)
             hold, handback = self.tre.sample_edge0(edge)
         cfg_before = self.regs.applied
-        selected = phases_to_bank(self.phmgr.bank)
+        selected = self.next_set
         inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value)
         self.phase_rule = self.phmgr.edge0(inputs)
         self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
@@ -1267,8 +1323,19 @@ class Controller:
                 self.phmgr.all_in_request()
         base = None
         self.writer = "accumulate"
+        lock_before = self.shadow is not None and self.shadow.lock and not landed
+        # an upset of the main's own rollback request takes the rollback
+        # values last requested, which the channels do not take
+        main_rollback = self.main_rollback
+        self.main_rollback = False
         if run_compute not in RUNNING:
             self.writer = "start"
+        elif self.shadow is not None and (self.shadow.rollback_pending or main_rollback):
+            # the rollback replaces D[n-1] and e[n-1] with the integrator base
+            base = self.shadow.rollback_integ
+            self.pid.dstate = self.shadow.rollback_dstate
+            self.pid.e_prev = self.shadow.rollback_err
+            self.writer = "rollback"
         elif preset is not None:
             base = preset
             self.writer = "hand-back"
@@ -1280,10 +1347,29 @@ class Controller:
                                cfg.integ_start, base, hold)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
 
-        # continuity recompute for the next edge 0
-        selected = phases_to_bank(self.phmgr.bank)
-        self.recompute_pending = selected != self.regs.bank_select or landed
-        self.pid.continuity(e, self.regs.next_bank(selected))
+        # continuity recompute for the next edge 0. A set whose copies differ
+        # at edge 2 is not switched to, and the next words stay the applied ones
+        selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
+        self.landed_since = self.landed_since or landed
+        if self.regs.set_differs(1 + selected, edge + 2):
+            self.next_set = self.regs.bank_select
+            self.recompute_pending = False
+        else:
+            self.next_set = selected
+            self.recompute_pending = selected != self.regs.bank_select or self.landed_since
+            self.landed_since = False
+        next_words = self.regs.next_bank(self.next_set)
+        self.pid.continuity(e, next_words)
+
+        # the shadow of the same update and its vote
+        self.voted = duty
+        if self.shadow is not None:
+            self.vote = self.shadow.update(e, rpr_model.ShadowConfig.from_applied(cfg), rpr_model.UpdateInputs(
+                running=run_compute in RUNNING, vin=self.vin_at_edge0, hold=hold, handback=preset,
+                recompute=self.recompute_pending, next_kp=rpr_model.shadow_pair(next_words.kp),
+                next_imax=next_words.imax, next_imin=next_words.imin, commit=landed, main_duty=duty,
+                main_integ=self.pid.integ, main_dstate=self.pid.dstate, state_err=edge in self.state_errors))
+            self.voted = self.vote.duty
 
         self.updates += 1
         if not timed:
@@ -1300,7 +1386,7 @@ class Controller:
             self.set_live("DAC", self.ref.dac, edge + 2)
             self.set_live("DUTY", duty, edge + DUTY_REGISTER_EDGE)
         self.duty = duty
-        self.phase_duty = self.balance.trimmed(duty, self.phmgr.mask, cfg)
+        self.phase_duty = self.balance.trimmed(self.voted, self.phmgr.mask, cfg)
         return duty
 
     def balance_update(self):
