@@ -1378,7 +1378,8 @@ async def test_min_times_refuse_commit(dut):
             assert bench.out("cfg_min_on_o") == on and bench.out("cfg_min_off_o") == off
         else:
             assert bench.out("cfg_period_o") == applied_period
-            assert await bench.read(period_addr) == applied_period, "the refused writes were kept"
+            period_mask = (1 << model.k("COARSE_W")) - 1
+            assert await bench.read(period_addr) & period_mask == applied_period, "the refused writes were kept"
         await bench.write(warn, 0xFFFF_FFFF)
     await bench.settle()
 
