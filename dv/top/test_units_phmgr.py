@@ -200,7 +200,7 @@ async def test_replacement_takes_the_slot_offset(dut, case):
     env, rules = await scripted(dut, managed(dwell=4), currents=[5] * 8)
     env.iph_source = currents
     limit = MAP.get("OCP_PHASE", "LIMIT", MAP.reset("OCP_PHASE"))
-    period = MAP.reset("PWM_PERIOD")
+    period = MAP.get("PWM_PERIOD", "PWM_PERIOD", MAP.reset("PWM_PERIOD"))
     for _ in range(600):
         if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == count:
             break
