@@ -21,3 +21,6 @@ public_flat_rw -module "evr_dpwm" -var "bal_end_i"
 public_flat_rw -module "evr_dpwm" -var "tre_allon_i"
 public_flat_rw -module "evr_dpwm" -var "tre_alloff_i"
 public_flat_rw -module "evr_dpwm" -var "switch_i"
+public_flat_rw -module "evr_pid" -var "*"
+public_flat_rw -module "evr_pid_writer" -var "*"
+public_flat_rw -module "evr_regs_word" -var "parity_q"
