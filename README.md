@@ -85,7 +85,7 @@ otherwise.
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | not run on this design; `evr_ref` alone under the split port budgets: 0 unrouted nets, 0 DRC, setup +303.1 ps slow, +455.1 ps fast, hold +86.1 ps and +40.2 ps, equivalence proved; the figures of the other units come from an earlier design | `make pnr-ref` (each unit by `make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction (the commit proof took 11 min) | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24) | `make mutants` |
-| Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.5% of lines (644 of 654), 98.8% of branches (792 of 802), with the benches that failed under Verilator in the last fresh-clone run run again after the mend of the coverage build (see known issues) | `make coverage` |
+| Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.5% of lines (644 of 654), 98.8% of branches (792 of 802), on the final commit | `make coverage` |
 | Cover points of the five corner cases and the four invariants | every bin hit | every bin of the ten cover points hit | `make coverage` |
 
 ### Upset campaign
@@ -160,10 +160,14 @@ bench.
 The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
-`make ci`. The last run of `.ci/run` on a fresh clone with an empty HOME took
-42 min 20 s on 8 cores: lint and elab clean on both builds, 632 tests passed
-and 13 failed, all listed, four proofs, and the mutant report and coverage failed as
-described under known issues, which were mended after that run.
+`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME took
+42 min 20 s on 8 cores and failed on the mutant report (M24) and on coverage,
+both described under known issues. After they were mended, `make ci` on the
+final commit, in that clone with an empty HOME, passed in 37 min 42 s on 8
+cores: lint and elab clean on both builds, 632 tests passed and 13 failed,
+all listed, four proofs, 30 mutant rows (26 killed, 2 proved equivalent, 2
+waived) and coverage of 98.5% of lines and 98.8% of branches with every
+cover-point bin hit.
 
 | Target | What it does |
 | --- | --- |
@@ -193,7 +197,7 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_one_phase`, `banks::test_step_eight_phases`, `banks_min::test_step_one_phase`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step`, `sharing::test_ramp_phase_peaks`, `dvid::test_up_fastest`, `dvid_end::test_fast_up_ramp_end`, `phases::test_phase_switch_ramp`, `transient_loop::test_dvid_shed_during_release_override`, `transient_loop::test_shadow_upset_inverts_bounds`, `transient_loop::test_shadow_offset_forces_violations` and `units_tlm::test_close_updates` (`make test`, 632 passed and 13 failed in the last fresh-clone run).
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_one_phase`, `banks::test_step_eight_phases`, `banks_min::test_step_one_phase`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step`, `sharing::test_ramp_phase_peaks`, `dvid::test_up_fastest`, `dvid_end::test_fast_up_ramp_end`, `phases::test_phase_switch_ramp`, `transient_loop::test_dvid_shed_during_release_override`, `transient_loop::test_shadow_upset_inverts_bounds`, `transient_loop::test_shadow_offset_forces_violations` and `units_tlm::test_close_updates` (`make test`, 632 passed and 13 failed on the final commit).
 - Load steps of 30 A per phase: from one phase the output is still 17.1 mV from its target 30 us after the step (minimal build 16.3 mV) against 7.5 mV, and from eight phases (240 A) the peak is 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The reset banks of two to seven phases are scaled from the eight-phase bank and the one-phase bank holds the eight-phase values, so the one-phase loop is slow. The 0 to 150 A target from eight phases is met.
 - Current sharing on the mismatched board of the plant: 500 us after power good at 60 A a phase is up to 3.35 A from the mean, and 500 us after a step to 240 A up to 2.68 A, against the half trim step plus 0.5 A that the specification states, and on the 5 to 300 A ramp phase 0 peaks at 45.6 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the matched plant of the phase-switch ramp phase 0 reaches 45.8 A, which fails `phases::test_phase_switch_ramp` although every move meets 8 mV.
 - The cause of the slot-0 excess is found but not removed (DR-52): a slot whose offset is a multiple of the 16-clock frame sees the command at the same point of the output ripple in every period and carries more current. The integral trim removes the steady part only.
@@ -201,10 +205,10 @@ this list holds missed targets and open review rows.
 - Corner case of a DVID ramp that crosses a shed level during a load release (`transient_loop::test_dvid_shed_during_release_override`): the output ends 0.07 mV from 0.65 V, but a second, all-on override brings phases back and the count ends at 3 where the test expects 1.
 - `transient_loop::test_shadow_upset_inverts_bounds` and `test_shadow_offset_forces_violations` fail with the re-anchor by agreement, the state-error repair and the P + I rules: the channel upset of the first is never seen and no rejection is counted, and in the second the main command lies outside the bounds on two of the three violations. Whether the tests or the shadow are at fault has not been found. The same corner case is made by `rpr_top::test_shadow_upset_inverts_bounds`, which passes.
 - `units_tlm::test_close_updates` lets the error converter change its latency by 13 clocks between two conversions, which is outside the update spacing of the specification, and the bound checker of `evr_pid` stops it. The test must be changed.
-- `make coverage` failed in the last fresh-clone run of `make ci`: eight tests failed under Verilator only, because the registers of `evr_pid` and the shadow-word parity bits that they reach by name were not public in the coverage build, and the wrapper of the pid upset bench was neither listed nor excluded. Both were mended (`dv/coverage/public.vlt`, `dv/coverage/exclusions.txt`), the six benches were run again under Verilator (97 passed, 0 failed), and the summary step of `make coverage` over the data of that run with the six benches replaced passed: 98.5% of lines, 98.8% of branches, every cover-point bin hit, 431 passed and 13 failed, all listed. A whole `make ci` has not been run since the mend.
-- Mutant row M24 (the slot index of a phase that leaves, in `evr_phmgr`) survived `units_phmgr` in the last fresh-clone run and is now waived with its reason, not proved; it is the second waiver beside M21. Row M30 left the table because its line is gone, and M34 was drawn in its place and is killed.
+- `make coverage` failed in the first fresh-clone run of `make ci`: eight tests failed under Verilator only, because the registers of `evr_pid` and the shadow-word parity bits that they reach by name were not public in the coverage build, and the wrapper of the pid upset bench was neither listed nor excluded. Both were mended (`dv/coverage/public.vlt`, `dv/coverage/exclusions.txt`), and `make ci` on the final commit passed.
+- Mutant row M24 (the slot index of a phase that leaves, in `evr_phmgr`) survives `units_phmgr` and is waived with its reason, not proved; it is the second waiver beside M21. Row M30 left the table because its line is gone, and M34 was drawn in its place and is killed.
 - The unit benches of `evr_pid`, `evr_dpwm` and `evr_regs` still check against models of their own in `dv/unit/` beside the one model in `dv/model/`.
-- `make ci` took 42 min 20 s on 8 cores in the last fresh-clone run, against the aim of half an hour. Coverage, the mutant runs and the commit proof (11 min) run in parallel after the benches.
+- `make ci` took 37 min 42 s on 8 cores on the final commit (42 min 20 s in the fresh-clone run before it), against the aim of half an hour. Coverage, the mutant runs and the commit proof (11 min) run in parallel after the benches.
 - The five coverage points reached by no bench before (dwell and rotation timer saturation, rejection-run saturation, the vote with both bounds past the held command, re-anchor below IMIN) have no test or exclusion of their own, and a bench for the crossed-limit re-anchor (`units_cover`) was not checked against them.
 - Cases of the removed unit benches that no bench makes now: the two-phase parameter sets of the removed units, free-timing strobes of `evr_bal`, random protection traffic with hiccup, the hand-back preset at its extremes and a difference in two TMR copies (see the verification section of `doc/architecture.rst`).
 - Review row DR-50 is open: the captured error code, the captured Vin code and the run, hold and active flags are single registers that the main and both shadow channels read, so an upset there moves all three alike with no violation until the next sample. The same `err_s0` load limits the timing of the shadow's edge-1 products.
