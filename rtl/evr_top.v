@@ -270,10 +270,7 @@ module evr_top #(
   wire [EVR_INTEG_W-1:0] pid_integ;
   wire [EVR_DSTATE_W-1:0] pid_dstate;
   wire [EVR_SATERR_W-1:0] pid_saterr;
-  // read by the WARN.STATE bit of evr_regs and by the repair in evr_rpr
-  /* verilator lint_off UNUSEDSIGNAL */
   wire pid_state_err;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // shadow and vote
   wire [EVR_DUTY_W-1:0] rpr_duty_s7;
