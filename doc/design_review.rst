@@ -111,7 +111,9 @@ yet. Those rows are also in the known-issues list of the README.
      - A rejected pair re-anchors both channels from the main on the same
        update. Persistent rejection raises the RPR fault.
      - ``rpr::test_dr07_inverted_bounds_then_main_upset``,
-       ``rpr_top::test_shadow_upset_inverts_bounds``
+       ``rpr_top::test_shadow_upset_inverts_bounds``,
+       ``transient_loop::test_shadow_upset_inverts_bounds`` (bounds and
+       votes against the model)
    * - DR-08
      - With one active phase and seven idle, phase OCP removes the active
        phase, the total current reads zero, no phase is added and the output

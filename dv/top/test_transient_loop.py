@@ -3,6 +3,7 @@ import random
 import cocotb
 
 import evr_model
+import rpr_model
 from evr_env import Env, bring_up, fast_reader
 from pins import VOUT_LSB
 from plant import BuckPlant, Waveform, load_step
@@ -23,6 +24,9 @@ STEP_SLEW = 1.0
 SETPOINT = MAP.reset("VID") * VOUT_LSB
 MAX_SLEW = (1 << 18) - 1
 SHADOW_INTEG_W = 20
+BOUND_W = 18
+VOTE_EDGE = evr_model.COMMAND_EDGE + 1
+HELD_ERROR = 30
 
 
 def quiet():
@@ -380,46 +384,87 @@ class VoteRecord:
                            env.read_net("rpr_duty_s7")))
 
 
+def signed_bound(value):
+    return rpr_model.to_signed(value, BOUND_W)
+
+
+def shadow_check(env, deposits):
+    """The loop check with the shadow in the model, the given channel upsets
+    applied to the model before the edge 0 that reads them, and the model's
+    vote of every update kept by its edge."""
+    model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre, shadow=True)
+    model.run_at = env.run_at
+    model.deposits.update(deposits)
+    votes = {}
+    update = model.update
+
+    def update_and_keep(e, run_before, run_compute=None, edge=None):
+        duty = update(e, run_before, run_compute, edge)
+        if model.vote is not None:
+            votes[edge] = model.vote
+        return duty
+    model.update = update_and_keep
+    check = PhaseCheck(env, model)
+    check.run()
+    return check, votes
+
+
+def bounds_against_model(record, votes):
+    """Votes whose registered bounds differ from the model's."""
+    differing = []
+    for clock, low, _, high, _ in record.votes:
+        vote = votes.get(clock - VOTE_EDGE)
+        if vote is not None and (signed_bound(low), signed_bound(high)) != (vote.bound_lo, vote.bound_up):
+            differing.append((clock, (signed_bound(low), signed_bound(high)), (vote.bound_lo, vote.bound_up)))
+    return differing
+
+
 @cocotb.test()
 async def test_shadow_upset_inverts_bounds(dut):
     """The sign bit and the next bit of the upper channel's integrator flip
-    after the re-anchor of an update. The next pair is inverted (L above U),
-    so it is rejected and the main command passes. The channels are then
+    after the re-anchor of an update, with the error held at 30 codes so the
+    integrators stand far above IMIN and no command is held. The next update
+    clamps the upset integrator to IMIN, so its pair is inverted (L above U),
+    it is rejected and the main command passes. The channels are then
     re-anchored, every later main command lies inside its bounds, and the
-    voted command equals the model's on every update."""
+    bounds and the voted command equal the model's on every update."""
     env, rules = await scripted(dut)
     record = VoteRecord(dut)
     env.hooks.append(record)
-    rng = random.Random(3)
-    env.err_default = lambda env: rng.randint(-3, 3)
-    await env.clocks(16 * 40)
+    env.err_default = lambda env: HELD_ERROR
+    await env.clocks(16 * 60)
     edge0 = env.updates[-1]
     handle = env.dut.g_rpr.u_rpr.u_upper.integ
     upset_clock = edge0 + 16 + 10
+    flip = (1 << (SHADOW_INTEG_W - 1)) | (1 << (SHADOW_INTEG_W - 2))
 
     def deposit(env):
-        before = int(handle.value)
-        handle.value = before ^ (1 << (SHADOW_INTEG_W - 1)) ^ (1 << (SHADOW_INTEG_W - 2))
+        handle.value = int(handle.value) ^ flip
+
+    def model_upset(model):
+        channel = model.shadow.channels["up"]
+        channel.integ = rpr_model.to_signed(channel.integ ^ flip, SHADOW_INTEG_W)
 
     env.at(upset_clock, deposit)
     await env.clocks(16 * 30)
     counts = {name: await env.read_ok(MAP.addr(name)) for name in ("VIOLATIONS", "REJECTIONS", "ROLLBACKS")}
     warn = await env.read_ok(MAP.addr("WARN"))
 
-    check = PhaseCheck(env)
-    check.run()
-    check.assert_clean()
+    upset_edge = min(edge for edge in env.updates if edge > upset_clock)
+    check, votes = shadow_check(env, {upset_edge: model_upset})
     after = [vote for vote in record.votes if vote[0] > upset_clock]
-
-    def signed(value):
-        return value - (1 << 18) if value >> 17 else value
-
-    inverted = [vote for vote in after if signed(vote[1]) > signed(vote[3])]
-    outside = [vote for vote in after[1:] if not signed(vote[1]) <= vote[2] <= signed(vote[3])]
-    dut._log.info(f"votes after the upset: {after[:4]}, counts {counts}")
+    cases = [votes[vote[0] - VOTE_EDGE].case for vote in after if vote[0] - VOTE_EDGE in votes]
+    inverted = [vote for vote in after if signed_bound(vote[1]) > signed_bound(vote[3])]
+    outside = [vote for vote in after[1:] if not signed_bound(vote[1]) <= vote[2] <= signed_bound(vote[3])]
+    differing = bounds_against_model(record, votes)
+    dut._log.info(f"votes after the upset: {after[:4]}, model cases {cases[:4]}, counts {counts}")
+    check.assert_clean()
+    assert not differing, f"bounds (clock, RTL, model): {differing[:4]}"
+    assert cases and cases[0] == "reject" and votes[upset_edge].inverted, f"model cases after the upset {cases[:4]}"
     assert inverted and inverted[0] == after[0], f"the first pair after the upset is not inverted: {after[:3]}"
     assert len(inverted) == 1, f"more than one inverted pair: {inverted[:4]}"
     assert after[0][4] == after[0][2], f"the rejected pair did not pass the main command: {after[0]}"
+    assert all(vote[4] == vote[2] for vote in after), f"the vote replaced a main command: {after[:4]}"
     assert not outside, f"main commands outside later bounds: {outside[:4]}"
     assert counts == {"VIOLATIONS": 0, "REJECTIONS": 1, "ROLLBACKS": 0}, counts
     assert warn >> MAP.lsb("WARN", "REJECT") & 1 and not warn >> MAP.lsb("WARN", "VIOLATION") & 1, f"WARN {warn:#x}"
