@@ -390,7 +390,10 @@ yet. Those rows are also in the known-issues list of the README.
        ``rpr::test_main_dstate_upset_in_saturation``,
        ``rpr::test_held_upset_bound``,
        ``test_held_integrator_check`` of ``dv/model/test_rpr_model.py``,
-       ``rpr_top::test_held_integrator_upset_at_release``
+       ``rpr_top::test_held_integrator_upset_at_release``,
+       ``transient_loop::test_shadow_offset_forces_violations`` (a channel
+       offset of 400 duty LSB, whose third violation falls on a held vote
+       with the main command inside the bounds)
    * - DR-33
      - An upward DVID ramp at 40 mV/us, the top of the required range, moves
        the reference by 1.92 mV per update. With the reset bank the integrator

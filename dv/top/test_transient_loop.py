@@ -475,11 +475,13 @@ async def test_shadow_upset_inverts_bounds(dut):
 @cocotb.test()
 async def test_shadow_offset_forces_violations(dut):
     """Both channel integrators are raised by 400 duty LSB after the
-    re-anchor of an update, so the main command falls below the bounds of
-    an accepted pair. The voter passes the midpoint of the channel commands
-    on three votes, requests one rollback, and the main command is inside
-    the bounds again on the next update. No vote of the run passes a
-    command outside an accepted pair."""
+    re-anchor of an update, so the main falls outside an accepted pair:
+    below its bounds, or, while a channel command is held, with its
+    integrator below the channel state widened by GUARD. The voter passes
+    the midpoint of the channel commands on three votes, requests one
+    rollback, and the main is inside again on the next update. No vote of
+    the run passes a command outside an accepted pair, and the bounds, the
+    main and the voted commands equal the model's."""
     offset = 400
     env, rules = await scripted(dut)
     lower = env.dut.g_rpr.u_rpr.u_lower
@@ -498,32 +500,41 @@ async def test_shadow_offset_forces_violations(dut):
             value = int(handle.value)
             handle.value = (value + offset) & ((1 << SHADOW_INTEG_W) - 1)
 
+    def model_upset(model):
+        for channel in model.shadow.channels.values():
+            channel.integ = rpr_model.to_signed(channel.integ + offset, SHADOW_INTEG_W)
+
     env.at(upset_clock, deposit)
     await env.clocks(16 * 20)
     counts = {name: await env.read_ok(MAP.addr(name)) for name in ("VIOLATIONS", "REJECTIONS", "ROLLBACKS", "LOCKS")}
     faults = await env.read_ok(MAP.addr("FAULT"))
 
-    def signed(value):
-        return value - (1 << 18) if value >> 17 else value
-
+    upset_edge = min(edge for edge in env.updates if edge > upset_clock)
+    check, votes = shadow_check(env, {upset_edge: model_upset})
     width = MAP.get("RPR_GUARD", "WIDTH", MAP.reset("RPR_GUARD"))
     passed_outside = []
     outside = []
     for clock, low, main, high, voted in record.votes:
-        low, high = signed(low), signed(high)
+        low, high = signed_bound(low), signed_bound(high)
         if low > high or high - low > width:
             continue
         if not low <= voted <= high:
             passed_outside.append((clock, low, main, high, voted))
-        if clock > upset_clock and not low <= main <= high:
+        vote = votes.get(clock - VOTE_EDGE)
+        if clock > upset_clock and vote is not None and not (low <= main <= high and vote.state_ok):
             duty_lo, duty_up = duties[clock - 1]
-            outside.append((clock, low, main, high, voted, (duty_lo + duty_up) >> 1))
+            outside.append((clock, low, main, high, voted, (duty_lo + duty_up) >> 1, vote.held, vote.case))
     after = [vote for vote in record.votes if vote[0] > upset_clock]
-    dut._log.info(f"votes with the main outside: {outside}, counts {counts}")
+    cases = [(votes[vote[0] - VOTE_EDGE].case, votes[vote[0] - VOTE_EDGE].rollback) for vote in after[:4]]
+    differing = bounds_against_model(record, votes)
+    dut._log.info(f"votes with the main outside: {outside}, model cases {cases}, counts {counts}")
+    check.assert_clean()
+    assert not differing, f"bounds (clock, RTL, model): {differing[:4]}"
     assert not passed_outside, f"votes that passed a command outside an accepted pair: {passed_outside[:4]}"
     assert len(outside) == 3 and [vote[0] for vote in outside] == [vote[0] for vote in after[:3]], \
         f"main outside on {outside}, votes after the upset {after[:5]}"
     assert all(vote[4] == vote[5] for vote in outside), f"the voter did not pass the midpoint: {outside}"
+    assert cases == [("violation", False), ("violation", False), ("violation", True), ("close", False)], cases
     assert counts == {"VIOLATIONS": 3, "REJECTIONS": 0, "ROLLBACKS": 1, "LOCKS": 0}, counts
     assert faults == 0 and env.fault_n == 1, f"FAULT {faults:#x}"
     assert not rules.findings, "\n".join(rules.findings[:10])
