@@ -416,6 +416,33 @@ clocks apart.
 Main compensator
 ================
 
+evr_pid keeps the products of edge 1, the integrator and derivative paths and
+the recursion state itself, and places the rest of the work in four blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Instance
+     - Work
+   * - ``evr_pid_ff``
+     - ``u_ff``
+     - Vin capture, reciprocal table and interpolation, feed-forward factor
+   * - ``evr_pid_out``
+     - ``u_out``
+     - room from P to the output limits, P + I + D and P + I, output clamp,
+       saturation error, duty product and clamp, main command
+   * - ``evr_pid_writer``
+     - ``u_writer``
+     - integrator writers, pending rollback, continuity recompute
+   * - ``evr_pid_check``
+     - ``u_check``
+     - parity bits of the state check and the ``pid_state_err`` pulse
+
+Each block forms the parity of its own share of every group from the values
+it writes and from its registers, and evr_pid combines the shares, so a group
+may span several blocks.
+
 The anti-windup input is the clamp error of P + I alone, and the continuity
 recompute at a bank switch or commit starts from the clamp of P + I less the
 new P and keeps the derivative state out as well. A derivative kick that
@@ -425,7 +452,7 @@ a switch. v = P + I is formed at edge 4 beside u with its own room to UMAX
 and UMIN, and its clamp serves the saturation error at edge 5 and the
 recompute from edge 5 to edge 7.
 
-Every register of evr_pid and of its writer block, except the triplicated
+Every register of evr_pid and of its blocks, except the triplicated
 stage strobes, belongs to a parity group whose even parity bit loads with the
 group and is compared with it in every clock. A group is followed on its own
 and reports only the clock in which it starts to mismatch, so a group that

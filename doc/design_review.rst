@@ -560,7 +560,7 @@ yet. Those rows are also in the known-issues list of the README.
        command by less than the guard of the shadow bounds, so no violation is
        raised, and the main carries the wrong state on.
      - medium
-     - Every register of evr_pid and its writer block, except the triplicated
+     - Every register of evr_pid and its blocks, except the triplicated
        stage strobes, belongs to a parity group whose bit loads from the
        values written and is compared every clock. A mismatch raises
        ``pid_state_err`` with the next command strobe, which sets

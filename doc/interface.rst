@@ -735,8 +735,8 @@ the first update loads it.
 State check
 -----------
 
-Every register of evr_pid and of its writer block, except the triplicated
-stage strobes, belongs to one parity group in the table below. Each group has
+Every register of evr_pid and of the blocks inside it, except the
+triplicated stage strobes, belongs to one parity group in the table below. Each group has
 one parity bit, which loads in the same clock as the group's registers from
 the even parity of the values written into them, and resets with them to the
 parity of their reset values. In every clock the parity of the registers as
@@ -763,7 +763,8 @@ pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
 error sets ``WARN.STATE`` only, and the state is not repaired.
 
 The groups and their registers, named as they sit under ``u_pid`` in
-``evr_top`` (the writer block is ``u_pid.u_writer``):
+``evr_top``. The feed-forward block is ``u_ff``, the output block ``u_out``
+and the writer block ``u_writer``.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +774,7 @@ The groups and their registers, named as they sit under ``u_pid`` in
      - Registers
    * - edge 0
      - every edge 0
-     - ``run_s0``, ``vin_s0``, ``recip_s0``, ``recip_ok_s0``
+     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.recip_s0``, ``u_ff.recip_ok_s0``
    * - previous error
      - edge 1, and edge 0 of a rollback update
      - ``err_prev``
@@ -782,30 +783,32 @@ The groups and their registers, named as they sit under ``u_pid`` in
      - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
        ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
-       ``ffprod_hi_s1``, ``ffprod_lo_s1``, ``u_crossed_s1``,
-       ``d_crossed_s1``, ``recip_base_s1``, ``recip_step_s1``,
-       ``recip_frac_s1``
+       ``u_ff.ffprod_hi_s1``, ``u_ff.ffprod_lo_s1``, ``u_crossed_s1``,
+       ``d_crossed_s1``, ``u_ff.recip_base_s1``, ``u_ff.recip_step_s1``,
+       ``u_ff.recip_frac_s1``
    * - edge 2
      - every edge 2
-     - ``factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``, ``dpart_lo_s2``,
-       ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``, ``proom_hi_s2``,
-       ``proom_lo_s2``, ``recip_base_s2``, ``recip_drop_s2``
+     - ``u_ff.factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``,
+       ``dpart_lo_s2``, ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``,
+       ``u_out.proom_hi_s2``, ``u_out.proom_lo_s2``, ``u_ff.recip_base_s2``,
+       ``u_ff.recip_drop_s2``
    * - edge 3
      - every edge 3
-     - ``integ``, ``recip_next``, ``recip_next_ok``
+     - ``integ``, ``u_ff.recip_next``, ``u_ff.recip_next_ok``
    * - derivative state
      - edge 3, and edge 0 of a rollback update
      - ``dstate``
    * - edge 4
      - every edge 4
-     - ``u_s4``, ``u_above_s4``, ``u_under_s4``, ``v_s4``,
-       ``vroom_hi_s4``, ``vroom_lo_s4``, ``v_under_s4``
+     - ``u_out.u_s4``, ``u_out.u_above_s4``, ``u_out.u_under_s4``,
+       ``u_out.v_s4``, ``u_out.vroom_hi_s4``, ``u_out.vroom_lo_s4``,
+       ``u_out.v_under_s4``
    * - edge 5
      - every edge 5
-     - ``duty_hi_s5``, ``duty_lo_s5``, ``saterr``
+     - ``u_out.duty_hi_s5``, ``u_out.duty_lo_s5``, ``u_out.saterr``
    * - command
      - every edge 6
-     - ``pid_duty_s6_o``
+     - ``u_out.duty_s6_o``
    * - writer base
      - every edge 0
      - ``u_writer.base_o``, ``u_writer.ki_on_o``, ``u_writer.kaw_on_o``
@@ -845,8 +848,8 @@ The parity tree of a group sits after the logic that forms its registers, so
 no carry-propagate add or multiply is added to a stage, and the latency is
 unchanged. The edge-1 registers each take a parity bit of their own, so that
 the tree after each product is at most six levels deep. The parity bits are
-``parity`` and ``parity_s1`` under ``u_pid`` and ``parity`` under
-``u_pid.u_writer``.
+``u_pid.u_check.parity``, one bit for each group above the writer's, and
+``u_pid.u_writer.parity``.
 
 Reference
 =========

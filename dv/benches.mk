@@ -28,7 +28,8 @@ targets_min_TIMEOUT := 1500
 
 BENCHES += pid
 pid_TOP := evr_pid
-pid_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_pid_writer.v rtl/evr_pid.v
+pid_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_pid_writer.v \
+  rtl/evr_pid_ff.v rtl/evr_pid_out.v rtl/evr_pid_check.v rtl/evr_pid.v
 pid_TEST := dv/unit/pid/test_pid.py
 pid_SEED := 23
 pid_RANDOM_INIT := 1

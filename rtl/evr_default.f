@@ -18,6 +18,9 @@ rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid_writer.v
+rtl/evr_pid_ff.v
+rtl/evr_pid_out.v
+rtl/evr_pid_check.v
 rtl/evr_pid.v
 rtl/evr_rpr_chan.v
 rtl/evr_rpr_vote.v

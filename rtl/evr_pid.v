@@ -60,7 +60,6 @@ module evr_pid (
   localparam integer ADLO_W = AD_HALF_W - EVR_ALPHA_FRAC;
 
   // alignment to the accumulator binary point
-  localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
   localparam integer I_SHIFT = EVR_ACC_FRAC - EVR_KI_FRAC;
   localparam integer D_SHIFT = EVR_ACC_FRAC - EVR_KD_FRAC;
   localparam integer AW_SHIFT = EVR_ACC_FRAC - EVR_KAW_FRAC;
@@ -72,20 +71,9 @@ module evr_pid (
   localparam integer DPART_W = EVR_SUM_W;
   localparam integer DHIGH_W = DPART_W - EVR_ALPHA_FRAC;
   localparam integer DFIT_W = EVR_DSTATE_W - EVR_ALPHA_FRAC;
-  localparam integer UROOM_W = EVR_SUM_W;
-  localparam integer UROOM_HI_W = UROOM_W - EVR_ACC_FRAC;
 
-  // clamped command and duty product
-  localparam integer UI_FRAC = 2;
-  localparam integer UI_W = EVR_CMD_W + UI_FRAC;
-  localparam integer U_LOW = EVR_ACC_FRAC - UI_FRAC;
-  localparam integer U_TOP = EVR_CMD_W + EVR_ACC_FRAC;
+  // p + i clamped, for the continuity recompute
   localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
-  localparam integer FF_PIECE_W = EVR_FF_W / 2;
-  localparam integer DUTY_PIECE_W = UI_W + FF_PIECE_W;
-  localparam integer DUTY_PROD_W = UI_W + EVR_FF_W;
-  localparam integer DUTY_SHIFT = EVR_FF_FRAC + UI_FRAC;
-  localparam integer DROOM_W = DUTY_PROD_W + 1;
 
   // parity groups
   localparam integer PARITY_N = 8;
@@ -99,24 +87,11 @@ module evr_pid (
   localparam integer PAR_CMD = 7;
   localparam integer WRITER_PARITY_N = 6;
 
-  // reciprocal table and feed-forward factor
-  localparam integer ROM_INDEX_W = 6;
-  localparam integer ROM_STEP_W = 16;
-  localparam integer ROM_FRAC_W = 4;
-  localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
-  localparam integer RECIP_LO_W = PIECE_W;
-  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_LO_W;
-  localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
-  localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
-  localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
-  localparam integer FFPROD_SHIFT = 10;
-
-  // widths of the parity groups
+  // widths of the parity groups, the shares of the feed-forward and output
+  // blocks apart
   localparam integer S1_N = 19;
-  localparam integer S2_W = EVR_FF_W + INC_W + DPART_W + ADLO_W + 3 + 2 * UROOM_W +
-      EVR_RECIP_W + ROM_STEP_W;
-  localparam integer S4_W = UI_W + U_TOP + 3 + 2 * UROOM_HI_W;
-  localparam integer S5_W = 2 * DUTY_PIECE_W + EVR_SATERR_W;
+  localparam integer S1_FF_N = 5;
+  localparam integer S2_W = INC_W + DPART_W + ADLO_W + 3;
 
   input wire clk;
   input wire rst_n;
@@ -150,26 +125,19 @@ module evr_pid (
   input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
-  output reg [EVR_DUTY_W-1:0] pid_duty_s6_o;
+  output wire [EVR_DUTY_W-1:0] pid_duty_s6_o;
   output wire pid_vld_s6_o;
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
-  output reg pid_state_err_o;
-
-  localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
-  localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
-  localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
+  output wire pid_state_err_o;
 
   // high part of the derivative sum that still fits the state
   localparam signed [DHIGH_W-1:0] DHIGH_MAX = (1 <<< (DFIT_W - 1)) - 1;
   localparam signed [DHIGH_W-1:0] DHIGH_MIN = -(1 <<< (DFIT_W - 1));
 
-  // edge 0 captures
+  // edge 0 capture
   reg run_s0;
-  reg [EVR_VIN_W-1:0] vin_s0;
-  reg [EVR_RECIP_W-1:0] recip_s0;
-  reg recip_ok_s0;
 
   // pipeline strobes
   localparam integer STROBE_W = 6;
@@ -185,7 +153,7 @@ module evr_pid (
   reg signed [EVR_ERR_W-1:0] err_prev;
   reg signed [EVR_INTEG_W-1:0] integ;
   reg signed [EVR_DSTATE_W-1:0] dstate;
-  reg signed [EVR_SATERR_W-1:0] saterr;
+  wire signed [EVR_SATERR_W-1:0] saterr;
 
   // integrator writers
   wire [EVR_INTEG_W-1:0] integ_base;
@@ -198,7 +166,7 @@ module evr_pid (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EVR_INTEG_W-1:0] recompute;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [UC_W-1:0] vc;
+  wire [UC_W-1:0] vc;
   wire [WRITER_PARITY_N-1:0] writer_parity_err;
 
   // edge 1
@@ -214,43 +182,37 @@ module evr_pid (
   reg signed [AD_PIECE_LO_W-1:0] alpha_dll_s1;
   reg signed [IROOM_W-1:0] iroom_hi_s1;
   reg signed [IROOM_W-1:0] iroom_lo_s1;
-  reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
-  reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
   reg u_crossed_s1;
   reg d_crossed_s1;
 
-  // reciprocal interpolation, off the update path
-  reg [EVR_RECIP_W-1:0] recip_base_s1;
-  reg [ROM_STEP_W-1:0] recip_step_s1;
-  reg [ROM_FRAC_W-1:0] recip_frac_s1;
-  reg [EVR_RECIP_W-1:0] recip_base_s2;
-  reg [ROM_STEP_W-1:0] recip_drop_s2;
-  reg [EVR_RECIP_W-1:0] recip_next;
-  reg recip_next_ok;
+  // feed-forward factor, loaded at edge 2
+  wire [EVR_FF_W-1:0] factor;
+  wire s0_parity_ff_next;
+  wire s0_parity_ff_seen;
+  wire [S1_FF_N-1:0] s1_parity_ff_next;
+  wire [S1_FF_N-1:0] s1_parity_ff_seen;
+  wire s2_parity_ff_next;
+  wire s2_parity_ff_seen;
+  wire s3_parity_ff_next;
+  wire s3_parity_ff_seen;
 
   // edge 2
-  reg [EVR_FF_W-1:0] factor_s2;
   reg signed [INC_W-1:0] integ_inc_s2;
   reg signed [DPART_W-1:0] dpart_hi_s2;
   reg signed [ADLO_W-1:0] dpart_lo_s2;
   reg dfit_s2;
   reg dfit_up_s2;
   reg dfit_down_s2;
-  reg signed [UROOM_W-1:0] proom_hi_s2;
-  reg signed [UROOM_W-1:0] proom_lo_s2;
 
-  // edge 4
-  reg [UI_W-1:0] u_s4;
-  reg u_above_s4;
-  reg u_under_s4;
-  reg signed [UROOM_HI_W-1:0] vroom_hi_s4;
-  reg signed [UROOM_HI_W-1:0] vroom_lo_s4;
-  reg v_under_s4;
-  reg [UC_W-1:0] v_s4;
-
-  // edge 5
-  reg [DUTY_PIECE_W-1:0] duty_hi_s5;
-  reg [DUTY_PIECE_W-1:0] duty_lo_s5;
+  // output clamp and duty, edges 2 to 6
+  wire s2_parity_out_next;
+  wire s2_parity_out_seen;
+  wire s4_parity_next;
+  wire s4_parity_seen;
+  wire s5_parity_next;
+  wire s5_parity_seen;
+  wire cmd_parity_next;
+  wire cmd_parity_seen;
 
   // full-width products and sums of which only a slice is kept: the low bits
   // fall below the binary point, and the top bits of a term in range are sign
@@ -260,34 +222,16 @@ module evr_pid (
   wire signed [AD_PIECE_LO_W:0] alpha_dhl_full;
   wire signed [AD_PIECE_W:0] alpha_dlh_full;
   wire signed [AD_PIECE_LO_W:0] alpha_dll_full;
-  wire [INTERP_W-1:0] recip_interp;
-  wire [FFPROD_W-1:0] ffprod;
   wire signed [AD_HALF_W-1:0] alpha_dlo_sum;
   wire signed [ICAND_W-1:0] integ_cand;
-  wire [U_TOP-1:0] u_sum;
-  wire [U_TOP-1:0] v_sum;
-  wire signed [UROOM_W-1:0] uroom_hi;
-  wire signed [UROOM_W-1:0] uroom_lo;
-  wire signed [UROOM_W-1:0] vroom_hi;
-  wire signed [UROOM_W-1:0] vroom_lo;
-  wire [DUTY_PROD_W-1:0] duty_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // edge 0
-  wire [EVR_VIN_W+EVR_RECIP_W+1:0] s0_next = {run_i, vin_i, recip_next, recip_next_ok};
-  wire [EVR_VIN_W+EVR_RECIP_W+1:0] s0_q = {run_s0, vin_s0, recip_s0, recip_ok_s0};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_s0 <= 1'b0;
-      vin_s0 <= {EVR_VIN_W{1'b0}};
-      recip_s0 <= {EVR_RECIP_W{1'b0}};
-      recip_ok_s0 <= 1'b0;
     end else if (upd_i) begin
       run_s0 <= run_i;
-      vin_s0 <= vin_i;
-      recip_s0 <= recip_next;
-      recip_ok_s0 <= recip_next_ok;
     end
   end
 
@@ -364,8 +308,6 @@ module evr_pid (
   wire signed [AD_PIECE_W-1:0] alpha_dhh_next = $signed(cfg_alpha_i) * dstate_hh;
   wire signed [IROOM_W-1:0] iroom_hi_next = imax_wide - integ_room;
   wire signed [IROOM_W-1:0] iroom_lo_next = integ_room - imin_wide;
-  wire [FFPROD_HI_W-1:0] ffprod_hi_next = cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_LO_W];
-  wire [FFPROD_LO_W-1:0] ffprod_lo_next = cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,8 +323,6 @@ module evr_pid (
       alpha_dll_s1 <= {AD_PIECE_LO_W{1'b0}};
       iroom_hi_s1 <= {IROOM_W{1'b0}};
       iroom_lo_s1 <= {IROOM_W{1'b0}};
-      ffprod_hi_s1 <= {FFPROD_HI_W{1'b0}};
-      ffprod_lo_s1 <= {FFPROD_LO_W{1'b0}};
       u_crossed_s1 <= 1'b0;
       d_crossed_s1 <= 1'b0;
     end else if (upd_s0_i) begin
@@ -398,77 +338,31 @@ module evr_pid (
       alpha_dll_s1 <= alpha_dll_full[AD_PIECE_LO_W-1:0];
       iroom_hi_s1 <= iroom_hi_next;
       iroom_lo_s1 <= iroom_lo_next;
-      ffprod_hi_s1 <= ffprod_hi_next;
-      ffprod_lo_s1 <= ffprod_lo_next;
       u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
       d_crossed_s1 <= cfg_dmin_i > cfg_dmax_i;
     end
   end
 
-  // reciprocal of the vin code captured at edge 0
-  wire [  EVR_VIN_W-1:0] vin_floor = (vin_s0 < VIN_FLOOR) ? VIN_FLOOR : vin_s0;
-  wire [  EVR_VIN_W-1:0] vin_offset = vin_floor - VIN_FLOOR;
-  wire [ROM_INDEX_W-1:0] rom_index = vin_offset[EVR_VIN_W-1:ROM_FRAC_W];
-  wire [EVR_RECIP_W-1:0] rom_base;
-  wire [ ROM_STEP_W-1:0] rom_step;
-
-  evr_recip_rom u_recip_rom (
-      .index_i(rom_index),
-      .base_o (rom_base),
-      .step_o (rom_step)
+  evr_pid_ff u_ff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .vld_s1_i(vld_s1),
+      .vld_s2_i(vld_s2),
+      .vin_i(vin_i),
+      .cfg_vin_nom_i(cfg_vin_nom_i),
+      .cfg_ff_en_i(cfg_ff_en_i),
+      .factor_o(factor),
+      .s0_parity_next_o(s0_parity_ff_next),
+      .s0_parity_seen_o(s0_parity_ff_seen),
+      .s1_parity_next_o(s1_parity_ff_next),
+      .s1_parity_seen_o(s1_parity_ff_seen),
+      .s2_parity_next_o(s2_parity_ff_next),
+      .s2_parity_seen_o(s2_parity_ff_seen),
+      .s3_parity_next_o(s3_parity_ff_next),
+      .s3_parity_seen_o(s3_parity_ff_seen)
   );
-
-  assign recip_interp = recip_step_s1 * recip_frac_s1;
-  wire [EVR_RECIP_W-1:0] recip_next_d = recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_base_s1 <= {EVR_RECIP_W{1'b0}};
-      recip_step_s1 <= {ROM_STEP_W{1'b0}};
-      recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
-      recip_base_s2 <= {EVR_RECIP_W{1'b0}};
-      recip_drop_s2 <= {ROM_STEP_W{1'b0}};
-      recip_next <= {EVR_RECIP_W{1'b0}};
-      recip_next_ok <= 1'b0;
-    end else begin
-      if (upd_s0_i) begin
-        recip_base_s1 <= rom_base;
-        recip_step_s1 <= rom_step;
-        recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
-      end
-      if (vld_s1) begin
-        recip_base_s2 <= recip_base_s1;
-        recip_drop_s2 <= recip_interp[INTERP_W-1:ROM_FRAC_W];
-      end
-      if (vld_s2) begin
-        recip_next <= recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
-        recip_next_ok <= 1'b1;
-      end
-    end
-  end
-
-  // edge 2: feed-forward factor from this update's settings
-  assign ffprod = {ffprod_hi_s1, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, ffprod_lo_s1};
-  wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
-
-  reg [EVR_FF_W-1:0] factor_next;
-  always @(*) begin
-    if (!cfg_ff_en_i || !recip_ok_s0) begin
-      factor_next = FF_ONE;
-    end else if (ffprod_over) begin
-      factor_next = FF_MAX;
-    end else begin
-      factor_next = ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      factor_s2 <= FF_ONE;
-    end else if (vld_s1) begin
-      factor_s2 <= factor_next;
-    end
-  end
 
   // edge 2: integrator increment
   wire signed [INC_W-1:0] ki_wide = {{(INC_W - KE_W) {ki_e_s1[KE_W-1]}}, ki_e_s1};
@@ -516,19 +410,7 @@ module evr_pid (
   wire dhigh_up_fits = (dhigh_fits && dpart_high != DHIGH_MAX) || dpart_high == DHIGH_MIN - 1;
   wire dhigh_down_fits = (dhigh_fits && dpart_high != DHIGH_MIN) || dpart_high == DHIGH_MAX + 1;
 
-  // edge 2: room from P to each output limit
-  wire signed [UROOM_W-1:0] kp_wide = {{(UROOM_W - KE_W) {kp_e_s1[KE_W-1]}}, kp_e_s1};
-  wire signed [UROOM_W-1:0] p_term = kp_wide <<< P_SHIFT;
-  wire signed [UROOM_W-1:0] umax_wide = {
-    {(UROOM_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umax_i, {EVR_ACC_FRAC{1'b0}}
-  };
-  wire signed [UROOM_W-1:0] umin_wide = {
-    {(UROOM_W - EVR_CMD_W - EVR_ACC_FRAC) {1'b0}}, cfg_umin_i, {EVR_ACC_FRAC{1'b0}}
-  };
-
   wire signed [INC_W-1:0] integ_inc_next = ki_term + kaw_hi_term + kaw_lo_term;
-  wire signed [UROOM_W-1:0] proom_hi_next = umax_wide - p_term;
-  wire signed [UROOM_W-1:0] proom_lo_next = umin_wide - p_term;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,8 +420,6 @@ module evr_pid (
       dfit_s2 <= 1'b0;
       dfit_up_s2 <= 1'b0;
       dfit_down_s2 <= 1'b0;
-      proom_hi_s2 <= {UROOM_W{1'b0}};
-      proom_lo_s2 <= {UROOM_W{1'b0}};
     end else if (vld_s1) begin
       integ_inc_s2 <= integ_inc_next;
       dpart_hi_s2 <= dpart_hi;
@@ -547,8 +427,6 @@ module evr_pid (
       dfit_s2 <= dhigh_fits;
       dfit_up_s2 <= dhigh_up_fits;
       dfit_down_s2 <= dhigh_down_fits;
-      proom_hi_s2 <= proom_hi_next;
-      proom_lo_s2 <= proom_lo_next;
     end
   end
 
@@ -665,145 +543,36 @@ module evr_pid (
   assign pid_integ_o  = integ;
   assign pid_dstate_o = dstate;
 
-  // edge 4: p + i + d and its room to each output limit, side by side, with
-  // the clamp left to edge 5
-  // kp_e_s1 is read three stages after it loads, which is safe because it
-  // holds until the next edge 1 a frame later
-  wire signed [UROOM_W-1:0] integ_u_wide = {
-    {(UROOM_W - EVR_INTEG_W) {integ[EVR_INTEG_W-1]}}, integ
-  };
-  wire signed [UROOM_W-1:0] dstate_u_wide = {
-    {(UROOM_W - EVR_DSTATE_W) {dstate[EVR_DSTATE_W-1]}}, dstate
-  };
-
-  // only the bits below U_TOP of u are kept, so it is formed at that width
-  assign u_sum = p_term[U_TOP-1:0] + integ[U_TOP-1:0] + dstate[U_TOP-1:0];
-  assign uroom_hi = proom_hi_s2 - integ_u_wide - dstate_u_wide;
-  assign uroom_lo = proom_lo_s2 - integ_u_wide - dstate_u_wide;
-
-  // the anti-windup takes the clamp error of p + i, so that a derivative kick
-  // in the clamp does not wind the integrator
-  assign v_sum = p_term[U_TOP-1:0] + integ[U_TOP-1:0];
-  assign vroom_hi = proom_hi_s2 - integ_u_wide;
-  assign vroom_lo = proom_lo_s2 - integ_u_wide;
-
-  wire u_above_next = uroom_hi[UROOM_W-1];
-  wire u_under_next = !uroom_lo[UROOM_W-1] && |uroom_lo;
-  wire v_under_next = !vroom_lo[UROOM_W-1] && |vroom_lo;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u_s4 <= {UI_W{1'b0}};
-      u_above_s4 <= 1'b0;
-      u_under_s4 <= 1'b0;
-      vroom_hi_s4 <= {UROOM_HI_W{1'b0}};
-      vroom_lo_s4 <= {UROOM_HI_W{1'b0}};
-      v_under_s4 <= 1'b0;
-      v_s4 <= {UC_W{1'b0}};
-    end else if (vld_s3) begin
-      u_s4 <= u_sum[U_TOP-1:U_LOW];
-      u_above_s4 <= u_above_next;
-      u_under_s4 <= u_under_next;
-      vroom_hi_s4 <= vroom_hi[UROOM_W-1:EVR_ACC_FRAC];
-      vroom_lo_s4 <= vroom_lo[UROOM_W-1:EVR_ACC_FRAC];
-      v_under_s4 <= v_under_next;
-      v_s4 <= v_sum;
-    end
-  end
-
-  // edge 5: output clamp, duty product pieces, saturation error for the next
-  // update
-  wire u_over = u_above_s4 || u_crossed_s1;
-
-  reg [UI_W-1:0] ui;
-  always @(*) begin
-    if (u_over) begin
-      ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
-    end else if (u_under_s4) begin
-      ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
-    end else begin
-      ui = u_s4;
-    end
-  end
-
-  wire v_over = vroom_hi_s4[UROOM_HI_W-1] || u_crossed_s1;
-
-  // p + i clamped, for the anti-windup and the continuity recompute
-  reg signed [UROOM_HI_W-1:0] satroom;
-  always @(*) begin
-    if (v_over) begin
-      satroom = vroom_hi_s4;
-      vc = {cfg_umax_i, {EVR_ACC_FRAC{1'b0}}};
-    end else if (v_under_s4) begin
-      satroom = vroom_lo_s4;
-      vc = {cfg_umin_i, {EVR_ACC_FRAC{1'b0}}};
-    end else begin
-      satroom = {UROOM_HI_W{1'b0}};
-      vc = v_s4;
-    end
-  end
-
-  wire satroom_fits = &satroom[UROOM_HI_W-1:EVR_SATERR_W-1] | ~|satroom[UROOM_HI_W-1:EVR_SATERR_W-1];
-
-  reg signed [EVR_SATERR_W-1:0] saterr_next;
-  always @(*) begin
-    if (!run_s0) begin
-      saterr_next = {EVR_SATERR_W{1'b0}};
-    end else if (satroom_fits) begin
-      saterr_next = satroom[EVR_SATERR_W-1:0];
-    end else begin
-      saterr_next = {satroom[UROOM_HI_W-1], {(EVR_SATERR_W - 1) {~satroom[UROOM_HI_W-1]}}};
-    end
-  end
-
-  wire [DUTY_PIECE_W-1:0] duty_hi_next = ui * factor_s2[EVR_FF_W-1:FF_PIECE_W];
-  wire [DUTY_PIECE_W-1:0] duty_lo_next = ui * factor_s2[FF_PIECE_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      duty_hi_s5 <= {DUTY_PIECE_W{1'b0}};
-      duty_lo_s5 <= {DUTY_PIECE_W{1'b0}};
-      saterr <= {EVR_SATERR_W{1'b0}};
-    end else if (vld_s4) begin
-      duty_hi_s5 <= duty_hi_next;
-      duty_lo_s5 <= duty_lo_next;
-      saterr <= saterr_next;
-    end
-  end
-
-  // edge 6: duty product with the clamp compares beside it
-  // the raw duty passes DMAX exactly when the product passes {DMAX, all ones}
-  wire signed [DROOM_W-1:0] duty_hi_term = {1'b0, duty_hi_s5, {FF_PIECE_W{1'b0}}};
-  wire signed [DROOM_W-1:0] duty_lo_term = {{(DROOM_W - DUTY_PIECE_W) {1'b0}}, duty_lo_s5};
-  wire signed [DROOM_W-1:0] dmax_edge = {
-    {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmax_i, {DUTY_SHIFT{1'b1}}
-  };
-  wire signed [DROOM_W-1:0] dmin_edge = {
-    {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmin_i, {DUTY_SHIFT{1'b0}}
-  };
-
-  assign duty_prod = {duty_hi_s5, {FF_PIECE_W{1'b0}}} + {{FF_PIECE_W{1'b0}}, duty_lo_s5};
-  wire signed [DROOM_W-1:0] duty_above = dmax_edge - duty_hi_term - duty_lo_term;
-  wire signed [DROOM_W-1:0] duty_below = duty_hi_term + duty_lo_term - dmin_edge;
-
-  reg [EVR_DUTY_W-1:0] duty_next;
-  always @(*) begin
-    if (duty_above[DROOM_W-1] || d_crossed_s1) begin
-      duty_next = cfg_dmax_i;
-    end else if (duty_below[DROOM_W-1]) begin
-      duty_next = cfg_dmin_i;
-    end else begin
-      duty_next = duty_prod[EVR_DUTY_W+DUTY_SHIFT-1:DUTY_SHIFT];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pid_duty_s6_o <= {EVR_DUTY_W{1'b0}};
-    end else if (vld_s5) begin
-      pid_duty_s6_o <= duty_next;
-    end
-  end
+  evr_pid_out u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vld_s1_i(vld_s1),
+      .vld_s3_i(vld_s3),
+      .vld_s4_i(vld_s4),
+      .vld_s5_i(vld_s5),
+      .run_s0_i(run_s0),
+      .kp_e_i(kp_e_s1),
+      .integ_i(integ),
+      .dstate_i(dstate),
+      .cfg_umax_i(cfg_umax_i),
+      .cfg_umin_i(cfg_umin_i),
+      .u_crossed_i(u_crossed_s1),
+      .cfg_dmin_i(cfg_dmin_i),
+      .cfg_dmax_i(cfg_dmax_i),
+      .d_crossed_i(d_crossed_s1),
+      .factor_i(factor),
+      .vc_o(vc),
+      .saterr_o(saterr),
+      .duty_s6_o(pid_duty_s6_o),
+      .s2_parity_next_o(s2_parity_out_next),
+      .s2_parity_seen_o(s2_parity_out_seen),
+      .s4_parity_next_o(s4_parity_next),
+      .s4_parity_seen_o(s4_parity_seen),
+      .s5_parity_next_o(s5_parity_next),
+      .s5_parity_seen_o(s5_parity_seen),
+      .cmd_parity_next_o(cmd_parity_next),
+      .cmd_parity_seen_o(cmd_parity_seen)
+  );
 
   assign pid_saterr_o = saterr;
 
@@ -854,13 +623,9 @@ module evr_pid (
     ^alpha_dll_full[AD_PIECE_LO_W-1:0],
     ^iroom_hi_next,
     ^iroom_lo_next,
-    ^ffprod_hi_next,
-    ^ffprod_lo_next,
     (cfg_umin_i > cfg_umax_i),
     (cfg_dmin_i > cfg_dmax_i),
-    ^rom_base,
-    ^rom_step,
-    ^vin_offset[ROM_FRAC_W-1:0]
+    s1_parity_ff_next
   };
   wire [S1_N-1:0] s1_seen = {
     ^kp_e_s1,
@@ -875,131 +640,71 @@ module evr_pid (
     ^alpha_dll_s1,
     ^iroom_hi_s1,
     ^iroom_lo_s1,
-    ^ffprod_hi_s1,
-    ^ffprod_lo_s1,
     ^u_crossed_s1,
     ^d_crossed_s1,
-    ^recip_base_s1,
-    ^recip_step_s1,
-    ^recip_frac_s1
+    s1_parity_ff_seen
   };
 
   wire [S2_W-1:0] s2_next = {
-    factor_next,
     integ_inc_next,
     dpart_hi,
     alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC],
     dhigh_fits,
     dhigh_up_fits,
-    dhigh_down_fits,
-    proom_hi_next,
-    proom_lo_next,
-    recip_base_s1,
-    recip_interp[INTERP_W-1:ROM_FRAC_W]
+    dhigh_down_fits
   };
   wire [S2_W-1:0] s2_q = {
-    factor_s2,
-    integ_inc_s2,
-    dpart_hi_s2,
-    dpart_lo_s2,
-    dfit_s2,
-    dfit_up_s2,
-    dfit_down_s2,
-    proom_hi_s2,
-    proom_lo_s2,
-    recip_base_s2,
-    recip_drop_s2
+    integ_inc_s2, dpart_hi_s2, dpart_lo_s2, dfit_s2, dfit_up_s2, dfit_down_s2
   };
 
-  wire [S4_W-1:0] s4_next = {
-    u_sum[U_TOP-1:U_LOW],
-    u_above_next,
-    u_under_next,
-    vroom_hi[UROOM_W-1:EVR_ACC_FRAC],
-    vroom_lo[UROOM_W-1:EVR_ACC_FRAC],
-    v_under_next,
-    v_sum
-  };
-  wire [S4_W-1:0] s4_q = {u_s4, u_above_s4, u_under_s4, vroom_hi_s4, vroom_lo_s4, v_under_s4, v_s4};
-
-  wire [S5_W-1:0] s5_next = {duty_hi_next, duty_lo_next, saterr_next};
-  wire [S5_W-1:0] s5_q = {duty_hi_s5, duty_lo_s5, saterr};
-
-  // factor_s2 resets to 1.0, which has odd parity
-  localparam [PARITY_N-1:0] PARITY_RESET = 8'b00000100;
-
-  reg [PARITY_N-1:0] parity;
-  reg [S1_N-1:0] parity_s1;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity <= PARITY_RESET;
-      parity_s1 <= {S1_N{1'b0}};
-    end else begin
-      if (upd_i) begin
-        parity[PAR_S0] <= ^s0_next;
-      end
-      if (err_prev_en) begin
-        parity[PAR_ERR] <= ^err_prev_next;
-      end
-      if (upd_s0_i) begin
-        parity_s1 <= s1_next;
-      end
-      if (vld_s1) begin
-        parity[PAR_S2] <= ^s2_next;
-      end
-      if (vld_s2) begin
-        parity[PAR_S3] <= ^{integ_next, recip_next_d, 1'b1};
-      end
-      if (dstate_en) begin
-        parity[PAR_DSTATE] <= ^dstate_write;
-      end
-      if (vld_s3) begin
-        parity[PAR_S4] <= ^s4_next;
-      end
-      if (vld_s4) begin
-        parity[PAR_S5] <= ^s5_next;
-      end
-      if (vld_s5) begin
-        parity[PAR_CMD] <= ^duty_next;
-      end
-    end
-  end
-
+  wire [PARITY_N-1:0] parity_write;
+  wire [PARITY_N-1:0] parity_next;
   wire [PARITY_N-1:0] parity_seen;
-  assign parity_seen[PAR_S0] = ^s0_q;
+
+  assign parity_write[PAR_S0] = upd_i;
+  assign parity_write[PAR_ERR] = err_prev_en;
+  assign parity_write[PAR_S2] = vld_s1;
+  assign parity_write[PAR_S3] = vld_s2;
+  assign parity_write[PAR_DSTATE] = dstate_en;
+  assign parity_write[PAR_S4] = vld_s3;
+  assign parity_write[PAR_S5] = vld_s4;
+  assign parity_write[PAR_CMD] = vld_s5;
+
+  assign parity_next[PAR_S0] = run_i ^ s0_parity_ff_next;
+  assign parity_next[PAR_ERR] = ^err_prev_next;
+  assign parity_next[PAR_S2] = ^s2_next ^ s2_parity_ff_next ^ s2_parity_out_next;
+  assign parity_next[PAR_S3] = ^integ_next ^ s3_parity_ff_next;
+  assign parity_next[PAR_DSTATE] = ^dstate_write;
+  assign parity_next[PAR_S4] = s4_parity_next;
+  assign parity_next[PAR_S5] = s5_parity_next;
+  assign parity_next[PAR_CMD] = cmd_parity_next;
+
+  assign parity_seen[PAR_S0] = run_s0 ^ s0_parity_ff_seen;
   assign parity_seen[PAR_ERR] = ^err_prev;
-  assign parity_seen[PAR_S2] = ^s2_q;
-  assign parity_seen[PAR_S3] = ^{integ, recip_next, recip_next_ok};
+  assign parity_seen[PAR_S2] = ^s2_q ^ s2_parity_ff_seen ^ s2_parity_out_seen;
+  assign parity_seen[PAR_S3] = ^integ ^ s3_parity_ff_seen;
   assign parity_seen[PAR_DSTATE] = ^dstate;
-  assign parity_seen[PAR_S4] = ^s4_q;
-  assign parity_seen[PAR_S5] = ^s5_q;
-  assign parity_seen[PAR_CMD] = ^pid_duty_s6_o;
+  assign parity_seen[PAR_S4] = s4_parity_seen;
+  assign parity_seen[PAR_S5] = s5_parity_seen;
+  assign parity_seen[PAR_CMD] = cmd_parity_seen;
 
-  localparam integer GROUP_N = PARITY_N + S1_N + WRITER_PARITY_N;
-  wire [GROUP_N-1:0] group_bad = {writer_parity_err, s1_seen ^ parity_s1, parity_seen ^ parity};
+  // the feed-forward factor resets to 1.0, which has odd parity
+  localparam integer GROUP_N = PARITY_N + S1_N;
+  localparam [GROUP_N-1:0] PARITY_RESET = 1 << PAR_S2;
 
-  // one pulse per update, with the command strobe, for a group mismatch that
-  // has appeared since the last one. Each group is followed on its own, so a
-  // group that stays wrong does not hide an upset in another.
-  reg [GROUP_N-1:0] group_bad_q;
-  reg state_err_pend;
-  wire state_err_new = |(group_bad & ~group_bad_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_bad_q <= {GROUP_N{1'b0}};
-      state_err_pend <= 1'b0;
-      pid_state_err_o <= 1'b0;
-    end else begin
-      group_bad_q <= group_bad;
-      if (vld_s5) begin
-        state_err_pend  <= 1'b0;
-        pid_state_err_o <= state_err_pend || state_err_new;
-      end else begin
-        state_err_pend  <= state_err_pend || state_err_new;
-        pid_state_err_o <= 1'b0;
-      end
-    end
-  end
+  evr_pid_check #(
+      .GROUP_N(GROUP_N),
+      .OTHER_N(WRITER_PARITY_N),
+      .RESET_PARITY(PARITY_RESET)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_i({{S1_N{upd_s0_i}}, parity_write}),
+      .parity_next_i({s1_next, parity_next}),
+      .parity_seen_i({s1_seen, parity_seen}),
+      .other_bad_i(writer_parity_err),
+      .report_i(vld_s5),
+      .state_err_o(pid_state_err_o)
+  );
 
 endmodule
