@@ -1313,6 +1313,10 @@ The healthy mask H is ``PHASE_CFG.INSTALLED`` less the phases whose
 ``PHASE_FAULT`` bit is set, and the idle mask I is H less the active mask M.
 ``phmgr_no_phase`` is registered every clock from H = 0.
 
+The manager also takes ``regs_bank_hold`` from evr_regs, which is high while
+a bank switch is put off (see Applied registers). The testbench may read
+``regs_bank_hold`` of ``evr_top`` by name.
+
 Slots and offsets
 -----------------
 
@@ -1350,6 +1354,17 @@ announce to its present.
 If the offsets of a staged set are not ready at the next edge 0, the present
 waits for the first edge 0 at which they are.
 
+A staged set is not presented at an edge 0 that sees ``regs_bank_hold``
+high. The set then waits together with its bank switch, and both land at the
+edge 0 after the first edge 2 that finds the new bank set repaired, so an
+add or a drop still lands on the same update as its bank switch. A set
+staged for a fault is the exception. This is a set staged by the fault drop
+rule, or by the fixed rule while a phase of M is not in H. It is presented
+at the next edge 0 whatever ``regs_bank_hold`` is, so the count falls at
+once and the bank follows later (see Applied registers). A staged set that
+waits for its bank switch is withdrawn when a phase of M leaves H, so the
+faulted phase is not kept in the mask for the length of the wait.
+
 A removal by shedding or rotation reaches each channel at its next period
 start in evr_dpwm, so a pulse in progress ends normally. When the count
 falls, the kept channels raise their next on-time as described in Drop
@@ -1372,9 +1387,17 @@ above 1.
      - Condition
      - Action
    * - present
+     - a set is staged, its offsets are ready, and ``regs_bank_hold`` is low
+       or the set was staged for a fault
+     - present it; nothing else happens at this edge
+   * - withdraw
+     - a set is staged that was not staged for a fault, ``regs_bank_hold``
+       is high, and a phase of M is not in H
+     - drop the staged set and return ``phmgr_bank`` to the count; the rules
+       below decide at this edge as if no set had been staged
+   * - wait
      - a set is staged
-     - if its offsets are ready, present it, else wait; nothing else happens
-       at this edge
+     - nothing happens at this edge
    * - fixed
      - ``PHASE_CFG.MANAGE`` clear, or the run state is not REGULATE
      - the target is H in index order; stage it if it differs from the
@@ -1410,7 +1433,9 @@ Moves by current therefore stop at one phase and at the number of healthy
 phases, move one phase per announce, and hold while a transient override is
 active. An all-in request outranks a move by current. A rotation never
 lands on an edge that presents or stages a set, and a rotation that is due
-then is made at the next edge 0 where no higher rule applies.
+then is made at the next edge 0 where no higher rule applies. At an edge
+that withdraws a staged set the presented offsets are not replaced, and a
+replacement at that edge works on them as they stand.
 
 A swap in place restarts the dwell as a present does. The leaving phase
 leaves Itot at once while the entering one starts near 0 A, and the dwell
@@ -1903,9 +1928,9 @@ voter.
 
 The other copies are ``u_copy1`` and ``u_copy2``. The registers that select
 the bank (the selected set, the set of the next words, the set of the
-applied words), the update strobes at edges 1 and 2, the landed flag and
-``regs_recompute`` are triplicated too, because the main compensator and the
-shadow channels both follow them.
+applied words), the update strobes at edges 1 and 2, the landed flag,
+``regs_recompute`` and ``regs_bank_hold`` are triplicated too, because the
+main compensator, the shadow channels and the phase manager follow them.
 
 A copy of an applied or next word in the table, or of one of these bank
 registers, that differs from the other two sets ``WARN.TMR``, as for the
@@ -1933,28 +1958,43 @@ made at the first edge 2 after the scrubber has repaired the set, with
 ``regs_recompute``. The main words and the derived pairs always come from
 one set.
 
-A switch that is put off breaks the rule that an add or a drop lands on the
-same update as its bank switch. The phase count changes at its update, and
-the bank follows once the set is repaired, so for that time the phases run
-with the bank of the old count. With one upset the delay is longest when the
-upset hits the first word of the bank set in the clock after the scrubber
-has read that word, just before the edge 2 that would have made the switch.
-The next pass finds it, and the rewrite comes one pass plus the number of
-words in the set plus one clock after that edge 2. This is 185 clocks in
-the default build (a pass of 170 clocks and 14 words in a bank set) and 135
-clocks in the minimal build (125 clocks and 9 words). The first edge 2 that
-sees the repaired set is at least 186 (default) or 136 (minimal) clocks
-after the one that put the switch off. With updates 16 clocks apart the switch is made at
-most 12 updates (192 clocks) later in the default build and 9 updates (144
-clocks) later in the minimal build, so the applied bank follows the phase
-count by at most that many updates. A commit that lands in the meantime
-loads both copies and ends the delay at its next edge 2.
+``regs_bank_hold`` loads at every edge 2. It is high when the selected set
+differs from the set of the applied bank words and the copies of the
+selected set differ in any word, that is, when the switch is put off, and
+low otherwise. It keeps its value until the next edge 2 and resets to 0. It
+is triplicated with the other bank registers.
+
+The phase manager does not present a staged set at an edge 0 that sees
+``regs_bank_hold`` high (see Staging and presenting), so an add or a drop
+waits together with its bank switch, and the new count and the new bank
+land on the same update once the set has been repaired. With one upset the
+wait is longest when the upset hits the first word of the bank set in the
+clock after the scrubber has read that word, just before the edge 2 that
+would have made the switch. The next pass finds it, and the rewrite comes
+one pass plus the number of words in the set plus one clock after that edge
+2. This is 185 clocks in the default build (a pass of 170 clocks and 14
+words in a bank set) and 135 clocks in the minimal build (125 clocks and 9
+words). The first edge 2 that sees the repaired set is at least 186
+(default) or 136 (minimal) clocks after the one that put the switch off.
+With updates 16 clocks apart the add or the drop and its bank switch
+therefore land at most 12 updates (192 clocks) late in the default build
+and 9 updates (144 clocks) late in the minimal build. A commit that lands in
+the meantime loads both copies and ends the wait at its next edge 2.
+
+The removal of a faulted phase does not wait. When it lowers the count (the
+fault drop rule, or the fixed rule with a faulted phase), the new count is
+presented at the next edge 0 even if the switch to its bank is put off. The
+applied bank words then stay those of the old count, and the switch is made
+on its own at the edge 0 after the first edge 2 that finds the set
+repaired, with ``regs_recompute``. The phases run with the bank of the old
+count for at most the number of updates given above. A replacement of a
+faulted phase by an idle one keeps the count and the bank.
 
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
-``tre_active`` low. A bank change does not wait, so an add or a drop lands on
-the same update as its bank switch also during an override, unless the
-switch is put off as above.
+``tre_active`` low. A bank change does not wait for the hand-back, so an add
+or a drop lands on the same update as its bank switch also during an
+override.
 
 ``regs_recompute`` rises at edge 2 of an update at which the next words load
 from the selected set, when that set differs from the set that the applied
