@@ -496,11 +496,15 @@ Phase management and the transient engine
 evr_phmgr decides at every edge 0 and stages a new set one update ahead. The
 staged count drives the bank select, so evr_regs loads the new bank at the
 edge 0 that presents the new mask and offsets, and the compensators
-recompute their integrators in the frame between. Rotation and the
-replacement of a faulted phase work in place and keep the count. A due
-rotation also waits until one PWM counter cycle has passed since the last
-present or swap, so that every channel kept by a drop has started its raised
-period before it can be swapped out. The offsets come from a two-stage
+recompute their integrators in the frame between. A present is held back
+while evr_regs puts the bank switch off for a set with differing copies,
+except for a set staged to remove a faulted phase, whose count lands at
+once and whose bank follows after the repair. A held set that meets a new
+phase fault is withdrawn, so the fault is handled at that edge. Rotation
+and the replacement of a faulted phase work in place and keep the count. A
+due rotation also waits until one PWM counter cycle has passed since the
+last present or swap, so that every channel kept by a drop has started its
+raised period before it can be swapped out. The offsets come from a two-stage
 pipeline (period times 1/count, then one multiply per slot) instead of a walk
 over the phases.
 
@@ -631,7 +635,10 @@ set only if copy A equals copy B in every word of it, the derived pairs
 included, and otherwise keep the applied words and their set. A bank switch
 to a set whose copies differ is therefore put off as a whole until the
 scrubber has repaired the set, and the main words and the derived pairs
-always come from one set. Edge 0 loads the next words. ``cfg_next_*`` are
+always come from one set. Edge 0 loads the next words. While a switch is
+put off, the triplicated ``regs_bank_hold`` flag, loaded at edge 2, keeps
+the phase manager from presenting its staged set, so an add or a drop waits
+with its bank and both land on one update after the repair. ``cfg_next_*`` are
 these next words, so the compensators recompute their integrators from
 exactly the values that the next edge 0 loads, and no 9:1 set multiplexer
 sits in front of a multiplier.

@@ -651,11 +651,18 @@ yet. Those rows are also in the known-issues list of the README.
        the scrubber has repaired the set, so the rule that each add or drop
        lands with its bank switch is broken for that time.
      - low
-     - Accepted and stated in "Configuration": with one upset the switch
-       comes at most 12 updates late in the default build and 9 in the
-       minimal build, and a commit ends the delay.
-     - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold); the
-       longest delay is not tested
+     - Fixed. evr_regs raises ``regs_bank_hold`` from each edge 2 that puts
+       a switch off, and the phase manager does not present a staged set
+       while it is high, so the add or the drop and its bank land together
+       once the set is repaired (at most 12 updates late in the default
+       build and 9 in the minimal build, and a commit ends the wait). A set
+       staged to remove a faulted phase is presented at once and its bank
+       follows after the repair, and a held set is withdrawn by a new
+       phase fault.
+     - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold flag) and
+       the assertion ``a_count_with_bank`` of the phase-manager checker; no
+       top-level test of the held add and drop yet, and the longest wait is
+       not tested
    * - DR-50
      - The main and both channels read single registers outside evr_regs
        that no vote covers: the captured error code, the captured Vin code

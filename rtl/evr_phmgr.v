@@ -22,6 +22,7 @@ module evr_phmgr #(
     phase_fault_i,
     tre_apply_i,
     tre_active_i,
+    bank_hold_i,
     phmgr_bank_o,
     phmgr_count_o,
     phmgr_mask_o,
@@ -41,7 +42,7 @@ module evr_phmgr #(
   localparam integer OFS_W = EVR_COARSE_W;
   localparam integer TABLE_W = N * OFS_W;
   localparam integer LEVELS_W = EVR_PH_LEVELS * EVR_ITOT_W;
-  localparam integer STAGED_W = N + 1;
+  localparam integer STAGED_W = N + 2;
   localparam integer FLAG_W = 3;
   localparam integer TMR_NUM = 12;
   localparam integer LAST_INDEX = N - 1;
@@ -69,6 +70,7 @@ module evr_phmgr #(
   input wire [N-1:0] phase_fault_i;
   input wire tre_apply_i;
   input wire tre_active_i;
+  input wire bank_hold_i;
   output wire [COUNT_W-1:0] phmgr_bank_o;
   output wire [COUNT_W-1:0] phmgr_count_o;
   output wire [N-1:0] phmgr_mask_o;
@@ -148,6 +150,7 @@ module evr_phmgr #(
   wire [COUNT_W-1:0] bank_q;
   wire [STAGED_W-1:0] staged_q;
   wire staged_valid = staged_q[N];
+  wire staged_fault = staged_q[N+1];
   wire [N-1:0] staged_mask = staged_q[N-1:0];
   wire [SLOT_W-1:0] staged_slot = index_slots(staged_mask);
 
@@ -207,6 +210,11 @@ module evr_phmgr #(
   wire [COUNT_W-1:0] healthy_count = popcount(healthy);
   wire fixed_differs = (mask_q != healthy) || (slot_q != index_slots(healthy));
 
+  // a set that waits for its put-off bank switch gives way to a fault
+  wire staged_held = staged_valid && !staged_fault && bank_hold_i;
+  wire withdraw = staged_held && (unhealthy != {N{1'b0}});
+  wire staged_live = staged_valid && !withdraw;
+
   // all-in requests
   wire [EVR_REF_W-1:0] vid_value = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
   wire dvid_up = regulate_i && (ref_value_i < vid_value) && (cfg_dvid_slew_i > cfg_dvid_fast_i);
@@ -255,6 +263,7 @@ module evr_phmgr #(
   // decision at edge 0, first rule that applies
   reg do_present;
   reg do_stage;
+  reg stage_fault;
   reg do_swap;
   reg do_rotate;
   reg clear_request;
@@ -265,14 +274,15 @@ module evr_phmgr #(
   always @* begin
     do_present = 1'b0;
     do_stage = 1'b0;
+    stage_fault = unhealthy != {N{1'b0}};
     do_swap = 1'b0;
     do_rotate = 1'b0;
     clear_request = 1'b0;
     target = mask_q;
     leave = {N{1'b0}};
     enter = {N{1'b0}};
-    if (staged_valid) begin
-      do_present = ready;
+    if (staged_live) begin
+      do_present = ready && !staged_held;
     end else if (!managed) begin
       do_stage = fixed_differs;
       target   = healthy;
@@ -306,7 +316,7 @@ module evr_phmgr #(
   end
 
   // in-place change on the offsets in use
-  wire [TABLE_W-1:0] offset_base = ready ? computed : offset_q;
+  wire [TABLE_W-1:0] offset_base = (ready && !staged_valid) ? computed : offset_q;
   reg [OFS_W-1:0] moved_offset;
   reg [IDX_W-1:0] moved_slot;
   reg [TABLE_W-1:0] swap_offset;
@@ -338,11 +348,11 @@ module evr_phmgr #(
   wire [N-1:0] mask_d = do_present ? staged_mask : (mask_q & ~leave) | enter;
   wire [COUNT_W-1:0] count_d = do_present ? bank_q : count_q;
   wire [SLOT_W-1:0] slot_d = do_present ? staged_slot : swap_slot;
-  wire [TABLE_W-1:0] offset_d = (do_present || staged_valid) ? (do_present ? computed : offset_q) :
+  wire [TABLE_W-1:0] offset_d = (do_present || staged_live) ? (do_present ? computed : offset_q) :
       swap_offset;
-  wire [COUNT_W-1:0] bank_d = do_stage ? popcount(target) : bank_q;
-  wire [STAGED_W-1:0] staged_d = do_stage ? {1'b1, target} :
-      do_present ? {STAGED_W{1'b0}} : staged_q;
+  wire [COUNT_W-1:0] bank_d = do_stage ? popcount(target) : withdraw ? count_q : bank_q;
+  wire [STAGED_W-1:0] staged_d = do_stage ? {stage_fault, 1'b1, target} :
+      (do_present || withdraw) ? {STAGED_W{1'b0}} : staged_q;
 
   // an in-place swap restarts the dwell too, because the entering phase joins Itot at 0 A
   wire [TIMER_W-1:0] dwell_d = (do_present || do_swap || !regulate_i) ? {TIMER_W{1'b0}} :

@@ -155,6 +155,7 @@ module evr_regs #(
     cfg_skaw_lo_o,
     cfg_skaw_up_o,
     regs_recompute_o,
+    regs_bank_hold_o,
     cfg_next_kp_o,
     cfg_next_imax_o,
     cfg_next_imin_o,
@@ -375,6 +376,7 @@ module evr_regs #(
 
   // values that the next edge 0 loads
   output wire regs_recompute_o;
+  output wire regs_bank_hold_o;
   output wire [EVR_COEF_W-1:0] cfg_next_kp_o;
   output wire [EVR_LIMIT_W-1:0] cfg_next_imax_o;
   output wire [EVR_LIMIT_W-1:0] cfg_next_imin_o;
@@ -581,6 +583,7 @@ module evr_regs #(
       .applied_bank_o(applied_bank),
       .next_bank_o(next_bank),
       .recompute_o(regs_recompute_o),
+      .bank_hold_o(regs_bank_hold_o),
       .parity_err_o(parity_err),
       .min_time_err_o(min_time_err),
       .applied_mismatch_o(applied_mismatch)

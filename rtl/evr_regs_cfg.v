@@ -32,6 +32,7 @@ module evr_regs_cfg #(
     applied_bank_o,
     next_bank_o,
     recompute_o,
+    bank_hold_o,
     parity_err_o,
     min_time_err_o,
     applied_mismatch_o
@@ -117,6 +118,7 @@ module evr_regs_cfg #(
   output wire [SET_BITS-1:0] applied_bank_o;
   output wire [SET_BITS-1:0] next_bank_o;
   output wire recompute_o;
+  output wire bank_hold_o;
   output wire parity_err_o;
   output wire min_time_err_o;
   output wire applied_mismatch_o;
@@ -479,8 +481,8 @@ module evr_regs_cfg #(
     end
   endgenerate
 
-  // bank state, triplicated because both compensators follow it
-  localparam integer STATE_W = 4 + 3 * BANK_SET_W;
+  // bank state, triplicated because the compensators and the phase manager follow it
+  localparam integer STATE_W = 5 + 3 * BANK_SET_W;
   localparam integer EDGE1 = 0;
   localparam integer EDGE2 = 1;
   localparam integer LANDED = 2;
@@ -488,6 +490,7 @@ module evr_regs_cfg #(
   localparam integer SELECT = 4;
   localparam integer NEXT_SET = SELECT + BANK_SET_W;
   localparam integer APPLIED_SET = NEXT_SET + BANK_SET_W;
+  localparam integer HOLD = APPLIED_SET + BANK_SET_W;
 
   wire [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_d;
@@ -501,6 +504,7 @@ module evr_regs_cfg #(
   wire [BANK_SET_W-1:0] applied_set_q = state_q[APPLIED_SET+:BANK_SET_W];
 
   assign recompute_o = state_q[RECOMPUTE];
+  assign bank_hold_o = state_q[HOLD];
 
   // set for the next edge 0, chosen at edge 1
   reg [BANK_SET_W-1:0] select_count;
@@ -549,6 +553,7 @@ module evr_regs_cfg #(
     end else if (edge2_q) begin
       state_d[NEXT_SET+:BANK_SET_W] = select_clean ? select_q : applied_set_q;
       state_d[RECOMPUTE] = select_clean && (select_q != applied_set_q || landed_q);
+      state_d[HOLD] = !select_clean && (select_q != applied_set_q);
       if (select_clean) begin
         state_d[LANDED] = 1'b0;
       end

@@ -224,6 +224,7 @@ module evr_top #(
   wire [EVR_SCOEF_W-1:0] cfg_skaw_lo;
   wire [EVR_SCOEF_W-1:0] cfg_skaw_up;
   wire regs_recompute;
+  wire regs_bank_hold;
   wire [EVR_COEF_W-1:0] cfg_next_kp;
   wire [EVR_LIMIT_W-1:0] cfg_next_imax;
   wire [EVR_LIMIT_W-1:0] cfg_next_imin;
@@ -503,6 +504,7 @@ module evr_top #(
       .cfg_skaw_lo_o(cfg_skaw_lo),
       .cfg_skaw_up_o(cfg_skaw_up),
       .regs_recompute_o(regs_recompute),
+      .regs_bank_hold_o(regs_bank_hold),
       .cfg_next_kp_o(cfg_next_kp),
       .cfg_next_imax_o(cfg_next_imax),
       .cfg_next_imin_o(cfg_next_imin),
@@ -800,6 +802,7 @@ module evr_top #(
       .phase_fault_i(prot_phase_fault),
       .tre_apply_i(tre_apply),
       .tre_active_i(tre_active),
+      .bank_hold_i(regs_bank_hold),
       .phmgr_bank_o(phmgr_bank),
       .phmgr_count_o(phmgr_count),
       .phmgr_mask_o(phmgr_mask),

@@ -310,7 +310,8 @@ def rotation_wait(period):
 class PhaseInputs:
     """What the phase manager samples at an edge 0, as held before it."""
 
-    def __init__(self, cfg, run, faulted, tre_active=False, ref_value=0):
+    def __init__(self, cfg, run, faulted, tre_active=False, ref_value=0, bank_hold=False):
+        self.bank_hold = bank_hold
         self.installed = cfg.get("PHASE_CFG", "INSTALLED")
         self.manage = bool(cfg.get("PHASE_CFG", "MANAGE"))
         self.rotate = bool(cfg.get("PHASE_CFG", "ROTATE"))
@@ -339,6 +340,8 @@ class PhaseManager:
         self.phases = phases
         self.slots = []
         self.staged = None
+        self.staged_fault = False
+        self.faulted_active = 0
         self.bank = 0
         self.dwell = 0
         self.rotate_timer = 0
@@ -374,6 +377,7 @@ class PhaseManager:
 
     def _stage(self, slots, rule):
         self.staged = list(slots)
+        self.staged_fault = bool(self.faulted_active)
         self.bank = len(slots)
         self.last_rule = rule
 
@@ -394,13 +398,22 @@ class PhaseManager:
         rule = None
         presented = False
         swapped = False
+        self.faulted_active = active & ~healthy
 
-        if self.staged is not None:
-            self.slots = self.staged
+        # a set that waits for its put-off bank switch gives way to a fault
+        held = self.staged is not None and not self.staged_fault and inputs.bank_hold
+        if held and self.faulted_active:
             self.staged = None
             self.bank = self.count
-            presented = True
-            rule = "present"
+            held = False
+
+        if self.staged is not None:
+            if not held:
+                self.slots = self.staged
+                self.staged = None
+                self.bank = self.count
+                presented = True
+                rule = "present"
         elif not inputs.manage or not running:
             target = phases_of(healthy, self.phases)
             if target != self.slots:
@@ -1294,6 +1307,7 @@ class Controller:
         self.tre = TransientEngine()
         self.recompute_pending = False
         self.next_set = 0
+        self.bank_hold = False
         self.landed_since = False
         if self.shadow is not None:
             self.shadow.reset()
@@ -1364,7 +1378,8 @@ class Controller:
             hold, handback = self.tre.sample_edge0(edge)
         cfg_before = self.regs.applied
         selected = self.next_set
-        inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value)
+        inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value,
+                             self.bank_hold)
         self.phase_rule = self.phmgr.edge0(inputs)
         self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
                       cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
@@ -1421,7 +1436,9 @@ class Controller:
         # at edge 2 is not switched to, and the next words stay the applied ones
         selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
+        self.bank_hold = False
         if self.regs.set_differs(1 + selected, edge + 2):
+            self.bank_hold = selected != self.regs.bank_select
             self.next_set = self.regs.bank_select
             self.recompute_pending = False
         else:

@@ -1218,6 +1218,39 @@ def test_commit_refused_on_shadow_parity():
     assert regs.shadow_value("VID") == MAP.reset("VID") and not regs.parity_error
 
 
+def test_count_waits_with_put_off_bank_switch():
+    """A staged set is not presented while its bank switch is put off, so the
+    count and the bank change at the same edge 0, after the repair."""
+    c = m.Controller()
+    c.regs.differing = [(1 + 7, 0, 100)]
+    records = []
+    for k in range(1, 10):
+        c.update(0, m.RUN_OFF, edge=16 * k)
+        records.append((16 * k, c.phmgr.count, c.regs.bank_select))
+    counted = [edge for edge, count, _ in records if count == 8]
+    switched = [edge for edge, _, bank in records if bank == 7]
+    # edge 2 of the update at edge 112 is the first to see the repaired set
+    assert counted and switched and counted[0] == switched[0] == 128, records
+
+
+def test_fault_withdraws_held_set_and_is_not_held():
+    """A held set is withdrawn when a phase of the mask faults, and a set
+    staged for the fault is presented while the hold is still high."""
+    pm = m.PhaseManager(8)
+    two = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0011))
+    pm.edge0(two)
+    pm.edge0(two)
+    assert pm.slots == [0, 1]
+    three = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0111))
+    assert pm.edge0(three) == "fixed" and pm.bank == 3
+    three.bank_hold = True
+    assert pm.edge0(three) is None and pm.count == 2 and pm.staged is not None
+    faulted = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0111), faulted=0b0001)
+    faulted.bank_hold = True
+    assert pm.edge0(faulted) == "fixed" and pm.bank == 2 and pm.staged == [1, 2]
+    assert pm.edge0(faulted) == "present" and pm.slots == [1, 2]
+
+
 def test_bank_switch_waits_for_differing_copies():
     """The switch to a set whose copies differ at edge 2 is put off as a
     whole, and made with the recompute at the first edge 2 after the repair."""

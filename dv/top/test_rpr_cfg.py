@@ -153,12 +153,13 @@ async def test_shared_word_upsets_masked(dut):
 
 @cocotb.test()
 async def test_bank_switch_waits_for_repair(dut):
-    """DR-26: with the phase manager on, a drop from four phases to three is
-    announced while copy B of KP of the three-phase bank differs from copy A.
-    The switch is put off as a whole until the scrubber has rewritten copy B,
-    and is then made with the recompute, so the main and the shadow always
-    use one set. Every command equals the model's and no shadow warning is
-    raised."""
+    """DR-26 and DR-49: with the phase manager on, a drop from four phases to
+    three is announced while copy B of KP of the three-phase bank differs
+    from copy A. The switch is put off as a whole until the scrubber has
+    rewritten copy B, and is then made with the recompute, so the main and
+    the shadow always use one set. The drop waits with its switch, so the
+    count and the bank change on the same update. Every command equals the
+    model's and no shadow warning is raised."""
     env = Env(dut)
     env.vout_source = lambda env: env.dac_code
     env.iph_codes = [CURRENT_FOUR] * 8
@@ -219,17 +220,19 @@ async def test_bank_switch_waits_for_repair(dut):
 
     def update(e, run_before, run_compute=None, edge=None):
         duty = original(e, run_before, run_compute, edge)
-        selects.append((edge, model.phmgr.count, model.regs.bank_select))
+        selects.append((edge, model.phmgr.count, model.regs.bank_select, model.phmgr.bank))
         return duty
     model.update = update
     check.run()
     check.assert_clean()
-    moved = [edge for edge, count, _ in selects if edge > clock and count == 3]
-    switched = [edge for edge, _, bank in selects if edge > clock and bank == target_bank]
+    announced = [edge for edge, _, _, select in selects if edge > clock and select == 3]
+    moved = [edge for edge, count, _, _ in selects if edge > clock and count == 3]
+    switched = [edge for edge, _, bank, _ in selects if edge > clock and bank == target_bank]
     assert moved and switched, f"no drop to three phases or no switch to bank {target_bank}: {selects[-5:]}"
-    assert moved[0] < verdict_edge < switched[0], (
-        f"drop at edge {moved[0]}, repair at edge {verdict_edge}, switch at edge {switched[0]}: the test did not "
-        f"hold a switch")
+    assert announced[0] < verdict_edge < switched[0], (
+        f"drop announced at edge {announced[0]}, repair at edge {verdict_edge}, switch at edge {switched[0]}: "
+        f"the test did not hold a switch")
+    assert moved[0] == switched[0], f"drop at edge {moved[0]} and switch at edge {switched[0]}"
     assert m.get("STATUS", "COUNT", status) == 3
     assert not any(after.values()), f"shadow counts {after}"
     warned = await warn_bits(env, SHADOW_WARN)

@@ -9,6 +9,9 @@ module evr_phmgr_chk #(
     input wire [        15:0] cfg_dwell_i,
     input wire [         8:0] cfg_period_i,
     input wire                tre_active_i,
+    input wire                bank_hold_i,
+    input wire                staged_fault,
+    input wire                withdraw,
     input wire [  PHASES-1:0] healthy,
     input wire                request,
     input wire                ready,
@@ -69,10 +72,19 @@ module evr_phmgr_chk #(
       !$stable(phmgr_count_o) |-> (phmgr_count_o == $past(phmgr_bank_o)));
   a_announce_from_rest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(phmgr_bank_o) |-> $past(phmgr_bank_o == phmgr_count_o));
+      !$stable(phmgr_bank_o) |-> $past((phmgr_bank_o == phmgr_count_o) || withdraw));
   a_present_next_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(upd_i && ready && (phmgr_bank_o != phmgr_count_o)) |-> (phmgr_count_o == $past(phmgr_bank_o)));
+      $past(upd_i && ready && (!bank_hold_i || staged_fault) && (phmgr_bank_o != phmgr_count_o)) |->
+      (phmgr_count_o == $past(phmgr_bank_o)));
+
+  // count and bank land on one update, except when a fault lowers the count
+  a_count_with_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(phmgr_count_o) |-> $past(!bank_hold_i || staged_fault));
+  a_withdraw_for_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      withdraw |-> (bank_hold_i && !staged_fault && ((phmgr_mask_o & ~healthy) != 0)));
 
   // a move by current only after the dwell and outside an override
   a_move_after_dwell :
@@ -92,7 +104,7 @@ module evr_phmgr_chk #(
                               ((enter & (phmgr_mask_o | ~healthy)) == 0)));
   a_swap_keeps_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(upd_i && do_swap) |-> ($stable(phmgr_count_o) && $stable(phmgr_bank_o)));
+      $past(upd_i && do_swap) |-> ($stable(phmgr_count_o) && (phmgr_bank_o == phmgr_count_o)));
 
   a_no_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,6 +154,9 @@ bind evr_phmgr evr_phmgr_chk #(
     .cfg_dwell_i(cfg_dwell_i),
     .cfg_period_i(cfg_period_i),
     .tre_active_i(tre_active_i),
+    .bank_hold_i(bank_hold_i),
+    .staged_fault(staged_fault),
+    .withdraw(withdraw),
     .healthy(healthy),
     .request(request),
     .ready(ready),

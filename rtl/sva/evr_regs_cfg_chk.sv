@@ -13,6 +13,9 @@ module evr_regs_cfg_chk #(
     input wire                                             land_i,
     input wire                                             edge2_q,
     input wire                                             recompute_o,
+    input wire                                             bank_hold_o,
+    input wire [                                      3:0] select_q,
+    input wire [                                      3:0] applied_set_q,
     input wire [(GLOBAL_WORDS+BANK_SETS*SET_WORDS)*32-1:0] copy_a_o,
     input wire [(GLOBAL_WORDS+BANK_SETS*SET_WORDS)*32-1:0] copy_b_o,
     input wire [                      GLOBAL_WORDS*32-1:0] shadow_global,
@@ -49,6 +52,9 @@ module evr_regs_cfg_chk #(
   reg [SET_BITS-1:0] select_a_q;
   reg [SET_BITS-1:0] select_b_q;
   reg [SET_BITS-1:0] bank_applied_q;
+  reg [3:0] select_seen_q;
+  reg [3:0] applied_set_seen_q;
+  reg hold_seen_q;
 
   always @(posedge clk) begin
     loaded_q <= rst_n && adc_upd_i;
@@ -62,6 +68,9 @@ module evr_regs_cfg_chk #(
     select_a_q <= select_a;
     select_b_q <= select_b;
     bank_applied_q <= applied_bank_o;
+    select_seen_q <= select_q;
+    applied_set_seen_q <= applied_set_q;
+    hold_seen_q <= bank_hold_o;
   end
 
   genvar w;
@@ -92,6 +101,19 @@ module evr_regs_cfg_chk #(
   a_recompute_from_clean_set :
   assert property (@(negedge clk) disable iff (!rst_n)
       next_loaded_q && select_a_q != select_b_q |-> !recompute_o);
+
+  // a switch is held only while the selected set, not the applied one, has differing copies
+  a_hold_rule :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      next_loaded_q |-> bank_hold_o == (select_a_q != select_b_q &&
+                                        select_seen_q != applied_set_seen_q));
+
+  a_switch_unless_held :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      bank_loaded_q && !hold_seen_q |-> applied_set_q == select_seen_q);
+
+  a_hold_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !edge2_q |=> $stable(bank_hold_o));
 
   a_bank_from_next :
   assert property (@(negedge clk) disable iff (!rst_n) bank_loaded_q |-> applied_bank_o == next_q);
@@ -171,6 +193,9 @@ bind evr_regs_cfg evr_regs_cfg_chk #(
     .land_i(land_i),
     .edge2_q(edge2_q),
     .recompute_o(recompute_o),
+    .bank_hold_o(bank_hold_o),
+    .select_q(select_q),
+    .applied_set_q(applied_set_q),
     .copy_a_o(copy_a_o),
     .copy_b_o(copy_b_o),
     .shadow_global(shadow_global),

@@ -170,8 +170,8 @@ SHADOW_OUTPUTS = {
     for word in SHADOW_COEF_WORDS
     for half in ("lo", "up")
 }
-NEXT_OUTPUTS = ("regs_recompute_o", "cfg_next_kp_o", "cfg_next_imax_o", "cfg_next_imin_o",
-                "cfg_next_skp_lo_o", "cfg_next_skp_up_o")
+NEXT_OUTPUTS = ("regs_recompute_o", "regs_bank_hold_o", "cfg_next_kp_o", "cfg_next_imax_o",
+                "cfg_next_imin_o", "cfg_next_skp_lo_o", "cfg_next_skp_up_o")
 # outputs that follow the inputs of the same clock
 LIVE_OUTPUTS = ("regs_tlm_rd_o", "regs_scrub_repair_o", "regs_cfg_fault_o")
 BANK_OUTPUTS = {
@@ -418,6 +418,7 @@ class RegsModel:
         self.edge2 = 0
         self.landed = 0
         self.recompute = 0
+        self.hold = 0
         self.pending = 0
         self.dirty = 0
         self.en = (self.k("CTRL_RESET") >> self.k("CTRL_EN_LSB")) & 1
@@ -615,6 +616,7 @@ class RegsModel:
             pair = self.applied_bank[len(names) + SHADOW_COEF_WORDS.index(word)] if self.has_rpr else 0
             values[port] = (pair >> (SHADOW_COEF_UPPER_LSB if upper else 0)) & scoef
         values["regs_recompute_o"] = self.recompute
+        values["regs_bank_hold_o"] = self.hold
         values["cfg_next_kp_o"] = self.next_bank[names.index("KP")]
         values["cfg_next_imax_o"] = self.next_bank[names.index("IMAX")]
         values["cfg_next_imin_o"] = self.next_bank[names.index("IMIN")]
@@ -693,6 +695,8 @@ class RegsModel:
                 self.landed = 1
         elif self.edge2:
             self.recompute = int(clean and (old_select != old_applied_set or self.landed))
+            # a switch put off holds the phase manager's present with it
+            self.hold = int(not clean and old_select != old_applied_set)
             if clean:
                 self.landed = 0
         self.edge2 = self.edge1

@@ -1409,10 +1409,12 @@ async def test_state_warning(dut):
 
 @cocotb.test()
 async def test_dr26_bank_switch_waits_for_repair(dut):
-    """DR-26: a bank switch to a set with one bad copy keeps every applied bank word,
-    the derived pairs included, on the old set until the scrubber has repaired the
-    new one. The switch then comes with regs_recompute, and the main words and
-    the pairs come from one set at every update."""
+    """DR-26 and DR-49: a bank switch to a set with one bad copy keeps every applied
+    bank word, the derived pairs included, on the old set until the scrubber has
+    repaired the new one, and regs_bank_hold is high from each edge 2 that puts
+    the switch off. The switch then comes with regs_recompute and with
+    regs_bank_hold low, and the main words and the pairs come from one set at
+    every update. A bad copy in the set already applied raises no hold."""
     bench = Bench(dut)
     await bench.start()
     model = bench.model
@@ -1438,13 +1440,17 @@ async def test_dr26_bank_switch_waits_for_repair(dut):
     switched = None
     for frame in range(pass_frames(model) + 2):
         flags = []
+        holds = []
         await bench.update()
         for _ in range(15):
             await FallingEdge(dut.clk)
             flags.append(bench.out("regs_recompute_o"))
+            holds.append(bench.out("regs_bank_hold_o"))
             await RisingEdge(dut.clk)
         kp = bench.out("cfg_kp_o")
         ki = bench.out("cfg_ki_o")
+        # edge 2 is the second rising edge after the update strobe
+        assert len(set(holds[2:])) == 1, f"frame {frame}: regs_bank_hold moved away from edge 2: {holds}"
         if PARAMS["HAS_RPR"]:
             pair = shadow_coefficients(kp, 18, 10)
             assert bench.out("cfg_skp_lo_o") == pair & 0x3FF and bench.out("cfg_skp_up_o") == pair >> 16, \
@@ -1454,14 +1460,24 @@ async def test_dr26_bank_switch_waits_for_repair(dut):
         if model.copy_a[ki1] != model.copy_b[ki1]:
             assert (kp, ki) == (old["KP"], old["KI"]), f"frame {frame}: switched to a set with a bad copy"
             assert not any(flags)
+            assert holds[-1] == 1, f"frame {frame}: the switch is put off but regs_bank_hold is low"
             held += 1
         elif switched is None and any(flags):
             switched = frame
             assert bench.out("cfg_next_kp_o") == new["KP"]
+            assert holds[-1] == 0, f"frame {frame}: regs_bank_hold high at the switch"
         if switched is not None and frame > switched:
             assert (kp, ki) == (new["KP"], new["KI"])
+            assert holds[-1] == 0
     assert held >= 1, "the bad copy was repaired before the switch was tried"
     assert switched is not None, "no switch with regs_recompute after the repair"
+
+    # a bad copy in the applied set itself puts off no switch
+    await bench.deposit(copy_handle(dut, model, ki1, "b"), new["KI"] ^ 0x80, lambda: model.upset_copy(ki1, "b", new["KI"] ^ 0x80))
+    for _ in range(3):
+        await bench.frame()
+        assert bench.out("regs_bank_hold_o") == 0, "regs_bank_hold high with the applied set selected"
+        assert (bench.out("cfg_kp_o"), bench.out("cfg_ki_o")) == (new["KP"], new["KI"])
     await bench.settle()
 
 
