@@ -590,9 +590,12 @@ registers and the next-value registers. The reset words of the sets are a
 constant table in ``evr_bank_resets.vh``, which ``dv/model/loop_tuning.py
 --write-resets`` generates with its own KP, KI and KD for the bank of each
 phase count. ``evr_regs_sig`` keeps the stored signatures and a signature of
-the shadow set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself
-holds the bus decode, the triplicated commit flags, the live registers and the
-read multiplexer.
+the shadow set, and ``evr_regs_scrub`` walks the copies. ``evr_regs_decode``
+decodes the APB address, judges each transfer and drives the read
+multiplexer. ``evr_regs_status`` holds the live registers, the warning and
+interrupt logic and the live read values, and ``evr_regs_fields`` splits the
+applied and next words into the fields that the units read. ``evr_regs``
+itself holds the triplicated commit flags and connects these blocks.
 
 A commit is refused at the edge at which it would land when the shadow set
 gives MIN_ON + MIN_OFF above the period (each as the PWM acts on it) or a

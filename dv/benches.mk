@@ -123,7 +123,8 @@ header_DIR := dv/scripts/check_header.py
 BENCHES += regs
 regs_TOP := evr_regs
 regs_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_regs_copy.v rtl/evr_regs_word.v \
-  rtl/evr_regs_sig.v rtl/evr_regs_scrub.v rtl/evr_regs_cfg.v rtl/evr_regs.v
+  rtl/evr_regs_sig.v rtl/evr_regs_scrub.v rtl/evr_regs_cfg.v rtl/evr_regs_decode.v \
+  rtl/evr_regs_status.v rtl/evr_regs_fields.v rtl/evr_regs.v
 regs_TEST := dv/unit/regs/test_regs.py
 regs_PARAMS := PHASES=8 HAS_RPR=1 HAS_TRE=1
 regs_SEED := 31

@@ -8,6 +8,9 @@ rtl/evr_regs_word.v
 rtl/evr_regs_sig.v
 rtl/evr_regs_scrub.v
 rtl/evr_regs_cfg.v
+rtl/evr_regs_decode.v
+rtl/evr_regs_status.v
+rtl/evr_regs_fields.v
 rtl/evr_regs.v
 rtl/evr_adc_if_track.v
 rtl/evr_adc_if_repeat.v
