@@ -1,4 +1,6 @@
+import dataclasses
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
@@ -162,29 +164,44 @@ class Compensator:
         self.vc = 0
         self.duty = 0
         self.recompute = 0
+        self.clamps = set()
 
     def update(self, e, coeffs, f, dmin, dmax, running, integ_start, base=None, hold=False):
         """One update. base is the integrator base of a writer (rollback,
         hand-back or recompute), which also zeroes the anti-windup input;
         None accumulates on the previous integrator. hold leaves out the Ki
-        and Kaw terms and keeps the derivative state."""
+        and Kaw terms and keeps the derivative state. clamps then names the
+        limits that acted (start, integ, dstate, u, duty) and holds "hold"
+        for a held update."""
         c = coeffs
         de = e - self.e_prev
         p = (c.kp * e) << 10
+        clamps = set()
         if not running:
             d = 0
             i = clamp(integ_start << 16, c.imin << 16, c.imax << 16)
+            if i != integ_start << 16:
+                clamps.add("start")
         else:
             start = self.integ if base is None else base
             anti_windup = self.s_prev if base is None else 0
             if hold:
                 d = self.dstate
-                i = clamp(start, c.imin << 16, c.imax << 16)
+                wanted = start
+                clamps.add("hold")
             else:
-                d = saturate(((c.alpha * self.dstate) >> 17) + ((c.kd * de) << 10), 34)
-                i = clamp(start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2), c.imin << 16, c.imax << 16)
+                wanted_d = ((c.alpha * self.dstate) >> 17) + ((c.kd * de) << 10)
+                d = saturate(wanted_d, 34)
+                if d != wanted_d:
+                    clamps.add("dstate")
+                wanted = start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2)
+            i = clamp(wanted, c.imin << 16, c.imax << 16)
+            if i != wanted:
+                clamps.add("integ")
         u = p + i + d
         uc = clamp(u, c.umin << 16, c.umax << 16)
+        if uc != u:
+            clamps.add("u")
         # the anti-windup sees the clamp error of P + I only, so a derivative
         # kick into the clamp does not wind the integrator
         v = p + i
@@ -192,7 +209,11 @@ class Compensator:
         s = saturate((vc - v) >> 16, 18) if running else 0
         ui = uc >> 16
         uf = uc >> 14
-        duty = clamp((uf * f) >> 16, dmin, dmax)
+        duty_raw = (uf * f) >> 16
+        duty = clamp(duty_raw, dmin, dmax)
+        if duty != duty_raw:
+            clamps.add("duty")
+        self.clamps = clamps
         self.e_prev = e
         self.integ = i
         self.dstate = d
@@ -212,6 +233,140 @@ class Compensator:
         value = self.vc - ((c.kp * e) << 10)
         self.recompute = clamp(value, c.imin << 16, c.imax << 16)
         return self.recompute
+
+
+# evr_pid at its ports
+
+@dataclass
+class PidSettings:
+    """Applied settings of one update as raw field values."""
+
+    kp: int = 0
+    ki: int = 0
+    kd: int = 0
+    alpha: int = 0
+    kaw: int = 0
+    imax: int = 0
+    imin: int = 0
+    umax: int = 0
+    umin: int = 0
+    integ_start: int = 0
+    vin_nom: int = 0
+    ff_en: int = 0
+    dmin: int = 0
+    dmax: int = 0
+
+    def signed(self, name, width=18):
+        return signed(getattr(self, name), width)
+
+    def bank(self):
+        words = {name: getattr(self, name.lower()) & 0x3FFFF for name in BANK_WORDS}
+        words["UMAX"] = MAP.put("BANK0_UMAX", "UMAX", self.umax & 0xFFFF)
+        words["UMIN"] = MAP.put("BANK0_UMIN", "UMIN", self.umin & 0xFFFF)
+        return Coefficients(words)
+
+
+@dataclass
+class NextBank:
+    """Kp', IMAX' and IMIN' as presented for the next edge 0, raw."""
+
+    kp: int = 0
+    imax: int = 0
+    imin: int = 0
+
+    def bank(self):
+        return PidSettings(kp=self.kp, imax=self.imax, imin=self.imin).bank()
+
+
+@dataclass
+class PidWriters:
+    """Writer inputs held in the clock of adc_upd. handback is the preset, or
+    None while tre_handback is low."""
+
+    hold: bool = False
+    handback: int = None
+    recompute: bool = False
+
+
+@dataclass
+class PidResult:
+    writer: str
+    duty: int
+    integ: int
+    dstate: int
+    u: int
+    uc: int
+    ui: int
+    saterr: int
+    factor: int
+    recompute: int
+    restored: int = None
+    clamps: set = dataclasses.field(default_factory=set)
+
+
+def integrator_writer(running, rollback, handback, recompute):
+    """The first row of the writer table that applies."""
+    if not running:
+        return "start"
+    if rollback:
+        return "rollback"
+    if handback:
+        return "hand-back"
+    if recompute:
+        return "recompute"
+    return "accumulate"
+
+
+class PidUnit:
+    """The main compensator as evr_pid sees it: writer inputs, the rollback
+    request of the frame, the reciprocal from the Vin code of the previous
+    update and R for the next one."""
+
+    def __init__(self):
+        self.pid = Compensator()
+        self.reset()
+
+    def reset(self):
+        self.pid.reset()
+        self.rollback = None
+        self.vin_before = None
+
+    def request_rollback(self, integ, dstate=0, err=0):
+        """A pulse on rpr_rollback. A later pulse before the next edge 0
+        replaces all three values."""
+        self.rollback = (signed(integ, 36), signed(dstate, 34), signed(err, 9))
+
+    def update(self, e, run, vin_code, settings, writers=None, next_bank=None):
+        """Update n from the error, run flag and Vin code held at its edge 0,
+        under the settings applied for it. next_bank holds the cfg_next values
+        of the frame, from which R[n] is formed."""
+        writers = writers or PidWriters()
+        next_bank = next_bank or NextBank()
+        pid = self.pid
+        rollback, self.rollback = self.rollback, None
+        writer = integrator_writer(run, rollback is not None, writers.handback is not None, writers.recompute)
+        base = None
+        restored = None
+        if writer == "rollback":
+            base, pid.dstate, pid.e_prev = rollback
+            restored = pid.dstate
+        elif writer == "hand-back":
+            base = signed(writers.handback, 36)
+        elif writer == "recompute":
+            base = pid.recompute
+
+        if self.vin_before is None:
+            factor = FF_ONE
+        else:
+            factor = ff_factor(self.vin_before, settings.vin_nom, settings.ff_en)
+        self.vin_before = vin_code
+
+        duty = pid.update(e, settings.bank(), factor, settings.dmin, settings.dmax, bool(run),
+                          settings.signed("integ_start"), base, writers.hold)
+        pid.continuity(e, next_bank.bank())
+        return PidResult(writer=writer, duty=duty, integ=pid.integ, dstate=pid.dstate, u=pid.u, uc=pid.uc,
+                         ui=pid.ui, saterr=pid.s_prev, factor=factor, recompute=pid.recompute,
+                         restored=restored, clamps=set(pid.clamps))
 
 
 def float_response(errors, kp, ki, kd, alpha, integ0=0.0, e_prev=0, dstate0=0.0):

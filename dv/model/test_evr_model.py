@@ -214,6 +214,104 @@ def test_not_running_sets_start_value():
     assert pid.integ == -10 << 16
 
 
+# evr_pid at its ports
+
+def port_settings(**values):
+    settings = m.PidSettings(kp=KP, ki=KI, kd=KD, alpha=ALPHA, kaw=0, imax=60000, imin=-20000, umax=65535,
+                             umin=0, integ_start=3000, vin_nom=600, ff_en=0, dmin=0, dmax=65535)
+    for name, value in values.items():
+        setattr(settings, name, value)
+    return settings
+
+
+def test_writer_table_first_row_decides():
+    writer = m.integrator_writer
+    assert writer(False, True, True, True) == "start"
+    assert writer(True, True, True, True) == "rollback"
+    assert writer(True, False, True, True) == "hand-back"
+    assert writer(True, False, False, True) == "recompute"
+    assert writer(True, False, False, False) == "accumulate"
+
+
+def test_port_settings_decode_like_the_registers():
+    settings = port_settings(kp=-5 & 0x3FFFF, umax=40000, umin=100)
+    coefficients = settings.bank()
+    assert (coefficients.kp, coefficients.umax, coefficients.umin) == (-5, 40000, 100)
+    assert settings.signed("kp") == -5
+
+
+def test_rollback_replaces_state_and_zeroes_anti_windup():
+    unit = m.PidUnit()
+    settings = port_settings(kaw=4000, umax=100)
+    for e in (40, 60, 80):
+        unit.update(e, 1, 600, settings)
+    assert unit.pid.s_prev != 0
+    unit.request_rollback(1, 2, 3)
+    unit.request_rollback(500 << 16, 7 << 20, -30)
+    result = unit.update(-10, 1, 600, settings)
+    assert result.writer == "rollback" and result.restored == 7 << 20
+    dstate = m.saturate(((ALPHA * (7 << 20)) >> 17) + ((KD * (-10 + 30)) << 10), 34)
+    assert result.dstate == dstate
+    assert result.integ == (500 << 16) + ((KI * -10) << 2)
+
+
+def test_rollback_losing_to_start_is_dropped():
+    unit = m.PidUnit()
+    settings = port_settings()
+    unit.request_rollback(900 << 16, 1 << 20, 5)
+    assert unit.update(10, 0, 600, settings).writer == "start"
+    result = unit.update(10, 1, 600, settings)
+    assert result.writer == "accumulate"
+    assert result.integ == (3000 << 16) + ((KI * 10) << 2)
+
+
+def test_handback_and_recompute_bases_pass_the_clamp():
+    unit = m.PidUnit()
+    settings = port_settings(imax=1000)
+    unit.update(0, 0, 600, settings)
+    result = unit.update(0, 1, 600, settings, m.PidWriters(handback=5000 << 16, recompute=True))
+    assert result.writer == "hand-back" and result.integ == 1000 << 16
+    assert "integ" in result.clamps
+    unit.update(20, 1, 600, settings, next_bank=m.NextBank(kp=2 * KP, imax=131071, imin=0))
+    r = unit.pid.recompute
+    result = unit.update(20, 1, 600, settings, m.PidWriters(recompute=True))
+    assert result.writer == "recompute" and result.integ == r + ((KI * 20) << 2)
+
+
+def test_recompute_keeps_the_command_continuous():
+    unit = m.PidUnit()
+    settings = port_settings(imax=131071, imin=-131072)
+    unit.update(0, 0, 600, settings)
+    for e in (5, 12, 20):
+        unit.update(e, 1, 600, settings)
+    new = port_settings(kp=KP // 2, imax=131071, imin=-131072)
+    before = unit.update(20, 1, 600, settings, next_bank=m.NextBank(kp=new.kp, imax=new.imax, imin=new.imin))
+    after = unit.update(20, 1, 600, new, m.PidWriters(recompute=True))
+    assert before.uc == before.u
+    assert after.u - before.uc == ((KI * 20) << 2) + after.dstate - before.dstate
+
+
+def test_hold_keeps_state_and_start_outranks_it():
+    unit = m.PidUnit()
+    settings = port_settings(kaw=4000)
+    for e in (30, 50):
+        unit.update(e, 1, 600, settings)
+    integ, dstate = unit.pid.integ, unit.pid.dstate
+    held = unit.update(-70, 1, 600, settings, m.PidWriters(hold=True))
+    assert (held.integ, held.dstate) == (integ, dstate) and "hold" in held.clamps
+    assert unit.pid.e_prev == -70
+    start = unit.update(-70, 0, 600, settings, m.PidWriters(hold=True))
+    assert start.writer == "start" and start.dstate == 0 and start.integ == 3000 << 16
+
+
+def test_feed_forward_takes_the_vin_code_of_the_update_before():
+    unit = m.PidUnit()
+    settings = port_settings(ff_en=1)
+    assert unit.update(0, 0, 300, settings).factor == m.FF_ONE
+    assert unit.update(0, 0, 900, settings).factor == m.ff_factor(300, 600, 1)
+    assert unit.update(0, 0, 900, port_settings(ff_en=0)).factor == m.FF_ONE
+
+
 def linear_run(f, seed):
     rng = random.Random(seed)
     pid = m.Compensator()

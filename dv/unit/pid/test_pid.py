@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from scipy.signal import lfilter
 
-from pid_model import FF_ONE, NextBank, PidConfig, PidModel, Writers, to_signed
+from evr_model import FF_ONE, NextBank, PidSettings, PidUnit, PidWriters, signed
 
 CLOCK_NS = 3
 FRAME = 16
@@ -86,7 +86,7 @@ class Bench:
         # rollback state values come from a stream of their own, so the
         # sequences drawn from rng stay as they were
         self.state_rng = random.Random(seed + 7000)
-        self.model = PidModel()
+        self.model = PidUnit()
         self.edges = 0
         self.events = {}
         self.expect_duty = 0
@@ -96,7 +96,7 @@ class Bench:
         self.expect_saterr = 0
         self.records = []
         self.pending_duty = {}
-        self.cfg = PidConfig()
+        self.cfg = PidSettings()
         # the state check must stay quiet while the model is followed
         self.checking = True
         self.quiet_clocks = 0
@@ -115,7 +115,7 @@ class Bench:
         dut.rpr_rollback_integ_i.value = 0
         dut.rpr_rollback_dstate_i.value = 0
         dut.rpr_rollback_err_i.value = 0
-        self.drive_writers(Writers())
+        self.drive_writers(PidWriters())
         self.drive_next(NextBank())
         self.drive_cfg(self.cfg)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
@@ -160,7 +160,7 @@ class Bench:
         state, at the limits or anywhere."""
         rng = self.state_rng
         if dstate is None:
-            dstate = rng.choice((self.model.dstate + rng.randint(-(1 << 22), 1 << 22), -(1 << 33), (1 << 33) - 1,
+            dstate = rng.choice((self.model.pid.dstate + rng.randint(-(1 << 22), 1 << 22), -(1 << 33), (1 << 33) - 1,
                                  rng.randint(-(1 << 33), (1 << 33) - 1)))
         if err is None:
             err = rng.randint(-256, 255)
@@ -192,11 +192,11 @@ class Bench:
         assert read(dut.pid_vld_s6_o) == self.expect_vld, f"pid_vld_s6_o {when}"
         duty = read(dut.pid_duty_s6_o)
         assert duty == self.expect_duty, f"duty {duty} != {self.expect_duty} {when}"
-        integ = to_signed(read(dut.pid_integ_o), 36)
+        integ = signed(read(dut.pid_integ_o), 36)
         assert integ == self.expect_integ, f"integrator {integ} != {self.expect_integ} {when}"
-        dstate = to_signed(read(dut.pid_dstate_o), 34)
+        dstate = signed(read(dut.pid_dstate_o), 34)
         assert dstate == self.expect_dstate, f"derivative state {dstate} != {self.expect_dstate} {when}"
-        saterr = to_signed(read(dut.pid_saterr_o), 18)
+        saterr = signed(read(dut.pid_saterr_o), 18)
         assert saterr == self.expect_saterr, f"saturation error {saterr} != {self.expect_saterr} {when}"
         record = self.pending_duty.pop(self.edges, None)
         if record is not None:
@@ -233,7 +233,7 @@ class Bench:
         assert gap >= FRAME
         dut = self.dut
         vin = self.rng.getrandbits(10) if vin is None else vin
-        writers = writers or Writers()
+        writers = writers or PidWriters()
         next_bank = next_bank or NextBank(*(self.rng.getrandbits(18) for _ in range(3)))
         dut.upd_i.value = 1
         dut.run_i.value = run
@@ -317,7 +317,7 @@ def random_cfg(rng, kind="any"):
     """Random applied settings. kind 'any' draws every field over its whole
     range, 'tame' draws a loop that mostly stays out of its clamps."""
     if kind == "any":
-        return PidConfig(
+        return PidSettings(
             kp=rng.randint(COEF_MIN, COEF_MAX),
             ki=rng.randint(COEF_MIN, COEF_MAX),
             kd=rng.randint(COEF_MIN, COEF_MAX),
@@ -336,7 +336,7 @@ def random_cfg(rng, kind="any"):
     imin = rng.randint(-20000, 20000)
     umin = rng.randint(0, 20000)
     dmin = rng.randint(0, 20000)
-    return PidConfig(
+    return PidSettings(
         kp=rng.randint(0, 1024),
         ki=rng.randint(0, 8192),
         kd=rng.randint(0, 2560),
@@ -415,7 +415,7 @@ async def test_saturation_rails(dut):
     integrator sits on its clamp, then with it, then with crossed limits."""
     bench = Bench(dut, 3)
     rng = bench.rng
-    windup = PidConfig(
+    windup = PidSettings(
         kp=320,
         ki=16000,
         kd=1280,
@@ -517,7 +517,7 @@ def derivative_edge_case(rng, high, to_fit):
             if (total >= 0) != high:
                 continue
             saturated = limit - 1 if high else -limit
-            wrapped = to_signed(total, DSTATE_W)
+            wrapped = signed(total, DSTATE_W)
             dstate = total if fits_after else saturated
             wrong = saturated if fits_after else wrapped
             # P brings u near 2^29, where the duty keeps 14 fraction bits of
@@ -526,7 +526,7 @@ def derivative_edge_case(rng, high, to_fit):
             integ = start << ACC_FRAC
             kp = (1 << 19) // err_c
             p = (kp * err_c) << 10
-            cfg = PidConfig(
+            cfg = PidSettings(
                 kp=kp,
                 kd=kd,
                 alpha=alpha,
@@ -574,8 +574,8 @@ async def test_derivative_saturation_edge(dut):
 
 def first_duties(cfg, errs, dstate):
     """Model duties of updates run from reset with the derivative state preset."""
-    model = PidModel()
-    model.dstate = dstate
+    model = PidUnit()
+    model.pid.dstate = dstate
     return [model.update(err, 1, 0, cfg).duty for err in errs]
 
 
@@ -593,7 +593,7 @@ def run_from_reset_case(rng):
     kp = 64 * (total - ki_steps) - kd
     if err < 0:
         kp, kd, ki_steps = -kp, -kd, -ki_steps
-    cfg = PidConfig(
+    cfg = PidSettings(
         kp=kp,
         ki=ki_steps << 14,
         kd=kd,
@@ -645,7 +645,7 @@ async def test_feedforward_sweep(dut):
     low make ui the start value, so the duty is start x f >> 14."""
     bench = Bench(dut, 4)
     await bench.start()
-    cfg = PidConfig(imax=COEF_MAX, imin=0, umax=65535, umin=0, integ_start=16383, vin_nom=600, ff_en=1, dmax=65535)
+    cfg = PidSettings(imax=COEF_MAX, imin=0, umax=65535, umin=0, integ_start=16383, vin_nom=600, ff_en=1, dmax=65535)
     # the first update has no Vin sample behind it yet
     record = await bench.update(0, 0, cfg, vin=0)
     assert record.expected.factor == FF_ONE
@@ -686,7 +686,7 @@ async def test_reset_mid_update(dut):
         # stop the update after `point` clocks, in the middle of its pipeline
         dut.upd_i.value = 1
         dut.run_i.value = 1
-        bench.drive_writers(Writers())
+        bench.drive_writers(PidWriters())
         edge0 = bench.edges + 1
         expected = bench.model.update(err, 1, 512, cfg)
         dut.vin_i.value = 512
@@ -817,7 +817,7 @@ def free_recompute(model, err, vin, cfg, kp_next):
     """R of the next update with limits too wide to clamp it, from a copy of the model."""
     trial = copy.deepcopy(model)
     wide = NextBank(kp=kp_next, imax=COEF_MAX, imin=COEF_MIN)
-    return trial.update(err, 1, vin, cfg, Writers(), wide)
+    return trial.update(err, 1, vin, cfg, PidWriters(), wide)
 
 
 @cocotb.test()
@@ -866,7 +866,7 @@ async def test_recompute_continuity(dut):
             nxt.imin = max(COEF_MIN, free_int - rng.randint(1, 20000))
         announce = NextBank(kp=nxt.kp & 0x3FFFF, imax=nxt.imax & 0x3FFFF, imin=nxt.imin & 0x3FFFF)
         before = await bench.update(err, 1, now, vin=600, next_bank=announce)
-        after = await bench.update(err, 1, nxt, vin=600, writers=Writers(recompute=True))
+        after = await bench.update(err, 1, nxt, vin=600, writers=PidWriters(recompute=True))
         cfg = nxt
         assert after.expected.writer == "recompute"
         r = before.expected.recompute
@@ -929,7 +929,7 @@ async def test_writer_priority(dut):
         err = err_walk(rng, err, 20, 120)
         run = int(rng.random() < 0.8)
         rollback = writer_value(rng, cfg) if rng.random() < 0.25 else None
-        writers = Writers(
+        writers = PidWriters(
             hold=rng.random() < 0.5,
             handback=writer_value(rng, cfg) if rng.random() < 0.5 else None,
             recompute=rng.random() < 0.5,
@@ -982,30 +982,30 @@ async def test_rollback_restores_state(dut):
             await bench.update(err, 1, cfg, next_bank=same)
         clean = copy.deepcopy(bench.model)
         if target == "dstate":
-            flipped = to_signed(bench.model.dstate ^ (1 << 30), 34)
+            flipped = signed(bench.model.pid.dstate ^ (1 << 30), 34)
             dut.dstate.value = field(flipped, 34)
-            bench.model.dstate = flipped
+            bench.model.pid.dstate = flipped
             bench.expect_dstate = flipped
         else:
-            flipped = to_signed(bench.model.err_prev ^ (1 << 8), 9)
+            flipped = signed(bench.model.pid.e_prev ^ (1 << 8), 9)
             dut.err_prev.value = field(flipped, 9)
-            bench.model.err_prev = flipped
+            bench.model.pid.e_prev = flipped
         # the state check reports the upset with the strobe of the next update
         bench.expected_pulses.add(bench.edges + 1 + DUTY_EDGE)
 
         # the update that uses the upset, mirrored in the clean copy
         err = err_walk(rng, err, 10, 60)
         vin = rng.randint(500, 700)
-        want = clean.update(err, 1, vin, cfg, Writers(), same)
+        want = clean.update(err, 1, vin, cfg, PidWriters(), same)
         upset = await bench.update(err, 1, cfg, vin=vin, next_bank=same)
         assert upset.expected.dstate != want.dstate, f"the {target} upset did not reach the derivative state"
 
-        state = (clean.integ, clean.dstate, clean.err_prev)
+        state = (clean.pid.integ, clean.pid.dstate, clean.pid.e_prev)
         clean.request_rollback(*state)
         for step in range(6):
             err = err_walk(rng, err, 10, 60)
             vin = rng.randint(500, 700)
-            want = clean.update(err, 1, vin, cfg, Writers(), same)
+            want = clean.update(err, 1, vin, cfg, PidWriters(), same)
             record = await bench.update(err, 1, cfg, vin=vin, next_bank=same, rollback=state if step == 0 else None)
             got = record.expected
             assert (got.integ, got.dstate, got.duty) == (want.integ, want.dstate, want.duty), (
@@ -1035,14 +1035,14 @@ async def test_transient_hold(dut):
         held = []
         for _ in range(rng.randint(1, 6)):
             err = rng.randint(ERR_MIN, ERR_MAX)
-            held.append(await bench.update(err, 1, cfg, writers=Writers(hold=True)))
+            held.append(await bench.update(err, 1, cfg, writers=PidWriters(hold=True)))
         dstates = {record.expected.dstate for record in held}
         integs = {record.expected.integ for record in held}
         assert len(dstates) == 1 and len(integs) == 1, "state moved during the hold"
         preset = writer_value(rng, cfg) if event % 2 else None
         err = err_walk(rng, err, 15, 100)
-        after = await bench.update(err, 1, cfg, writers=Writers(handback=preset))
-        assert after.expected.writer == ("handback" if preset is not None else "accumulate")
+        after = await bench.update(err, 1, cfg, writers=PidWriters(handback=preset))
+        assert after.expected.writer == ("hand-back" if preset is not None else "accumulate")
     for _ in range(FRAME):
         await bench.clock()
     check_duties(bench)
@@ -1087,15 +1087,15 @@ async def random_writer_update(bench, rng, err, cfg, same):
     kind = rng.choice(("accumulate", "accumulate", "start", "rollback", "late_rollback", "handback", "recompute",
                        "hold"))
     run = 0 if kind == "start" else 1
-    writers = Writers()
+    writers = PidWriters()
     rollback = None
     pulses = ()
     if kind == "handback":
-        writers = Writers(handback=writer_value(rng, cfg))
+        writers = PidWriters(handback=writer_value(rng, cfg))
     elif kind == "recompute":
-        writers = Writers(recompute=True)
+        writers = PidWriters(recompute=True)
     elif kind == "hold":
-        writers = Writers(hold=True)
+        writers = PidWriters(hold=True)
     elif kind == "rollback":
         rollback = writer_value(rng, cfg)
     elif kind == "late_rollback":
