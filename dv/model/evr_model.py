@@ -767,8 +767,9 @@ class TransientEngine:
 
 
 def pulse_on_time(duty, period, min_on, min_off):
-    """On-time in duty LSB (3.0 ns / 128) of one period, 0 for no pulse."""
-    if duty < min_on * 128:
+    """On-time in duty LSB (3.0 ns / 128) of a period of the given length in
+    clocks, 0 for no pulse."""
+    if duty < min_on * 128 or period < min_on + min_off:
         return 0
     return max(min(duty, (period - min_off) * 128), min_on * 128)
 

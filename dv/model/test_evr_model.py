@@ -601,6 +601,9 @@ def test_pulse_on_time():
     assert m.pulse_on_time(100, 416, 10, 10) == 0
     assert m.pulse_on_time(10 * 128, 416, 10, 10) == 1280
     assert m.pulse_on_time(65535, 416, 10, 10) == 406 * 128
+    # a period shorter than MIN_ON + MIN_OFF gives no pulse
+    assert m.pulse_on_time(5000, 39, 20, 20) == 0
+    assert m.pulse_on_time(5000, 40, 20, 20) == 20 * 128
 
 
 # register file
