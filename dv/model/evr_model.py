@@ -7,6 +7,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
 import rpr_model  # noqa: E402
+from pwm_model import (  # noqa: E402,F401
+    drop_share_raise,
+    effective_period,
+    pulse_on_time,
+    raised_word,
+)
 
 MAP = regmap.RegMap()
 
@@ -433,10 +439,6 @@ def slot_offsets(mask, period, phases=8):
     return offsets
 
 
-def effective_period(value):
-    return max(value, 32)
-
-
 def phases_of(mask, phases=8):
     return [k for k in range(phases) if mask >> k & 1]
 
@@ -764,43 +766,6 @@ class TransientEngine:
         if release_slope and not apply_level:
             return "off"
         return None
-
-
-def pulse_on_time(duty, period, min_on, min_off):
-    """On-time in duty LSB (3.0 ns / 128) of a period of the given length in
-    clocks, 0 for no pulse."""
-    if duty < min_on * 128 or period < min_on + min_off:
-        return 0
-    return max(min(duty, (period - min_off) * 128), min_on * 128)
-
-
-# drop share
-
-SHARE_RECIPROCAL = [0] + [(8192 + k) // (2 * k) for k in range(1, 9)]
-SHARE_VIN_NUMERATOR = 1092267
-
-
-def drop_share_raise(before, after, itot, vin_code, inductance, duty2, offset_old, offset_new, period,
-                     stretch=True):
-    """Raise R in fine steps of a channel kept by a drop from before to after
-    phases: the on-time that lifts its current by I (n - m) / (n m) through
-    IND at the Vin code, plus the stretch of the duty word for a period that
-    the offset change lengthens or shortens (none while Q is being formed)."""
-    share = SHARE_RECIPROCAL[after] - SHARE_RECIPROCAL[before]
-    vin_factor = SHARE_VIN_NUMERATOR // max(vin_code, 64)
-    base = min((inductance * vin_factor * max(itot, 0)) >> 14, 65535)
-    raise_share = (base * share) >> 12
-    period = effective_period(period)
-    if not stretch:
-        return raise_share
-    moved = min(offset_new, period - 1) - min(offset_old, period - 1)
-    scale = (moved * (65536 // period)) >> 8
-    return raise_share + (((duty2 >> 2) * scale) >> 8)
-
-
-def raised_word(duty, raise_fine, dmax):
-    """The word of a raised period in place of the duty word."""
-    return min(max(duty + 4 * raise_fine, 0), max(duty, dmax))
 
 
 # current balance

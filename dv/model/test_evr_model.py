@@ -4,6 +4,7 @@ import random
 import pytest
 
 import evr_model as m
+import pwm_model
 from evr_model import MAP
 
 
@@ -604,6 +605,114 @@ def test_pulse_on_time():
     # a period shorter than MIN_ON + MIN_OFF gives no pulse
     assert m.pulse_on_time(5000, 39, 20, 20) == 0
     assert m.pulse_on_time(5000, 40, 20, 20) == 20 * 128
+
+
+def test_drop_share_tables_and_raise():
+    assert pwm_model.SHARE_RECIPROCAL[1:] == [4096, 2048, 1365, 1024, 819, 683, 585, 512]
+    assert pwm_model.share_vin_factor(600) == 1820 and pwm_model.share_vin_factor(10) == 17066
+    # 40 A from three phases to two at 12 V through 100 nH: 6.67 A in 833 ns
+    base = pwm_model.share_base(100, 1820, 320)
+    share = (base * (2048 - 1365)) >> 12
+    assert m.drop_share_raise(3, 2, 320, 600, 100, 5120, 100, 100, 416) == share
+    assert abs(share * 3e-9 / 32 - 100e-9 * 40 / 6 / 12) < 0.01 * 100e-9 * 40 / 6 / 12
+    stretch = ((5120 >> 2) * ((52 * (65536 // 416)) >> 8)) >> 8
+    assert m.drop_share_raise(3, 2, 320, 600, 100, 5120, 138, 190, 416) == share + stretch
+    assert m.drop_share_raise(3, 2, 320, 600, 100, 5120, 138, 190, 416, stretch=False) == share
+    assert m.raised_word(5120, 100, 51968) == 5520
+    assert m.raised_word(5120, 100, 5000) == 5120
+    assert m.raised_word(100, -200, 51968) == 0
+
+
+def run_channels(unit, inputs, clocks, change=None):
+    """Steps the unit and returns every pulse of channel 0 as (rise clock,
+    high clocks, fine code of its last high clock)."""
+    pulses = []
+    rise = None
+    for clock in range(clocks):
+        if change is not None:
+            change(clock, inputs)
+        high = unit.pwm(0)
+        if high and rise is None:
+            rise, fine = clock, 0
+        if high and unit.last_high(0):
+            fine = unit.fine(0)
+        if not high and rise is not None:
+            pulses.append((rise, clock - rise, fine))
+            rise = None
+        unit.step(inputs)
+        inputs.load = False
+    return pulses
+
+
+def pwm_inputs(duty, phases=2, offset=None, **values):
+    inputs = pwm_model.DpwmInputs(
+        duty=[duty] * phases, load=True, period=416, min_on=10, min_off=10, installed=[True] * phases,
+        mask=[True] * phases, offset=offset or [0] * phases, switch=True, kill=False, lowside=[False] * phases,
+        fault=[False] * phases, bal_end=[False] * phases, bal_off=[False] * phases)
+    for name, value in values.items():
+        setattr(inputs, name, value)
+    return inputs
+
+
+@pytest.mark.parametrize("word", [(100 << 7) | (13 << 2), (150 << 7) | (31 << 2) | 3, (200 << 7) | (7 << 2) | 1])
+def test_channel_on_time_fine_code_and_dither(word):
+    unit = pwm_model.DpwmUnit(2)
+    pulses = run_channels(unit, pwm_inputs(word), 10 * 416)
+    steady = pulses[1:]
+    assert len(steady) >= 8
+    # the counter is 0 in clock 1 and the channel rises after its start clock
+    assert all((rise - 2) % 416 == 0 for rise, _, _ in steady)
+    times = [clocks * 32 + fine for _, clocks, fine in steady]
+    for first in range(len(times) - 3):
+        assert sum(times[first:first + 4]) == 4 * (word >> 2) + (word & 3)
+    assert set(times) <= {pwm_model.on_time_fine(word, carry, 406, 10) for carry in (0, 1)}
+
+
+def test_channel_skips_short_words_and_caps_long_ones():
+    assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(10 * 128 - 1), 4 * 416) == []
+    assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(5000, period=32, min_on=20, min_off=20), 10 * 32) == []
+    pulses = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(65535), 4 * 416)
+    assert pulses[1:] and all((clocks, fine) == (406, 0) for _, clocks, fine in pulses[1:])
+
+
+def test_kill_ends_the_pulse_at_the_next_clock():
+    def kill(clock, inputs):
+        inputs.kill = clock == 2 * 416 + 5
+
+    pulses = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(100 << 7), 3 * 416, kill)
+    assert (2 * 416 + 2, 4, 0) in pulses
+
+
+def test_offset_moved_later_stretches_one_period():
+    def move(clock, inputs):
+        if clock == 2 * 416 + 100:
+            inputs.offset = [60, 0]
+
+    # the start at the next counter 0 takes the offset, and that period lasts P + 60
+    pulses = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(50 << 7), 6 * 416, move)
+    rises = [rise for rise, _, _ in pulses]
+    assert rises[2:6] == [2 * 416 + 2, 3 * 416 + 2, 4 * 416 + 62, 5 * 416 + 62]
+
+
+@pytest.mark.parametrize("point", [0, 100, 300])
+def test_channel_drop_share_equals_the_closed_form(point):
+    """The clock-by-clock raise of a kept channel at a drop from two phases to
+    one gives the on-time of the closed-form raise and raised word."""
+    word = 40 << 7
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(word, offset=[0, 208], itot=480)
+    change_clock = 3 * 416 + point
+
+    def drop(clock, inputs):
+        if clock == change_clock:
+            inputs.mask = [True, False]
+            inputs.offset = [0, 0]
+
+    pulses = run_channels(unit, inputs, 7 * 416, drop)
+    after = [clocks * 32 + fine for rise, clocks, fine in pulses if rise > change_clock + 1]
+    raised = m.raised_word(word, m.drop_share_raise(2, 1, 480, 600, 100, word, 0, 0, 416), 51968)
+    assert after[:3] == [pwm_model.on_time_fine(raised, 0, 406, 10), 40 * 32, 40 * 32]
+    assert unit.events.get("drop_share") == 1
 
 
 # register file

@@ -5,15 +5,18 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from dpwm_model import (
+from pwm_model import (
     COARSE_BITS,
     DUTY_BITS,
     FINE_BITS,
     FINE_STEPS,
     DITHER_BITS,
     UNITS_PER_CLOCK,
-    DpwmModel,
-    Inputs,
+    DpwmInputs,
+    DpwmUnit,
+    drop_share_raise,
+    on_time_fine,
+    raised_word,
 )
 
 CLOCK_NS = 3
@@ -71,9 +74,9 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = DpwmModel(PHASES)
+        self.model = DpwmUnit(PHASES)
         self.time = 0
-        self.inputs = Inputs(
+        self.inputs = DpwmInputs(
             duty=[0] * PHASES,
             load=False,
             period=416,
@@ -244,12 +247,11 @@ class Bench:
         assert not missing, f"stimulus never produced: {missing}"
 
 
-def spec_on_time(duty, period, min_on, min_off, carry):
+def expected_on_time(duty, period, min_on, min_off, carry):
     """On-time of an undisturbed pulse in fine steps, or None when skipped."""
     if duty < min_on * UNITS_PER_CLOCK:
         return None
-    wanted = (duty >> DITHER_BITS) + carry
-    return max(min(wanted, (period - min_off) * FINE_STEPS), min_on * FINE_STEPS)
+    return on_time_fine(duty, carry, period - min_off, min_on)
 
 
 def random_duty(rng, period, min_on, min_off):
@@ -303,7 +305,7 @@ async def test_steady_duty_and_dither(dut):
 
 
 def check_steady_pulses(bench, words, period, min_on, min_off):
-    """Pulses read off the pins against the on-time rule, apart from the model."""
+    """Pulses read off the pins against the on-time rule alone, apart from the channel state."""
     for k, word in enumerate(words):
         pulses = bench.pulses[k]
         if word < min_on * UNITS_PER_CLOCK:
@@ -320,8 +322,8 @@ def check_steady_pulses(bench, words, period, min_on, min_off):
             assert after.rise - before.rise == period, f"channel {k}: rises {before.rise}, {after.rise}"
 
         times = [p.clocks * FINE_STEPS + p.fine for p in steady]
-        low = spec_on_time(word, period, min_on, min_off, 0)
-        high = spec_on_time(word, period, min_on, min_off, 1)
+        low = expected_on_time(word, period, min_on, min_off, 0)
+        high = expected_on_time(word, period, min_on, min_off, 1)
         assert set(times) <= {low, high}, f"channel {k}: on-times {sorted(set(times))}, allowed {low}, {high}"
         for first in range(len(times) - 3):
             total = sum(times[first : first + 4])
@@ -1254,20 +1256,12 @@ VIN_LSB = 0.02
 FINE_SECONDS = 3e-9 / FINE_STEPS
 
 
-def spec_raise(word, before, after, shift, period, itot, vin=600, ind=100):
-    """Raise R in fine steps by the rule of the specification:
-    R = ((B x G[n][m]) >> 12) + (((D >> 2) x Z) >> 8)."""
-    table = [0] + [(4096 + k // 2) // k for k in range(1, 9)]
-    base = min((ind * (1092267 // max(vin, 64)) * max(itot, 0)) >> 14, 65535)
-    share = (base * (table[after] - table[before])) >> 12
-    fraction = (shift * ((1 << 16) // period)) >> 8
-    return share + (((word >> DITHER_BITS) * fraction) >> 8)
-
-
-def spec_raised_on_time(word, before, after, shift, period, min_on, min_off, itot, dmax=51968, vin=600, ind=100):
+def expected_raised_on_time(word, before, after, old_offset, new_offset, period, min_on, min_off, itot, dmax=51968,
+                            vin=600, ind=100):
     """On-time in fine steps of a kept channel's raised period, word without dither bits."""
-    raised = min(max(word + 4 * spec_raise(word, before, after, shift, period, itot, vin, ind), 0), max(word, dmax))
-    return max(min(raised >> DITHER_BITS, (period + shift - min_off) * FINE_STEPS), min_on * FINE_STEPS)
+    raise_fine = drop_share_raise(before, after, itot, vin, ind, word, old_offset, new_offset, period)
+    length = period + new_offset - old_offset
+    return on_time_fine(raised_word(word, raise_fine, dmax), 0, length - min_off, min_on)
 
 
 def physical_raise(before, after, itot, vin=600, ind=100):
@@ -1321,8 +1315,8 @@ async def test_drop_share(dut):
         for count in range(high, 1, -1):
             change, old, new, seen = await drop_and_measure(bench, count, count - 1, point, period)
             for k in range(count - 1):
-                first = spec_raised_on_time(word, count, count - 1, new[k] - old[k], period, min_on, min_off, itot,
-                                            vin=vin)
+                first = expected_raised_on_time(word, count, count - 1, old[k], new[k], period, min_on, min_off, itot,
+                                                vin=vin)
                 where = f"channel {k}: drop {count} to {count - 1} at counter {point}, Itot {itot}, Vin {vin}"
                 assert seen[k][:3] == [first, normal, normal], f"{where}: on-times {seen[k][:3]}, expected {first} once"
                 if new[k] == old[k] and itot > 0:
@@ -1374,7 +1368,8 @@ async def test_dr36_stretch_scales_duty(dut):
             await bench.run(3 * period)
             shift = new[kept.index(keep)] - old[keep]
             pulses = [p.clocks * FINE_STEPS + p.fine for p in bench.pulses[keep] if p.rise > change + 1]
-            want = spec_raised_on_time(word, before, after, shift, period, min_on, min_off, itot)
+            want = expected_raised_on_time(word, before, after, old[keep], new[kept.index(keep)], period, min_on,
+                                           min_off, itot)
             where = f"drop {before} to {after}, phase {keep} from offset {old[keep]} by {shift}, Itot {itot}"
             assert pulses[:2] == [want, coarse * FINE_STEPS], f"{where}: on-times {pulses[:2]}, expected {want} once"
             scaled = coarse * FINE_STEPS * (period + shift) / period
@@ -1398,8 +1393,7 @@ async def test_dr40_raise_within_dmax(dut):
         bench.load([word] * PHASES)
         for point in (0, 100, 300):
             change, old, new, seen = await drop_and_measure(bench, 2, 1, point, period)
-            shift = new[0] - old[0]
-            want = spec_raised_on_time(word, 2, 1, shift, period, min_on, min_off, 1600, dmax=dmax)
+            want = expected_raised_on_time(word, 2, 1, old[0], new[0], period, min_on, min_off, 1600, dmax=dmax)
             where = f"word {word}, drop at counter {point}"
             assert want == max(word, dmax) >> DITHER_BITS, f"{where}: the case does not reach the cap ({want})"
             assert seen[0][:2] == [want, word >> DITHER_BITS], f"{where}: on-times {seen[0][:2]}, expected {want} once"

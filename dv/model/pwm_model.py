@@ -1,13 +1,3 @@
-"""Cycle model of evr_dpwm: one period counter and N trailing-edge channels.
-
-The model is stepped once per clock.  step() takes the inputs as they are
-during the current clock (sampled at the coming rising edge) and moves to the
-next clock, whose outputs pwm(), enable() and fine() then give.  Times are
-clock indices counted from the clock in which rst_n is released (clock 0).
-The mask, the offsets and the minimum times reach the channels one clock after
-they are driven, as the specification states.
-"""
-
 from dataclasses import dataclass
 
 DUTY_BITS = 16
@@ -19,46 +9,89 @@ DITHER_STEPS = 1 << DITHER_BITS
 UNITS_PER_CLOCK = FINE_STEPS * DITHER_STEPS
 PERIOD_MIN = 32
 RESET_PERIOD = 416
-SHARE_FRAC = 8
-RECIP_FRAC = 16
-RECIP_CLOCKS = 13
+MIN_TIME_RESET = 1
 DMAX_RESET = 51968
 IND_RESET = 100
-MIN_TIME_RESET = 1
-VIN_NUMERATOR = 1092267
-VIN_FLOOR = 64
-VIN_CLOCKS = 16
-BASE_SHIFT = 14
-BASE_MAX = (1 << 16) - 1
 
 
-def inverse(count):
-    """4096 / k rounded, the table T of the drop share."""
-    return (4096 + count // 2) // count if count else 0
+def effective_period(value):
+    return max(value, PERIOD_MIN)
+
+
+def pulse_on_time(duty, period, min_on, min_off):
+    """On-time in duty LSB (3.0 ns / 128) of a period of the given length in
+    clocks, 0 for no pulse."""
+    if duty < min_on * UNITS_PER_CLOCK or period < min_on + min_off:
+        return 0
+    return max(min(duty, (period - min_off) * UNITS_PER_CLOCK), min_on * UNITS_PER_CLOCK)
+
+
+def on_time_fine(duty, carry, allowed, min_on):
+    """The on-time rule in fine steps for a duty word with its dither carry,
+    where allowed is the period length less MIN_OFF in clocks."""
+    wanted = (duty >> DITHER_BITS) + carry
+    return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
+
+
+# drop share
+
+SHARE_RECIPROCAL = [0] + [(8192 + k) // (2 * k) for k in range(1, 9)]
+SHARE_VIN_NUMERATOR = 1092267
+SHARE_VIN_FLOOR = 64
+SHARE_VIN_CLOCKS = 16
+SHARE_BASE_SHIFT = 14
+SHARE_BASE_MAX = (1 << 16) - 1
+SHARE_FRAC = 8
+PERIOD_RECIP_FRAC = 16
+PERIOD_RECIP_CLOCKS = 13
 
 
 def share_gain(before, after):
     """G[n][m] = T[m] - T[n]."""
-    return inverse(after) - inverse(before)
+    return SHARE_RECIPROCAL[after] - SHARE_RECIPROCAL[before]
 
 
-def vin_inverse(vin):
+def share_vin_factor(vin_code):
     """V = floor(1092267 / max(v, 64))."""
-    return VIN_NUMERATOR // max(vin, VIN_FLOOR)
+    return SHARE_VIN_NUMERATOR // max(vin_code, SHARE_VIN_FLOOR)
 
 
-def base_share(ind, vin_inv, itot):
+def share_base(inductance, vin_factor, itot):
     """B, the on-time in fine steps that raises a phase current by the total current."""
-    return min((ind * vin_inv * max(itot, 0)) >> BASE_SHIFT, BASE_MAX)
+    return min((inductance * vin_factor * max(itot, 0)) >> SHARE_BASE_SHIFT, SHARE_BASE_MAX)
 
 
-def raised_word(duty, raise_steps, dmax):
-    """W = min(max(D + 4R, 0), max(D, DMAX))."""
-    return min(max(duty + (raise_steps << DITHER_BITS), 0), max(duty, dmax))
+def stretch_fraction(moved, period_recip):
+    """Z from the offset move and Q."""
+    return (moved * period_recip) >> SHARE_FRAC
 
+
+def drop_share_raise(before, after, itot, vin_code, inductance, duty2, offset_old, offset_new, period,
+                     stretch=True):
+    """Raise R in fine steps of a channel kept by a drop from before to after
+    phases: the on-time that lifts its current by I (n - m) / (n m) through
+    IND at the Vin code, plus the stretch of the duty word for a period that
+    the offset change lengthens or shortens (none while Q is being formed)."""
+    base = share_base(inductance, share_vin_factor(vin_code), itot)
+    raise_share = (base * share_gain(before, after)) >> 12
+    period = effective_period(period)
+    if not stretch:
+        return raise_share
+    moved = min(offset_new, period - 1) - min(offset_old, period - 1)
+    scale = stretch_fraction(moved, (1 << PERIOD_RECIP_FRAC) // period)
+    return raise_share + (((duty2 >> DITHER_BITS) * scale) >> SHARE_FRAC)
+
+
+def raised_word(duty, raise_fine, dmax):
+    """W = min(max(D + 4R, 0), max(D, DMAX)), the word of a raised period in
+    place of the duty word."""
+    return min(max(duty + (raise_fine << DITHER_BITS), 0), max(duty, dmax))
+
+
+# channels
 
 @dataclass
-class Inputs:
+class DpwmInputs:
     duty: list
     load: bool
     period: int
@@ -82,7 +115,7 @@ class Inputs:
 
 
 @dataclass
-class Channel:
+class DpwmChannel:
     index: int
     offset: int = 0
     active: bool = False
@@ -110,7 +143,16 @@ class Channel:
     raised: int = 0
 
 
-class DpwmModel:
+class DpwmUnit:
+    """evr_dpwm clock by clock: the period counter and one channel per phase.
+
+    step() takes the inputs as they stand during the present clock, which the
+    coming rising edge samples, and moves to the next clock, whose outputs
+    pwm(), enable() and fine() then give. time counts clocks from the one in
+    which rst_n is released. The mask, the offsets and the minimum times reach
+    the channels one clock after they are driven. events counts the named
+    cases that the channels have met, for the coverage of a test."""
+
     def __init__(self, phases):
         self.phases = phases
         self.events = {}
@@ -131,7 +173,7 @@ class DpwmModel:
         self.recip_period = 0
         self.recip_wait = 0
         self.inverse = 0
-        self.vin_divisor = VIN_FLOOR
+        self.vin_divisor = SHARE_VIN_FLOOR
         self.vin_inv = 0
         self.scale = 0
         self.itot_pos = 0
@@ -140,7 +182,7 @@ class DpwmModel:
         self.base_drop = 0
         self.gain = 0
         self.share = 0
-        self.channels = [Channel(k) for k in range(self.phases)]
+        self.channels = [DpwmChannel(k) for k in range(self.phases)]
 
     def note(self, name):
         self.events[name] = self.events.get(name, 0) + 1
@@ -160,15 +202,15 @@ class DpwmModel:
 
     def period_inverse(self):
         """floor(2^16 / P) for the held P, or 0 from the clock in which P changes for
-        RECIP_CLOCKS clocks."""
+        PERIOD_RECIP_CLOCKS clocks."""
         if self.period != self.recip_period:
             self.recip_period = self.period
-            self.recip_wait = RECIP_CLOCKS - 1
+            self.recip_wait = PERIOD_RECIP_CLOCKS - 1
             return 0
         if self.recip_wait:
             self.recip_wait -= 1
             return 0
-        return (1 << RECIP_FRAC) // self.period
+        return (1 << PERIOD_RECIP_FRAC) // self.period
 
     def step(self, inputs):
         min_on = self.min_on
@@ -194,15 +236,15 @@ class DpwmModel:
         if self.drop:
             self.base_drop = self.base
             self.gain = share_gain(before, after)
-        self.base = min(self.product >> BASE_SHIFT, BASE_MAX)
+        self.base = min(self.product >> SHARE_BASE_SHIFT, SHARE_BASE_MAX)
         self.product = self.scale * self.itot_pos
         self.scale = inputs.ind * self.vin_inv
         self.itot_pos = max(inputs.itot, 0)
-        phase = self.time % VIN_CLOCKS
+        phase = self.time % SHARE_VIN_CLOCKS
         if phase == 0:
-            self.vin_divisor = max(inputs.vin, VIN_FLOOR)
-        if phase == VIN_CLOCKS - 1:
-            self.vin_inv = VIN_NUMERATOR // self.vin_divisor
+            self.vin_divisor = max(inputs.vin, SHARE_VIN_FLOOR)
+        if phase == SHARE_VIN_CLOCKS - 1:
+            self.vin_inv = share_vin_factor(self.vin_divisor)
 
         # registered mask, offsets and minimum times
         self.mask_before = self.mask
@@ -217,7 +259,7 @@ class DpwmModel:
         self.load = inputs.load
 
         # period counter
-        next_period = max(inputs.period, PERIOD_MIN)
+        next_period = effective_period(inputs.period)
         if not self.counting:
             self.counting = True
             self.period = next_period
@@ -235,8 +277,7 @@ class DpwmModel:
         """Target on-time of a pulse in fine steps."""
         if cut:
             return min_on * FINE_STEPS
-        wanted = (duty >> DITHER_BITS) + carry
-        return max(min(wanted, allowed * FINE_STEPS), min_on * FINE_STEPS)
+        return on_time_fine(duty, carry, allowed, min_on)
 
     def share_step(self, ch, inputs, start, held):
         """Drop-share state of one channel for the next clock; returns the raised word in
@@ -255,7 +296,7 @@ class DpwmModel:
         if ch.stage[1]:
             ch.raise_steps = self.share + (((self.duty[k] >> DITHER_BITS) * ch.fraction) >> SHARE_FRAC)
         if ch.stage[0]:
-            ch.fraction = (ch.shift * self.inverse) >> SHARE_FRAC
+            ch.fraction = stretch_fraction(ch.shift, self.inverse)
         kept = self.drop and self.mask[k] and self.mask_before[k]
         if kept:
             ch.shift = self.live_offset(self.offset_in[k]) - held
