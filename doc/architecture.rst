@@ -698,8 +698,9 @@ Verification
 One transaction-level model of the block, ``dv/model/``, is written from the
 specification: ``evr_model.py`` holds the controller (registers, compensator,
 reference, phase manager, transient engine, balance, ADC checks and
-protection), ``rpr_model.py`` the shadow, ``supervisor_model.py`` hiccup and
-the configuration copies, and ``tlm_model.py`` telemetry. Its own pytest
+protection), ``pwm_model.py`` the PWM channels clock by clock with the drop
+share, ``rpr_model.py`` the shadow, ``supervisor_model.py`` hiccup and the
+configuration copies, and ``tlm_model.py`` telemetry. Its own pytest
 bench (``model``) runs in ``make test``. The cocotb benches of ``dv/top/``
 drive ``evr_top`` through its pins, replay the recorded stimulus into the
 model and compare every command, phase command, register read and pin rule
@@ -718,9 +719,10 @@ pins in reasonable time:
      - Reason
    * - ``pid``
      - evr_pid
-     - the fixed-point compensator against the float64 ``lfilter`` form of
-       the same difference equation, out of saturation within 2 LSB, over
-       random coefficients and every integrator writer
+     - the fixed-point compensator bit exact against the compensator of the
+       model at the ports of evr_pid (``PidUnit``), over random coefficients
+       and every integrator writer, and against the float64 ``lfilter`` form
+       of the same difference equation, out of saturation within 2 LSB
    * - ``pid_upsets``
      - evr_pid
      - an upset in every register and parity bit of the state check, in
@@ -734,8 +736,9 @@ pins in reasonable time:
        bound, which the loop at the top reaches only in a few states
    * - ``dpwm``, ``dpwm_2ph``
      - evr_dpwm
-     - every channel edge, fine code, dither step and override against a
-       cycle model at eight and at two phases
+     - every channel edge, fine code, dither step and override against the
+       channel model of ``pwm_model.py`` (``DpwmUnit``) at eight and at two
+       phases
    * - ``regs``, ``regs_minimal``, ``regs_2ph``
      - evr_regs
      - every register, copy, signature and scrub step of the three
