@@ -518,6 +518,38 @@ async def test_kill_fault_install(dut):
 
 
 @cocotb.test()
+async def test_kill_enable_after_pulse(dut):
+    """A kill that ends a pulse early keeps pwm_en_o high for the one clock after pwm_o falls,
+    so the stage drives the delay-cell extension, and takes it low in the clock after that.
+    The pins are read against the override rule, apart from the model."""
+    period, coarse, fine = 416, 100, 13
+    bench = Bench(dut, 8)
+    await bench.start()
+    bench.inputs.lowside = [False] * PHASES
+    bench.load([(coarse << 7) | (fine << 2)] * PHASES)
+    await bench.run(2 * period)
+    findings = []
+    for into in (1, 2, 20, coarse - 2):
+        limit = bench.time + 2 * period
+        while not (bench.open_pulse[0] is not None and bench.open_pulse[0].rise + into == bench.time):
+            assert bench.time < limit, f"no pulse of channel 0 reached {into} clocks"
+            await bench.clock()
+        kill = bench.time
+        bench.inputs.kill = True
+        await bench.run(3)
+        bench.inputs.kill = False
+        await bench.run(2 * period)
+        pwm = [(bench.trace[kill + step][0] & 1) for step in range(3)]
+        enable = [(bench.trace[kill + step][1] & 1) for step in range(3)]
+        assert pwm == [1, 0, 0], f"kill {into} clocks into the pulse: pwm_o[0] {pwm} from the kill clock"
+        if enable[1:] != [1, 0]:
+            findings.append(f"kill {into} clocks into the pulse: pwm_en_o[0] {enable[1:]} in the two clocks after "
+                            f"pwm_o falls, expected [1, 0]")
+    bench.require(["kill_end"])
+    assert not findings, "; ".join(findings)
+
+
+@cocotb.test()
 async def test_minimum_times(dut):
     """Minimum on and off times across their range, zero included."""
     bench = Bench(dut, 7)
