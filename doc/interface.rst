@@ -263,7 +263,8 @@ frame count (eight per frame), round-robin over the active phases in index
 order, with ``adc_iph_sel_o`` naming the phase. No current start is issued
 while no phase is active. After reset the first phase served is the lowest
 active one. Current codes return in the order of their starts,
-each with the tag of its phase.
+each with the tag of its phase. The L of the current converter may change by
+any amount from one conversion to the next, within that order.
 
 The converters are modelled in the testbench with these transfer functions,
 each clamped to its code range and rounded to the nearest code:
@@ -943,8 +944,8 @@ ADC checks
        below 2 act as 2); every current start is tracked
      - ADC fault, cause bit of that ADC
    * - tag
-     - a current sample is matched to the outstanding starts by its tag, as
-       described below
+     - a current sample is matched to the outstanding starts by its age and
+       tag, as described under "Current-tag match"
      - ``WARN.TAG``; ``ADC_CFG.TAG_LIMIT`` consecutive mismatches (0 acts as
        1) raise the ADC fault, cause TAG
    * - cross-check
@@ -972,74 +973,212 @@ edge that completes it. A timeout is complete at the edge that is
 dropped, so a late code is ignored. A valid strobe in the same clock as its
 start does not answer it.
 
-The age of a current start is the number of clocks from its start edge. The
-block keeps LAT, the age at which the last sample matched by tag found its
-start. LAT is unknown after reset. A current sample is matched in one of two
-ways.
-
-#. Timed: while LAT is known and an outstanding start has age LAT, the sample
-   goes to that start (current starts are two clocks apart, so there is at
-   most one). If the phase of the start equals the tag, the sample is
-   accepted. If it differs and an outstanding start older than it has the
-   phase of the tag, the sample is matched by tag instead (rule 2). Otherwise
-   it is a wrong conversion: the start is consumed, the code is discarded, and
-   it counts as one tag mismatch.
-#. By tag: otherwise the sample answers the oldest outstanding start whose
-   phase equals its tag, is accepted, and LAT takes the age of that start. A
-   sample whose tag matches no outstanding start is discarded, consumes no
-   start and counts as one mismatch.
-
-Every outstanding start older than the one that a sample answers or consumes
-is dropped as lost and counts as one mismatch. A sample that counts one or
-more mismatches raises one ``WARN.TAG``, and the consecutive-mismatch count
-steps by their number. The count raises cause TAG when it reaches
-``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count after its lost
-starts have been counted, so k consecutive lost starts raise TAG exactly when
-k is at least the limit. With a converter of fixed latency, each lost
-conversion and each conversion with a wrong tag therefore counts exactly one
-mismatch, also with one active phase, whose starts all carry the same tag.
-At a fixed latency no start older than the one at age LAT is outstanding
-unless a conversion was lost, so a tag that names the next phase consumes
-the start at age LAT and counts one mismatch.
-
-The latency of the current converter can change from one conversion to the
-next. Because codes return in order and starts are two clocks apart, it
-falls by at most one clock per conversion. A fall, or a rise by an odd
-number of clocks, leaves no outstanding start at age LAT, so the sample is
-matched by tag and LAT follows. When the latency rises by 2m clocks, start
-k + m has age LAT as the sample of start k arrives. With the active phases
-unchanged, its phase differs from the tag unless m is a multiple of the
-number of active phases. Start k is then the older start with the tag's
-phase, so it answers the sample by tag, and LAT takes the new latency with
-no mismatch. With eight active phases a rise of 2 clocks is followed in this
-way. Where m is a multiple of the phase count (every rise with one active
-phase), start k + m takes the sample, and starts k to k + m - 1 count as
-lost.
-
-A lost conversion followed by a sample whose wrong tag names the phase of the
-lost start cannot be told apart from a rise of 2 clocks. The lost start
-answers that sample, and LAT becomes 2 clocks longer than the latency of the
-converter. Every later sample then finds the start before its own at age
-LAT, consumes it as a wrong conversion, and leaves its own start to the next
-sample, so cause TAG is raised after ``ADC_CFG.TAG_LIMIT`` samples. This
-lasts until the latency of the converter changes or the core is reset.
-
-A lost start raises no timeout, and a start that is neither answered,
-consumed nor passed over times out. A valid strobe with no
-current start outstanding is ignored, and a tag of N or more never matches.
-The starts that a sample answers, consumes or passes over leave at the edge
-that samples its valid strobe, and ``WARN.TAG`` and the cause follow one
-clock after the accepted sample is reported. The first sample after reset never counts as a
-repetition, each run of repeats gives one warning, and ``ADC_REPEAT`` = 0
-turns the warning off. The cross-check count is cleared whenever the run
-state is not REGULATE, and a frame whose error or Vout conversion timed out
-is not checked. The tag and cross-check counts restart after their cause is
-raised.
+The first sample after reset never counts as a repetition, each run of
+repeats gives one warning, and ``ADC_REPEAT`` = 0 turns the warning off. The
+cross-check count is cleared whenever the run state is not REGULATE, and a
+frame whose error or Vout conversion timed out is not checked. The tag and
+cross-check counts restart after their cause is raised.
 
 A Vin code below the UVLO level is UVLO, never an ADC fault. The total
 current Itot is the sum of the latest samples of the active phases. It loads
 at edge 0 of every update, from the samples held before that edge, over the
 phases active at that edge.
+
+Current-tag match
+-----------------
+
+The current converter returns its codes in the order of the starts, but a
+conversion can be lost, can come back with a wrong tag, and can change its
+latency from one conversion to the next within 1 to ``ADC_CFG.TIMEOUT``
+clocks. Every current sample is matched to an outstanding start by the age of
+the start and by the tag. A sample here is a valid strobe of the current
+converter that arrives while at least one current start is outstanding. A
+valid strobe with no current start outstanding is ignored. The age of a start
+is the number of clocks from its start edge, and a start of age 0 answers no
+sample. Current starts are two clocks apart, so at most one outstanding start
+has a given age. A tag of N or more, or of a phase with no outstanding start,
+matches no start.
+
+Every outstanding start holds its phase and a charged flag, which is clear
+when the start is issued. A start is charged when a sample is discarded
+against it. Its mismatch has then been counted, so a charged start later
+leaves with no further count, and it raises no timeout.
+
+The block keeps LAT, the learnt latency, and two candidate ages, the
+candidate and the younger candidate. All three are unknown after reset. A
+sample is matched by the first rule below that applies.
+
+#. Timed: LAT is known and an outstanding start T has age LAT.
+
+   a. If the phase of T equals the tag, the sample answers T.
+   b. Otherwise, if an outstanding start older than T has the phase of the
+      tag, charged or not, the sample answers the oldest such start.
+   c. Otherwise, if the repeat rule applies, the sample is a repeat.
+   d. Otherwise the sample is a wrong conversion, and T is charged.
+
+#. First sample after reset: the sample answers the oldest outstanding start
+   if its phase equals the tag, and otherwise the second oldest if its phase
+   equals the tag. If neither does, the sample is a miss.
+#. Untimed: otherwise (LAT unknown, or no outstanding start of age LAT) the
+   sample answers the oldest uncharged outstanding start whose phase equals
+   the tag. If there is none, the sample is a repeat if the repeat rule
+   applies, and a miss if not.
+
+A miss charges the oldest uncharged outstanding start, if there is one.
+
+The repeat rule covers a first sample whose tag names the phase of the second
+start. Such a sample is either the second start's code after a lost first
+conversion or the first start's code with a wrong tag, and only the next
+sample tells which. When the first sample after reset answered the second
+oldest start, the second sample is a repeat if it would otherwise be a wrong
+conversion or a miss and its tag equals the phase of that start. The rule
+applies to the second sample after reset only.
+
+A sample that answers a start, and a repeat, are accepted, and the code is
+stored as the latest sample of the phase named by the tag. A repeat thereby
+replaces the code of the first sample, and no start leaves. When a sample
+answers a start, that start and every older outstanding start leave. Each
+uncharged start among the older ones is lost and counts one mismatch, and a
+charged one leaves with no count. A wrong conversion and a miss discard the
+code, count one mismatch and make no start leave.
+
+A sample that counts one or more mismatches raises one ``WARN.TAG``, and the
+consecutive-mismatch count steps by their number. The count raises cause TAG
+when it reaches ``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count
+after its lost starts have been counted, so k consecutive lost starts raise
+TAG exactly when k is at least the limit. The starts that a sample answers or
+passes over leave at the edge that samples its valid strobe, and a start is
+charged at that edge too. ``WARN.TAG`` and the cause follow one clock after
+the clock in which the sample is reported, or would be if it were accepted.
+A lost start raises no timeout. An uncharged start that is still
+outstanding when its timeout is complete times out as described above, and a
+charged one leaves at that edge with no cause.
+
+LAT, the candidate and the younger candidate change with every sample, as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sample
+     - LAT
+     - Candidate
+     - Younger candidate
+   * - answers T (rule 1a)
+     - kept
+     - cleared
+     - cleared
+   * - answers an older start (rule 1b) or is a repeat, at age A (for a
+       repeat, the age of the start it repeats)
+     - takes A if the candidate holds A, else kept
+     - cleared if LAT took A or A equals LAT, else set to A
+     - cleared
+   * - answers a start under rule 2 or 3, at age A
+     - takes A
+     - cleared
+     - cleared
+   * - wrong conversion, with Y the age of the oldest outstanding start
+       younger than T whose phase equals the tag (none if there is none)
+     - takes Y if Y exists and the younger candidate holds Y, else kept
+     - cleared
+     - cleared if LAT took Y, else set to Y
+   * - miss
+     - kept
+     - cleared
+     - cleared
+
+Because every other sample clears the candidate, a single sample matched by
+tag to an older start never moves LAT. It moves only when two consecutive
+samples agree on the new age, which is a confirmed change of latency. A fall
+of the latency, or a change by an odd number of clocks, leaves no start at
+age LAT and is followed at once by the untimed rule. The younger candidate
+brings LAT down when two consecutive samples are wrong because LAT is longer
+than the latency of the converter.
+
+The table below gives what single events do with a converter of latency L,
+where LAT equals L before the event and N phases are active. After each of
+them the match is back on the samples' own starts from the second sample
+after the event, except where the event is taken as lost conversions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Match
+     - ``WARN.TAG``
+   * - one lost conversion
+     - the next sample answers its own start (1a), and the lost start counts
+       one mismatch
+     - one
+   * - one wrong tag, whatever phase it names
+     - a wrong conversion (1d) whose code is discarded. The next sample
+       answers its own start, and the charged start leaves with no count
+     - one
+   * - the latency rises or falls by an odd number of clocks, or falls by 1
+     - untimed (3), and LAT follows at once
+     - none
+   * - the latency rises by 2m clocks, m not a multiple of N
+     - the next two samples answer their own starts as older starts (1b), and
+       the second confirms the new LAT
+     - none
+   * - the latency rises by 2m clocks, m a multiple of N (every even rise
+       with one active phase)
+     - taken as m lost conversions. Every later sample answers the start m
+       places after its own, which has the same phase
+     - one, with m mismatches
+   * - one conversion 2m clocks late, the following ones coming back by one
+       clock each
+     - as the rise of 2m clocks, and LAT is not moved
+     - as the rise
+   * - lost first conversion after reset, N of 2 or more
+     - the first sample answers the second start (2), and the first counts
+       as lost
+     - one
+   * - lost first conversion after reset, one active phase
+     - taken as a latency 2 clocks longer (2). Every later sample answers the
+       start before its own, which has the same phase
+     - none
+   * - wrong tag on the first sample after reset, naming the phase of the
+       second start
+     - the first sample answers the second start (2) and the first counts as
+       lost. The second sample is a repeat, and with the third (1b) it
+       confirms the latency of the converter
+     - one
+   * - any other wrong tag on the first sample after reset
+     - a miss, which charges the first start. The second sample answers its
+       own start (3)
+     - one
+
+Some pairs of events cannot be told apart from another pair, and the block
+takes the interpretation given here.
+
+* A lost conversion of phase p followed by a sample whose wrong tag names p
+  looks like the conversion of p arriving 2 clocks late followed by a lost
+  conversion. The block takes the second reading. The sample answers the
+  start of p (1b), so its code stands as the latest sample of p until the
+  next one, and the candidate is not confirmed. The next sample answers its
+  own start, and the start of the wrongly tagged sample counts one mismatch.
+  This gives one ``WARN.TAG``.
+* m lost conversions in a row look like a rise of 2m clocks when m is a
+  multiple of N, and the block counts them as lost. When the active phases
+  later change, so that the start m places after a sample's own carries
+  another phase, the next samples are wrong conversions until the start of a
+  sample's own phase, charged by one of them, is the older start of rule 1b.
+  Two such samples then confirm the latency of the converter. With m = 1
+  this costs one further ``WARN.TAG``.
+* With one active phase, a lost first conversion looks like a latency 2
+  clocks longer, and the block counts nothing. When phases are added, the
+  samples whose starts now carry another phase are wrong conversions, and
+  the younger candidate of two consecutive ones brings LAT back to the
+  latency of the converter. If current starts stop before that (no phase
+  active), the start that no sample answers times out.
+* Two consecutive wrong tags that each name the phase of the start after the
+  sample's own look like a LAT 2 clocks too long. Both count one mismatch,
+  and the younger candidate moves LAT 2 clocks down. The two samples that
+  follow answer their own starts as older starts (1b) and confirm L again.
+
+Every other combination of events is matched by the same rules, and each
+sample counts what the rules give.
 
 PWM
 ===
