@@ -149,7 +149,7 @@ module evr_adc_if #(
   wire temp_take;
   wire temp_expire;
   wire iph_accept;
-  wire [IPH_PTR_W-1:0] iph_lost;
+  wire [(1<<IPH_PTR_W)-1:0] iph_lost;
   wire iph_miss;
   wire iph_wrong;
   wire iph_expire;

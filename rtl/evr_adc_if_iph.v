@@ -27,6 +27,7 @@ module evr_adc_if_iph #(
   `include "evr_regmap.vh"
 
   localparam integer IPH_PTR_W = EVR_TIMEOUT_W - 1;
+  localparam integer IPH_DEPTH = 1 << IPH_PTR_W;
   localparam integer TAG_SUM_W = ((EVR_COUNT_W > IPH_PTR_W) ? EVR_COUNT_W : IPH_PTR_W) + 1;
   localparam [EVR_IPH_W-1:0] IPH_MAX = {1'b0, {(EVR_IPH_W - 1) {1'b1}}};
   localparam [EVR_IPH_W-1:0] IPH_MIN = {1'b1, {(EVR_IPH_W - 1) {1'b0}}};
@@ -36,7 +37,7 @@ module evr_adc_if_iph #(
   input wire upd_i;
   input wire [PHASES-1:0] phase_mask_i;
   input wire iph_accept;
-  input wire [IPH_PTR_W-1:0] iph_lost;
+  input wire [IPH_DEPTH-1:0] iph_lost;
   input wire iph_miss;
   input wire iph_wrong;
   input wire [EVR_IPH_W-1:0] adc_iph_code_i;
@@ -69,7 +70,7 @@ module evr_adc_if_iph #(
   reg iph_prev_seen_s1_q;
   reg tag_miss_s1_q;
   reg tag_good_s1_q;
-  reg [IPH_PTR_W-1:0] tag_lost_s1_q;
+  reg [IPH_DEPTH-1:0] tag_lost_s1_q;
 
   // a taken sample answers a start of its own phase
   assign iph_head = adc_iph_tag_i;
@@ -98,12 +99,12 @@ module evr_adc_if_iph #(
       iph_prev_seen_s1_q <= 1'b0;
       tag_miss_s1_q      <= 1'b0;
       tag_good_s1_q      <= 1'b0;
-      tag_lost_s1_q      <= {IPH_PTR_W{1'b0}};
+      tag_lost_s1_q      <= {IPH_DEPTH{1'b0}};
     end else begin
       iph_vld_q     <= iph_accept;
       tag_miss_s1_q <= iph_miss || iph_wrong;
       tag_good_s1_q <= iph_accept;
-      tag_lost_s1_q <= (iph_accept || iph_wrong) ? iph_lost : {IPH_PTR_W{1'b0}};
+      tag_lost_s1_q <= iph_lost;
       if (iph_accept) begin
         for (k = 0; k < PHASES; k = k + 1) begin
           if (iph_head == k[EVR_TAG_W-1:0]) begin
@@ -152,7 +153,7 @@ module evr_adc_if_iph #(
   assign itot_o = itot_q;
 
   // tag mismatch count
-  // every lost start is one mismatch, as is a discarded or wrong sample, and a sample
+  // every lost start is one mismatch, as is a wrong sample or a miss, and a sample
   // that passed over lost starts to its match clears the count after them, so the
   // limit is checked before the clear
   reg [EVR_COUNT_W-1:0] tag_count_q;
@@ -162,11 +163,22 @@ module evr_adc_if_iph #(
   wire tag_bad;
   wire tag_fault;
 
+  // lost starts counted by a tree of pairwise sums
+  reg [TAG_SUM_W-1:0] lost_sum[0:2*IPH_DEPTH-2];
+
+  always @(*) begin
+    for (k = 0; k < IPH_DEPTH; k = k + 1) begin
+      lost_sum[IPH_DEPTH-1+k] = {{(TAG_SUM_W - 1) {1'b0}}, tag_lost_s1_q[k]};
+    end
+    for (k = IPH_DEPTH - 2; k >= 0; k = k - 1) begin
+      lost_sum[k] = lost_sum[2*k+1] + lost_sum[2*k+2];
+    end
+  end
+
   assign tag_limit = (cfg_tag_limit_i == {EVR_COUNT_W{1'b0}}) ?
       {{(EVR_COUNT_W - 1) {1'b0}}, 1'b1} : cfg_tag_limit_i;
-  assign tag_bad = tag_miss_s1_q | (tag_lost_s1_q != {IPH_PTR_W{1'b0}});
-  assign tag_step = {{(TAG_SUM_W - IPH_PTR_W) {1'b0}}, tag_lost_s1_q} +
-      {{(TAG_SUM_W - 1) {1'b0}}, tag_miss_s1_q};
+  assign tag_bad = tag_miss_s1_q | (tag_lost_s1_q != {IPH_DEPTH{1'b0}});
+  assign tag_step = lost_sum[0] + {{(TAG_SUM_W - 1) {1'b0}}, tag_miss_s1_q};
   assign tag_sum = {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_count_q} + tag_step;
   assign tag_fault = tag_bad & (tag_sum >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit});
 

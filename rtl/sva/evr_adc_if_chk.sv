@@ -20,7 +20,7 @@ module evr_adc_if_chk #(
     input wire              adc_iph_valid_i,
     input wire [       2:0] adc_iph_tag_i,
     input wire              iph_accept,
-    input wire [       3:0] iph_lost,
+    input wire [      15:0] iph_lost,
     input wire              iph_miss,
     input wire              iph_wrong,
     input wire              adc_upd_o,

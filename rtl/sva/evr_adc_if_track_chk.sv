@@ -4,37 +4,56 @@ module evr_adc_if_track_chk #(
     parameter integer DATA_W = 1,
     parameter integer TAGGED = 0
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire [TIME_W-1:0] tick_i,
-    input wire [TIME_W-1:0] timeout_i,
-    input wire              push_i,
-    input wire              valid_i,
-    input wire [DATA_W-1:0] tag_i,
-    input wire              pending,
-    input wire              accept_o,
-    input wire [ PTR_W-1:0] lost_o,
-    input wire              miss_o,
-    input wire              wrong_o,
-    input wire              expire_o,
-    input wire [TIME_W-1:0] head_age,
-    input wire [   PTR_W:0] pop_count,
-    input wire [DATA_W-1:0] hit_data,
-    input wire [TIME_W-1:0] hit_time,
-    input wire [ PTR_W-1:0] wr_ptr_q,
-    input wire [ PTR_W-1:0] rd_ptr_q,
-    input wire [   PTR_W:0] count_q,
-    input wire [TIME_W-1:0] lat_q,
-    input wire              any_timed,
-    input wire [ PTR_W-1:0] timed_index,
-    input wire              timed_good
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [    TIME_W-1:0] tick_i,
+    input wire [    TIME_W-1:0] timeout_i,
+    input wire                  push_i,
+    input wire                  valid_i,
+    input wire [    DATA_W-1:0] tag_i,
+    input wire                  pending,
+    input wire                  accept_o,
+    input wire [(1<<PTR_W)-1:0] lost_o,
+    input wire                  miss_o,
+    input wire                  wrong_o,
+    input wire                  expire_o,
+    input wire [    TIME_W-1:0] head_age,
+    input wire [       PTR_W:0] pop_count,
+    input wire [    DATA_W-1:0] hit_data,
+    input wire [    TIME_W-1:0] hit_time,
+    input wire [     PTR_W-1:0] wr_ptr_q,
+    input wire [     PTR_W-1:0] rd_ptr_q,
+    input wire [       PTR_W:0] count_q,
+    input wire [    TIME_W-1:0] lat_q,
+    input wire                  lat_known_q,
+    input wire                  any_timed,
+    input wire [(1<<PTR_W)-1:0] timed_by_age,
+    input wire [     PTR_W-1:0] timed_index,
+    input wire                  timed_good,
+    input wire [     PTR_W-1:0] taken,
+    input wire                  answer,
+    input wire                  repeat_take,
+    input wire                  take_timed,
+    input wire                  take_older,
+    input wire                  take_first,
+    input wire                  take_untimed,
+    input wire                  charge,
+    input wire [     PTR_W-1:0] charge_index,
+    input wire [(1<<PTR_W)-1:0] charged_by_age,
+    input wire [(1<<PTR_W)-1:0] live,
+    input wire                  expiring,
+    input wire                  tag_confirm,
+    input wire                  young_confirm,
+    input wire                  first_q
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
 
   wire [TIME_W-1:0] hit_age;
+  wire [PTR_W:0] lost_count;
 
   assign hit_age = tick_i - hit_time;
+  assign lost_count = $countones(lost_o);
 
   // the tracker never overflows
   a_no_overflow :
@@ -53,47 +72,90 @@ module evr_adc_if_track_chk #(
 
   a_accept_valid :
   assert property (@(posedge clk) disable iff (!rst_n) accept_o |-> valid_i && pending &&
-      ({1'b0, lost_o} < count_q));
+      ({1'b0, taken} < count_q));
 
+  // starts are two clocks apart, so at most one of them has the age LAT
+  a_push_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_i && (TAGGED != 0)) |=> !push_i);
 
-
-
+  a_timed_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timed_by_age));
 
   // an answered start carries the tag and is at least one clock old
   a_hit_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept_o && (TAGGED != 0)) |->
+  assert property (@(posedge clk) disable iff (!rst_n) (answer && (TAGGED != 0)) |->
       hit_data == tag_i);
 
   a_hit_age :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_o |-> hit_age != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> hit_age != 0);
 
   a_untagged_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept_o && (TAGGED == 0)) |-> lost_o == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (accept_o && (TAGGED == 0)) |->
+      (taken == 0) && answer);
 
-  // a sample that matches nothing pops nothing
+  // one outcome per sample
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_i && pending) |-> $onehot(
+      {take_timed, take_older, take_first, take_untimed, repeat_take, wrong_o, miss_o}
+  ));
+
   a_miss :
   assert property (@(posedge clk) disable iff (!rst_n) miss_o |-> valid_i && pending &&
       !accept_o && (TAGGED != 0));
 
-  // a wrong sample consumes a start of another phase, at the learnt latency
+  // a wrong sample charges the start at LAT, whose phase differs from the tag
   a_wrong :
-  assert property (@(posedge clk) disable iff (!rst_n) wrong_o |-> valid_i && pending &&
-      !accept_o && !miss_o && (TAGGED != 0) && hit_data != tag_i && hit_age == lat_q);
+  assert property (@(posedge clk) disable iff (!rst_n) wrong_o |-> valid_i && pending && any_timed &&
+      !timed_good && charge && (charge_index == timed_index) && (TAGGED != 0));
 
-  // a start at the learnt latency takes a sample of its own phase, and gives way only
-  // to an older start of the sample's phase
+  // a start at LAT takes a sample of its own phase, and gives way only to an older start
+  // of the sample's phase
   a_timed_good :
-  assert property (@(posedge clk) disable iff (!rst_n) (valid_i && any_timed && timed_good) |->
-      accept_o && (lost_o == timed_index));
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_i && any_timed && timed_good && !first_q)
+      |-> accept_o && (taken == timed_index));
 
   a_older_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept_o && any_timed && (lost_o != timed_index))
-      |-> !timed_good && (lost_o < timed_index) && (hit_data == tag_i));
+  assert property (@(posedge clk) disable iff (!rst_n) take_older |-> !timed_good &&
+      (taken < timed_index) && (hit_data == tag_i));
 
+  // lost starts are the uncharged starts older than the answered one
+  a_lost_older :
+  assert property (@(posedge clk) disable iff (!rst_n) (lost_o != 0) |-> answer &&
+      (lost_count <= {1'b0, taken}) && ((lost_o & charged_by_age) == 0));
+
+  a_lost_only_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !answer |-> lost_o == 0);
+
+  // a repeat, a wrong sample and a miss take no start away, except an expiring head
+  a_no_pop_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n) !answer |-> pop_count == {{PTR_W{1'b0}}, expiring});
+
+  a_charge_live :
+  assert property (@(posedge clk) disable iff (!rst_n) charge |-> live[charge_index]);
+
+  a_miss_charges_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (charge && miss_o) |->
+      !charged_by_age[charge_index]);
+
+  // a charged start leaves at its timeout with no cause
   a_expire_head :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> pending && !accept_o && !wrong_o &&
-      (head_age >= timeout_i));
+  assert property (@(posedge clk) disable iff (!rst_n) expire_o |-> pending && !answer &&
+      (head_age >= timeout_i) && !charged_by_age[0]);
 
+  a_charged_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) (expiring && charged_by_age[0]) |-> !expire_o);
+
+  // LAT moves only when learnt untimed or when two consecutive samples agree
+  a_lat_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) (lat_known_q && !$stable(
+      lat_q
+  )) |-> $past(
+      take_first || take_untimed || ((take_older || repeat_take) && tag_confirm) ||
+      (wrong_o && young_confirm)
+  ));
+
+  a_lat_known_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(lat_known_q) |-> lat_known_q);
 
   // every start is answered, passed over or expired
   a_count_step :
@@ -128,13 +190,30 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .expire_o(expire_o),
     .head_age(head_age),
     .pop_count(pop_count),
-    .hit_data(data_q[rd_ptr_q+lost_o]),
-    .hit_time(time_q[rd_ptr_q+lost_o]),
+    .hit_data(data_q[rd_ptr_q+taken]),
+    .hit_time(time_q[rd_ptr_q+taken]),
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
     .count_q(count_q),
     .lat_q(lat_q),
+    .lat_known_q(lat_known_q),
     .any_timed(any_timed),
+    .timed_by_age(timed_by_age),
     .timed_index(timed_index),
-    .timed_good(timed_good)
+    .timed_good(timed_good),
+    .taken(taken),
+    .answer(answer),
+    .repeat_take(repeat_take),
+    .take_timed(take_timed),
+    .take_older(take_older),
+    .take_first(take_first),
+    .take_untimed(take_untimed),
+    .charge(charge),
+    .charge_index(charge_index),
+    .charged_by_age(charged_by_age),
+    .live(live),
+    .expiring(expiring),
+    .tag_confirm(tag_confirm),
+    .young_confirm(young_confirm),
+    .first_q(first_q)
 );
