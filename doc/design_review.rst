@@ -619,14 +619,32 @@ yet. Those rows are also in the known-issues list of the README.
        from 6 to 8 clocks, each sample found the next start at the learnt age,
        was discarded as a wrong conversion and dropped its own start as lost,
        so no sample was accepted again and cause TAG raised the ADC fault.
+       With that fixed by the older-start match, a lost conversion followed
+       by a sample whose wrong tag names the lost phase set the learnt
+       latency two clocks long, and every later sample was discarded as a
+       wrong conversion until cause TAG stopped the rail.
      - high
      - A sample whose timed start carries another phase answers an older
-       outstanding start of its tag's phase by tag, and the learnt latency
-       follows. The update-spacing rule covers the error converter only. A
-       lost conversion followed by a wrong tag that names the lost phase can
-       still set the learnt latency two clocks long (open, in the README).
+       outstanding start of its tag's phase by tag. Such a sample only sets a
+       candidate, and the learnt latency moves when the next sample agrees on
+       the same age, or at once after a match with no start at the learnt
+       age. A wrong conversion charges its start instead of removing it, so a
+       later sample can still answer it with no second count, and the first
+       sample after reset is matched to one of the two oldest starts. A
+       single lost or wrongly tagged conversion then gives exactly one
+       ``WARN.TAG`` and a late one none, unless the rise cannot be told from
+       lost conversions, and the match is on the right start again from the
+       second sample after it. The pairs of events that cannot be told
+       apart, and the reading the block takes, are given under "Current-tag
+       match" in the specification. The update-spacing rule covers the error
+       converter only.
      - ``units_adc::test_current_latency_rise``,
-       ``model::test_latency_rise_answers_older_start``
+       ``model::test_latency_rise_answers_older_start``,
+       ``adc_warnings::test_one_phase_lost_and_wrong``,
+       ``adc_warnings::test_several_phases_lost_and_wrong``,
+       ``adc_warnings::test_three_phases_next_tag``,
+       ``adc_warnings::test_one_phase_lost_count``,
+       ``adc_warnings::test_next_tag_count``
    * - DR-47
      - The claim that every rule holds for update spacings of 9 to 23 clocks
        also covered units whose rules count 16-clock frames (the Vin division
