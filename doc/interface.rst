@@ -1021,8 +1021,9 @@ sample is matched by the first rule below that applies.
    equals the tag. If neither does, the sample is a miss.
 #. Untimed: otherwise (LAT unknown, or no outstanding start of age LAT) the
    sample answers the oldest uncharged outstanding start whose phase equals
-   the tag. If there is none, the sample is a repeat if the repeat rule
-   applies, and a miss if not.
+   the tag, or the oldest charged one if no uncharged start has that phase.
+   If there is none, the sample is a repeat if the repeat rule applies, and a
+   miss if not.
 
 A miss charges the oldest uncharged outstanding start, if there is one.
 
@@ -1126,10 +1127,19 @@ after the event, except where the event is taken as lost conversions.
      - taken as m lost conversions. Every later sample answers the start m
        places after its own, which has the same phase
      - one, with m mismatches
-   * - one conversion 2m clocks late, the following ones coming back by one
-       clock each
-     - as the rise of 2m clocks, and LAT is not moved
-     - as the rise
+   * - one conversion 2m clocks late, m not a multiple of N, the following
+       ones coming back by one clock each
+     - the late sample answers its own start (1b) and the following ones
+       follow their latency, so LAT is not moved
+     - none
+   * - one conversion 2m clocks late, m a multiple of N, the following ones
+       coming back by one clock each
+     - taken as m lost conversions. The following samples can then be taken
+       for starts a whole number of rounds after their own while LAT follows
+       them, and from the (2m + 5)th start after the late one every sample
+       answers its own start or one a whole number of rounds later
+     - at least one and at most m, counting every WARN.TAG from the late
+       sample on
    * - lost first conversion after reset, N of 2 or more
      - the first sample answers the second start (2), and the first counts
        as lost
