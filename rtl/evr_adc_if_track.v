@@ -46,6 +46,7 @@ module evr_adc_if_track #(
   reg     [ PTR_W-1:0] first_free;
   reg     [ PTR_W-1:0] timed_index;
   reg     [ PTR_W-1:0] young_index;
+  wire                 any_hit;
   wire                 any_free_hit;
   wire                 any_free;
   wire                 any_timed;
@@ -105,6 +106,7 @@ module evr_adc_if_track #(
     end
   end
 
+  assign any_hit = |hit_by_age;
   assign any_free_hit = |free_hit_by_age;
   assign any_free = |free_by_age;
   assign any_timed = |timed_by_age;
@@ -159,9 +161,9 @@ module evr_adc_if_track #(
   assign take_timed = sample & timed & timed_good;
   assign take_older = sample & timed & ~timed_good & older_hit;
   assign take_first = sample & first_sample & (first_good | first_second);
-  assign take_untimed = sample & untimed & any_free_hit;
+  assign take_untimed = sample & untimed & any_hit;
   assign repeat_take = sample & repeat_ok &
-      ((timed & ~timed_good & ~older_hit) | (untimed & ~any_free_hit));
+      ((timed & ~timed_good & ~older_hit) | (untimed & ~any_hit));
   assign answer = take_timed | take_older | take_first | take_untimed;
   assign wrong = sample & timed & ~timed_good & ~older_hit & ~repeat_ok;
   assign miss = sample & ~answer & ~repeat_take & ~wrong;
@@ -173,8 +175,10 @@ module evr_adc_if_track #(
       taken = first_hit;
     end else if (take_first) begin
       taken = {{(PTR_W - 1) {1'b0}}, first_second};
-    end else begin
+    end else if (any_free_hit) begin
       taken = first_free_hit;
+    end else begin
+      taken = first_hit;
     end
   end
 
