@@ -55,8 +55,8 @@ Units
      - frame timer, conversion starts, capture, timeout, timed and tag match
        of current samples, cross-check, repetition and range checks, total
        current
-     - latest samples, outstanding conversions, age of the last tag match,
-       counters
+     - latest samples, outstanding conversions with their charged flags,
+       learnt current latency and its candidates, counters
    * - evr_ref
      - reference ramps, DVID slew, load line, DAC code
      - reference with 16 fraction bits
@@ -658,12 +658,20 @@ each phase is tri-stated while its current is below the negative limit, and
 the discharge ends at ``OV_END``.
 
 evr_adc_if matches a current sample by time before it matches by tag. It
-keeps the age at which the last sample matched by tag found its start, and a
-sample that arrives while an outstanding start has that age answers that
-start, accepted if the tag names its phase and counted as one tag mismatch
-otherwise. Any other sample answers the oldest outstanding start of its tag.
-With a converter of fixed latency each lost conversion and each wrong tag
-therefore counts exactly one mismatch, also with one active phase.
+keeps a learnt latency, and a sample that arrives while an outstanding start
+has that age answers that start when the tag names its phase. Otherwise an
+older start of the tag's phase answers it, or the sample is discarded and
+its start is charged, which counts the mismatch once and keeps the start for
+a later sample. A match to an older start only proposes a new latency, which
+is taken when the next sample agrees, so one lost conversion followed by a
+tag that names the lost phase cannot move it. Samples with no start at the
+learnt age answer the oldest start of their tag and set the latency at once,
+and the first sample after reset looks at the two oldest starts only. With a
+converter of fixed latency each lost conversion and each wrong tag therefore
+counts exactly one mismatch, also with one active phase. All outstanding
+starts are compared in parallel in the clock of the valid strobe, and the
+count of lost starts is summed in the clock after it, beside the mismatch
+count.
 
 Verification
 ============
