@@ -1010,7 +1010,12 @@ sample is matched by the first rule below that applies.
 
 #. Timed: LAT is known and an outstanding start T has age LAT.
 
-   a. If the phase of T equals the tag, the sample answers T.
+   a. If the phase of T equals the tag, the sample answers T. The exception
+      is a case where the uncharged starts older than T include one of the
+      tag's phase and one of another phase. The sample then answers the
+      oldest uncharged older start of the tag's phase, so a conversion late
+      by whole rounds of the active phases is taken as late rather than as
+      that many lost conversions.
    b. Otherwise, if an outstanding start older than T has the phase of the
       tag, charged or not, the sample answers the oldest such start.
    c. Otherwise, if the repeat rule applies, the sample is a repeat.
@@ -1065,12 +1070,12 @@ follows.
      - LAT
      - Candidate
      - Younger candidate
-   * - answers T (rule 1a)
+   * - answers T (rule 1a without its exception)
      - kept
      - cleared
      - cleared
-   * - answers an older start (rule 1b) or is a repeat, at age A (for a
-       repeat, the age of the start it repeats)
+   * - answers an older start (the exception of rule 1a, or rule 1b) or is a
+       repeat, at age A (for a repeat, the age of the start it repeats)
      - takes A if the candidate holds A, else kept
      - cleared if LAT took A or A equals LAT, else set to A
      - cleared
@@ -1118,28 +1123,25 @@ after the event, except where the event is taken as lost conversions.
    * - the latency rises or falls by an odd number of clocks, or falls by 1
      - untimed (3), and LAT follows at once
      - none
-   * - the latency rises by 2m clocks, m not a multiple of N
-     - the next two samples answer their own starts as older starts (1b), and
-       the second confirms the new LAT
+   * - the latency rises by 2m clocks, N of 2 or more
+     - the next two samples answer their own starts as older starts (1a
+       exception or 1b), and the second confirms the new LAT
      - none
-   * - the latency rises by 2m clocks, m a multiple of N (every even rise
-       with one active phase)
+   * - the latency rises by 2m clocks, one active phase
      - taken as m lost conversions. Every later sample answers the start m
        places after its own, which has the same phase
      - one, with m mismatches
-   * - one conversion 2m clocks late, m not a multiple of N, the following
-       ones coming back by one clock each
-     - the late sample answers its own start (1b) and the following ones
-       follow their latency, so LAT is not moved
+   * - one conversion 2m clocks late, the following ones coming back by one
+       clock each, N of 2 or more
+     - the late sample answers its own start as an older start and the
+       following ones follow their latency, so LAT is not moved
      - none
-   * - one conversion 2m clocks late, m a multiple of N, the following ones
-       coming back by one clock each
-     - taken as m lost conversions. The following samples can then be taken
-       for starts a whole number of rounds after their own while LAT follows
-       them, and from the (2m + 5)th start after the late one every sample
-       answers its own start or one a whole number of rounds later
-     - at least one and at most m, counting every WARN.TAG from the late
-       sample on
+   * - one conversion 2m clocks late, the following ones coming back by one
+       clock each, one active phase
+     - taken as m lost conversions followed by falls of the latency. Every
+       later sample answers the start d places after its own, which has the
+       same phase, where d is the smaller of m and (L - 1) / 2 rounded down
+     - one, with m mismatches
    * - lost first conversion after reset, N of 2 or more
      - the first sample answers the second start (2), and the first counts
        as lost
@@ -1169,13 +1171,23 @@ takes the interpretation given here.
   next one, and the candidate is not confirmed. The next sample answers its
   own start, and the start of the wrongly tagged sample counts one mismatch.
   This gives one ``WARN.TAG``.
-* m lost conversions in a row look like a rise of 2m clocks when m is a
-  multiple of N, and the block counts them as lost. When the active phases
-  later change, so that the start m places after a sample's own carries
-  another phase, the next samples are wrong conversions until the start of a
+* With one active phase, m lost conversions in a row look like a rise of 2m
+  clocks, and the block counts them as lost. When the active phases later
+  change, so that the start m places after a sample's own carries another
+  phase, the next samples are wrong conversions until the start of a
   sample's own phase, charged by one of them, is the older start of rule 1b.
   Two such samples then confirm the latency of the converter. With m = 1
   this costs one further ``WARN.TAG``.
+* With N of 2 or more, m lost conversions in a row, m a multiple of N, look
+  like one conversion late by 2m clocks followed by a rise of 2m clocks, and
+  the block takes them as late (the exception of rule 1a). It counts
+  nothing, and every later sample answers the start m places before its
+  own, which has the same phase, with LAT 2m clocks longer than the latency
+  of the converter. When the active phases later change, the matches that
+  follow can leave LAT still further from the converter's latency. If that
+  takes LAT past ``ADC_CFG.TIMEOUT``, or if current starts stop (no phase
+  active), the starts that no sample answers time out and raise the ADC
+  fault.
 * With one active phase, a lost first conversion looks like a latency 2
   clocks longer, and the block counts nothing. When phases are added, the
   samples whose starts now carry another phase are wrong conversions, and
