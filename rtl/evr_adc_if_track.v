@@ -41,6 +41,7 @@ module evr_adc_if_track #(
   reg     [ DEPTH-1:0] free_by_age;
   reg     [ DEPTH-1:0] timed_by_age;
   reg     [ DEPTH-1:0] young_by_age;
+  reg     [ DEPTH-1:0] other_by_age;
   reg     [ PTR_W-1:0] first_hit;
   reg     [ PTR_W-1:0] first_free_hit;
   reg     [ PTR_W-1:0] first_free;
@@ -70,7 +71,7 @@ module evr_adc_if_track #(
   assign head_data_o = data_q[rd_ptr_q];
   assign head_age = tick_i - time_q[rd_ptr_q];
 
-  // every entry seen from the oldest; an untagged tracker matches every entry
+  // entries seen from the oldest
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       live[i] = (i[PTR_W:0] < count_q);
@@ -124,16 +125,25 @@ module evr_adc_if_track #(
 
   assign any_young = |young_by_age;
 
+  // uncharged starts older than the start at LAT whose phase differs from the tag
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      other_by_age[i] = free_by_age[i] & ~equal_by_age[i] & (i[PTR_W-1:0] < timed_index);
+    end
+  end
+
   // match rules
   wire timed;
   wire timed_good;
   wire older_hit;
+  wire late_round;
   wire repeat_ok;
   wire first_sample;
   wire first_good;
   wire first_second;
   wire untimed;
   wire take_timed;
+  wire take_late;
   wire take_older;
   wire take_first;
   wire take_untimed;
@@ -154,17 +164,19 @@ module evr_adc_if_track #(
   assign untimed = ~first_sample & ~timed;
   assign timed_good = equal_by_age[timed_index];
   assign older_hit = hit_by_age[first_hit] & (first_hit < timed_index);
+  assign late_round = any_free_hit & (first_free_hit < timed_index) & (|other_by_age);
   assign repeat_ok = (TAGGED != 0) & repeat_q & (repeat_data_q == tag_i);
   assign first_good = hit_by_age[0];
   assign first_second = ~first_good & hit_by_age[1];
 
-  assign take_timed = sample & timed & timed_good;
+  assign take_timed = sample & timed & timed_good & ~late_round;
+  assign take_late = sample & timed & timed_good & late_round;
   assign take_older = sample & timed & ~timed_good & older_hit;
   assign take_first = sample & first_sample & (first_good | first_second);
   assign take_untimed = sample & untimed & any_hit;
   assign repeat_take = sample & repeat_ok &
       ((timed & ~timed_good & ~older_hit) | (untimed & ~any_hit));
-  assign answer = take_timed | take_older | take_first | take_untimed;
+  assign answer = take_timed | take_late | take_older | take_first | take_untimed;
   assign wrong = sample & timed & ~timed_good & ~older_hit & ~repeat_ok;
   assign miss = sample & ~answer & ~repeat_take & ~wrong;
 
@@ -173,6 +185,8 @@ module evr_adc_if_track #(
       taken = timed_index;
     end else if (take_older) begin
       taken = first_hit;
+    end else if (take_late) begin
+      taken = first_free_hit;
     end else if (take_first) begin
       taken = {{(PTR_W - 1) {1'b0}}, first_second};
     end else if (any_free_hit) begin
@@ -182,7 +196,7 @@ module evr_adc_if_track #(
     end
   end
 
-  // starts older than the answered one; a charged start was counted when it was charged
+  // lost starts, leaving out charged ones, which were counted when charged
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       lost_mask[i] = answer & (i[PTR_W-1:0] < taken) & ~charged_by_age[i];
@@ -229,14 +243,14 @@ module evr_adc_if_track #(
       if (take_first || take_untimed) begin
         lat_q       <= taken_age;
         lat_known_q <= 1'b1;
-      end else if ((take_older || repeat_take) && tag_confirm) begin
+      end else if ((take_late || take_older || repeat_take) && tag_confirm) begin
         lat_q <= tag_age;
       end else if (wrong && young_confirm) begin
         lat_q <= young_age;
       end
-      cand_q        <= tag_age;
-      cand_known_q  <= (take_older || repeat_take) && !tag_confirm && (tag_age != lat_q);
-      young_q       <= young_age;
+      cand_q <= tag_age;
+      cand_known_q  <= (take_late || take_older || repeat_take) && !tag_confirm && (tag_age != lat_q);
+      young_q <= young_age;
       young_known_q <= wrong && any_young && !young_confirm;
     end
   end

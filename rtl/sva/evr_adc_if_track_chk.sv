@@ -34,6 +34,7 @@ module evr_adc_if_track_chk #(
     input wire                  answer,
     input wire                  repeat_take,
     input wire                  take_timed,
+    input wire                  take_late,
     input wire                  take_older,
     input wire                  take_first,
     input wire                  take_untimed,
@@ -96,7 +97,7 @@ module evr_adc_if_track_chk #(
   // one outcome per sample
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_i && pending) |-> $onehot(
-      {take_timed, take_older, take_first, take_untimed, repeat_take, wrong_o, miss_o}
+      {take_timed, take_late, take_older, take_first, take_untimed, repeat_take, wrong_o, miss_o}
   ));
 
   a_miss :
@@ -112,11 +113,15 @@ module evr_adc_if_track_chk #(
   // of the sample's phase
   a_timed_good :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_i && any_timed && timed_good && !first_q)
-      |-> accept_o && (taken == timed_index));
+      |-> accept_o && ((taken == timed_index) || take_late));
 
   a_older_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) take_older |-> !timed_good &&
+  assert property (@(posedge clk) disable iff (!rst_n) (take_older || take_late) |->
       (taken < timed_index) && (hit_data == tag_i));
+
+  a_late_uncharged :
+  assert property (@(posedge clk) disable iff (!rst_n) take_late |-> timed_good &&
+      !charged_by_age[taken]);
 
   // lost starts are the uncharged starts older than the answered one
   a_lost_older :
@@ -150,7 +155,7 @@ module evr_adc_if_track_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (lat_known_q && !$stable(
       lat_q
   )) |-> $past(
-      take_first || take_untimed || ((take_older || repeat_take) && tag_confirm) ||
+      take_first || take_untimed || ((take_late || take_older || repeat_take) && tag_confirm) ||
       (wrong_o && young_confirm)
   ));
 
@@ -205,6 +210,7 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .answer(answer),
     .repeat_take(repeat_take),
     .take_timed(take_timed),
+    .take_late(take_late),
     .take_older(take_older),
     .take_first(take_first),
     .take_untimed(take_untimed),
