@@ -630,11 +630,13 @@ yet. Those rows are also in the known-issues list of the README.
        the same age, or at once after a match with no start at the learnt
        age. A wrong conversion charges its start instead of removing it, so a
        later sample can still answer it with no second count, and the first
-       sample after reset is matched to one of the two oldest starts. A
-       single lost or wrongly tagged conversion then gives exactly one
-       ``WARN.TAG`` and a late one none, unless the rise cannot be told from
-       lost conversions, and the match is on the right start again from the
-       second sample after it. The pairs of events that cannot be told
+       sample after reset is matched to one of the two oldest starts. With
+       two or more active phases a conversion late by whole rounds is taken
+       as late. A single lost or wrongly tagged conversion then gives exactly
+       one ``WARN.TAG`` and a late one none, and the match is on the right
+       start again from the second sample after it. With one active phase a
+       late conversion cannot be told from lost ones at its sample and
+       counts as lost, and a lost first conversion counts nothing. The pairs of events that cannot be told
        apart, and the reading the block takes, are given under "Current-tag
        match" in the specification. The update-spacing rule covers the error
        converter only.
