@@ -1189,11 +1189,15 @@ takes the interpretation given here.
   active), the starts that no sample answers time out and raise the ADC
   fault.
 * With one active phase, a lost first conversion looks like a latency 2
-  clocks longer, and the block counts nothing. When phases are added, the
-  samples whose starts now carry another phase are wrong conversions, and
-  the younger candidate of two consecutive ones brings LAT back to the
-  latency of the converter. If current starts stop before that (no phase
-  active), the start that no sample answers times out.
+  clocks longer, and the block counts nothing. When the count later rises to
+  three or more, the samples whose starts now carry another phase are wrong
+  conversions, and the younger candidate of two consecutive ones brings LAT
+  back to the latency of the converter, with three ``WARN.TAG`` in all. When
+  it rises to two, one sample is a wrong conversion (one ``WARN.TAG``) and
+  LAT moves a further 2 clocks away, so every later sample answers the start
+  two places before its own, which has the same phase. If current starts
+  stop while the block is behind in this way (no phase active), the starts
+  that no sample answers time out.
 * Two consecutive wrong tags that each name the phase of the start after the
   sample's own look like a LAT 2 clocks too long. Both count one mismatch,
   and the younger candidate moves LAT 2 clocks down. The two samples that
