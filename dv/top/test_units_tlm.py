@@ -4,6 +4,12 @@ from evr_env import Env
 from test_tlm_top import FRAME, MEASURED, RandomSamples, build_model, compare_reads, read_round, started
 from twins import resolve
 
+# error converter latencies 7 clocks apart, the largest change of one
+# conversion to the next, so updates come 9 and 23 clocks apart
+LATE = 11
+EARLY = 4
+CLOSEST = FRAME - (LATE - EARLY)
+
 
 @cocotb.test()
 async def test_reads_from_reset(dut):
@@ -50,9 +56,11 @@ async def test_long_windows_and_changes(dut):
 
 @cocotb.test()
 async def test_close_updates(dut):
-    """Error conversions that answer late and then early put updates closer
-    than a frame apart; each is summed once into the averages, the peaks and
-    the energy, with windows of one and four updates."""
+    """Error conversions that answer 11 and then 4 clocks after their starts,
+    the largest change of latency that the update spacing allows, put updates
+    9 clocks apart, the closest spacing; each is summed once into the
+    averages, the peaks and the energy, with windows of one and four
+    updates."""
     env = await started(dut)
     m = env.map
     RandomSamples(env, 85)
@@ -63,13 +71,14 @@ async def test_close_updates(dut):
     for window in (0, 2):
         await env.write_ok(m.addr("TLM_CTRL"), window)
         for frame in range(60):
-            env.err.latency = 14 if frame % 2 == 0 else 1
+            env.err.latency = LATE if frame % 2 == 0 else EARLY
             await read_round(env, MEASURED, 1)
             await env.until(lambda: env.updates[-1] == env.clock + 1, FRAME * 2, "an update strobe")
     env.err.latency = 4
     await env.clocks(FRAME * 4)
     gaps = [b - a for a, b in zip(env.updates, env.updates[1:])]
-    assert min(gaps) < FRAME, f"no two updates closer than a frame: gaps {sorted(set(gaps))}"
+    assert min(gaps) == CLOSEST, f"closest updates {min(gaps)} clocks apart: gaps {sorted(set(gaps))}"
+    assert max(gaps) <= FRAME + (LATE - EARLY), f"updates further apart than the spacing allows: {sorted(set(gaps))}"
     model = build_model(env)
     checked, mismatches = compare_reads(env, model, MEASURED)
     assert not mismatches, "\n".join(mismatches[:12])
