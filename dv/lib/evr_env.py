@@ -60,7 +60,14 @@ class ScriptedAdc:
     A start seen high in clock c is sampled at edge c + 1, and the valid
     strobe is driven in clock c + latency, so it is sampled at edge
     c + 1 + latency. After vary_latency() the latency is drawn for each
-    conversion, and the returns keep the order of their starts."""
+    conversion, and the returns keep the order of their starts.
+
+    faults maps the index of a conversion, counted from the first start, to
+    ("lost",), ("late", clocks), ("tag", tag), ("tag_xor", mask) or
+    ("tag_back", n), which returns the tag of the start n conversions
+    earlier. A late conversion pushes the ones behind it back as far as the
+    start order needs. valid_index holds the index of the conversion behind
+    each entry of valids."""
 
     def __init__(self, name, latency, width, code_handle, valid_handle, tag_handle=None):
         self.name = name
@@ -80,17 +87,31 @@ class ScriptedAdc:
         self.latency_range = None
         self.latency_rng = None
         self.latencies = []
+        self.faults = {}
+        self.fates = []
+        self.due_index = {}
+        self.valid_index = []
         code_handle.value = 0
         valid_handle.value = 0
         if tag_handle is not None:
             tag_handle.value = 0
 
     def start(self, clock, code, tag=0):
+        index = len(self.starts)
         self.starts.append((clock + 1, tag))
-        if self.drop or self.drop_next:
+        fault = self.faults.pop(index, None)
+        if fault is not None:
+            self.fates.append((index, clock + 1, tag, fault))
+        if self.drop or self.drop_next or (fault is not None and fault[0] == "lost"):
             self.drop_next = max(0, self.drop_next - 1)
             return None
         returned_tag = tag ^ self.tag_xor
+        if fault is not None and fault[0] == "tag":
+            returned_tag = fault[1]
+        elif fault is not None and fault[0] == "tag_back":
+            returned_tag = self.starts[index - fault[1]][1]
+        elif fault is not None and fault[0] == "tag_xor":
+            returned_tag = tag ^ fault[1]
         if self.tag_errors:
             # half a rotation away, so the wrong tag matches no start in flight
             self.tag_errors -= 1
@@ -105,7 +126,12 @@ class ScriptedAdc:
             if self.pending:
                 latency = max(latency, self.pending[-1][0] + 1 - clock)
             self.latencies.append(latency)
+        if fault is not None and fault[0] == "late":
+            latency += fault[1]
+        if self.pending and self.pending[-1][3] is not None:
+            latency = max(latency, self.pending[-1][0] + 1 - clock)
         self.pending.append((clock + latency, code, returned_tag, tag))
+        self.due_index[clock + latency] = index
         return clock + 1 + latency
 
     def vary_latency(self, low, high, seed, max_change=None):
@@ -131,6 +157,7 @@ class ScriptedAdc:
             self.valid_handle.value = 1
             self.valid_high = True
             self.valids.append((clock + 1, code, tag, asked))
+            self.valid_index.append(self.due_index.pop(clock, None) if asked is not None else None)
         elif self.valid_high:
             self.valid_handle.value = 0
             self.valid_high = False
