@@ -756,8 +756,17 @@ class AdcChecks:
         self.xchk_fails = 0
         self.warn_events = 0
         self.tag_warnings = 0
-        self.latency = None
         self.causes = 0
+        # current-tag match: learnt latency, the two candidate ages, the
+        # start edges of the charged starts, and the samples since reset
+        self.latency = None
+        self.candidate = None
+        self.younger = None
+        self.charged = set()
+        self.current_samples = 0
+        self.first_answered = None
+        self.last_rule = None
+        self.last_answered = None
 
     def timeout_limit(self, cfg):
         return max(cfg.get("ADC_CFG", "TIMEOUT"), 2)
@@ -768,13 +777,17 @@ class AdcChecks:
     def expire(self, edge, cfg):
         """Causes raised at this edge by starts whose timeout completed at the
         edge before (TIMEOUT clocks after the start edge, with no strobe by
-        then). The expired start is dropped, so a late code is ignored."""
+        then). The expired start is dropped, so a late code is ignored. A
+        charged current start leaves with no cause."""
         limit = self.timeout_limit(cfg)
         causes = 0
         for adc in ADC_NAMES:
             queue = self.outstanding[adc]
             while queue and edge - queue[0][0] > limit:
-                queue.pop(0)
+                start, _ = queue.pop(0)
+                if adc == "IPH" and start in self.charged:
+                    self.charged.discard(start)
+                    continue
                 causes |= 1 << CAUSE_BITS[f"{adc}_TMO"]
         self.causes |= causes
         return causes
@@ -789,41 +802,107 @@ class AdcChecks:
         _, phase = queue.pop(0)
         return self._accepted(adc, phase, code, cfg, 0, 0)
 
-    def _current_valid(self, edge, code, cfg, tag):
-        """A sample goes to the start whose age equals the latency of the
-        last sample matched by tag, if there is one, and is a wrong
-        conversion when that start's phase differs from its tag and no older
-        start has the tag's phase. Otherwise the oldest outstanding start of
-        its phase answers it, and its age
-        becomes the latency. Every older start is lost, and each lost start,
-        each wrong conversion and each tag that matches no start counts one
-        mismatch; a sample with any mismatch gives one WARN.TAG."""
+    def _current_match(self, edge, tag):
+        """The rule that matches a current sample: (rule, index of the start it
+        answers or charges, age used for the learnt latency)."""
         queue = self.outstanding["IPH"]
-        limit = effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1)
+        answerable = [index for index, (start, _) in enumerate(queue) if edge > start]
+        repeat = (self.current_samples == 1 and self.first_answered is not None
+                  and tag == self.first_answered[1])
+        repeat_age = edge - self.first_answered[0] if repeat else None
+
         timed = None
         if self.latency is not None:
-            timed = next((index for index, (start, _) in enumerate(queue) if edge - start == self.latency), None)
-        if timed is not None and queue[timed][1] != tag and any(phase == tag for _, phase in queue[:timed]):
-            timed = None
+            timed = next((index for index in answerable if edge - queue[index][0] == self.latency), None)
         if timed is not None:
-            accepted = queue[timed][1] == tag
-            lost = timed + (0 if accepted else 1)
-            del queue[:timed + 1]
-        else:
-            match = next((index for index, (_, phase) in enumerate(queue) if phase == tag), None)
-            accepted = match is not None
-            if accepted:
-                lost = match
-                self.latency = edge - queue[match][0]
-                del queue[:match + 1]
-            else:
-                lost = 1
+            if queue[timed][1] == tag:
+                return "timed", timed, self.latency
+            older = next((index for index in range(timed) if queue[index][1] == tag), None)
+            if older is not None:
+                return "older", older, edge - queue[older][0]
+            if repeat:
+                return "repeat", None, repeat_age
+            return "wrong", timed, None
+
+        if self.current_samples == 0:
+            for index in answerable[:2]:
+                if queue[index][1] == tag:
+                    return "first", index, edge - queue[index][0]
+            return "miss", None, None
+
+        match = next((index for index in answerable
+                      if queue[index][1] == tag and queue[index][0] not in self.charged), None)
+        if match is not None:
+            return "untimed", match, edge - queue[match][0]
+        if repeat:
+            return "repeat", None, repeat_age
+        return "miss", None, None
+
+    def _current_valid(self, edge, code, cfg, tag):
+        """Matches a current sample as in "Current-tag match": timed at the
+        learnt latency, then the first sample after reset, then untimed by tag,
+        with the repeat rule for the second sample after a first one that
+        answered the second start. Returns (accepted, warn bits, causes)."""
+        queue = self.outstanding["IPH"]
+        limit = effective_count(cfg.get("ADC_CFG", "TAG_LIMIT"), 1)
+        rule, index, age = self._current_match(edge, tag)
+        self.last_rule = rule
+        self.last_answered = None
+        mismatches = 0
+        accepted = rule not in ("wrong", "miss")
+
+        if index is not None and accepted:
+            for start, _ in queue[:index]:
+                if start in self.charged:
+                    self.charged.discard(start)
+                else:
+                    mismatches += 1
+            answered = queue[index][0]
+            self.charged.discard(answered)
+            self.last_answered = answered
+            if self.current_samples == 0 and index == 1:
+                self.first_answered = queue[index]
+            del queue[:index + 1]
+        elif rule == "wrong":
+            self.charged.add(queue[index][0])
+            mismatches = 1
+        elif rule == "miss":
+            uncharged = next((start for start, _ in queue if start not in self.charged), None)
+            if uncharged is not None:
+                self.charged.add(uncharged)
+            mismatches = 1
+
+        # learnt latency and candidates
+        if rule == "timed" or rule == "miss":
+            self.candidate = None
+            self.younger = None
+        elif rule in ("older", "repeat"):
+            took = self.candidate == age
+            if took:
+                self.latency = age
+            self.candidate = None if took or age == self.latency else age
+            self.younger = None
+        elif rule in ("first", "untimed"):
+            self.latency = age
+            self.candidate = None
+            self.younger = None
+        elif rule == "wrong":
+            timed_start = queue[index][0]
+            younger = next((edge - start for start, phase in queue
+                            if timed_start < start < edge and phase == tag), None)
+            took = younger is not None and self.younger == younger
+            if took:
+                self.latency = younger
+            self.candidate = None
+            self.younger = None if took else younger
+        self.current_samples += 1
+
         warn = 0
         causes = 0
-        if lost:
+        if mismatches:
             warn |= 1 << WARN_BITS["TAG"]
             self.tag_warnings += 1
-            self.tag_mismatches += lost
+            self.tag_mismatches += mismatches
             if self.tag_mismatches >= limit:
                 causes |= 1 << CAUSE_BITS["TAG"]
                 self.tag_mismatches = 0

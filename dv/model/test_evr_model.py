@@ -750,14 +750,23 @@ def test_tag_lost_start_counts_once():
     assert adc.outstanding["IPH"] == [] and adc.tag_mismatches == 0
 
 
+def learnt(adc, cfg, latency=3, phase=0):
+    """A first sample that answers its own start at edge 0, so the learnt
+    latency is known."""
+    adc.start("IPH", 0, phase=phase)
+    assert adc.valid("IPH", latency, 7, cfg, tag=phase)[0]
+    assert adc.latency == latency
+
+
 def test_tag_lost_starts_reach_limit():
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     limit = cfg.get("ADC_CFG", "TAG_LIMIT")
-    for n in range(limit + 1):
+    learnt(adc, cfg)
+    for n in range(1, limit + 2):
         adc.start("IPH", 2 * n, phase=n % 8)
-    accepted, warn, causes = adc.valid("IPH", 2 * limit + 3, 7, cfg, tag=limit % 8)
-    assert accepted
+    accepted, warn, causes = adc.valid("IPH", 2 * (limit + 1) + 3, 7, cfg, tag=(limit + 1) % 8)
+    assert accepted and adc.last_rule == "timed"
     assert causes == 1 << m.CAUSE_BITS["TAG"]
 
 
@@ -765,21 +774,42 @@ def test_tag_one_short_of_limit():
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     limit = cfg.get("ADC_CFG", "TAG_LIMIT")
-    for n in range(limit):
+    learnt(adc, cfg)
+    for n in range(1, limit + 1):
         adc.start("IPH", 2 * n, phase=n % 8)
-    accepted, _, causes = adc.valid("IPH", 2 * limit + 3, 7, cfg, tag=(limit - 1) % 8)
+    accepted, _, causes = adc.valid("IPH", 2 * limit + 3, 7, cfg, tag=limit % 8)
     assert accepted and causes == 0
 
 
-def test_unmatched_tag_keeps_starts():
+def test_unmatched_tag_charges_the_oldest_start():
+    # a first sample whose tag names no start is a miss: the oldest start is
+    # charged, a later sample of its phase does not answer it, and it leaves
+    # at its timeout with no cause
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     adc.start("IPH", 10, phase=4)
-    accepted, warn, _ = adc.valid("IPH", 13, 7, cfg, tag=9)
-    assert not accepted and warn == 1 << m.WARN_BITS["TAG"]
-    assert adc.outstanding["IPH"] == [(10, 4)]
-    assert adc.valid("IPH", 14, 7, cfg, tag=4)[0]
-    assert adc.tag_mismatches == 0
+    accepted, warn, _ = adc.valid("IPH", 13, 7, cfg, tag=6)
+    assert not accepted and warn == 1 << m.WARN_BITS["TAG"] and adc.last_rule == "miss"
+    assert adc.outstanding["IPH"] == [(10, 4)] and adc.charged == {10}
+    adc.start("IPH", 12, phase=5)
+    accepted, warn, _ = adc.valid("IPH", 15, 7, cfg, tag=5)
+    assert accepted and warn == 0 and adc.last_rule == "untimed" and adc.latency == 3
+    assert adc.tag_warnings == 1 and adc.tag_mismatches == 0
+    adc.start("IPH", 14, phase=4)
+    accepted, warn, _ = adc.valid("IPH", 16, 7, cfg, tag=4)
+    assert accepted and warn == 0 and adc.outstanding["IPH"] == []
+    adc.start("IPH", 20, phase=4)
+    assert adc.expire(20 + adc.timeout_limit(cfg) + 1, cfg) == 1 << m.CAUSE_BITS["IPH_TMO"]
+
+
+def test_charged_start_times_out_with_no_cause():
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 10, phase=4)
+    adc.valid("IPH", 13, 7, cfg, tag=6)
+    assert adc.expire(10 + adc.timeout_limit(cfg), cfg) == 0
+    assert adc.expire(10 + adc.timeout_limit(cfg) + 1, cfg) == 0
+    assert adc.outstanding["IPH"] == [] and adc.charged == set()
 
 
 def test_lost_start_with_one_phase_counts_once():
@@ -802,12 +832,17 @@ def test_wrong_tag_naming_next_phase_counts_once():
     for n in range(3):
         adc.start("IPH", 2 * n, phase=n)
     assert adc.valid("IPH", 3, 7, cfg, tag=0)[0]
-    # the sample of phase 1 carries tag 2 and is consumed as a wrong conversion
+    # the sample of phase 1 carries tag 2: a wrong conversion that charges
+    # the start at age LAT and leaves it outstanding
     accepted, warn, _ = adc.valid("IPH", 5, 7, cfg, tag=2)
-    assert not accepted and warn == 1 << m.WARN_BITS["TAG"]
-    assert adc.outstanding["IPH"] == [(4, 2)]
+    assert not accepted and warn == 1 << m.WARN_BITS["TAG"] and adc.last_rule == "wrong"
+    assert adc.outstanding["IPH"] == [(2, 1), (4, 2)] and adc.charged == {2}
+    assert adc.younger == 1 and adc.latency == 3
+    # the next sample answers its own start, and the charged start leaves
+    # with no count
     accepted, warn, _ = adc.valid("IPH", 7, 7, cfg, tag=2)
-    assert accepted and warn == 0
+    assert accepted and warn == 0 and adc.last_rule == "timed"
+    assert adc.outstanding["IPH"] == [] and adc.charged == set()
     assert adc.tag_warnings == 1 and adc.tag_mismatches == 0
 
 
@@ -850,6 +885,214 @@ def test_latency_rise_with_one_phase_counts_lost():
     assert adc.tag_warnings == 1 and adc.latency == 6
     assert all(accepted for accepted, _, _ in results[:-1])
     assert results[-1] == (False, 0, 0)
+
+
+def converter(phases, conversions, latency=3, faults=None, rises=None):
+    """Starts two clocks apart, round-robin over the given number of phases,
+    each answered after the latency in start order, with faults per
+    conversion: ("lost",), ("late", clocks), ("tag", tag), or a latency
+    change from a conversion on in rises. Every sample with the conversion
+    behind it, its own phase, the match and the start it answered."""
+    faults = faults or {}
+    rises = rises or {}
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    events = {}
+    due_before = None
+    for n in range(conversions):
+        latency = rises.get(n, latency)
+        start = 2 * n + 2
+        phase = n % phases
+        events.setdefault(start, []).append((1, phase, n, phase))
+        fault = faults.get(n, ("none",))
+        if fault[0] == "lost":
+            continue
+        due = start + latency + (fault[1] if fault[0] == "late" else 0)
+        if due_before is not None:
+            due = max(due, due_before + 1)
+        due_before = due
+        tag = fault[1] if fault[0] == "tag" else phase
+        events.setdefault(due, []).append((0, tag, n, phase))
+    starts = {}
+    samples = []
+    for edge in sorted(events):
+        for kind, tag, n, phase in sorted(events[edge]):
+            if kind == 1:
+                adc.start("IPH", edge, phase=phase)
+                starts[edge] = n
+                continue
+            accepted, warn, causes = adc.valid("IPH", edge, 7, cfg, tag=tag)
+            samples.append({"n": n, "phase": phase, "tag": tag, "accepted": accepted, "warned": bool(warn),
+                            "rule": adc.last_rule, "answered": starts.get(adc.last_answered), "latency": adc.latency,
+                            "causes": causes})
+    return adc, samples
+
+
+def own(sample):
+    return sample["accepted"] and sample["answered"] == sample["n"] and sample["tag"] == sample["phase"]
+
+
+def check_single(samples, fault_at, phases, warnings):
+    """The warnings of a single event, and every sample from one round after
+    it on its own start."""
+    assert sum(sample["warned"] for sample in samples) == warnings, samples
+    later = [sample for sample in samples if sample["n"] >= fault_at + phases]
+    assert later and all(own(sample) for sample in later), [sample for sample in later if not own(sample)][:3]
+
+
+@pytest.mark.parametrize("phases", [1, 2, 3, 8])
+def test_single_lost_conversion(phases):
+    adc, samples = converter(phases, 60, faults={20: ("lost",)})
+    check_single(samples, 20, phases, 1)
+    assert own(next(sample for sample in samples if sample["n"] == 21))
+    assert adc.latency == 3 and adc.tag_mismatches == 0
+
+
+@pytest.mark.parametrize("phases,shift", [(2, 1), (8, 1), (8, 7), (8, 4), (3, 2), (1, 5)])
+def test_single_wrong_tag(phases, shift):
+    # whatever phase it names, the code is discarded as a wrong conversion
+    # and the next sample answers its own start
+    adc, samples = converter(phases, 60, faults={20: ("tag", (20 % phases + shift) % 8)})
+    check_single(samples, 20, phases, 1)
+    wrong = next(sample for sample in samples if sample["n"] == 20)
+    assert not wrong["accepted"] and wrong["rule"] == "wrong"
+    assert own(next(sample for sample in samples if sample["n"] == 21))
+    assert adc.latency == 3 and adc.charged == set()
+
+
+@pytest.mark.parametrize("phases", [1, 2, 8])
+@pytest.mark.parametrize("step", [1, -1, 3])
+def test_odd_latency_change_followed_at_once(phases, step):
+    adc, samples = converter(phases, 60, latency=5, rises={20: 5 + step})
+    check_single(samples, 20, 1, 0)
+    assert adc.latency == 5 + step
+
+
+@pytest.mark.parametrize("phases", [2, 8])
+def test_even_rise_confirmed_by_two_samples(phases):
+    adc, samples = converter(phases, 60, latency=4, rises={20: 6})
+    check_single(samples, 20, 1, 0)
+    first, second = (sample for sample in samples if sample["n"] in (20, 21))
+    assert first["rule"] == "older" and first["latency"] == 4
+    assert second["rule"] == "older" and second["latency"] == 6
+    assert adc.latency == 6
+
+
+def test_even_rise_with_one_phase_taken_as_lost():
+    adc, samples = converter(1, 60, latency=4, rises={20: 6})
+    assert sum(sample["warned"] for sample in samples) == 1
+    assert adc.latency == 4
+    later = [sample for sample in samples if sample["n"] >= 21]
+    assert all(sample["accepted"] and sample["answered"] == sample["n"] + 1 for sample in later[:-1])
+
+
+@pytest.mark.parametrize("phases", [2, 3, 8])
+@pytest.mark.parametrize("late", [1, 2, 3, 5])
+def test_one_late_conversion(phases, late):
+    # a rise of 2m with m not a multiple of the phase count counts nothing
+    # and leaves the learnt latency where it was
+    if late % 2 == 0 and (late // 2) % phases == 0:
+        return
+    adc, samples = converter(phases, 60, faults={20: ("late", late)})
+    check_single(samples, 20, phases, 0)
+    assert adc.latency == 3
+
+
+@pytest.mark.parametrize("phases,late", [(2, 4), (1, 2)])
+def test_late_by_whole_rounds_counts_nothing(phases, late):
+    # one conversion late by 2m clocks with m a multiple of the phase count,
+    # the ones after it coming back one clock earlier each: no warning, and
+    # every sample one round later on its own start
+    adc, samples = converter(phases, 60, faults={20: ("late", late)})
+    check_single(samples, 20, phases, 0)
+
+
+@pytest.mark.parametrize("phases", [2, 3, 8])
+def test_lost_first_conversion(phases):
+    adc, samples = converter(phases, 40, faults={0: ("lost",)})
+    first = samples[0]
+    assert first["rule"] == "first" and own(first) and first["warned"]
+    check_single(samples, 0, phases, 1)
+
+
+def test_lost_first_conversion_with_one_phase_counts_nothing():
+    adc, samples = converter(1, 40, faults={0: ("lost",)})
+    assert sum(sample["warned"] for sample in samples) == 0
+    assert adc.latency == 5
+    assert all(sample["accepted"] and sample["answered"] == sample["n"] - 1 for sample in samples)
+
+
+@pytest.mark.parametrize("phases", [2, 3, 8])
+def test_first_sample_tag_of_second_start(phases):
+    # the first sample answers the second start and the first counts as
+    # lost; the second sample is a repeat and the third confirms the latency
+    adc, samples = converter(phases, 40, faults={0: ("tag", 1)})
+    assert samples[0]["rule"] == "first" and samples[0]["answered"] == 1 and samples[0]["warned"]
+    assert samples[1]["rule"] == "repeat" and samples[1]["accepted"] and samples[1]["tag"] == 1
+    assert samples[2]["rule"] == "older" and adc.latency == 3
+    check_single(samples, 0, phases, 1)
+
+
+@pytest.mark.parametrize("phases,tag", [(8, 5), (8, 7), (3, 2), (2, 6), (1, 3)])
+def test_first_sample_other_wrong_tag(phases, tag):
+    adc, samples = converter(phases, 40, faults={0: ("tag", tag)})
+    assert samples[0]["rule"] == "miss" and not samples[0]["accepted"] and samples[0]["warned"]
+    assert samples[1]["rule"] == "untimed" and own(samples[1])
+    check_single(samples, 0, phases, 1)
+    assert adc.charged == set()
+
+
+@pytest.mark.parametrize("phases", [2, 3, 8])
+def test_lost_then_tag_of_lost_phase(phases):
+    # taken as the lost phase's conversion two clocks late followed by a lost
+    # one: the sample answers the older start, the candidate is not
+    # confirmed, and the next sample answers its own start
+    adc, samples = converter(phases, 60, faults={20: ("lost",), 21: ("tag", 20 % phases)})
+    pair = next(sample for sample in samples if sample["n"] == 21)
+    assert pair["rule"] == "older" and pair["answered"] == 20 and pair["accepted"]
+    assert sum(sample["warned"] for sample in samples) == 1
+    assert adc.latency == 3
+    assert all(own(sample) for sample in samples if sample["n"] >= 22)
+
+
+def test_two_wrong_tags_naming_the_next_start():
+    # taken as a learnt latency two clocks too long: the younger candidate
+    # brings it down, and the next two samples confirm the converter's again
+    adc, samples = converter(8, 60, faults={20: ("tag", 21 % 8), 21: ("tag", 22 % 8)})
+    assert sum(sample["warned"] for sample in samples) == 2
+    assert adc.latency == 3
+    assert all(own(sample) for sample in samples if sample["n"] >= 30)
+
+
+@pytest.mark.parametrize("seed", range(20))
+def test_random_single_faults_recover_within_a_round(seed):
+    # isolated faults at random: one warning per lost or wrong conversion,
+    # none per late one, and every sample one round later on its own start.
+    # A conversion late by whole rounds is left to the test above.
+    rng = random.Random(seed)
+    phases = rng.choice([2, 3, 4, 8])
+    faults = {}
+    n = 10
+    while n < 400:
+        kind = rng.choice(["lost", "late", "tag"])
+        if kind == "lost":
+            faults[n] = ("lost",)
+        elif kind == "late":
+            late = rng.randrange(1, 7)
+            if late % 2 == 0 and (late // 2) % phases == 0:
+                late -= 1
+            faults[n] = ("late", late)
+        else:
+            faults[n] = ("tag", (n % phases + rng.randrange(1, 8)) % 8)
+        n += rng.randrange(2 * phases + 2, 5 * phases + 8)
+    adc, samples = converter(phases, n + 4 * phases, faults=faults)
+    marks = sorted(faults)
+    for index, at in enumerate(marks):
+        end = marks[index + 1] if index + 1 < len(marks) else n
+        window = [sample for sample in samples if at <= sample["n"] < end]
+        required = 0 if faults[at][0] == "late" else 1
+        assert sum(sample["warned"] for sample in window) == required, (phases, at, faults[at], window[:4])
+        assert all(own(sample) for sample in window if sample["n"] >= at + phases), (phases, at, faults[at])
 
 
 def test_consecutive_wrong_tags_reach_limit():
