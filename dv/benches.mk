@@ -437,12 +437,15 @@ banks_min_SEED := 62
 banks_min_TIMEOUT := 1500
 
 # current conversions lost or returned with a wrong tag, with one active
-# phase and with several: one WARN.TAG each, and the mismatch count
+# phase and with several: one WARN.TAG each, and the mismatch count; lost,
+# late and wrongly tagged conversions, chosen and drawn on fixed seeds, with
+# every WARN.TAG pulse and every phase register read against the model
 BENCHES += adc_warnings
 adc_warnings_TOP := evr_top
 adc_warnings_FILES := rtl/evr_default.f
 adc_warnings_TEST := dv/top/test_adc_warnings.py
 adc_warnings_SEED := 63
+adc_warnings_TIMEOUT := 1500
 
 # DVID ramps of 100 mV at 1 and 40 mV/us, up and down, at 100 A on the
 # plant: overshoot, counter-swing and settling after the ramp
