@@ -413,7 +413,8 @@ def check_pulses(env, passes, what):
 def check_reads(env, replay, reads, what):
     """Every phase register read against the model's latest accepted sample
     of that phase; returns the accepted samples that the reads saw and all
-    accepted samples after the first read."""
+    accepted samples between the first and the last read. A sample that the
+    next one of its phase replaces within one round of reads is not seen."""
     addresses = {env.map.iph_addr(k): k for k in range(8)}
     mismatches = []
     seen = set()
@@ -425,7 +426,8 @@ def check_reads(env, replay, reads, what):
                               f"{evr_model.signed(transfer.prdata, 32)}, model {expected}")
         seen.add((phase, expected))
     start = reads[0].edge
-    accepted = [(tag, code) for edge, code, tag, _, _, ok, _ in replay.samples if ok and edge >= start]
+    end = reads[-1].edge
+    accepted = [(tag, code) for edge, code, tag, _, _, ok, _ in replay.samples if ok and start <= edge < end]
     covered = sum(1 for sample in accepted if sample in seen)
     env.dut._log.info(f"{what}: {len(reads)} phase reads, {len(mismatches)} differ from the model, "
                       f"{covered} of {len(accepted)} accepted samples read")
