@@ -756,8 +756,8 @@ or, where it names one, a rule of the specification computed in the test:
    * - ``units_tlm``
      - evr_tlm
      - reads from reset, windows up to 2^12 updates and changes within a
-       window, updates closer than a frame, the energy carry into the high
-       half and the wrap at 2^48 from deposits
+       window, updates 9 clocks apart (the closest spacing), the energy
+       carry into the high half and the wrap at 2^48 from deposits
    * - ``units_cover``
      - evr_rpr
      - re-anchors with crossed integrator limits, a coverage point that no
@@ -815,7 +815,10 @@ also runs on the minimal build.
        phase-switch ramp and at a level inside every count
    * - ``adc_warnings``
      - lost conversions and wrong tags with one and with several active
-       phases
+       phases; lost, late and wrongly tagged conversions, chosen and drawn
+       on fixed seeds at two and eight phases and on the first sample after
+       reset, with every ``WARN.TAG`` pulse recovered from ``irq_o`` and
+       every phase register read against the model
    * - ``rpr_top``
      - the shadow on the plant with a load step and a commit, main upsets,
        a held integrator upset at the release of the clamp, latency and a
