@@ -225,7 +225,6 @@ async def test_next_tag_count(dut):
     await consecutive_mismatches(dut, 0xFF, 2, arm, "eight phases, tags of the next phase")
 
 
-
 # current conversions with chosen faults, run twice from reset with the same
 # stimulus: first the WARN.TAG pulses are recovered from irq_o under a clear
 # stream, then every phase register is read in turn, and both are held to the
