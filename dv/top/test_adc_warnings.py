@@ -368,11 +368,20 @@ async def read_pass(env, installed, faults, conversions, early=False):
     else:
         await env.until_clock(released + 3)
     m = env.map
+    # one round of reads stays queued behind the one on the bus, so the reads
+    # follow each other with no idle clock
+    def round_of_reads():
+        return [env.apb.submit(False, m.iph_addr(phase)) for phase in phase_list(installed)]
+
     reads = []
+    current = round_of_reads()
     while len(env.iph.starts) < first + conversions:
-        for phase in phase_list(installed):
-            reads.append(env.apb.submit(False, m.iph_addr(phase)))
-        await reads[-1].done.wait()
+        following = round_of_reads()
+        await current[-1].done.wait()
+        reads += current
+        current = following
+    await current[-1].done.wait()
+    reads += current
     await env.clocks(FRAME * 2)
     return released, first, reads
 
@@ -412,8 +421,9 @@ def check_pulses(env, passes, what):
 def check_reads(env, replay, reads, what):
     """Every phase register read against the model's latest accepted sample
     of that phase; returns the accepted samples that the reads saw and all
-    accepted samples between the first and the last read. A sample that the
-    next one of its phase replaces within one round of reads is not seen."""
+    accepted samples of the phases read between the first and the last read.
+    A sample that the next one of its phase replaces within one round of
+    reads is not seen."""
     addresses = {env.map.iph_addr(k): k for k in range(8)}
     mismatches = []
     seen = set()
@@ -426,7 +436,9 @@ def check_reads(env, replay, reads, what):
         seen.add((phase, expected))
     start = reads[0].edge
     end = reads[-1].edge
-    accepted = [(tag, code) for edge, code, tag, _, _, ok, _ in replay.samples if ok and start <= edge < end]
+    phases = {addresses[transfer.address] for transfer in reads}
+    accepted = [(tag, code) for edge, code, tag, _, _, ok, _ in replay.samples
+                if ok and start <= edge < end and tag in phases]
     covered = sum(1 for sample in accepted if sample in seen)
     env.dut._log.info(f"{what}: {len(reads)} phase reads, {len(mismatches)} differ from the model, "
                       f"{covered} of {len(accepted)} accepted samples read")
