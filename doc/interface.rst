@@ -1360,13 +1360,25 @@ waits for the first edge 0 at which they are.
 A staged set is not presented at an edge 0 that sees ``regs_bank_hold``
 high. The set then waits together with its bank switch, and both land at the
 edge 0 after the first edge 2 that finds the new bank set repaired, so an
-add or a drop still lands on the same update as its bank switch. A set
-staged for a fault is the exception. This is a set staged by the fault drop
-rule, or by the fixed rule while a phase of M is not in H. It is presented
-at the next edge 0 whatever ``regs_bank_hold`` is, so the count falls at
-once and the bank follows later (see Applied registers). A staged set that
-waits for its bank switch is withdrawn when a phase of M leaves H, so the
-faulted phase is not kept in the mask for the length of the wait.
+add or a drop still lands on the same update as its bank switch. This holds
+for every staged set, the removal of a faulted phase included. The faulted
+phase is tri-stated from the protection unit at once, so only the mask, the
+count and the bank wait for the repair.
+
+A set that waits is withdrawn, and the rules decide at that edge as if no set
+had been staged, in these cases:
+
+* a phase of the staged set is not in H, so a phase that faults during the
+  wait never joins the mask;
+* the set was not staged for a fault and a phase of M is not in H, so the
+  faulted phase is handled at that edge;
+* the set was not staged for a fault, its mask differs from H, and
+  ``tre_active`` is high or an all-in request is pending, so no move by
+  current lands during a transient override and the all-in set is staged
+  without waiting for it.
+
+A set staged for a fault is a set staged by the fault drop rule, or by the
+fixed rule while a phase of M is not in H.
 
 A removal by shedding or rotation reaches each channel at its next period
 start in evr_dpwm, so a pulse in progress ends normally. When the count
@@ -1391,11 +1403,10 @@ above 1.
      - Action
    * - present
      - a set is staged, its offsets are ready, and ``regs_bank_hold`` is low
-       or the set was staged for a fault
      - present it; nothing else happens at this edge
    * - withdraw
-     - a set is staged that was not staged for a fault, ``regs_bank_hold``
-       is high, and a phase of M is not in H
+     - a set is staged, ``regs_bank_hold`` is high, and one of the cases of
+       Staging and presenting holds
      - drop the staged set and return ``phmgr_bank`` to the count; the rules
        below decide at this edge as if no set had been staged
    * - wait
@@ -1462,6 +1473,15 @@ which resets to N - 1.
    * - State
      - Width
      - Rule
+   * - staged set
+     - N + 1
+     - the mask of the staged set and a bit that is set while a set is
+       staged; its slots follow index order and its count is
+       ``phmgr_bank``
+   * - staged for a fault
+     - 1
+     - loaded with the staged set, set when the set is staged for a fault
+       (see Staging and presenting)
    * - dwell count D
      - 16
      - at each edge 0: 0 if a set is presented at that edge, a replacement
@@ -1514,11 +1534,15 @@ Transient events and DVID
 After an all-in request the full set is announced at the first edge 0 where
 the all-in rule applies and is presented at the next edge 0, and the
 full-count bank lands on that same update, for a DVID ramp and for a
-transient event alike. During a transient override the compensators hold, so
-the one recompute of that bank switch replaces the held integrator and the
-command stays continuous at the hand-back. The all-on of the transient engine
-fires every healthy phase in the meantime. Phases are shed again by current
-after the dwell.
+transient event alike. A set that waits for its bank switch when the request
+arrives is withdrawn at that edge, so the all-in rule is not held up by a
+move by current. If the switch to the full-count bank is put off, the full
+set waits with it and both land at most two updates later (see Applied
+registers), still on one update. During a transient override the
+compensators hold, so the one recompute of that bank switch replaces the
+held integrator and the command stays continuous at the hand-back. The
+all-on of the transient engine fires every healthy phase in the meantime.
+Phases are shed again by current after the dwell.
 
 Run state and MANAGE
 --------------------
@@ -1965,33 +1989,56 @@ one set.
 differs from the set of the applied bank words and the copies of the
 selected set differ in any word, that is, when the switch is put off, and
 low otherwise. It keeps its value until the next edge 2 and resets to 0. It
-is triplicated with the other bank registers.
+is triplicated with the other bank registers, as is the set selected at the
+last edge 2.
+
+An edge 2 that puts a switch off restarts the scrub pass at the first word
+of the selected set (see Scrub), unless the edge 2 before it put off a switch
+to the same set. With one upset the selected set is then rewritten 17 clocks
+after that edge 2 in the default build (14 words and 3 clocks) and 12 clocks
+after it in the minimal build (9 words and 3 clocks). The switch is made at
+the first edge 2 that comes 18 (minimal build 13) or more clocks after the
+one that put it off, and it lands at the edge 0 after that.
 
 The phase manager does not present a staged set at an edge 0 that sees
 ``regs_bank_hold`` high (see Staging and presenting), so an add or a drop
 waits together with its bank switch, and the new count and the new bank
-land on the same update once the set has been repaired. With one upset the
-wait is longest when the upset hits the first word of the bank set in the
-clock after the scrubber has read that word, just before the edge 2 that
-would have made the switch. The next pass finds it, and the rewrite comes
-one pass plus the number of words in the set plus one clock after that edge
-2. This is 185 clocks in the default build (a pass of 170 clocks and 14
-words in a bank set) and 135 clocks in the minimal build (125 clocks and 9
-words). The first edge 2 that sees the repaired set is at least 186
-(default) or 136 (minimal) clocks after the one that put the switch off.
-With updates 16 clocks apart the add or the drop and its bank switch
-therefore land at most 12 updates (192 clocks) late in the default build
-and 9 updates (144 clocks) late in the minimal build. A commit that lands in
-the meantime loads both copies and ends the wait at its next edge 2.
+land on the same update once the set has been repaired. The wait is longest
+when the spacing of the update that follows the put-off edge 2 is just too
+short for the rewrite. The edge 2 that makes the switch is then the second
+after the one that put it off, at most 40 clocks (17 + 23) after it in the
+default build and 35 clocks (12 + 23) in the minimal build. The table gives
+the wait with one upset over the spacing of 9 to 23 clocks (see Update
+spacing).
 
-The removal of a faulted phase does not wait. When it lowers the count (the
-fault drop rule, or the fixed rule with a faulted phase), the new count is
-presented at the next edge 0 even if the switch to its bank is put off. The
-applied bank words then stay those of the old count, and the switch is made
-on its own at the edge 0 after the first edge 2 that finds the set
-repaired, with ``regs_recompute``. The phases run with the bank of the old
-count for at most the number of updates given above. A replacement of a
-faulted phase by an idle one keeps the count and the bank.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Edge 2 that makes the switch
+     - Updates late
+     - At updates 16 clocks apart
+   * - default
+     - 18 to 40 clocks after the put-off edge 2
+     - 1 or 2
+     - 32 clocks, 2 updates
+   * - minimal
+     - 13 to 35 clocks after the put-off edge 2
+     - 1 or 2
+     - 16 clocks, 1 update
+
+The count and the bank therefore land together at most two updates later
+than they would have without the upset. A commit that lands in the meantime
+loads both copies and ends the wait at its next edge 2. A second upset in
+the set after the restarted pass has read the word is found by a later
+normal pass (see Scrub).
+
+The removal of a faulted phase waits in the same way when it lowers the
+count (the fault drop rule, or the fixed rule with a faulted phase). The
+faulted phase is tri-stated from the protection unit at once, so during the
+wait the remaining phases switch with the mask, the count and the bank of the
+old count. A replacement of a faulted phase by an idle one keeps the count
+and the bank.
 
 A pending commit waits while ``tre_active`` is high in the clock before an
 edge 0 and lands at the hand-back update, which is the first edge 0 with
@@ -2052,9 +2099,17 @@ first edge after the landing edge, and the results of words read before the
 landing are dropped. After reset the pass starts as after a landing at the
 edge that releases the core.
 
+An edge 2 that puts a bank switch off restarts the pass in the same way at
+the first word of the selected set (see Applied registers). Word j of that
+set is read at the edge j + 1 clocks after that edge 2, and the pass then
+goes on to the end and starts again at set 0. A rewrite or a fault that
+words read up to that edge 2 would give after it is dropped, and a rewrite at
+that edge 2 itself is kept.
+
 An upset is found at the end of the first pass over its set that starts
 after it, so a word whose copies differ keeps its applied value for at most
-two passes and three clocks.
+two passes and three clocks. Each restart at a put-off switch in that time
+can skip the set once and add one pass to this bound.
 
 Deposited upsets
 ----------------
@@ -2909,9 +2964,14 @@ Concurrent requests
    * - ``rpr_lock`` and a bank change at one edge 1
      - set 8 is selected
    * - a bank change to a set whose copies differ in any word
-     - the applied bank words keep the old set until the scrubber has
-       repaired the new one, and the switch then comes with
-       ``regs_recompute``
+     - the scrub pass restarts at the new set, the applied bank words keep
+       the old set until the scrubber has repaired the new one, and the
+       switch then comes with ``regs_recompute`` and with the staged set of
+       the phase manager
+   * - an all-in request or a transient override while a staged set waits
+       for its bank switch
+     - the waiting set is withdrawn, unless it was staged for a fault or
+       its mask is H, and the all-in rule decides at that edge
    * - a commit whose landing edge finds ON + OFF > P or a shadow parity
        error
      - refused: ``COMMIT.PENDING`` clears, ``WARN.CFG_ERR`` sets, the active
