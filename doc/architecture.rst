@@ -524,15 +524,18 @@ evr_phmgr decides at every edge 0 and stages a new set one update ahead. The
 staged count drives the bank select, so evr_regs loads the new bank at the
 edge 0 that presents the new mask and offsets, and the compensators
 recompute their integrators in the frame between. A present is held back
-while evr_regs puts the bank switch off for a set with differing copies,
-except for a set staged to remove a faulted phase, whose count lands at
-once and whose bank follows after the repair. A held set that meets a new
-phase fault is withdrawn, so the fault is handled at that edge. Rotation
-and the replacement of a faulted phase work in place and keep the count. A
-due rotation also waits until one PWM counter cycle has passed since the
-last present or swap, so that every channel kept by a drop has started its
-raised period before it can be swapped out. The offsets come from a two-stage
-pipeline (period times 1/count, then one multiply per slot) instead of a walk
+while evr_regs puts the bank switch off for a set with differing copies, for
+every staged set, so the count and the bank always land together, and a
+faulted phase is tri-stated from the protection unit in the meantime. A
+waiting set is withdrawn when one of its phases faults, and a set that was
+not staged for a fault is also withdrawn when a phase of the presented set
+faults, or when a transient override or an all-in request finds it differing
+from the healthy set, so neither a fault nor the all-in rule waits for the
+repair. Rotation and the replacement of a faulted phase work in place and
+keep the count. A due rotation also waits until one PWM counter cycle has
+passed since the last present or swap, so that every channel kept by a drop
+has started its raised period before it can be swapped out. The offsets come
+from a two-stage pipeline (period times 1/count, then one multiply per slot) instead of a walk
 over the phases.
 
 At a drop from n to m phases evr_dpwm raises the next period of every kept
@@ -668,7 +671,11 @@ scrubber has repaired the set, and the main words and the derived pairs
 always come from one set. Edge 0 loads the next words. While a switch is
 put off, the triplicated ``regs_bank_hold`` flag, loaded at edge 2, keeps
 the phase manager from presenting its staged set, so an add or a drop waits
-with its bank and both land on one update after the repair. ``cfg_next_*`` are
+with its bank and both land on one update after the repair. The edge 2 that
+first puts a switch to a set off also sends the scrubber to the first word
+of that set, so the repair takes one set and three clocks (17 clocks, 12 in
+the minimal build) instead of up to two passes, and the wait is at most two
+updates over the whole update spacing. ``cfg_next_*`` are
 these next words, so the compensators recompute their integrators from
 exactly the values that the next edge 0 loads, and no 9:1 set multiplexer
 sits in front of a multiplier.
@@ -678,7 +685,10 @@ A where the copies agree, so an upset in it cannot be committed later.
 The scrubber reads one word of each copy per clock through a 170:1
 multiplexer, compacts the two copies in two MISRs, compares them with the
 stored signature at the end of each set, and rewrites a whole copy or the
-signature one clock after the comparison.
+signature one clock after the comparison. A commit landing restarts the walk
+at set 0 and a put-off bank switch at the selected set, and both drop the
+words in flight, so no comparison mixes words read before and after a
+rewrite.
 
 Protection
 ==========

@@ -20,7 +20,9 @@ re-anchor and repair, the update spacing, the voted shared words, refused
 commits, the bank hold, the timed current-tag match, the drop share, the
 integral balance trim and the all-on ceiling, made from the requirements and
 the changed sections of the specification only. That review was made while
-the RTL of the same rules was being written, not before it. A row whose fix reads
+the RTL of the same rules was being written, not before it. Rows DR-54 to
+DR-57 come from a review of the bank hold of DR-49, made from the
+specification of the hold only, after its RTL was written. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -657,17 +659,15 @@ yet. Those rows are also in the known-issues list of the README.
        lands with its bank switch is broken for that time.
      - low
      - Fixed. evr_regs raises ``regs_bank_hold`` from each edge 2 that puts
-       a switch off, and the phase manager does not present a staged set
-       while it is high, so the add or the drop and its bank land together
-       once the set is repaired (at most 12 updates late in the default
-       build and 9 in the minimal build, and a commit ends the wait). A set
-       staged to remove a faulted phase is presented at once and its bank
-       follows after the repair, and a held set is withdrawn by a new
-       phase fault.
-     - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold flag) and
-       the assertion ``a_count_with_bank`` of the phase-manager checker; no
-       top-level test of the held add and drop yet, and the longest wait is
-       not tested
+       a switch off, and the phase manager presents no staged set while it
+       is high, so the add or the drop and its bank land together once the
+       set is repaired. The repair comes within two updates (DR-54), a
+       commit ends the wait, and the removal of a faulted phase waits in the
+       same way (DR-55).
+     - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold flag),
+       ``regs::test_put_off_switch_restarts_scrub`` and the assertion
+       ``a_count_with_bank`` of the phase-manager checker; no top-level test
+       of the held add and drop yet
    * - DR-50
      - The main and both channels read single registers outside evr_regs
        that no vote covers: the captured error code, the captured Vin code
@@ -709,3 +709,61 @@ yet. Those rows are also in the known-issues list of the README.
      - ``regs::test_min_times_refuse_commit``,
        ``regs::test_dr28_shadow_upset_refuses_commit``,
        ``pwm_rules::test_min_times_above_period_refused``
+   * - DR-54
+     - Two phases at light load, copy B of word 0 of set 7 upset just after
+       the scrubber read it. A 0 to 150 A step raises an all-in request, the
+       full set is staged, and its switch is put off until the next pass
+       repairs the set, up to 12 updates, so for about 7 updates after the
+       hand-back only two phases switch. A drop that was already waiting when
+       the step came outranks the all-in rule and lands after the step. The
+       same wait held a move by current in lock while set 8 had a differing
+       copy, and a fixed-set change.
+     - medium
+     - Fixed. An edge 2 that puts a switch off restarts the scrub pass at the
+       selected set (once per put-off set), so the set is rewritten 17
+       clocks later (12 in the minimal build) and the switch lands at most
+       two updates late, inside the override. A waiting set that was not
+       staged for a fault and differs from the healthy set is withdrawn when
+       ``tre_active`` is high or an all-in request is pending, and the all-in
+       rule stages the full set at that edge.
+     - ``regs::test_put_off_switch_restarts_scrub`` (rewrite time and switch
+       edge at three spacings), the assertions ``a_jump_at_new_hold``,
+       ``a_jump_to_set`` and ``a_withdraw_when_due``; the top-level load step
+       with a deposited copy is not written yet
+   * - DR-55
+     - Phase OCP at four phases with no idle phase while set 2 has a
+       differing copy: the fault drop was presented at once, so the count
+       fell and the bank of four phases stayed applied for up to 12 updates,
+       against the rule that each add or drop lands with its bank switch. A
+       phase of a waiting add that faulted before the present joined the
+       mask and was replaced only at the next edge 0.
+     - low
+     - Fixed. Every staged set waits with its bank switch, the removal of a
+       faulted phase included, and the faulted phase is tri-stated from the
+       protection unit in the meantime, so the count and the bank always
+       land together, at most two updates late (DR-54). A waiting set is
+       withdrawn when one of its own phases faults.
+     - the assertions ``a_count_with_bank`` (now without an exception) and
+       ``a_withdraw_rule``; no test of a phase OCP during a put-off switch
+       yet
+   * - DR-56
+     - The bound of 12 updates (192 clocks) for the wait held only for
+       updates 16 clocks apart. At the allowed 9-clock spacing the 186 clocks
+       are 21 updates.
+     - low
+     - Fixed. The bound is given in clocks and in updates over the 9 to 23
+       clock spacing: the switch is made 18 to 40 clocks after the put-off
+       edge 2 (13 to 35 in the minimal build), one or two updates late.
+     - ``regs::test_put_off_switch_restarts_scrub`` and
+       ``regs_minimal::test_put_off_switch_restarts_scrub`` at 16, 9 and
+       the rewrite time plus one clock of spacing
+   * - DR-57
+     - The flag that marks a set staged for a fault was not listed as
+       triplicated, and a 0 to 1 upset of it would present a waiting add or
+       drop without its bank switch.
+     - low
+     - The flag and the staged set already sat in one triplicated register
+       with the other phase-manager state and are now listed in "Timers and
+       flags". The flag no longer decides a present, only a withdraw.
+     - the TMR proof of ``evr_tmr_reg`` (``make formal``); no deposit into
+       one copy of the staged set at the top level yet

@@ -210,16 +210,20 @@ module evr_phmgr #(
   wire [COUNT_W-1:0] healthy_count = popcount(healthy);
   wire fixed_differs = (mask_q != healthy) || (slot_q != index_slots(healthy));
 
-  // a set that waits for its put-off bank switch gives way to a fault
-  wire staged_held = staged_valid && !staged_fault && bank_hold_i;
-  wire withdraw = staged_held && (unhealthy != {N{1'b0}});
-  wire staged_live = staged_valid && !withdraw;
-
   // all-in requests
   wire [EVR_REF_W-1:0] vid_value = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
   wire dvid_up = regulate_i && (ref_value_i < vid_value) && (cfg_dvid_slew_i > cfg_dvid_fast_i);
   wire dvid_start = dvid_up && !dvid_up_q;
   wire request = request_q || tre_apply_i || dvid_start;
+
+  // a set that waits for its put-off bank switch gives way to a fault, an override or an
+  // all-in request, so none of them waits for the repair
+  wire staged_held = staged_valid && bank_hold_i;
+  wire staged_unhealthy = (staged_mask & ~healthy) != {N{1'b0}};
+  wire all_in_due = (tre_active_i || request) && (staged_mask != healthy);
+  wire withdraw = staged_held &&
+      (staged_unhealthy || (!staged_fault && ((unhealthy != {N{1'b0}}) || all_in_due)));
+  wire staged_live = staged_valid && !withdraw;
 
   // moves by current and rotation
   wire managed = cfg_manage_i && regulate_i;

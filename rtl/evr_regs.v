@@ -189,6 +189,7 @@ module evr_regs #(
   localparam integer GLOBAL_WORDS = EVR_GLOBAL_WORDS;
   localparam integer GLOBAL_INDEX_W = $clog2(GLOBAL_WORDS);
   localparam integer BANK_SET_W = $clog2(EVR_BANK_SETS);
+  localparam integer SET_INDEX_W = $clog2(EVR_SIG_SETS);
   localparam integer BANK_WORD_W = $clog2(EVR_BANK_STRIDE / WORD_BYTES);
   localparam integer SHADOW_COEF_WORD_W = $clog2(SHADOW_COEF_STRIDE / WORD_BYTES);
 
@@ -502,6 +503,8 @@ module evr_regs #(
   wire [EVR_SIG_W-1:0] repair_sig_data;
   wire scrub_repair;
   wire scrub_fault;
+  wire scrub_jump;
+  wire [SET_INDEX_W-1:0] scrub_jump_set;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global;
   wire [SET_BITS-1:0] applied_bank;
   wire [SET_BITS-1:0] next_bank;
@@ -541,6 +544,8 @@ module evr_regs #(
       .next_bank_o(next_bank),
       .recompute_o(regs_recompute_o),
       .bank_hold_o(regs_bank_hold_o),
+      .scrub_jump_o(scrub_jump),
+      .scrub_jump_set_o(scrub_jump_set),
       .parity_err_o(parity_err),
       .min_time_err_o(min_time_err),
       .applied_mismatch_o(applied_mismatch)
@@ -552,6 +557,8 @@ module evr_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .restart_i(commit_land),
+      .jump_i(scrub_jump),
+      .jump_set_i(scrub_jump_set),
       .copy_a_i(copy_a),
       .copy_b_i(copy_b),
       .sig_i(signatures),

@@ -33,6 +33,8 @@ module evr_regs_cfg #(
     next_bank_o,
     recompute_o,
     bank_hold_o,
+    scrub_jump_o,
+    scrub_jump_set_o,
     parity_err_o,
     min_time_err_o,
     applied_mismatch_o
@@ -119,6 +121,8 @@ module evr_regs_cfg #(
   output wire [SET_BITS-1:0] next_bank_o;
   output wire recompute_o;
   output wire bank_hold_o;
+  output wire scrub_jump_o;
+  output wire [SET_INDEX_W-1:0] scrub_jump_set_o;
   output wire parity_err_o;
   output wire min_time_err_o;
   output wire applied_mismatch_o;
@@ -482,7 +486,7 @@ module evr_regs_cfg #(
   endgenerate
 
   // bank state, triplicated because the compensators and the phase manager follow it
-  localparam integer STATE_W = 5 + 3 * BANK_SET_W;
+  localparam integer STATE_W = 5 + 4 * BANK_SET_W;
   localparam integer EDGE1 = 0;
   localparam integer EDGE2 = 1;
   localparam integer LANDED = 2;
@@ -491,6 +495,7 @@ module evr_regs_cfg #(
   localparam integer NEXT_SET = SELECT + BANK_SET_W;
   localparam integer APPLIED_SET = NEXT_SET + BANK_SET_W;
   localparam integer HOLD = APPLIED_SET + BANK_SET_W;
+  localparam integer LAST_SELECT = HOLD + 1;
 
   wire [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_d;
@@ -502,6 +507,8 @@ module evr_regs_cfg #(
   wire [BANK_SET_W-1:0] select_q = state_q[SELECT+:BANK_SET_W];
   wire [BANK_SET_W-1:0] next_set_q = state_q[NEXT_SET+:BANK_SET_W];
   wire [BANK_SET_W-1:0] applied_set_q = state_q[APPLIED_SET+:BANK_SET_W];
+  wire [BANK_SET_W-1:0] last_select_q = state_q[LAST_SELECT+:BANK_SET_W];
+  wire hold_q = state_q[HOLD];
 
   assign recompute_o = state_q[RECOMPUTE];
   assign bank_hold_o = state_q[HOLD];
@@ -536,6 +543,11 @@ module evr_regs_cfg #(
 
   // a set with a differing word is not switched to until the scrubber repairs it
   wire select_clean = select_a == select_b;
+  wire put_off = !select_clean && (select_q != applied_set_q);
+
+  // send the scrubber to a set that a switch waits for, once per put-off set
+  assign scrub_jump_o = edge2_q && !adc_upd_i && put_off && !(hold_q && (last_select_q == select_q));
+  assign scrub_jump_set_o = {{(SET_INDEX_W - BANK_SET_W) {1'b0}}, select_q} + 1'b1;
 
   always @(*) begin
     state_d = state_q;
@@ -553,7 +565,8 @@ module evr_regs_cfg #(
     end else if (edge2_q) begin
       state_d[NEXT_SET+:BANK_SET_W] = select_clean ? select_q : applied_set_q;
       state_d[RECOMPUTE] = select_clean && (select_q != applied_set_q || landed_q);
-      state_d[HOLD] = !select_clean && (select_q != applied_set_q);
+      state_d[HOLD] = put_off;
+      state_d[LAST_SELECT+:BANK_SET_W] = select_q;
       if (select_clean) begin
         state_d[LANDED] = 1'b0;
       end

@@ -4,6 +4,8 @@ module evr_regs_scrub #(
     clk,
     rst_n,
     restart_i,
+    jump_i,
+    jump_set_i,
     copy_a_i,
     copy_b_i,
     sig_i,
@@ -26,6 +28,8 @@ module evr_regs_scrub #(
   input wire clk;
   input wire rst_n;
   input wire restart_i;
+  input wire jump_i;
+  input wire [SET_INDEX_W-1:0] jump_set_i;
   input wire [PASS_WORDS*EVR_DATA_W-1:0] copy_a_i;
   input wire [PASS_WORDS*EVR_DATA_W-1:0] copy_b_i;
   input wire [EVR_SIG_SETS*EVR_SIG_W-1:0] sig_i;
@@ -45,12 +49,37 @@ module evr_regs_scrub #(
   wire set_end = word_q == last_word;
   wire pass_end = set_end && set_q == EVR_SIG_SETS[SET_INDEX_W-1:0] - 1'b1;
 
+  // a restart or a jump drops the words in flight
+  wire flush = restart_i || jump_i;
+
+  // first word of the set to jump to
+  reg [PASS_W-1:0] jump_index;
+  integer start_set;
+
+  always @(*) begin
+    jump_index = 0;
+    for (start_set = 1; start_set < EVR_SIG_SETS; start_set = start_set + 1) begin
+      if (jump_set_i == start_set[SET_INDEX_W-1:0]) begin
+        jump_index = EVR_GLOBAL_WORDS[PASS_W-1:0] +
+            (start_set[PASS_W-1:0] - 1'b1) * SET_WORDS[PASS_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= 0;
       set_q   <= 0;
       word_q  <= 0;
-    end else if (restart_i || pass_end) begin
+    end else if (restart_i) begin
+      index_q <= 0;
+      set_q   <= 0;
+      word_q  <= 0;
+    end else if (jump_i) begin
+      index_q <= jump_index;
+      set_q   <= jump_set_i;
+      word_q  <= 0;
+    end else if (pass_end) begin
       index_q <= 0;
       set_q   <= 0;
       word_q  <= 0;
@@ -95,7 +124,7 @@ module evr_regs_scrub #(
       read_a_q <= 0;
       read_b_q <= 0;
     end else begin
-      read_q <= !restart_i;
+      read_q <= !flush;
       read_first_q <= word_q == 0;
       read_last_q <= set_end;
       read_set_q <= set_q;
@@ -117,7 +146,7 @@ module evr_regs_scrub #(
       misr_a_q <= EVR_SIG_SEED;
       misr_b_q <= EVR_SIG_SEED;
     end else begin
-      done_q <= read_q && read_last_q && !restart_i;
+      done_q <= read_q && read_last_q && !flush;
       done_set_q <= read_set_q;
       misr_a_q <= sig_step(read_first_q ? EVR_SIG_SEED : misr_a_q, read_a_q);
       misr_b_q <= sig_step(read_first_q ? EVR_SIG_SEED : misr_b_q, read_b_q);
@@ -140,7 +169,7 @@ module evr_regs_scrub #(
   wire a_good = misr_a_q == stored;
   wire b_good = misr_b_q == stored;
   wire copies_equal = misr_a_q == misr_b_q;
-  wire [EVR_SIG_SETS-1:0] done_set = {{(EVR_SIG_SETS - 1) {1'b0}}, done_q && !restart_i} << done_set_q;
+  wire [EVR_SIG_SETS-1:0] done_set = {{(EVR_SIG_SETS - 1) {1'b0}}, done_q && !flush} << done_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +183,7 @@ module evr_regs_scrub #(
       repair_b_o <= (a_good && !b_good) ? done_set : {EVR_SIG_SETS{1'b0}};
       repair_sig_o <= (!a_good && !b_good && copies_equal) ? done_set : {EVR_SIG_SETS{1'b0}};
       repair_sig_data_o <= misr_a_q;
-      fault_o <= done_q && !restart_i && !a_good && !b_good && !copies_equal;
+      fault_o <= done_q && !flush && !a_good && !b_good && !copies_equal;
     end
   end
 

@@ -11,6 +11,7 @@ module evr_phmgr_chk #(
     input wire                tre_active_i,
     input wire                bank_hold_i,
     input wire                staged_fault,
+    input wire [  PHASES-1:0] staged_mask,
     input wire                withdraw,
     input wire [  PHASES-1:0] healthy,
     input wire                request,
@@ -75,16 +76,26 @@ module evr_phmgr_chk #(
       !$stable(phmgr_bank_o) |-> $past((phmgr_bank_o == phmgr_count_o) || withdraw));
   a_present_next_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(upd_i && ready && (!bank_hold_i || staged_fault) && (phmgr_bank_o != phmgr_count_o)) |->
+      $past(upd_i && ready && !bank_hold_i && (phmgr_bank_o != phmgr_count_o)) |->
       (phmgr_count_o == $past(phmgr_bank_o)));
 
-  // count and bank land on one update, except when a fault lowers the count
+  // count and bank land on one update, a fault removal included
   a_count_with_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(phmgr_count_o) |-> $past(!bank_hold_i || staged_fault));
-  a_withdraw_for_fault :
+      !$stable(phmgr_count_o) |-> $past(!bank_hold_i));
+
+  // a waiting set gives way to a faulted phase, an override or an all-in request
+  wire waiting_unhealthy = ((staged_mask & ~healthy) != 0) ||
+      (!staged_fault && ((phmgr_mask_o & ~healthy) != 0));
+  wire waiting_all_in = !staged_fault && (tre_active_i || request) && (staged_mask != healthy);
+
+  a_withdraw_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      withdraw |-> (bank_hold_i && !staged_fault && ((phmgr_mask_o & ~healthy) != 0)));
+      withdraw |-> (bank_hold_i && (waiting_unhealthy || waiting_all_in)));
+  a_withdraw_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_i && bank_hold_i && (phmgr_bank_o != phmgr_count_o) &&
+       (waiting_unhealthy || waiting_all_in)) |-> withdraw);
 
   // a move by current only after the dwell and outside an override
   a_move_after_dwell :
@@ -156,6 +167,7 @@ bind evr_phmgr evr_phmgr_chk #(
     .tre_active_i(tre_active_i),
     .bank_hold_i(bank_hold_i),
     .staged_fault(staged_fault),
+    .staged_mask(staged_mask),
     .withdraw(withdraw),
     .healthy(healthy),
     .request(request),

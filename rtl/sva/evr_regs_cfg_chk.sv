@@ -14,6 +14,8 @@ module evr_regs_cfg_chk #(
     input wire                                             edge2_q,
     input wire                                             recompute_o,
     input wire                                             bank_hold_o,
+    input wire                                             scrub_jump_o,
+    input wire [                                      3:0] scrub_jump_set_o,
     input wire [                                      3:0] select_q,
     input wire [                                      3:0] applied_set_q,
     input wire [(GLOBAL_WORDS+BANK_SETS*SET_WORDS)*32-1:0] copy_a_o,
@@ -112,6 +114,17 @@ module evr_regs_cfg_chk #(
   assert property (@(negedge clk) disable iff (!rst_n)
       bank_loaded_q && !hold_seen_q |-> applied_set_q == select_seen_q);
 
+  // a put-off switch sends the scrubber to the selected set when the hold is new or its set is
+  wire put_off = select_a != select_b && select_q != applied_set_q;
+
+  a_jump_at_new_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge2_q && !adc_upd_i && put_off && !bank_hold_o |-> scrub_jump_o);
+
+  a_jump_only_put_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_jump_o |-> edge2_q && put_off && scrub_jump_set_o == select_q + 4'd1);
+
   a_hold_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !edge2_q |=> $stable(bank_hold_o));
 
@@ -194,6 +207,8 @@ bind evr_regs_cfg evr_regs_cfg_chk #(
     .edge2_q(edge2_q),
     .recompute_o(recompute_o),
     .bank_hold_o(bank_hold_o),
+    .scrub_jump_o(scrub_jump_o),
+    .scrub_jump_set_o(scrub_jump_set_o),
     .select_q(select_q),
     .applied_set_q(applied_set_q),
     .copy_a_o(copy_a_o),

@@ -7,6 +7,9 @@ module evr_regs_scrub_chk #(
     input wire                   clk,
     input wire                   rst_n,
     input wire                   restart_i,
+    input wire                   jump_i,
+    input wire [SET_INDEX_W-1:0] jump_set_i,
+    input wire [     PASS_W-1:0] jump_index,
     input wire [     PASS_W-1:0] index_q,
     input wire                   done_q,
     input wire [SET_INDEX_W-1:0] done_set_q,
@@ -20,7 +23,7 @@ module evr_regs_scrub_chk #(
     input wire                   fault_o
 );
 
-  wire check = done_q && !restart_i;
+  wire check = done_q && !restart_i && !jump_i;
   wire a_good = misr_a_q == stored;
   wire b_good = misr_b_q == stored;
   wire [SETS-1:0] set_bit = {{(SETS - 1) {1'b0}}, 1'b1} << done_set_q;
@@ -32,6 +35,13 @@ module evr_regs_scrub_chk #(
 
   a_restart_at_zero :
   assert property (@(posedge clk) disable iff (!rst_n) restart_i |=> index_q == 0);
+
+  a_jump_to_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jump_i && !restart_i |=> index_q == $past(jump_index));
+
+  a_jump_to_bank_set :
+  assert property (@(posedge clk) disable iff (!rst_n) jump_i |-> jump_set_i != 0 && jump_set_i < SETS);
 
   a_set_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |-> done_set_q < SETS);
@@ -89,6 +99,9 @@ bind evr_regs_scrub evr_regs_scrub_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .restart_i(restart_i),
+    .jump_i(jump_i),
+    .jump_set_i(jump_set_i),
+    .jump_index(jump_index),
     .index_q(index_q),
     .done_q(done_q),
     .done_set_q(done_set_q),

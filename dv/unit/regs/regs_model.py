@@ -419,6 +419,7 @@ class RegsModel:
         self.landed = 0
         self.recompute = 0
         self.hold = 0
+        self.last_select = 0
         self.pending = 0
         self.dirty = 0
         self.en = (self.k("CTRL_RESET") >> self.k("CTRL_EN_LSB")) & 1
@@ -693,17 +694,23 @@ class RegsModel:
             self.recompute = 0
             if landing:
                 self.landed = 1
-        elif self.edge2:
+        jump = None
+        if not upd and self.edge2:
             self.recompute = int(clean and (old_select != old_applied_set or self.landed))
-            # a switch put off holds the phase manager's present with it
-            self.hold = int(not clean and old_select != old_applied_set)
+            # a switch put off holds the phase manager's present with it, and sends the
+            # scrubber to the selected set unless the last edge 2 held a switch to it already
+            put_off = not clean and old_select != old_applied_set
+            if put_off and not (self.hold and self.last_select == old_select):
+                jump = 1 + old_select
+            self.hold = int(put_off)
+            self.last_select = old_select
             if clean:
                 self.landed = 0
         self.edge2 = self.edge1
         self.edge1 = int(bool(upd))
 
         # scrubber, all stages from the state before the edge
-        self.step_scrub(landing, old_a, old_b, old_sig)
+        self.step_scrub(landing, old_a, old_b, old_sig, jump)
 
         # copies and signatures: a landing wins over a rewrite
         if landing:
@@ -793,15 +800,18 @@ class RegsModel:
         if write and address == self.addr("TLM_CTRL"):
             self.tlm_ctrl = data & self.tlm_window_mask
 
-    def step_scrub(self, landing, old_a, old_b, old_sig):
+    def step_scrub(self, landing, old_a, old_b, old_sig, jump=None):
         """One edge of the scrubber. Word k of the pass is read at one edge, compacted at the
-        next, compared at the one after, and its set is rewritten at the third."""
+        next, compared at the one after, and its set is rewritten at the third. A landing
+        restarts the pass at set 0 and a jump at the first word of set jump, and both drop
+        the words in flight."""
+        flush = landing or jump is not None
         # the decision registered at the last edge acts at this one
         self.applied_decision = None
         if self.decision is not None and self.decision[0] in ("a", "b", "sig"):
             self.applied_decision = self.decision
         decision = None
-        if self.fold is not None and self.fold["last"] and not landing:
+        if self.fold is not None and self.fold["last"] and not flush:
             number = self.fold["set"]
             stored = old_sig[number]
             a_good = self.misr_a == stored
@@ -817,16 +827,21 @@ class RegsModel:
             read = self.read_stage
             self.misr_a = misr([read["a"]]) if read["first"] else step_misr(self.misr_a, read["a"])
             self.misr_b = misr([read["b"]]) if read["first"] else step_misr(self.misr_b, read["b"])
-            if not landing:
+            if not flush:
                 fold = {"last": read["last"], "set": read["set"]}
         read_stage = None
         key = self.pass_words[self.walk]
         number = self.set_of[key]
         first = self.sets[number].index(key) == 0
         last = self.sets[number].index(key) == self.set_last(number)
-        if not landing:
+        if not flush:
             read_stage = {"a": old_a[key], "b": old_b[key], "first": first, "last": last, "set": number}
-        self.walk = 0 if landing or self.walk == len(self.pass_words) - 1 else self.walk + 1
+        if landing or self.walk == len(self.pass_words) - 1:
+            self.walk = 0
+        else:
+            self.walk += 1
+        if jump is not None and not landing:
+            self.walk = self.pass_words.index(self.sets[jump][0])
         self.decision = decision
         self.fold = fold
         self.read_stage = read_stage

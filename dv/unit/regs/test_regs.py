@@ -1457,10 +1457,11 @@ async def test_dr26_bank_switch_waits_for_repair(dut):
                 "the shadow pair and the main word come from different sets"
             pair = shadow_coefficients(ki, 18, 10)
             assert bench.out("cfg_ski_lo_o") == pair & 0x3FF and bench.out("cfg_ski_up_o") == pair >> 16
-        if model.copy_a[ki1] != model.copy_b[ki1]:
+        # the scrubber restarts at the put-off set, so the repair can come within the frame
+        if holds[-1]:
+            assert switched is None, f"frame {frame}: regs_bank_hold high after the switch"
             assert (kp, ki) == (old["KP"], old["KI"]), f"frame {frame}: switched to a set with a bad copy"
             assert not any(flags)
-            assert holds[-1] == 1, f"frame {frame}: the switch is put off but regs_bank_hold is low"
             held += 1
         elif switched is None and any(flags):
             switched = frame
@@ -1478,6 +1479,69 @@ async def test_dr26_bank_switch_waits_for_repair(dut):
         await bench.frame()
         assert bench.out("regs_bank_hold_o") == 0, "regs_bank_hold high with the applied set selected"
         assert (bench.out("cfg_kp_o"), bench.out("cfg_ki_o")) == (new["KP"], new["KI"])
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_put_off_switch_restarts_scrub(dut):
+    """A switch put off by a bad copy restarts the scrub pass at the selected set.
+    Copy B of KP of the new bank is upset just after the pass has read it, so the
+    pass alone would find it only one pass later. From "Applied registers" and
+    "Scrub": the rewrite comes 14 + 3 clocks (minimal build 9 + 3) after the edge
+    2 that puts the switch off, and the switch is made at the first edge 2 that
+    comes one clock or more after the rewrite. Update spacings of 16, of the
+    rewrite time plus one and of 9 clocks are run."""
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    base = model.addr("BANK_BASE")
+    stride = model.k("BANK_STRIDE")
+    kp_ofs = model.k("BANK_KP_OFS")
+    set_words = 14 if PARAMS["HAS_RPR"] else 9
+    rewrite = set_words + 3
+    kp = {bank: 2000 + 1000 * bank for bank in range(3)}
+    for bank, value in kp.items():
+        await bench.write(base + stride * bank + kp_ofs, value)
+    dut.bank_count_i.value = 1
+    await commit_and_land(bench)
+    await bench.frame()
+
+    for bank, spacing in ((1, 16), (2, rewrite + 1), (0, 9)):
+        address = base + stride * bank + kp_ofs
+        first = model.pass_words.index(address)
+        await wait_for(bench, lambda: int(dut.u_scrub.index_q.value) == first + 1, 2 * len(model.pass_words),
+                       f"the scrub read of bank {bank}")
+        await bench.deposit(copy_handle(dut, model, address, "b"), kp[bank] ^ 0x10,
+                            lambda: model.upset_copy(address, "b", kp[bank] ^ 0x10))
+        dut.bank_count_i.value = bank + 1
+        await bench.update()
+        await bench.clocks(2)
+        await FallingEdge(dut.clk)
+        assert bench.out("regs_bank_hold_o") == 1, f"bank {bank}: the switch was not put off"
+
+        # updates at the given spacing, counted in clocks from the put-off edge 2
+        repaired = None
+        switched = None
+        for clock in range(1, 4 * spacing + 1):
+            # the strobe for the next edge is driven after this one, as the monitor reads it
+            await RisingEdge(dut.clk)
+            dut.adc_upd_i.value = int((clock + 1) % spacing == spacing - 2)
+            await FallingEdge(dut.clk)
+            # the repair pulse is high in the clock that ends with the rewrite edge
+            if bench.out("regs_scrub_repair_o") and repaired is None:
+                repaired = clock + 1
+            if clock % spacing == 0 and switched is None:
+                if bench.out("regs_recompute_o"):
+                    switched = clock
+                    assert bench.out("regs_bank_hold_o") == 0
+                else:
+                    assert bench.out("regs_bank_hold_o") == 1, f"bank {bank}: hold low without a switch"
+        dut.adc_upd_i.value = 0
+        expected = -(-(rewrite + 1) // spacing) * spacing
+        assert repaired == rewrite, f"bank {bank}: rewrite {repaired} clocks after the put-off edge 2, not {rewrite}"
+        assert switched == expected, f"bank {bank}, spacing {spacing}: switch at {switched} clocks, not {expected}"
+        assert bench.out("cfg_kp_o") == kp[bank], f"the switch to bank {bank} did not land"
+        await bench.frame()
     await bench.settle()
 
 
