@@ -665,9 +665,12 @@ yet. Those rows are also in the known-issues list of the README.
        commit ends the wait, and the removal of a faulted phase waits in the
        same way (DR-55).
      - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold flag),
-       ``regs::test_put_off_switch_restarts_scrub`` and the assertion
-       ``a_count_with_bank`` of the phase-manager checker; no top-level test
-       of the held add and drop yet
+       ``regs::test_put_off_switch_restarts_scrub``,
+       ``rpr_cfg::test_load_step_with_put_off_bank`` (a held all-in set),
+       ``rpr_cfg::test_bank_switch_waits_for_repair`` (a held drop, in the
+       known-issues list until the reference model restarts its scrub pass
+       at a put-off set) and the assertion ``a_count_with_bank`` of the
+       phase-manager checker
    * - DR-50
      - The main and both channels read single registers outside evr_regs
        that no vote covers: the captured error code, the captured Vin code
@@ -726,10 +729,13 @@ yet. Those rows are also in the known-issues list of the README.
        staged for a fault and differs from the healthy set is withdrawn when
        ``tre_active`` is high or an all-in request is pending, and the all-in
        rule stages the full set at that edge.
-     - ``regs::test_put_off_switch_restarts_scrub`` (rewrite time and switch
-       edge at three spacings), the assertions ``a_jump_at_new_hold``,
-       ``a_jump_to_set`` and ``a_withdraw_when_due``; the top-level load step
-       with a deposited copy is not written yet
+     - ``rpr_cfg::test_load_step_with_put_off_bank`` (copy of bank 7 upset
+       at the all-in announce: rewrite 17 clocks after the put-off edge 2,
+       eight phases and bank 7 on one update two updates late, 26.7 mV
+       peak), ``rpr_cfg::test_waiting_drop_gives_way_to_all_in``,
+       ``regs::test_put_off_switch_restarts_scrub`` (rewrite time and switch
+       edge at three spacings), and the assertions ``a_jump_at_new_hold``,
+       ``a_jump_to_set`` and ``a_withdraw_when_due``
    * - DR-55
      - Phase OCP at four phases with no idle phase while set 2 has a
        differing copy: the fault drop was presented at once, so the count
@@ -765,5 +771,6 @@ yet. Those rows are also in the known-issues list of the README.
      - The flag and the staged set already sat in one triplicated register
        with the other phase-manager state and are now listed in "Timers and
        flags". The flag no longer decides a present, only a withdraw.
-     - the TMR proof of ``evr_tmr_reg`` (``make formal``); no deposit into
-       one copy of the staged set at the top level yet
+     - ``units_phmgr::test_phase_manager_tmr_upsets``, which flips random
+       bits of one copy of every triplicated phase-manager register, the
+       staged set included, and the TMR proof of ``evr_tmr_reg``

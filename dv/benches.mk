@@ -495,7 +495,9 @@ sharing_moves_TIMEOUT := 5400
 
 # the shadow and its configuration at the top level: upsets in one copy of the
 # applied words that the main and the shadow both read, a bank switch while a
-# copy of the new set differs, and a shadow upset while a write waits
+# copy of the new set differs (with a drop, a load step on the plant and a
+# drop that gives way to a transient event), and a shadow upset while a write
+# waits
 BENCHES += rpr_cfg
 rpr_cfg_TOP := evr_top
 rpr_cfg_FILES := rtl/evr_default.f

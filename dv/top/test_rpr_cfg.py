@@ -1,11 +1,18 @@
 import re
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import evr_model
 import supervisor_model
 from evr_env import MAX_SLEW, Env, bring_up, read_int
-from top_checks import PhaseCheck
+from test_loop_corners import managed
+from test_loop_corners import scripted as scripted_phases
+from test_transient import load_step_run
+from test_units_phmgr import Currents
+from top_checks import MAP, PhaseCheck
+
+BENCH = "rpr_cfg"
 
 FRAME = 16
 ACTIVE_BANK = 7
@@ -316,3 +323,112 @@ async def test_shadow_upset_refuses_commit(dut):
     assert refused["SCRUB"] == 0 and repairs_after == repairs, f"scrub repairs {repairs} to {repairs_after}"
     assert fault == 0, f"FAULT {fault:#x}"
     assert kp_final == kp_new and accepted["CFG_ERR"] == 0, f"KP {kp_final} after the second commit, {accepted}"
+
+
+@cocotb.test()
+async def test_load_step_with_put_off_bank(dut):
+    """The step from one phase, with copy B of KP of bank 7 upset in the clock
+    after the all-in announce, so the switch to bank 7 is put off. From
+    "Transient events and DVID", "Applied registers" and "Scrub": the scrub
+    pass restarts at bank 7 and rewrites the copy 17 clocks after the put-off
+    edge 2, and the eight phases and bank 7 land on one update, at most three
+    updates after the announce (one plus the two of the wait). The step stays
+    within 45 mV and 1% after 30 us."""
+    names = ("phmgr_count", "phmgr_bank", "regs_bank_hold")
+    events = []
+    marks = {}
+    word = dut.u_regs.u_cfg.g_set[7].g_word[0].u_word
+
+    async def watch():
+        clock = 0
+        while True:
+            await RisingEdge(dut.clk)
+            clock += 1
+            if marks.get("announce") == clock - 1:
+                # the clock after the announce edge, so edge 2 finds the copies differing
+                word.u_copy_b.q.value = int(word.u_copy_b.q.value) ^ 0x400
+                marks["upset"] = clock
+            await ReadOnly()
+            values = {n: int(getattr(dut, n).value) for n in names}
+            values["differ"] = int(word.u_copy_a.q.value != word.u_copy_b.q.value)
+            events.append((clock, values, int(dut.u_regs.u_cfg.applied_set_q.value)))
+            if "announce" not in marks and values["phmgr_bank"] == 8:
+                marks["announce"] = clock
+
+    async def start_watch(rig):
+        cocotb.start_soon(watch())
+
+    figures = await load_step_run(dut, "load_step_put_off", manage=1, before_step=start_watch, bench=BENCH)
+    assert figures["count_before_step"] == 1, f"not shed to one phase before the step: {figures}"
+    assert "upset" in marks, f"no announce of eight phases: {marks}"
+    announce = marks["announce"]
+    held = [clock for clock, values, _ in events if values["regs_bank_hold"]]
+    assert held, "the switch to bank 7 was never put off"
+    put_off = held[0]
+    assert put_off == announce + 2, f"hold from clock {put_off}, announce at {announce}"
+    repaired = next(clock for clock, values, _ in events if clock > marks["upset"] and not values["differ"])
+    assert repaired == put_off + 17, f"copy rewritten at clock {repaired}, put off at {put_off}"
+    present = next(clock for clock, values, _ in events if values["phmgr_count"] == 8)
+    switch = next(clock for clock, _, applied in events if applied == 7)
+    assert present == switch, f"count 8 at clock {present}, bank 7 applied at clock {switch}"
+    late = (present - announce + 8) // 16 - 1
+    assert 1 <= late <= 2, f"eight phases at clock {present}, announce at {announce}: {late} updates late"
+    dut._log.info(f"announce at {announce}, upset at {marks['upset']}, hold from {put_off} to {held[-1]}, "
+                  f"copy rewritten at {repaired}, count and bank 7 at {present}, {late} updates late")
+
+
+@cocotb.test()
+async def test_waiting_drop_gives_way_to_all_in(dut):
+    """A drop is announced while copy B of word 0 of its bank set differs, so
+    it waits with its put-off switch, and a transient apply event follows.
+    From "Staging and presenting" and "Decision at edge 0": at the first edge
+    0 that finds the hold high and the all-in request pending the waiting
+    drop is withdrawn and the all-in rule stages every healthy phase, so the
+    dropped count is never presented and the count reaches 8, with its bank,
+    within four updates of the announce."""
+    tre = MAP.put("TRE_CFG", "EN", 1, MAP.reset("TRE_CFG"))
+    currents = Currents(900)
+    env, rules = await scripted_phases(dut, managed(dwell=4) + [(MAP.addr("TRE_CFG"), tre)], currents=[5] * 8)
+    env.iph_source = currents
+    env.err_default = lambda env: 2
+    await env.clocks(60 * FRAME)
+    counts = []
+    marks = {}
+
+    async def watch():
+        clock = 0
+        while True:
+            await RisingEdge(dut.clk)
+            clock += 1
+            if marks.get("announce") == clock - 1:
+                word = dut.u_regs.u_cfg.g_set[marks["bank"] - 1].g_word[0].u_word
+                word.u_copy_b.q.value = int(word.u_copy_b.q.value) ^ 0x400
+                env.err_script.extend([70, 80, 60, 50, 40, 30, 25, 20, 15, 12, 10, 9] + [4] * 8)
+            await ReadOnly()
+            count = int(dut.phmgr_count.value)
+            bank = int(dut.phmgr_bank.value)
+            counts.append((clock, count, bank, int(dut.regs_bank_hold.value),
+                           int(dut.u_regs.u_cfg.applied_set_q.value)))
+            if "announce" not in marks and bank + 1 == count and count > 1:
+                marks.update(announce=clock, bank=bank, count=count)
+
+    cocotb.start_soon(watch())
+    currents.total = 60
+    for _ in range(200):
+        if "announce" in marks:
+            break
+        await env.clocks(FRAME)
+    assert "announce" in marks, "no drop announced at 7.5 A"
+    await env.clocks(8 * FRAME)
+    announce = marks["announce"]
+    after = [entry for entry in counts if entry[0] > announce]
+    assert any(hold for _, _, _, hold, _ in after), "the drop's switch was never put off"
+    assert all(count != marks["bank"] for _, count, _, _, _ in after), \
+        f"the waiting drop to {marks['bank']} phases was presented: {after[::16]}"
+    full = next((clock for clock, count, _, _, _ in after if count == 8), None)
+    assert full is not None and full - announce <= 4 * FRAME, \
+        f"eight phases at clock {full}, drop announced at {announce}"
+    applied = next(applied for clock, _, _, _, applied in after if clock == full)
+    assert applied == 7, f"count 8 at clock {full} with bank set {applied} applied"
+    dut._log.info(f"drop from {marks['count']} announced at clock {announce}, eight phases at {full}")
+    assert not rules.findings, "\n".join(rules.findings[:10])

@@ -6,7 +6,6 @@ from plant import BuckPlant, Waveform, load_step
 from plant_rig import MAP, SETPOINT, Rig, clocks_for, microseconds, write_result
 
 BENCH = "transient"
-MAKE_TARGET = f"make test BENCH={BENCH}"
 
 # targets from the requirements
 LOAD_STEP_LIMIT = 45e-3
@@ -29,7 +28,7 @@ def transient_warned(warn):
     return bool(warn >> MAP.lsb("WARN", "TRANSIENT") & 1)
 
 
-async def load_step_run(dut, name, manage):
+async def load_step_run(dut, name, manage, before_step=None, bench=BENCH):
     plant = BuckPlant(vout=0.0)
     rig = Rig(dut, plant)
     await rig.bring_up()
@@ -47,6 +46,8 @@ async def load_step_run(dut, name, manage):
     status = await rig.read(MAP.addr("STATUS"))
     count_before = MAP.get("STATUS", "COUNT", status)
     await rig.write(MAP.addr("WARN"), 0xFFFFFFFF)
+    if before_step is not None:
+        await before_step(rig)
 
     step_time = (rig.clock + 100) * 3e-9
     plant.load_wave = load_step(step_time, 0.0, STEP_HIGH, STEP_SLEW)
@@ -60,7 +61,7 @@ async def load_step_run(dut, name, manage):
     recorder = rig.recorder
     all_on = next((clock for clock, mask in recorder.enable_changes if clock >= step_clock and mask == 0xFF), None)
     figures = {
-        "make_target": MAKE_TARGET,
+        "make_target": f"make test BENCH={bench}",
         "count_before_step": count_before,
         "count_after": MAP.get("STATUS", "COUNT", status),
         "load_step_a": STEP_HIGH,
@@ -74,7 +75,7 @@ async def load_step_run(dut, name, manage):
         "transient_warned": transient_warned(warn),
         "target_met": recorder.window_peak <= LOAD_STEP_LIMIT and recorder.settle_peak <= SETTLE_BAND * SETPOINT,
     }
-    write_result(BENCH, name, figures)
+    write_result(bench, name, figures)
     dut._log.info(f"{name}: {figures}")
 
     findings = rig.check_pulses(step_clock - clocks_for(10e-6))
