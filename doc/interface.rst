@@ -949,8 +949,9 @@ ADC checks
    * - tag
      - a current sample is matched to the outstanding starts by its age and
        tag, as described under "Current-tag match"
-     - ``WARN.TAG``; ``ADC_CFG.TAG_LIMIT`` consecutive mismatches (0 acts as
-       1) raise the ADC fault, cause TAG
+     - ``WARN.TAG``; ``ADC_CFG.TAG_LIMIT`` consecutive mismatches, or as
+       many mismatches of one phase with no accepted sample of that phase
+       (0 acts as 1), raise the ADC fault, cause TAG
    * - cross-check
      - in REGULATE, per frame, with e the error code, v the Vout code of the
        same start and d the DAC code at that start: fail when
@@ -979,8 +980,9 @@ start does not answer it.
 The first sample after reset never counts as a repetition, each run of
 repeats gives one warning, and ``ADC_REPEAT`` = 0 turns the warning off. The
 cross-check count is cleared whenever the run state is not REGULATE, and a
-frame whose error or Vout conversion timed out is not checked. The tag and
-cross-check counts restart after their cause is raised.
+frame whose error or Vout conversion timed out is not checked. The tag counts
+(the consecutive count and every phase count) and the cross-check count
+restart after their cause is raised.
 
 A Vin code below the UVLO level is UVLO, never an ADC fault. The total
 current Itot is the sum of the latest samples of the active phases. It loads
@@ -999,8 +1001,9 @@ converter that arrives while at least one current start is outstanding. A
 valid strobe with no current start outstanding is ignored. The age of a start
 is the number of clocks from its start edge, and a start of age 0 answers no
 sample. Current starts are two clocks apart, so at most one outstanding start
-has a given age. A tag of N or more, or of a phase with no outstanding start,
-matches no start.
+has a given age. A tag of ``EVR_PHASES`` (the number of phases built) or
+more, or of a phase with no outstanding start, matches no start. Below, n is
+the number of active phases.
 
 Every outstanding start holds its phase and a charged flag, which is clear
 when the start is issued. A start is charged when a sample is discarded
@@ -1013,12 +1016,15 @@ sample is matched by the first rule below that applies.
 
 #. Timed: LAT is known and an outstanding start T has age LAT.
 
-   a. If the phase of T equals the tag, the sample answers T. The exception
-      is a case where the uncharged starts older than T include one of the
-      tag's phase and one of another phase. The sample then answers the
-      oldest uncharged older start of the tag's phase, so a conversion late
+   a. If the phase of T equals the tag, the sample answers T. There are two
+      exceptions, both where the uncharged starts older than T include one
+      of the tag's phase, and in both the sample answers the oldest
+      uncharged older start of the tag's phase. The first applies when
+      those starts also include one of another phase, so a conversion late
       by whole rounds of the active phases is taken as late rather than as
-      that many lost conversions.
+      that many lost conversions. The second applies when they are all of
+      the tag's phase and the previous sample did not hold its verdict. The
+      sample then holds its verdict, as described under "Held verdict".
    b. Otherwise, if an outstanding start older than T has the phase of the
       tag, charged or not, the sample answers the oldest such start.
    c. Otherwise, if the repeat rule applies, the sample is a repeat.
@@ -1055,7 +1061,18 @@ A sample that counts one or more mismatches raises one ``WARN.TAG``, and the
 consecutive-mismatch count steps by their number. The count raises cause TAG
 when it reaches ``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count
 after its lost starts have been counted, so k consecutive lost starts raise
-TAG exactly when k is at least the limit. The starts that a sample answers or
+TAG exactly when k is at least the limit.
+
+Every mismatch also belongs to a phase. A lost start belongs to its own
+phase, a wrong conversion to the phase of T, and a miss to the phase of the
+start that it charges (a miss that charges no start belongs to no phase).
+The block keeps a mismatch count per phase, which steps by the mismatches of
+that phase that a sample counts and raises cause TAG when it reaches
+``ADC_CFG.TAG_LIMIT``. An accepted sample clears the count of the phase
+named by its tag, after its own lost starts have been counted. A phase whose
+codes all come back with the tag of another phase is thereby caught within
+``ADC_CFG.TAG_LIMIT`` rounds, although the samples of the other phases keep
+clearing the consecutive count. The starts that a sample answers or
 passes over leave at the edge that samples its valid strobe, and a start is
 charged at that edge too. ``WARN.TAG`` and the cause follow one clock after
 the clock in which the sample is reported, or would be if it were accepted.
@@ -1104,10 +1121,40 @@ age LAT and is followed at once by the untimed rule. The younger candidate
 brings LAT down when two consecutive samples are wrong because LAT is longer
 than the latency of the converter.
 
+Held verdict
+~~~~~~~~~~~~
+
+When every uncharged start older than T has the tag's phase, which with
+single events happens only with one active phase, the sample cannot tell
+whether its conversion came back 2m clocks late or the m conversions before
+it were lost. The block first takes it as late. The sample answers the oldest
+uncharged older start of the tag's phase and holds its verdict, and the next
+sample settles it.
+
+* The conversions after a late one come back one clock apart until they
+  have caught up, so the next sample finds no start at age LAT. It is matched
+  by the untimed rule, which answers the following starts in order while LAT
+  follows them back to the latency of the converter. Nothing is counted.
+* After lost conversions the next sample arrives at age LAT again. Because
+  the previous sample held its verdict, rule 1a answers T with neither
+  exception, and the starts it passes over count as lost under the same
+  rules as any other lost start. The ``WARN.TAG`` of the loss therefore
+  comes with this second sample.
+
+A sample holds its verdict only through the second exception of rule 1a, and
+the next sample ends the hold, whatever rule matches it. The code of the
+holding sample is stored as the latest sample of the phase named by its tag,
+which is right in both readings. A start that reaches its timeout while a
+verdict is held times out as described above.
+
+Single events
+~~~~~~~~~~~~~
+
 The table below gives what single events do with a converter of latency L,
-where LAT equals L before the event and N phases are active. After each of
+where LAT equals L before the event and n phases are active. After each of
 them the match is back on the samples' own starts from the second sample
-after the event, except where the event is taken as lost conversions.
+after the event, except after a rise of the latency with one active phase,
+which is taken as lost conversions.
 
 .. list-table::
    :header-rows: 1
@@ -1115,10 +1162,15 @@ after the event, except where the event is taken as lost conversions.
    * - Event
      - Match
      - ``WARN.TAG``
-   * - one lost conversion
+   * - one lost conversion, n of 2 or more
      - the next sample answers its own start (1a), and the lost start counts
        one mismatch
      - one
+   * - one lost conversion, or m in a row, one active phase
+     - the next sample answers the first lost start and holds its verdict
+       (second exception of 1a). The sample after it answers its own start
+       (1a), and the m starts that it passes over count as lost
+     - one, with m mismatches, from the second sample
    * - one wrong tag, whatever phase it names
      - a wrong conversion (1d) whose code is discarded. The next sample
        answers its own start, and the charged start leaves with no count
@@ -1126,26 +1178,29 @@ after the event, except where the event is taken as lost conversions.
    * - the latency rises or falls by an odd number of clocks, or falls by 1
      - untimed (3), and LAT follows at once
      - none
-   * - the latency rises by 2m clocks, N of 2 or more
+   * - the latency rises by 2m clocks, n of 2 or more
      - the next two samples answer their own starts as older starts (1a
        exception or 1b), and the second confirms the new LAT
      - none
    * - the latency rises by 2m clocks, one active phase
-     - taken as m lost conversions. Every later sample answers the start m
-       places after its own, which has the same phase
-     - one, with m mismatches
+     - taken as m lost conversions. The next sample answers its own start and
+       holds its verdict, and the sample after it answers the start m places
+       after its own (1a), which has the same phase, and the m starts
+       between count as lost. Every later sample answers the start m places
+       after its own
+     - one, with m mismatches, from the second sample
    * - one conversion 2m clocks late, the following ones coming back by one
-       clock each, N of 2 or more
+       clock each, n of 2 or more
      - the late sample answers its own start as an older start and the
        following ones follow their latency, so LAT is not moved
      - none
    * - one conversion 2m clocks late, the following ones coming back by one
        clock each, one active phase
-     - taken as m lost conversions followed by falls of the latency. Every
-       later sample answers the start d places after its own, which has the
-       same phase, where d is the smaller of m and (L - 1) / 2 rounded down
-     - one, with m mismatches
-   * - lost first conversion after reset, N of 2 or more
+     - the late sample answers its own start and holds its verdict (second
+       exception of 1a). The following ones answer their own starts
+       untimed (3), and LAT follows them back to L
+     - none
+   * - lost first conversion after reset, n of 2 or more
      - the first sample answers the second start (2), and the first counts
        as lost
      - one
@@ -1174,14 +1229,17 @@ takes the interpretation given here.
   next one, and the candidate is not confirmed. The next sample answers its
   own start, and the start of the wrongly tagged sample counts one mismatch.
   This gives one ``WARN.TAG``.
-* With one active phase, m lost conversions in a row look like a rise of 2m
-  clocks, and the block counts them as lost. When the active phases later
+* With one active phase, a rise of the latency by 2m clocks looks like m
+  lost conversions, and the block counts them as lost, with one
+  ``WARN.TAG``. The m mismatches raise cause TAG when m reaches
+  ``ADC_CFG.TAG_LIMIT``. Every later sample answers the start m places after
+  its own, which has the same phase. When the active phases later
   change, so that the start m places after a sample's own carries another
   phase, the next samples are wrong conversions until the start of a
   sample's own phase, charged by one of them, is the older start of rule 1b.
   Two such samples then confirm the latency of the converter. With m = 1
   this costs one further ``WARN.TAG``.
-* With N of 2 or more, m lost conversions in a row, m a multiple of N, look
+* With n of 2 or more, m lost conversions in a row, m a multiple of n, look
   like one conversion late by 2m clocks followed by a rise of 2m clocks, and
   the block takes them as late (the exception of rule 1a). It counts
   nothing, and every later sample answers the start m places before its
