@@ -150,6 +150,8 @@ module evr_adc_if #(
   wire temp_expire;
   wire iph_accept;
   wire [(1<<IPH_PTR_W)-1:0] iph_lost;
+  wire [(1<<IPH_PTR_W)-1:0] iph_charge;
+  wire [(1<<IPH_PTR_W)*EVR_TAG_W-1:0] iph_entry_phase;
   wire iph_miss;
   wire iph_wrong;
   wire iph_expire;
@@ -174,6 +176,8 @@ module evr_adc_if #(
       .head_data_o(err_head),
       .accept_o(err_take),
       .lost_o(),
+      .charge_o(),
+      .entry_data_o(),
       .miss_o(),
       .wrong_o(),
       .expire_o(err_expire)
@@ -195,6 +199,8 @@ module evr_adc_if #(
       .head_data_o(vout_head),
       .accept_o(vout_take),
       .lost_o(),
+      .charge_o(),
+      .entry_data_o(),
       .miss_o(),
       .wrong_o(),
       .expire_o(vout_expire)
@@ -216,6 +222,8 @@ module evr_adc_if #(
       .head_data_o(),
       .accept_o(vin_take),
       .lost_o(),
+      .charge_o(),
+      .entry_data_o(),
       .miss_o(),
       .wrong_o(),
       .expire_o(vin_expire)
@@ -237,6 +245,8 @@ module evr_adc_if #(
       .head_data_o(),
       .accept_o(temp_take),
       .lost_o(),
+      .charge_o(),
+      .entry_data_o(),
       .miss_o(),
       .wrong_o(),
       .expire_o(temp_expire)
@@ -259,6 +269,8 @@ module evr_adc_if #(
       .head_data_o(),
       .accept_o(iph_accept),
       .lost_o(iph_lost),
+      .charge_o(iph_charge),
+      .entry_data_o(iph_entry_phase),
       .miss_o(iph_miss),
       .wrong_o(iph_wrong),
       .expire_o(iph_expire)
@@ -378,6 +390,8 @@ module evr_adc_if #(
       .phase_mask_i(phase_mask_i),
       .iph_accept(iph_accept),
       .iph_lost(iph_lost),
+      .iph_charge(iph_charge),
+      .iph_entry_phase(iph_entry_phase),
       .iph_miss(iph_miss),
       .iph_wrong(iph_wrong),
       .adc_iph_code_i(adc_iph_code_i),

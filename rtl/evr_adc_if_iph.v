@@ -7,6 +7,8 @@ module evr_adc_if_iph #(
     phase_mask_i,
     iph_accept,
     iph_lost,
+    iph_charge,
+    iph_entry_phase,
     iph_miss,
     iph_wrong,
     adc_iph_code_i,
@@ -38,6 +40,8 @@ module evr_adc_if_iph #(
   input wire [PHASES-1:0] phase_mask_i;
   input wire iph_accept;
   input wire [IPH_DEPTH-1:0] iph_lost;
+  input wire [IPH_DEPTH-1:0] iph_charge;
+  input wire [IPH_DEPTH*EVR_TAG_W-1:0] iph_entry_phase;
   input wire iph_miss;
   input wire iph_wrong;
   input wire [EVR_IPH_W-1:0] adc_iph_code_i;
@@ -71,6 +75,8 @@ module evr_adc_if_iph #(
   reg tag_miss_s1_q;
   reg tag_good_s1_q;
   reg [IPH_DEPTH-1:0] tag_lost_s1_q;
+  reg [IPH_DEPTH-1:0] tag_charge_s1_q;
+  reg [IPH_DEPTH*EVR_TAG_W-1:0] tag_phase_s1_q;
 
   // a taken sample answers a start of its own phase
   assign iph_head = adc_iph_tag_i;
@@ -100,11 +106,15 @@ module evr_adc_if_iph #(
       tag_miss_s1_q      <= 1'b0;
       tag_good_s1_q      <= 1'b0;
       tag_lost_s1_q      <= {IPH_DEPTH{1'b0}};
+      tag_charge_s1_q    <= {IPH_DEPTH{1'b0}};
+      tag_phase_s1_q     <= {(IPH_DEPTH * EVR_TAG_W) {1'b0}};
     end else begin
-      iph_vld_q     <= iph_accept;
-      tag_miss_s1_q <= iph_miss || iph_wrong;
-      tag_good_s1_q <= iph_accept;
-      tag_lost_s1_q <= iph_lost;
+      iph_vld_q       <= iph_accept;
+      tag_miss_s1_q   <= iph_miss || iph_wrong;
+      tag_good_s1_q   <= iph_accept;
+      tag_lost_s1_q   <= iph_lost;
+      tag_charge_s1_q <= iph_charge;
+      tag_phase_s1_q  <= iph_entry_phase;
       if (iph_accept) begin
         for (k = 0; k < PHASES; k = k + 1) begin
           if (iph_head == k[EVR_TAG_W-1:0]) begin
@@ -175,12 +185,58 @@ module evr_adc_if_iph #(
     end
   end
 
+  // mismatch count per phase
+  localparam integer TREE_N = 2 * IPH_DEPTH - 1;
+
+  reg [EVR_COUNT_W-1:0] phase_count_q[0:PHASES-1];
+  reg [TAG_SUM_W-1:0] phase_tree[0:PHASES*TREE_N-1];
+  reg [TAG_SUM_W-1:0] phase_sum[0:PHASES-1];
+  reg [PHASES-1:0] phase_bad;
+  reg [PHASES-1:0] phase_fault;
+  integer n;
+
+  always @(*) begin
+    for (k = 0; k < PHASES; k = k + 1) begin
+      for (n = 0; n < IPH_DEPTH; n = n + 1) begin
+        phase_tree[k*TREE_N+IPH_DEPTH-1+n] = {
+          {(TAG_SUM_W - 1) {1'b0}},
+          (tag_lost_s1_q[n] | tag_charge_s1_q[n]) &
+              (tag_phase_s1_q[n*EVR_TAG_W+:EVR_TAG_W] == k[EVR_TAG_W-1:0])
+        };
+      end
+      for (n = IPH_DEPTH - 2; n >= 0; n = n - 1) begin
+        phase_tree[k*TREE_N+n] = phase_tree[k*TREE_N+2*n+1] + phase_tree[k*TREE_N+2*n+2];
+      end
+      phase_sum[k] = {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, phase_count_q[k]} + phase_tree[k*TREE_N];
+      phase_bad[k] = (phase_tree[k*TREE_N] != {TAG_SUM_W{1'b0}});
+      phase_fault[k] = phase_bad[k] &
+          (phase_sum[k] >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < PHASES; k = k + 1) begin
+        phase_count_q[k] <= {EVR_COUNT_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < PHASES; k = k + 1) begin
+        if (tag_fault || (tag_good_s1_q && (iph_tag_q == k[EVR_TAG_W-1:0]))) begin
+          phase_count_q[k] <= {EVR_COUNT_W{1'b0}};
+        end else if (phase_bad[k]) begin
+          phase_count_q[k] <= phase_sum[k][EVR_COUNT_W-1:0];
+        end
+      end
+    end
+  end
+
   assign tag_limit = (cfg_tag_limit_i == {EVR_COUNT_W{1'b0}}) ?
       {{(EVR_COUNT_W - 1) {1'b0}}, 1'b1} : cfg_tag_limit_i;
   assign tag_bad = tag_miss_s1_q | (tag_lost_s1_q != {IPH_DEPTH{1'b0}});
   assign tag_step = lost_sum[0] + {{(TAG_SUM_W - 1) {1'b0}}, tag_miss_s1_q};
   assign tag_sum = {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_count_q} + tag_step;
-  assign tag_fault = tag_bad & (tag_sum >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit});
+  assign tag_fault = (tag_bad & (tag_sum >= {{(TAG_SUM_W - EVR_COUNT_W) {1'b0}}, tag_limit})) |
+      (|phase_fault);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,20 +4,22 @@ module evr_adc_if_track #(
     parameter integer DATA_W = 1,
     parameter integer TAGGED = 0
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [    TIME_W-1:0] tick_i,
-    input  wire [    TIME_W-1:0] timeout_i,
-    input  wire                  push_i,
-    input  wire [    DATA_W-1:0] push_data_i,
-    input  wire                  valid_i,
-    input  wire [    DATA_W-1:0] tag_i,
-    output wire [    DATA_W-1:0] head_data_o,
-    output wire                  accept_o,
-    output wire [(1<<PTR_W)-1:0] lost_o,
-    output wire                  miss_o,
-    output wire                  wrong_o,
-    output wire                  expire_o
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [           TIME_W-1:0] tick_i,
+    input  wire [           TIME_W-1:0] timeout_i,
+    input  wire                         push_i,
+    input  wire [           DATA_W-1:0] push_data_i,
+    input  wire                         valid_i,
+    input  wire [           DATA_W-1:0] tag_i,
+    output wire [           DATA_W-1:0] head_data_o,
+    output wire                         accept_o,
+    output wire [       (1<<PTR_W)-1:0] lost_o,
+    output wire [       (1<<PTR_W)-1:0] charge_o,
+    output wire [(1<<PTR_W)*DATA_W-1:0] entry_data_o,
+    output wire                         miss_o,
+    output wire                         wrong_o,
+    output wire                         expire_o
 );
 
   localparam integer DEPTH = 1 << PTR_W;
@@ -62,6 +64,7 @@ module evr_adc_if_track #(
   reg     [TIME_W-1:0] young_q;
   reg                  young_known_q;
   reg                  first_q;
+  reg                  hold_q;
   reg                  repeat_q;
   reg     [TIME_W-1:0] repeat_time_q;
   reg     [DATA_W-1:0] repeat_data_q;
@@ -164,7 +167,7 @@ module evr_adc_if_track #(
   assign untimed = ~first_sample & ~timed;
   assign timed_good = equal_by_age[timed_index];
   assign older_hit = hit_by_age[first_hit] & (first_hit < timed_index);
-  assign late_round = any_free_hit & (first_free_hit < timed_index) & (|other_by_age);
+  assign late_round = any_free_hit & (first_free_hit < timed_index) & ((|other_by_age) | ~hold_q);
   assign repeat_ok = (TAGGED != 0) & repeat_q & (repeat_data_q == tag_i);
   assign first_good = hit_by_age[0];
   assign first_second = ~first_good & hit_by_age[1];
@@ -214,8 +217,20 @@ module evr_adc_if_track #(
 
   assign accept_o = answer | repeat_take;
   assign lost_o = lost_mask;
-  assign miss_o = miss;
-  assign wrong_o = wrong;
+
+  // the charged start and the phase of every entry, from the oldest
+  genvar g;
+
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_entry
+      localparam [PTR_W-1:0] POSITION = g;
+      assign charge_o[g] = charge & (charge_index == POSITION);
+      assign entry_data_o[g*DATA_W+:DATA_W] = data_q[rd_ptr_q+POSITION];
+    end
+  endgenerate
+
+  assign miss_o   = miss;
+  assign wrong_o  = wrong;
   assign expire_o = expiring & ~head_silent;
 
   // latency updates
@@ -252,6 +267,15 @@ module evr_adc_if_track #(
       cand_known_q  <= (take_late || take_older || repeat_take) && !tag_confirm && (tag_age != lat_q);
       young_q <= young_age;
       young_known_q <= wrong && any_young && !young_confirm;
+    end
+  end
+
+  // a one-phase pass over older starts is held for one sample
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if ((TAGGED != 0) && sample) begin
+      hold_q <= take_late && !(|other_by_age);
     end
   end
 

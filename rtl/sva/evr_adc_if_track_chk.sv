@@ -45,7 +45,10 @@ module evr_adc_if_track_chk #(
     input wire                  expiring,
     input wire                  tag_confirm,
     input wire                  young_confirm,
-    input wire                  first_q
+    input wire                  first_q,
+    input wire                  hold_q,
+    input wire [(1<<PTR_W)-1:0] other_by_age,
+    input wire [(1<<PTR_W)-1:0] charge_o
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
@@ -122,6 +125,17 @@ module evr_adc_if_track_chk #(
   a_late_uncharged :
   assert property (@(posedge clk) disable iff (!rst_n) take_late |-> timed_good &&
       !charged_by_age[taken]);
+
+  // a held verdict is settled by the next sample, which cannot hold again
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_late && hold_q) |-> (other_by_age != 0));
+
+  a_hold_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) (TAGGED == 0) |-> !hold_q);
+
+  // the charged start is reported by its position
+  a_charge_position :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_o == (charge ? ({{(DEPTH - 1) {1'b0}}, 1'b1} << charge_index) : {DEPTH{1'b0}}));
 
   // lost starts are the uncharged starts older than the answered one
   a_lost_older :
@@ -221,5 +235,8 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .expiring(expiring),
     .tag_confirm(tag_confirm),
     .young_confirm(young_confirm),
-    .first_q(first_q)
+    .first_q(first_q),
+    .hold_q(hold_q),
+    .other_by_age(other_by_age),
+    .charge_o(charge_o)
 );
