@@ -705,10 +705,17 @@ tag that names the lost phase cannot move it. Samples with no start at the
 learnt age answer the oldest start of their tag and set the latency at once,
 and the first sample after reset looks at the two oldest starts only. With a
 converter of fixed latency each lost conversion and each wrong tag therefore
-counts exactly one mismatch, also with one active phase. All outstanding
-starts are compared in parallel in the clock of the valid strobe, and the
-count of lost starts is summed in the clock after it, beside the mismatch
-count.
+counts exactly one mismatch, also with one active phase. There a sample that
+would pass over starts of its own phase answers the oldest of them and holds
+its verdict for one sample. The catch-up codes after a late conversion come
+one clock apart and are matched untimed, so the late conversion counts
+nothing, while a next sample at the learnt age counts the passed starts as
+lost. Besides the consecutive count, every phase keeps a count of its own
+mismatches that only its own accepted samples clear, so a tag stuck on the
+value of another phase still raises cause TAG. All outstanding starts are
+compared in parallel in the clock of the valid strobe, and the count of lost
+starts and the per-phase counts are summed in the clock after it, beside the
+mismatch count.
 
 Verification
 ============

@@ -640,10 +640,10 @@ yet. Those rows are also in the known-issues list of the README.
        as late. A single lost or wrongly tagged conversion then gives exactly
        one ``WARN.TAG`` and a late one none, and the match is on the right
        start again from the second sample after it. With one active phase a
-       late conversion cannot be told from lost ones at its sample and
-       counts as lost, and a lost first conversion counts nothing. The pairs of events that cannot be told
-       apart, and the reading the block takes, are given under "Current-tag
-       match" in the specification. The update-spacing rule covers the error
+       late conversion is told from lost ones by the next sample (DR-59),
+       and a lost first conversion counts nothing. The pairs of events that
+       cannot be told apart, and the reading the block takes, are given under
+       "Current-tag match" in the specification. The update-spacing rule covers the error
        converter only.
      - ``units_adc::test_current_latency_rise``,
        ``model::test_latency_rise_answers_older_start``,
@@ -729,3 +729,52 @@ yet. Those rows are also in the known-issues list of the README.
      - ``regs::test_min_times_refuse_commit``,
        ``regs::test_dr28_shadow_upset_refuses_commit``,
        ``pwm_rules::test_min_times_above_period_refused``
+   * - DR-58
+     - With two active phases and the tag of phase 1 stuck at 0, every
+       phase-1 code is a wrong conversion and every phase-0 sample clears the
+       consecutive-mismatch count, which never passes 1. Over 80 starts this
+       gave 40 ``WARN.TAG`` and no cause, and no phase-1 sample was stored, so
+       the phase OCP of phase 1 was blind and the balance trim and Itot used a
+       stale value. Eight active phases behave the same.
+     - medium
+     - Fixed. Every mismatch also counts against the phase of its start, an
+       accepted sample clears only the count of its tag's phase, and a phase
+       count that reaches ``ADC_CFG.TAG_LIMIT`` raises cause TAG, so a stuck
+       tag is caught within ``ADC_CFG.TAG_LIMIT`` rounds. The per-phase sums
+       are taken in the clock after the sample, beside the lost count.
+     - ``model::test_stuck_tag_raises_cause_within_the_limit_in_rounds``,
+       ``model::test_phase_count_of_each_mismatch``; the ``adc_warnings``
+       bench against the model
+   * - DR-59
+     - With one active phase and a converter latency of 3, one conversion 8
+       clocks late whose following codes come back one clock apart until
+       they catch up was matched by its sample to the start at the learnt
+       age. The four starts before it counted as lost, which reached the
+       reset ``ADC_CFG.TAG_LIMIT`` of 4 and stopped the rail. A conversion 2
+       clocks late gave one ``WARN.TAG`` and left the match one start ahead.
+       A rise of the latency by 2m clocks gives the same first sample as m
+       lost conversions.
+     - high
+     - Fixed for the late conversion. A sample at the learnt age that passes
+       over uncharged starts all of its own phase answers the oldest of them
+       and holds its verdict. The next sample settles it at the clock rate
+       with no search: a catch-up code arrives one clock later, finds no
+       start at the learnt age and is matched untimed, while after lost
+       conversions the next sample is timed again and answers its own start,
+       and the starts it passes over count as lost. A rise of the latency by
+       2m clocks with one active phase cannot be told from m lost
+       conversions and is still counted as m lost, so a rise of 2 x
+       ``ADC_CFG.TAG_LIMIT`` clocks or more raises cause TAG. This stays a
+       known weakness, stated under "Current-tag match".
+     - ``model::test_late_conversion_with_one_phase_holds_its_verdict``,
+       ``model::test_lost_conversions_in_a_row_with_one_phase``; the
+       ``units_adc`` and ``adc_warnings`` benches against the model
+   * - DR-60
+     - The current-tag match used N both for ``EVR_PHASES`` ("a tag of N or
+       more") and for the number of active phases in its event table. With
+       the active mask {0, 5}, reading N as the active count made every code
+       tagged 5 a miss.
+     - low
+     - Fixed. A tag of ``EVR_PHASES`` or more matches no start, and n is the
+       number of active phases.
+     - the specification only
