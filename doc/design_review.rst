@@ -778,3 +778,20 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed. A tag of ``EVR_PHASES`` or more matches no start, and n is the
        number of active phases.
      - the specification only
+   * - DR-61
+     - With one active phase and a latency of 2, one lost conversion
+       together with a latency step to 3 leaves no start at the learnt age,
+       so the untimed rule answers the lost start and sets the latency to 5
+       with no ``WARN.TAG``. Every later sample answers the start before its
+       own. Each later add of a phase by current then gives one wrong
+       conversion and moves the learnt latency a further 2 clocks away, and
+       at the fifth add the lag passes ``ADC_CFG.TAG_LIMIT`` starts and
+       raises cause TAG. With a longer latency the lagging start reaches
+       ``ADC_CFG.TIMEOUT`` first.
+     - medium
+     - Open. It needs two events at once, while the specification brings
+       the match back after any single event. A rule that lets the first
+       sample of a phase that has just entered the active mask answer the
+       oldest start of that phase and set the learnt latency would end the
+       lag at the first add. It is not specified or built.
+     - no test
