@@ -783,11 +783,10 @@ yet. Those rows are also in the known-issues list of the README.
        together with a latency step to 3 leaves no start at the learnt age,
        so the untimed rule answers the lost start and sets the latency to 5
        with no ``WARN.TAG``. Every later sample answers the start before its
-       own. Each later add of a phase by current then gives one wrong
-       conversion and moves the learnt latency a further 2 clocks away, and
-       at the fifth add the lag passes ``ADC_CFG.TAG_LIMIT`` starts and
-       raises cause TAG. With a longer latency the lagging start reaches
-       ``ADC_CFG.TIMEOUT`` first.
+       own. Each later add of a phase by current gives wrong conversions and
+       moves the learnt latency further away. Traced with the reference
+       model, the add to three phases leaves it at 7 clocks and the add to
+       four phases raises cause TAG at the reset ``ADC_CFG.TAG_LIMIT`` of 4.
      - medium
      - Open. It needs two events at once, while the specification brings
        the match back after any single event. A rule that lets the first
