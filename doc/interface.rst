@@ -999,8 +999,9 @@ clocks. Every current sample is matched to an outstanding start by the age of
 the start and by the tag. A sample here is a valid strobe of the current
 converter that arrives while at least one current start is outstanding. A
 valid strobe with no current start outstanding is ignored. The age of a start
-is the number of clocks from its start edge, and a start of age 0 answers no
-sample. Current starts are two clocks apart, so at most one outstanding start
+is the number of clocks from its start edge. A start is outstanding from age
+1, so a start of age 0 answers no sample, is not charged and does not make a
+valid strobe a sample. Current starts are two clocks apart, so at most one outstanding start
 has a given age. A tag of ``EVR_PHASES`` (the number of phases built) or
 more, or of a phase with no outstanding start, matches no start. Below, n is
 the number of active phases.
