@@ -1220,6 +1220,12 @@ which is taken as lost conversions.
        own start (3)
      - one
 
+``PHASE_CFG.INSTALLED`` resets to every phase, so after ``rst_n`` the first
+current sample comes with all phases active unless every conversion before
+it has been lost or timed out while the active phases fell to one. The rows
+above and the case below for a first sample with one active phase apply
+only then.
+
 Some pairs of events cannot be told apart from another pair, and the block
 takes the interpretation given here.
 
