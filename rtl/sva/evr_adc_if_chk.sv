@@ -21,6 +21,7 @@ module evr_adc_if_chk #(
     input wire [       2:0] adc_iph_tag_i,
     input wire              iph_accept,
     input wire [      15:0] iph_lost,
+    input wire [      15:0] iph_charge,
     input wire              iph_miss,
     input wire              iph_wrong,
     input wire              adc_upd_o,
@@ -169,6 +170,15 @@ module evr_adc_if_chk #(
   a_err_rail_after_update :
   assert property (@(posedge clk) disable iff (!rst_n) adc_warn_o[5] |-> $past(adc_upd_s0_o));
 
+
+  // every wrong conversion charges one start, whose phase takes the mismatch
+  a_iph_wrong_charges :
+  assert property (@(posedge clk) disable iff (!rst_n) iph_wrong |-> $onehot(iph_charge));
+
+  a_iph_charge_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) (iph_charge != 0) |->
+      ((iph_miss || iph_wrong) && !iph_accept && (iph_lost == 0)));
+
 endmodule
 
 bind evr_adc_if evr_adc_if_chk #(
@@ -194,6 +204,7 @@ bind evr_adc_if evr_adc_if_chk #(
     .adc_iph_tag_i(adc_iph_tag_i),
     .iph_accept(iph_accept),
     .iph_lost(iph_lost),
+    .iph_charge(iph_charge),
     .iph_miss(iph_miss),
     .iph_wrong(iph_wrong),
     .adc_upd_o(adc_upd_o),
