@@ -642,10 +642,10 @@ yet. Those rows are also in the known-issues list of the README.
        as late. A single lost or wrongly tagged conversion then gives exactly
        one ``WARN.TAG`` and a late one none, and the match is on the right
        start again from the second sample after it. With one active phase a
-       late conversion cannot be told from lost ones at its sample and
-       counts as lost, and a lost first conversion counts nothing. The pairs of events that cannot be told
-       apart, and the reading the block takes, are given under "Current-tag
-       match" in the specification. The update-spacing rule covers the error
+       late conversion is told from lost ones by the next sample (DR-59),
+       and a lost first conversion counts nothing. The pairs of events that
+       cannot be told apart, and the reading the block takes, are given under
+       "Current-tag match" in the specification. The update-spacing rule covers the error
        converter only.
      - ``units_adc::test_current_latency_rise``,
        ``model::test_latency_rise_answers_older_start``,
@@ -794,3 +794,68 @@ yet. Those rows are also in the known-issues list of the README.
      - ``units_phmgr::test_phase_manager_tmr_upsets``, which flips random
        bits of one copy of every triplicated phase-manager register, the
        staged set included, and the TMR proof of ``evr_tmr_reg``
+   * - DR-58
+     - With two active phases and the tag of phase 1 stuck at 0, every
+       phase-1 code is a wrong conversion and every phase-0 sample clears the
+       consecutive-mismatch count, which never passes 1. Over 80 starts this
+       gave 40 ``WARN.TAG`` and no cause, and no phase-1 sample was stored, so
+       the phase OCP of phase 1 was blind and the balance trim and Itot used a
+       stale value. Eight active phases behave the same.
+     - medium
+     - Fixed. Every mismatch also counts against the phase of its start, an
+       accepted sample clears only the count of its tag's phase, and a phase
+       count that reaches ``ADC_CFG.TAG_LIMIT`` raises cause TAG, so a stuck
+       tag is caught within ``ADC_CFG.TAG_LIMIT`` rounds. The per-phase sums
+       are taken in the clock after the sample, beside the lost count.
+     - ``model::test_stuck_tag_raises_cause_within_the_limit_in_rounds``,
+       ``model::test_phase_count_of_each_mismatch``; the ``adc_warnings``
+       bench against the model
+   * - DR-59
+     - With one active phase and a converter latency of 3, one conversion 8
+       clocks late whose following codes come back one clock apart until
+       they catch up was matched by its sample to the start at the learnt
+       age. The four starts before it counted as lost, which reached the
+       reset ``ADC_CFG.TAG_LIMIT`` of 4 and stopped the rail. A conversion 2
+       clocks late gave one ``WARN.TAG`` and left the match one start ahead.
+       A rise of the latency by 2m clocks gives the same first sample as m
+       lost conversions.
+     - high
+     - Fixed for the late conversion. A sample at the learnt age that passes
+       over uncharged starts all of its own phase answers the oldest of them
+       and holds its verdict. The next sample settles it at the clock rate
+       with no search: a catch-up code arrives one clock later, finds no
+       start at the learnt age and is matched untimed, while after lost
+       conversions the next sample is timed again and answers its own start,
+       and the starts it passes over count as lost. A rise of the latency by
+       2m clocks with one active phase cannot be told from m lost
+       conversions and is still counted as m lost, so a rise of 2 x
+       ``ADC_CFG.TAG_LIMIT`` clocks or more raises cause TAG. This stays a
+       known weakness, stated under "Current-tag match".
+     - ``model::test_late_conversion_with_one_phase_holds_its_verdict``,
+       ``model::test_lost_conversions_in_a_row_with_one_phase``; the
+       ``units_adc`` and ``adc_warnings`` benches against the model
+   * - DR-60
+     - The current-tag match used N both for ``EVR_PHASES`` ("a tag of N or
+       more") and for the number of active phases in its event table. With
+       the active mask {0, 5}, reading N as the active count made every code
+       tagged 5 a miss.
+     - low
+     - Fixed. A tag of ``EVR_PHASES`` or more matches no start, and n is the
+       number of active phases.
+     - the specification only
+   * - DR-61
+     - With one active phase and a latency of 2, one lost conversion
+       together with a latency step to 3 leaves no start at the learnt age,
+       so the untimed rule answers the lost start and sets the latency to 5
+       with no ``WARN.TAG``. Every later sample answers the start before its
+       own. Each later add of a phase by current gives wrong conversions and
+       moves the learnt latency further away. Traced with the reference
+       model, the add to three phases leaves it at 7 clocks and the add to
+       four phases raises cause TAG at the reset ``ADC_CFG.TAG_LIMIT`` of 4.
+     - medium
+     - Open. It needs two events at once, while the specification brings
+       the match back after any single event. A rule that lets the first
+       sample of a phase that has just entered the active mask answer the
+       oldest start of that phase and set the learnt latency would end the
+       lag at the first add. It is not specified or built.
+     - no test
