@@ -901,6 +901,7 @@ class AdcChecks:
         self.first_answered = None
         self.last_rule = None
         self.last_answered = None
+        self.last_mismatches = 0
 
     def timeout_limit(self, cfg):
         return max(cfg.get("ADC_CFG", "TIMEOUT"), 2)
@@ -950,6 +951,10 @@ class AdcChecks:
             timed = next((index for index in answerable if edge - queue[index][0] == self.latency), None)
         if timed is not None:
             if queue[timed][1] == tag:
+                uncharged = [index for index in range(timed) if queue[index][0] not in self.charged]
+                late = next((index for index in uncharged if queue[index][1] == tag), None)
+                if late is not None and any(queue[index][1] != tag for index in uncharged):
+                    return "older", late, edge - queue[late][0]
                 return "timed", timed, self.latency
             older = next((index for index in range(timed) if queue[index][1] == tag), None)
             if older is not None:
@@ -964,8 +969,9 @@ class AdcChecks:
                     return "first", index, edge - queue[index][0]
             return "miss", None, None
 
-        match = next((index for index in answerable
-                      if queue[index][1] == tag and queue[index][0] not in self.charged), None)
+        candidates = [index for index in answerable if queue[index][1] == tag]
+        match = next((index for index in candidates if queue[index][0] not in self.charged),
+                     candidates[0] if candidates else None)
         if match is not None:
             return "untimed", match, edge - queue[match][0]
         if repeat:
@@ -1030,6 +1036,7 @@ class AdcChecks:
             self.candidate = None
             self.younger = None if took else younger
         self.current_samples += 1
+        self.last_mismatches = mismatches
 
         warn = 0
         causes = 0

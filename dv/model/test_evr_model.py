@@ -1097,22 +1097,28 @@ def test_latency_rise_with_one_phase_counts_lost():
     assert results[-1] == (False, 0, 0)
 
 
-def converter(phases, conversions, latency=3, faults=None, rises=None):
+def converter(phases, conversions, latency=3, faults=None, rises=None, counts=None):
     """Starts two clocks apart, round-robin over the given number of phases,
     each answered after the latency in start order, with faults per
-    conversion: ("lost",), ("late", clocks), ("tag", tag), or a latency
-    change from a conversion on in rises. Every sample with the conversion
-    behind it, its own phase, the match and the start it answered."""
+    conversion: ("lost",), ("late", clocks), ("tag", tag), a latency change
+    from a conversion on in rises, or a new phase count from a conversion on
+    in counts. Every sample with the conversion behind it, its own phase,
+    the match and the start it answered."""
     faults = faults or {}
     rises = rises or {}
+    counts = counts or {}
+    round_start = 0
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     events = {}
     due_before = None
     for n in range(conversions):
         latency = rises.get(n, latency)
+        if n in counts:
+            phases = counts[n]
+            round_start = n
         start = 2 * n + 2
-        phase = n % phases
+        phase = (n - round_start) % phases
         events.setdefault(start, []).append((1, phase, n, phase))
         fault = faults.get(n, ("none",))
         if fault[0] == "lost":
@@ -1134,7 +1140,7 @@ def converter(phases, conversions, latency=3, faults=None, rises=None):
             accepted, warn, causes = adc.valid("IPH", edge, 7, cfg, tag=tag)
             samples.append({"n": n, "phase": phase, "tag": tag, "accepted": accepted, "warned": bool(warn),
                             "rule": adc.last_rule, "answered": starts.get(adc.last_answered), "latency": adc.latency,
-                            "causes": causes})
+                            "causes": causes, "mismatches": adc.last_mismatches})
     return adc, samples
 
 
@@ -1208,13 +1214,82 @@ def test_one_late_conversion(phases, late):
     assert adc.latency == 3
 
 
-@pytest.mark.parametrize("phases,late", [(2, 4), (1, 2)])
+@pytest.mark.parametrize("phases,late", [(2, 4), (1, 2), (2, 8), (4, 8)])
 def test_late_by_whole_rounds_counts_nothing(phases, late):
     # one conversion late by 2m clocks with m a multiple of the phase count,
     # the ones after it coming back one clock earlier each: no warning, and
     # every sample one round later on its own start
     adc, samples = converter(phases, 60, faults={20: ("late", late)})
     check_single(samples, 20, phases, 0)
+
+
+@pytest.mark.parametrize("phases,late", [(2, 4), (2, 8), (4, 8)])
+def test_late_by_whole_rounds_answers_its_own_start_as_older(phases, late):
+    adc, samples = converter(phases, 60, faults={20: ("late", late)})
+    sample = next(sample for sample in samples if sample["n"] == 20)
+    assert sample["rule"] == "older" and own(sample) and sample["latency"] == 3
+    assert adc.latency == 3
+
+
+@pytest.mark.parametrize("latency,late,behind", [(3, 2, 1), (3, 4, 1), (7, 4, 2), (5, 2, 1)])
+def test_late_conversion_with_one_phase_taken_as_lost(latency, late, behind):
+    # m lost conversions followed by falls of the latency: one warning with m
+    # mismatches, then every sample on the start min(m, (L - 1) // 2) after
+    # its own
+    adc, samples = converter(1, 60, latency=latency, faults={20: ("late", late)})
+    warned = [sample for sample in samples if sample["warned"]]
+    assert len(warned) == 1 and warned[0]["mismatches"] == late // 2
+    assert not any(sample["causes"] for sample in samples)
+    later = [sample for sample in samples if 20 + late + 2 <= sample["n"] < 60 - behind]
+    assert later and all(sample["accepted"] and sample["answered"] == sample["n"] + behind for sample in later)
+
+
+@pytest.mark.parametrize("phases,rise", [(2, 4), (4, 8), (2, 2)])
+def test_even_rise_by_whole_rounds_confirmed_by_two_samples(phases, rise):
+    adc, samples = converter(phases, 60, latency=3, rises={20: 3 + rise})
+    check_single(samples, 20, 1, 0)
+    first, second = (sample for sample in samples if sample["n"] in (20, 21))
+    assert first["rule"] == "older" and first["latency"] == 3
+    assert second["rule"] == "older" and second["latency"] == 3 + rise
+
+
+def test_untimed_match_takes_a_charged_start():
+    # a miss charges the oldest start; with no uncharged start of the tag's
+    # phase the next sample answers the charged one
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 10, phase=4)
+    assert not adc.valid("IPH", 13, 7, cfg, tag=6)[0] and adc.charged == {10}
+    accepted, warn, _ = adc.valid("IPH", 15, 7, cfg, tag=4)
+    assert accepted and warn == 0 and adc.last_rule == "untimed" and adc.last_answered == 10
+    assert adc.latency == 5 and adc.outstanding["IPH"] == [] and adc.charged == set()
+
+
+@pytest.mark.parametrize("phases", [2, 4])
+def test_lost_whole_round_taken_as_late(phases):
+    # m lost conversions in a row, m a multiple of the phase count: nothing
+    # counted, and every later sample on the start m places before its own
+    # with LAT 2m clocks longer
+    lost = {20 + k: ("lost",) for k in range(phases)}
+    adc, samples = converter(phases, 60, faults=lost)
+    assert sum(sample["warned"] for sample in samples) == 0
+    assert adc.latency == 3 + 2 * phases
+    later = [sample for sample in samples if sample["n"] >= 20 + phases]
+    assert later and all(sample["accepted"] and sample["answered"] == sample["n"] - phases for sample in later)
+
+
+@pytest.mark.parametrize("count,warnings", [(3, 3), (4, 3), (8, 3), (2, 1)])
+def test_lost_first_conversion_with_one_phase_then_phases_added(count, warnings):
+    adc, samples = converter(1, 80, faults={0: ("lost",)}, counts={20: count})
+    assert sum(sample["warned"] for sample in samples) == warnings
+    assert not any(sample["causes"] for sample in samples)
+    later = [sample for sample in samples if sample["n"] >= 20 + 3 * count]
+    assert later
+    if count == 2:
+        assert adc.latency == 7
+        assert all(sample["accepted"] and sample["answered"] == sample["n"] - 2 for sample in later)
+    else:
+        assert adc.latency == 3 and all(own(sample) for sample in later)
 
 
 @pytest.mark.parametrize("phases", [2, 3, 8])
