@@ -500,10 +500,11 @@ async def test_adc_timeout_minimum(dut):
 
 @cocotb.test()
 async def test_adc_tag(dut):
-    """A sample whose tag matches no outstanding start is discarded with
-    WARN.TAG and leaves its start to be passed over by the next sample, which
-    counts once more. One wrong tag stays below TAG_LIMIT; a run of wrong tags
-    raises the ADC fault with the cause the model gives."""
+    """A sample with a wrong tag is a wrong conversion. Its code is discarded
+    with one WARN.TAG and its start is charged, so the next sample answers its
+    own start and the charged start leaves with no further count. One wrong
+    tag stays below TAG_LIMIT, and TAG_LIMIT consecutive wrong tags raise the
+    ADC fault with the cause the model gives."""
     env = Env(dut)
     await env.start()
     await env.release_resets()
