@@ -897,6 +897,8 @@ class AdcChecks:
         self.candidate = None
         self.younger = None
         self.charged = set()
+        self.held = False
+        self.phase_mismatches = {}
         self.current_samples = 0
         self.first_answered = None
         self.last_rule = None
@@ -955,6 +957,8 @@ class AdcChecks:
                 late = next((index for index in uncharged if queue[index][1] == tag), None)
                 if late is not None and any(queue[index][1] != tag for index in uncharged):
                     return "older", late, edge - queue[late][0]
+                if late is not None and not self.held:
+                    return "held", late, edge - queue[late][0]
                 return "timed", timed, self.latency
             older = next((index for index in range(timed) if queue[index][1] == tag), None)
             if older is not None:
@@ -989,14 +993,16 @@ class AdcChecks:
         self.last_rule = rule
         self.last_answered = None
         mismatches = 0
+        by_phase = {}
         accepted = rule not in ("wrong", "miss")
 
         if index is not None and accepted:
-            for start, _ in queue[:index]:
+            for start, phase in queue[:index]:
                 if start in self.charged:
                     self.charged.discard(start)
                 else:
                     mismatches += 1
+                    by_phase[phase] = by_phase.get(phase, 0) + 1
             answered = queue[index][0]
             self.charged.discard(answered)
             self.last_answered = answered
@@ -1006,17 +1012,20 @@ class AdcChecks:
         elif rule == "wrong":
             self.charged.add(queue[index][0])
             mismatches = 1
+            by_phase[queue[index][1]] = 1
         elif rule == "miss":
-            uncharged = next((start for start, _ in queue if start not in self.charged), None)
+            uncharged = next(((start, phase) for start, phase in queue if start not in self.charged), None)
             if uncharged is not None:
-                self.charged.add(uncharged)
+                self.charged.add(uncharged[0])
+                by_phase[uncharged[1]] = 1
             mismatches = 1
+        self.held = rule == "held"
 
         # learnt latency and candidates
         if rule == "timed" or rule == "miss":
             self.candidate = None
             self.younger = None
-        elif rule in ("older", "repeat"):
+        elif rule in ("older", "held", "repeat"):
             took = self.candidate == age
             if took:
                 self.latency = age
@@ -1044,14 +1053,18 @@ class AdcChecks:
             warn |= 1 << WARN_BITS["TAG"]
             self.tag_warnings += 1
             self.tag_mismatches += mismatches
-            if self.tag_mismatches >= limit:
+            for phase, count in by_phase.items():
+                self.phase_mismatches[phase] = self.phase_mismatches.get(phase, 0) + count
+            if self.tag_mismatches >= limit or max(self.phase_mismatches.values(), default=0) >= limit:
                 causes |= 1 << CAUSE_BITS["TAG"]
                 self.tag_mismatches = 0
+                self.phase_mismatches = {}
         self.warn_events |= warn
         self.causes |= causes
         if not accepted:
             return False, warn, causes
         self.tag_mismatches = 0
+        self.phase_mismatches.pop(tag, None)
         return self._accepted("IPH", tag, code, cfg, warn, causes)
 
     def _accepted(self, adc, phase, code, cfg, warn, causes):

@@ -1024,7 +1024,8 @@ def test_charged_start_times_out_with_no_cause():
 
 def test_lost_start_with_one_phase_counts_once():
     # every start carries tag 0; the sample of the next start comes at the
-    # learned latency, so the lost start is passed over and counted
+    # learned latency and answers the lost start with its verdict held, and
+    # the sample after it passes over one start and counts it
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     adc.start("IPH", 0, phase=0)
@@ -1032,7 +1033,11 @@ def test_lost_start_with_one_phase_counts_once():
     adc.start("IPH", 16, phase=0)
     adc.start("IPH", 32, phase=0)
     accepted, warn, causes = adc.valid("IPH", 35, 7, cfg, tag=0)
-    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0
+    assert accepted and warn == 0 and causes == 0 and adc.last_rule == "held"
+    assert adc.outstanding["IPH"] == [(32, 0)]
+    adc.start("IPH", 48, phase=0)
+    accepted, warn, causes = adc.valid("IPH", 51, 7, cfg, tag=0)
+    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0 and adc.last_rule == "timed"
     assert adc.outstanding["IPH"] == [] and adc.tag_warnings == 1
 
 
@@ -1159,8 +1164,15 @@ def check_single(samples, fault_at, phases, warnings):
 @pytest.mark.parametrize("phases", [1, 2, 3, 8])
 def test_single_lost_conversion(phases):
     adc, samples = converter(phases, 60, faults={20: ("lost",)})
-    check_single(samples, 20, phases, 1)
-    assert own(next(sample for sample in samples if sample["n"] == 21))
+    following = next(sample for sample in samples if sample["n"] == 21)
+    if phases == 1:
+        # the next sample answers the lost start and holds its verdict, and
+        # the one after it counts the loss
+        assert following["rule"] == "held" and following["answered"] == 20 and not following["warned"]
+        check_single(samples, 20, 2, 1)
+    else:
+        assert own(following)
+        check_single(samples, 20, phases, 1)
     assert adc.latency == 3 and adc.tag_mismatches == 0
 
 
@@ -1196,6 +1208,9 @@ def test_even_rise_confirmed_by_two_samples(phases):
 
 def test_even_rise_with_one_phase_taken_as_lost():
     adc, samples = converter(1, 60, latency=4, rises={20: 6})
+    holding, settling = (sample for sample in samples if sample["n"] in (20, 21))
+    assert holding["rule"] == "held" and own(holding) and not holding["warned"]
+    assert settling["answered"] == 22 and settling["warned"] and settling["mismatches"] == 1
     assert sum(sample["warned"] for sample in samples) == 1
     assert adc.latency == 4
     later = [sample for sample in samples if sample["n"] >= 21]
@@ -1231,17 +1246,30 @@ def test_late_by_whole_rounds_answers_its_own_start_as_older(phases, late):
     assert adc.latency == 3
 
 
-@pytest.mark.parametrize("latency,late,behind", [(3, 2, 1), (3, 4, 1), (7, 4, 2), (5, 2, 1)])
-def test_late_conversion_with_one_phase_taken_as_lost(latency, late, behind):
-    # m lost conversions followed by falls of the latency: one warning with m
-    # mismatches, then every sample on the start min(m, (L - 1) // 2) after
-    # its own
+@pytest.mark.parametrize("latency,late", [(3, 2), (3, 4), (7, 4), (5, 2), (3, 8)])
+def test_late_conversion_with_one_phase_holds_its_verdict(latency, late):
+    # the late sample answers its own start and holds its verdict, and the
+    # ones after it are untimed and bring LAT back, with nothing counted
     adc, samples = converter(1, 60, latency=latency, faults={20: ("late", late)})
-    warned = [sample for sample in samples if sample["warned"]]
-    assert len(warned) == 1 and warned[0]["mismatches"] == late // 2
-    assert not any(sample["causes"] for sample in samples)
-    later = [sample for sample in samples if 20 + late + 2 <= sample["n"] < 60 - behind]
-    assert later and all(sample["accepted"] and sample["answered"] == sample["n"] + behind for sample in later)
+    sample = next(sample for sample in samples if sample["n"] == 20)
+    assert sample["rule"] == "held" and own(sample)
+    assert not any(sample["warned"] or sample["causes"] for sample in samples)
+    assert all(own(sample) for sample in samples) and adc.latency == latency
+
+
+@pytest.mark.parametrize("lost", [2, 3])
+def test_lost_conversions_in_a_row_with_one_phase(lost):
+    # the held verdict is settled by the next sample at age LAT, which counts
+    # the m starts that it passes over
+    faults = {20 + k: ("lost",) for k in range(lost)}
+    adc, samples = converter(1, 60, faults=faults)
+    holding = next(sample for sample in samples if sample["n"] == 20 + lost)
+    settling = next(sample for sample in samples if sample["n"] == 21 + lost)
+    assert holding["rule"] == "held" and holding["answered"] == 20 and not holding["warned"]
+    assert settling["rule"] == "timed" and own(settling)
+    assert settling["warned"] and settling["mismatches"] == lost
+    assert sum(sample["warned"] for sample in samples) == 1
+    assert all(own(sample) for sample in samples if sample["n"] > 20 + lost)
 
 
 @pytest.mark.parametrize("phases,rise", [(2, 4), (4, 8), (2, 2)])
@@ -1378,6 +1406,58 @@ def test_random_single_faults_recover_within_a_round(seed):
         required = 0 if faults[at][0] == "late" else 1
         assert sum(sample["warned"] for sample in window) == required, (phases, at, faults[at], window[:4])
         assert all(own(sample) for sample in window if sample["n"] >= at + phases), (phases, at, faults[at])
+
+
+def stuck_tag(phases, stuck, value, since=20, until=None):
+    return {n: ("tag", value) for n in range(since, until or 200) if n % phases == stuck}
+
+
+@pytest.mark.parametrize("phases,stuck,value", [(2, 1, 0), (8, 1, 0), (8, 5, 2), (3, 0, 2)])
+def test_stuck_tag_raises_cause_within_the_limit_in_rounds(phases, stuck, value):
+    # the other phases keep clearing the consecutive count, and the phase
+    # count of the stuck phase raises TAG after TAG_LIMIT of its rounds
+    limit = m.RegisterFile().applied.get("ADC_CFG", "TAG_LIMIT")
+    adc, samples = converter(phases, 200, faults=stuck_tag(phases, stuck, value))
+    wrong = [sample for sample in samples if sample["phase"] == stuck and sample["n"] >= 20]
+    assert all(not sample["accepted"] and sample["rule"] == "wrong" for sample in wrong)
+    raised = [sample["n"] for sample in samples if sample["causes"] & 1 << m.CAUSE_BITS["TAG"]]
+    assert raised and raised[0] == wrong[limit - 1]["n"], raised
+    # the counts restart, so every further TAG_LIMIT rounds raise it again
+    assert raised == [sample["n"] for sample in wrong[limit - 1::limit]]
+    assert all(own(sample) for sample in samples if sample["phase"] != stuck)
+
+
+@pytest.mark.parametrize("phases", [2, 8])
+def test_stuck_tag_short_of_the_limit_raises_nothing(phases):
+    limit = m.RegisterFile().applied.get("ADC_CFG", "TAG_LIMIT")
+    faults = stuck_tag(phases, 1, 0, since=20, until=20 + phases * (limit - 1))
+    faults.update(stuck_tag(phases, 1, 0, since=40 + phases * limit, until=40 + phases * (2 * limit - 1)))
+    adc, samples = converter(phases, 60 + phases * 3 * limit, faults=faults)
+    assert not any(sample["causes"] for sample in samples)
+    assert sum(sample["warned"] for sample in samples) == 2 * (limit - 1)
+
+
+def test_phase_count_of_each_mismatch():
+    # a lost start belongs to its own phase, a wrong conversion to the phase
+    # of the start at age LAT, and a miss to the phase of the start it
+    # charges
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    learnt(adc, cfg)
+    adc.start("IPH", 2, phase=1)
+    adc.start("IPH", 4, phase=2)
+    assert adc.valid("IPH", 7, 7, cfg, tag=2)[0]
+    assert adc.phase_mismatches == {1: 1}
+    adc.start("IPH", 6, phase=3)
+    assert not adc.valid("IPH", 9, 7, cfg, tag=6)[0] and adc.last_rule == "wrong"
+    assert adc.phase_mismatches == {1: 1, 3: 1}
+    adc.start("IPH", 8, phase=1)
+    assert adc.valid("IPH", 11, 7, cfg, tag=1)[0]
+    assert adc.phase_mismatches == {3: 1}
+    first = m.AdcChecks()
+    first.start("IPH", 10, phase=4)
+    assert not first.valid("IPH", 13, 7, cfg, tag=6)[0] and first.last_rule == "miss"
+    assert first.phase_mismatches == {4: 1}
 
 
 def test_consecutive_wrong_tags_reach_limit():
