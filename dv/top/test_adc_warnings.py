@@ -624,3 +624,98 @@ async def test_first_conversion_lost(dut):
     """The first current conversion after reset is lost, from power-up and
     after a core reset in mid-traffic, at eight phases, as above."""
     await first_sample(dut, ("lost",), "lost")
+
+
+def late_by_rounds(phases, lates):
+    """Single late conversions, each followed by ones that come back one
+    clock apart, spaced by several rounds."""
+    faults = {}
+    index = FIRST_FAULT
+    for late in lates:
+        index += 4 * phases + 8
+        faults[index] = ("late", late)
+    return faults, index + 4 * phases + 8
+
+
+@cocotb.test()
+async def test_late_by_whole_rounds_two_phases(dut):
+    """At two active phases (1 and 6), conversions 4 and 8 clocks late, which
+    is one and two whole rounds: no WARN.TAG, every sample on its own phase
+    from one round after the late one, and every phase register read
+    against the model."""
+    faults, conversions = late_by_rounds(2, (4, 8, 4, 8))
+    rows, reads = await fault_scenario(dut, 0x42, faults, conversions, "late by whole rounds, two phases")
+    report(dut, "late_whole_rounds_two", "late by whole rounds, two phases", rows, reads)
+
+
+@cocotb.test()
+async def test_late_by_whole_rounds_four_phases(dut):
+    """The same at four active phases (0 to 3) with conversions 8 clocks late."""
+    faults, conversions = late_by_rounds(4, (8, 8, 8))
+    rows, reads = await fault_scenario(dut, 0x0F, faults, conversions, "late by whole rounds, four phases")
+    report(dut, "late_whole_rounds_four", "late by whole rounds, four phases", rows, reads)
+
+
+@cocotb.test()
+async def test_late_conversion_one_phase(dut):
+    """One active phase (3): conversions 2, 4, 6 and 8 clocks late hold the
+    verdict of their sample and count nothing, and every later sample lands
+    on its own start."""
+    faults, conversions = late_by_rounds(1, (2, 4, 6, 8))
+    rows, reads = await fault_scenario(dut, 0x08, faults, conversions, "late conversion, one phase")
+    report(dut, "late_one_phase", "late conversion, one phase", rows, reads)
+
+
+def hold_tag(adc, phase, value):
+    """From now on every conversion of the given phase comes back with the
+    given tag."""
+    original = adc.start
+
+    def start(clock, code, tag=0):
+        due = original(clock, code, tag)
+        if tag == phase and due is not None:
+            when, returned, _, asked = adc.pending[-1]
+            adc.pending[-1] = (when, returned, value, asked)
+        return due
+
+    adc.start = start
+
+
+async def stuck_tag(dut, installed, phase, value, what):
+    """The tag of one phase stuck at the value of another: the samples of the
+    other phases keep clearing the consecutive count, and the count of the
+    stuck phase raises cause TAG within TAG_LIMIT of its rounds, at the edge
+    the model gives."""
+    env = await regulating(dut, installed)
+    limit = max(MAP.get("ADC_CFG", "TAG_LIMIT", adc_cfg()), 1)
+    first = len(env.iph.valids)
+    since = env.clock
+    hold_tag(env.iph, phase, value)
+    for _ in range(FRAME * (limit + 4)):
+        await env.clocks(1)
+        if env.fault_n == 0:
+            break
+    latch = env.clock if env.fault_n == 0 else None
+    _, cause = replay(env, env.clock)
+    stuck = [edge for edge, _, tag, asked in env.iph.valids[first:] if asked == phase and tag == value]
+    dut._log.info(f"{what}: {len(stuck)} stuck samples, latch at edge {latch}, model cause at edge {cause}")
+    assert len(stuck) >= limit, f"{what}: only {len(stuck)} samples of phase {phase} came back"
+    bound = stuck[limit - 1] + 1
+    assert cause is not None and since < cause <= bound, \
+        f"{what}: model cause at edge {cause}, the sample that completes TAG_LIMIT rounds at edge {bound - 1}"
+    assert latch is not None, f"{what}: no fault by edge {env.clock}, model cause at edge {cause}"
+    assert cause <= latch <= cause + LATCH_WINDOW, f"{what}: fault at edge {latch}, model at edge {cause}"
+    assert await env.read_ok(MAP.addr("FAULT")) == ADC_BIT
+    assert await env.read_ok(MAP.addr("ADC_CAUSE")) == TAG_CAUSE
+
+
+@cocotb.test()
+async def test_stuck_tag_two_phases(dut):
+    """Two active phases (0 and 1), the tag of phase 1 stuck at 0."""
+    await stuck_tag(dut, 0x03, 1, 0, "two phases, tag of phase 1 stuck at 0")
+
+
+@cocotb.test()
+async def test_stuck_tag_eight_phases(dut):
+    """Eight active phases, the tag of phase 1 stuck at 0."""
+    await stuck_tag(dut, 0xFF, 1, 0, "eight phases, tag of phase 1 stuck at 0")
