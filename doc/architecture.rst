@@ -865,8 +865,11 @@ also runs on the minimal build.
      - lost conversions and wrong tags with one and with several active
        phases; lost, late and wrongly tagged conversions, chosen and drawn
        on fixed seeds at two and eight phases and on the first sample after
-       reset, with every ``WARN.TAG`` pulse recovered from ``irq_o`` and
-       every phase register read against the model
+       reset; conversions late by whole rounds at one, two and four phases,
+       with every ``WARN.TAG`` pulse recovered from ``irq_o`` and every
+       phase register read against the model; the tag of one phase stuck at
+       another phase's value at two and eight phases, which must raise cause
+       TAG within ``ADC_CFG.TAG_LIMIT`` rounds
    * - ``rpr_top``
      - the shadow on the plant with a load step and a commit, main upsets,
        a held integrator upset at the release of the clamp, latency and a
