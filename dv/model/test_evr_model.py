@@ -1238,6 +1238,15 @@ def test_late_by_whole_rounds_counts_nothing(phases, late):
     check_single(samples, 20, phases, 0)
 
 
+@pytest.mark.parametrize("phases,latency,late", [(2, 4, 4), (1, 2, 2), (2, 2, 4), (1, 4, 4)])
+def test_late_by_whole_rounds_at_even_latency(phases, latency, late):
+    # no start of age 0 answers a sample and the untimed rule may take a
+    # charged start, so the catch-up codes land on their own starts
+    adc, samples = converter(phases, 60, latency=latency, faults={20: ("late", late)})
+    check_single(samples, 20, phases, 0)
+    assert adc.latency == latency and not any(sample["causes"] for sample in samples)
+
+
 @pytest.mark.parametrize("phases,late", [(2, 4), (2, 8), (4, 8)])
 def test_late_by_whole_rounds_answers_its_own_start_as_older(phases, late):
     adc, samples = converter(phases, 60, faults={20: ("late", late)})
