@@ -897,10 +897,13 @@ class AdcChecks:
         self.candidate = None
         self.younger = None
         self.charged = set()
+        self.held = False
+        self.phase_mismatches = {}
         self.current_samples = 0
         self.first_answered = None
         self.last_rule = None
         self.last_answered = None
+        self.last_mismatches = 0
 
     def timeout_limit(self, cfg):
         return max(cfg.get("ADC_CFG", "TIMEOUT"), 2)
@@ -950,6 +953,12 @@ class AdcChecks:
             timed = next((index for index in answerable if edge - queue[index][0] == self.latency), None)
         if timed is not None:
             if queue[timed][1] == tag:
+                uncharged = [index for index in range(timed) if queue[index][0] not in self.charged]
+                late = next((index for index in uncharged if queue[index][1] == tag), None)
+                if late is not None and any(queue[index][1] != tag for index in uncharged):
+                    return "older", late, edge - queue[late][0]
+                if late is not None and not self.held:
+                    return "held", late, edge - queue[late][0]
                 return "timed", timed, self.latency
             older = next((index for index in range(timed) if queue[index][1] == tag), None)
             if older is not None:
@@ -964,8 +973,9 @@ class AdcChecks:
                     return "first", index, edge - queue[index][0]
             return "miss", None, None
 
-        match = next((index for index in answerable
-                      if queue[index][1] == tag and queue[index][0] not in self.charged), None)
+        candidates = [index for index in answerable if queue[index][1] == tag]
+        match = next((index for index in candidates if queue[index][0] not in self.charged),
+                     candidates[0] if candidates else None)
         if match is not None:
             return "untimed", match, edge - queue[match][0]
         if repeat:
@@ -983,14 +993,16 @@ class AdcChecks:
         self.last_rule = rule
         self.last_answered = None
         mismatches = 0
+        by_phase = {}
         accepted = rule not in ("wrong", "miss")
 
         if index is not None and accepted:
-            for start, _ in queue[:index]:
+            for start, phase in queue[:index]:
                 if start in self.charged:
                     self.charged.discard(start)
                 else:
                     mismatches += 1
+                    by_phase[phase] = by_phase.get(phase, 0) + 1
             answered = queue[index][0]
             self.charged.discard(answered)
             self.last_answered = answered
@@ -1000,17 +1012,20 @@ class AdcChecks:
         elif rule == "wrong":
             self.charged.add(queue[index][0])
             mismatches = 1
+            by_phase[queue[index][1]] = 1
         elif rule == "miss":
-            uncharged = next((start for start, _ in queue if start not in self.charged), None)
+            uncharged = next(((start, phase) for start, phase in queue if start not in self.charged), None)
             if uncharged is not None:
-                self.charged.add(uncharged)
+                self.charged.add(uncharged[0])
+                by_phase[uncharged[1]] = 1
             mismatches = 1
+        self.held = rule == "held"
 
         # learnt latency and candidates
         if rule == "timed" or rule == "miss":
             self.candidate = None
             self.younger = None
-        elif rule in ("older", "repeat"):
+        elif rule in ("older", "held", "repeat"):
             took = self.candidate == age
             if took:
                 self.latency = age
@@ -1030,6 +1045,7 @@ class AdcChecks:
             self.candidate = None
             self.younger = None if took else younger
         self.current_samples += 1
+        self.last_mismatches = mismatches
 
         warn = 0
         causes = 0
@@ -1037,14 +1053,18 @@ class AdcChecks:
             warn |= 1 << WARN_BITS["TAG"]
             self.tag_warnings += 1
             self.tag_mismatches += mismatches
-            if self.tag_mismatches >= limit:
+            for phase, count in by_phase.items():
+                self.phase_mismatches[phase] = self.phase_mismatches.get(phase, 0) + count
+            if self.tag_mismatches >= limit or max(self.phase_mismatches.values(), default=0) >= limit:
                 causes |= 1 << CAUSE_BITS["TAG"]
                 self.tag_mismatches = 0
+                self.phase_mismatches = {}
         self.warn_events |= warn
         self.causes |= causes
         if not accepted:
             return False, warn, causes
         self.tag_mismatches = 0
+        self.phase_mismatches.pop(tag, None)
         return self._accepted("IPH", tag, code, cfg, warn, causes)
 
     def _accepted(self, adc, phase, code, cfg, warn, causes):

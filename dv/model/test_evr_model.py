@@ -1024,7 +1024,8 @@ def test_charged_start_times_out_with_no_cause():
 
 def test_lost_start_with_one_phase_counts_once():
     # every start carries tag 0; the sample of the next start comes at the
-    # learned latency, so the lost start is passed over and counted
+    # learned latency and answers the lost start with its verdict held, and
+    # the sample after it passes over one start and counts it
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     adc.start("IPH", 0, phase=0)
@@ -1032,7 +1033,11 @@ def test_lost_start_with_one_phase_counts_once():
     adc.start("IPH", 16, phase=0)
     adc.start("IPH", 32, phase=0)
     accepted, warn, causes = adc.valid("IPH", 35, 7, cfg, tag=0)
-    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0
+    assert accepted and warn == 0 and causes == 0 and adc.last_rule == "held"
+    assert adc.outstanding["IPH"] == [(32, 0)]
+    adc.start("IPH", 48, phase=0)
+    accepted, warn, causes = adc.valid("IPH", 51, 7, cfg, tag=0)
+    assert accepted and warn == 1 << m.WARN_BITS["TAG"] and causes == 0 and adc.last_rule == "timed"
     assert adc.outstanding["IPH"] == [] and adc.tag_warnings == 1
 
 
@@ -1097,22 +1102,28 @@ def test_latency_rise_with_one_phase_counts_lost():
     assert results[-1] == (False, 0, 0)
 
 
-def converter(phases, conversions, latency=3, faults=None, rises=None):
+def converter(phases, conversions, latency=3, faults=None, rises=None, counts=None):
     """Starts two clocks apart, round-robin over the given number of phases,
     each answered after the latency in start order, with faults per
-    conversion: ("lost",), ("late", clocks), ("tag", tag), or a latency
-    change from a conversion on in rises. Every sample with the conversion
-    behind it, its own phase, the match and the start it answered."""
+    conversion: ("lost",), ("late", clocks), ("tag", tag), a latency change
+    from a conversion on in rises, or a new phase count from a conversion on
+    in counts. Every sample with the conversion behind it, its own phase,
+    the match and the start it answered."""
     faults = faults or {}
     rises = rises or {}
+    counts = counts or {}
+    round_start = 0
     adc = m.AdcChecks()
     cfg = m.RegisterFile().applied
     events = {}
     due_before = None
     for n in range(conversions):
         latency = rises.get(n, latency)
+        if n in counts:
+            phases = counts[n]
+            round_start = n
         start = 2 * n + 2
-        phase = n % phases
+        phase = (n - round_start) % phases
         events.setdefault(start, []).append((1, phase, n, phase))
         fault = faults.get(n, ("none",))
         if fault[0] == "lost":
@@ -1134,7 +1145,7 @@ def converter(phases, conversions, latency=3, faults=None, rises=None):
             accepted, warn, causes = adc.valid("IPH", edge, 7, cfg, tag=tag)
             samples.append({"n": n, "phase": phase, "tag": tag, "accepted": accepted, "warned": bool(warn),
                             "rule": adc.last_rule, "answered": starts.get(adc.last_answered), "latency": adc.latency,
-                            "causes": causes})
+                            "causes": causes, "mismatches": adc.last_mismatches})
     return adc, samples
 
 
@@ -1153,8 +1164,15 @@ def check_single(samples, fault_at, phases, warnings):
 @pytest.mark.parametrize("phases", [1, 2, 3, 8])
 def test_single_lost_conversion(phases):
     adc, samples = converter(phases, 60, faults={20: ("lost",)})
-    check_single(samples, 20, phases, 1)
-    assert own(next(sample for sample in samples if sample["n"] == 21))
+    following = next(sample for sample in samples if sample["n"] == 21)
+    if phases == 1:
+        # the next sample answers the lost start and holds its verdict, and
+        # the one after it counts the loss
+        assert following["rule"] == "held" and following["answered"] == 20 and not following["warned"]
+        check_single(samples, 20, 2, 1)
+    else:
+        assert own(following)
+        check_single(samples, 20, phases, 1)
     assert adc.latency == 3 and adc.tag_mismatches == 0
 
 
@@ -1190,6 +1208,9 @@ def test_even_rise_confirmed_by_two_samples(phases):
 
 def test_even_rise_with_one_phase_taken_as_lost():
     adc, samples = converter(1, 60, latency=4, rises={20: 6})
+    holding, settling = (sample for sample in samples if sample["n"] in (20, 21))
+    assert holding["rule"] == "held" and own(holding) and not holding["warned"]
+    assert settling["answered"] == 22 and settling["warned"] and settling["mismatches"] == 1
     assert sum(sample["warned"] for sample in samples) == 1
     assert adc.latency == 4
     later = [sample for sample in samples if sample["n"] >= 21]
@@ -1208,13 +1229,104 @@ def test_one_late_conversion(phases, late):
     assert adc.latency == 3
 
 
-@pytest.mark.parametrize("phases,late", [(2, 4), (1, 2)])
+@pytest.mark.parametrize("phases,late", [(2, 4), (1, 2), (2, 8), (4, 8)])
 def test_late_by_whole_rounds_counts_nothing(phases, late):
     # one conversion late by 2m clocks with m a multiple of the phase count,
     # the ones after it coming back one clock earlier each: no warning, and
     # every sample one round later on its own start
     adc, samples = converter(phases, 60, faults={20: ("late", late)})
     check_single(samples, 20, phases, 0)
+
+
+@pytest.mark.parametrize("phases,latency,late", [(2, 4, 4), (1, 2, 2), (2, 2, 4), (1, 4, 4)])
+def test_late_by_whole_rounds_at_even_latency(phases, latency, late):
+    # no start of age 0 answers a sample and the untimed rule may take a
+    # charged start, so the catch-up codes land on their own starts
+    adc, samples = converter(phases, 60, latency=latency, faults={20: ("late", late)})
+    check_single(samples, 20, phases, 0)
+    assert adc.latency == latency and not any(sample["causes"] for sample in samples)
+
+
+@pytest.mark.parametrize("phases,late", [(2, 4), (2, 8), (4, 8)])
+def test_late_by_whole_rounds_answers_its_own_start_as_older(phases, late):
+    adc, samples = converter(phases, 60, faults={20: ("late", late)})
+    sample = next(sample for sample in samples if sample["n"] == 20)
+    assert sample["rule"] == "older" and own(sample) and sample["latency"] == 3
+    assert adc.latency == 3
+
+
+@pytest.mark.parametrize("latency,late", [(3, 2), (3, 4), (7, 4), (5, 2), (3, 8)])
+def test_late_conversion_with_one_phase_holds_its_verdict(latency, late):
+    # the late sample answers its own start and holds its verdict, and the
+    # ones after it are untimed and bring LAT back, with nothing counted
+    adc, samples = converter(1, 60, latency=latency, faults={20: ("late", late)})
+    sample = next(sample for sample in samples if sample["n"] == 20)
+    assert sample["rule"] == "held" and own(sample)
+    assert not any(sample["warned"] or sample["causes"] for sample in samples)
+    assert all(own(sample) for sample in samples) and adc.latency == latency
+
+
+@pytest.mark.parametrize("lost", [2, 3])
+def test_lost_conversions_in_a_row_with_one_phase(lost):
+    # the held verdict is settled by the next sample at age LAT, which counts
+    # the m starts that it passes over
+    faults = {20 + k: ("lost",) for k in range(lost)}
+    adc, samples = converter(1, 60, faults=faults)
+    holding = next(sample for sample in samples if sample["n"] == 20 + lost)
+    settling = next(sample for sample in samples if sample["n"] == 21 + lost)
+    assert holding["rule"] == "held" and holding["answered"] == 20 and not holding["warned"]
+    assert settling["rule"] == "timed" and own(settling)
+    assert settling["warned"] and settling["mismatches"] == lost
+    assert sum(sample["warned"] for sample in samples) == 1
+    assert all(own(sample) for sample in samples if sample["n"] > 20 + lost)
+
+
+@pytest.mark.parametrize("phases,rise", [(2, 4), (4, 8), (2, 2)])
+def test_even_rise_by_whole_rounds_confirmed_by_two_samples(phases, rise):
+    adc, samples = converter(phases, 60, latency=3, rises={20: 3 + rise})
+    check_single(samples, 20, 1, 0)
+    first, second = (sample for sample in samples if sample["n"] in (20, 21))
+    assert first["rule"] == "older" and first["latency"] == 3
+    assert second["rule"] == "older" and second["latency"] == 3 + rise
+
+
+def test_untimed_match_takes_a_charged_start():
+    # a miss charges the oldest start; with no uncharged start of the tag's
+    # phase the next sample answers the charged one
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    adc.start("IPH", 10, phase=4)
+    assert not adc.valid("IPH", 13, 7, cfg, tag=6)[0] and adc.charged == {10}
+    accepted, warn, _ = adc.valid("IPH", 15, 7, cfg, tag=4)
+    assert accepted and warn == 0 and adc.last_rule == "untimed" and adc.last_answered == 10
+    assert adc.latency == 5 and adc.outstanding["IPH"] == [] and adc.charged == set()
+
+
+@pytest.mark.parametrize("phases", [2, 4])
+def test_lost_whole_round_taken_as_late(phases):
+    # m lost conversions in a row, m a multiple of the phase count: nothing
+    # counted, and every later sample on the start m places before its own
+    # with LAT 2m clocks longer
+    lost = {20 + k: ("lost",) for k in range(phases)}
+    adc, samples = converter(phases, 60, faults=lost)
+    assert sum(sample["warned"] for sample in samples) == 0
+    assert adc.latency == 3 + 2 * phases
+    later = [sample for sample in samples if sample["n"] >= 20 + phases]
+    assert later and all(sample["accepted"] and sample["answered"] == sample["n"] - phases for sample in later)
+
+
+@pytest.mark.parametrize("count,warnings", [(3, 3), (4, 3), (8, 3), (2, 1)])
+def test_lost_first_conversion_with_one_phase_then_phases_added(count, warnings):
+    adc, samples = converter(1, 80, faults={0: ("lost",)}, counts={20: count})
+    assert sum(sample["warned"] for sample in samples) == warnings
+    assert not any(sample["causes"] for sample in samples)
+    later = [sample for sample in samples if sample["n"] >= 20 + 3 * count]
+    assert later
+    if count == 2:
+        assert adc.latency == 7
+        assert all(sample["accepted"] and sample["answered"] == sample["n"] - 2 for sample in later)
+    else:
+        assert adc.latency == 3 and all(own(sample) for sample in later)
 
 
 @pytest.mark.parametrize("phases", [2, 3, 8])
@@ -1303,6 +1415,58 @@ def test_random_single_faults_recover_within_a_round(seed):
         required = 0 if faults[at][0] == "late" else 1
         assert sum(sample["warned"] for sample in window) == required, (phases, at, faults[at], window[:4])
         assert all(own(sample) for sample in window if sample["n"] >= at + phases), (phases, at, faults[at])
+
+
+def stuck_tag(phases, stuck, value, since=20, until=None):
+    return {n: ("tag", value) for n in range(since, until or 200) if n % phases == stuck}
+
+
+@pytest.mark.parametrize("phases,stuck,value", [(2, 1, 0), (8, 1, 0), (8, 5, 2), (3, 0, 2)])
+def test_stuck_tag_raises_cause_within_the_limit_in_rounds(phases, stuck, value):
+    # the other phases keep clearing the consecutive count, and the phase
+    # count of the stuck phase raises TAG after TAG_LIMIT of its rounds
+    limit = m.RegisterFile().applied.get("ADC_CFG", "TAG_LIMIT")
+    adc, samples = converter(phases, 200, faults=stuck_tag(phases, stuck, value))
+    wrong = [sample for sample in samples if sample["phase"] == stuck and sample["n"] >= 20]
+    assert all(not sample["accepted"] and sample["rule"] == "wrong" for sample in wrong)
+    raised = [sample["n"] for sample in samples if sample["causes"] & 1 << m.CAUSE_BITS["TAG"]]
+    assert raised and raised[0] == wrong[limit - 1]["n"], raised
+    # the counts restart, so every further TAG_LIMIT rounds raise it again
+    assert raised == [sample["n"] for sample in wrong[limit - 1::limit]]
+    assert all(own(sample) for sample in samples if sample["phase"] != stuck)
+
+
+@pytest.mark.parametrize("phases", [2, 8])
+def test_stuck_tag_short_of_the_limit_raises_nothing(phases):
+    limit = m.RegisterFile().applied.get("ADC_CFG", "TAG_LIMIT")
+    faults = stuck_tag(phases, 1, 0, since=20, until=20 + phases * (limit - 1))
+    faults.update(stuck_tag(phases, 1, 0, since=40 + phases * limit, until=40 + phases * (2 * limit - 1)))
+    adc, samples = converter(phases, 60 + phases * 3 * limit, faults=faults)
+    assert not any(sample["causes"] for sample in samples)
+    assert sum(sample["warned"] for sample in samples) == 2 * (limit - 1)
+
+
+def test_phase_count_of_each_mismatch():
+    # a lost start belongs to its own phase, a wrong conversion to the phase
+    # of the start at age LAT, and a miss to the phase of the start it
+    # charges
+    adc = m.AdcChecks()
+    cfg = m.RegisterFile().applied
+    learnt(adc, cfg)
+    adc.start("IPH", 2, phase=1)
+    adc.start("IPH", 4, phase=2)
+    assert adc.valid("IPH", 7, 7, cfg, tag=2)[0]
+    assert adc.phase_mismatches == {1: 1}
+    adc.start("IPH", 6, phase=3)
+    assert not adc.valid("IPH", 9, 7, cfg, tag=6)[0] and adc.last_rule == "wrong"
+    assert adc.phase_mismatches == {1: 1, 3: 1}
+    adc.start("IPH", 8, phase=1)
+    assert adc.valid("IPH", 11, 7, cfg, tag=1)[0]
+    assert adc.phase_mismatches == {3: 1}
+    first = m.AdcChecks()
+    first.start("IPH", 10, phase=4)
+    assert not first.valid("IPH", 13, 7, cfg, tag=6)[0] and first.last_rule == "miss"
+    assert first.phase_mismatches == {4: 1}
 
 
 def test_consecutive_wrong_tags_reach_limit():
