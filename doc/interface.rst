@@ -2671,7 +2671,7 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
      - [17:0] Q12.6
    * - 0x0C
      - ALPHA
-     - 125823 (0.960)
+     - by set
      - [17:0] Q1.17
    * - 0x10
      - KAW
@@ -2696,20 +2696,29 @@ lock. Set s starts at 0x400 + 0x40 s and holds nine words. Offsets 0x24 to
 
 Reads of the signed fields return the 18 stored bits, not sign-extended.
 
-Each set has its own KP, KI and KD reset values, listed below, followed by
+Each set has its own KP, KI, KD and ALPHA reset values, listed below with
 the crossover and phase margin of the linear loop of each bank at its own
-phase count (the averaged plant of N phases in parallel at 12 V in and 0.75 V out,
-with the eight-clock pipeline). The gain of the power stage from duty to
-output rises with the phase count, so banks 2 to 6 scale KP, KI and KD of the
-eight-phase bank by up to 8/N and hold the crossover of about 205 kHz, each
-lowered in steps of 1/32 until its margins clear 46 degrees and 7 dB. Bank 0
-keeps the eight-phase values, because a stiffer one-phase bank carries a large
-derivative state into the hand-back of a load step from one phase. Bank 1 is
-scaled by 2 only, because the integrator recompute at the drop from two
-phases to one takes over the derivative state of bank 1, and with a bank
-scaled by 4 that state moved the output at the drop by more than the 8 mV of
-the phase-switch target. The table
-is generated, with the rest of the reset words of the sets, by the loop tuning
+phase count. The loop is taken on the averaged plant of N phases in parallel
+(100 nH per phase, 3 mF with 0.1 mOhm ESR, 12 V in and 0.75 V out) with the
+eight-clock pipeline. Every bank clears a phase margin of 46 degrees and a
+gain margin of 7 dB, both with that pipeline and with a six-clock one.
+
+The gain of the power stage from duty to output above the LC resonance rises
+with the phase count. Banks 1 to 6 therefore scale KP, KI and KD of the
+eight-phase bank by up to 8/N, lowered in steps of 1/32 until the margins are
+met, and banks 2 to 6 hold a crossover of about 205 kHz. Bank 1 is scaled by
+2 only, because the integrator recompute at the drop from two phases to one
+keeps the derivative state of bank 1, and with a bank scaled by 4 that state
+moved the output at the drop by more than the 8 mV of the phase-switch
+target.
+
+The KD of bank 0 is 1.2 times that of the eight-phase bank. The derivative
+state that bank 0 builds in the samples before a load step from one phase
+starts the all-on override is held through the override and reaches eight
+phases at the hand-back, so a larger KD moves the output after the hand-back.
+KP, KI and ALPHA of bank 0 are chosen on a grid, among the values that meet
+the margins, for the lowest deviation 30 us after a 30 A step on one phase. The table is
+generated, with the rest of the reset words of the sets, by the loop tuning
 model of the testbench.
 
 .. list-table::
@@ -2720,51 +2729,61 @@ model of the testbench.
      - KP
      - KI
      - KD
+     - ALPHA
    * - 0
      - 1
-     - 2162 (33.78)
-     - 6683 (0.408)
-     - 22954 (358.66)
+     - 5452 (85.19)
+     - 8192 (0.500)
+     - 27545 (430.39)
+     - 126484 (0.965)
    * - 1
      - 2
      - 4324 (67.56)
      - 13366 (0.816)
      - 45908 (717.31)
+     - 125823 (0.960)
    * - 2
      - 3
      - 5563 (86.92)
      - 17195 (1.049)
      - 59059 (922.80)
+     - 125823 (0.960)
    * - 3
      - 4
      - 4189 (65.45)
      - 12948 (0.790)
      - 44473 (694.89)
+     - 125823 (0.960)
    * - 4
      - 5
      - 3392 (53.00)
      - 10484 (0.640)
      - 36009 (562.64)
+     - 125823 (0.960)
    * - 5
      - 6
      - 2815 (43.98)
      - 8702 (0.531)
      - 29888 (467.00)
+     - 125823 (0.960)
    * - 6
      - 7
      - 2403 (37.55)
      - 7429 (0.453)
      - 25516 (398.69)
+     - 125823 (0.960)
    * - 7
      - 8
      - 2162 (33.78)
      - 6683 (0.408)
      - 22954 (358.66)
+     - 125823 (0.960)
    * - 8
      - derated
      - 2162 (33.78)
      - 6683 (0.408)
      - 22954 (358.66)
+     - 125823 (0.960)
 
 .. list-table::
    :header-rows: 1
@@ -2775,8 +2794,8 @@ model of the testbench.
      - Phase margin
    * - 0
      - 1
-     - 35.6 kHz
-     - 46.2 deg
+     - 60.0 kHz
+     - 46.1 deg
    * - 1
      - 2
      - 131.5 kHz

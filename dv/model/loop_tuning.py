@@ -42,6 +42,9 @@ PEAK_LIMIT = 45e-3
 SETTLE_TIME = 30e-6
 SETTLE_LIMIT = 0.01 * VID * DAC_LSB
 
+# a load step sized to the count, per phase
+COUNT_STEP_AMPS = 30.0
+
 # design limits of the loop, checked at every phase count
 PHASE_MARGIN_MIN = 45.0
 GAIN_MARGIN_MIN = 6.0
@@ -53,6 +56,7 @@ PEAK_AIM = 35e-3
 KICK_AIM = 300.0
 
 # error sample to valid, and valid to PWM register load in the default build
+# (one clock less in the minimal build)
 ADC_LATENCY = 4
 PIPELINE = 8
 
@@ -90,13 +94,22 @@ BASE_PHASES = 8
 SHADOW_DROP = 8
 KD_LIMIT = (511 << SHADOW_DROP) - 1
 SCALE_STEP = 1 / 32
-# Largest scale of each count. Counts 3 to 7 may take the full 8/N. A stiffer
-# one-phase bank made a 150 A step from one phase with the transient engine
-# on latch phase OCPs or miss its 45 mV limit, so bank 0 keeps the
-# eight-phase values. The two-phase bank at 4 carried a derivative state into
-# the drop to one phase that moved the output by more than 8 mV, so it stops
-# at 2.
-SCALE_LIMITS = {1: 1.0, 2: 2.0, 3: 8 / 3, 4: 2.0, 5: 1.6, 6: 4 / 3, 7: 8 / 7}
+# Largest scale of each count. Counts 3 to 7 may take the full 8/N. The
+# two-phase bank at 4 carried a derivative state into the drop to one phase
+# that moved the output by more than 8 mV, so it stops at 2.
+SCALE_LIMITS = {2: 2.0, 3: 8 / 3, 4: 2.0, 5: 1.6, 6: 4 / 3, 7: 8 / 7}
+
+# The one-phase bank, from search_count(1, ONE_PHASE_KD_LIMIT). The
+# derivative state that bank 0 builds before a load step from one phase
+# starts the all-on override is held through it and lands on eight phases at
+# the hand-back. With the transient engine on, a bank 0 scaled by 4 from the
+# eight-phase bank moved the output by 96 mV after that hand-back, and one
+# with 1.5 times the eight-phase KD left it 7.9 mV away 30 us after the step.
+# With the eight-phase KD the minimal build was still 6.5 mV away 30 us after
+# a 30 A step on one phase, so KD is 1.2 times the eight-phase KD and KP, KI
+# and ALPHA carry the rest.
+ONE_PHASE_KD_LIMIT = 1.2
+ONE_PHASE_BANK = dict(BASE_BANK, KP=5452, KI=8192, KD=27545, ALPHA=126484)
 MARGIN_HEADROOM = 1.0
 RESETS_INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "evr_bank_resets.vh"
 
@@ -129,7 +142,10 @@ def count_bank(base, phases):
     """Bank for a phase count. The plant's gain from duty to output grows with
     the count (L/N), so KP, KI and KD of the eight-phase bank are raised by up
     to 8/N to hold the crossover (at most SCALE_LIMITS), and lowered in steps
-    until every margin clears its limit with a degree or a decibel to spare."""
+    until every margin clears its limit with a degree or a decibel to spare.
+    The one-phase bank is ONE_PHASE_BANK."""
+    if phases == 1:
+        return dict(ONE_PHASE_BANK)
     scale = min(BASE_PHASES / phases, SCALE_LIMITS.get(phases, 1.0))
     while scale > 1.0:
         bank = scaled_bank(base, scale)
@@ -317,12 +333,12 @@ def linear_figures(bank, phases, pipeline):
     return figures
 
 
-def averaged_step(plant, kp, ki, kd, alpha, imax, umax, seconds=60e-6, start=2e-6):
+def averaged_step(plant, kp, ki, kd, alpha, imax, umax, seconds=60e-6, start=2e-6, amps=STEP_AMPS):
     """Load step on the lifted plant with the float compensator and a
     quantized error; returns the peak and the largest deviation 30 us on."""
     frames = int(seconds * UPDATE_RATE)
     clocks = np.arange(frames * FRAME) * CLOCK_PERIOD
-    load = np.clip((clocks - start) * STEP_SLEW_A_PER_NS * 1e9, 0.0, STEP_AMPS).reshape(frames, FRAME)
+    load = np.clip((clocks - start) * STEP_SLEW_A_PER_NS * 1e9, 0.0, amps).reshape(frames, FRAME)
     vref = VID * DAC_LSB
     u_start = vref / plant.vin * DUTY_FULL
     state = np.array([0.0, vref])
@@ -374,6 +390,46 @@ def search(bank, cap, pipeline, seed):
     bounds = [(0, cap), (0.25, 4.0), (0, cap), (0.0, 0.99)]
     result = differential_evolution(cost, bounds, seed=seed, maxiter=60, popsize=15, tol=1e-7, polish=False)
     return result.x, result.fun
+
+
+def search_count(phases, kd_limit):
+    """Bank of one phase count with KD at kd_limit times the eight-phase KD.
+    KP, KI and ALPHA are taken from a grid, keeping the banks whose margins
+    clear their limits at both pipeline depths. The ten lowest deviations 30 us
+    after an averaged step of COUNT_STEP_AMPS per phase are run again on the
+    time-domain model with the pipelines of both builds, and the bank with the
+    lowest of the larger deviations is kept."""
+    plants = {depth: LiftedPlant(phases, first_pwm_clock(depth) - 1) for depth in (PIPELINE, 6)}
+    responses = {depth: plant.response(FREQS) for depth, plant in plants.items()}
+    kp_base, _, kd_base, _ = gains(BASE_BANK)
+    kd = kd_limit * kd_base
+    ranked = []
+    for kp in np.linspace(kp_base, 6 * kp_base, 24):
+        for ki in np.linspace(0.3, 1.5, 25):
+            for alpha in (0.9, 0.93, 0.95, 0.96, 0.965, 0.97, 0.975, 0.98, 0.985, 0.99):
+                figures = [margins(compensator_response(kp, ki, kd, alpha, FREQS) * r) for r in responses.values()]
+                if any(found is None for found in figures):
+                    continue
+                if min(found["phase_margin_deg"] for found in figures) < PHASE_MARGIN_MIN + MARGIN_HEADROOM:
+                    continue
+                gain_margin = min(min(found["gain_margin_db"], found["gain_reduction_margin_db"]) for found in figures)
+                if gain_margin < GAIN_MARGIN_MIN + MARGIN_HEADROOM:
+                    continue
+                bank = dict(BASE_BANK, KP=to_word("KP", kp), KI=to_word("KI", ki), KD=to_word("KD", kd),
+                            ALPHA=to_word("ALPHA", alpha))
+                if not margins_met(bank, phases):
+                    continue
+                _, settled = averaged_step(
+                    plants[PIPELINE], *gains(bank), real(bank, "IMAX"), real(bank, "UMAX"),
+                    amps=COUNT_STEP_AMPS * phases,
+                )
+                ranked.append((settled, bank))
+    ranked.sort(key=lambda item: item[0])
+    timed = []
+    for _, bank in ranked[:10]:
+        steps = [load_step_run(bank, phases, COUNT_STEP_AMPS * phases, depth) for depth in (PIPELINE, PIPELINE - 1)]
+        timed.append((max(step["settled"] for step in steps), max(step["peak"] for step in steps), bank))
+    return min(timed, key=lambda item: item[:2])[2]
 
 
 # time-domain model
@@ -611,8 +667,8 @@ def evaluate(bank, quick=False):
 
 
 def evaluate_sets(banks):
-    """Margins and a load step of every bank at its own phase count; returns
-    what is missed."""
+    """Margins and a load step of COUNT_STEP_AMPS per phase of every bank at
+    its own phase count; returns what is missed."""
     missed = []
     print("bank  phases  scale  KP      KI      KD      crossover kHz  PM deg  GM dB  GM low dB  "
           "step peak mV  after 30 us mV")
@@ -620,14 +676,14 @@ def evaluate_sets(banks):
         phases = index + 1
         scale = real(bank, "KP") / real(BASE_BANK, "KP")
         found = linear_figures(bank, phases, PIPELINE)
-        step = load_step_run(bank, phases, amps=10.0 * phases)
+        step = load_step_run(bank, phases, amps=COUNT_STEP_AMPS * phases)
         print(
             f"{index:4d}  {phases:6d}  {scale:5.2f}  {bank['KP']:6d}  {bank['KI']:6d}  {bank['KD']:6d}  "
             f"{found.get('crossover_khz', math.nan):13.1f}  {found.get('phase_margin_deg', math.nan):6.1f}  "
             f"{found.get('gain_margin_db', math.nan):5.1f}  {found.get('gain_reduction_margin_db', math.nan):9.1f}  "
             f"{step['peak'] * 1e3:12.2f}  {step['settled'] * 1e3:14.2f}"
         )
-        if not margins_met(bank, phases) and bank != BASE_BANK:
+        if not margins_met(bank, phases):
             missed.append(f"margins of bank {index} at {phases} phases")
         if step["peak"] > PEAK_LIMIT or step["settled"] > SETTLE_LIMIT:
             missed.append(f"load step of bank {index} at {phases} phases")
@@ -657,11 +713,15 @@ def main():
     parser.add_argument(
         "--search", type=float, metavar="CAP", help="first search KP, KI, KD and ALPHA for a kick of at most CAP"
     )
+    parser.add_argument(
+        "--search-count", type=int, metavar="N",
+        help="search the bank of N phases with ONE_PHASE_KD_LIMIT times the eight-phase KD and check it at N",
+    )
     parser.add_argument("--seed", type=int, default=1, help="seed of the search")
     parser.add_argument("--quick", action="store_true", help="8 phases and the load step only")
     parser.add_argument(
         "--write-resets", action="store_true",
-        help=f"derive the bank of every phase count from the eight-phase bank, check each at its count "
+        help=f"build the bank of every phase count, check each at its count "
              f"and write {RESETS_INCLUDE.name}",
     )
     args = parser.parse_args()
@@ -675,6 +735,19 @@ def main():
             print("\nmissed: " + "; ".join(missed))
             return 1
         return 0
+
+    if args.search_count is not None:
+        phases = args.search_count
+        bank = search_count(phases, ONE_PHASE_KD_LIMIT)
+        print(describe(bank))
+        found = linear_figures(bank, phases, PIPELINE)
+        step = load_step_run(bank, phases, amps=COUNT_STEP_AMPS * phases)
+        print(
+            f"{phases} phases: crossover {found['crossover_khz']:.1f} kHz, phase margin "
+            f"{found['phase_margin_deg']:.1f} deg, step of {COUNT_STEP_AMPS * phases:.0f} A peak "
+            f"{step['peak'] * 1e3:.2f} mV, after 30 us {step['settled'] * 1e3:.2f} mV"
+        )
+        return 0 if margins_met(bank, phases) else 1
 
     bank = parse_bank(args.bank)
     if args.search is not None:

@@ -206,7 +206,8 @@ def test_settings_from_the_top_model():
 
     config = evr_model.RegisterFile().applied
     cfg = ShadowConfig.from_applied(config)
-    assert cfg.kp == shadow_pair(evr_model.MAP.reset("BANK0_KP")) and cfg.alpha == shadow_pair(125823)
+    assert cfg.kp == shadow_pair(evr_model.MAP.reset("BANK0_KP"))
+    assert cfg.alpha == shadow_pair(evr_model.MAP.reset("BANK0_ALPHA"))
     assert (cfg.guard, cfg.fine, cfg.reject, cfg.relock, cfg.enable) == (64, 16, 4, 1024, 1)
     assert cfg.width == config.get("RPR_GUARD", "WIDTH")
     assert (cfg.umax, cfg.imax, cfg.dmax) == (26000, 16000, 0xCB00)
