@@ -585,10 +585,10 @@ bank with the derived shadow-channel pairs of its coefficients), the applied
 registers and the next-value registers. The reset words of the sets are a
 constant table in ``evr_bank_resets.vh``, which ``dv/model/loop_tuning.py
 --write-resets`` generates with its own KP, KI and KD for the bank of each
-phase count. ``evr_regs_sig`` keeps the stored signatures and a signature of
-the shadow set, and ``evr_regs_scrub`` walks the copies. ``evr_regs`` itself
-holds the bus decode, the triplicated commit flags, the live registers and the
-read multiplexer.
+phase count and its own ALPHA for bank 0. ``evr_regs_sig`` keeps the stored
+signatures and a signature of the shadow set, and ``evr_regs_scrub`` walks the
+copies. ``evr_regs`` itself holds the bus decode, the triplicated commit flags,
+the live registers and the read multiplexer.
 
 A commit is refused at the edge at which it would land when the shadow set
 gives MIN_ON + MIN_OFF above the period (each as the PWM acts on it) or a
