@@ -1160,7 +1160,9 @@ the later of the next clock and MIN_ON clocks high with fine code 0, and
 its next period start, even if the cause goes away sooner, and it is active
 again there if switching is allowed and the tri-state flag is low in that
 clock. A kill or a phase fault leaves the channel inactive for the rest of
-its period.
+its period. A pulse that a kill ends keeps ``pwm_en_o`` high for the clock
+after ``pwm_o`` falls even if the phase is faulted or not installed in the
+same clock, because the kill ranks first.
 
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the

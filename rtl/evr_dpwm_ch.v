@@ -318,7 +318,10 @@ module evr_dpwm_ch (
   // a period start under all-on requests no rise of its own
   assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
-  assign enable_next = kill_i ? lowside_i : (~stop_hard & (active_next | pwm_next | pwm_q | fired));
+  // a pulse that the kill ends keeps the stage enabled for one clock, so the delay cell can
+  // still stretch its falling edge
+  assign enable_next = kill_i ? (lowside_i | pwm_q) :
+      (~stop_hard & (active_next | pwm_next | pwm_q | fired));
   assign low_count_next = pwm_next ? {LOW_W{1'b0}} :
       pwm_q ? {{(LOW_W - 1) {1'b0}}, 1'b1} :
       (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;

@@ -49,6 +49,7 @@ module evr_dpwm_ch_chk #(
   logic              cut;
   logic              cut_due;
   logic              hard;
+  logic              kill_enable;
   logic              held_q;
   logic              held;
   logic              fired;
@@ -159,11 +160,12 @@ module evr_dpwm_ch_chk #(
   a_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) pwm_o |-> pwm_en_o);
 
-  // fault kill
+  // fault kill, with the stage enabled one clock more after a pulse that the kill ended
+  assign kill_enable = lowside_i | pwm_o;
   a_kill :
   assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> !pwm_o);
   a_kill_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(lowside_i));
+  assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(kill_enable));
 
   // faulted or missing phase, all-on included
   a_phase_off :
