@@ -63,6 +63,8 @@ module evr_dpwm #(
   localparam integer BSHIFT = 14;
   localparam integer SHARE_W = 16;
   localparam integer GAIN_W = 12;
+  localparam integer GAIN_HALF = GAIN_W / 2;
+  localparam integer PART_W = SHARE_W + GAIN_HALF;
   localparam integer APROD_W = SHARE_W + GAIN_W;
   localparam [SHARE_W-1:0] SHARE_MAX = {SHARE_W{1'b1}};
 
@@ -125,8 +127,9 @@ module evr_dpwm #(
   reg [SLICE_W-1:0] base_middle_q;
   reg [SLICE_W-1:0] base_low_q;
   reg [SHARE_W-1:0] base_q;
-  reg [SHARE_W-1:0] base_drop_q;
   reg [GAIN_W-1:0] gain_q;
+  reg [PART_W-1:0] share_high_q;
+  reg [PART_W-1:0] share_low_q;
   reg [SHARE_W-1:0] share_q;
 
   function [COUNT_W-1:0] popcount;
@@ -170,6 +173,7 @@ module evr_dpwm #(
   wire [EVR_COARSE_W-1:0] window_min;
   wire [EVR_COARSE_W-1:0] end_margin;
   wire [PHASES*EVR_DUTY_W-1:0] duty_next;
+  wire [COUNT_W-1:0] phases_coming;
   wire drop;
   wire rise;
   wire [PHASES-1:0] boost;
@@ -194,6 +198,8 @@ module evr_dpwm #(
   wire [BPROD_W-BSHIFT-1:0] base_full;
   wire [APROD_W-1:0] share_product;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [PART_W-1:0] share_high;
+  wire [PART_W-1:0] share_low;
 
   // period counter
   // the first clock after reset only takes the period, so P is the value cfg_period_i holds
@@ -356,35 +362,43 @@ module evr_dpwm #(
   // phase-count changes, seen one clock after the phase manager presents them
   // a drop hands every kept channel the share of its current rise, and a rise cancels every
   // raise
+  // the gain is registered a clock ahead from the incoming mask, so the share product can be
+  // split in halves in the clock of the drop and summed in the next one
+  assign phases_coming = popcount(phase_mask_i);
+  assign gain = inverse(phases_coming) - inverse(count_now_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= {PHASES{1'b0}};
       mask_before_q <= {PHASES{1'b0}};
       count_now_q <= {COUNT_W{1'b0}};
       count_before_q <= {COUNT_W{1'b0}};
+      gain_q <= {GAIN_W{1'b0}};
     end else begin
       mask_q <= phase_mask_i;
       mask_before_q <= mask_q;
-      count_now_q <= popcount(phase_mask_i);
+      count_now_q <= phases_coming;
       count_before_q <= count_now_q;
+      gain_q <= gain[GAIN_W-1:0];
     end
   end
 
   assign drop = (count_now_q < count_before_q) & (count_now_q != {COUNT_W{1'b0}});
   assign rise = count_now_q > count_before_q;
   assign boost = {PHASES{drop}} & mask_q & mask_before_q;
-  assign gain = inverse(count_now_q) - inverse(count_before_q);
-  assign share_product = base_drop_q * gain_q;
+  assign share_high = base_q * gain_q[GAIN_W-1:GAIN_HALF];
+  assign share_low = base_q * gain_q[GAIN_HALF-1:0];
+  assign share_product = {share_high_q, {GAIN_HALF{1'b0}}} + {{GAIN_HALF{1'b0}}, share_low_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_drop_q <= {SHARE_W{1'b0}};
-      gain_q <= {GAIN_W{1'b0}};
+      share_high_q <= {PART_W{1'b0}};
+      share_low_q <= {PART_W{1'b0}};
       share_q <= {SHARE_W{1'b0}};
     end else begin
       if (drop) begin
-        base_drop_q <= base_q;
-        gain_q <= gain[GAIN_W-1:0];
+        share_high_q <= share_high;
+        share_low_q  <= share_low;
       end
       share_q <= share_product[APROD_W-1:GAIN_W];
     end

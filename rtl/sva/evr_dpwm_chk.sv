@@ -28,6 +28,9 @@ module evr_dpwm_chk #(
     input wire                     rise,
     input wire [      COUNT_W-1:0] count_before_q,
     input wire [      COUNT_W-1:0] count_now_q,
+    input wire [             15:0] base_q,
+    input wire [             11:0] gain_q,
+    input wire [             15:0] share_q,
     input wire [             11:0] recip
 );
 
@@ -42,6 +45,15 @@ module evr_dpwm_chk #(
   logic [COARSE_W-1:0] count_prev_q;
   logic [COARSE_W+1:0] window_min;
   logic [COARSE_W+1:0] end_margin;
+  logic                drop;
+  logic [        12:0] gain_expected;
+  logic [        27:0] share_full;
+  logic [        15:0] share_due;
+
+  // T[k] = floor(4096 / k + 1/2)
+  function automatic logic [12:0] share_table(input logic [COUNT_W-1:0] count);
+    return (count == '0) ? 13'd0 : 13'((32'd8192 + 32'(count)) / (32'd2 * 32'(count)));
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,6 +104,17 @@ module evr_dpwm_chk #(
       count_now_q < count_before_q && count_now_q != '0 |-> boost == (mask_q & mask_before_q));
   a_share_cancel :
   assert property (@(posedge clk) disable iff (!rst_n) rise == (count_now_q > count_before_q));
+
+  // the gain of a drop is G[n][m], and the share two clocks later is (B x G) >> 12 of the B of
+  // the clock of the drop
+  assign drop = count_now_q < count_before_q && count_now_q != '0;
+  assign gain_expected = share_table(count_now_q) - share_table(count_before_q);
+  assign share_full = 28'(base_q) * 28'(gain_q);
+  assign share_due = share_full[27:12];
+  a_share_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> gain_q == gain_expected[11:0]);
+  a_share_value :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> ##2 share_q == $past(share_due, 2));
 
   // offset bounds formed a clock ahead equal those of the registered count and minimum times
   assign window_min = (COARSE_W + 2)'(min_on_q) + (COARSE_W + 2)'(min_off_q);
@@ -155,5 +178,8 @@ bind evr_dpwm evr_dpwm_chk #(
     .rise(rise),
     .count_before_q(count_before_q),
     .count_now_q(count_now_q),
+    .base_q(base_q),
+    .gain_q(gain_q),
+    .share_q(share_q),
     .recip(recip)
 );
