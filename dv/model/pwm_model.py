@@ -420,7 +420,9 @@ class DpwmUnit:
             ch.stopping = None
             ch.waiting = False
             ch.active = False
-            ch.enable = bool(inputs.kill and inputs.lowside[k])
+            # a pulse that the kill ends keeps the stage enabled for one clock so the
+            # delay-cell extension is driven, as after any falling edge
+            ch.enable = bool(inputs.kill and (inputs.lowside[k] or was_high))
             ch.fired_pulse = False
             return
 

@@ -683,6 +683,41 @@ def test_kill_ends_the_pulse_at_the_next_clock():
     assert (2 * 416 + 2, 4, 0) in pulses
 
 
+@pytest.mark.parametrize("lowside", [False, True])
+@pytest.mark.parametrize("into", [1, 2, 20, 98])
+def test_kill_keeps_the_enable_one_clock_after_the_pulse(into, lowside):
+    """The fault-kill override of the PWM section: pwm_en_o stays high for the clock after a
+    pulse that the kill ended, and after that only where the low side is held on."""
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(100 << 7, lowside=[lowside, lowside])
+    rise = 2 * 416 + 2
+    kill = rise + into
+    pins = []
+    for clock in range(kill + 4):
+        inputs.kill = kill <= clock <= kill + 2
+        pins.append((unit.pwm(0), unit.enable(0)))
+        unit.step(inputs)
+        inputs.load = False
+    assert pins[rise - 1] == (0, 1) and pins[rise] == (1, 1)
+    assert pins[kill] == (1, 1)
+    assert pins[kill + 1] == (0, 1)
+    assert pins[kill + 2:kill + 4] == [(0, int(lowside))] * 2
+
+
+def test_kill_outside_a_pulse_keeps_only_the_low_side():
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(100 << 7)
+    kill = 2 * 416 + 200
+    pins = []
+    for clock in range(kill + 3):
+        inputs.kill = clock >= kill
+        pins.append((unit.pwm(0), unit.enable(0)))
+        unit.step(inputs)
+        inputs.load = False
+    assert pins[kill] == (0, 1)
+    assert pins[kill + 1:] == [(0, 0)] * 2
+
+
 def test_offset_moved_later_stretches_one_period():
     def move(clock, inputs):
         if clock == 2 * 416 + 100:
