@@ -498,7 +498,6 @@ class PhaseManager:
         self.slots = []
         self.staged = None
         self.staged_fault = False
-        self.faulted_active = 0
         self.bank = 0
         self.dwell = 0
         self.rotate_timer = 0
@@ -532,9 +531,9 @@ class PhaseManager:
         phase takes the slot of the leaving one and the count stays."""
         self.slots = [entering if phase == leaving else phase for phase in self.slots]
 
-    def _stage(self, slots, rule):
+    def _stage(self, slots, rule, fault=False):
         self.staged = list(slots)
-        self.staged_fault = bool(self.faulted_active)
+        self.staged_fault = fault
         self.bank = len(slots)
         self.last_rule = rule
 
@@ -555,35 +554,35 @@ class PhaseManager:
         rule = None
         presented = False
         swapped = False
-        self.faulted_active = active & ~healthy
+        faulted = active & ~healthy
 
-        # a set that waits for its put-off bank switch gives way to a fault
-        held = self.staged is not None and not self.staged_fault and inputs.bank_hold
-        if held and self.faulted_active:
+        # a set that waits for its put-off bank switch is withdrawn when a phase of M faults
+        if self.staged is not None and inputs.bank_hold and not self.staged_fault and faulted:
             self.staged = None
             self.bank = self.count
-            held = False
+            rule = "withdraw"
 
         if self.staged is not None:
-            if not held:
+            if not inputs.bank_hold or self.staged_fault:
                 self.slots = self.staged
                 self.staged = None
+                self.staged_fault = False
                 self.bank = self.count
                 presented = True
                 rule = "present"
         elif not inputs.manage or not running:
             target = phases_of(healthy, self.phases)
             if target != self.slots:
-                self._stage(target, "fixed")
+                self._stage(target, "fixed", bool(faulted))
                 rule = "fixed"
-        elif active & ~healthy and idle:
-            leaving = phases_of(active & ~healthy, self.phases)[0]
+        elif faulted and idle:
+            leaving = phases_of(faulted, self.phases)[0]
             entering = phases_of(idle, self.phases)[0]
             self._swap(leaving, entering)
             swapped = True
             rule = "replace"
-        elif active & ~healthy:
-            self._stage(phases_of(active & healthy, self.phases), "fault drop")
+        elif faulted:
+            self._stage(phases_of(active & healthy, self.phases), "fault drop", True)
             rule = "fault drop"
         elif self.request:
             self.request = False
@@ -1333,6 +1332,11 @@ class RegisterFile:
         differing that a test gives for its copy upsets."""
         return any(entry == number and first <= edge < repair for entry, first, repair in self.differing)
 
+    def end_differing(self, edge):
+        """A commit landing at the given edge loads both copies of every set."""
+        self.differing = [(number, first, min(repair, edge) if first <= edge else repair)
+                          for number, first, repair in self.differing]
+
     def next_bank(self, bank):
         """The bank words that the next edge 0 loads from the selected set."""
         return Coefficients({word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS})
@@ -1557,6 +1561,8 @@ class Controller:
         # at edge 2 is not switched to, and the next words stay the applied ones
         selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
+        if landed:
+            self.regs.end_differing(edge)
         self.bank_hold = False
         if self.regs.set_differs(1 + selected, edge + 2):
             self.bank_hold = selected != self.regs.bank_select

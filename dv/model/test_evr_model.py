@@ -1508,3 +1508,20 @@ def test_bank_switch_waits_for_differing_copies():
     # edge 2 of the update at edge 96 is 98, before the repair at 100
     assert [select for _, select, _ in selects[:7]] == [0] * 7, selects
     assert selects[6][2] and selects[7][1] == 7, selects
+
+
+def test_commit_ends_the_wait():
+    """A commit that lands loads both copies, so its next edge 2 makes the put-off switch."""
+    c = m.Controller()
+    c.regs.differing = [(1 + 7, 0, 1000)]
+    records = []
+    for k in range(1, 7):
+        if k == 4:
+            c.regs.shadow_write(c.regs.names["VID"], 1600)
+            c.regs.go()
+            c.regs.end_edge()
+        c.update(0, m.RUN_OFF, edge=16 * k)
+        records.append((16 * k, c.phmgr.count, c.regs.bank_select, c.bank_hold))
+    # the commit lands at edge 64, and edge 66 makes the switch
+    assert [hold for _, _, _, hold in records] == [True, True, True, False, False, False], records
+    assert [(count, bank) for _, count, bank, _ in records] == [(0, 0)] * 4 + [(8, 7)] * 2, records
