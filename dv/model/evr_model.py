@@ -556,14 +556,19 @@ class PhaseManager:
         swapped = False
         faulted = active & ~healthy
 
-        # a set that waits for its put-off bank switch is withdrawn when a phase of M faults
-        if self.staged is not None and inputs.bank_hold and not self.staged_fault and faulted:
-            self.staged = None
-            self.bank = self.count
-            rule = "withdraw"
+        # a set that waits for its put-off bank switch
+        if self.staged is not None and inputs.bank_hold:
+            staged = mask_of(self.staged)
+            if (staged & ~healthy
+                    or not self.staged_fault and faulted
+                    or not self.staged_fault and staged != healthy and (inputs.tre_active or self.request)):
+                self.staged = None
+                self.staged_fault = False
+                self.bank = self.count
+                rule = "withdraw"
 
         if self.staged is not None:
-            if not inputs.bank_hold or self.staged_fault:
+            if not inputs.bank_hold:
                 self.slots = self.staged
                 self.staged = None
                 self.staged_fault = False
@@ -1337,6 +1342,17 @@ class RegisterFile:
         self.differing = [(number, first, min(repair, edge) if first <= edge else repair)
                           for number, first, repair in self.differing]
 
+    def scrub_restart(self, number, edge):
+        """An edge 2 that puts off the switch to a set restarts the scrub pass at
+        its first word, so copies that differ at that edge are rewritten after
+        the words of the set and three clocks, and the edge after the rewrite
+        sees them agree. An upset that comes later is left to the given
+        repair edge."""
+        words = len(BANK_WORDS) + (len(regmap.SHADOW_WORDS) if self.has_rpr else 0)
+        rewrite = edge + words + 3
+        self.differing = [(entry, first, min(repair, rewrite + 1) if entry == number and first <= edge else repair)
+                          for entry, first, repair in self.differing]
+
     def next_bank(self, bank):
         """The bank words that the next edge 0 loads from the selected set."""
         return Coefficients({word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS})
@@ -1433,6 +1449,7 @@ class Controller:
         self.recompute_pending = False
         self.next_set = 0
         self.bank_hold = False
+        self.held_set = None
         self.landed_since = False
         if self.shadow is not None:
             self.shadow.reset()
@@ -1563,9 +1580,15 @@ class Controller:
         self.landed_since = self.landed_since or landed
         if landed:
             self.regs.end_differing(edge)
+        held_set = self.held_set
         self.bank_hold = False
+        self.held_set = None
         if self.regs.set_differs(1 + selected, edge + 2):
             self.bank_hold = selected != self.regs.bank_select
+            if self.bank_hold:
+                self.held_set = selected
+            if self.bank_hold and held_set != selected:
+                self.regs.scrub_restart(1 + selected, edge + 2)
             self.next_set = self.regs.bank_select
             self.recompute_pending = False
         else:

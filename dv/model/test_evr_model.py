@@ -1463,65 +1463,144 @@ def test_commit_refused_on_shadow_parity():
     assert regs.shadow_value("VID") == MAP.reset("VID") and not regs.parity_error
 
 
-def test_count_waits_with_put_off_bank_switch():
-    """A staged set is not presented while its bank switch is put off, so the
-    count and the bank change at the same edge 0, after the repair."""
-    c = m.Controller()
-    c.regs.differing = [(1 + 7, 0, 100)]
+def switch_records(controller, first=1, last=12, spacing=16):
+    """Edge 0, count, applied bank and regs_bank_hold after each update, with
+    the fixed set of eight phases."""
     records = []
-    for k in range(1, 10):
-        c.update(0, m.RUN_OFF, edge=16 * k)
-        records.append((16 * k, c.phmgr.count, c.regs.bank_select))
-    counted = [edge for edge, count, _ in records if count == 8]
-    switched = [edge for edge, _, bank in records if bank == 7]
-    # edge 2 of the update at edge 112 is the first to see the repaired set
-    assert counted and switched and counted[0] == switched[0] == 128, records
+    for k in range(first, last + 1):
+        controller.update(0, m.RUN_OFF, edge=spacing * k)
+        records.append((spacing * k, controller.phmgr.count, controller.regs.bank_select, controller.bank_hold))
+    return records
 
 
-def test_fault_withdraws_held_set_and_is_not_held():
-    """A held set is withdrawn when a phase of the mask faults, and a set
-    staged for the fault is presented while the hold is still high."""
-    pm = m.PhaseManager(8)
-    two = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0011))
-    pm.edge0(two)
-    pm.edge0(two)
-    assert pm.slots == [0, 1]
-    three = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0111))
-    assert pm.edge0(three) == "fixed" and pm.bank == 3
-    three.bank_hold = True
-    assert pm.edge0(three) is None and pm.count == 2 and pm.staged is not None
-    faulted = phase_inputs(run=m.RUN_OFF, PHASE_CFG=managed(installed=0b0111), faulted=0b0001)
-    faulted.bank_hold = True
-    assert pm.edge0(faulted) == "fixed" and pm.bank == 2 and pm.staged == [1, 2]
-    assert pm.edge0(faulted) == "present" and pm.slots == [1, 2]
+def first_edge(records, column, value):
+    return next(record[0] for record in records if record[column] == value)
 
 
-def test_bank_switch_waits_for_differing_copies():
-    """The switch to a set whose copies differ at edge 2 is put off as a
-    whole, and made with the recompute at the first edge 2 after the repair."""
+@pytest.mark.parametrize("has_rpr, landing", [(True, 64), (False, 48)])
+def test_count_waits_with_put_off_bank_switch(has_rpr, landing):
+    """The set staged at edge 16 is put off at edge 18, which restarts the scrub
+    pass at set 8. The rewrite comes 14 (minimal build 9) words and 3 clocks
+    later, the first edge 2 at least 18 (13) clocks after 18 makes the switch,
+    and count and bank land together at the edge 0 after it."""
+    c = m.Controller(has_rpr=has_rpr, has_tre=has_rpr)
+    c.regs.differing = [(1 + 7, 0, 1000)]
+    records = switch_records(c)
+    assert records[0][3], records
+    assert first_edge(records, 1, 8) == first_edge(records, 2, 7) == landing, records
+    assert not any(hold for edge, _, _, hold in records if edge >= landing - 16), records
+
+
+@pytest.mark.parametrize("spacing, landing, late", [(9, 36, 2), (17, 68, 2), (23, 69, 1)])
+def test_put_off_wait_over_the_update_spacing(spacing, landing, late):
+    """At most two updates late in the default build: the edge 2 that makes the
+    switch is the first at least 18 clocks after the put-off one."""
     c = m.Controller()
-    c.regs.differing = [(1 + 7, 0, 100)]
-    selects = []
-    for k in range(1, 10):
-        c.update(0, m.RUN_OFF, edge=16 * k)
-        selects.append((16 * k, c.regs.bank_select, c.recompute_pending))
-    # edge 2 of the update at edge 96 is 98, before the repair at 100
-    assert [select for _, select, _ in selects[:7]] == [0] * 7, selects
-    assert selects[6][2] and selects[7][1] == 7, selects
+    c.regs.differing = [(1 + 7, 0, 1000)]
+    records = switch_records(c, spacing=spacing)
+    assert records[0][3], records
+    assert first_edge(records, 1, 8) == first_edge(records, 2, 7) == landing, records
+    assert (landing - 2 * spacing) // spacing == late
+
+
+def test_bank_switch_waits_for_a_later_upset():
+    """An upset after the restart is left to its own repair edge, because a
+    second put-off to the same set does not restart the pass again."""
+    c = m.Controller()
+    c.regs.differing = [(1 + 7, 0, 1000), (1 + 7, 20, 170)]
+    records = switch_records(c)
+    assert first_edge(records, 1, 8) == first_edge(records, 2, 7) == 192, records
+    assert [hold for edge, _, _, hold in records if edge < 176] == [True] * 10, records
 
 
 def test_commit_ends_the_wait():
-    """A commit that lands loads both copies, so its next edge 2 makes the put-off switch."""
+    """A commit that lands loads both copies, and its next edge 2 makes the
+    switch."""
     c = m.Controller()
-    c.regs.differing = [(1 + 7, 0, 1000)]
-    records = []
-    for k in range(1, 7):
-        if k == 4:
-            c.regs.shadow_write(c.regs.names["VID"], 1600)
-            c.regs.go()
-            c.regs.end_edge()
-        c.update(0, m.RUN_OFF, edge=16 * k)
-        records.append((16 * k, c.phmgr.count, c.regs.bank_select, c.bank_hold))
-    # the commit lands at edge 64, and edge 66 makes the switch
-    assert [hold for _, _, _, hold in records] == [True, True, True, False, False, False], records
-    assert [(count, bank) for _, count, bank, _ in records] == [(0, 0)] * 4 + [(8, 7)] * 2, records
+    c.regs.differing = [(1 + 7, 0, 1000), (1 + 7, 20, 1000)]
+    records = switch_records(c, 1, 3)
+    assert records[-1][3] and c.phmgr.count == 0
+    c.regs.shadow_write(c.regs.names["VID"], 1600)
+    c.regs.go()
+    c.regs.end_edge()
+    records += switch_records(c, 4, 6)
+    # the commit lands at edge 64 and its edge 2 makes the switch
+    assert not records[3][3], records
+    assert first_edge(records, 1, 8) == first_edge(records, 2, 7) == 80, records
+
+
+def fixed_phases(installed, faulted=0, hold=False):
+    inputs = phase_inputs(run=m.RUN_OFF, faulted=faulted, PHASE_CFG=managed(installed=installed))
+    inputs.bank_hold = hold
+    return inputs
+
+
+def test_fault_set_waits_with_its_bank_switch():
+    """A set staged for a fault waits like any other, and a waiting set is
+    withdrawn when a phase of the mask or of the set leaves H."""
+    pm = m.PhaseManager(8)
+    pm.edge0(fixed_phases(0b0011))
+    pm.edge0(fixed_phases(0b0011))
+    assert pm.slots == [0, 1]
+    assert pm.edge0(fixed_phases(0b0111)) == "fixed" and pm.bank == 3 and not pm.staged_fault
+    assert pm.edge0(fixed_phases(0b0111, hold=True)) is None and pm.count == 2 and pm.staged == [0, 1, 2]
+
+    # phase 0 of the mask faults: withdrawn, and the fixed rule stages for the fault
+    assert pm.edge0(fixed_phases(0b0111, 0b0001, True)) == "fixed"
+    assert pm.staged == [1, 2] and pm.staged_fault and pm.bank == 2 and pm.slots == [0, 1]
+    assert pm.edge0(fixed_phases(0b0111, 0b0001, True)) is None and pm.slots == [0, 1]
+
+    # phase 1 of the staged set faults too: withdrawn and staged again
+    assert pm.edge0(fixed_phases(0b0111, 0b0011, True)) == "fixed"
+    assert pm.staged == [2] and pm.staged_fault and pm.bank == 1
+    assert pm.edge0(fixed_phases(0b0111, 0b0011, True)) is None and pm.count == 2
+    assert pm.edge0(fixed_phases(0b0111, 0b0011)) == "present" and pm.slots == [2] and pm.bank == 1
+
+
+def test_set_outside_the_mask_faults_during_the_wait():
+    pm = m.PhaseManager(8)
+    pm.edge0(fixed_phases(0b0011))
+    pm.edge0(fixed_phases(0b0011))
+    pm.edge0(fixed_phases(0b0111))
+    assert pm.edge0(fixed_phases(0b0111, 0b0100, True)) == "withdraw"
+    assert pm.staged is None and pm.bank == 2 and pm.slots == [0, 1]
+
+
+def managed_two_of_four():
+    """Two phases presented, four installed, and an add of phase 2 at 100 A
+    waiting for its bank switch."""
+    pm = m.PhaseManager(8)
+    pm.edge0(fixed_phases(0b0011))
+    pm.edge0(fixed_phases(0b0011))
+    inputs = phase_inputs(PHASE_CFG=managed(installed=0b1111), PH_TIMING=(20833 << 16) | 2)
+    settle_filter(pm, 100.0)
+    rules = [pm.edge0(inputs) for _ in range(3)]
+    assert rules == [None, None, "add"] and pm.staged == [0, 1, 2], rules
+    inputs.bank_hold = True
+    assert pm.edge0(inputs) is None and pm.staged == [0, 1, 2]
+    return pm, inputs
+
+
+def test_override_or_all_in_withdraws_a_waiting_move():
+    pm, inputs = managed_two_of_four()
+    inputs.tre_active = True
+    assert pm.edge0(inputs) == "withdraw" and pm.staged is None and pm.bank == 2 and pm.count == 2
+
+    pm, inputs = managed_two_of_four()
+    pm.all_in_request()
+    assert pm.edge0(inputs) == "all-in" and pm.staged == [0, 1, 2, 3] and pm.bank == 4
+    assert not pm.request and not pm.staged_fault
+    # the all-in set waits for its own switch, also during the override
+    inputs.tre_active = True
+    assert pm.edge0(inputs) is None and pm.staged == [0, 1, 2, 3]
+    inputs.bank_hold = False
+    assert pm.edge0(inputs) == "present" and pm.slots == [0, 1, 2, 3]
+
+
+def test_waiting_set_of_every_healthy_phase_stays():
+    pm, inputs = managed_two_of_four()
+    pm.staged = [0, 1, 2, 3]
+    pm.bank = 4
+    inputs.tre_active = True
+    pm.all_in_request()
+    assert pm.edge0(inputs) is None and pm.staged == [0, 1, 2, 3] and pm.request
