@@ -498,7 +498,6 @@ class PhaseManager:
         self.slots = []
         self.staged = None
         self.staged_fault = False
-        self.faulted_active = 0
         self.bank = 0
         self.dwell = 0
         self.rotate_timer = 0
@@ -532,9 +531,9 @@ class PhaseManager:
         phase takes the slot of the leaving one and the count stays."""
         self.slots = [entering if phase == leaving else phase for phase in self.slots]
 
-    def _stage(self, slots, rule):
+    def _stage(self, slots, rule, fault=False):
         self.staged = list(slots)
-        self.staged_fault = bool(self.faulted_active)
+        self.staged_fault = fault
         self.bank = len(slots)
         self.last_rule = rule
 
@@ -555,35 +554,40 @@ class PhaseManager:
         rule = None
         presented = False
         swapped = False
-        self.faulted_active = active & ~healthy
+        faulted = active & ~healthy
 
-        # a set that waits for its put-off bank switch gives way to a fault
-        held = self.staged is not None and not self.staged_fault and inputs.bank_hold
-        if held and self.faulted_active:
-            self.staged = None
-            self.bank = self.count
-            held = False
+        # a set that waits for its put-off bank switch
+        if self.staged is not None and inputs.bank_hold:
+            staged = mask_of(self.staged)
+            if (staged & ~healthy
+                    or not self.staged_fault and faulted
+                    or not self.staged_fault and staged != healthy and (inputs.tre_active or self.request)):
+                self.staged = None
+                self.staged_fault = False
+                self.bank = self.count
+                rule = "withdraw"
 
         if self.staged is not None:
-            if not held:
+            if not inputs.bank_hold:
                 self.slots = self.staged
                 self.staged = None
+                self.staged_fault = False
                 self.bank = self.count
                 presented = True
                 rule = "present"
         elif not inputs.manage or not running:
             target = phases_of(healthy, self.phases)
             if target != self.slots:
-                self._stage(target, "fixed")
+                self._stage(target, "fixed", bool(faulted))
                 rule = "fixed"
-        elif active & ~healthy and idle:
-            leaving = phases_of(active & ~healthy, self.phases)[0]
+        elif faulted and idle:
+            leaving = phases_of(faulted, self.phases)[0]
             entering = phases_of(idle, self.phases)[0]
             self._swap(leaving, entering)
             swapped = True
             rule = "replace"
-        elif active & ~healthy:
-            self._stage(phases_of(active & healthy, self.phases), "fault drop")
+        elif faulted:
+            self._stage(phases_of(active & healthy, self.phases), "fault drop", True)
             rule = "fault drop"
         elif self.request:
             self.request = False
@@ -1432,6 +1436,22 @@ class RegisterFile:
         differing that a test gives for its copy upsets."""
         return any(entry == number and first <= edge < repair for entry, first, repair in self.differing)
 
+    def end_differing(self, edge):
+        """A commit landing at the given edge loads both copies of every set."""
+        self.differing = [(number, first, min(repair, edge) if first <= edge else repair)
+                          for number, first, repair in self.differing]
+
+    def scrub_restart(self, number, edge):
+        """An edge 2 that puts off the switch to a set restarts the scrub pass at
+        its first word, so copies that differ at that edge are rewritten after
+        the words of the set and three clocks, and the edge after the rewrite
+        sees them agree. An upset that comes later is left to the given
+        repair edge."""
+        words = len(BANK_WORDS) + (len(regmap.SHADOW_WORDS) if self.has_rpr else 0)
+        rewrite = edge + words + 3
+        self.differing = [(entry, first, min(repair, rewrite + 1) if entry == number and first <= edge else repair)
+                          for entry, first, repair in self.differing]
+
     def next_bank(self, bank):
         """The bank words that the next edge 0 loads from the selected set."""
         return Coefficients({word: self.active[self.map.bank_addr(bank, word)] for word in BANK_WORDS})
@@ -1528,6 +1548,7 @@ class Controller:
         self.recompute_pending = False
         self.next_set = 0
         self.bank_hold = False
+        self.held_set = None
         self.landed_since = False
         if self.shadow is not None:
             self.shadow.reset()
@@ -1656,9 +1677,17 @@ class Controller:
         # at edge 2 is not switched to, and the next words stay the applied ones
         selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
+        if landed:
+            self.regs.end_differing(edge)
+        held_set = self.held_set
         self.bank_hold = False
+        self.held_set = None
         if self.regs.set_differs(1 + selected, edge + 2):
             self.bank_hold = selected != self.regs.bank_select
+            if self.bank_hold:
+                self.held_set = selected
+            if self.bank_hold and held_set != selected:
+                self.regs.scrub_restart(1 + selected, edge + 2)
             self.next_set = self.regs.bank_select
             self.recompute_pending = False
         else:
