@@ -2981,16 +2981,121 @@ clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
-clamp error of P + I and so subtracts P. f is the main's feed-forward factor. evr_rpr forms it
-again from the Vin code and the ``FF`` settings by the rule under
-"Feed-forward", at the same edges as the main, so an upset in the main's
-factor shows as a violation.
+clamp error of P + I and so subtracts P. f is the feed-forward factor, which
+each channel forms again from its own capture of the Vin code and the ``FF``
+settings by the rule under "Feed-forward", at the same edges as the main, so
+an upset in the main's factor shows as a violation. e is the channel's own
+capture of the error code (see "Shadow inputs").
 
 ep is set to e at edge 1 of every update. While the run state is not
 SOFT_START, REGULATE or SOFT_STOP at edge 0, the update sets
 I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
 errors it produces are 0. u_x, uc_x and duty_x are still formed from these
 values, as in the main.
+
+Shadow inputs
+-------------
+
+Each channel captures the error and Vin codes from the converter pins itself
+and keeps its own copy of the run and hold flags. An upset in a code or flag
+that the main reads then moves the main alone, and an upset in a channel's
+copy moves that channel alone, so neither can move the main and both bounds
+together. The captures follow the capture rule of evr_adc_if, so in a
+fault-free run they hold exactly the values that the main reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel register
+     - Loaded
+     - Read
+   * - ``err_s0`` (9 bits)
+     - from ``adc_err_code_i`` at edge 0, so only for an error strobe that
+       evr_adc_if accepts
+     - edge 1 (products, ep), edge 3 (P'_x) and edge 6 (ep of a re-anchor)
+   * - ``vin_s0`` (10 bits)
+     - from ``adc_vin_code_i`` as registered in the clock of the Vin strobe,
+       at the edge after each Vin strobe that evr_adc_if accepts
+       (``adc_vin_vld`` high)
+     - edge 1, for the reciprocal of the factor of the next update
+   * - ``run_s0``, ``hold_s0``
+     - from ``prot_loop_run`` and ``tre_active`` at edge 0
+     - edges 1 to 6
+
+A strobe that evr_adc_if ignores, because no conversion of that converter is
+outstanding, loads neither capture, and a conversion that times out leaves the
+previous code in both, as in evr_adc_if. A code at a range limit or at the
+error rail is captured as it is. The Vin capture is one clock later than
+``adc_vin``, and it is read at edge 1, so it holds the code that the main
+samples from ``adc_vin`` at edge 0.
+
+The main's captured error code ``adc_err_s0`` reaches evr_rpr only through two
+bitwise majorities of three. The ep that a re-anchor loads is the majority of
+the two channels' ``err_s0`` and ``adc_err_s0`` at edge 6, and
+``rpr_rollback_err`` is the majority of the two channels' ep and
+``adc_err_s0``. All three are e[n] in a fault-free run, and a single upset in
+any one of them is outvoted.
+
+The table gives the outcome of an inverted sign bit (bit 8) or top magnitude
+bit (bit 7) of a captured error code and of an inverted top bit (bit 9) of a
+captured Vin code, while the loop regulates. Either error bit moves P by at
+least 4 x 128 x SKP duty LSB, which is 4096 with the reset bank, against a
+fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
+(10.24 V), so at 12 V the code 600 becomes 88 and f saturates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and when the bit is inverted
+     - Outcome
+   * - ``u_adc_if.err_s0_q``, between edge 0 and edge 1
+     - The main forms P, I, D and its previous error from the wrong code and
+       its command leaves the bounds, so the vote of the same update passes
+       mid and raises ``WARN.VIOLATION``. The main's previous error and
+       integrator carry the upset, so the following votes are violations
+       too, and the third rolls the main back to the shadow. The transient
+       engine reads the same register and may also start an override
+   * - ``u_adc_if.err_s0_q``, from edge 1 to the next edge 0
+     - Masked for the compensators. evr_pid reads the code at edge 1 only,
+       and both majorities of evr_rpr outvote it
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 0 and edge 1
+     - The channel's P, I and D move by thousands of duty LSB. Moved toward
+       the other channel, the pair is inverted, and moved away, the pair is
+       wide, so the vote of the same update passes m, raises
+       ``WARN.REJECT`` and re-anchors both channels from the main. A pair
+       that still holds the main because a duty clamp stopped the channel
+       agrees and is re-anchored, and the upset is masked. When both
+       commands are held at a clamp, the state check fails and the vote is a
+       violation instead. The re-anchor loads the majority ep, so no part of
+       the upset is left in the channels
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
+     - Masked, except on an update that announces a recompute. There the
+       channel's P'_x is wrong, so the other channel's R_x is, and the pair
+       of the next update is rejected and re-anchored
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 3 to the next
+       edge 0
+     - Masked. The majority outvotes it in the ep of a re-anchor, and edge 0
+       loads the next code
+   * - ``u_adc_if.vin_q``, from a Vin capture to the next edge 0
+     - The main's factor of the next update is wrong, and its command leaves
+       the bounds, so that vote passes mid and raises ``WARN.VIOLATION``.
+       The update after it uses a factor from the recaptured code. A
+       command near zero, as in early soft start, can stay inside the bounds,
+       which masks the upset. When the next Vin capture comes before edge
+       0, the upset is overwritten and masked
+   * - ``u_lower.vin_s0`` or ``u_upper.vin_s0``, when the next edge 1 comes
+       before the next Vin capture
+     - The channel's factor of the next update is wrong. A channel command
+       that moves toward the other channel inverts the pair, and one that
+       moves away makes it wide, or leaves the main inside and in agreement.
+       The vote passes m, with ``WARN.REJECT`` and a re-anchor on a rejected
+       pair, and the update after it uses the recaptured code. Otherwise the
+       upset is overwritten and masked
+
+An upset of ``run_s0`` or ``hold_s0`` of one channel changes only the writer
+or the hold of that channel on one update. It is rejected, passes inside the
+bounds, or is a violation, like an upset in that channel's state, and the
+next edge 0 reloads both copies.
 
 Integrator writers
 ------------------
@@ -3059,12 +3164,13 @@ channels load at edge 8:
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
-   ep   = e[n]
+   ep   = maj(err_s0 of lower, err_s0 of upper, adc_err_s0)
    R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
-loaded I_x, and s_x is 0 while the run state does not run the loop.
+loaded I_x, and s_x is 0 while the run state does not run the loop. maj is
+the bitwise majority of three (see "Shadow inputs").
 R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
 under "Integrator writers"), so when the next update takes the recompute,
 its base comes from the re-anchored state and not from the state before it.
@@ -3096,7 +3202,9 @@ WIDTH is a width at the nominal Vin. Below the nominal Vin the channel
 commands and their difference grow with the feed-forward factor f, so the
 limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
 the guard and the rounding steps of the pair do not shrink with f. f is the
-shadow's own factor of the update, and the limit is registered at edge 3.
+smaller of the two channel factors of the update, so that an upset in one
+channel's Vin capture can only narrow the limit. The smaller factor is
+registered at edge 3 and the limit at edge 4.
 
 A channel's command is held when its output clamp or its duty clamp sets
 it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
@@ -3230,13 +3338,13 @@ update and hold until the next request:
    rpr_rollback_integ  = ((I_lo + I_up) >>> 1) << 16    recompute low
                          ((R_lo + R_up) >>> 1) << 16    recompute high
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
-   rpr_rollback_err    = ep of the lower channel
+   rpr_rollback_err    = maj(ep of lower, ep of upper, adc_err_s0)
 
 The main uses them as its integrator base, D[n-1] and e[n-1] of the next
 update, and both channels take the same integrator and derivative midpoints,
 so the main state of the next update is the shadow's midpoint state and the
 main is again inside the bounds. The channels keep their own ep, which equals
-the lower channel's in a fault-free run. In a fault-free run the saturation
+``rpr_rollback_err`` in a fault-free run. In a fault-free run the saturation
 of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
 2^-16 below the channels, and the guard covers it.
 
@@ -3367,27 +3475,28 @@ Timing
    * - Edge
      - Work in evr_rpr
    * - 0
-     - run, hold and the writer decided; base B_x loaded; Vin code and
-       reciprocal for f
+     - error code captured and run and hold copied in each channel; writer
+       decided; base B_x loaded; reciprocal for f
    * - 1
-     - products of both channels; integrator room to its limits; ep
+     - products of both channels; integrator room to its limits; ep; Vin
+       capture into the reciprocal table of each channel
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
-       from P_x to the output limits; f
+       from P_x to the output limits; f of each channel
    * - 3
      - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
-       width limit
+       smaller of the two factors
    * - 4
      - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
        a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD and by FINE
+       GUARD and by FINE; width limit
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
        the anchored mixed sum; anchored sum P_x + I_x and its room to the
        output limits; IMIN' and IMAX' kept
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
-       anchored s_x; anchored sum clamped
+       anchored s_x and ep; anchored sum clamped
    * - 7
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
        with its clamp compares beside the sum
@@ -3429,18 +3538,28 @@ there.
      - in
      - 1
      - ``adc_upd_s0``, high in the clock after edge 0
+   * - ``adc_err_code_i``
+     - in
+     - 9
+     - error code at the converter pins, captured by each channel at edge 0
    * - ``err_s0_i``
      - in
      - 9
-     - error code e[n], captured at edge 0
+     - ``adc_err_s0``, the main's captured error code, read only in the
+       majorities of ep
+   * - ``adc_vin_code_i``
+     - in
+     - 10
+     - Vin code at the converter pins, every clock
+   * - ``vin_vld_i``
+     - in
+     - 1
+     - ``adc_vin_vld``, high in the clock after evr_adc_if captures a Vin
+       code
    * - ``run_i``
      - in
      - 1
      - ``prot_loop_run``, edge 0
-   * - ``vin_i``
-     - in
-     - 10
-     - ``adc_vin``, edge 0
    * - ``pid_duty_s6_i``, ``pid_vld_s6_i``
      - in
      - 16, 1
@@ -3642,6 +3761,16 @@ both builds:
      - channel saturation errors
    * - ``g_rpr.u_rpr.u_lower.duty_o``, ``g_rpr.u_rpr.u_upper.duty_o``
      - channel commands, loaded at edge 5
+   * - ``g_rpr.u_rpr.u_lower.err_s0``, ``g_rpr.u_rpr.u_upper.err_s0``
+     - channel captures of the error code, 9 bits (see "Shadow inputs")
+   * - ``g_rpr.u_rpr.u_lower.vin_s0``, ``g_rpr.u_rpr.u_upper.vin_s0``
+     - channel captures of the Vin code, 10 bits
+   * - ``g_rpr.u_rpr.u_lower.run_s0``, ``g_rpr.u_rpr.u_upper.run_s0``,
+       ``g_rpr.u_rpr.u_lower.hold_s0``, ``g_rpr.u_rpr.u_upper.hold_s0``
+     - channel copies of the run and hold flags
+   * - ``u_adc_if.err_s0_q``, ``u_adc_if.vin_q``
+     - the captured error and Vin codes that the main reads (``adc_err_s0``
+       and ``adc_vin``), present in both builds
    * - ``g_rpr.u_rpr.u_vote.bound_lo``, ``g_rpr.u_rpr.u_vote.bound_up``
      - bounds L and U, loaded at edge 6
    * - ``g_rpr.u_rpr.u_vote.u_state``
