@@ -238,6 +238,14 @@ Compensator, shadow and vote
      - evr_rpr
      - the clock after edge 0, the loop run state, and the clock after an
        edge 0 at which a commit landed (lock exit)
+   * - ``adc_err_code_i``, ``adc_vin_code_i``, ``adc_vin_vld``,
+       ``adc_err_s0``
+     - 9, 10, 1, 9
+     - evr_rpr
+     - converter codes at the pins, which each shadow channel captures
+       itself, the Vin strobe of evr_adc_if one clock after its capture, and
+       the main's captured error code for the majorities of the previous
+       error
    * - ``rpr_duty_s7``, ``rpr_vld_s7``
      - 16, 1
      - evr_bal
@@ -449,13 +457,20 @@ its own operand, and a subtracted term comes from the other channel, so the
 main command lies between the two channel commands in a fault-free run. The
 saturation error of a channel is formed from its own integrator and the other
 channel's P, and its recompute value from the clamp of its own P + I less the
-other channel's new P, both as in the main. The shadow forms its own
-feed-forward factor from the Vin code through its own instance of the
-reciprocal table, which its two channels share, and the unit is kept as its
-own hierarchy so that synthesis cannot share that path with the main. Each
-channel is an ``evr_rpr_chan`` instance that synthesis also keeps apart,
-because many registers of the two channels load equal values, and merged they
-would move both bounds together on one upset. The voter state (the violation
+other channel's new P, both as in the main. Each channel captures the error
+and Vin codes from the converter pins itself, on the strobes that evr_adc_if
+accepts, keeps its own copy of the run and hold flags, and forms its own
+feed-forward factor through its own instance of the reciprocal table
+(``evr_rpr_ff``). An upset in a code or flag that the main reads therefore
+moves the main alone. The unit is kept as its own hierarchy so that synthesis
+cannot share these paths with the main. Each channel is an ``evr_rpr_chan``
+instance that synthesis also keeps apart, because many registers of the two
+channels load equal values, and merged they would move both bounds together
+on one upset. The recompute value, the re-anchor values and the check of the
+main state against the channel's pair sit in ``evr_rpr_anchor`` inside each
+channel. The main's captured error code enters only the bitwise majorities
+that give the previous error of a re-anchor and of a rollback, and the width
+limit takes the smaller of the two channel factors. The voter state (the violation
 and rejection runs, the rollback count, the relock window and the lock flag)
 is one ``evr_tmr_reg``, and the rollback request, the two fault pulses and
 the repair state are three more. A rollback is a request that the main takes

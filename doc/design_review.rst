@@ -663,10 +663,16 @@ yet. Those rows are also in the known-issues list of the README.
        code changes the feed-forward factor of all three alike, so the command
        moves with no violation until the next Vin sample.
      - medium
-     - Open. A copy of the captured error and Vin codes for the shadow, kept
-       apart in synthesis, would show such an upset as a violation and would
-       also split the load on ``err_s0`` that limits the timing of the shadow.
-     - no test yet
+     - Each shadow channel captures the error and Vin codes from the pins
+       itself, with the capture rule of evr_adc_if, and copies the run and
+       hold flags, all kept apart in synthesis. An upset in the main's codes
+       then moves the main alone and is a violation, and one in a channel's
+       copy is a rejection or is masked. The previous error that a
+       re-anchor or a rollback loads is a majority of the three captures.
+       The storage check of ``make synth`` counts each channel's copies
+     - ``rpr``, ``rpr_top`` and the other shadow benches fault-free; the
+       upset outcomes are specified, and their top-level tests are not yet
+       written
    * - DR-51
      - The drop-share raise lifts the kept phases in one period while the
        dropped phase, tri-stated, still delivers its decaying current through

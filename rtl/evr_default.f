@@ -19,6 +19,8 @@ rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid_writer.v
 rtl/evr_pid.v
+rtl/evr_rpr_ff.v
+rtl/evr_rpr_anchor.v
 rtl/evr_rpr_chan.v
 rtl/evr_rpr_vote.v
 rtl/evr_rpr.v

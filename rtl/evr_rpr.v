@@ -3,9 +3,11 @@ module evr_rpr (
     rst_n,
     upd_i,
     upd_s0_i,
+    adc_err_code_i,
     err_s0_i,
+    adc_vin_code_i,
+    vin_vld_i,
     run_i,
-    vin_i,
     pid_duty_s6_i,
     pid_vld_s6_i,
     pid_integ_i,
@@ -69,22 +71,7 @@ module evr_rpr (
   localparam integer REJECT_W = 8;
   localparam integer RELOCK_W = 12;
 
-  // reciprocal table and feed-forward factor, as in the main
-  localparam integer ROM_INDEX_W = 6;
-  localparam integer ROM_STEP_W = 16;
-  localparam integer ROM_FRAC_W = 4;
-  localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
-  localparam integer RECIP_LO_W = 6;
-  localparam integer RECIP_MID_W = 6;
-  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_MID_W - RECIP_LO_W;
-  localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
-  localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
-  localparam integer FFPROD_MID_W = EVR_VIN_W + RECIP_MID_W;
-  localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
-  localparam integer FFPROD_SHIFT = 10;
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
-  localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
-  localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
   localparam integer WPROD_W = GUARD_W + EVR_FF_W;
   localparam integer LIMIT_W = WPROD_W - EVR_FF_FRAC;
 
@@ -92,9 +79,11 @@ module evr_rpr (
   input wire rst_n;
   input wire upd_i;
   input wire upd_s0_i;
+  input wire [EVR_ERR_W-1:0] adc_err_code_i;
   input wire [EVR_ERR_W-1:0] err_s0_i;
+  input wire [EVR_VIN_W-1:0] adc_vin_code_i;
+  input wire vin_vld_i;
   input wire run_i;
-  input wire [EVR_VIN_W-1:0] vin_i;
   input wire [EVR_DUTY_W-1:0] pid_duty_s6_i;
   input wire pid_vld_s6_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
@@ -175,23 +164,11 @@ module evr_rpr (
   end
 
   // integrator writers, first that applies wins; a hold still takes the base
-  reg  run_s0;
-  reg  hold_s0;
   reg  recompute_s3;
 
   wire take_rollback = run_i && rpr_rollback_o;
   wire take_preset = run_i && !rpr_rollback_o && tre_handback_i;
   wire take_recompute = run_i && !rpr_rollback_o && !tre_handback_i && recompute_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_s0  <= 1'b0;
-      hold_s0 <= 1'b0;
-    end else if (upd_i) begin
-      run_s0  <= run_i;
-      hold_s0 <= tre_active_i;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,127 +178,37 @@ module evr_rpr (
     end
   end
 
-  // feed-forward factor, formed again from the vin code so that an upset in
-  // the main's factor shows as a violation
-  reg [EVR_VIN_W-1:0] vin_s0;
-  reg [EVR_RECIP_W-1:0] recip_s0;
-  reg recip_ok_s0;
-  reg [EVR_RECIP_W-1:0] recip_base_s1;
-  reg [ROM_STEP_W-1:0] recip_step_s1;
-  reg [ROM_FRAC_W-1:0] recip_frac_s1;
-  reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
-  reg [FFPROD_MID_W-1:0] ffprod_mid_s1;
-  reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
-  reg [EVR_RECIP_W-1:0] recip_base_s2;
-  reg [ROM_STEP_W-1:0] recip_drop_s2;
-  reg [EVR_FF_W-1:0] factor_s2;
-  reg [EVR_RECIP_W-1:0] recip_next;
-  reg recip_next_ok;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [INTERP_W-1:0] recip_interp;
-  wire [FFPROD_W-1:0] ffprod;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // width limit, scaled like the pair but never below the field, because the
+  // guard and the rounding steps do not shrink with f. It takes the smaller
+  // channel factor, so that an upset in one channel's vin only narrows it.
+  wire [EVR_FF_W-1:0] lo_factor;
+  wire [EVR_FF_W-1:0] up_factor;
+  reg  [EVR_FF_W-1:0] factor_s3;
+  reg  [ LIMIT_W-1:0] width_limit_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vin_s0 <= {EVR_VIN_W{1'b0}};
-      recip_s0 <= {EVR_RECIP_W{1'b0}};
-      recip_ok_s0 <= 1'b0;
-    end else if (upd_i) begin
-      vin_s0 <= vin_i;
-      recip_s0 <= recip_next;
-      recip_ok_s0 <= recip_next_ok;
-    end
-  end
-
-  wire [  EVR_VIN_W-1:0] vin_floor = (vin_s0 < VIN_FLOOR) ? VIN_FLOOR : vin_s0;
-  wire [  EVR_VIN_W-1:0] vin_offset = vin_floor - VIN_FLOOR;
-  wire [ROM_INDEX_W-1:0] rom_index = vin_offset[EVR_VIN_W-1:ROM_FRAC_W];
-  wire [EVR_RECIP_W-1:0] rom_base;
-  wire [ ROM_STEP_W-1:0] rom_step;
-
-  evr_recip_rom u_recip_rom (
-      .index_i(rom_index),
-      .base_o (rom_base),
-      .step_o (rom_step)
-  );
-
-  assign recip_interp = recip_step_s1 * recip_frac_s1;
-  // three pieces of the reciprocal keep each multiply of edge 1 short, and
-  // edge 2 adds them in one carry-propagate add
-  assign ffprod = {ffprod_hi_s1, {(RECIP_MID_W + RECIP_LO_W) {1'b0}}} +
-      {{RECIP_HI_W{1'b0}}, ffprod_mid_s1, {RECIP_LO_W{1'b0}}} +
-      {{(RECIP_HI_W + RECIP_MID_W) {1'b0}}, ffprod_lo_s1};
-  wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_base_s1 <= {EVR_RECIP_W{1'b0}};
-      recip_step_s1 <= {ROM_STEP_W{1'b0}};
-      recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
-      ffprod_hi_s1  <= {FFPROD_HI_W{1'b0}};
-      ffprod_mid_s1 <= {FFPROD_MID_W{1'b0}};
-      ffprod_lo_s1  <= {FFPROD_LO_W{1'b0}};
-    end else if (upd_s0_i) begin
-      recip_base_s1 <= rom_base;
-      recip_step_s1 <= rom_step;
-      recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
-      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_MID_W+RECIP_LO_W];
-      ffprod_mid_s1 <= cfg_vin_nom_i * recip_s0[RECIP_MID_W+RECIP_LO_W-1:RECIP_LO_W];
-      ffprod_lo_s1  <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_base_s2 <= {EVR_RECIP_W{1'b0}};
-      recip_drop_s2 <= {ROM_STEP_W{1'b0}};
-      factor_s2 <= FF_ONE;
-    end else if (vld_s1) begin
-      recip_base_s2 <= recip_base_s1;
-      recip_drop_s2 <= recip_interp[INTERP_W-1:ROM_FRAC_W];
-      if (!cfg_ff_en_i || !recip_ok_s0) begin
-        factor_s2 <= FF_ONE;
-      end else if (ffprod_over) begin
-        factor_s2 <= FF_MAX;
-      end else begin
-        factor_s2 <= ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
-      end
-    end
-  end
-
-  // width limit, scaled by the factor like the pair but never below the
-  // field, because the guard and the rounding steps do not shrink with f.
-  // The floor is chosen after the multiply, so that the multiply starts from
-  // the register.
-  reg [LIMIT_W-1:0] width_limit_s3;
-
-  wire width_scaled = |factor_s2[EVR_FF_W-1:EVR_FF_FRAC];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      width_limit_s3 <= {LIMIT_W{1'b0}};
+      factor_s3 <= FF_ONE;
     end else if (vld_s2) begin
+      factor_s3 <= (up_factor < lo_factor) ? up_factor : lo_factor;
+    end
+  end
+
+  wire width_scaled = |factor_s3[EVR_FF_W-1:EVR_FF_FRAC];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_limit_s4 <= {LIMIT_W{1'b0}};
+    end else if (vld_s3) begin
       if (width_scaled) begin
-        width_limit_s3 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+        width_limit_s4 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
       end else begin
-        width_limit_s3 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+        width_limit_s4 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_next <= {EVR_RECIP_W{1'b0}};
-      recip_next_ok <= 1'b0;
-    end else if (vld_s2) begin
-      recip_next <= recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
-      recip_next_ok <= 1'b1;
     end
   end
 
@@ -352,7 +239,12 @@ module evr_rpr (
   wire lo_state_far;
   wire up_state_far;
   wire [SDSTATE_W-1:0] rollback_dmid;
+  wire [EVR_ERR_W-1:0] lo_err_s0;
+  wire [EVR_ERR_W-1:0] up_err_s0;
   wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
+
+  // previous error of a rollback, by majority like the ep of a re-anchor
+  wire [EVR_ERR_W-1:0] rollback_err = (lo_ep & up_ep) | (lo_ep & err_s0_i) | (up_ep & err_s0_i);
 
   // Each channel is kept as its own instance, because many registers of the
   // two channels load equal values, and joined they would move both bounds
@@ -371,9 +263,13 @@ module evr_rpr (
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
       .vld_s6_i(vld_s6),
-      .err_s0_i(err_s0_i),
-      .run_s0_i(run_s0),
-      .hold_s0_i(hold_s0),
+      .adc_err_code_i(adc_err_code_i),
+      .adc_vin_code_i(adc_vin_code_i),
+      .vin_vld_i(vin_vld_i),
+      .main_err_s0_i(err_s0_i),
+      .other_err_s0_i(up_err_s0),
+      .run_i(run_i),
+      .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
       .take_preset_i(take_preset),
       .take_recompute_i(take_recompute),
@@ -403,7 +299,8 @@ module evr_rpr (
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
-      .factor_i(factor_s2),
+      .cfg_vin_nom_i(cfg_vin_nom_i),
+      .cfg_ff_en_i(cfg_ff_en_i),
       .other_p_i(up_p),
       .other_integ_i(up_integ),
       .other_dstate_i(up_dstate),
@@ -425,7 +322,9 @@ module evr_rpr (
       .duty_o(lo_duty),
       .held_o(lo_held),
       .state_out_o(lo_state_out),
-      .state_far_o(lo_state_far)
+      .state_far_o(lo_state_far),
+      .err_s0_o(lo_err_s0),
+      .factor_o(lo_factor)
   );
 
   (* keep_hierarchy = "yes" *)
@@ -442,9 +341,13 @@ module evr_rpr (
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
       .vld_s6_i(vld_s6),
-      .err_s0_i(err_s0_i),
-      .run_s0_i(run_s0),
-      .hold_s0_i(hold_s0),
+      .adc_err_code_i(adc_err_code_i),
+      .adc_vin_code_i(adc_vin_code_i),
+      .vin_vld_i(vin_vld_i),
+      .main_err_s0_i(err_s0_i),
+      .other_err_s0_i(lo_err_s0),
+      .run_i(run_i),
+      .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
       .take_preset_i(take_preset),
       .take_recompute_i(take_recompute),
@@ -474,7 +377,8 @@ module evr_rpr (
       .cfg_next_imin_i(cfg_next_imin_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
-      .factor_i(factor_s2),
+      .cfg_vin_nom_i(cfg_vin_nom_i),
+      .cfg_ff_en_i(cfg_ff_en_i),
       .other_p_i(lo_p),
       .other_integ_i(lo_integ),
       .other_dstate_i(lo_dstate),
@@ -496,7 +400,9 @@ module evr_rpr (
       .duty_o(up_duty),
       .held_o(up_held),
       .state_out_o(up_state_out),
-      .state_far_o(up_state_far)
+      .state_far_o(up_state_far),
+      .err_s0_o(up_err_s0),
+      .factor_o(up_factor)
   );
 
   // bounds and vote
@@ -514,7 +420,7 @@ module evr_rpr (
       .integ_up_i(up_integ),
       .dstate_lo_i(lo_dstate),
       .dstate_up_i(up_dstate),
-      .ep_lo_i(lo_ep),
+      .rollback_err_i(rollback_err),
       .recomp_lo_i(lo_recomp),
       .recomp_up_i(up_recomp),
       .recompute_i(recompute_s3),
@@ -526,7 +432,7 @@ module evr_rpr (
       .state_far_up_i(up_state_far),
       .pid_state_err_i(pid_state_err_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
-      .width_limit_i(width_limit_s3),
+      .width_limit_i(width_limit_s4),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .cfg_rpr_reject_i(cfg_rpr_reject_i),
       .cfg_rpr_relock_i(cfg_rpr_relock_i),

@@ -11,9 +11,13 @@ module evr_rpr_chan #(
     vld_s4_i,
     vld_s5_i,
     vld_s6_i,
-    err_s0_i,
-    run_s0_i,
-    hold_s0_i,
+    adc_err_code_i,
+    adc_vin_code_i,
+    vin_vld_i,
+    main_err_s0_i,
+    other_err_s0_i,
+    run_i,
+    tre_active_i,
     take_rollback_i,
     take_preset_i,
     take_recompute_i,
@@ -43,7 +47,8 @@ module evr_rpr_chan #(
     cfg_next_imin_i,
     cfg_rpr_guard_i,
     cfg_rpr_fine_i,
-    factor_i,
+    cfg_vin_nom_i,
+    cfg_ff_en_i,
     other_p_i,
     other_integ_i,
     other_dstate_i,
@@ -65,7 +70,9 @@ module evr_rpr_chan #(
     duty_o,
     held_o,
     state_out_o,
-    state_far_o
+    state_far_o,
+    err_s0_o,
+    factor_o
 );
 
   `include "evr_formats.vh"
@@ -101,7 +108,6 @@ module evr_rpr_chan #(
   localparam integer ISUM_W = EVR_SINTEG_W + 6;
   localparam integer DSUM_W = KD_W + 2;
   localparam integer UROOM_W = P_W + 3;
-  localparam integer RSUM_W = P_W + 3;
   localparam integer FF_PIECE_W = 5;
   localparam integer FF_TOP_W = EVR_FF_W - 2 * FF_PIECE_W;
   localparam integer DPIECE_W = EVR_CMD_W + FF_PIECE_W;
@@ -109,7 +115,6 @@ module evr_rpr_chan #(
   localparam integer DPROD_W = EVR_CMD_W + EVR_FF_W + 1;
   localparam integer GUARD_W = 16;
   localparam integer FINE_W = 8;
-  localparam integer ICHECK_W = EVR_SINTEG_W + 2;
 
   localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
   localparam [DPROD_W-1:0] DUTY_ROUND = (UPPER != 0) ? ((1 << EVR_FF_FRAC) - 1) : 0;
@@ -125,9 +130,13 @@ module evr_rpr_chan #(
   input wire vld_s4_i;
   input wire vld_s5_i;
   input wire vld_s6_i;
-  input wire [EVR_ERR_W-1:0] err_s0_i;
-  input wire run_s0_i;
-  input wire hold_s0_i;
+  input wire [EVR_ERR_W-1:0] adc_err_code_i;
+  input wire [EVR_VIN_W-1:0] adc_vin_code_i;
+  input wire vin_vld_i;
+  input wire [EVR_ERR_W-1:0] main_err_s0_i;
+  input wire [EVR_ERR_W-1:0] other_err_s0_i;
+  input wire run_i;
+  input wire tre_active_i;
   input wire take_rollback_i;
   input wire take_preset_i;
   input wire take_recompute_i;
@@ -157,7 +166,8 @@ module evr_rpr_chan #(
   input wire [EVR_LIMIT_W-1:0] cfg_next_imin_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
   input wire [FINE_W-1:0] cfg_rpr_fine_i;
-  input wire [EVR_FF_W-1:0] factor_i;
+  input wire [EVR_VIN_W-1:0] cfg_vin_nom_i;
+  input wire cfg_ff_en_i;
   input wire [P_W-1:0] other_p_i;
   input wire [EVR_SINTEG_W-1:0] other_integ_i;
   input wire [SDSTATE_W-1:0] other_dstate_i;
@@ -178,8 +188,10 @@ module evr_rpr_chan #(
   output wire [EVR_SINTEG_W-1:0] recomp_o;
   output reg [EVR_DUTY_W-1:0] duty_o;
   output reg held_o;
-  output reg state_out_o;
-  output reg state_far_o;
+  output wire state_out_o;
+  output wire state_far_o;
+  output wire [EVR_ERR_W-1:0] err_s0_o;
+  output wire [EVR_FF_W-1:0] factor_o;
 
   // channel state
   reg signed [EVR_SINTEG_W-1:0] integ;
@@ -218,24 +230,18 @@ module evr_rpr_chan #(
   reg signed [UROOM_W-1:0] mroom_lo_s3;
   reg signed [KE_W-1:0] kp_next_s3;
   reg [EVR_FF_W-1:0] factor_s3;
-  reg [EVR_CMD_W-1:0] vc_s4;
   reg [DTOP_W-1:0] duty_hi_s4;
   reg [DPIECE_W-1:0] duty_mid_s4;
   reg [DPIECE_W-1:0] duty_lo_s4;
-  reg signed [EVR_SINTEG_W-1:0] anchor_integ_s4;
-  reg signed [SDSTATE_W-1:0] anchor_dstate_s4;
-  reg signed [UROOM_W-1:0] aroom_hi_s5;
-  reg signed [UROOM_W-1:0] aroom_lo_s5;
-  reg signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
-  reg signed [EVR_ERR_W-1:0] anchor_ep_s6;
   reg held_u_s4;
-  reg [EVR_CMD_W-1:0] anchor_v_s5;
-  reg signed [UROOM_W-1:0] anchor_vroom_hi_s5;
-  reg signed [UROOM_W-1:0] anchor_vroom_lo_s5;
-  reg signed [EVR_LIMIT_W-1:0] next_imax_s5;
-  reg signed [EVR_LIMIT_W-1:0] next_imin_s5;
-  reg [EVR_CMD_W-1:0] anchor_vc_s6;
-  reg signed [EVR_SINTEG_W-1:0] anchor_recomp_s7;
+
+  // recompute and re-anchor values
+  wire signed [EVR_SINTEG_W-1:0] recomp_next;
+  wire signed [EVR_SINTEG_W-1:0] anchor_integ_s4;
+  wire signed [SDSTATE_W-1:0] anchor_dstate_s4;
+  wire signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
+  wire signed [EVR_ERR_W-1:0] anchor_ep_s6;
+  wire signed [EVR_SINTEG_W-1:0] anchor_recomp_s7;
 
   // full-width sums of which only the sign or a slice is kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -245,21 +251,9 @@ module evr_rpr_chan #(
   wire signed [DSUM_W-1:0] dstate_cand;
   wire signed [DSUM_W-1:0] dstate_above;
   wire signed [DSUM_W-1:0] dstate_below;
-  wire signed [RSUM_W-1:0] recomp_cand;
-  wire signed [RSUM_W-1:0] recomp_above;
-  wire signed [RSUM_W-1:0] recomp_below;
   wire signed [DPROD_W:0] duty_sum;
   wire signed [DPROD_W:0] duty_above;
   wire signed [DPROD_W:0] duty_below;
-  wire signed [EVR_SINTEG_W+1:0] anchor_above;
-  wire signed [EVR_SINTEG_W+1:0] anchor_below;
-  wire signed [ICHECK_W-1:0] integ_room;
-  wire signed [ICHECK_W-1:0] dstate_room;
-  wire signed [ICHECK_W-1:0] integ_fine_room;
-  wire signed [ICHECK_W-1:0] dstate_fine_room;
-  wire signed [RSUM_W-1:0] anchor_recomp_cand;
-  wire signed [RSUM_W-1:0] anchor_recomp_above;
-  wire signed [RSUM_W-1:0] anchor_recomp_below;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // coefficient word by the sign of its operand: the lower channel takes the
@@ -272,6 +266,55 @@ module evr_rpr_chan #(
       pick = (operand_neg ^ UP) ? word_up : word_lo;
     end
   endfunction
+
+  // converter codes and loop flags, captured apart from the main's. The vin
+  // code is registered in every clock and taken one clock after evr_adc_if
+  // takes it, which still lands before the edge 1 that reads it.
+  reg [EVR_ERR_W-1:0] err_s0;
+  reg [EVR_VIN_W-1:0] vin_code;
+  reg [EVR_VIN_W-1:0] vin_s0;
+  reg run_s0;
+  reg hold_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_s0  <= {EVR_ERR_W{1'b0}};
+      run_s0  <= 1'b0;
+      hold_s0 <= 1'b0;
+    end else if (upd_i) begin
+      err_s0  <= adc_err_code_i;
+      run_s0  <= run_i;
+      hold_s0 <= tre_active_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vin_code <= {EVR_VIN_W{1'b0}};
+      vin_s0   <= {EVR_VIN_W{1'b0}};
+    end else begin
+      vin_code <= adc_vin_code_i;
+      if (vin_vld_i) begin
+        vin_s0 <= vin_code;
+      end
+    end
+  end
+
+  assign err_s0_o = err_s0;
+
+  // feed-forward factor of this channel
+  evr_rpr_ff u_ff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .vld_s1_i(vld_s1_i),
+      .vld_s2_i(vld_s2_i),
+      .vin_i(vin_s0),
+      .cfg_vin_nom_i(cfg_vin_nom_i),
+      .cfg_ff_en_i(cfg_ff_en_i),
+      .factor_o(factor_o)
+  );
 
   // edge 0: integrator base
   wire signed [EVR_SINTEG_W-1:0] preset_floor = preset_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
@@ -297,7 +340,7 @@ module evr_rpr_chan #(
   end
 
   // edge 1: products and integrator room
-  wire signed [EVR_ERR_W-1:0] err = err_s0_i;
+  wire signed [EVR_ERR_W-1:0] err = err_s0;
   wire signed [EVR_SCOEF_W-1:0] kp_word = pick(cfg_skp_lo_i, cfg_skp_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] ki_word = pick(cfg_ski_lo_i, cfg_ski_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] skd_lo = cfg_skd_lo_i;
@@ -352,7 +395,7 @@ module evr_rpr_chan #(
       kaw_slo_s1 <= kaw_word * saterr_lo;
       iroom_hi_s1 <= imax_wide - base_wide;
       iroom_lo_s1 <= base_wide - imin_wide;
-      if (hold_s0_i) begin
+      if (hold_s0) begin
         ki_e_s1 <= {KE_W{1'b0}};
         kaw_shi_s1 <= {AW_HI_W{1'b0}};
         kaw_slo_s1 <= {LO_W{1'b0}};
@@ -393,7 +436,7 @@ module evr_rpr_chan #(
 
   reg signed [EVR_SINTEG_W-1:0] integ_next;
   always @(*) begin
-    if (!run_s0_i) begin
+    if (!run_s0) begin
       integ_next = {{(EVR_SINTEG_W - EVR_LIMIT_W) {istart_clamped[EVR_LIMIT_W-1]}}, istart_clamped};
     end else if (integ_above[ISUM_W-1] || integ_crossed) begin
       integ_next = imax_wide[EVR_SINTEG_W-1:0];
@@ -432,9 +475,9 @@ module evr_rpr_chan #(
 
   reg signed [SDSTATE_W-1:0] dstate_next;
   always @(*) begin
-    if (!run_s0_i) begin
+    if (!run_s0) begin
       dstate_next = {SDSTATE_W{1'b0}};
-    end else if (hold_s0_i) begin
+    end else if (hold_s0) begin
       dstate_next = dstate;
     end else if (dstate_above[DSUM_W-1]) begin
       dstate_next = d_limit[SDSTATE_W-1:0];
@@ -502,7 +545,7 @@ module evr_rpr_chan #(
       mroom_hi_s3 <= mroom_hi_s2 - integ_u;
       mroom_lo_s3 <= mroom_lo_s2 - integ_u;
       kp_next_s3 <= kp_next_word * err;
-      factor_s3 <= factor_i;
+      factor_s3 <= factor_o;
     end
   end
 
@@ -521,22 +564,6 @@ module evr_rpr_chan #(
       uc = cfg_umin_i;
     end else begin
       uc = u_s3;
-    end
-  end
-
-  // edge 4: clamp of p + i for the recompute, which leaves d out as the
-  // main's does
-  wire v_over = vroom_hi_s3[UROOM_W-1] || u_crossed_s1;
-  wire v_under = !vroom_lo_s3[UROOM_W-1] && |vroom_lo_s3;
-
-  reg [EVR_CMD_W-1:0] vc;
-  always @(*) begin
-    if (v_over) begin
-      vc = cfg_umax_i;
-    end else if (v_under) begin
-      vc = cfg_umin_i;
-    end else begin
-      vc = v_s3;
     end
   end
 
@@ -563,7 +590,7 @@ module evr_rpr_chan #(
 
   reg [EVR_SATERR_W-1:0] sat_next;
   always @(*) begin
-    if (!run_s0_i) begin
+    if (!run_s0) begin
       sat_next = {EVR_SATERR_W{1'b0}};
     end else if (satroom_fits) begin
       sat_next = satroom[EVR_SATERR_W-1:0];
@@ -574,17 +601,15 @@ module evr_rpr_chan #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vc_s4 <= {EVR_CMD_W{1'b0}};
-      held_u_s4 <= 1'b0;
-      duty_hi_s4 <= {DTOP_W{1'b0}};
+      held_u_s4   <= 1'b0;
+      duty_hi_s4  <= {DTOP_W{1'b0}};
       duty_mid_s4 <= {DPIECE_W{1'b0}};
-      duty_lo_s4 <= {DPIECE_W{1'b0}};
+      duty_lo_s4  <= {DPIECE_W{1'b0}};
     end else if (vld_s3_i) begin
-      vc_s4 <= vc;
-      held_u_s4 <= u_over || u_under;
-      duty_hi_s4 <= uc * factor_s3[EVR_FF_W-1:2*FF_PIECE_W];
+      held_u_s4   <= u_over || u_under;
+      duty_hi_s4  <= uc * factor_s3[EVR_FF_W-1:2*FF_PIECE_W];
       duty_mid_s4 <= uc * factor_s3[2*FF_PIECE_W-1:FF_PIECE_W];
-      duty_lo_s4 <= uc * factor_s3[FF_PIECE_W-1:0];
+      duty_lo_s4  <= uc * factor_s3[FF_PIECE_W-1:0];
     end
   end
 
@@ -629,23 +654,6 @@ module evr_rpr_chan #(
     end
   end
 
-  // edge 5: recompute base, subtracting the other channel's next p
-  wire signed [EVR_LIMIT_W-1:0] next_imax = cfg_next_imax_i;
-  wire signed [EVR_LIMIT_W-1:0] next_imin = cfg_next_imin_i;
-  wire signed [RSUM_W-1:0] next_imax_wide = {
-    {(RSUM_W - EVR_LIMIT_W) {next_imax[EVR_LIMIT_W-1]}}, next_imax
-  };
-  wire signed [RSUM_W-1:0] next_imin_wide = {
-    {(RSUM_W - EVR_LIMIT_W) {next_imin[EVR_LIMIT_W-1]}}, next_imin
-  };
-  wire signed [RSUM_W-1:0] vc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, vc_s4};
-  wire signed [RSUM_W-1:0] pnext_wide = {{(RSUM_W - P_W) {other_pnext_i[P_W-1]}}, other_pnext_i};
-
-  assign recomp_cand  = vc_wide - pnext_wide;
-  assign recomp_above = next_imax_wide - vc_wide + pnext_wide;
-  assign recomp_below = vc_wide - pnext_wide - next_imin_wide;
-  wire recomp_crossed = next_imin > next_imax;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recomp <= {EVR_SINTEG_W{1'b0}};
@@ -654,197 +662,56 @@ module evr_rpr_chan #(
     end else if (anchor_copy_i) begin
       recomp <= other_recomp_i;
     end else if (vld_s4_i) begin
-      if (recomp_above[RSUM_W-1] || recomp_crossed) begin
-        recomp <= next_imax_wide[EVR_SINTEG_W-1:0];
-      end else if (recomp_below[RSUM_W-1]) begin
-        recomp <= next_imin_wide[EVR_SINTEG_W-1:0];
-      end else begin
-        recomp <= recomp_cand[EVR_SINTEG_W-1:0];
-      end
+      recomp <= recomp_next;
     end
   end
 
-  // edge 4: main state with this channel's rounding, for a re-anchor. It is
-  // taken at the edge where the main forms u from it, so that an upset in the
-  // main state after its command was voted is never copied into the channels
-  wire signed [EVR_SINTEG_W-1:0] main_integ = pid_integ_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
-  wire signed [EVR_SINTEG_W+1:0] main_integ_wide = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
-  wire signed [EVR_SINTEG_W+1:0] main_integ_round = {
-    {(EVR_SINTEG_W + 1) {1'b0}}, UP && |pid_integ_i[EVR_ACC_FRAC-1:0]
-  };
-  wire signed [EVR_SINTEG_W+1:0] imax_anchor = imax_wide[EVR_SINTEG_W+1:0];
-  wire signed [EVR_SINTEG_W+1:0] imin_anchor = imin_wide[EVR_SINTEG_W+1:0];
-  wire signed [EVR_SINTEG_W-1:0] main_integ_up = main_integ + main_integ_round[EVR_SINTEG_W-1:0];
-
-  assign anchor_above = imax_anchor - main_integ_wide - main_integ_round;
-  assign anchor_below = main_integ_wide + main_integ_round - imin_anchor;
-
-  wire signed [SDSTATE_W-1:0] main_dstate = {
-    pid_dstate_i[EVR_DSTATE_W-1], pid_dstate_i[EVR_DSTATE_W-1:EVR_ACC_FRAC]
-  };
-  wire main_dstate_round = UP && |pid_dstate_i[EVR_ACC_FRAC-1:0];
-
-  // edge 4: main integrator and derivative state against this channel's,
-  // widened by the guard for the check and by the fine band for the
-  // agreement, below them for the lower channel and above them for the upper
-  wire signed [ICHECK_W-1:0] guard_check = {{(ICHECK_W - GUARD_W) {1'b0}}, cfg_rpr_guard_i};
-  wire signed [ICHECK_W-1:0] fine_check = {{(ICHECK_W - FINE_W) {1'b0}}, cfg_rpr_fine_i};
-  wire signed [ICHECK_W-1:0] main_integ_check = {{2{main_integ[EVR_SINTEG_W-1]}}, main_integ};
-  wire signed [ICHECK_W-1:0] integ_check = {{2{integ[EVR_SINTEG_W-1]}}, integ};
-  wire signed [ICHECK_W-1:0] integ_round_check = {{(ICHECK_W - 1) {1'b0}}, main_integ_round[0]};
-  wire signed [ICHECK_W-1:0] main_dstate_check = {{3{main_dstate[SDSTATE_W-1]}}, main_dstate};
-  wire signed [ICHECK_W-1:0] dstate_check = {{3{dstate[SDSTATE_W-1]}}, dstate};
-  wire signed [ICHECK_W-1:0] dstate_round_check = {{(ICHECK_W - 1) {1'b0}}, main_dstate_round};
-
-  assign integ_room = UP ? integ_check + guard_check - main_integ_check - integ_round_check :
-      main_integ_check - integ_check + guard_check;
-  assign dstate_room = UP ? dstate_check + guard_check - main_dstate_check - dstate_round_check :
-      main_dstate_check - dstate_check + guard_check;
-  assign integ_fine_room = UP ? integ_check + fine_check - main_integ_check - integ_round_check :
-      main_integ_check - integ_check + fine_check;
-  assign dstate_fine_room = UP ? dstate_check + fine_check - main_dstate_check - dstate_round_check :
-      main_dstate_check - dstate_check + fine_check;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_out_o <= 1'b0;
-      state_far_o <= 1'b0;
-    end else if (vld_s3_i) begin
-      state_out_o <= integ_room[ICHECK_W-1] || dstate_room[ICHECK_W-1];
-      state_far_o <= integ_fine_room[ICHECK_W-1] || dstate_fine_room[ICHECK_W-1];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_integ_s4  <= {EVR_SINTEG_W{1'b0}};
-      anchor_dstate_s4 <= {SDSTATE_W{1'b0}};
-    end else if (vld_s3_i) begin
-      if (anchor_above[EVR_SINTEG_W+1] || integ_crossed) begin
-        anchor_integ_s4 <= imax_wide[EVR_SINTEG_W-1:0];
-      end else if (anchor_below[EVR_SINTEG_W+1]) begin
-        anchor_integ_s4 <= imin_wide[EVR_SINTEG_W-1:0];
-      end else begin
-        anchor_integ_s4 <= main_integ_up;
-      end
-      anchor_dstate_s4 <= main_dstate + {{(SDSTATE_W - 1) {1'b0}}, main_dstate_round};
-    end
-  end
-
-  // edges 5 and 6: saturation error of the anchored integrator, from the
-  // mixed sum as on any update, rather than a copy of the main's
-  wire signed [UROOM_W-1:0] anchor_integ_u = {
-    {(UROOM_W - EVR_SINTEG_W) {anchor_integ_s4[EVR_SINTEG_W-1]}}, anchor_integ_s4
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aroom_hi_s5 <= {UROOM_W{1'b0}};
-      aroom_lo_s5 <= {UROOM_W{1'b0}};
-    end else if (vld_s4_i) begin
-      aroom_hi_s5 <= mroom_hi_s2 - anchor_integ_u;
-      aroom_lo_s5 <= mroom_lo_s2 - anchor_integ_u;
-    end
-  end
-
-  wire a_over = aroom_hi_s5[UROOM_W-1] || u_crossed_s1;
-  wire a_under = !aroom_lo_s5[UROOM_W-1] && |aroom_lo_s5;
-
-  reg signed [UROOM_W-1:0] anchor_room;
-  always @(*) begin
-    if (a_over) begin
-      anchor_room = aroom_hi_s5;
-    end else if (a_under) begin
-      anchor_room = aroom_lo_s5;
-    end else begin
-      anchor_room = {UROOM_W{1'b0}};
-    end
-  end
-
-  wire anchor_room_fits = &anchor_room[UROOM_W-1:EVR_SATERR_W-1] |
-      ~|anchor_room[UROOM_W-1:EVR_SATERR_W-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_saterr_s6 <= {EVR_SATERR_W{1'b0}};
-      anchor_ep_s6 <= {EVR_ERR_W{1'b0}};
-    end else if (vld_s5_i) begin
-      if (!run_s0_i) begin
-        anchor_saterr_s6 <= {EVR_SATERR_W{1'b0}};
-      end else if (anchor_room_fits) begin
-        anchor_saterr_s6 <= anchor_room[EVR_SATERR_W-1:0];
-      end else begin
-        anchor_saterr_s6 <= {
-          anchor_room[UROOM_W-1], {(EVR_SATERR_W - 1) {~anchor_room[UROOM_W-1]}}
-        };
-      end
-      anchor_ep_s6 <= err;
-    end
-  end
-
-  // edges 5 to 7: recompute value of the anchored state. A re-anchor loads it
-  // with the state, because the next update may take the recompute, and the
-  // value of edge 5 was formed from the state before the re-anchor.
-  wire [EVR_CMD_W-1:0] anchor_v_sum = p_term[EVR_CMD_W-1:0] + anchor_integ_s4[EVR_CMD_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_v_s5 <= {EVR_CMD_W{1'b0}};
-      anchor_vroom_hi_s5 <= {UROOM_W{1'b0}};
-      anchor_vroom_lo_s5 <= {UROOM_W{1'b0}};
-      next_imax_s5 <= {EVR_LIMIT_W{1'b0}};
-      next_imin_s5 <= {EVR_LIMIT_W{1'b0}};
-    end else if (vld_s4_i) begin
-      anchor_v_s5 <= anchor_v_sum;
-      anchor_vroom_hi_s5 <= proom_hi_s2 - anchor_integ_u;
-      anchor_vroom_lo_s5 <= proom_lo_s2 - anchor_integ_u;
-      next_imax_s5 <= next_imax;
-      next_imin_s5 <= next_imin;
-    end
-  end
-
-  wire av_over = anchor_vroom_hi_s5[UROOM_W-1] || u_crossed_s1;
-  wire av_under = !anchor_vroom_lo_s5[UROOM_W-1] && |anchor_vroom_lo_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_vc_s6 <= {EVR_CMD_W{1'b0}};
-    end else if (vld_s5_i) begin
-      if (av_over) begin
-        anchor_vc_s6 <= cfg_umax_i;
-      end else if (av_under) begin
-        anchor_vc_s6 <= cfg_umin_i;
-      end else begin
-        anchor_vc_s6 <= anchor_v_s5;
-      end
-    end
-  end
-
-  wire signed [RSUM_W-1:0] anchor_vc_wide = {{(RSUM_W - EVR_CMD_W) {1'b0}}, anchor_vc_s6};
-  wire signed [RSUM_W-1:0] next_imax_s5_wide = {
-    {(RSUM_W - EVR_LIMIT_W) {next_imax_s5[EVR_LIMIT_W-1]}}, next_imax_s5
-  };
-  wire signed [RSUM_W-1:0] next_imin_s5_wide = {
-    {(RSUM_W - EVR_LIMIT_W) {next_imin_s5[EVR_LIMIT_W-1]}}, next_imin_s5
-  };
-
-  assign anchor_recomp_cand  = anchor_vc_wide - pnext_wide;
-  assign anchor_recomp_above = next_imax_s5_wide - anchor_vc_wide + pnext_wide;
-  assign anchor_recomp_below = anchor_vc_wide - pnext_wide - next_imin_s5_wide;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_recomp_s7 <= {EVR_SINTEG_W{1'b0}};
-    end else if (vld_s6_i) begin
-      if (anchor_recomp_above[RSUM_W-1] || next_imin_s5 > next_imax_s5) begin
-        anchor_recomp_s7 <= next_imax_s5_wide[EVR_SINTEG_W-1:0];
-      end else if (anchor_recomp_below[RSUM_W-1]) begin
-        anchor_recomp_s7 <= next_imin_s5_wide[EVR_SINTEG_W-1:0];
-      end else begin
-        anchor_recomp_s7 <= anchor_recomp_cand[EVR_SINTEG_W-1:0];
-      end
-    end
-  end
+  // recompute value, re-anchor from the main, and the main state checked
+  // against this channel
+  evr_rpr_anchor #(
+      .UPPER(UPPER)
+  ) u_anchor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vld_s3_i(vld_s3_i),
+      .vld_s4_i(vld_s4_i),
+      .vld_s5_i(vld_s5_i),
+      .vld_s6_i(vld_s6_i),
+      .run_s0_i(run_s0),
+      .err_s0_i(err_s0),
+      .other_err_s0_i(other_err_s0_i),
+      .main_err_s0_i(main_err_s0_i),
+      .integ_i(integ),
+      .dstate_i(dstate),
+      .pid_integ_i(pid_integ_i),
+      .pid_dstate_i(pid_dstate_i),
+      .cfg_imax_i(cfg_imax_i),
+      .cfg_imin_i(cfg_imin_i),
+      .cfg_umax_i(cfg_umax_i),
+      .cfg_umin_i(cfg_umin_i),
+      .cfg_next_imax_i(cfg_next_imax_i),
+      .cfg_next_imin_i(cfg_next_imin_i),
+      .cfg_rpr_guard_i(cfg_rpr_guard_i),
+      .cfg_rpr_fine_i(cfg_rpr_fine_i),
+      .u_crossed_i(u_crossed_s1),
+      .v_i(v_s3),
+      .vroom_hi_i(vroom_hi_s3),
+      .vroom_lo_i(vroom_lo_s3),
+      .p_i(p_term[EVR_CMD_W-1:0]),
+      .proom_hi_i(proom_hi_s2),
+      .proom_lo_i(proom_lo_s2),
+      .mroom_hi_i(mroom_hi_s2),
+      .mroom_lo_i(mroom_lo_s2),
+      .pnext_i(other_pnext_i),
+      .state_out_o(state_out_o),
+      .state_far_o(state_far_o),
+      .recomp_next_o(recomp_next),
+      .integ_o(anchor_integ_s4),
+      .dstate_o(anchor_dstate_s4),
+      .saterr_o(anchor_saterr_s6),
+      .ep_o(anchor_ep_s6),
+      .recomp_o(anchor_recomp_s7)
+  );
 
   // state writers: re-anchor at edge 8, accumulate at edge 2
   always @(posedge clk or negedge rst_n) begin

@@ -12,7 +12,7 @@ module evr_rpr_vote (
     integ_up_i,
     dstate_lo_i,
     dstate_up_i,
-    ep_lo_i,
+    rollback_err_i,
     recomp_lo_i,
     recomp_up_i,
     recompute_i,
@@ -82,7 +82,7 @@ module evr_rpr_vote (
   input wire [EVR_SINTEG_W-1:0] integ_up_i;
   input wire [SDSTATE_W-1:0] dstate_lo_i;
   input wire [SDSTATE_W-1:0] dstate_up_i;
-  input wire [EVR_ERR_W-1:0] ep_lo_i;
+  input wire [EVR_ERR_W-1:0] rollback_err_i;
   input wire [EVR_SINTEG_W-1:0] recomp_lo_i;
   input wire [EVR_SINTEG_W-1:0] recomp_up_i;
   input wire recompute_i;
@@ -465,7 +465,7 @@ module evr_rpr_vote (
     end else if (request_set) begin
       rpr_rollback_integ_o <= {recompute_i ? recomp_mid : integ_mid, {EVR_ACC_FRAC{1'b0}}};
       rollback_dmid_o <= dstate_mid;
-      rpr_rollback_err_o <= ep_lo_i;
+      rpr_rollback_err_o <= rollback_err_i;
     end
   end
 

@@ -620,17 +620,20 @@ module evr_top #(
 
   generate
     if (EVR_HAS_RPR != 0) begin : g_rpr
-      // the shadow forms the feed-forward factor again from the same inputs,
-      // so it is kept apart from the main to stop synthesis from sharing them
+      // the shadow captures the converter codes and forms the feed-forward
+      // factor again from the same inputs, so it is kept apart from the main
+      // to stop synthesis from sharing them
       (* keep_hierarchy = "yes" *)
       evr_rpr u_rpr (
           .clk(clk),
           .rst_n(rst_core_n),
           .upd_i(adc_upd),
           .upd_s0_i(adc_upd_s0),
+          .adc_err_code_i(adc_err_code_i),
           .err_s0_i(adc_err_s0),
+          .adc_vin_code_i(adc_vin_code_i),
+          .vin_vld_i(adc_vin_vld),
           .run_i(prot_loop_run),
-          .vin_i(adc_vin),
           .pid_duty_s6_i(pid_duty_s6),
           .pid_vld_s6_i(pid_vld_s6),
           .pid_integ_i(pid_integ),

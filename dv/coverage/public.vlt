@@ -13,6 +13,12 @@ public_flat_rw -module "evr_rpr_chan" -var "integ"
 public_flat_rw -module "evr_rpr_chan" -var "dstate"
 public_flat_rw -module "evr_rpr_chan" -var "saterr"
 public_flat_rw -module "evr_rpr_chan" -var "duty_o"
+public_flat_rw -module "evr_rpr_chan" -var "err_s0"
+public_flat_rw -module "evr_rpr_chan" -var "vin_s0"
+public_flat_rw -module "evr_rpr_chan" -var "run_s0"
+public_flat_rw -module "evr_rpr_chan" -var "hold_s0"
+public_flat_rw -module "evr_adc_if" -var "err_s0_q"
+public_flat_rw -module "evr_adc_if" -var "vin_q"
 public_flat_rw -module "evr_tlm_meter" -var "energy_q"
 public_flat_rw -module "evr_tlm_counter" -var "count_q"
 public_flat_rw -module "evr_regs_cfg" -var "single_q"

@@ -206,6 +206,10 @@ class Bench:
         self.running = True
         self.repair_owed = False
         self.invariant_failures = []
+        # the Vin code on the pins, and the channel register that holds it
+        # for one clock before a strobe takes it
+        self.vin_pins = 600
+        self.vin_registered = 0
 
     # pins
 
@@ -255,7 +259,7 @@ class Bench:
         every other clock."""
         rng = self.noise_rng
         dut = self.dut
-        dut.vin_i.value = rng.getrandbits(10)
+        dut.adc_err_code_i.value = rng.getrandbits(9)
         dut.run_i.value = rng.getrandbits(1)
         dut.tre_handback_i.value = 0
         dut.tre_preset_i.value = rng.getrandbits(INTEG_W)
@@ -271,12 +275,14 @@ class Bench:
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("upd_i", "upd_s0_i", "err_s0_i", "run_i", "vin_i", "pid_duty_s6_i", "pid_vld_s6_i",
+        for name in ("upd_i", "upd_s0_i", "adc_err_code_i", "err_s0_i", "run_i", "vin_vld_i", "pid_duty_s6_i",
+                     "pid_vld_s6_i",
                      "pid_integ_i", "pid_dstate_i", "regs_recompute_i", "regs_commit_i",
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
                      "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i"):
             getattr(dut, name).value = 0
         self.drive_config()
+        self.set_pin("adc_vin_code_i", self.vin_pins, 10)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -350,7 +356,9 @@ class Bench:
         """Drive at the falling edge and check the outputs once the new
         inputs have settled, so rpr_lock_o is seen to follow regs_commit_i
         within the clock."""
+        pins = self.vin_pins if self.dut.rst_n.value == 1 else 0
         await FallingEdge(self.dut.clk)
+        self.vin_registered = pins
         self.edges += 1
         if noise:
             self.noise()
@@ -375,6 +383,10 @@ class Bench:
         running = self.running if running is None else running
         hold = self.hold if hold is None else hold
         vin = rng.randint(500, 700) if vin is None else vin
+        # the strobe of this update takes the code that was on the pins in
+        # the clock before, and vin goes on the pins for the next update
+        captured = self.vin_registered
+        self.vin_pins = vin
         err = max(ERR_MIN, min(ERR_MAX, err))
         lock_before = self.model.lock
 
@@ -389,7 +401,7 @@ class Bench:
         main_inputs = MainInputs(running=running, rollback=rollback, rollback_dstate=self.model.rollback_dstate,
                                  rollback_err=self.model.rollback_err, handback=handback,
                                  recompute=self.model.recompute_pending, hold=hold,
-                                 factor=self.model_factor(shadow_cfg, vin))
+                                 factor=self.model_factor(shadow_cfg))
         main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
         upset_integ = None
         if main_upset is not None:
@@ -400,7 +412,7 @@ class Bench:
             self.main.integ = to_signed(self.main.integ ^ flip, INTEG_W)
             upset_integ = self.main.integ
         inputs = UpdateInputs(
-            running=running, vin=vin, hold=hold, handback=handback, recompute=recompute,
+            running=running, vin=captured, hold=hold, handback=handback, recompute=recompute,
             next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
             main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate,
             state_err=self.repair_owed or (state_err is not None and state_err <= VOTE_EDGE
@@ -425,7 +437,9 @@ class Bench:
 
         dut.upd_i.value = 1
         dut.run_i.value = int(running)
-        dut.vin_i.value = vin
+        dut.adc_err_code_i.value = bits(err, 9)
+        dut.adc_vin_code_i.value = vin
+        dut.vin_vld_i.value = 1
         dut.tre_active_i.value = int(hold)
         dut.tre_handback_i.value = int(handback is not None)
         if handback is not None:
@@ -435,6 +449,7 @@ class Bench:
         def at_edge0():
             dut.upd_i.value = 0
             dut.upd_s0_i.value = 1
+            dut.vin_vld_i.value = 0
             dut.err_s0_i.value = bits(err, 9)
             dut.regs_commit_i.value = int(landed)
             dut.regs_recompute_i.value = 0
@@ -521,7 +536,7 @@ class Bench:
         before evr_regs selects the set for the next update."""
         return self.regs.pending is not None and not self.hold
 
-    def model_factor(self, cfg, vin):
+    def model_factor(self, cfg):
         """The main's factor is the shadow's: both take the Vin code of the
         previous update and the FF settings of this one."""
         previous = self.model.vin_prev
@@ -553,8 +568,8 @@ class Bench:
         self.main.reset()
         self.hold = False
         # the strobes and the main's nets restart with their units
-        for name in ("upd_i", "upd_s0_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i", "pid_dstate_i",
-                     "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
+        for name in ("upd_i", "upd_s0_i", "vin_vld_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i",
+                     "pid_dstate_i", "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
             getattr(self.dut, name).value = 0
         for _ in range(clocks):
             await self.clock()
