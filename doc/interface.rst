@@ -3066,8 +3066,10 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        that still holds the main because a duty clamp stopped the channel
        agrees and is re-anchored, and the upset is masked. When both
        commands are held at a clamp, the state check fails and the vote is a
-       violation instead. The re-anchor loads the majority ep, so no part of
-       the upset is left in the channels
+       violation instead. The re-anchor loads the majority ep. The other
+       channel's anchored s_x and R_x are formed from this channel's wrong
+       P and P', so the pair of the next update can be rejected or
+       re-anchored once more, with the main passed
    * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
      - Masked, except on an update that announces a recompute. There the
        channel's P'_x is wrong, so the other channel's R_x is, and the pair
