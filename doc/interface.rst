@@ -3012,7 +3012,7 @@ fault-free run they hold exactly the values that the main reads.
    * - ``err_s0`` (9 bits)
      - from ``adc_err_code_i`` at edge 0, so only for an error strobe that
        evr_adc_if accepts
-     - edge 1 (products, ep), edge 3 (P'_x) and edge 6 (ep of a re-anchor)
+     - edge 1 (products and ep)
    * - ``vin_s0`` (10 bits)
      - from ``adc_vin_code_i`` as registered in the clock of the Vin strobe,
        at the edge after each Vin strobe that evr_adc_if accepts
@@ -3029,12 +3029,12 @@ error rail is captured as it is. The Vin capture is one clock later than
 ``adc_vin``, and it is read at edge 1, so it holds the code that the main
 samples from ``adc_vin`` at edge 0.
 
-The main's captured error code ``adc_err_s0`` reaches evr_rpr only through two
-bitwise majorities of three. The ep that a re-anchor loads is the majority of
-the two channels' ``err_s0`` and ``adc_err_s0`` at edge 6, and
-``rpr_rollback_err`` is the majority of the two channels' ep and
-``adc_err_s0``. All three are e[n] in a fault-free run, and a single upset in
-any one of them is outvoted.
+After edge 1 a channel reads e[n] from its ep, which also gives P'_x at edge
+3. The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
+the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
+which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
+All three are e[n] in a fault-free run, and a single upset in any one of them
+is outvoted.
 
 The table gives the outcome of an inverted sign bit (bit 8) or top magnitude
 bit (bit 7) of a captured error code and of an inverted top bit (bit 9) of a
@@ -3067,17 +3067,11 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        agrees and is re-anchored, and the upset is masked. When both
        commands are held at a clamp, the state check fails and the vote is a
        violation instead. The re-anchor loads the majority ep. The other
-       channel's anchored s_x and R_x are formed from this channel's wrong
-       P and P', so the pair of the next update can be rejected or
-       re-anchored once more, with the main passed
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
-     - Masked, except on an update that announces a recompute. There the
-       channel's P'_x is wrong, so the other channel's R_x is, and the pair
-       of the next update is rejected and re-anchored
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 3 to the next
+       channel's anchored s_x is formed from this channel's wrong P, so the
+       vote of the next update can be a rejection or a violation once more
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 1 to the next
        edge 0
-     - Masked. The majority outvotes it in the ep of a re-anchor, and edge 0
-       loads the next code
+     - Masked. Nothing reads it until edge 0 loads the next code
    * - ``u_adc_if.vin_q``, from a Vin capture to the next edge 0
      - The main's factor of the next update is wrong, and its command leaves
        the bounds, so that vote passes mid and raises ``WARN.VIOLATION``.
@@ -3166,7 +3160,7 @@ channels load at edge 8:
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
-   ep   = maj(err_s0 of lower, err_s0 of upper, adc_err_s0)
+   ep   = maj(ep of lower, ep of upper, adc_err_s0)
    R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
@@ -3206,7 +3200,8 @@ limit grows with it. Above the nominal Vin the limit stays at WIDTH, because
 the guard and the rounding steps of the pair do not shrink with f. f is the
 smaller of the two channel factors of the update, so that an upset in one
 channel's Vin capture can only narrow the limit. The smaller factor is
-registered at edge 3 and the limit at edge 4.
+registered at edge 3, two partial products of the limit at edge 4 and the
+limit at edge 5.
 
 A channel's command is held when its output clamp or its duty clamp sets
 it, that is when u_x > UMAX, u_x < UMIN, UMIN > UMAX, rnd_x(uc_x f, 14) > DMAX,
@@ -3491,11 +3486,11 @@ Timing
    * - 4
      - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
        a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD and by FINE; width limit
+       GUARD and by FINE; partial products of the width limit
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
        the anchored mixed sum; anchored sum P_x + I_x and its room to the
-       output limits; IMIN' and IMAX' kept
+       output limits; IMIN' and IMAX' kept; width limit
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
        anchored s_x and ep; anchored sum clamped
