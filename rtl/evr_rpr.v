@@ -74,6 +74,8 @@ module evr_rpr (
   localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
   localparam integer WPROD_W = GUARD_W + EVR_FF_W;
   localparam integer LIMIT_W = WPROD_W - EVR_FF_FRAC;
+  localparam integer FACTOR_HALF_W = EVR_FF_W / 2;
+  localparam integer WHALF_W = GUARD_W + FACTOR_HALF_W;
 
   input wire clk;
   input wire rst_n;
@@ -181,10 +183,15 @@ module evr_rpr (
   // width limit, scaled like the pair but never below the field, because the
   // guard and the rounding steps do not shrink with f. It takes the smaller
   // channel factor, so that an upset in one channel's vin only narrows it.
+  // The product is taken in two halves of the factor and added at edge 5,
+  // because the whole multiply with its floor missed the clock.
   wire [EVR_FF_W-1:0] lo_factor;
   wire [EVR_FF_W-1:0] up_factor;
-  reg  [EVR_FF_W-1:0] factor_s3;
-  reg  [ LIMIT_W-1:0] width_limit_s4;
+  reg [EVR_FF_W-1:0] factor_s3;
+  reg [WHALF_W-1:0] width_hi_s4;
+  reg [WHALF_W-1:0] width_lo_s4;
+  reg width_scaled_s4;
+  reg [LIMIT_W-1:0] width_limit_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,20 +201,31 @@ module evr_rpr (
     end
   end
 
-  wire width_scaled = |factor_s3[EVR_FF_W-1:EVR_FF_FRAC];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_hi_s4 <= {WHALF_W{1'b0}};
+      width_lo_s4 <= {WHALF_W{1'b0}};
+      width_scaled_s4 <= 1'b0;
+    end else if (vld_s3) begin
+      width_hi_s4 <= cfg_rpr_width_i * factor_s3[EVR_FF_W-1:FACTOR_HALF_W];
+      width_lo_s4 <= cfg_rpr_width_i * factor_s3[FACTOR_HALF_W-1:0];
+      width_scaled_s4 <= |factor_s3[EVR_FF_W-1:EVR_FF_FRAC];
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WPROD_W-1:0] width_prod = cfg_rpr_width_i * factor_s3;
+  wire [WPROD_W-1:0] width_prod = {width_hi_s4, {FACTOR_HALF_W{1'b0}}} +
+      {{FACTOR_HALF_W{1'b0}}, width_lo_s4};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      width_limit_s4 <= {LIMIT_W{1'b0}};
-    end else if (vld_s3) begin
-      if (width_scaled) begin
-        width_limit_s4 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
+      width_limit_s5 <= {LIMIT_W{1'b0}};
+    end else if (vld_s4) begin
+      if (width_scaled_s4) begin
+        width_limit_s5 <= width_prod[WPROD_W-1:EVR_FF_FRAC];
       end else begin
-        width_limit_s4 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
+        width_limit_s5 <= {{(LIMIT_W - GUARD_W) {1'b0}}, cfg_rpr_width_i};
       end
     end
   end
@@ -239,8 +257,6 @@ module evr_rpr (
   wire lo_state_far;
   wire up_state_far;
   wire [SDSTATE_W-1:0] rollback_dmid;
-  wire [EVR_ERR_W-1:0] lo_err_s0;
-  wire [EVR_ERR_W-1:0] up_err_s0;
   wire [EVR_SINTEG_W-1:0] rollback_base = rpr_rollback_integ_o[EVR_INTEG_W-1:EVR_ACC_FRAC];
 
   // previous error of a rollback, by majority like the ep of a re-anchor
@@ -267,7 +283,6 @@ module evr_rpr (
       .adc_vin_code_i(adc_vin_code_i),
       .vin_vld_i(vin_vld_i),
       .main_err_s0_i(err_s0_i),
-      .other_err_s0_i(up_err_s0),
       .run_i(run_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
@@ -323,7 +338,6 @@ module evr_rpr (
       .held_o(lo_held),
       .state_out_o(lo_state_out),
       .state_far_o(lo_state_far),
-      .err_s0_o(lo_err_s0),
       .factor_o(lo_factor)
   );
 
@@ -345,7 +359,6 @@ module evr_rpr (
       .adc_vin_code_i(adc_vin_code_i),
       .vin_vld_i(vin_vld_i),
       .main_err_s0_i(err_s0_i),
-      .other_err_s0_i(lo_err_s0),
       .run_i(run_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
@@ -401,7 +414,6 @@ module evr_rpr (
       .held_o(up_held),
       .state_out_o(up_state_out),
       .state_far_o(up_state_far),
-      .err_s0_o(up_err_s0),
       .factor_o(up_factor)
   );
 
@@ -432,7 +444,7 @@ module evr_rpr (
       .state_far_up_i(up_state_far),
       .pid_state_err_i(pid_state_err_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
-      .width_limit_i(width_limit_s4),
+      .width_limit_i(width_limit_s5),
       .cfg_rpr_fine_i(cfg_rpr_fine_i),
       .cfg_rpr_reject_i(cfg_rpr_reject_i),
       .cfg_rpr_relock_i(cfg_rpr_relock_i),

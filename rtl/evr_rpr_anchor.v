@@ -8,8 +8,8 @@ module evr_rpr_anchor #(
     vld_s5_i,
     vld_s6_i,
     run_s0_i,
-    err_s0_i,
-    other_err_s0_i,
+    ep_i,
+    other_ep_i,
     main_err_s0_i,
     integ_i,
     dstate_i,
@@ -64,8 +64,8 @@ module evr_rpr_anchor #(
   input wire vld_s5_i;
   input wire vld_s6_i;
   input wire run_s0_i;
-  input wire [EVR_ERR_W-1:0] err_s0_i;
-  input wire [EVR_ERR_W-1:0] other_err_s0_i;
+  input wire [EVR_ERR_W-1:0] ep_i;
+  input wire [EVR_ERR_W-1:0] other_ep_i;
   input wire [EVR_ERR_W-1:0] main_err_s0_i;
   input wire [EVR_SINTEG_W-1:0] integ_i;
   input wire [SDSTATE_W-1:0] dstate_i;
@@ -143,10 +143,10 @@ module evr_rpr_anchor #(
     {(RSUM_W - EVR_LIMIT_W) {next_imin[EVR_LIMIT_W-1]}}, next_imin
   };
 
-  // previous error of a re-anchor, by majority over both channel captures
-  // and the main's, so that an upset in any one of them is not loaded
-  wire [EVR_ERR_W-1:0] err_vote = (err_s0_i & other_err_s0_i) | (err_s0_i & main_err_s0_i) |
-      (other_err_s0_i & main_err_s0_i);
+  // previous error of a re-anchor, by majority over both channels and the
+  // main's captured code, so that an upset in any one of them is not loaded
+  wire [EVR_ERR_W-1:0] err_vote = (ep_i & other_ep_i) | (ep_i & main_err_s0_i) |
+      (other_ep_i & main_err_s0_i);
 
   // edge 4: clamp of p + i for the recompute, which leaves d out as the
   // main's does

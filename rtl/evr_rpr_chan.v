@@ -15,7 +15,6 @@ module evr_rpr_chan #(
     adc_vin_code_i,
     vin_vld_i,
     main_err_s0_i,
-    other_err_s0_i,
     run_i,
     tre_active_i,
     take_rollback_i,
@@ -71,7 +70,6 @@ module evr_rpr_chan #(
     held_o,
     state_out_o,
     state_far_o,
-    err_s0_o,
     factor_o
 );
 
@@ -134,7 +132,6 @@ module evr_rpr_chan #(
   input wire [EVR_VIN_W-1:0] adc_vin_code_i;
   input wire vin_vld_i;
   input wire [EVR_ERR_W-1:0] main_err_s0_i;
-  input wire [EVR_ERR_W-1:0] other_err_s0_i;
   input wire run_i;
   input wire tre_active_i;
   input wire take_rollback_i;
@@ -190,7 +187,6 @@ module evr_rpr_chan #(
   output reg held_o;
   output wire state_out_o;
   output wire state_far_o;
-  output wire [EVR_ERR_W-1:0] err_s0_o;
   output wire [EVR_FF_W-1:0] factor_o;
 
   // channel state
@@ -299,8 +295,6 @@ module evr_rpr_chan #(
       end
     end
   end
-
-  assign err_s0_o = err_s0;
 
   // feed-forward factor of this channel
   evr_rpr_ff u_ff (
@@ -519,8 +513,10 @@ module evr_rpr_chan #(
   // only the low bits of u reach the command, so it is formed at that width
   wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
   wire [EVR_CMD_W-1:0] v_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0];
+  // ep holds e[n] from edge 1, and taking P' from it leaves the captured code
+  // to the edge-1 products alone, whose fan-out limits that edge
   wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick(
-      cfg_next_skp_lo_i, cfg_next_skp_up_i, err[EVR_ERR_W-1]
+      cfg_next_skp_lo_i, cfg_next_skp_up_i, ep[EVR_ERR_W-1]
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -544,7 +540,7 @@ module evr_rpr_chan #(
       uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
       mroom_hi_s3 <= mroom_hi_s2 - integ_u;
       mroom_lo_s3 <= mroom_lo_s2 - integ_u;
-      kp_next_s3 <= kp_next_word * err;
+      kp_next_s3 <= kp_next_word * ep;
       factor_s3 <= factor_o;
     end
   end
@@ -678,8 +674,8 @@ module evr_rpr_chan #(
       .vld_s5_i(vld_s5_i),
       .vld_s6_i(vld_s6_i),
       .run_s0_i(run_s0),
-      .err_s0_i(err_s0),
-      .other_err_s0_i(other_err_s0_i),
+      .ep_i(ep),
+      .other_ep_i(other_ep_i),
       .main_err_s0_i(main_err_s0_i),
       .integ_i(integ),
       .dstate_i(dstate),
