@@ -3012,7 +3012,11 @@ fault-free run they hold exactly the values that the main reads.
    * - ``err_s0`` (9 bits)
      - from ``adc_err_code_i`` at edge 0, so only for an error strobe that
        evr_adc_if accepts
-     - edge 1 (products and ep)
+     - edge 1 (SKP and SKI products, ep) and edge 3 (P'_x)
+   * - ``err_kd_s0`` (9 bits)
+     - as ``err_s0``, a second copy that halves the load of the code at
+       edge 1 (its reset value is all ones)
+     - edge 1 (SKD products)
    * - ``vin_s0`` (10 bits)
      - from ``adc_vin_code_i`` as registered in the clock of the Vin strobe,
        at the edge after each Vin strobe that evr_adc_if accepts
@@ -3029,8 +3033,7 @@ error rail is captured as it is. The Vin capture is one clock later than
 ``adc_vin``, and it is read at edge 1, so it holds the code that the main
 samples from ``adc_vin`` at edge 0.
 
-After edge 1 a channel reads e[n] from its ep, which also gives P'_x at edge
-3. The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
+The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
 the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
 which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
 All three are e[n] in a fault-free run, and a single upset in any one of them
@@ -3059,7 +3062,7 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
      - Masked for the compensators. evr_pid reads the code at edge 1 only,
        and both majorities of evr_rpr outvote it
    * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 0 and edge 1
-     - The channel's P, I and D move by thousands of duty LSB. Moved toward
+     - The channel's P and I move by thousands of duty LSB. Moved toward
        the other channel, the pair is inverted, and moved away, the pair is
        wide, so the vote of the same update passes m, raises
        ``WARN.REJECT`` and re-anchors both channels from the main. A pair
@@ -3067,9 +3070,14 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        agrees and is re-anchored, and the upset is masked. When both
        commands are held at a clamp, the state check fails and the vote is a
        violation instead. The re-anchor loads the majority ep. The other
-       channel's anchored s_x is formed from this channel's wrong P, so the
-       vote of the next update can be a rejection or a violation once more
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 1 to the next
+       channel's anchored s_x and R_x are formed from this channel's wrong P
+       and P', so the vote of the next update can be a rejection or a
+       violation once more
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
+     - Masked, except on an update that announces a recompute. There the
+       channel's P'_x is wrong, so the other channel's R_x is, and the vote
+       of the next update is a rejection or a violation
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 3 to the next
        edge 0
      - Masked. Nothing reads it until edge 0 loads the next code
    * - ``u_adc_if.vin_q``, from a Vin capture to the next edge 0
@@ -3760,6 +3768,8 @@ both builds:
      - channel commands, loaded at edge 5
    * - ``g_rpr.u_rpr.u_lower.err_s0``, ``g_rpr.u_rpr.u_upper.err_s0``
      - channel captures of the error code, 9 bits (see "Shadow inputs")
+   * - ``g_rpr.u_rpr.u_lower.err_kd_s0``, ``g_rpr.u_rpr.u_upper.err_kd_s0``
+     - second channel captures of the error code, for the SKD products
    * - ``g_rpr.u_rpr.u_lower.vin_s0``, ``g_rpr.u_rpr.u_upper.vin_s0``
      - channel captures of the Vin code, 10 bits
    * - ``g_rpr.u_rpr.u_lower.run_s0``, ``g_rpr.u_rpr.u_upper.run_s0``,
