@@ -462,7 +462,9 @@ and Vin codes from the converter pins itself, on the strobes that evr_adc_if
 accepts, keeps its own copy of the run and hold flags, and forms its own
 feed-forward factor through its own instance of the reciprocal table
 (``evr_rpr_ff``). An upset in a code or flag that the main reads therefore
-moves the main alone. The unit is kept as its own hierarchy so that synthesis
+moves the main alone. A second copy of the error capture feeds the two SKD
+products, so that the load of the code at edge 1 is split over two
+registers. The unit is kept as its own hierarchy so that synthesis
 cannot share these paths with the main. Each channel is an ``evr_rpr_chan``
 instance that synthesis also keeps apart, because many registers of the two
 channels load equal values, and merged they would move both bounds together

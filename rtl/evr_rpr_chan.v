@@ -267,19 +267,26 @@ module evr_rpr_chan #(
   // code is registered in every clock and taken one clock after evr_adc_if
   // takes it, which still lands before the edge 1 that reads it.
   reg [EVR_ERR_W-1:0] err_s0;
+  reg [EVR_ERR_W-1:0] err_kd_s0;
   reg [EVR_VIN_W-1:0] vin_code;
   reg [EVR_VIN_W-1:0] vin_s0;
   reg run_s0;
   reg hold_s0;
 
+  // A second capture feeds the two kd products, to halve the fan-out of the
+  // code into the edge-1 multiplies. It resets to all ones so that synthesis
+  // does not join it with err_s0, and every edge 0 loads it before a product
+  // reads it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_s0  <= {EVR_ERR_W{1'b0}};
-      run_s0  <= 1'b0;
+      err_s0 <= {EVR_ERR_W{1'b0}};
+      err_kd_s0 <= {EVR_ERR_W{1'b1}};
+      run_s0 <= 1'b0;
       hold_s0 <= 1'b0;
     end else if (upd_i) begin
-      err_s0  <= adc_err_code_i;
-      run_s0  <= run_i;
+      err_s0 <= adc_err_code_i;
+      err_kd_s0 <= adc_err_code_i;
+      run_s0 <= run_i;
       hold_s0 <= tre_active_i;
     end
   end
@@ -335,6 +342,7 @@ module evr_rpr_chan #(
 
   // edge 1: products and integrator room
   wire signed [EVR_ERR_W-1:0] err = err_s0;
+  wire signed [EVR_ERR_W-1:0] err_kd = err_kd_s0;
   wire signed [EVR_SCOEF_W-1:0] kp_word = pick(cfg_skp_lo_i, cfg_skp_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] ki_word = pick(cfg_ski_lo_i, cfg_ski_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] skd_lo = cfg_skd_lo_i;
@@ -377,8 +385,8 @@ module evr_rpr_chan #(
     end else if (upd_s0_i) begin
       kp_e_s1 <= kp_word * err;
       ki_e_s1 <= ki_word * err;
-      kd_lo_e_s1 <= skd_lo * err;
-      kd_up_e_s1 <= skd_up * err;
+      kd_lo_e_s1 <= skd_lo * err_kd;
+      kd_up_e_s1 <= skd_up * err_kd;
       kd_lo_ep_s1 <= skd_lo * ep;
       kd_up_ep_s1 <= skd_up * ep;
       de_neg_s1 <= err < ep;
@@ -513,10 +521,8 @@ module evr_rpr_chan #(
   // only the low bits of u reach the command, so it is formed at that width
   wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
   wire [EVR_CMD_W-1:0] v_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0];
-  // ep holds e[n] from edge 1, and taking P' from it leaves the captured code
-  // to the edge-1 products alone, whose fan-out limits that edge
   wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick(
-      cfg_next_skp_lo_i, cfg_next_skp_up_i, ep[EVR_ERR_W-1]
+      cfg_next_skp_lo_i, cfg_next_skp_up_i, err[EVR_ERR_W-1]
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -540,7 +546,7 @@ module evr_rpr_chan #(
       uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
       mroom_hi_s3 <= mroom_hi_s2 - integ_u;
       mroom_lo_s3 <= mroom_lo_s2 - integ_u;
-      kp_next_s3 <= kp_next_word * ep;
+      kp_next_s3 <= kp_next_word * err;
       factor_s3 <= factor_o;
     end
   end

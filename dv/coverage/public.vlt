@@ -14,6 +14,7 @@ public_flat_rw -module "evr_rpr_chan" -var "dstate"
 public_flat_rw -module "evr_rpr_chan" -var "saterr"
 public_flat_rw -module "evr_rpr_chan" -var "duty_o"
 public_flat_rw -module "evr_rpr_chan" -var "err_s0"
+public_flat_rw -module "evr_rpr_chan" -var "err_kd_s0"
 public_flat_rw -module "evr_rpr_chan" -var "vin_s0"
 public_flat_rw -module "evr_rpr_chan" -var "run_s0"
 public_flat_rw -module "evr_rpr_chan" -var "hold_s0"

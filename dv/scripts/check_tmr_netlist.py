@@ -17,8 +17,8 @@ SHADOW_MODULE = "evr_rpr"
 CHANNEL_MODULE = "evr_rpr_chan"
 # channel state and the channel's own captures and flags named in the
 # specification, with their widths in bits
-CHANNEL_STATE = {"integ": 20, "dstate": 19, "saterr": 18, "ep": 9, "err_s0": 9, "vin_s0": 10,
-                 "run_s0": 1, "hold_s0": 1}
+CHANNEL_STATE = {"integ": 20, "dstate": 19, "saterr": 18, "ep": 9, "err_s0": 9, "err_kd_s0": 9,
+                 "vin_s0": 10, "run_s0": 1, "hold_s0": 1}
 WORD_COPIES = {"u_copy_a": "a", "u_copy_b": "b"}
 REQUIRED_ROLES = ["copy_a", "copy_b", "signature"]
 DERIVED_ROLES = ["derived_a", "derived_b"]
