@@ -25,6 +25,8 @@ rtl/evr_pid_ff.v
 rtl/evr_pid_out.v
 rtl/evr_pid_check.v
 rtl/evr_pid.v
+rtl/evr_rpr_ff.v
+rtl/evr_rpr_anchor.v
 rtl/evr_rpr_chan.v
 rtl/evr_rpr_vote.v
 rtl/evr_rpr.v
