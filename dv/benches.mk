@@ -512,3 +512,14 @@ pid_state_TEST := dv/top/test_pid_state.py
 pid_state_SEED := 67
 pid_state_TIMEOUT := 900
 pid_state_DEFINES := EVR_PID_DEPOSITS
+
+# a phase add and a drop whose bank set has one differing copy, which land
+# with their bank switch once the set is repaired, and a phase fault removal
+# in that wait, which does not wait
+BENCHES += bank_hold
+bank_hold_TOP := evr_top
+bank_hold_FILES := rtl/evr_default.f
+bank_hold_TEST := dv/top/test_bank_hold.py
+bank_hold_SEED := 81
+bank_hold_DEFINES := EVR_COPY_DEPOSITS
+bank_hold_TIMEOUT := 900
