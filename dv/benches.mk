@@ -513,6 +513,16 @@ pid_state_SEED := 67
 pid_state_TIMEOUT := 900
 pid_state_DEFINES := EVR_PID_DEPOSITS
 
+# the captured error and Vin codes of the main and of each shadow channel
+# upset in steady regulation against an upset-free twin, the move of the
+# command after a state-error repair, and the latency of the same runs
+BENCHES += shadow_inputs
+shadow_inputs_TOP := evr_upset_tb
+shadow_inputs_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+shadow_inputs_TEST := dv/top/test_shadow_inputs.py
+shadow_inputs_SEED := 79
+shadow_inputs_TIMEOUT := 1800
+
 # a phase add and a drop whose bank set has one differing copy, which land
 # with their bank switch once the set is repaired, and a phase fault removal
 # in that wait, which does not wait
