@@ -611,7 +611,9 @@ yet. Those rows are also in the known-issues list of the README.
      - Accepted. The specification bounds the move of such a repair by half
        the pair width plus GUARD.
      - ``pid_upsets::test_state_check_sees_upsets`` (every covered register
-       reported); the move is not measured by a test
+       reported), ``shadow_inputs::test_state_repair_move`` (the move of the
+       first command after the repair against the upset-free twin, in steady
+       regulation and in a load step)
    * - DR-46
      - "ADC interfaces" let the latency of every converter change from one
        conversion to the next, while the timed match of the current ADC needs
