@@ -57,7 +57,7 @@ def mask_phases(mask):
     return [phase for phase in range(8) if mask >> phase & 1]
 
 
-async def managed(dut, current):
+async def managed(dut, current, installed=0xFF):
     """The rail in REGULATE with the phase manager on, no current filter and
     a dwell of four updates, settled at the count that the current gives."""
     env = Env(dut)
@@ -68,8 +68,9 @@ async def managed(dut, current):
     missing = [name for name in NETS if not hasattr(dut, name)]
     assert not missing, f"nets not found in evr_top: {missing}"
     m = env.map
+    phase_cfg = m.put("PHASE_CFG", "INSTALLED", installed, m.put("PHASE_CFG", "MANAGE", 1, m.reset("PHASE_CFG")))
     writes = quiet_adc(env) + [
-        (m.addr("PHASE_CFG"), m.put("PHASE_CFG", "MANAGE", 1, m.reset("PHASE_CFG"))),
+        (m.addr("PHASE_CFG"), phase_cfg),
         (m.addr("PH_TIMING"), m.put("PH_TIMING", "DWELL", 4, m.reset("PH_TIMING"))),
         (m.addr("PH_FILTER"), 0),
     ]
@@ -229,4 +230,48 @@ async def test_fault_removal_not_delayed(dut):
     if removed is not None and trace.value_at("phmgr_bank", removed) != 3:
         problems.append(f"the waiting add was not withdrawn: phmgr_bank {trace.value_at('phmgr_bank', removed)} at "
                         f"edge {removed}")
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def test_fault_drop_not_delayed(dut):
+    """DR-49: with four phases installed and all four active, the set of the
+    three-phase bank has one differing copy when a phase OCP removes an
+    active phase. No idle phase is left, so the count falls to three at the
+    second edge 0 after the fault, while the put-off bank switch follows on
+    its own at the edge 0 after the first edge 2 that sees the repaired set."""
+    env, trace, image = await managed(dut, CURRENT_FOUR, installed=0x0F)
+    m = env.map
+    assert env.read_net("phmgr_count") == 4, f"count {env.read_net('phmgr_count')} with four phases installed"
+    clock, rewrite = upset_copy_b(env, image, 2)
+    faulted = 0
+
+    def fault(env):
+        env.iph_codes = [CURRENT_FAULT if phase == faulted else CURRENT_FOUR for phase in range(8)]
+    env.at(clock + 1, fault)
+    await env.until_clock(clock + 1)
+    await env.until(lambda: not env.pwm_en >> faulted & 1, 6 * FRAME, f"tri-state of phase {faulted}")
+    tristated = env.clock
+    await env.until_clock(rewrite + (LONGEST_WAIT + 4) * FRAME)
+    phase_fault = await env.read_ok(m.addr("PHASE_FAULT"))
+    fault_word = await env.read_ok(m.addr("FAULT"))
+
+    moved, announced, switched, held = landing_edges(env, trace, clock, 3)
+    expected = expected_landing(env, rewrite)
+    edges = [edge for edge in env.updates if edge > tristated]
+    dut._log.info(f"phase {faulted} tri-stated in clock {tristated}, count 3 at edge {moved}, announce at "
+                  f"{announced}, hold from {held}, bank switch at edge {switched}, expected switch at {expected}, "
+                  f"rewrite at edge {rewrite}; PHASE_FAULT {phase_fault:#x}, FAULT {fault_word:#x}")
+    problems = []
+    if not phase_fault >> faulted & 1:
+        problems.append(f"PHASE_FAULT {phase_fault:#x} does not name phase {faulted}")
+    if moved is None or moved > edges[1]:
+        problems.append(f"count 3 at edge {moved}, after the second edge 0 {edges[1]} after the tri-state")
+    elif trace.value_at("phmgr_mask", moved) >> faulted & 1:
+        problems.append(f"phase {faulted} still in the mask {trace.value_at('phmgr_mask', moved):#x} at edge {moved}")
+    if held is None or held > moved:
+        problems.append(f"no bank hold before the count fell: hold from {held}, count 3 at edge {moved}")
+    if switched != expected:
+        problems.append(f"bank switch at edge {switched}, expected at the edge 0 {expected} after the first edge 2 "
+                        f"that sees the set rewritten at edge {rewrite}")
     assert not problems, "\n".join(problems)
