@@ -60,6 +60,10 @@ MASKED = ("masked", "masked and flagged")
 # the clock after edge 0, in which the captured codes are first read
 CAPTURE_OFFSET = 1
 
+# after edge 3 every read of the error captures of the update is done, or
+# outvoted by the majorities of evr_rpr, so an upset there is masked
+MASKED_OFFSET = 4
+
 # a pipeline register after its last read of the update: right after edge 2,
 # and after every edge of the update that reads the main state
 REPAIR_REGISTER = "u_pid.kd_eprev_s1"
@@ -220,16 +224,21 @@ async def capture_upsets(dut, registers, warnings, name):
     for register, bits in registers:
         for bit in bits:
             clock = await run.deposit(register, bit, CAPTURE_OFFSET)
-            made.append((register, bit, clock))
+            made.append((register, bit, CAPTURE_OFFSET, clock))
+    for register, bits in registers:
+        if bits == ERROR_BITS:
+            for bit in bits:
+                clock = await run.deposit(register, bit, MASKED_OFFSET)
+                made.append((register, bit, MASKED_OFFSET, clock))
     latencies, missing_loads = latency_figures(twins, steady)
 
     rows = []
-    for (register, bit, clock), result in zip(made, run.results):
-        rows.append({"register": register, "bit": bit, "clock": clock, "verdict": verdict(result),
+    for (register, bit, offset, clock), result in zip(made, run.results):
+        rows.append({"register": register, "bit": bit, "offset": offset, "clock": clock, "verdict": verdict(result),
                      **{key: result[key] for key in ("outcome", "deviation_mv", "return_us", "detect_clocks",
                                                      "deadline_clocks", "warn", "fault", "counters",
                                                      "outputs_differing")}})
-        dut._log.info(f"{register}[{bit}] at clock {clock}: {rows[-1]}")
+        dut._log.info(f"{register}[{bit}] at edge {offset} (clock {clock}): {rows[-1]}")
     outside = commands_outside(twins)
     figures = {"upsets": rows, "latency_clocks": sorted(set(latencies)), "latency_updates": len(latencies),
                "commands_outside_dmin_dmax": outside[:20], "unknown_reads": len(twins.unknown)}
@@ -241,10 +250,15 @@ async def capture_upsets(dut, registers, warnings, name):
     if failed:
         problems.append(f"neither masked nor detected within two updates: {failed}")
     unnamed = [(row["register"], row["bit"], row["outcome"], row["warn"]) for row in rows
-               if row["outcome"] not in MASKED and not set(warnings) & set(row["warn"])]
+               if row["offset"] == CAPTURE_OFFSET and row["outcome"] not in MASKED
+               and not set(warnings) & set(row["warn"])]
     if unnamed:
         problems.append(f"not masked and without WARN {' or '.join(warnings)} (register, bit, outcome, WARN): "
                         f"{unnamed}")
+    unmasked = [(row["register"], row["bit"], row["outcome"], row["outputs_differing"]) for row in rows
+                if row["offset"] == MASKED_OFFSET and row["outcome"] not in MASKED]
+    if unmasked:
+        problems.append(f"error-code upsets after edge 3 not masked (register, bit, outcome, outputs): {unmasked}")
     if outside:
         problems.append(f"voted commands outside DMIN {DMIN} to DMAX {DMAX}: {outside[:10]}")
     if twins.unknown:
@@ -266,8 +280,9 @@ async def test_main_capture_upsets(dut):
     bit of its captured Vin code, in the clock after edge 0, is masked or
     detected within two updates against the upset-free twin, and no voted
     command leaves DMIN to DMAX. One that is not masked raises
-    WARN.VIOLATION ("Shadow inputs"). The ADC-to-PWM latency of the same run
-    is at most ten clocks."""
+    WARN.VIOLATION ("Shadow inputs"). The same error-code bits inverted
+    after edge 3 leave every compared output unchanged. The ADC-to-PWM
+    latency of the same run is at most ten clocks."""
     await capture_upsets(dut, MAIN_CAPTURES, MAIN_WARNINGS, "main_captures")
 
 
@@ -275,7 +290,8 @@ async def test_main_capture_upsets(dut):
 async def test_shadow_capture_upsets(dut):
     """DR-50: the same deposits into the captures of the error and Vin codes
     that each shadow channel holds of its own. One that is not masked raises
-    WARN.REJECT, or WARN.VIOLATION where the commands are held."""
+    WARN.REJECT, or WARN.VIOLATION where the commands are held, and the
+    error-code bits inverted after edge 3 are masked."""
     await capture_upsets(dut, SHADOW_CAPTURES, SHADOW_WARNINGS, "shadow_captures")
 
 
