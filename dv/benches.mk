@@ -533,3 +533,12 @@ bank_hold_TEST := dv/top/test_bank_hold.py
 bank_hold_SEED := 81
 bank_hold_DEFINES := EVR_COPY_DEPOSITS
 bank_hold_TIMEOUT := 900
+
+BENCHES += bank_hold_min
+bank_hold_min_TOP := evr_top
+bank_hold_min_FILES := rtl/evr_minimal.f
+bank_hold_min_TEST := dv/top/test_bank_hold.py
+bank_hold_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+bank_hold_min_SEED := 82
+bank_hold_min_DEFINES := EVR_COPY_DEPOSITS
+bank_hold_min_TIMEOUT := 900
