@@ -826,11 +826,20 @@ also runs on the minimal build.
    * - ``pid_state``
      - an upset in each covered register of evr_pid, reported and repaired
        against the model, and a fault-free run without a state error
+   * - ``bank_hold``, ``bank_hold_min``
+     - a phase add and a drop that wait with a put-off bank switch, and a
+       phase fault removal during that wait, with and without an idle phase
    * - ``upsets``, ``upsets_second``
      - the upset campaign against an upset-free twin
+   * - ``shadow_inputs``
+     - upsets in the captured error and Vin codes of the main and of each
+       shadow channel, and the command move of a state-error repair, against
+       an upset-free twin, with the latency of the same runs
 
-``upsets``, ``upsets_second``, ``phases_low``, ``phases_low_min`` and
-``sharing_moves`` run for a long time and are left out of ``make test``.
+``upsets``, ``upsets_second``, ``shadow_inputs``, ``phases_low``,
+``phases_low_min`` and ``sharing_moves`` run for a long time and are left out
+of ``make test``. The twin benches also copy every register from one twin to
+the other, which the coverage build does not make visible.
 
 Cases of the former unit benches that the earlier top-level benches already
 made stay there: timeouts, lost conversions, tags, cross-check, repetition
@@ -856,7 +865,7 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 55 benches share 10
+the default and the minimal build are one model each: 57 benches share 10
 models. Each model is a make target of its own, so the models build side by
 side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
 jobs. The figures and the cover points are in the README. The generated

@@ -515,7 +515,11 @@ pid_state_DEFINES := EVR_PID_DEPOSITS
 
 # the captured error and Vin codes of the main and of each shadow channel
 # upset in steady regulation against an upset-free twin, the move of the
-# command after a state-error repair, and the latency of the same runs
+# command after a state-error repair, and the latency of the same runs. Like
+# the upset campaign it copies every register between the twins, which the
+# coverage build does not make visible, and it runs for about seven minutes,
+# so it is left out of make test and run as make test BENCH=shadow_inputs
+SLOW_BENCHES += shadow_inputs
 BENCHES += shadow_inputs
 shadow_inputs_TOP := evr_upset_tb
 shadow_inputs_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
