@@ -7,8 +7,9 @@ from test_rpr_cfg import ERROR_PATTERN, copy_handle, counters, landings, quiet_a
 FRAME = 16
 SHADOW_WARN = ("VIOLATION", "REJECT", "ROLLBACK")
 
-# longest put-off switch with one upset, in updates ("Applied registers")
-LONGEST_WAIT = 12
+# longest put-off switch with one upset, in updates, default and minimal
+# build ("Applied registers")
+LONGEST_WAIT = {True: 12, False: 9}
 
 # phase current codes: eight phases shed to four at 170 and to three at 150
 # (DROP[4] is 640, DROP[5] 880); at three phases 260 on each active phase
@@ -131,7 +132,7 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
     before = await counters(env)
     clock, rewrite = upset_copy_b(env, image, bank)
     env.at(clock + 1, stimulus)
-    await env.until_clock(rewrite + (LONGEST_WAIT + 4) * FRAME)
+    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
     after = await counters(env)
     warned = await warn_bits(env, SHADOW_WARN + ("SCRUB",))
     fault = await env.read_ok(m.addr("FAULT"))
@@ -140,7 +141,8 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
     expected = expected_landing(env, rewrite)
     dut._log.info(f"copy B of bank {bank} KP upset in clock {clock}, rewrite at edge {rewrite}; announce at "
                   f"{announced}, bank hold from {held}, count {count} at edge {moved}, bank switch at edge "
-                  f"{switched}, expected landing at edge {expected}")
+                  f"{switched}, expected landing at edge {expected}, "
+                  f"{None if None in (moved, announced) else (moved - announced) // FRAME - 1} updates late")
     problems = []
     if announced is None or held is None or not announced < held < rewrite:
         problems.append(f"the move was not announced and held before the rewrite: announce {announced}, "
@@ -150,8 +152,9 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
     if moved != expected:
         problems.append(f"count {count} at edge {moved}, expected at the edge 0 {expected} after the first edge 2 "
                         f"that sees the set rewritten at edge {rewrite}")
-    if announced is not None and moved is not None and moved - announced > (LONGEST_WAIT + 1) * FRAME:
-        problems.append(f"the move landed {(moved - announced) // FRAME} updates after its announce")
+    if announced is not None and moved is not None and moved - announced > (LONGEST_WAIT[env.has_rpr] + 1) * FRAME:
+        problems.append(f"the move landed {(moved - announced) // FRAME} updates after its announce, against at "
+                        f"most {LONGEST_WAIT[env.has_rpr] + 1}")
     if not warned["SCRUB"]:
         problems.append("no WARN.SCRUB for the repair")
     if any(warned[name] for name in SHADOW_WARN) or after != before:
@@ -208,7 +211,7 @@ async def test_fault_removal_not_delayed(dut):
     tristated = env.clock
     await env.clocks(4 * FRAME)
     phase_fault = await env.read_ok(m.addr("PHASE_FAULT"))
-    await env.until_clock(rewrite + (LONGEST_WAIT + 4) * FRAME)
+    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
 
     removed = trace.first("phmgr_mask", hold_seen, lambda mask: not mask >> faulted & 1)
     edges = [edge for edge in env.updates if edge > tristated]
@@ -252,7 +255,7 @@ async def test_fault_drop_not_delayed(dut):
     await env.until_clock(clock + 1)
     await env.until(lambda: not env.pwm_en >> faulted & 1, 6 * FRAME, f"tri-state of phase {faulted}")
     tristated = env.clock
-    await env.until_clock(rewrite + (LONGEST_WAIT + 4) * FRAME)
+    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
     phase_fault = await env.read_ok(m.addr("PHASE_FAULT"))
     fault_word = await env.read_ok(m.addr("FAULT"))
 
