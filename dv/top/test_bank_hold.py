@@ -85,14 +85,14 @@ async def managed(dut, current, installed=0xFF):
     return env, trace, image
 
 
-def upset_copy_b(env, image, bank):
-    """Copy B of KP of the bank is upset in the clock after the scrubber has
-    read it, so that the next pass is the one that finds it. The clock of the
-    deposit and the edge of the rewrite."""
+def upset_copy_b(env, image, bank, lead=4):
+    """Copy B of KP, the first word of the bank set, is upset in the clock
+    after the scrubber has read it, so that the next pass is the one that
+    finds it. The clock of the deposit and the edge of the rewrite."""
     scrubber = supervisor_model.Scrubber(image, landings(env)[-1])
     number, index = image.locate(env.map.bank_addr(bank, "KP"))
     pass_number = 0
-    while scrubber.read_edge(number, index, pass_number) < env.clock + 4:
+    while scrubber.read_edge(number, index, pass_number) < env.clock + lead:
         pass_number += 1
     clock = scrubber.read_edge(number, index, pass_number) + 1
     _, rewrite = scrubber.first_catch(number, index, clock + 1)
@@ -103,6 +103,14 @@ def upset_copy_b(env, image, bank):
         handle.value = good ^ 0x400
     env.at(clock, deposit)
     return clock, rewrite
+
+
+def edge_from(env, clock):
+    """The first update edge at or after the clock, at the fixed frame."""
+    edge = env.updates[-1]
+    while edge < clock:
+        edge += FRAME
+    return edge
 
 
 def expected_landing(env, rewrite):
@@ -130,17 +138,22 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
     settled = env.read_net("phmgr_count")
     assert settled == start_count, f"count {settled} before the move to {count}, not {start_count}"
     before = await counters(env)
-    clock, rewrite = upset_copy_b(env, image, bank)
-    env.at(clock + 1, stimulus)
+    clock, rewrite = upset_copy_b(env, image, bank, lead=3 * FRAME)
+
+    # the move is announced at the first edge 0 after the deposit, so its edge
+    # 2 is put off just after the scrubber read the word, which gives the
+    # longest wait; the current is seen at the second edge 0 after it changes
+    planned = edge_from(env, clock)
+    env.at(planned - 2 * FRAME - 1, stimulus)
     await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
     after = await counters(env)
     warned = await warn_bits(env, SHADOW_WARN + ("SCRUB",))
     fault = await env.read_ok(m.addr("FAULT"))
 
-    moved, announced, switched, held = landing_edges(env, trace, clock, count)
+    moved, announced, switched, held = landing_edges(env, trace, min(clock, planned) - 1, count)
     expected = expected_landing(env, rewrite)
     dut._log.info(f"copy B of bank {bank} KP upset in clock {clock}, rewrite at edge {rewrite}; announce at "
-                  f"{announced}, bank hold from {held}, count {count} at edge {moved}, bank switch at edge "
+                  f"{announced} (planned {planned}), bank hold from {held}, count {count} at edge {moved}, bank switch at edge "
                   f"{switched}, expected landing at edge {expected}, "
                   f"{None if None in (moved, announced) else (moved - announced) // FRAME - 1} updates late")
     problems = []
@@ -167,10 +180,11 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
 @cocotb.test()
 async def test_add_waits_with_bank(dut):
     """DR-49: at three managed phases, copy B of KP of the four-phase bank is
-    upset just after the scrubber read it, and the current then asks for an
+    upset just after the scrubber read it and just before the edge 2 of an
     add. The add waits with its put-off bank switch, and the count and the
     bank change together at the edge 0 after the first edge 2 that sees the
-    repaired set, with no shadow warning."""
+    repaired set, at most the longest wait of the build late, with no shadow
+    warning."""
 
     def more_current(env):
         active = mask_phases(env.read_net("phmgr_mask"))
