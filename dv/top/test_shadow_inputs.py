@@ -41,7 +41,8 @@ LATENCY_LIMIT = 10
 
 # captured error and Vin codes of the main and of each shadow channel, with
 # the bits whose outcome "Shadow inputs" gives: the sign bit and the top
-# magnitude bit of an error code, the top bit of a Vin code
+# magnitude bit of an error code, the top bit of a Vin code; and the copies
+# of the run and hold flags in each channel
 ERROR_BITS = (8, 7)
 VIN_BITS = (9,)
 MAIN_CAPTURES = (("u_adc_if.err_s0_q", ERROR_BITS), ("u_adc_if.vin_q", VIN_BITS))
@@ -50,6 +51,10 @@ SHADOW_CAPTURES = (
     ("g_rpr.u_rpr.u_lower.vin_s0", VIN_BITS),
     ("g_rpr.u_rpr.u_upper.err_s0", ERROR_BITS),
     ("g_rpr.u_rpr.u_upper.vin_s0", VIN_BITS),
+    ("g_rpr.u_rpr.u_lower.run_s0", (0,)),
+    ("g_rpr.u_rpr.u_lower.hold_s0", (0,)),
+    ("g_rpr.u_rpr.u_upper.run_s0", (0,)),
+    ("g_rpr.u_rpr.u_upper.hold_s0", (0,)),
 )
 
 # the warning that "Shadow inputs" names for an upset that is not masked
@@ -289,9 +294,10 @@ async def test_main_capture_upsets(dut):
 @cocotb.test()
 async def test_shadow_capture_upsets(dut):
     """DR-50: the same deposits into the captures of the error and Vin codes
-    that each shadow channel holds of its own. One that is not masked raises
-    WARN.REJECT, or WARN.VIOLATION where the commands are held, and the
-    error-code bits inverted after edge 3 are masked."""
+    that each shadow channel holds of its own, and into its copies of the run
+    and hold flags. One that is not masked raises WARN.REJECT, or
+    WARN.VIOLATION where the commands are held, and the error-code bits
+    inverted after edge 3 are masked."""
     await capture_upsets(dut, SHADOW_CAPTURES, SHADOW_WARNINGS, "shadow_captures")
 
 
