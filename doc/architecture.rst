@@ -827,8 +827,8 @@ also runs on the minimal build.
      - an upset in each covered register of evr_pid, reported and repaired
        against the model, and a fault-free run without a state error
    * - ``bank_hold``, ``bank_hold_min``
-     - a phase add and a drop that wait with a put-off bank switch, and a
-       phase fault removal during that wait, with and without an idle phase
+     - a phase add, a drop and a fault drop that wait with a put-off bank
+       switch, and a faulted phase replaced during that wait
    * - ``upsets``, ``upsets_second``
      - the upset campaign against an upset-free twin
    * - ``shadow_inputs``

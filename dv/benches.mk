@@ -527,9 +527,9 @@ shadow_inputs_TEST := dv/top/test_shadow_inputs.py
 shadow_inputs_SEED := 79
 shadow_inputs_TIMEOUT := 1800
 
-# a phase add and a drop whose bank set has one differing copy, which land
-# with their bank switch once the set is repaired, and a phase fault removal
-# in that wait, which does not wait
+# a phase add, a drop and a fault drop whose bank set has one differing copy,
+# which land with their bank switch once the set is repaired, and a faulted
+# phase that is replaced during that wait
 BENCHES += bank_hold
 bank_hold_TOP := evr_top
 bank_hold_FILES := rtl/evr_default.f

@@ -7,9 +7,14 @@ from test_rpr_cfg import ERROR_PATTERN, copy_handle, counters, landings, quiet_a
 FRAME = 16
 SHADOW_WARN = ("VIOLATION", "REJECT", "ROLLBACK")
 
-# longest put-off switch with one upset, in updates, default and minimal
-# build ("Applied registers")
-LONGEST_WAIT = {True: 12, False: 9}
+# after an edge 2 that puts a switch off, the scrub pass restarts at the
+# selected set, and the switch is made at the first edge 2 that comes this
+# many clocks or more after it; at updates 16 clocks apart the count and the
+# bank then land this many updates late ("Applied registers"), default and
+# minimal build
+SWITCH_AFTER = {True: 18, False: 13}
+UPDATES_LATE = {True: 2, False: 1}
+WAIT = 6 * FRAME
 
 # phase current codes: eight phases shed to four at 170 and to three at 150
 # (DROP[4] is 640, DROP[5] 880); at three phases 260 on each active phase
@@ -85,24 +90,23 @@ async def managed(dut, current, installed=0xFF):
     return env, trace, image
 
 
-def upset_copy_b(env, image, bank, lead=4):
+def upset_copy_b(env, image, bank):
     """Copy B of KP, the first word of the bank set, is upset in the clock
-    after the scrubber has read it, so that the next pass is the one that
-    finds it. The clock of the deposit and the edge of the rewrite."""
+    after the scrubber has read it, at least three updates ahead, so that no
+    normal pass finds it before the edge 2 that puts the switch off."""
     scrubber = supervisor_model.Scrubber(image, landings(env)[-1])
     number, index = image.locate(env.map.bank_addr(bank, "KP"))
     pass_number = 0
-    while scrubber.read_edge(number, index, pass_number) < env.clock + lead:
+    while scrubber.read_edge(number, index, pass_number) < env.clock + 3 * FRAME:
         pass_number += 1
     clock = scrubber.read_edge(number, index, pass_number) + 1
-    _, rewrite = scrubber.first_catch(number, index, clock + 1)
     handle = copy_handle(env.dut, number, index, "b")
     good = image.copy_b[number][index]
 
     def deposit(env):
         handle.value = good ^ 0x400
     env.at(clock, deposit)
-    return clock, rewrite
+    return clock
 
 
 def edge_from(env, clock):
@@ -113,61 +117,74 @@ def edge_from(env, clock):
     return edge
 
 
-def expected_landing(env, rewrite):
-    """The edge 0 after the first edge 2 that sees the repaired set."""
-    edges = [edge for edge in env.updates if edge + 2 > rewrite]
+def expected_landing(env, held):
+    """The edge 0 after the first edge 2 that comes SWITCH_AFTER or more
+    clocks after the edge 2 that put the switch off."""
+    edges = [edge for edge in env.updates if edge + 2 - held >= SWITCH_AFTER[env.has_rpr]]
     return edges[1] if len(edges) > 1 else None
 
 
-def landing_edges(env, trace, clock, count):
-    """Edges of the count change and of the bank switch after the clock: the
-    bank switch is the edge 0 after the rise of regs_recompute."""
-    moved = trace.first("phmgr_count", clock, lambda value: value == count)
-    announced = trace.first("phmgr_bank", clock, lambda value: value == count)
-    recompute = trace.first("regs_recompute", clock, lambda value: value == 1)
+def landing_edges(env, trace, since, count):
+    """Edges of the announce, the first bank hold, the count change and the
+    bank switch after the clock: the bank switch is the edge 0 after the rise
+    of regs_recompute."""
+    announced = trace.first("phmgr_bank", since, lambda value: value == count)
+    held = trace.first("regs_bank_hold", since, lambda value: value == 1)
+    moved = trace.first("phmgr_count", since, lambda value: value == count)
+    recompute = trace.first("regs_recompute", since, lambda value: value == 1)
     switched = None
     if recompute is not None:
         switched = next((edge for edge in env.updates if edge > recompute), None)
-    held = trace.first("regs_bank_hold", clock, lambda value: value == 1)
-    return moved, announced, switched, held
+    return announced, held, moved, switched
 
 
-async def move_with_upset(dut, start_current, start_count, bank, count, stimulus):
-    env, trace, image = await managed(dut, start_current)
-    m = env.map
-    settled = env.read_net("phmgr_count")
-    assert settled == start_count, f"count {settled} before the move to {count}, not {start_count}"
-    before = await counters(env)
-    clock, rewrite = upset_copy_b(env, image, bank, lead=3 * FRAME)
-
-    # the move is announced at the first edge 0 after the deposit, so its edge
-    # 2 is put off just after the scrubber read the word, which gives the
-    # longest wait; the current is seen at the second edge 0 after it changes
-    planned = edge_from(env, clock)
-    env.at(planned - 2 * FRAME - 1, stimulus)
-    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
-    after = await counters(env)
-    warned = await warn_bits(env, SHADOW_WARN + ("SCRUB",))
-    fault = await env.read_ok(m.addr("FAULT"))
-
-    moved, announced, switched, held = landing_edges(env, trace, min(clock, planned) - 1, count)
-    expected = expected_landing(env, rewrite)
-    dut._log.info(f"copy B of bank {bank} KP upset in clock {clock}, rewrite at edge {rewrite}; announce at "
-                  f"{announced} (planned {planned}), bank hold from {held}, count {count} at edge {moved}, bank switch at edge "
-                  f"{switched}, expected landing at edge {expected}, "
-                  f"{None if None in (moved, announced) else (moved - announced) // FRAME - 1} updates late")
+def landing_problems(env, edges, count):
+    announced, held, moved, switched = edges
     problems = []
-    if announced is None or held is None or not announced < held < rewrite:
-        problems.append(f"the move was not announced and held before the rewrite: announce {announced}, "
-                        f"hold {held}, rewrite {rewrite}")
+    if announced is None or held != announced + 2:
+        problems.append(f"the move to {count} was not put off at the edge 2 of its announce: announce at edge "
+                        f"{announced}, regs_bank_hold from {held}")
+        return problems
+    expected = expected_landing(env, held)
     if moved is None or moved != switched:
         problems.append(f"count {count} at edge {moved} and bank switch at edge {switched}, not on one update")
     if moved != expected:
         problems.append(f"count {count} at edge {moved}, expected at the edge 0 {expected} after the first edge 2 "
-                        f"that sees the set rewritten at edge {rewrite}")
-    if announced is not None and moved is not None and moved - announced > (LONGEST_WAIT[env.has_rpr] + 1) * FRAME:
-        problems.append(f"the move landed {(moved - announced) // FRAME} updates after its announce, against at "
-                        f"most {LONGEST_WAIT[env.has_rpr] + 1}")
+                        f"{SWITCH_AFTER[env.has_rpr]} or more clocks after the put-off edge 2 {held}")
+    late = UPDATES_LATE[env.has_rpr]
+    if moved is not None and moved - announced != (late + 1) * FRAME:
+        problems.append(f"count {count} landed {(moved - announced) // FRAME - 1} updates late, against {late} at "
+                        f"updates 16 clocks apart")
+    return problems
+
+
+async def outcome(env):
+    warned = await warn_bits(env, SHADOW_WARN + ("SCRUB",))
+    fault = await env.read_ok(env.map.addr("FAULT"))
+    phase_fault = await env.read_ok(env.map.addr("PHASE_FAULT"))
+    return warned, fault, phase_fault
+
+
+async def move_with_upset(dut, start_current, start_count, bank, count, stimulus):
+    env, trace, image = await managed(dut, start_current)
+    settled = env.read_net("phmgr_count")
+    assert settled == start_count, f"count {settled} before the move to {count}, not {start_count}"
+    before = await counters(env)
+    clock = upset_copy_b(env, image, bank)
+
+    # the move is announced at the first edge 0 after the deposit, and the
+    # current is seen at the second edge 0 after it changes
+    planned = edge_from(env, clock)
+    env.at(planned - 2 * FRAME - 1, stimulus)
+    await env.until_clock(planned + WAIT)
+    after = await counters(env)
+    warned, fault, _ = await outcome(env)
+
+    edges = landing_edges(env, trace, min(clock, planned) - 1, count)
+    dut._log.info(f"copy B of bank {bank} KP upset in clock {clock}; announce, hold, count {count} and bank "
+                  f"switch at {edges} (announce planned at {planned}), expected landing at "
+                  f"{None if edges[1] is None else expected_landing(env, edges[1])}")
+    problems = landing_problems(env, edges, count)
     if not warned["SCRUB"]:
         problems.append("no WARN.SCRUB for the repair")
     if any(warned[name] for name in SHADOW_WARN) or after != before:
@@ -180,11 +197,10 @@ async def move_with_upset(dut, start_current, start_count, bank, count, stimulus
 @cocotb.test()
 async def test_add_waits_with_bank(dut):
     """DR-49: at three managed phases, copy B of KP of the four-phase bank is
-    upset just after the scrubber read it and just before the edge 2 of an
-    add. The add waits with its put-off bank switch, and the count and the
-    bank change together at the edge 0 after the first edge 2 that sees the
-    repaired set, at most the longest wait of the build late, with no shadow
-    warning."""
+    upset just before the edge 2 of an add. The edge 2 puts the switch off,
+    the scrub pass restarts at the set, and the count and the bank change
+    together at the edge 0 after the first edge 2 that comes 18 clocks (13
+    in the minimal build) or more after it, with no shadow warning."""
 
     def more_current(env):
         active = mask_phases(env.read_net("phmgr_mask"))
@@ -203,64 +219,70 @@ async def test_drop_waits_with_bank(dut):
 
 
 @cocotb.test()
-async def test_fault_removal_not_delayed(dut):
+async def test_fault_replaces_during_wait(dut):
     """DR-49: while an add waits for its put-off bank switch, a phase OCP on an
     active phase tri-states it at once, and the next edge 0 withdraws the
-    waiting add and replaces the phase in its slot, long before the repair,
-    with the count and the bank kept."""
+    waiting add and replaces the phase in its slot by an idle one, with the
+    count and the bank kept."""
     env, trace, image = await managed(dut, CURRENT_THREE)
-    m = env.map
     assert env.read_net("phmgr_count") == 3, f"count {env.read_net('phmgr_count')} before the add"
     active = mask_phases(env.read_net("phmgr_mask"))
-    clock, rewrite = upset_copy_b(env, image, 3)
+    clock = upset_copy_b(env, image, 3)
+    planned = edge_from(env, clock)
+    faulted = active[0]
 
     def more_current(env):
         env.iph_codes = [CURRENT_ADD if phase in active else 0 for phase in range(8)]
-    env.at(clock + 1, more_current)
-    await env.until(lambda: env.read_net("regs_bank_hold") == 1, 12 * FRAME, "bank hold after the add")
-    hold_seen = env.clock
-    faulted = active[0]
-    env.iph_codes = [CURRENT_FAULT if phase == faulted else code for phase, code in enumerate(env.iph_codes)]
-    await env.until(lambda: not env.pwm_en >> faulted & 1, 6 * FRAME, f"tri-state of phase {faulted}")
-    tristated = env.clock
-    await env.clocks(4 * FRAME)
-    phase_fault = await env.read_ok(m.addr("PHASE_FAULT"))
-    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
 
-    removed = trace.first("phmgr_mask", hold_seen, lambda mask: not mask >> faulted & 1)
+    def fault(env):
+        env.iph_codes = [CURRENT_FAULT if phase == faulted else code for phase, code in enumerate(env.iph_codes)]
+    # the phase OCP takes about a frame of samples, so it is seen at the first
+    # edge 0 after the announce, while the minimal build still waits there
+    env.at(planned - 2 * FRAME - 1, more_current)
+    env.at(planned - FRAME // 2, fault)
+    await env.until_clock(planned - FRAME // 2)
+    await env.until(lambda: not env.pwm_en >> faulted & 1, 3 * FRAME, f"tri-state of phase {faulted}")
+    tristated = env.clock
+    await env.until_clock(planned + WAIT)
+    _, _, phase_fault = await outcome(env)
+
+    removed = trace.first("phmgr_mask", planned - 1, lambda mask: not mask >> faulted & 1)
     edges = [edge for edge in env.updates if edge > tristated]
-    dut._log.info(f"hold seen in clock {hold_seen}, phase {faulted} tri-stated in clock {tristated}, out of the "
-                  f"mask at edge {removed}, edges after the fault {edges[:3]}, rewrite at edge {rewrite}; "
-                  f"PHASE_FAULT {phase_fault:#x}; mask changes {trace.changes['phmgr_mask'][-4:]}, bank changes "
-                  f"{trace.changes['phmgr_bank'][-4:]}, count changes {trace.changes['phmgr_count'][-4:]}")
+    dut._log.info(f"announce planned at {planned}, phase {faulted} tri-stated in clock {tristated}, out of the mask "
+                  f"at edge {removed}; PHASE_FAULT {phase_fault:#x}; mask {trace.changes['phmgr_mask'][-3:]}, "
+                  f"bank {trace.changes['phmgr_bank'][-3:]}, hold {trace.changes['regs_bank_hold'][-4:]}, "
+                  f"count {trace.changes['phmgr_count'][-3:]}")
     problems = []
     if not phase_fault >> faulted & 1:
         problems.append(f"PHASE_FAULT {phase_fault:#x} does not name phase {faulted}")
-    if trace.value_at("regs_bank_hold", tristated) != 1:
-        problems.append(f"the bank hold had ended when phase {faulted} was tri-stated in clock {tristated}")
+    if trace.value_at("phmgr_bank", planned) != 4:
+        problems.append(f"no add announced at edge {planned}: phmgr_bank {trace.value_at('phmgr_bank', planned)}")
     if removed is None or removed > edges[0]:
         problems.append(f"phase {faulted} left the mask at edge {removed}, after the first edge 0 {edges[0]} "
                         f"after its tri-state")
-    elif trace.value_at("phmgr_count", removed) != 3 or bin(trace.value_at("phmgr_mask", removed)).count("1") != 3:
-        problems.append(f"the replacement changed the count: {trace.value_at('phmgr_count', removed)}, mask "
-                        f"{trace.value_at('phmgr_mask', removed):#x}")
-    if removed is not None and trace.value_at("phmgr_bank", removed) != 3:
-        problems.append(f"the waiting add was not withdrawn: phmgr_bank {trace.value_at('phmgr_bank', removed)} at "
-                        f"edge {removed}")
+    else:
+        if trace.value_at("regs_bank_hold", removed - 1) != 1:
+            problems.append(f"the add was no longer waiting at the removal edge {removed}, so the test did not "
+                            f"reach the case")
+        if trace.value_at("phmgr_count", removed) != 3 or bin(trace.value_at("phmgr_mask", removed)).count("1") != 3:
+            problems.append(f"the replacement changed the count: {trace.value_at('phmgr_count', removed)}, mask "
+                            f"{trace.value_at('phmgr_mask', removed):#x}")
+        if trace.value_at("phmgr_bank", removed) != 3:
+            problems.append(f"the waiting add was not withdrawn: phmgr_bank {trace.value_at('phmgr_bank', removed)} "
+                            f"at edge {removed}")
     assert not problems, "\n".join(problems)
 
 
 @cocotb.test()
-async def test_fault_drop_not_delayed(dut):
-    """DR-49: with four phases installed and all four active, the set of the
-    three-phase bank has one differing copy when a phase OCP removes an
-    active phase. No idle phase is left, so the count falls to three at the
-    second edge 0 after the fault, while the put-off bank switch follows on
-    its own at the edge 0 after the first edge 2 that sees the repaired set."""
+async def test_fault_drop_waits_with_bank(dut):
+    """DR-49: with four phases installed and all four active, a phase OCP
+    removes an active phase while the set of the three-phase bank has one
+    differing copy. The phase is tri-stated at once and stays off, and the
+    fault drop, with no idle phase left, waits with its put-off bank switch,
+    so the count and the bank land together as for any other move."""
     env, trace, image = await managed(dut, CURRENT_FOUR, installed=0x0F)
-    m = env.map
     assert env.read_net("phmgr_count") == 4, f"count {env.read_net('phmgr_count')} with four phases installed"
-    clock, rewrite = upset_copy_b(env, image, 2)
+    clock = upset_copy_b(env, image, 2)
     faulted = 0
 
     def fault(env):
@@ -269,26 +291,23 @@ async def test_fault_drop_not_delayed(dut):
     await env.until_clock(clock + 1)
     await env.until(lambda: not env.pwm_en >> faulted & 1, 6 * FRAME, f"tri-state of phase {faulted}")
     tristated = env.clock
-    await env.until_clock(rewrite + (LONGEST_WAIT[env.has_rpr] + 4) * FRAME)
-    phase_fault = await env.read_ok(m.addr("PHASE_FAULT"))
-    fault_word = await env.read_ok(m.addr("FAULT"))
+    await env.until_clock(tristated + WAIT)
+    warned, fault_word, phase_fault = await outcome(env)
 
-    moved, announced, switched, held = landing_edges(env, trace, clock, 3)
-    expected = expected_landing(env, rewrite)
-    edges = [edge for edge in env.updates if edge > tristated]
-    dut._log.info(f"phase {faulted} tri-stated in clock {tristated}, count 3 at edge {moved}, announce at "
-                  f"{announced}, hold from {held}, bank switch at edge {switched}, expected switch at {expected}, "
-                  f"rewrite at edge {rewrite}; PHASE_FAULT {phase_fault:#x}, FAULT {fault_word:#x}")
-    problems = []
+    edges = landing_edges(env, trace, clock, 3)
+    enabled_again = trace.first("pwm_en_o", tristated, lambda enable: enable >> faulted & 1)
+    dut._log.info(f"copy B of bank 2 KP upset in clock {clock}, phase {faulted} tri-stated in clock {tristated}; "
+                  f"announce, hold, count 3 and bank switch at {edges}, expected landing at "
+                  f"{None if edges[1] is None else expected_landing(env, edges[1])}; PHASE_FAULT {phase_fault:#x}, "
+                  f"FAULT {fault_word:#x}")
+    problems = landing_problems(env, edges, 3)
     if not phase_fault >> faulted & 1:
         problems.append(f"PHASE_FAULT {phase_fault:#x} does not name phase {faulted}")
-    if moved is None or moved > edges[1]:
-        problems.append(f"count 3 at edge {moved}, after the second edge 0 {edges[1]} after the tri-state")
-    elif trace.value_at("phmgr_mask", moved) >> faulted & 1:
-        problems.append(f"phase {faulted} still in the mask {trace.value_at('phmgr_mask', moved):#x} at edge {moved}")
-    if held is None or held > moved:
-        problems.append(f"no bank hold before the count fell: hold from {held}, count 3 at edge {moved}")
-    if switched != expected:
-        problems.append(f"bank switch at edge {switched}, expected at the edge 0 {expected} after the first edge 2 "
-                        f"that sees the set rewritten at edge {rewrite}")
+    if edges[0] is not None and edges[0] > edge_from(env, tristated) + FRAME:
+        problems.append(f"the fault drop was staged at edge {edges[0]}, later than the second edge 0 after the "
+                        f"tri-state in clock {tristated}")
+    if enabled_again is not None:
+        problems.append(f"pwm_en_o of the faulted phase {faulted} high again in clock {enabled_again}")
+    if not warned["SCRUB"]:
+        problems.append("no WARN.SCRUB for the repair")
     assert not problems, "\n".join(problems)
