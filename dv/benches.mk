@@ -519,3 +519,37 @@ pid_state_TEST := dv/top/test_pid_state.py
 pid_state_SEED := 67
 pid_state_TIMEOUT := 900
 pid_state_DEFINES := EVR_PID_DEPOSITS
+
+# the captured error and Vin codes of the main and of each shadow channel
+# upset in steady regulation against an upset-free twin, the move of the
+# command after a state-error repair, and the latency of the same runs. Like
+# the upset campaign it copies every register between the twins, which the
+# coverage build does not make visible, and it runs for about seven minutes,
+# so it is left out of make test and run as make test BENCH=shadow_inputs
+SLOW_BENCHES += shadow_inputs
+BENCHES += shadow_inputs
+shadow_inputs_TOP := evr_upset_tb
+shadow_inputs_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+shadow_inputs_TEST := dv/top/test_shadow_inputs.py
+shadow_inputs_SEED := 79
+shadow_inputs_TIMEOUT := 1800
+
+# a phase add, a drop and a fault drop whose bank set has one differing copy,
+# which land with their bank switch once the set is repaired, and a faulted
+# phase that is replaced during that wait
+BENCHES += bank_hold
+bank_hold_TOP := evr_top
+bank_hold_FILES := rtl/evr_default.f
+bank_hold_TEST := dv/top/test_bank_hold.py
+bank_hold_SEED := 81
+bank_hold_DEFINES := EVR_COPY_DEPOSITS
+bank_hold_TIMEOUT := 900
+
+BENCHES += bank_hold_min
+bank_hold_min_TOP := evr_top
+bank_hold_min_FILES := rtl/evr_minimal.f
+bank_hold_min_TEST := dv/top/test_bank_hold.py
+bank_hold_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+bank_hold_min_SEED := 82
+bank_hold_min_DEFINES := EVR_COPY_DEPOSITS
+bank_hold_min_TIMEOUT := 900
