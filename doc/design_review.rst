@@ -655,7 +655,20 @@ yet. Those rows are also in the known-issues list of the README.
        ``adc_warnings::test_several_phases_lost_and_wrong``,
        ``adc_warnings::test_three_phases_next_tag``,
        ``adc_warnings::test_one_phase_lost_count``,
-       ``adc_warnings::test_next_tag_count``
+       ``adc_warnings::test_next_tag_count``,
+       ``adc_warnings::test_lost_then_tag_of_lost_phase`` (and ``_two``),
+       ``adc_warnings::test_random_faults_eight_phases``,
+       ``adc_warnings::test_random_faults_two_phases`` (60 random lost, late
+       and wrongly tagged conversions each, every accepted sample against
+       the model by phase, ``WARN.TAG`` pulses counted),
+       ``adc_warnings::test_first_sample_wrong_tag``,
+       ``adc_warnings::test_first_conversion_lost``,
+       ``adc_warnings::test_late_by_whole_rounds_two_phases``,
+       ``adc_warnings::test_late_by_whole_rounds_four_phases``, and the
+       model cases ``test_late_by_whole_rounds_counts_nothing``,
+       ``test_lost_whole_round_taken_as_late``,
+       ``test_untimed_match_takes_a_charged_start`` and
+       ``test_lost_first_conversion_with_one_phase_then_phases_added``
    * - DR-47
      - The claim that every rule holds for update spacings of 9 to 23 clocks
        also covered units whose rules count 16-clock frames (the Vin division
@@ -706,10 +719,13 @@ yet. Those rows are also in the known-issues list of the README.
        then moves the main alone and is a violation, and one in a channel's
        copy is a rejection or is masked. The previous error that a
        re-anchor or a rollback loads is a majority of the three captures.
-       The storage check of ``make synth`` counts each channel's copies
-     - ``rpr``, ``rpr_top`` and the other shadow benches fault-free; the
-       upset outcomes are specified, and their top-level tests are not yet
-       written
+       The storage check of ``make synth`` counts each channel's copies.
+     - ``shadow_inputs::test_main_capture_upsets`` and
+       ``shadow_inputs::test_shadow_capture_upsets`` (sign bit and bit 7 of
+       every error capture, bit 9 of every Vin capture, and the run and hold
+       copies, against an upset-free twin; ``make test
+       BENCH=shadow_inputs``, outside ``make test``), and ``rpr``,
+       ``rpr_top`` and the other shadow benches fault-free
    * - DR-51
      - The drop-share raise lifts the kept phases in one period while the
        dropped phase, tri-stated, still delivers its decaying current through
@@ -816,8 +832,9 @@ yet. Those rows are also in the known-issues list of the README.
        tag is caught within ``ADC_CFG.TAG_LIMIT`` rounds. The per-phase sums
        are taken in the clock after the sample, beside the lost count.
      - ``model::test_stuck_tag_raises_cause_within_the_limit_in_rounds``,
-       ``model::test_phase_count_of_each_mismatch``; the ``adc_warnings``
-       bench against the model
+       ``model::test_phase_count_of_each_mismatch``,
+       ``adc_warnings::test_stuck_tag_two_phases``,
+       ``adc_warnings::test_stuck_tag_eight_phases``
    * - DR-59
      - With one active phase and a converter latency of 3, one conversion 8
        clocks late whose following codes come back one clock apart until
@@ -840,8 +857,8 @@ yet. Those rows are also in the known-issues list of the README.
        ``ADC_CFG.TAG_LIMIT`` clocks or more raises cause TAG. This stays a
        known weakness, stated under "Current-tag match".
      - ``model::test_late_conversion_with_one_phase_holds_its_verdict``,
-       ``model::test_lost_conversions_in_a_row_with_one_phase``; the
-       ``units_adc`` and ``adc_warnings`` benches against the model
+       ``model::test_lost_conversions_in_a_row_with_one_phase``,
+       ``adc_warnings::test_late_conversion_one_phase``
    * - DR-60
      - The current-tag match used N both for ``EVR_PHASES`` ("a tag of N or
        more") and for the number of active phases in its event table. With
