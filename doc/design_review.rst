@@ -21,8 +21,11 @@ commits, the bank hold, the timed current-tag match, the drop share, the
 integral balance trim and the all-on ceiling, made from the requirements and
 the changed sections of the specification only. That review was made while
 the RTL of the same rules was being written, not before it. Rows DR-54 to
-DR-57 come from a review of the bank hold of DR-49, made from the
-specification of the hold only, after its RTL was written. A row whose fix reads
+DR-64 come from a review of three changed rules (the bank hold of DR-49, the
+current-tag match of DR-46 and the shadow's own captures of DR-50), made from
+the requirements and the changed specification text only. The first RTL of
+each rule was written while that review ran, and the fixes of rows DR-54 to
+DR-61 came after it. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -884,3 +887,40 @@ yet. Those rows are also in the known-issues list of the README.
        oldest start of that phase and set the learnt latency would end the
        lag at the first add. It is not specified or built.
      - no test
+   * - DR-62
+     - With the loop regulating at an error near zero, bit 7 of the main's
+       captured error code ``u_adc_if.err_s0_q`` inverted just after edge 0
+       reaches evr_tre at edge 1 as 128 codes, above the reset detection
+       level, so the transient engine can start an all-on override that
+       lasts until its exit check and whose charge the hand-back preset
+       carries into the integrator. "Shadow inputs" says only that the
+       engine may start an override.
+     - medium
+     - Open. The vote catches the main's command on the same update, but the
+       transient engine reads the single main capture. A detection on the
+       majority of the three error captures would close it; it is not
+       specified or built. The top-level deposit at 100 A moved Vout by
+       0.35 mV at most.
+     - ``shadow_inputs::test_main_capture_upsets`` (bits 8 and 7 after edge
+       0 at a steady load); no test at a load step
+   * - DR-63
+     - The register that holds ``adc_vin_code_i`` in the clock of the Vin
+       strobe was neither named nor said to be per channel. Shared, one
+       upset in that clock would move both channels' ``vin_s0`` alike.
+     - low
+     - Each channel registers the pin code itself (``vin_code`` of
+       evr_rpr_chan), so an upset there moves one channel only. The register
+       is not in "Testbench nets".
+     - ``shadow_inputs::test_shadow_capture_upsets`` covers ``vin_s0``
+       only
+   * - DR-64
+     - The channel copies of the run and hold flags were said to be read at
+       edges 1 to 6 while the writer table still chose the writer at edge 0
+       from the unit inputs, so the outcome of an upset of a copy could not
+       be predicted.
+     - low
+     - Fixed in the specification. Both copies load from ``prot_loop_run``
+       and ``tre_active`` at edge 0, and an upset of one changes only that
+       channel's writer or hold for one update.
+     - ``shadow_inputs::test_shadow_capture_upsets`` (the run and hold copies
+       of each channel)
