@@ -149,30 +149,84 @@ class ConfigImage:
 
 
 class Scrubber:
-    """Pass timing of the scrubber from a pass start (a landing or the reset
-    release). Word k of a pass is read at edge start + k + 1, and the rewrite
-    of a set whose last word is read at edge t happens at edge t + 3."""
+    """Pass timing of the scrubber. The pass starts at a landing or the reset
+    release with word 0 read at the next edge, and an edge 2 that puts a bank
+    switch off restarts it at the first word of the selected set. Word k of
+    the pass is read one edge after word k - 1, and the rewrite of a set whose
+    last word is read at edge t happens at edge t + 3."""
 
     REWRITE_DELAY = 3
 
     def __init__(self, image, start_edge):
         self.image = image
         self.start_edge = start_edge
+        # (edge, pass index read at the next edge, landing)
+        self.starts = [(start_edge, 0, True)]
+        self.last_put_off = None
+
+    def land(self, edge):
+        """A commit landing at the given edge restarts the pass at word 0 and
+        drops a rewrite due at that edge."""
+        self._add_start(edge, 0, True)
+
+    def restart(self, number, edge):
+        """The edge 2 at the given edge puts off a switch to set number."""
+        self._add_start(edge, self.image.pass_index(number, 0), False)
+
+    def edge2(self, edge, put_off=None):
+        """Every edge 2 in order, with the set whose switch it puts off or None.
+        A put-off set restarts the pass unless the edge 2 before it put off a
+        switch to the same set."""
+        if put_off is not None and put_off != self.last_put_off:
+            self.restart(put_off, edge)
+        self.last_put_off = put_off
+
+    def _add_start(self, edge, index, landing):
+        assert edge > self.starts[-1][0], f"pass start at edge {edge} is not after edge {self.starts[-1][0]}"
+        self.starts.append((edge, index, landing))
+
+    def scans(self, number):
+        """Every read of set number in order, as (edges of its words, verdict
+        edge or None). A scan that a later start cuts has fewer edges, and a
+        verdict that a start drops is None. Runs on past the last start."""
+        length = self.image.pass_length
+        first = self.image.pass_index(number, 0)
+        words = len(self.image.addresses[number])
+        for position, (edge, index, _) in enumerate(self.starts):
+            later = self.starts[position + 1] if position + 1 < len(self.starts) else None
+            begin = edge + 1 + (first - index) % length
+            while later is None or begin <= later[0]:
+                edges = [begin + word for word in range(words)]
+                if later is not None:
+                    edges = [read for read in edges if read <= later[0]]
+                verdict = None
+                if len(edges) == words:
+                    verdict = edges[-1] + self.REWRITE_DELAY
+                    if later is not None and (later[0] < verdict or later[2] and later[0] == verdict):
+                        verdict = None
+                yield edges, verdict
+                begin += length
 
     def read_edge(self, number, index, pass_number=0):
-        return self.start_edge + pass_number * self.image.pass_length + self.image.pass_index(number, index) + 1
+        """The edge of the read of a word in the given scan of its set, or
+        None when a start cut the scan before the word."""
+        for scan, (edges, _) in enumerate(self.scans(number)):
+            if scan == pass_number:
+                return edges[index] if index < len(edges) else None
 
     def verdict_edge(self, number, pass_number=0):
-        last = len(self.image.addresses[number]) - 1
-        return self.read_edge(number, last, pass_number) + self.REWRITE_DELAY
+        """The rewrite edge of the given scan of a set, or None when the scan
+        was cut or its verdict dropped."""
+        for scan, (_, verdict) in enumerate(self.scans(number)):
+            if scan == pass_number:
+                return verdict
 
     def first_catch(self, number, index, held_from_edge):
-        """The pass whose read of a word sees a value held from the given
-        edge on, and the edge of that pass's verdict on the set."""
-        pass_number = 0
-        while self.read_edge(number, index, pass_number) < held_from_edge:
-            pass_number += 1
-        return pass_number, self.verdict_edge(number, pass_number)
+        """The scan whose read of a word sees a value held from the given edge
+        on and whose verdict is kept, and the edge of that verdict."""
+        for scan, (edges, verdict) in enumerate(self.scans(number)):
+            if index < len(edges) and edges[index] >= held_from_edge and verdict is not None:
+                return scan, verdict
 
 
 class Hiccup:

@@ -105,6 +105,147 @@ def test_scrub_timing():
     assert scrubber.first_catch(0, 9, 1011) == (1, 1217)
 
 
+def stepped_catches(image, start, events, horizon):
+    """The scrubber edge by edge, written apart from the scan arithmetic of
+    the model: starts are (edge, set or None for a landing). Returns the kept
+    verdicts as (edge, set, read edges of the scan)."""
+    length = image.pass_length
+    firsts = [image.pass_index(number, 0) for number in range(len(image.addresses))]
+    owner = [number for number, words in enumerate(image.addresses) for _ in words]
+    starts = dict(events)
+    position = 0
+    scan = []
+    pending = []
+    kept = []
+    for edge in range(start + 1, horizon):
+        if not (edge in starts and starts[edge] is None):
+            kept += [entry for entry in pending if entry[0] == edge]
+        pending = [entry for entry in pending if entry[0] != edge]
+
+        number = owner[position]
+        if position == firsts[number]:
+            scan = []
+        scan.append(edge)
+        if len(scan) == len(image.addresses[number]) and position == firsts[number] + len(scan) - 1:
+            pending.append((edge + s.Scrubber.REWRITE_DELAY, number, list(scan)))
+        position = (position + 1) % length
+
+        # a start drops every verdict still in flight
+        if edge in starts:
+            pending = []
+            position = 0 if starts[edge] is None else firsts[starts[edge]]
+            scan = []
+    return kept
+
+
+def test_put_off_restart_timing():
+    for image, words, delay in ((s.ConfigImage(True), 14, 17), (s.ConfigImage(False, False), 9, 12)):
+        scrubber = s.Scrubber(image, 1000)
+        number = 1 + 2
+        # copy B of word 0 upset just after its read, so the normal pass finds it a pass later
+        _, late = scrubber.first_catch(number, 0, scrubber.read_edge(number, 0) + 1)
+        restart = 1180
+        scrubber.restart(number, restart)
+        assert [scrubber.read_edge(number, j, 1) for j in range(words)] == list(range(restart + 1, restart + 1 + words))
+        assert scrubber.first_catch(number, 0, scrubber.read_edge(number, 0) + 1) == (1, restart + delay)
+        assert restart + delay < late
+        # the pass goes on to the end and starts again at set 0
+        rest = image.pass_length - image.pass_index(number, 0)
+        assert scrubber.read_edge(0, 0, 1) == 1000 + 1 + image.pass_length
+        assert scrubber.read_edge(0, 0, 2) == restart + 1 + rest
+        assert scrubber.read_edge(number, 0, 2) == restart + 1 + image.pass_length
+
+
+def test_restart_drops_other_rewrites():
+    image = s.ConfigImage(True)
+    bank_set = 1
+    for restart, kept in ((1058, False), (1059, False), (1060, False), (1061, True)):
+        scrubber = s.Scrubber(image, 1000)
+        # the last word of set 1 is read at edge 1058 and rewritten at edge 1061
+        assert scrubber.verdict_edge(bank_set) == 1061
+        scrubber.restart(6, restart)
+        assert scrubber.verdict_edge(bank_set) == (1061 if kept else None)
+        later = scrubber.first_catch(bank_set, 13, 1001)[1]
+        # the next read of set 1 follows sets 6 to 9 and set 0 of the restarted pass
+        assert later == (1061 if kept else restart + 1 + (170 - 114) + 44 + 13 + 3)
+    # a set whose words are being read at the restart is left for the next pass
+    scrubber = s.Scrubber(image, 1000)
+    scrubber.restart(6, 1050)
+    assert scrubber.read_edge(bank_set, 13, 0) is None
+    assert scrubber.verdict_edge(bank_set, 0) is None
+    assert scrubber.first_catch(bank_set, 0, 1045) == (1, 1050 + 1 + 56 + 44 + 13 + 3)
+
+
+def test_upset_after_put_off_edge():
+    image = s.ConfigImage(True)
+    number, restart = 3, 1200
+    scrubber = s.Scrubber(image, 1000)
+    scrubber.edge2(restart - 16)
+    scrubber.edge2(restart, number)
+    # before the restarted pass reads the word, and just after it
+    assert scrubber.first_catch(number, 5, restart + 1)[1] == restart + 17
+    assert scrubber.first_catch(number, 5, restart + 6)[1] == restart + 17
+    assert scrubber.first_catch(number, 5, restart + 7)[1] == restart + 170 + 17
+    # a second put-off edge 2 for the same set restarts nothing
+    scrubber.edge2(restart + 16, number)
+    assert scrubber.first_catch(number, 5, restart + 7)[1] == restart + 170 + 17
+    assert len(scrubber.starts) == 2
+
+
+def test_edge2_restarts_once_per_put_off_set():
+    image = s.ConfigImage(True)
+    scrubber = s.Scrubber(image, 1000)
+    for edge, put_off in ((1010, None), (1026, 4), (1042, 4), (1058, 4), (1074, None), (1090, 4), (1106, 2)):
+        scrubber.edge2(edge, put_off)
+    assert [(edge, index) for edge, index, _ in scrubber.starts] == [
+        (1000, 0), (1026, image.pass_index(4, 0)), (1090, image.pass_index(4, 0)), (1106, image.pass_index(2, 0))]
+
+
+def test_landing_drops_rewrite_at_its_edge():
+    image = s.ConfigImage(True)
+    for landing, kept in ((1060, False), (1061, False), (1062, True)):
+        scrubber = s.Scrubber(image, 1000)
+        scrubber.land(landing)
+        assert scrubber.verdict_edge(1) == (1061 if kept else None)
+        assert scrubber.read_edge(0, 0, 1) == landing + 1
+
+
+@pytest.mark.parametrize("has_rpr", [True, False])
+def test_restarts_match_stepped_scrubber(has_rpr):
+    image = s.ConfigImage(has_rpr, has_rpr)
+    rng = random.Random(11 if has_rpr else 12)
+    length = image.pass_length
+    sets = len(image.addresses)
+    for _ in range(60):
+        start = 1000
+        events = []
+        edge = start
+        for _ in range(rng.randrange(0, 6)):
+            edge += rng.choice([1, 2, 3, 9, 16, 23, rng.randrange(4, 3 * length)])
+            events.append((edge, None if rng.random() < 0.2 else rng.randrange(1, sets)))
+        scrubber = s.Scrubber(image, start)
+        for edge, number in events:
+            if number is None:
+                scrubber.land(edge)
+            else:
+                scrubber.restart(number, edge)
+        horizon = edge + 4 * length
+        kept = stepped_catches(image, start, events, horizon)
+        for _ in range(20):
+            number = rng.randrange(sets)
+            index = rng.randrange(len(image.addresses[number]))
+            held = rng.randrange(start + 1, edge + length)
+            expected = next((verdict for verdict, entry, reads in kept
+                             if entry == number and reads[index] >= held), None)
+            assert expected is not None
+            _, verdict = scrubber.first_catch(number, index, held)
+            assert verdict == expected, (events, number, index, held)
+            # two passes and three clocks, and one pass more for each restart in that time
+            restarts = sum(1 for at, entry in events if entry is not None and held <= at <= verdict)
+            if not any(entry is None and held <= at <= verdict for at, entry in events):
+                assert verdict - held <= (2 + restarts) * length + 3
+
+
 def make_hiccup(wait=3, retries=2, mode=0x17):
     return s.Hiccup(mode, wait, retries, ov_limit=1800, ot_limit=660)
 
