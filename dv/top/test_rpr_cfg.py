@@ -196,7 +196,7 @@ async def test_bank_switch_waits_for_repair(dut):
     while scrubber.read_edge(number, index, pass_number) < env.clock + 4:
         pass_number += 1
     clock = scrubber.read_edge(number, index, pass_number) + 1
-    verdict_edge = scrubber.verdict_edge(number, pass_number + 1)
+    _, unrestarted = scrubber.first_catch(number, index, clock + 1)
     handle = copy_handle(dut, number, index, "b")
 
     def deposit(env):
@@ -207,38 +207,63 @@ async def test_bank_switch_waits_for_repair(dut):
 
     def hold(env):
         env.iph_codes = [CURRENT_THREE] * 8
+    # scrub repairs from the deposit on
+    repairs = []
+
+    def watch(env, now):
+        if now >= clock and read_int(dut.regs_scrub_repair):
+            repairs.append(now)
+    env.hooks.append(watch)
     env.at(clock, deposit)
     env.at(clock + 1, dip)
     env.at(clock + 1 + 3 * FRAME, hold)
-    await env.until_clock(verdict_edge + 20 * FRAME)
+    await env.until_clock(unrestarted + 20 * FRAME)
     after = await counters(env)
     status = await env.read_ok(m.addr("STATUS"))
-    dut._log.info(f"copy B of bank {target_bank} KP upset in clock {clock}, repair at edge {verdict_edge}; "
-                  f"counts {after}, STATUS {status:#x}")
 
     model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre)
     model.run_at = env.run_at
     # the copies differ from the edge after the deposit, and the compare at
-    # the rewrite edge still sees them differ
-    model.regs.differing = [(number, clock + 1, verdict_edge + 1)]
+    # the rewrite edge still sees them differ. The phase-manager model moves
+    # the repair to the restarted pass itself
+    model.regs.differing = [(number, clock + 1, unrestarted + 1)]
     check = PhaseCheck(env, model)
     selects = []
     original = model.update
 
     def update(e, run_before, run_compute=None, edge=None):
         duty = original(e, run_before, run_compute, edge)
-        selects.append((edge, model.phmgr.count, model.regs.bank_select, model.phmgr.bank))
+        selects.append((edge, model.phmgr.count, model.regs.bank_select, model.phmgr.bank,
+                        model.held_set if model.bank_hold else None))
         return duty
     model.update = update
     check.run()
     check.assert_clean()
-    announced = [edge for edge, _, _, select in selects if edge > clock and select == 3]
-    moved = [edge for edge, count, _, _ in selects if edge > clock and count == 3]
-    switched = [edge for edge, _, bank, _ in selects if edge > clock and bank == target_bank]
+
+    # repair edge from the scrubber with the pass restarted at each put-off edge 2
+    for edge, _, _, _, held in selects:
+        if edge > clock:
+            scrubber.edge2(edge + 2, None if held is None else 1 + held)
+    _, verdict_edge = scrubber.first_catch(number, index, clock + 1)
+    put_off = [edge + 2 for edge, _, _, _, held in selects if edge > clock and held is not None]
+    dut._log.info(f"copy B of bank {target_bank} KP upset in clock {clock}, put off at edge 2 {put_off[:1]}, "
+                  f"repair at edge {verdict_edge} ({unrestarted} without the restart); "
+                  f"counts {after}, STATUS {status:#x}")
+    assert model.regs.differing == [(number, clock + 1, verdict_edge + 1)], (
+        f"repair at edge {verdict_edge} against {model.regs.differing} in the phase-manager model")
+    assert repairs == [verdict_edge - 1], f"scrub repair pulses in clocks {repairs}, edge {verdict_edge} expected"
+    announced = [edge for edge, _, _, select, _ in selects if edge > clock and select == 3]
+    moved = [edge for edge, count, _, _, _ in selects if edge > clock and count == 3]
+    switched = [edge for edge, _, bank, _, _ in selects if edge > clock and bank == target_bank]
     assert moved and switched, f"no drop to three phases or no switch to bank {target_bank}: {selects[-5:]}"
     assert announced[0] < verdict_edge < switched[0], (
         f"drop announced at edge {announced[0]}, repair at edge {verdict_edge}, switch at edge {switched[0]}: "
         f"the test did not hold a switch")
+    making = min(edge for edge, _, _, _, _ in selects if edge + 2 > verdict_edge)
+    landing = min(edge for edge, _, _, _, _ in selects if edge > making)
+    assert switched[0] == landing, (
+        f"switch at edge {switched[0]}, where the first edge 2 after the repair at edge {verdict_edge} "
+        f"gives edge {landing}")
     assert moved[0] == switched[0], f"drop at edge {moved[0]} and switch at edge {switched[0]}"
     assert m.get("STATUS", "COUNT", status) == 3
     assert not any(after.values()), f"shadow counts {after}"
