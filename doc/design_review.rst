@@ -687,10 +687,11 @@ yet. Those rows are also in the known-issues list of the README.
      - ``regs::test_dr26_bank_switch_waits_for_repair`` (the hold flag),
        ``regs::test_put_off_switch_restarts_scrub``,
        ``rpr_cfg::test_load_step_with_put_off_bank`` (a held all-in set),
-       ``rpr_cfg::test_bank_switch_waits_for_repair`` (a held drop, in the
-       known-issues list until the reference model restarts its scrub pass
-       at a put-off set) and the assertion ``a_count_with_bank`` of the
-       phase-manager checker
+       ``rpr_cfg::test_bank_switch_waits_for_repair`` (a held drop, with
+       the repair edge from the restarted scrub pass of the model),
+       ``model::test_put_off_restart_timing``,
+       ``model::test_edge2_restarts_once_per_put_off_set`` and the
+       assertion ``a_count_with_bank`` of the phase-manager checker
    * - DR-50
      - The main and both channels read single registers outside evr_regs
        that no vote covers: the captured error code, the captured Vin code
@@ -754,8 +755,12 @@ yet. Those rows are also in the known-issues list of the README.
        eight phases and bank 7 on one update two updates late, 26.7 mV
        peak), ``rpr_cfg::test_waiting_drop_gives_way_to_all_in``,
        ``regs::test_put_off_switch_restarts_scrub`` (rewrite time and switch
-       edge at three spacings), and the assertions ``a_jump_at_new_hold``,
-       ``a_jump_to_set`` and ``a_withdraw_when_due``
+       edge at three spacings), ``model::test_put_off_restart_timing``,
+       ``model::test_restart_drops_other_rewrites``,
+       ``model::test_upset_after_put_off_edge``,
+       ``model::test_edge2_restarts_once_per_put_off_set``, and the
+       assertions ``a_jump_at_new_hold``, ``a_jump_to_set`` and
+       ``a_withdraw_when_due``
    * - DR-55
      - Phase OCP at four phases with no idle phase while set 2 has a
        differing copy: the fault drop was presented at once, so the count
@@ -770,8 +775,9 @@ yet. Those rows are also in the known-issues list of the README.
        land together, at most two updates late (DR-54). A waiting set is
        withdrawn when one of its own phases faults.
      - the assertions ``a_count_with_bank`` (now without an exception) and
-       ``a_withdraw_rule``; no test of a phase OCP during a put-off switch
-       yet
+       ``a_withdraw_rule``, and ``model::test_put_off_restart_timing`` for
+       the repair time of the put-off set; no test of a phase OCP during a
+       put-off switch yet
    * - DR-56
      - The bound of 12 updates (192 clocks) for the wait held only for
        updates 16 clocks apart. At the allowed 9-clock spacing the 186 clocks
@@ -782,7 +788,10 @@ yet. Those rows are also in the known-issues list of the README.
        edge 2 (13 to 35 in the minimal build), one or two updates late.
      - ``regs::test_put_off_switch_restarts_scrub`` and
        ``regs_minimal::test_put_off_switch_restarts_scrub`` at 16, 9 and
-       the rewrite time plus one clock of spacing
+       the rewrite time plus one clock of spacing,
+       ``model::test_put_off_restart_timing`` (both builds) and
+       ``model::test_restarts_match_stepped_scrubber`` (the bound of two
+       passes and three clocks, one pass more per restart)
    * - DR-57
      - The flag that marks a set staged for a fault was not listed as
        triplicated, and a 0 to 1 upset of it would present a waiting add or
@@ -793,7 +802,9 @@ yet. Those rows are also in the known-issues list of the README.
        flags". The flag no longer decides a present, only a withdraw.
      - ``units_phmgr::test_phase_manager_tmr_upsets``, which flips random
        bits of one copy of every triplicated phase-manager register, the
-       staged set included, and the TMR proof of ``evr_tmr_reg``
+       staged set included, the TMR proof of ``evr_tmr_reg``, and
+       ``model::test_edge2_restarts_once_per_put_off_set`` for the set held
+       at the last edge 2
    * - DR-58
      - With two active phases and the tag of phase 1 stuck at 0, every
        phase-1 code is a wrong conversion and every phase-0 sample clears the
