@@ -803,8 +803,10 @@ yet. Those rows are also in the known-issues list of the README.
        withdrawn when one of its own phases faults.
      - the assertions ``a_count_with_bank`` (now without an exception) and
        ``a_withdraw_rule``, and ``model::test_put_off_restart_timing`` for
-       the repair time of the put-off set; no test of a phase OCP during a
-       put-off switch yet
+       the repair time of the put-off set, ``bank_hold::test_fault_replaces_during_wait``
+       (a phase OCP while an add waits) and
+       ``bank_hold::test_fault_drop_waits_with_bank`` (a fault drop with no
+       idle phase), each also in ``bank_hold_min``
    * - DR-56
      - The bound of 12 updates (192 clocks) for the wait held only for
        updates 16 clocks apart. At the allowed 9-clock spacing the 186 clocks
