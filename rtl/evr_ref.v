@@ -71,61 +71,72 @@ module evr_ref (
   assign upd_s1  = stage_q[STAGE_UPD_S1];
   assign zero_s1 = stage_q[STAGE_ZERO_S1];
 
-  // ramp step
+  // step toward the target, landing exactly on it
+  // the landings take the sign of target - ref - slew - 1 and ref - slew - target - 1, so that no
+  // zero detect follows the carry chain
+  function [EVR_REF_W-1:0] ramp_toward;
+    input [EVR_REF_W-1:0] from;
+    input [EVR_REF_W-1:0] to;
+    input [EVR_SLEW_W-1:0] slew;
+    input from_below;
+    reg [STEP_W-1:0] from_wide;
+    reg [STEP_W-1:0] to_wide;
+    reg [STEP_W-1:0] slew_wide;
+    reg [STEP_W-1:0] up_short;
+    reg [STEP_W-1:0] down_short;
+    begin
+      from_wide = {2'b00, from};
+      to_wide = {2'b00, to};
+      slew_wide = {{(STEP_W - EVR_SLEW_W) {1'b0}}, slew};
+      up_short = to_wide + ~from_wide + ~slew_wide + 1'b1;
+      down_short = from_wide + ~slew_wide + ~to_wide + 1'b1;
+
+      if (from_below) begin
+        ramp_toward = up_short[STEP_W-1] ? to : (from + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew});
+      end else begin
+        ramp_toward = down_short[STEP_W-1] ? to : (from - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew});
+      end
+    end
+  endfunction
+
+  // next reference for each run state
+  // every candidate comes from registered values, and the run state, which arrives late through
+  // the sequencer vote, only selects among them
   wire [EVR_REF_W-1:0] target;
-  reg [EVR_SLEW_W-1:0] slew;
-  wire signed [STEP_W-1:0] ref_wide;
-  wire signed [STEP_W-1:0] target_wide;
-  wire signed [STEP_W-1:0] slew_wide;
-  wire [EVR_REF_W-1:0] step_up;
-  wire [EVR_REF_W-1:0] step_down;
-  wire signed [STEP_W-1:0] up_past;
-  wire signed [STEP_W-1:0] down_past;
-  wire signed [STEP_W-1:0] zero_past;
+  wire [EVR_SLEW_W-1:0] start_slew;
+  wire [EVR_SLEW_W-1:0] stop_slew;
   wire below;
+  wire [EVR_REF_W-1:0] start_next;
+  wire [EVR_REF_W-1:0] track_next;
+  wire [EVR_REF_W-1:0] stop_slew_wide;
+  wire [EVR_REF_W-1:0] stop_step;
+  wire stop_landed;
   reg [EVR_REF_W-1:0] ref_next;
 
   assign target = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
-
-  always @(*) begin
-    case (ramp_i)
-      EVR_RAMP_START: slew = cfg_ss_slew_i;
-      EVR_RAMP_TRACK: slew = cfg_dvid_slew_i;
-      default:        slew = cfg_sd_slew_i;
-    endcase
-
-    // a zero ramp slew would never end soft start or soft stop
-    if (ramp_i != EVR_RAMP_TRACK && slew == {EVR_SLEW_W{1'b0}}) begin
-      slew = {{(EVR_SLEW_W - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  // the landing compares are formed beside the step adds, not after them
-  assign ref_wide = $signed({2'b00, ref_s0});
-  assign target_wide = $signed({2'b00, target});
-  assign slew_wide = $signed({{(STEP_W - EVR_SLEW_W) {1'b0}}, slew});
-  assign step_up = ref_s0 + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
-  assign step_down = ref_s0 - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
-  assign up_past = target_wide - ref_wide - slew_wide;
-  assign down_past = ref_wide - slew_wide - target_wide;
-  assign zero_past = slew_wide - ref_wide;
   assign below = (ref_s0 < target);
 
+  // a zero ramp slew would never end soft start or soft stop
+  assign start_slew = {cfg_ss_slew_i[EVR_SLEW_W-1:1], cfg_ss_slew_i[0] | ~|cfg_ss_slew_i};
+  assign stop_slew = {cfg_sd_slew_i[EVR_SLEW_W-1:1], cfg_sd_slew_i[0] | ~|cfg_sd_slew_i};
+
+  assign start_next = ramp_toward(ref_s0, target, start_slew, below);
+  assign track_next = ramp_toward(ref_s0, target, cfg_dvid_slew_i, below);
+
+  assign stop_slew_wide = {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, stop_slew};
+  assign stop_step = ref_s0 - stop_slew_wide;
+  assign stop_landed = (ref_s0 <= stop_slew_wide);
+
   always @(*) begin
     case (ramp_i)
-      EVR_RAMP_ZERO: ref_next = {EVR_REF_W{1'b0}};
-      EVR_RAMP_STOP: begin
-        if (zero_past >= 0) begin
+      EVR_RAMP_ZERO:  ref_next = {EVR_REF_W{1'b0}};
+      EVR_RAMP_START: ref_next = start_next;
+      EVR_RAMP_TRACK: ref_next = track_next;
+      default: begin
+        if (stop_landed) begin
           ref_next = {EVR_REF_W{1'b0}};
         end else begin
-          ref_next = step_down;
-        end
-      end
-      default: begin
-        if (below) begin
-          ref_next = (up_past <= 0) ? target : step_up;
-        end else begin
-          ref_next = (down_past <= 0) ? target : step_down;
+          ref_next = stop_step;
         end
       end
     endcase
