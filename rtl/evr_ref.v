@@ -72,8 +72,8 @@ module evr_ref (
   assign zero_s1 = stage_q[STAGE_ZERO_S1];
 
   // step toward the target, landing exactly on it
-  // the landings take the sign of target - ref - slew - 1 and ref - slew - target - 1, so that no
-  // zero detect follows the carry chain
+  // the landing takes the signs of target - ref - slew - 1 and ref - slew - target - 1, so that no
+  // zero detect follows the carry chains, and the sign on the far side of the target is always set
   function [EVR_REF_W-1:0] ramp_toward;
     input [EVR_REF_W-1:0] from;
     input [EVR_REF_W-1:0] to;
@@ -84,17 +84,21 @@ module evr_ref (
     reg [STEP_W-1:0] slew_wide;
     reg [STEP_W-1:0] up_short;
     reg [STEP_W-1:0] down_short;
+    reg landed;
     begin
       from_wide = {2'b00, from};
       to_wide = {2'b00, to};
       slew_wide = {{(STEP_W - EVR_SLEW_W) {1'b0}}, slew};
       up_short = to_wide + ~from_wide + ~slew_wide + 1'b1;
       down_short = from_wide + ~slew_wide + ~to_wide + 1'b1;
+      landed = up_short[STEP_W-1] & down_short[STEP_W-1];
 
-      if (from_below) begin
-        ramp_toward = up_short[STEP_W-1] ? to : (from + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew});
+      if (landed) begin
+        ramp_toward = to;
+      end else if (from_below) begin
+        ramp_toward = from + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
       end else begin
-        ramp_toward = down_short[STEP_W-1] ? to : (from - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew});
+        ramp_toward = from - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
       end
     end
   endfunction
