@@ -206,8 +206,11 @@ module evr_rpr_chan #(
   reg signed [KE_W-1:0] kd_up_ep_s1;
   reg de_neg_s1;
   reg u_crossed_s1;
-  reg signed [AD_HI_W-1:0] alpha_dhi_s1;
-  reg signed [LO_W-1:0] alpha_dlo_s1;
+  reg signed [AD_HI_W-1:0] alpha_lo_dhi_s1;
+  reg signed [AD_HI_W-1:0] alpha_up_dhi_s1;
+  reg signed [LO_W-1:0] alpha_lo_dlo_s1;
+  reg signed [LO_W-1:0] alpha_up_dlo_s1;
+  reg alpha_up_pick_s1;
   reg signed [AW_HI_W-1:0] kaw_shi_s1;
   reg signed [LO_W-1:0] kaw_slo_s1;
   reg signed [ISUM_W-1:0] iroom_hi_s1;
@@ -347,9 +350,8 @@ module evr_rpr_chan #(
   wire signed [EVR_SCOEF_W-1:0] ki_word = pick(cfg_ski_lo_i, cfg_ski_up_i, err[EVR_ERR_W-1]);
   wire signed [EVR_SCOEF_W-1:0] skd_lo = cfg_skd_lo_i;
   wire signed [EVR_SCOEF_W-1:0] skd_up = cfg_skd_up_i;
-  wire signed [EVR_SCOEF_W-1:0] alpha_word = pick(
-      cfg_salpha_lo_i, cfg_salpha_up_i, dstate[SDSTATE_W-1]
-  );
+  wire signed [EVR_SCOEF_W-1:0] alpha_lo_word = cfg_salpha_lo_i;
+  wire signed [EVR_SCOEF_W-1:0] alpha_up_word = cfg_salpha_up_i;
   wire signed [EVR_SCOEF_W-1:0] kaw_word = pick(
       cfg_skaw_lo_i, cfg_skaw_up_i, saterr[EVR_SATERR_W-1]
   );
@@ -376,8 +378,11 @@ module evr_rpr_chan #(
       kd_up_ep_s1 <= {KE_W{1'b0}};
       de_neg_s1 <= 1'b0;
       u_crossed_s1 <= 1'b0;
-      alpha_dhi_s1 <= {AD_HI_W{1'b0}};
-      alpha_dlo_s1 <= {LO_W{1'b0}};
+      alpha_lo_dhi_s1 <= {AD_HI_W{1'b0}};
+      alpha_up_dhi_s1 <= {AD_HI_W{1'b0}};
+      alpha_lo_dlo_s1 <= {LO_W{1'b0}};
+      alpha_up_dlo_s1 <= {LO_W{1'b0}};
+      alpha_up_pick_s1 <= 1'b0;
       kaw_shi_s1 <= {AW_HI_W{1'b0}};
       kaw_slo_s1 <= {LO_W{1'b0}};
       iroom_hi_s1 <= {ISUM_W{1'b0}};
@@ -391,8 +396,11 @@ module evr_rpr_chan #(
       kd_up_ep_s1 <= skd_up * ep;
       de_neg_s1 <= err < ep;
       u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
-      alpha_dhi_s1 <= alpha_word * dstate_hi;
-      alpha_dlo_s1 <= alpha_word * dstate_lo;
+      alpha_lo_dhi_s1 <= alpha_lo_word * dstate_hi;
+      alpha_up_dhi_s1 <= alpha_up_word * dstate_hi;
+      alpha_lo_dlo_s1 <= alpha_lo_word * dstate_lo;
+      alpha_up_dlo_s1 <= alpha_up_word * dstate_lo;
+      alpha_up_pick_s1 <= dstate[SDSTATE_W-1] ^ UP;
       kaw_shi_s1 <= kaw_word * saterr_hi;
       kaw_slo_s1 <= kaw_word * saterr_lo;
       iroom_hi_s1 <= imax_wide - base_wide;
@@ -449,7 +457,11 @@ module evr_rpr_chan #(
     end
   end
 
-  // edge 2: derivative filter, saturated beside the add
+  // edge 2: derivative filter, saturated beside the add. Both alpha
+  // products are registered and the sign of the state picks one here, so
+  // that synthesis cannot share one multiplier behind the pick.
+  wire signed [AD_HI_W-1:0] alpha_dhi_s1 = alpha_up_pick_s1 ? alpha_up_dhi_s1 : alpha_lo_dhi_s1;
+  wire signed [LO_W-1:0] alpha_dlo_s1 = alpha_up_pick_s1 ? alpha_up_dlo_s1 : alpha_lo_dlo_s1;
   wire signed [DSUM_W-1:0] alpha_hi_term = {
     {(DSUM_W - AD_HI_W) {alpha_dhi_s1[AD_HI_W-1]}}, alpha_dhi_s1
   };
