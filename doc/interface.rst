@@ -3626,8 +3626,9 @@ the interval of each coefficient word times its operand (abs(e) for SKP and
 SKI, abs(de) for SKD, D for SALPHA and s for SKAW) and one rounding step per
 term, added to a pair re-anchored on the update before. The main does not sit
 at the midpoint of that pair, because K / 256 lies anywhere between its two
-words. With the reset bank and the error at its rail, P alone puts the main
-about 60 duty LSB off the midpoint, and the anti-windup of a saturated update
+words. With the reset bank of eight phases and the error at its rail, P alone
+puts the main about 60 duty LSB off the midpoint (about 210 with the reset
+bank of one phase), and the anti-windup of a saturated update
 parts the integrators by up to about 200 duty LSB after a rail-to-rail error
 step, so a fixed band would stop the re-anchor exactly where the pair grows
 fastest. A fault-free main lies inside both the command pair and the state
