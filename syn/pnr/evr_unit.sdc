@@ -81,6 +81,13 @@ foreach {share names} $net_groups {
   }
 }
 
+# the reset inputs of a unit come from the flops of the reset synchronizers
+# in evr_top, so they arrive at 20% like any other net from a flop
+set reset_ports [get_ports -quiet {rst_n bus_rst_n}]
+if {[llength $reset_ports] > 0} {
+  set_input_delay -clock clk -max [expr {0.20 * $clock_period}] $reset_ports
+}
+
 # pins
 foreach {direction share names} $pin_groups {
   foreach name $names {
