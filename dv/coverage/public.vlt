@@ -34,3 +34,5 @@ public_flat_rw -module "evr_pid_ff" -var "*"
 public_flat_rw -module "evr_pid_out" -var "*"
 public_flat_rw -module "evr_pid_check" -var "*"
 public_flat_rw -module "evr_regs_word" -var "parity_q"
+public_flat_rw -module "evr_regs_scrub" -var "index_q"
+public_flat_rw -module "evr_regs_cfg" -var "applied_set_q"
