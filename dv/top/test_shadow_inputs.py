@@ -2,9 +2,6 @@ import json
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.apb import ApbBus, ApbMaster
 
 import regmap
 from pins import make_reader
@@ -113,25 +110,7 @@ class Recorded(Twins):
 
 
 class ShadowRun(Campaign):
-    async def bring_up(self):
-        tb = self.tb
-        Clock(tb.clk, 3, unit="ns", impl="gpi").start()
-        tb.rst_n.value = 0
-        tb.presetn.value = 0
-        tb.en_pin_i.value = 1
-        tb.psel.value = 0
-        tb.penable.value = 0
-        tb.pwrite.value = 0
-        tb.paddr.value = 0
-        tb.pwdata.value = 0
-        self.twins = Recorded(tb, 0.0)
-        await RisingEdge(tb.clk)
-        self.twins.start()
-        await ClockCycles(tb.clk, 10)
-        tb.rst_n.value = 1
-        tb.presetn.value = 1
-        await ClockCycles(tb.clk, 10)
-        self.apb = ApbMaster(ApbBus.from_entity(tb), tb.clk)
+    twins_class = Recorded
 
     async def regulate(self):
         """Soft start into no load, a slow ramp to the steady load, and both

@@ -312,6 +312,8 @@ def draw_upsets(widths, seed):
 
 
 class Campaign:
+    twins_class = Twins
+
     def __init__(self, tb, seed):
         self.tb = tb
         self.seed = seed
@@ -341,7 +343,7 @@ class Campaign:
         tb.pwrite.value = 0
         tb.paddr.value = 0
         tb.pwdata.value = 0
-        self.twins = Twins(tb, 0.0)
+        self.twins = self.twins_class(tb, 0.0)
         await RisingEdge(tb.clk)
         self.twins.start()
         await ClockCycles(tb.clk, 10)
