@@ -740,14 +740,21 @@ yet. Those rows are also in the known-issues list of the README.
        about 100 clocks after the present, inside the 8 mV target.
      - ``phases::test_phase_switch_ramp``, ``phases_min::test_phase_switch_ramp``
    * - DR-52
-     - The slot-0 excess is explained (a slot whose offset is a multiple of
-       the 16-clock frame sees the command at the same point of the output
-       ripple in every period) and left to the balance trim, which spends part
+     - The excess of some slots is left to the balance trim, which spends part
        of its 6% reach on it and shows the excess again after every add until
-       the trims leave their limit.
+       the trims leave their limit. On the reset period an error sample taken
+       within about four clocks of a phase's rising edge sees the valley of
+       the output ripple, and the command formed from it reaches the PWM
+       registers at edge 9 of its update, inside the pulse of that phase,
+       where it sets the trailing edge. At eight phases this is so for slots
+       0, 3, 4 and 7. On the waveform of the 60 A case of the sharing test
+       those commands are 50 to 300 duty LSB above the others, and the trims
+       of the four slots sit between -24 and -54 on average, with slot 4 at
+       the -61 limit in part of the time, against the -4 to +4 that the
+       board's mismatch needs.
      - medium
-     - Open. The integral trim removes the steady part. The cause in the
-       command timing of the PWM channels is not removed.
+     - Open. The integral trim removes the steady part only. The cause in
+       the command timing of the PWM channels is not removed.
      - ``sharing::test_shares_after_load_step``,
        ``sharing::test_ramp_phase_peaks`` (both listed)
    * - DR-53

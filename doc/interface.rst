@@ -4486,12 +4486,18 @@ over 15 us is within half a trim step plus 0.5 A of the mean of the active
 phases, where a trim step moves a phase by about Vout / (1024 x R) for a
 phase resistance R (1.2 A at 0.75 V and 0.3 mOhm for half a step).
 
-Slot 0, and every slot whose offset is a multiple of the 16-clock frame,
-starts each period at the same place in the update, because the reset period
-is 26 frames. The command that its pulse uses is formed from the output
-ripple at the same point in every period, which differs from the point that
-a slot between frames sees, so without trim the frame-aligned slots carry
-much more current than the others. The trim has to hold this difference.
+Because the reset period is 26 frames, the error samples fall on the same
+clocks of the period in every period, and each slot is governed by the
+commands of the same frames. A sample taken within about four clocks of a
+phase's rising edge sees the valley of the output ripple, where the error code
+is often one code higher than between edges. The command formed from that
+sample reaches the PWM registers at edge 9 of its update, during the pulse of
+the phase that has just risen, and it sets the trailing edge of that pulse
+unless a later load comes before the pulse ends. At eight phases this holds
+for slots 0 and 4 (offset 0 modulo 16) and slots 3 and 7 (offset 12 modulo
+16), so without trim these slots carry more current than slots 2, 5 and 6. The
+trim has to hold this difference, which changes with the load and with the
+error code on which the output settles.
 After an add the added phase starts near 0 A and every trim runs to its limit
 while it catches up, so the difference shows until the trims leave the limit,
 and the integral trim then removes what the proportional trim leaves.
