@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import cover_points
-from main_model import MainCompensator, MainConfig, MainInputs
-from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, reciprocal, shadow_pair, to_signed
+from evr_model import NextBank, PidSettings, PidUnit, PidWriters
+from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, shadow_pair, to_signed
 
 CLOCK_NS = 3
 FRAME = 16
@@ -160,9 +160,10 @@ class Regs:
     def main_config(self):
         g = self.applied_global
         b = self.applied_bank
-        return MainConfig(
+        return PidSettings(
             kp=b.kp, ki=b.ki, kd=b.kd, alpha=b.alpha, kaw=b.kaw, imax=b.imax, imin=b.imin,
             umax=b.umax, umin=b.umin, integ_start=g.integ_start, dmin=g.dmin, dmax=g.dmax,
+            vin_nom=g.vin_nom, ff_en=g.ff_en,
         )
 
     def shadow_config(self):
@@ -193,7 +194,9 @@ class Bench:
         self.rng = random.Random(seed)
         self.noise_rng = random.Random(seed + 1000)
         self.model = ShadowModel()
-        self.main = MainCompensator()
+        # the main compensator of the reference model and its state
+        self.main_unit = PidUnit()
+        self.main = self.main_unit.pid
         self.regs = Regs(global_set, banks)
         self.edges = 0
         self.events = {}
@@ -397,12 +400,12 @@ class Bench:
         next_bank = self.regs.next_bank
         next_pair = shadow_pair(next_bank.kp)
 
-        rollback = self.model.rollback_integ if self.model.rollback_pending else None
-        main_inputs = MainInputs(running=running, rollback=rollback, rollback_dstate=self.model.rollback_dstate,
-                                 rollback_err=self.model.rollback_err, handback=handback,
-                                 recompute=self.model.recompute_pending, hold=hold,
-                                 factor=self.model_factor(shadow_cfg))
-        main = self.main.update(err, main_cfg, main_inputs, next_bank.kp, next_bank.imax, next_bank.imin)
+        if self.model.rollback_pending:
+            self.main_unit.request_rollback(self.model.rollback_integ, self.model.rollback_dstate,
+                                            self.model.rollback_err)
+        writers = PidWriters(hold=hold, handback=handback, recompute=self.model.recompute_pending)
+        main = self.main_unit.update(err, running, captured, main_cfg, writers,
+                                     NextBank(next_bank.kp, next_bank.imax, next_bank.imin))
         upset_integ = None
         if main_upset is not None:
             # the command and the re-anchor sample of this update are taken
@@ -536,14 +539,6 @@ class Bench:
         before evr_regs selects the set for the next update."""
         return self.regs.pending is not None and not self.hold
 
-    def model_factor(self, cfg):
-        """The main's factor is the shadow's: both take the Vin code of the
-        previous update and the FF settings of this one."""
-        previous = self.model.vin_prev
-        if cfg.ff_en and previous is not None:
-            return min((cfg.vin_nom * reciprocal(previous)) >> 10, 65535)
-        return FF_ONE
-
     def check_invariants(self, vote, main):
         """The voter never passes a command outside accepted bounds."""
         if vote.case in ("reject", "lock_reject", "disabled"):
@@ -565,7 +560,7 @@ class Bench:
         self.expect = {name: 0 for name in OUTPUTS}
         self.check_outputs("in reset")
         self.model.reset()
-        self.main.reset()
+        self.main_unit.reset()
         self.hold = False
         # the strobes and the main's nets restart with their units
         for name in ("upd_i", "upd_s0_i", "vin_vld_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i",
@@ -1064,7 +1059,7 @@ async def test_main_err_prev_upset(dut):
     bench = await started(dut, 26)
     await regulate(bench, 30)
     since = len(bench.records)
-    bench.main.err_prev = to_signed(bench.main.err_prev ^ (1 << 8), 9)
+    bench.main.e_prev = to_signed(bench.main.e_prev ^ (1 << 8), 9)
     await regulate(bench, 40)
     await bench.settle()
     records = bench.records[since:]
