@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
 import rpr_model  # noqa: E402
+import supervisor_model  # noqa: E402
 from pwm_model import (  # noqa: E402,F401
     drop_share_raise,
     effective_period,
@@ -1420,11 +1421,7 @@ class RegisterFile:
         """Why the pending commit is refused at its landing edge, or None:
         minimum times that do not fit in the period, or a shadow word whose
         parity an upset has broken (parity_error, set by the test)."""
-        period = max(self.shadow[self.names["PWM_PERIOD"]] & 0x1FF, 32)
-        word = self.shadow[self.names["PWM_MIN"]]
-        on = max(word & 0xFF, 1)
-        off = max(word >> 8 & 0xFF, 1)
-        if on + off > period:
+        if supervisor_model.min_times_exceed(self.shadow[self.names["PWM_PERIOD"]], self.shadow[self.names["PWM_MIN"]]):
             return "minimum times"
         if self.parity_error:
             return "parity"

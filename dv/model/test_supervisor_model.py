@@ -314,3 +314,26 @@ def test_hiccup_clear_ends_wait():
     assert model.run == s.RUN_HICCUP and model.count == 3
     model.clear(1 << s.FAULT_BITS["OCP"], enable=False)
     assert model.run == s.RUN_OFF and model.count == 0
+
+
+@pytest.mark.parametrize("period,on,off,refused", [
+    (416, 1, 1, False), (416, 200, 216, False), (416, 200, 217, True), (0, 16, 16, False),
+    (0, 16, 17, True), (31, 0, 31, False), (31, 0, 32, True), (40, 0, 0, False)])
+def test_min_times_exceed(period, on, off, refused):
+    period_word = s.MAP.put("PWM_PERIOD", "PWM_PERIOD", period)
+    min_word = s.MAP.put("PWM_MIN", "MIN_ON", on) | s.MAP.put("PWM_MIN", "MIN_OFF", off)
+    assert s.min_times_exceed(period_word, min_word) == refused
+
+
+@pytest.mark.parametrize("has_rpr,has_tre", [(True, True), (False, False)])
+def test_block_matches_image(has_rpr, has_tre):
+    """The clock-by-clock view of evr_regs and the configuration image agree
+    on the sets, their reset words and signatures."""
+    image = s.ConfigImage(has_rpr, has_tre)
+    block = s.RegisterBlock(8, has_rpr, has_tre)
+    assert len(block.sets) == len(image.addresses)
+    for number, keys in enumerate(block.sets):
+        addresses = [block.pair_address.get(key, key) for key in keys]
+        assert addresses == image.addresses[number]
+        assert [block.copy_a[key] for key in keys] == image.copy_a[number]
+        assert block.sig[number] == image.stored[number]

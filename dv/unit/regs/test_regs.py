@@ -7,19 +7,19 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
-from regs_model import (
+from regmap import shadow_word
+from supervisor_model import (
     BANK_OUTPUTS,
     CFG_OUTPUTS,
     CONTROL_OUTPUTS,
+    DERIVED_WORDS,
     INPUTS,
     LIVE_OUTPUTS,
     NEXT_OUTPUTS,
-    SHADOW_OUTPUTS,
     SHADOW_COEF_STRIDE,
-    SHADOW_COEF_WORDS,
-    RegsModel,
+    SHADOW_OUTPUTS,
+    RegisterBlock,
     ones,
-    shadow_coefficients,
 )
 
 CLOCK_NS = 3
@@ -48,7 +48,7 @@ class Bench:
 
     def __init__(self, dut):
         self.dut = dut
-        self.model = RegsModel(PARAMS["PHASES"], PARAMS["HAS_RPR"], PARAMS["HAS_TRE"])
+        self.model = RegisterBlock(PARAMS["PHASES"], PARAMS["HAS_RPR"], PARAMS["HAS_TRE"])
         self.inputs = {name: getattr(dut, name) for name in INPUTS}
         self.outputs = {name: getattr(dut, name) for name in OUTPUTS}
         self.rng = random.Random(cocotb.RANDOM_SEED)
@@ -393,7 +393,7 @@ async def test_shadow_coefficients(dut):
     expected_before = {}
     expected_after = {}
     for bank in range(model.k("BANK_SETS")):
-        for index, word in enumerate(SHADOW_COEF_WORDS):
+        for index, word in enumerate(DERIVED_WORDS):
             value = edges.pop() if edges else rng.getrandbits(coef_w)
             main = model.addr("BANK_BASE") + model.k("BANK_STRIDE") * bank + model.k(f"BANK_{word}_OFS")
             await bench.write(main, value)
@@ -402,8 +402,8 @@ async def test_shadow_coefficients(dut):
                 continue
             address = model.addr("SHADOW_COEF") + SHADOW_COEF_STRIDE * bank + 4 * index
             reset = model.k(f"BANK{bank}_{word}_RESET")
-            expected_before[address] = shadow_coefficients(reset, coef_w, model.k("SCOEF_W"))
-            expected_after[address] = shadow_coefficients(value, coef_w, model.k("SCOEF_W"))
+            expected_before[address] = shadow_word(reset)
+            expected_after[address] = shadow_word(value)
             if not PARAMS["HAS_RPR"]:
                 expected_before[address] = expected_after[address] = 0
     await bench.write(model.addr("COMMIT"), 1)
@@ -1112,7 +1112,7 @@ async def test_recompute(dut):
             assert bench.out("cfg_next_kp_o") == kp[bank]
             assert bench.out("cfg_next_imax_o") == 5000 + bank
             assert bench.out("cfg_next_imin_o") == 0x3FFFF - bank
-            pair = shadow_coefficients(kp[bank], 18, 10) if PARAMS["HAS_RPR"] else 0
+            pair = shadow_word(kp[bank]) if PARAMS["HAS_RPR"] else 0
             assert bench.out("cfg_next_skp_lo_o") == pair & 0x3FF
             assert bench.out("cfg_next_skp_up_o") == pair >> 16
     assert seen == [False, True, False, True, False, False], seen
@@ -1452,10 +1452,10 @@ async def test_dr26_bank_switch_waits_for_repair(dut):
         # edge 2 is the second rising edge after the update strobe
         assert len(set(holds[2:])) == 1, f"frame {frame}: regs_bank_hold moved away from edge 2: {holds}"
         if PARAMS["HAS_RPR"]:
-            pair = shadow_coefficients(kp, 18, 10)
+            pair = shadow_word(kp)
             assert bench.out("cfg_skp_lo_o") == pair & 0x3FF and bench.out("cfg_skp_up_o") == pair >> 16, \
                 "the shadow pair and the main word come from different sets"
-            pair = shadow_coefficients(ki, 18, 10)
+            pair = shadow_word(ki)
             assert bench.out("cfg_ski_lo_o") == pair & 0x3FF and bench.out("cfg_ski_up_o") == pair >> 16
         # the scrubber restarts at the put-off set, so the repair can come within the frame
         if holds[-1]:
