@@ -751,13 +751,13 @@ One transaction-level model of the block, ``dv/model/``, is written from the
 specification: ``evr_model.py`` holds the controller (registers, compensator,
 reference, phase manager, transient engine, balance, ADC checks and
 protection), ``pwm_model.py`` the PWM channels clock by clock with the drop
-share, ``rpr_model.py`` the shadow, ``supervisor_model.py`` hiccup and the
-configuration copies, and ``tlm_model.py`` telemetry. Its own pytest
-bench (``model``) runs in ``make test``. The cocotb benches of ``dv/top/``
-drive ``evr_top`` through its pins, replay the recorded stimulus into the
-model and compare every command, phase command, register read and pin rule
-with it. They also read or deposit into the nets of ``evr_top`` that the
-specification lists for the testbench.
+share, ``rpr_model.py`` the shadow, ``supervisor_model.py`` hiccup, the
+configuration copies and evr_regs clock by clock, and ``tlm_model.py``
+telemetry. Its own pytest bench (``model``) runs in ``make test``. The
+cocotb benches of ``dv/top/`` drive ``evr_top`` through its pins, replay the
+recorded stimulus into the model and compare every command, phase command,
+register read and pin rule with it. They also read or deposit into the nets
+of ``evr_top`` that the specification lists for the testbench.
 
 Every unit runs at the top level. A unit has a testbench of its own only
 where its arithmetic or its state space is too deep to reach through the
@@ -785,7 +785,10 @@ pins in reasonable time:
      - the interval arithmetic of both shadow channels, the vote, agreement,
        rollback, state-error repair, lock and re-anchor over random and
        corner operands, update spacings of 9 to 23 clocks and the held upset
-       bound, which the loop at the top reaches only in a few states
+       bound, which the loop at the top reaches only in a few states. The
+       outputs are checked against ``ShadowModel`` of ``rpr_model.py``, and
+       the main compensator's nets that the bench drives come from
+       ``PidUnit``
    * - ``dpwm``, ``dpwm_2ph``
      - evr_dpwm
      - every channel edge, fine code, dither step and override against the
@@ -794,7 +797,11 @@ pins in reasonable time:
    * - ``regs``, ``regs_minimal``, ``regs_2ph``
      - evr_regs
      - every register, copy, signature and scrub step of the three
-       parameter sets, with deposits into single copies
+       parameter sets, with deposits into single copies, checked in every
+       clock against ``RegisterBlock`` of ``supervisor_model.py``, which
+       takes the signature, the scrub verdict, the minimum-time refusal and
+       the derived shadow words from the same functions as the configuration
+       image and the register file of the model
 
 The other units are tested at the top level. Each bench below holds the cases
 of a former unit bench that no other top-level bench made, against the model
