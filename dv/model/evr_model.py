@@ -1463,9 +1463,7 @@ class RegisterFile:
         """False where a write of a mapped address answers with PSLVERR: any
         write in the committed range while a commit is pending. A commit that
         lands at the same edge is still pending here."""
-        low = MAP.const("CFG_BASE_ADDR")
-        high = MAP.const("CFG_LAST_ADDR")
-        return not (self.pending and low <= address <= high)
+        return not (self.pending and supervisor_model.in_config_space(address))
 
     def shadow_write(self, address, data):
         register = self.committed[address]

@@ -70,6 +70,11 @@ def min_times_exceed(period_word, min_word):
     return on + off > period
 
 
+def in_config_space(address):
+    """A write here answers with PSLVERR while a commit is pending."""
+    return MAP.const("CFG_BASE_ADDR") <= (address & ~3) <= MAP.const("CFG_LAST_ADDR")
+
+
 def derived_pair(coefficient):
     """Shadow-channel pair of an 18-bit coefficient as read at 0x700: lower
     channel in [9:0], upper in [25:16]."""
@@ -562,11 +567,7 @@ class RegisterBlock:
             "HICCUP_COUNT",
         )
         self.live_words = {self.addr(name): name for name in live_names}
-        self.mapped = (
-            set(self.committed) | self.zero_words | set(self.iph_words) | set(self.live_words) | set(self.derived_words)
-        )
-        self.cfg_first = self.addr("CFG_BASE")
-        self.cfg_last = self.addr("CFG_LAST")
+        self.mapped = set(self.map.spec)
 
         # sets in signature order: a key is a committed address or ("pair", bank, index)
         self.sets = [sorted(self.global_words)]
@@ -652,14 +653,11 @@ class RegisterBlock:
     def is_mapped(self, address):
         return address & 3 == 0 and address in self.mapped
 
-    def in_cfg_space(self, address):
-        return self.cfg_first <= (address & ~3) <= self.cfg_last
-
     def refused(self, inputs):
         address = inputs["paddr"]
         if address & 3 or address not in self.mapped:
             return True
-        return bool(inputs["pwrite"] and self.in_cfg_space(address) and self.pending)
+        return bool(inputs["pwrite"] and in_config_space(address) and self.pending)
 
     def response(self, inputs):
         """(pready, pslverr, prdata) during the clock with these inputs."""
