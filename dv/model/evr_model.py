@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
 import rpr_model  # noqa: E402
+import supervisor_model  # noqa: E402
 from pwm_model import (  # noqa: E402,F401
     drop_share_raise,
     effective_period,
@@ -1420,11 +1421,7 @@ class RegisterFile:
         """Why the pending commit is refused at its landing edge, or None:
         minimum times that do not fit in the period, or a shadow word whose
         parity an upset has broken (parity_error, set by the test)."""
-        period = max(self.shadow[self.names["PWM_PERIOD"]] & 0x1FF, 32)
-        word = self.shadow[self.names["PWM_MIN"]]
-        on = max(word & 0xFF, 1)
-        off = max(word >> 8 & 0xFF, 1)
-        if on + off > period:
+        if supervisor_model.min_times_exceed(self.shadow[self.names["PWM_PERIOD"]], self.shadow[self.names["PWM_MIN"]]):
             return "minimum times"
         if self.parity_error:
             return "parity"
@@ -1466,9 +1463,7 @@ class RegisterFile:
         """False where a write of a mapped address answers with PSLVERR: any
         write in the committed range while a commit is pending. A commit that
         lands at the same edge is still pending here."""
-        low = MAP.const("CFG_BASE_ADDR")
-        high = MAP.const("CFG_LAST_ADDR")
-        return not (self.pending and low <= address <= high)
+        return not (self.pending and supervisor_model.in_config_space(address))
 
     def shadow_write(self, address, data):
         register = self.committed[address]
