@@ -390,7 +390,8 @@ units_prot_SEED := 67
 units_prot_TIMEOUT := 1500
 
 # the phase manager at the top level: hysteresis and dwell, MANAGE changes
-# and replacement, random traffic and upsets in its triplicated registers
+# and replacement, random traffic, upsets in its triplicated registers and
+# its two timers at saturation
 BENCHES += units_phmgr
 units_phmgr_TOP := evr_top
 units_phmgr_FILES := rtl/evr_default.f
@@ -414,7 +415,8 @@ units_tre_FILES := rtl/evr_default.f
 units_tre_TEST := dv/top/test_units_tre.py
 units_tre_SEED := 73
 
-# a corner of the re-anchor that the other benches do not reach
+# corners of the re-anchor and of the rejection run that the other benches
+# do not reach
 BENCHES += units_cover
 units_cover_TOP := evr_top
 units_cover_FILES := rtl/evr_default.f

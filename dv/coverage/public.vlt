@@ -36,3 +36,4 @@ public_flat_rw -module "evr_pid_check" -var "*"
 public_flat_rw -module "evr_regs_word" -var "parity_q"
 public_flat_rw -module "evr_regs_scrub" -var "index_q"
 public_flat_rw -module "evr_regs_cfg" -var "applied_set_q"
+public_flat_rw -module "evr_phmgr_chk" -var "dwell_seen"

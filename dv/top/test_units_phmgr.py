@@ -227,3 +227,124 @@ async def test_replacement_takes_the_slot_offset(dut, case):
     presented = {phase: word >> (9 * phase) & 0x1FF for phase in offsets}
     assert presented == offsets, f"phmgr_offset {presented}, the model's slot offsets {offsets}"
     assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+TIMER_MAX = 65535
+# the bound checker counts the dwell on its own, so a deposit into the dwell
+# count goes into that count too
+CHECKER_DWELL = "u_phmgr.u_phmgr_chk.dwell_seen"
+
+
+def deposit_all_copies(env, dut, copies, value, also=()):
+    """Writes one value into the three copies of a triplicated register in the
+    drive phase of the next clock, so the vote sees no mismatch."""
+    handles = [resolve(dut, name) for name, _ in copies] + [resolve(dut, name) for name in also]
+
+    def deposit(env):
+        for handle in handles:
+            handle.value = value
+    env.at(env.clock + 1, deposit)
+
+
+def preset_model(check, clock, **values):
+    """Sets the model's phase-manager state to the deposited values before the
+    first update whose edge 0 comes after the deposit clock."""
+    model = check.model
+    update = model.update
+    pending = [True]
+
+    def preset_update(*args, edge=None, **kwargs):
+        if pending and edge is not None and edge > clock:
+            for name, value in values.items():
+                setattr(model.phmgr, name, value)
+            pending.clear()
+        return update(*args, edge=edge, **kwargs)
+    model.update = preset_update
+
+
+def copy_values(dut, copies):
+    return [int(resolve(dut, name).value) for name, _ in copies]
+
+
+async def settle_at_one_phase(dut, rotate):
+    currents = Currents(40)
+    env, rules = await scripted(dut, managed(dwell=4, rotate=rotate, rotate_updates=40), currents=[5] * 8)
+    env.iph_source = currents
+    for _ in range(400):
+        if MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == 1:
+            break
+        await env.clocks(FRAME)
+    await poll_status(env, FRAME * 10)
+    return env, rules, currents
+
+
+async def mid_frame(env):
+    """The clock halfway between two edges 0."""
+    await env.until_clock(env.updates[-1] + FRAME // 2)
+    while env.clock - env.updates[-1] != FRAME // 2:
+        await env.clocks(1)
+    return env.clock + 1
+
+
+@cocotb.test()
+async def test_dwell_count_saturates(dut):
+    """With PH_TIMING.DWELL at 65535 the dwell count is loaded a few updates
+    below its top and held at one phase inside the band, so it saturates at
+    65535 for several updates. An add wanted after that is made at once, as
+    in the model, where a count that wrapped to 0 would hold it back."""
+    env, rules, currents = await settle_at_one_phase(dut, rotate=0)
+    timing = MAP.put("PH_TIMING", "DWELL", TIMER_MAX, MAP.reset("PH_TIMING"))
+    await commit(env, [(MAP.addr("PH_TIMING"), timing)])
+    await poll_status(env, FRAME * 4)
+    dwell = tmr_copies("u_phmgr.")["u_phmgr.u_dwell"]
+    clock = await mid_frame(env)
+    deposit_all_copies(env, dut, dwell, TIMER_MAX - 3, also=[CHECKER_DWELL])
+    await poll_status(env, FRAME * 12)
+    held = copy_values(dut, dwell)
+    assert held == [TIMER_MAX] * 3, f"dwell copies {held} eight updates after reaching {TIMER_MAX}"
+    assert MAP.get("STATUS", "COUNT", await env.read_ok(STATUS)) == 1
+    currents.total = 400
+    words = await poll_status(env, FRAME * 40)
+    check = PhaseCheck(env)
+    preset_model(check, clock, dwell=TIMER_MAX - 3)
+    check.run()
+    check.assert_clean()
+    adds = [edge for edge, rule, _, _ in check.phase_rules if rule == "add" and edge > clock]
+    dut._log.info(f"counts {counts_of(words)}, adds after the deposit at {adds}")
+    assert counts_of(words)[-1] == 2 and len(adds) == 1, f"counts {counts_of(words)}, adds {adds}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_rotation_timer_saturates(dut):
+    """With PH_TIMING.ROTATE at 65535 the rotation timer is loaded a few
+    updates below its top while an add is wanted and the dwell of 65535
+    holds it back, so the rotation waits and the timer saturates. Once the
+    current falls back into the band the rotation is made at the first
+    edge 0 that allows it, as in the model, where a timer that wrapped to 0
+    would not be due."""
+    env, rules, currents = await settle_at_one_phase(dut, rotate=1)
+    timing = MAP.put("PH_TIMING", "DWELL", TIMER_MAX, MAP.reset("PH_TIMING"))
+    timing = MAP.put("PH_TIMING", "ROTATE", TIMER_MAX, timing)
+    await commit(env, [(MAP.addr("PH_TIMING"), timing)])
+    currents.total = 400
+    await poll_status(env, FRAME * 40)
+    copies = tmr_copies("u_phmgr.")
+    timer = copies["u_phmgr.u_timer"]
+    clock = await mid_frame(env)
+    deposit_all_copies(env, dut, timer, TIMER_MAX - 3)
+    await poll_status(env, FRAME * 12)
+    held = copy_values(dut, timer)
+    assert held == [TIMER_MAX] * 3, f"rotation timer copies {held} eight updates after reaching {TIMER_MAX}"
+    mask_before = MAP.get("STATUS", "MASK", await env.read_ok(STATUS))
+    currents.total = 40
+    words = await poll_status(env, FRAME * 40)
+    check = PhaseCheck(env)
+    preset_model(check, clock, rotate_timer=TIMER_MAX - 3)
+    check.run()
+    check.assert_clean()
+    rotations = [(edge, mask) for edge, rule, mask, _ in check.phase_rules if rule == "rotate" and edge > clock]
+    dut._log.info(f"mask {mask_before:#04x} before the fall, rotations after the deposit {rotations}")
+    assert len(rotations) == 1 and rotations[0][1] != mask_before, f"rotations {rotations}"
+    assert counts_of(words) == [1], f"counts {counts_of(words)}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
