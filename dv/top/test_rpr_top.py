@@ -656,3 +656,185 @@ async def test_held_integrator_upset_at_release(dut):
     assert any(at > upset_edge + 40 * FRAME and not vote.held for at, vote in votes.items()), "the clamp never released"
     assert MAP.get("WARN", "ROLLBACK", warn), f"no WARN.ROLLBACK: {warn:#x}"
     check.assert_clean()
+
+
+# IMIN with its two lowest bits set, so clearing bits 16 and 17 of the main
+# integrator at IMIN moves it 3 duty LSB below IMIN with its parity unchanged
+ANCHOR_IMIN = 8003
+ANCHOR_FLIP = 3 << INTEG_FRACTION
+
+
+@cocotb.test()
+async def test_reanchor_below_imin(dut):
+    """With the error at -256 the main integrator sits at IMIN. A two-bit
+    upset that the parity check cannot see moves it 3 duty LSB below IMIN
+    between edge 3, which writes it, and edge 4, which samples it for the
+    vote. The pair still agrees within FINE, so both channels are
+    re-anchored, and the re-anchor rule clamps floor and ceiling of the
+    upset value to IMIN in both. No count moves, and the next update
+    clamps the main back to IMIN."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    channels = []
+    lower_read = fast_reader(handle_at(dut, LOWER_INTEG))
+    upper_read = fast_reader(handle_at(dut, UPPER_INTEG))
+
+    def probe(env, clock):
+        if env.read_net("adc_upd") == 1:
+            channels.append((clock + 1, signed(lower_read() or 0, SHADOW_INTEG_W),
+                             signed(upper_read() or 0, SHADOW_INTEG_W)))
+    env.hooks.append(probe)
+    await env.start()
+    await env.release_resets()
+    quiet = MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG"))
+    await bring_up(env, [(MAP.addr("ADC_CFG"), quiet), (MAP.bank_addr(BANK_ALL_PHASES, "IMIN"), ANCHOR_IMIN)])
+    await env.write_ok(MAP.addr("WARN"), (1 << 20) - 1)
+    env.err_script.extend([MAP.const("ERR_MIN")] * 300)
+    await env.clocks(200 * FRAME)
+    low = ANCHOR_IMIN << INTEG_FRACTION
+    assert env.read_net("pid_integ", INTEG_W) == low, f"pid_integ {env.read_net('pid_integ', INTEG_W)} at the rail"
+    before = {name: await env.read_ok(MAP.addr(name)) for name in RPR_COUNTERS}
+
+    edge = env.updates[-1] + 2 * FRAME
+    handle = handle_at(dut, MAIN_INTEG)
+    taken = []
+
+    def deposit(env):
+        value = int(handle.value)
+        taken.append(value)
+        handle.value = value ^ ANCHOR_FLIP
+    env.at(edge + 3, deposit)
+    await env.clocks(6 * FRAME)
+    warn = await env.read_ok(MAP.addr("WARN"))
+    after = {name: await env.read_ok(MAP.addr(name)) for name in RPR_COUNTERS}
+    upset = low - ANCHOR_FLIP
+    sampled = [integ for clock, _, integ in env.commands if edge < clock < edge + FRAME]
+    following = [integ for clock, _, integ in env.commands if edge + FRAME < clock < edge + 2 * FRAME]
+    anchored = [(lower, upper) for clock, lower, upper in channels if clock == edge + FRAME]
+
+    # re-anchor rule: clamp(floor) for the lower channel, clamp(ceiling) for the upper
+    expected = (max(ANCHOR_IMIN, upset >> INTEG_FRACTION), max(ANCHOR_IMIN, -((-upset) >> INTEG_FRACTION)))
+    dut._log.info(f"main integrator {taken} before the upset, {sampled} with the vote, {following} next; "
+                  f"channels {anchored} after the re-anchor, expected {expected}; WARN {warn:#x}; counts {after}")
+    check = PhaseCheck(env)
+    check.run(until_edge=edge - 1)
+    check.assert_clean()
+    assert taken == [low], f"the main integrator was {taken} at the upset, IMIN {low}"
+    assert sampled == [upset], f"the vote update carried {sampled}, the upset value is {upset}"
+    assert anchored == [expected], f"channel integrators {anchored} after the re-anchor, the rule gives {expected}"
+    assert following == [low], f"the next update gave {following}, IMIN {low}"
+    assert not MAP.get("WARN", "STATE", warn), f"the two-bit upset raised WARN.STATE: {warn:#x}"
+    assert after == before, f"the shadow counted {before} -> {after}"
+
+
+# two bits of the main integrator flipped together, which the parity check
+# cannot see, move the command far outside the pair until the rollback of
+# the third violation; the upset is made again on the update after it
+LOCK_FLIP = 3 << (INTEG_FRACTION + 11)
+LOCK_UPSETS = (0, 4, 8)
+# channel integrator moves that invert the pair around the held command, with
+# the lower channel farther from it, because the upper command stops at the
+# clamp a little below the held command
+FAR_LOWER_MOVE = 400
+FAR_UPPER_MOVE = -400
+
+
+@cocotb.test()
+async def test_lock_rejects_pair_around_held_command(dut):
+    """A two-bit upset of the main integrator gives three violations and a
+    rollback, the same upset after it three more and a second rollback, and
+    a third upset a violation in the relock window, so the voter enters lock. In lock the
+    lower channel integrator is then raised and the upper one lowered, so
+    the pair is inverted with the lower command at or above the held command
+    C and the upper one below it. The vote holds C and re-anchors the lower
+    channel, the one farther from C, from the upper one. Every main, voted
+    and trimmed command and both channel integrators follow the model, which
+    takes the same upsets."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    channels = []
+    lower_read = fast_reader(handle_at(dut, LOWER_INTEG))
+    upper_read = fast_reader(handle_at(dut, UPPER_INTEG))
+
+    def probe(env, clock):
+        if env.read_net(VOTED_VALID) == 1:
+            channels.append((clock, signed(lower_read() or 0, SHADOW_INTEG_W),
+                             signed(upper_read() or 0, SHADOW_INTEG_W)))
+    env.hooks.append(probe)
+    await env.start()
+    await env.release_resets()
+    quiet = MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG"))
+    await bring_up(env, [(MAP.addr("ADC_CFG"), quiet)])
+    await env.write_ok(MAP.addr("WARN"), (1 << 20) - 1)
+    env.err_script.extend([(-1) ** k * (k % 5) for k in range(60)] + [0] * 400)
+    await env.clocks(40 * FRAME)
+
+    model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre, shadow=True)
+    model.run_at = env.run_at
+    main = handle_at(dut, MAIN_INTEG)
+    first = env.updates[-1] + 2 * FRAME
+
+    def main_upset(env):
+        main.value = int(main.value) ^ LOCK_FLIP
+
+    def model_main_upset(model):
+        model.pid.integ = signed((model.pid.integ ^ LOCK_FLIP) & ((1 << INTEG_W) - 1), INTEG_W)
+    for k in LOCK_UPSETS:
+        env.at(first + k * FRAME + 10, main_upset)
+        model.deposits[first + (k + 1) * FRAME] = model_main_upset
+    await env.clocks((LOCK_UPSETS[-1] + 40) * FRAME)
+    locked = read_state_bit(dut, LOCK_BIT)
+
+    edge = env.updates[-1] + 2 * FRAME
+    lower = handle_at(dut, LOWER_INTEG)
+    upper = handle_at(dut, UPPER_INTEG)
+
+    def channel_upset(env):
+        lower.value = (signed(int(lower.value), SHADOW_INTEG_W) + FAR_LOWER_MOVE) & ((1 << SHADOW_INTEG_W) - 1)
+        upper.value = (signed(int(upper.value), SHADOW_INTEG_W) + FAR_UPPER_MOVE) & ((1 << SHADOW_INTEG_W) - 1)
+
+    def model_channel_upset(model):
+        model.shadow.channels["lo"].integ += FAR_LOWER_MOVE
+        model.shadow.channels["up"].integ += FAR_UPPER_MOVE
+    env.at(edge + 10, channel_upset)
+    upset_edge = edge + FRAME
+    model.deposits[upset_edge] = model_channel_upset
+    await env.clocks(12 * FRAME)
+
+    votes = {}
+    held = {}
+    original = model.update
+
+    def update(e, run_before, run_compute=None, edge=None):
+        before = model.shadow.duty
+        duty = original(e, run_before, run_compute, edge)
+        if model.vote is not None:
+            votes[edge] = model.vote
+            held[edge] = before
+        return duty
+    model.update = update
+    check = PhaseCheck(env, model)
+    check.run()
+    cases = [(at - upset_edge, vote.case) for at, vote in sorted(votes.items()) if at >= first]
+    vote = votes.get(upset_edge)
+    dut._log.info(f"lock bit {locked}; votes from the first upset {cases[:LOCK_UPSETS[-1] + 4]}")
+    assert locked == 1, "the voter did not enter lock"
+    assert vote is not None and vote.case == "lock_reject", f"vote at the channel upset: {vote and vote.case}"
+    command = held[upset_edge]
+    dut._log.info(f"held command {command}, lower {vote.lower.duty}, upper {vote.upper.duty}, "
+                  f"re-anchored {vote.reanchor}")
+    assert vote.upper.duty < command <= vote.lower.duty, \
+        f"lower {vote.lower.duty} and upper {vote.upper.duty} do not lie on either side of C {command}"
+    assert vote.lower.duty - command > command - vote.upper.duty, "the lower channel is not the farther one"
+    assert vote.reanchor == "lo", f"the model re-anchored {vote.reanchor}"
+    differing = []
+    for clock, lower_value, upper_value in channels:
+        seen = votes.get(clock - evr_model.COMMAND_EDGE - 1)
+        if seen is not None and (lower_value, upper_value) != (seen.lower.integ, seen.upper.integ):
+            differing.append((clock, (lower_value, upper_value), (seen.lower.integ, seen.upper.integ)))
+    assert not differing, f"channel integrators (clock, RTL, model): {differing[:5]}"
+    check.assert_clean()
+
+
+def read_state_bit(dut, bit):
+    return int(handle_at(dut, VOTER_STATE).value) >> bit & 1
