@@ -165,3 +165,71 @@ async def test_core_reset_during_override(dut):
 
 async def bring_up_again(env):
     await bring_up(env, quiet_writes(env) + engine(times=(30, 30), blank=4))
+
+
+TIME_MAX = 4095
+GAIN_MAX = 255
+
+
+def override_lengths(env, since):
+    """Clocks of every override that started after the given clock."""
+    lengths = []
+    rise = None
+    for clock, level in env.transient:
+        if clock <= since:
+            continue
+        if level == 1:
+            rise = clock
+        elif rise is not None:
+            lengths.append(clock - rise)
+            rise = None
+    return lengths
+
+
+@cocotb.test()
+async def test_handback_preset_extremes(dut):
+    """The hand-back preset at the ends of its terms: all-on and all-off
+    overrides held to the longest time of 4095 clocks, so the sample count
+    reaches its largest value at the 16-clock spacing, with the total current
+    moved by 2160 codes up and down at their start and GAIN at 255 and at 0,
+    and the shortest overrides, with no sample and with one. Every preset is
+    taken by the integrator against the model, inside IMIN and IMAX."""
+    env = await regulating_constant(dut)
+    since = env.clock
+    low = [20] * env.phases
+    high = [290] * env.phases
+    cases = (
+        # gain, error held, currents at the start and after the first update
+        (GAIN_MAX, 60, low, high),
+        (GAIN_MAX, -70, high, low),
+        (0, 60, low, high),
+    )
+    for gain, level, before, during in cases:
+        await commit(env, engine(times=(TIME_MAX, TIME_MAX), blank=4, gain=gain))
+        env.iph_codes = list(before)
+        await env.clocks(FRAME * 6)
+        env.err_script.extend([level] * 2)
+        await env.clocks(FRAME * 2)
+        env.iph_codes = list(during)
+        await play(env, [level] * (TIME_MAX // FRAME + 4), gap=20)
+    await commit(env, engine(times=(TIME_MAX, TIME_MAX), blank=4, gain=GAIN_MAX))
+    for script in ([60, 4, 4], [60, 60, 4, 4], [0, 0, 25, 0, 0]):
+        env.iph_codes = list(low)
+        env.err_script.extend(script[:1])
+        await env.clocks(FRAME)
+        env.iph_codes = list(high)
+        await play(env, script[1:])
+    check, starts = check_engine(env, dut)
+    lengths = override_lengths(env, since)
+    integrators = [(edge, integ) for (edge, _, _, integ), _ in check.results]
+    steps = []
+    for index, (edge, integ) in enumerate(integrators[1:], 1):
+        if edge in check.handback_edges and edge > since:
+            steps.append((integ - integrators[index - 1][1]) >> 16)
+    dut._log.info(f"override lengths {lengths}, integrator steps at the hand-backs {steps}")
+    assert sum(1 for length in lengths if length == TIME_MAX) == 3, f"override lengths {lengths}"
+    assert len(steps) >= 6, f"hand-backs {check.handback_edges}"
+    # the long overrides move I by about GAIN / 256 times the 2160-code swing
+    rising = [step for step in steps if step > 1500]
+    falling = [step for step in steps if step < -1500]
+    assert rising and falling, f"integrator steps {steps} at the hand-backs"
