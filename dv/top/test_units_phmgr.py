@@ -348,3 +348,38 @@ async def test_rotation_timer_saturates(dut):
     assert len(rotations) == 1 and rotations[0][1] != mask_before, f"rotations {rotations}"
     assert counts_of(words) == [1], f"counts {counts_of(words)}"
     assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+async def test_two_copies_outvote_the_third(dut):
+    """Copies 0 and 1 of the rotation timer take one value while copy 2
+    keeps its own. The per-bit vote follows the two, so the difference is
+    not masked: copy 2 is rewritten to their value at the next edge,
+    WARN.TMR is set, and the rotation comes when the model, loaded with that
+    value, makes it."""
+    env, rules, currents = await settle_at_one_phase(dut, rotate=1)
+    timing = MAP.put("PH_TIMING", "ROTATE", 300, MAP.reset("PH_TIMING"))
+    await commit(env, [(MAP.addr("PH_TIMING"), timing)])
+    await poll_status(env, FRAME * 4)
+    await env.write_ok(MAP.addr("WARN"), 0xFFFFFFFF)
+    tmr_bit = 1 << MAP.lsb("WARN", "TMR")
+    assert await env.read_ok(MAP.addr("WARN")) & tmr_bit == 0
+    timer = tmr_copies("u_phmgr.")["u_phmgr.u_timer"]
+    clock = await mid_frame(env)
+    value = 290
+    deposit_all_copies(env, dut, timer[:2], value)
+    await env.clocks(2)
+    rewritten = copy_values(dut, timer)
+    words = await poll_status(env, FRAME * 40)
+    warn = await env.read_ok(MAP.addr("WARN"))
+    check = PhaseCheck(env)
+    preset_model(check, clock, rotate_timer=value)
+    check.run()
+    check.assert_clean()
+    rotations = [edge for edge, rule, _, _ in check.phase_rules if rule == "rotate" and edge > clock]
+    dut._log.info(f"copies {rewritten} after the deposit, rotations at {rotations}, WARN {warn:#x}")
+    assert rewritten == [value] * 3, f"timer copies {rewritten} a clock after copies 0 and 1 took {value}"
+    assert warn & tmr_bit, f"no WARN.TMR after the difference: {warn:#x}"
+    assert rotations and rotations[0] < clock + FRAME * 36, f"rotations {rotations} after the deposit at {clock}"
+    assert counts_of(words) == [1], f"counts {counts_of(words)}"
+    assert not rules.findings, "\n".join(rules.findings[:10])
