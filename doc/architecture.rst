@@ -825,7 +825,10 @@ or, where it names one, a rule of the specification computed in the test:
    * - ``units_phmgr``
      - evr_phmgr
      - hysteresis band and dwell, MANAGE changes, replacement and faults,
-       random traffic, upsets in every triplicated register
+       random traffic, upsets in every triplicated register, two copies of
+       the rotation timer that differ from the third and outvote it, the
+       dwell count and the rotation timer held at 65535 after a deposit near
+       the top
    * - ``units_bal``
      - evr_bal
      - trims under random currents, gains, limits and masks, the
@@ -834,7 +837,9 @@ or, where it names one, a rule of the specification computed in the test:
      - evr_tre
      - each detection condition at its threshold, timeout, exit, blanking,
        re-arm, ramp allowance, abort, random traces, a core reset during an
-       override and during the wait for its hand-back
+       override and during the wait for its hand-back, the hand-back preset
+       after overrides of 4095 clocks (256 samples) at ``TRE_CFG.GAIN`` 255
+       and 0 and after short overrides
    * - ``units_tlm``
      - evr_tlm
      - reads from reset, windows up to 2^12 updates and changes within a
@@ -842,8 +847,9 @@ or, where it names one, a rule of the specification computed in the test:
        carry into the high half and the wrap at 2^48 from deposits
    * - ``units_cover``
      - evr_rpr
-     - re-anchors with crossed integrator limits, a coverage point that no
-       other bench reached
+     - re-anchors with crossed integrator limits, and a rejection run that
+       saturates at 511 and raises ``FAULT.RPR`` once, two coverage points
+       that no other bench reached
 
 The other top-level benches are listed below. A bench with a ``_min`` twin
 also runs on the minimal build.
@@ -907,7 +913,10 @@ also runs on the minimal build.
    * - ``rpr_top``
      - the shadow on the plant with a load step and a commit, main upsets,
        a held integrator upset at the release of the clamp, latency and a
-       converter of varying latency
+       converter of varying latency; a main integrator moved below IMIN by
+       a two-bit upset that the parity check cannot see, re-anchored into
+       both channels at IMIN, and in lock a pair inverted around the held
+       command
    * - ``rpr_cfg``
      - upsets in one copy of the shared applied words, a bank switch to a
        set with a differing copy and a shadow upset while a write waits
@@ -943,8 +952,9 @@ no top-level bench sets ``EVR_PHASES`` to 2; update and command strobes and
 settings changing in arbitrary clocks of evr_bal, which the pins cannot
 produce; a current tag that names the next phase; random protection traffic
 with resets and hiccup against a cycle model; the hand-back preset with the
-sample count, the sum and the gain at their ends; and two copies of a
-triplicated register that differ from the third.
+sum of current differences at the end of its 22-bit range, and samples
+dropped after the count has reached 256, which needs updates closer than 16
+clocks for the whole override.
 
 Coverage
 --------

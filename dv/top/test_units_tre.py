@@ -190,10 +190,10 @@ def override_lengths(env, since):
 async def test_handback_preset_extremes(dut):
     """The hand-back preset at the ends of its terms: all-on and all-off
     overrides held to the longest time of 4095 clocks, so the sample count
-    reaches its largest value at the 16-clock spacing, with the total current
-    moved by 2160 codes up and down at their start and GAIN at 255 and at 0,
-    and the shortest overrides, with no sample and with one. Every preset is
-    taken by the integrator against the model, inside IMIN and IMAX."""
+    reaches 256, with the total current moved by 2160 codes up and down at
+    their start and GAIN at 255 and at 0, and short overrides at GAIN 255.
+    Every preset is taken by the integrator against the model, inside IMIN
+    and IMAX."""
     env = await regulating_constant(dut)
     since = env.clock
     low = [20] * env.phases
