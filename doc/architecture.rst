@@ -845,6 +845,12 @@ or, where it names one, a rule of the specification computed in the test:
      - reads from reset, windows up to 2^12 updates and changes within a
        window, updates 9 clocks apart (the closest spacing), the energy
        carry into the high half and the wrap at 2^48 from deposits
+   * - ``units_2ph``
+     - evr_phmgr
+     - the build with ``EVR_PHASES`` at 2: a shed to one phase, an add back
+       to two, and a phase OCP on the active phase that the idle phase
+       replaces, with every command and presented set against the model at
+       two phases
    * - ``units_cover``
      - evr_rpr
      - re-anchors with crossed integrator limits, and a rejection run that
@@ -947,8 +953,8 @@ ramp in ``loop_corners`` and ``phases``, the all-in events in
 Resets in mid-traffic are made by ``top_resets`` and ``reset_traffic``.
 
 These cases of the former unit benches are made by no bench: the two-phase
-parameter sets of evr_adc_if, evr_bal, evr_phmgr, evr_prot and evr_tlm, since
-no top-level bench sets ``EVR_PHASES`` to 2; update and command strobes and
+parameter sets of evr_adc_if, evr_bal, evr_prot and evr_tlm, and of evr_phmgr
+beyond the moves and the replacement of ``units_2ph``; update and command strobes and
 settings changing in arbitrary clocks of evr_bal, which the pins cannot
 produce; a current tag that names the next phase; random protection traffic
 with resets and hiccup against a cycle model; the hand-back preset with the

@@ -555,3 +555,11 @@ bank_hold_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 bank_hold_min_SEED := 82
 bank_hold_min_DEFINES := EVR_COPY_DEPOSITS
 bank_hold_min_TIMEOUT := 900
+
+# the two-phase build at the top level: phase management and a phase fault
+BENCHES += units_2ph
+units_2ph_TOP := evr_top
+units_2ph_FILES := rtl/evr_default.f
+units_2ph_TEST := dv/top/test_units_2ph.py
+units_2ph_PARAMS := EVR_PHASES=2
+units_2ph_SEED := 77
