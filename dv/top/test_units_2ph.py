@@ -37,7 +37,7 @@ async def test_two_phase_management_and_fault(dut):
     quiet = m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))
     await bring_up(env, [(m.addr("ADC_CFG"), quiet), (m.addr("PHASE_CFG"), word), (m.addr("PH_TIMING"), timing)])
     counts = []
-    for codes in ([5, 5], [200, 200], [5, 5]):
+    for codes in ([5, 5], [300, 300], [5, 5]):
         env.iph_codes = list(codes)
         for _ in range(40):
             counts.append(m.get("STATUS", "COUNT", await env.read_ok(m.addr("STATUS"))))
@@ -54,6 +54,7 @@ async def test_two_phase_management_and_fault(dut):
     check = two_phase_check(env)
     moves = sorted({rule for _, rule, _, _ in check.phase_rules})
     dut._log.info(f"counts {sorted(set(counts))}, rules {moves}, mask {active:#x} -> {after:#x}, faults {faulted:#x}")
-    assert {1, 2} <= set(counts), f"counts {sorted(set(counts))}"
+    assert {1, 2} <= set(counts) and {"add", "drop", "replace"} <= set(moves), \
+        f"counts {sorted(set(counts))}, rules {moves}"
     assert faulted == 1 << victim and after == active ^ 0x3, f"mask {active:#x} -> {after:#x}, faults {faulted:#x}"
     assert not rules.findings, "\n".join(rules.findings[:10])
