@@ -969,8 +969,8 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 57 benches share 10
-models. Each model is a make target of its own, so the models build side by
+the default and the minimal build are one model each: 58 benches share 12
+models (counted from the bench list of ``dv/benches.mk``). Each model is a make target of its own, so the models build side by
 side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
 jobs. The figures and the cover points are in the README. The generated
 table of ``evr_tre_recip_rom.v`` is excluded, with its reason in
