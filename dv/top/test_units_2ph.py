@@ -1,7 +1,7 @@
 import cocotb
 
 import evr_model
-from evr_env import Env, bring_up, commit
+from evr_env import Env, bring_up
 from top_checks import MAP, PhaseCheck, PinRules
 
 PHASES = 2
