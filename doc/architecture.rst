@@ -832,7 +832,10 @@ or, where it names one, a rule of the specification computed in the test:
    * - ``units_phmgr``
      - evr_phmgr
      - hysteresis band and dwell, MANAGE changes, replacement and faults,
-       random traffic, upsets in every triplicated register
+       random traffic, upsets in every triplicated register, two copies of
+       the rotation timer that differ from the third and outvote it, the
+       dwell count and the rotation timer held at 65535 after a deposit near
+       the top
    * - ``units_bal``
      - evr_bal
      - trims under random currents, gains, limits and masks, the
@@ -841,16 +844,25 @@ or, where it names one, a rule of the specification computed in the test:
      - evr_tre
      - each detection condition at its threshold, timeout, exit, blanking,
        re-arm, ramp allowance, abort, random traces, a core reset during an
-       override and during the wait for its hand-back
+       override and during the wait for its hand-back, the hand-back preset
+       after overrides of 4095 clocks (256 samples) at ``TRE_CFG.GAIN`` 255
+       and 0 and after short overrides
    * - ``units_tlm``
      - evr_tlm
      - reads from reset, windows up to 2^12 updates and changes within a
        window, updates 9 clocks apart (the closest spacing), the energy
        carry into the high half and the wrap at 2^48 from deposits
+   * - ``units_2ph``
+     - evr_phmgr
+     - the build with ``EVR_PHASES`` at 2: a shed to one phase, an add back
+       to two, and a phase OCP on the active phase that the idle phase
+       replaces, with every command and presented set against the model at
+       two phases
    * - ``units_cover``
      - evr_rpr
-     - re-anchors with crossed integrator limits, a coverage point that no
-       other bench reached
+     - re-anchors with crossed integrator limits, and a rejection run that
+       saturates at 511 and raises ``FAULT.RPR`` once, two coverage points
+       that no other bench reached
 
 The other top-level benches are listed below. A bench with a ``_min`` twin
 also runs on the minimal build.
@@ -914,7 +926,10 @@ also runs on the minimal build.
    * - ``rpr_top``
      - the shadow on the plant with a load step and a commit, main upsets,
        a held integrator upset at the release of the clamp, latency and a
-       converter of varying latency
+       converter of varying latency; a main integrator moved below IMIN by
+       a two-bit upset that the parity check cannot see, re-anchored into
+       both channels at IMIN, and in lock a pair inverted around the held
+       command
    * - ``rpr_cfg``
      - upsets in one copy of the shared applied words, a bank switch to a
        set with a differing copy and a shadow upset while a write waits
@@ -945,13 +960,14 @@ ramp in ``loop_corners`` and ``phases``, the all-in events in
 Resets in mid-traffic are made by ``top_resets`` and ``reset_traffic``.
 
 These cases of the former unit benches are made by no bench: the two-phase
-parameter sets of evr_adc_if, evr_bal, evr_phmgr, evr_prot and evr_tlm, since
-no top-level bench sets ``EVR_PHASES`` to 2; update and command strobes and
+parameter sets of evr_adc_if, evr_bal, evr_prot and evr_tlm, and of evr_phmgr
+beyond the moves and the replacement of ``units_2ph``; update and command strobes and
 settings changing in arbitrary clocks of evr_bal, which the pins cannot
 produce; a current tag that names the next phase; random protection traffic
 with resets and hiccup against a cycle model; the hand-back preset with the
-sample count, the sum and the gain at their ends; and two copies of a
-triplicated register that differ from the third.
+sum of current differences at the end of its 22-bit range, and samples
+dropped after the count has reached 256, which needs updates closer than 16
+clocks for the whole override.
 
 Coverage
 --------
@@ -960,8 +976,8 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 57 benches share 10
-models. Each model is a make target of its own, so the models build side by
+the default and the minimal build are one model each: 58 benches share 12
+models (counted from the bench list of ``dv/benches.mk``). Each model is a make target of its own, so the models build side by
 side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
 jobs. The figures and the cover points are in the README. The generated
 table of ``evr_tre_recip_rom.v`` is excluded, with its reason in
