@@ -435,7 +435,8 @@ the recursion state itself, and places the rest of the work in four blocks.
      - Work
    * - ``evr_pid_ff``
      - ``u_ff``
-     - Vin capture, reciprocal table and interpolation, feed-forward factor
+     - Vin capture, and the reciprocal table, interpolation and feed-forward
+       factor in an ``evr_ff_factor`` instance
    * - ``evr_pid_out``
      - ``u_out``
      - room from P to the output limits, P + I + D and P + I, output clamp,
@@ -488,7 +489,7 @@ other channel's new P, both as in the main. Each channel captures the error
 and Vin codes from the converter pins itself, on the strobes that evr_adc_if
 accepts, keeps its own copy of the run and hold flags, and forms its own
 feed-forward factor through its own instance of the reciprocal table
-(``evr_rpr_ff``). An upset in a code or flag that the main reads therefore
+(``evr_rpr_ff``, which holds an ``evr_ff_factor`` as the main does). An upset in a code or flag that the main reads therefore
 moves the main alone. A second copy of the error capture feeds the two SKD
 products, so that the load of the code at edge 1 is split over two
 registers. The unit is kept as its own hierarchy so that synthesis

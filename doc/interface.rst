@@ -764,8 +764,9 @@ pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
 error sets ``WARN.STATE`` only, and the state is not repaired.
 
 The groups and their registers, named as they sit under ``u_pid`` in
-``evr_top``. The feed-forward block is ``u_ff``, the output block ``u_out``
-and the writer block ``u_writer``.
+``evr_top``. The feed-forward block is ``u_ff``, with the reciprocal and
+factor registers in its ``u_factor``, the output block ``u_out`` and the
+writer block ``u_writer``.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +776,8 @@ and the writer block ``u_writer``.
      - Registers
    * - edge 0
      - every edge 0
-     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.recip_s0``, ``u_ff.recip_ok_s0``
+     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
+       ``u_ff.u_factor.recip_ok_s0``
    * - previous error
      - edge 1, and edge 0 of a rollback update
      - ``err_prev``
@@ -784,18 +786,19 @@ and the writer block ``u_writer``.
      - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
        ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
-       ``u_ff.ffprod_hi_s1``, ``u_ff.ffprod_lo_s1``, ``u_crossed_s1``,
-       ``d_crossed_s1``, ``u_ff.recip_base_s1``, ``u_ff.recip_step_s1``,
-       ``u_ff.recip_frac_s1``
+       ``u_ff.u_factor.ffprod_hi_s1``, ``u_ff.u_factor.ffprod_lo_s1``,
+       ``u_crossed_s1``, ``d_crossed_s1``, ``u_ff.u_factor.recip_base_s1``,
+       ``u_ff.u_factor.recip_step_s1``, ``u_ff.u_factor.recip_frac_s1``
    * - edge 2
      - every edge 2
-     - ``u_ff.factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``,
+     - ``u_ff.u_factor.factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``,
        ``dpart_lo_s2``, ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``,
-       ``u_out.proom_hi_s2``, ``u_out.proom_lo_s2``, ``u_ff.recip_base_s2``,
-       ``u_ff.recip_drop_s2``
+       ``u_out.proom_hi_s2``, ``u_out.proom_lo_s2``,
+       ``u_ff.u_factor.recip_base_s2``, ``u_ff.u_factor.recip_drop_s2``
    * - edge 3
      - every edge 3
-     - ``integ``, ``u_ff.recip_next``, ``u_ff.recip_next_ok``
+     - ``integ``, ``u_ff.u_factor.recip_next``,
+       ``u_ff.u_factor.recip_next_ok``
    * - derivative state
      - edge 3, and edge 0 of a rollback update
      - ``dstate``

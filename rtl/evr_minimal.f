@@ -21,6 +21,7 @@ rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
 rtl/evr_pid_writer.v
+rtl/evr_ff_factor.v
 rtl/evr_pid_ff.v
 rtl/evr_pid_out.v
 rtl/evr_pid_check.v

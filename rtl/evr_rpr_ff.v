@@ -13,23 +13,6 @@ module evr_rpr_ff (
 
   `include "evr_formats.vh"
 
-  // reciprocal table and feed-forward factor, as in the main
-  localparam integer ROM_INDEX_W = 6;
-  localparam integer ROM_STEP_W = 16;
-  localparam integer ROM_FRAC_W = 4;
-  localparam integer INTERP_W = ROM_STEP_W + ROM_FRAC_W;
-  localparam integer RECIP_LO_W = 6;
-  localparam integer RECIP_MID_W = 6;
-  localparam integer RECIP_HI_W = EVR_RECIP_W - RECIP_MID_W - RECIP_LO_W;
-  localparam integer FFPROD_W = EVR_VIN_W + EVR_RECIP_W;
-  localparam integer FFPROD_HI_W = EVR_VIN_W + RECIP_HI_W;
-  localparam integer FFPROD_MID_W = EVR_VIN_W + RECIP_MID_W;
-  localparam integer FFPROD_LO_W = EVR_VIN_W + RECIP_LO_W;
-  localparam integer FFPROD_SHIFT = 10;
-  localparam [EVR_FF_W-1:0] FF_ONE = EVR_FF_ONE[EVR_FF_W-1:0];
-  localparam [EVR_FF_W-1:0] FF_MAX = {EVR_FF_W{1'b1}};
-  localparam [EVR_VIN_W-1:0] VIN_FLOOR = EVR_RECIP_VMIN[EVR_VIN_W-1:0];
-
   input wire clk;
   input wire rst_n;
   input wire upd_i;
@@ -39,103 +22,31 @@ module evr_rpr_ff (
   input wire [EVR_VIN_W-1:0] vin_i;
   input wire [EVR_VIN_W-1:0] cfg_vin_nom_i;
   input wire cfg_ff_en_i;
-  output reg [EVR_FF_W-1:0] factor_o;
+  output wire [EVR_FF_W-1:0] factor_o;
 
-  reg [EVR_RECIP_W-1:0] recip_s0;
-  reg recip_ok_s0;
-  reg [EVR_RECIP_W-1:0] recip_base_s1;
-  reg [ROM_STEP_W-1:0] recip_step_s1;
-  reg [ROM_FRAC_W-1:0] recip_frac_s1;
-  reg [FFPROD_HI_W-1:0] ffprod_hi_s1;
-  reg [FFPROD_MID_W-1:0] ffprod_mid_s1;
-  reg [FFPROD_LO_W-1:0] ffprod_lo_s1;
-  reg [EVR_RECIP_W-1:0] recip_base_s2;
-  reg [ROM_STEP_W-1:0] recip_drop_s2;
-  reg [EVR_RECIP_W-1:0] recip_next;
-  reg recip_next_ok;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [INTERP_W-1:0] recip_interp;
-  wire [FFPROD_W-1:0] ffprod;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // edge 0: reciprocal of the previous update's vin
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_s0 <= {EVR_RECIP_W{1'b0}};
-      recip_ok_s0 <= 1'b0;
-    end else if (upd_i) begin
-      recip_s0 <= recip_next;
-      recip_ok_s0 <= recip_next_ok;
-    end
-  end
-
-  // edge 1: table lookup; the reciprocal is taken in three pieces to keep
-  // each multiply short
-  wire [  EVR_VIN_W-1:0] vin_floor = (vin_i < VIN_FLOOR) ? VIN_FLOOR : vin_i;
-  wire [  EVR_VIN_W-1:0] vin_offset = vin_floor - VIN_FLOOR;
-  wire [ROM_INDEX_W-1:0] rom_index = vin_offset[EVR_VIN_W-1:ROM_FRAC_W];
-  wire [EVR_RECIP_W-1:0] rom_base;
-  wire [ ROM_STEP_W-1:0] rom_step;
-
-  evr_recip_rom u_recip_rom (
-      .index_i(rom_index),
-      .base_o (rom_base),
-      .step_o (rom_step)
+  // the shadow state is checked against the main by the bounds, so the
+  // parity shares are left open and synthesis removes their trees
+  /* verilator lint_off PINCONNECTEMPTY */
+  evr_ff_factor u_factor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .vld_s1_i(vld_s1_i),
+      .vld_s2_i(vld_s2_i),
+      .vin_s0_i(vin_i),
+      .cfg_vin_nom_i(cfg_vin_nom_i),
+      .cfg_ff_en_i(cfg_ff_en_i),
+      .factor_o(factor_o),
+      .s0_parity_next_o(),
+      .s0_parity_seen_o(),
+      .s1_parity_next_o(),
+      .s1_parity_seen_o(),
+      .s2_parity_next_o(),
+      .s2_parity_seen_o(),
+      .s3_parity_next_o(),
+      .s3_parity_seen_o()
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_base_s1 <= {EVR_RECIP_W{1'b0}};
-      recip_step_s1 <= {ROM_STEP_W{1'b0}};
-      recip_frac_s1 <= {ROM_FRAC_W{1'b0}};
-      ffprod_hi_s1  <= {FFPROD_HI_W{1'b0}};
-      ffprod_mid_s1 <= {FFPROD_MID_W{1'b0}};
-      ffprod_lo_s1  <= {FFPROD_LO_W{1'b0}};
-    end else if (upd_s0_i) begin
-      recip_base_s1 <= rom_base;
-      recip_step_s1 <= rom_step;
-      recip_frac_s1 <= vin_offset[ROM_FRAC_W-1:0];
-      ffprod_hi_s1  <= cfg_vin_nom_i * recip_s0[EVR_RECIP_W-1:RECIP_MID_W+RECIP_LO_W];
-      ffprod_mid_s1 <= cfg_vin_nom_i * recip_s0[RECIP_MID_W+RECIP_LO_W-1:RECIP_LO_W];
-      ffprod_lo_s1  <= cfg_vin_nom_i * recip_s0[RECIP_LO_W-1:0];
-    end
-  end
-
-  // edge 2: factor, the three pieces added in one carry-propagate add
-  assign recip_interp = recip_step_s1 * recip_frac_s1;
-  assign ffprod = {ffprod_hi_s1, {(RECIP_MID_W + RECIP_LO_W) {1'b0}}} +
-      {{RECIP_HI_W{1'b0}}, ffprod_mid_s1, {RECIP_LO_W{1'b0}}} +
-      {{(RECIP_HI_W + RECIP_MID_W) {1'b0}}, ffprod_lo_s1};
-  wire ffprod_over = |ffprod[FFPROD_W-1:EVR_FF_W+FFPROD_SHIFT];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_base_s2 <= {EVR_RECIP_W{1'b0}};
-      recip_drop_s2 <= {ROM_STEP_W{1'b0}};
-      factor_o <= FF_ONE;
-    end else if (vld_s1_i) begin
-      recip_base_s2 <= recip_base_s1;
-      recip_drop_s2 <= recip_interp[INTERP_W-1:ROM_FRAC_W];
-      if (!cfg_ff_en_i || !recip_ok_s0) begin
-        factor_o <= FF_ONE;
-      end else if (ffprod_over) begin
-        factor_o <= FF_MAX;
-      end else begin
-        factor_o <= ffprod[EVR_FF_W+FFPROD_SHIFT-1:FFPROD_SHIFT];
-      end
-    end
-  end
-
-  // edge 3: reciprocal for the next update
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_next <= {EVR_RECIP_W{1'b0}};
-      recip_next_ok <= 1'b0;
-    end else if (vld_s2_i) begin
-      recip_next <= recip_base_s2 - {{(EVR_RECIP_W - ROM_STEP_W) {1'b0}}, recip_drop_s2};
-      recip_next_ok <= 1'b1;
-    end
-  end
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

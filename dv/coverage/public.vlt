@@ -31,6 +31,7 @@ public_flat_rw -module "evr_dpwm" -var "switch_i"
 public_flat_rw -module "evr_pid" -var "*"
 public_flat_rw -module "evr_pid_writer" -var "*"
 public_flat_rw -module "evr_pid_ff" -var "*"
+public_flat_rw -module "evr_ff_factor" -var "*"
 public_flat_rw -module "evr_pid_out" -var "*"
 public_flat_rw -module "evr_pid_check" -var "*"
 public_flat_rw -module "evr_regs_word" -var "parity_q"

@@ -22,7 +22,7 @@ LATE = 10
 
 # how an upset of a register other than the late, command-free default is
 # made and what it does to the state that the next update carries
-EARLY_REGISTERS = ("u_ff.recip_next", "u_ff.recip_next_ok", "u_out.saterr")
+EARLY_REGISTERS = ("u_ff.u_factor.recip_next", "u_ff.u_factor.recip_next_ok", "u_out.saterr")
 CARRIED = {"integ": "integ", "dstate": "dstate", "err_prev": "err_prev", "u_writer.rollback_pending": "rollback"}
 SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 

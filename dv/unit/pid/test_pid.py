@@ -1050,14 +1050,15 @@ async def test_transient_hold(dut):
 
 # every register of the state check, under evr_pid and its blocks
 CHECKED_REGISTERS = (
-    "run_s0", "u_ff.vin_s0", "u_ff.recip_s0", "u_ff.recip_ok_s0", "err_prev",
+    "run_s0", "u_ff.vin_s0", "u_ff.u_factor.recip_s0", "u_ff.u_factor.recip_ok_s0", "err_prev",
     "kp_e_s1", "ki_e_s1", "kd_e_s1", "kd_eprev_s1", "kaw_shi_s1", "kaw_slo_s1",
     "alpha_dhh_s1", "alpha_dhl_s1", "alpha_dlh_s1", "alpha_dll_s1", "iroom_hi_s1", "iroom_lo_s1",
-    "u_ff.ffprod_hi_s1", "u_ff.ffprod_lo_s1", "u_crossed_s1", "d_crossed_s1",
-    "u_ff.recip_base_s1", "u_ff.recip_step_s1", "u_ff.recip_frac_s1",
-    "u_ff.factor_s2", "integ_inc_s2", "dpart_hi_s2", "dpart_lo_s2", "dfit_s2", "dfit_up_s2", "dfit_down_s2",
-    "u_out.proom_hi_s2", "u_out.proom_lo_s2", "u_ff.recip_base_s2", "u_ff.recip_drop_s2",
-    "integ", "u_ff.recip_next", "u_ff.recip_next_ok", "dstate",
+    "u_ff.u_factor.ffprod_hi_s1", "u_ff.u_factor.ffprod_lo_s1", "u_crossed_s1", "d_crossed_s1",
+    "u_ff.u_factor.recip_base_s1", "u_ff.u_factor.recip_step_s1", "u_ff.u_factor.recip_frac_s1",
+    "u_ff.u_factor.factor_s2", "integ_inc_s2", "dpart_hi_s2", "dpart_lo_s2", "dfit_s2", "dfit_up_s2",
+    "dfit_down_s2",
+    "u_out.proom_hi_s2", "u_out.proom_lo_s2", "u_ff.u_factor.recip_base_s2", "u_ff.u_factor.recip_drop_s2",
+    "integ", "u_ff.u_factor.recip_next", "u_ff.u_factor.recip_next_ok", "dstate",
     "u_out.u_s4", "u_out.v_s4", "u_out.u_above_s4", "u_out.u_under_s4", "u_out.vroom_hi_s4",
     "u_out.vroom_lo_s4", "u_out.v_under_s4",
     "u_out.duty_hi_s5", "u_out.duty_lo_s5", "u_out.saterr", "u_out.duty_s6_o", "u_check.parity",
