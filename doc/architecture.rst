@@ -470,7 +470,10 @@ pulse on ``pid_state_err``, with the next ``pid_vld_s6``. Every writer loads the
 parity of what it writes, so the check never fires in a fault-free run. The
 parity trees sit after the logic that forms their registers, so no add or
 multiply is added to a stage, and each edge-1 product register has a parity
-bit of its own to keep its tree at most six levels deep. The applied settings
+bit of its own to keep its tree at most six levels deep. The duty product of
+edge 5 is held in four pieces of 9 x 8 bits, which are checked by residues
+modulo 3 instead, formed from the multiplier operands, because a parity tree
+behind the duty multipliers was the deepest path of the design. The applied settings
 are checked in evr_regs and are not covered. A testbench that deposits into
 the covered registers defines ``EVR_PID_DEPOSITS``, which leaves out the
 checker assertions that compare register contents with the values written.

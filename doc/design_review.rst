@@ -610,8 +610,14 @@ yet. Those rows are also in the known-issues list of the README.
      - Each edge-1 register has a parity bit of its own, which keeps the tree
        after a multiply short. The unit alone met the clock by +16.4 ps in a
        synthesis run of evr_pid. The whole design is timed by ``make synth``.
+       The parity of the two edge-5 duty pieces of 18 x 8 bits still
+       followed their multipliers and was the deepest path of the design
+       (+13.2 ps). The product is now taken in four pieces of 9 x 8 bits,
+       and each piece is checked by a residue modulo 3 formed from the
+       operands, so no tree follows a multiplier.
      - ``make synth`` (see the README for the figure of the design as
-       delivered)
+       delivered), ``pid_upsets::test_state_check_sees_upsets`` (residue
+       registers and pieces included)
    * - DR-45
      - An upset in a pipeline register after its last read of the update
        (``kd_eprev_s1`` after edge 2) changes no command but raises

@@ -748,6 +748,18 @@ writes, so the check never fires in a fault-free run, whichever writer
 (start value, rollback, hand-back preset, recompute, hold or accumulate)
 supplies the state.
 
+The duty product of edge 5 is held in four pieces, the high and the low nine
+bits of the clamped command u (with its two fraction bits) each times the
+high and the low byte of f. The pieces are checked by a residue modulo 3
+instead of a parity bit. Each piece is a group of its own with a 2-bit
+residue register, which loads with the piece from the product of the
+residues of its two operands and resets to 0. In every clock the residue of
+the piece as it stands is compared with the register. A single-bit change of
+a piece moves its value by a power of two, which is never a multiple of 3,
+and a single-bit change of a residue register leaves a code that differs
+from the residue of the piece, so either is a mismatch with the same timing
+as a parity group.
+
 A mismatch appears in a clock when a group mismatches in that clock and did
 not in the clock before. Each group is followed on its own, so a group that
 stays wrong does not hide a later upset in another group. ``pid_state_err`` is high in the clock
@@ -809,7 +821,13 @@ writer block ``u_writer``.
        ``u_out.v_under_s4``
    * - edge 5
      - every edge 5
-     - ``u_out.duty_hi_s5``, ``u_out.duty_lo_s5``, ``u_out.saterr``
+     - ``u_out.saterr``
+   * - duty pieces, each piece and its residue a group of its own
+     - every edge 5
+     - ``u_out.duty_hh_s5``, ``u_out.duty_hh_res_s5``, ``u_out.duty_hl_s5``,
+       ``u_out.duty_hl_res_s5``, ``u_out.duty_lh_s5``,
+       ``u_out.duty_lh_res_s5``, ``u_out.duty_ll_s5``,
+       ``u_out.duty_ll_res_s5``
    * - command
      - every edge 6
      - ``u_out.duty_s6_o``
@@ -851,9 +869,10 @@ of the strobes, of the applied settings and of the pulse timing stay in.
 The parity tree of a group sits after the logic that forms its registers, so
 no carry-propagate add or multiply is added to a stage, and the latency is
 unchanged. The edge-1 registers each take a parity bit of their own, so that
-the tree after each product is at most six levels deep. The parity bits are
-``u_pid.u_check.parity``, one bit for each group above the writer's, and
-``u_pid.u_writer.parity``.
+the tree after each product is at most six levels deep. The residues of the
+duty pieces are formed from the multiplier operands, so no tree follows the
+edge-5 products. The parity bits are ``u_pid.u_check.parity``, one bit for
+each parity group above the writer's, and ``u_pid.u_writer.parity``.
 
 Reference
 =========

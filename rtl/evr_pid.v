@@ -543,6 +543,10 @@ module evr_pid (
   assign pid_integ_o  = integ;
   assign pid_dstate_o = dstate;
 
+  // residue checks of the four duty product pieces, each followed as a group
+  localparam integer RESIDUE_N = 4;
+  wire [RESIDUE_N-1:0] duty_residue_bad;
+
   evr_pid_out u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -570,6 +574,7 @@ module evr_pid (
       .s4_parity_seen_o(s4_parity_seen),
       .s5_parity_next_o(s5_parity_next),
       .s5_parity_seen_o(s5_parity_seen),
+      .duty_residue_bad_o(duty_residue_bad),
       .cmd_parity_next_o(cmd_parity_next),
       .cmd_parity_seen_o(cmd_parity_seen)
   );
@@ -694,7 +699,7 @@ module evr_pid (
 
   evr_pid_check #(
       .GROUP_N(GROUP_N),
-      .OTHER_N(WRITER_PARITY_N),
+      .OTHER_N(RESIDUE_N + WRITER_PARITY_N),
       .RESET_PARITY(PARITY_RESET)
   ) u_check (
       .clk(clk),
@@ -702,7 +707,7 @@ module evr_pid (
       .write_i({{S1_N{upd_s0_i}}, parity_write}),
       .parity_next_i({s1_next, parity_next}),
       .parity_seen_i({s1_seen, parity_seen}),
-      .other_bad_i(writer_parity_err),
+      .other_bad_i({duty_residue_bad, writer_parity_err}),
       .report_i(vld_s5),
       .state_err_o(pid_state_err_o)
   );

@@ -25,6 +25,7 @@ module evr_pid_out (
     s4_parity_seen_o,
     s5_parity_next_o,
     s5_parity_seen_o,
+    duty_residue_bad_o,
     cmd_parity_next_o,
     cmd_parity_seen_o
 );
@@ -44,11 +45,24 @@ module evr_pid_out (
   localparam integer U_LOW = EVR_ACC_FRAC - UI_FRAC;
   localparam integer U_TOP = EVR_CMD_W + EVR_ACC_FRAC;
   localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
-  localparam integer FF_PIECE_W = EVR_FF_W / 2;
-  localparam integer DUTY_PIECE_W = UI_W + FF_PIECE_W;
   localparam integer DUTY_PROD_W = UI_W + EVR_FF_W;
   localparam integer DUTY_SHIFT = EVR_FF_FRAC + UI_FRAC;
   localparam integer DROOM_W = DUTY_PROD_W + 1;
+
+  // duty product in four pieces of 9 x 8 bits, each with its residue
+  // modulo 3
+  localparam integer UI_LO_W = 9;
+  localparam integer UI_HI_W = UI_W - UI_LO_W;
+  localparam integer FF_LO_W = 8;
+  localparam integer FF_HI_W = EVR_FF_W - FF_LO_W;
+  localparam integer DUTY_HH_W = UI_HI_W + FF_HI_W;
+  localparam integer DUTY_HL_W = UI_HI_W + FF_LO_W;
+  localparam integer DUTY_LH_W = UI_LO_W + FF_HI_W;
+  localparam integer DUTY_LL_W = UI_LO_W + FF_LO_W;
+  localparam integer DUTY_PIECE_N = 4;
+  localparam integer RESIDUE_W = 2;
+  localparam integer DIGIT_N = 16;
+  localparam integer DIGITS_W = 2 * DIGIT_N;
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +90,7 @@ module evr_pid_out (
   output wire s4_parity_seen_o;
   output wire s5_parity_next_o;
   output wire s5_parity_seen_o;
+  output wire [DUTY_PIECE_N-1:0] duty_residue_bad_o;
   output wire cmd_parity_next_o;
   output wire cmd_parity_seen_o;
 
@@ -93,8 +108,14 @@ module evr_pid_out (
   reg [UC_W-1:0] v_s4;
 
   // edge 5
-  reg [DUTY_PIECE_W-1:0] duty_hi_s5;
-  reg [DUTY_PIECE_W-1:0] duty_lo_s5;
+  reg [DUTY_HH_W-1:0] duty_hh_s5;
+  reg [DUTY_HL_W-1:0] duty_hl_s5;
+  reg [DUTY_LH_W-1:0] duty_lh_s5;
+  reg [DUTY_LL_W-1:0] duty_ll_s5;
+  reg [RESIDUE_W-1:0] duty_hh_res_s5;
+  reg [RESIDUE_W-1:0] duty_hl_res_s5;
+  reg [RESIDUE_W-1:0] duty_lh_res_s5;
+  reg [RESIDUE_W-1:0] duty_ll_res_s5;
   reg signed [EVR_SATERR_W-1:0] saterr;
 
   // full-width sums of which only a slice is kept: the low bits fall below
@@ -108,6 +129,53 @@ module evr_pid_out (
   wire signed [UROOM_W-1:0] vroom_lo;
   wire [DUTY_PROD_W-1:0] duty_prod;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // sum of two residues modulo 3
+  function [RESIDUE_W-1:0] mod3_add;
+    input [RESIDUE_W-1:0] a;
+    input [RESIDUE_W-1:0] b;
+    reg [RESIDUE_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd3) ? sum[RESIDUE_W-1:0] - 2'd3 : sum[RESIDUE_W-1:0];
+    end
+  endfunction
+
+  // every base-4 digit weighs 1 modulo 3, so the digits are summed in a
+  // balanced tree, in place
+  function [RESIDUE_W-1:0] mod3_of;
+    input [DIGITS_W-1:0] value;
+    reg [DIGITS_W-1:0] node;
+    integer count;
+    integer i;
+    begin
+      for (i = 0; i < DIGIT_N; i = i + 1) begin
+        node[2*i+:2] = (value[2*i+:2] == 2'd3) ? 2'd0 : value[2*i+:2];
+      end
+      for (count = DIGIT_N >> 1; count > 0; count = count >> 1) begin
+        for (i = 0; i < count; i = i + 1) begin
+          node[2*i+:2] = mod3_add(node[4*i+:2], node[4*i+2+:2]);
+        end
+      end
+      mod3_of = node[1:0];
+    end
+  endfunction
+
+  function [RESIDUE_W-1:0] mod3_mul;
+    input [RESIDUE_W-1:0] a;
+    input [RESIDUE_W-1:0] b;
+    begin
+      if (a == 2'd0 || b == 2'd0) begin
+        mod3_mul = 2'd0;
+      end else if (a == 2'd1) begin
+        mod3_mul = b;
+      end else if (b == 2'd1) begin
+        mod3_mul = a;
+      end else begin
+        mod3_mul = 2'd1;
+      end
+    end
+  endfunction
 
   // edge 2: room from P to each output limit
   wire signed [UROOM_W-1:0] kp_wide = {{(UROOM_W - KE_W) {kp_e_i[KE_W-1]}}, kp_e_i};
@@ -222,25 +290,89 @@ module evr_pid_out (
     end
   end
 
-  wire [DUTY_PIECE_W-1:0] duty_hi_next = ui * factor_i[EVR_FF_W-1:FF_PIECE_W];
-  wire [DUTY_PIECE_W-1:0] duty_lo_next = ui * factor_i[FF_PIECE_W-1:0];
+  // The product is taken in four pieces of 9 x 8 bits, because one of 18 x 8
+  // bits did not close at the slow corner.
+  wire [UI_HI_W-1:0] ui_hi = ui[UI_W-1:UI_LO_W];
+  wire [UI_LO_W-1:0] ui_lo = ui[UI_LO_W-1:0];
+  wire [FF_HI_W-1:0] factor_hi = factor_i[EVR_FF_W-1:FF_LO_W];
+  wire [FF_LO_W-1:0] factor_lo = factor_i[FF_LO_W-1:0];
+  wire [DUTY_HH_W-1:0] duty_hh_next = ui_hi * factor_hi;
+  wire [DUTY_HL_W-1:0] duty_hl_next = ui_hi * factor_lo;
+  wire [DUTY_LH_W-1:0] duty_lh_next = ui_lo * factor_hi;
+  wire [DUTY_LL_W-1:0] duty_ll_next = ui_lo * factor_lo;
+
+  // The pieces are checked by their residues modulo 3, which are taken from
+  // the operands and not from the products, so that no tree follows the
+  // multipliers. The clamp flags pick the residues of the command as well.
+  wire [UI_W-1:0] umax_ui = {cfg_umax_i, {UI_FRAC{1'b0}}};
+  wire [UI_W-1:0] umin_ui = {cfg_umin_i, {UI_FRAC{1'b0}}};
+  wire [RESIDUE_W-1:0] umax_hi_res = mod3_of(
+      {{(DIGITS_W - UI_HI_W) {1'b0}}, umax_ui[UI_W-1:UI_LO_W]}
+  );
+  wire [RESIDUE_W-1:0] umax_lo_res = mod3_of({{(DIGITS_W - UI_LO_W) {1'b0}}, umax_ui[UI_LO_W-1:0]});
+  wire [RESIDUE_W-1:0] umin_hi_res = mod3_of(
+      {{(DIGITS_W - UI_HI_W) {1'b0}}, umin_ui[UI_W-1:UI_LO_W]}
+  );
+  wire [RESIDUE_W-1:0] umin_lo_res = mod3_of({{(DIGITS_W - UI_LO_W) {1'b0}}, umin_ui[UI_LO_W-1:0]});
+  wire [RESIDUE_W-1:0] u_hi_res = mod3_of({{(DIGITS_W - UI_HI_W) {1'b0}}, u_s4[UI_W-1:UI_LO_W]});
+  wire [RESIDUE_W-1:0] u_lo_res = mod3_of({{(DIGITS_W - UI_LO_W) {1'b0}}, u_s4[UI_LO_W-1:0]});
+  wire [RESIDUE_W-1:0] factor_hi_res = mod3_of({{(DIGITS_W - FF_HI_W) {1'b0}}, factor_hi});
+  wire [RESIDUE_W-1:0] factor_lo_res = mod3_of({{(DIGITS_W - FF_LO_W) {1'b0}}, factor_lo});
+
+  reg [RESIDUE_W-1:0] ui_hi_res;
+  reg [RESIDUE_W-1:0] ui_lo_res;
+  always @(*) begin
+    if (u_over) begin
+      ui_hi_res = umax_hi_res;
+      ui_lo_res = umax_lo_res;
+    end else if (u_under_s4) begin
+      ui_hi_res = umin_hi_res;
+      ui_lo_res = umin_lo_res;
+    end else begin
+      ui_hi_res = u_hi_res;
+      ui_lo_res = u_lo_res;
+    end
+  end
+
+  wire [RESIDUE_W-1:0] duty_hh_res_next = mod3_mul(ui_hi_res, factor_hi_res);
+  wire [RESIDUE_W-1:0] duty_hl_res_next = mod3_mul(ui_hi_res, factor_lo_res);
+  wire [RESIDUE_W-1:0] duty_lh_res_next = mod3_mul(ui_lo_res, factor_hi_res);
+  wire [RESIDUE_W-1:0] duty_ll_res_next = mod3_mul(ui_lo_res, factor_lo_res);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      duty_hi_s5 <= {DUTY_PIECE_W{1'b0}};
-      duty_lo_s5 <= {DUTY_PIECE_W{1'b0}};
+      duty_hh_s5 <= {DUTY_HH_W{1'b0}};
+      duty_hl_s5 <= {DUTY_HL_W{1'b0}};
+      duty_lh_s5 <= {DUTY_LH_W{1'b0}};
+      duty_ll_s5 <= {DUTY_LL_W{1'b0}};
+      duty_hh_res_s5 <= {RESIDUE_W{1'b0}};
+      duty_hl_res_s5 <= {RESIDUE_W{1'b0}};
+      duty_lh_res_s5 <= {RESIDUE_W{1'b0}};
+      duty_ll_res_s5 <= {RESIDUE_W{1'b0}};
       saterr <= {EVR_SATERR_W{1'b0}};
     end else if (vld_s4_i) begin
-      duty_hi_s5 <= duty_hi_next;
-      duty_lo_s5 <= duty_lo_next;
+      duty_hh_s5 <= duty_hh_next;
+      duty_hl_s5 <= duty_hl_next;
+      duty_lh_s5 <= duty_lh_next;
+      duty_ll_s5 <= duty_ll_next;
+      duty_hh_res_s5 <= duty_hh_res_next;
+      duty_hl_res_s5 <= duty_hl_res_next;
+      duty_lh_res_s5 <= duty_lh_res_next;
+      duty_ll_res_s5 <= duty_ll_res_next;
       saterr <= saterr_next;
     end
   end
 
   // edge 6: duty product with the clamp compares beside it
   // the raw duty passes DMAX exactly when the product passes {DMAX, all ones}
-  wire signed [DROOM_W-1:0] duty_hi_term = {1'b0, duty_hi_s5, {FF_PIECE_W{1'b0}}};
-  wire signed [DROOM_W-1:0] duty_lo_term = {{(DROOM_W - DUTY_PIECE_W) {1'b0}}, duty_lo_s5};
+  // the outer pieces do not overlap and are joined without an add
+  wire signed [DROOM_W-1:0] duty_outer_term = {1'b0, duty_hh_s5, duty_ll_s5};
+  wire signed [DROOM_W-1:0] duty_hl_term = {
+    {(DROOM_W - DUTY_HL_W - UI_LO_W) {1'b0}}, duty_hl_s5, {UI_LO_W{1'b0}}
+  };
+  wire signed [DROOM_W-1:0] duty_lh_term = {
+    {(DROOM_W - DUTY_LH_W - FF_LO_W) {1'b0}}, duty_lh_s5, {FF_LO_W{1'b0}}
+  };
   wire signed [DROOM_W-1:0] dmax_edge = {
     {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmax_i, {DUTY_SHIFT{1'b1}}
   };
@@ -248,9 +380,10 @@ module evr_pid_out (
     {(DROOM_W - EVR_DUTY_W - DUTY_SHIFT) {1'b0}}, cfg_dmin_i, {DUTY_SHIFT{1'b0}}
   };
 
-  assign duty_prod = {duty_hi_s5, {FF_PIECE_W{1'b0}}} + {{FF_PIECE_W{1'b0}}, duty_lo_s5};
-  wire signed [DROOM_W-1:0] duty_above = dmax_edge - duty_hi_term - duty_lo_term;
-  wire signed [DROOM_W-1:0] duty_below = duty_hi_term + duty_lo_term - dmin_edge;
+  assign duty_prod = {duty_hh_s5, duty_ll_s5} + duty_hl_term[DUTY_PROD_W-1:0] +
+      duty_lh_term[DUTY_PROD_W-1:0];
+  wire signed [DROOM_W-1:0] duty_above = dmax_edge - duty_outer_term - duty_hl_term - duty_lh_term;
+  wire signed [DROOM_W-1:0] duty_below = duty_outer_term + duty_hl_term + duty_lh_term - dmin_edge;
 
   reg [EVR_DUTY_W-1:0] duty_next;
   always @(*) begin
@@ -288,8 +421,16 @@ module evr_pid_out (
   };
   assign s4_parity_seen_o = ^{u_s4, u_above_s4, u_under_s4, vroom_hi_s4, vroom_lo_s4, v_under_s4, v_s4};
 
-  assign s5_parity_next_o = ^{duty_hi_next, duty_lo_next, saterr_next};
-  assign s5_parity_seen_o = ^{duty_hi_s5, duty_lo_s5, saterr};
+  assign s5_parity_next_o = ^saterr_next;
+  assign s5_parity_seen_o = ^saterr;
+
+  // residue check of the duty pieces, one group each
+  assign duty_residue_bad_o = {
+    mod3_of({{(DIGITS_W - DUTY_HH_W) {1'b0}}, duty_hh_s5}) != duty_hh_res_s5,
+    mod3_of({{(DIGITS_W - DUTY_HL_W) {1'b0}}, duty_hl_s5}) != duty_hl_res_s5,
+    mod3_of({{(DIGITS_W - DUTY_LH_W) {1'b0}}, duty_lh_s5}) != duty_lh_res_s5,
+    mod3_of({{(DIGITS_W - DUTY_LL_W) {1'b0}}, duty_ll_s5}) != duty_ll_res_s5
+  };
 
   assign cmd_parity_next_o = ^duty_next;
   assign cmd_parity_seen_o = ^duty_s6_o;
