@@ -435,7 +435,8 @@ the recursion state itself, and places the rest of the work in four blocks.
      - Work
    * - ``evr_pid_ff``
      - ``u_ff``
-     - Vin capture, reciprocal table and interpolation, feed-forward factor
+     - Vin capture, and the reciprocal table, interpolation and feed-forward
+       factor in an ``evr_ff_factor`` instance
    * - ``evr_pid_out``
      - ``u_out``
      - room from P to the output limits, P + I + D and P + I, output clamp,
@@ -469,7 +470,10 @@ pulse on ``pid_state_err``, with the next ``pid_vld_s6``. Every writer loads the
 parity of what it writes, so the check never fires in a fault-free run. The
 parity trees sit after the logic that forms their registers, so no add or
 multiply is added to a stage, and each edge-1 product register has a parity
-bit of its own to keep its tree at most six levels deep. The applied settings
+bit of its own to keep its tree at most six levels deep. The duty product of
+edge 5 is held in four pieces of 9 x 8 bits, which are checked by residues
+modulo 3 instead, formed from the multiplier operands, because a parity tree
+behind the duty multipliers was the deepest path of the design. The applied settings
 are checked in evr_regs and are not covered. A testbench that deposits into
 the covered registers defines ``EVR_PID_DEPOSITS``, which leaves out the
 checker assertions that compare register contents with the values written.
@@ -488,7 +492,7 @@ other channel's new P, both as in the main. Each channel captures the error
 and Vin codes from the converter pins itself, on the strobes that evr_adc_if
 accepts, keeps its own copy of the run and hold flags, and forms its own
 feed-forward factor through its own instance of the reciprocal table
-(``evr_rpr_ff``). An upset in a code or flag that the main reads therefore
+(``evr_rpr_ff``, which holds an ``evr_ff_factor`` as the main does). An upset in a code or flag that the main reads therefore
 moves the main alone. A second copy of the error capture feeds the two SKD
 products, so that the load of the code at edge 1 is split over two
 registers. The unit is kept as its own hierarchy so that synthesis

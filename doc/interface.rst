@@ -748,6 +748,18 @@ writes, so the check never fires in a fault-free run, whichever writer
 (start value, rollback, hand-back preset, recompute, hold or accumulate)
 supplies the state.
 
+The duty product of edge 5 is held in four pieces, the high and the low nine
+bits of the clamped command u (with its two fraction bits) each times the
+high and the low byte of f. The pieces are checked by a residue modulo 3
+instead of a parity bit. Each piece is a group of its own with a 2-bit
+residue register, which loads with the piece from the product of the
+residues of its two operands and resets to 0. In every clock the residue of
+the piece as it stands is compared with the register. A single-bit change of
+a piece moves its value by a power of two, which is never a multiple of 3,
+and a single-bit change of a residue register leaves a code that differs
+from the residue of the piece, so either is a mismatch with the same timing
+as a parity group.
+
 A mismatch appears in a clock when a group mismatches in that clock and did
 not in the clock before. Each group is followed on its own, so a group that
 stays wrong does not hide a later upset in another group. ``pid_state_err`` is high in the clock
@@ -764,8 +776,9 @@ pulse sets ``WARN.STATE``. In the minimal build, which has no shadow, a state
 error sets ``WARN.STATE`` only, and the state is not repaired.
 
 The groups and their registers, named as they sit under ``u_pid`` in
-``evr_top``. The feed-forward block is ``u_ff``, the output block ``u_out``
-and the writer block ``u_writer``.
+``evr_top``. The feed-forward block is ``u_ff``, with the reciprocal and
+factor registers in its ``u_factor``, the output block ``u_out`` and the
+writer block ``u_writer``.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +788,8 @@ and the writer block ``u_writer``.
      - Registers
    * - edge 0
      - every edge 0
-     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.recip_s0``, ``u_ff.recip_ok_s0``
+     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
+       ``u_ff.u_factor.recip_ok_s0``
    * - previous error
      - edge 1, and edge 0 of a rollback update
      - ``err_prev``
@@ -784,18 +798,19 @@ and the writer block ``u_writer``.
      - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
        ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
-       ``u_ff.ffprod_hi_s1``, ``u_ff.ffprod_lo_s1``, ``u_crossed_s1``,
-       ``d_crossed_s1``, ``u_ff.recip_base_s1``, ``u_ff.recip_step_s1``,
-       ``u_ff.recip_frac_s1``
+       ``u_ff.u_factor.ffprod_hi_s1``, ``u_ff.u_factor.ffprod_lo_s1``,
+       ``u_crossed_s1``, ``d_crossed_s1``, ``u_ff.u_factor.recip_base_s1``,
+       ``u_ff.u_factor.recip_step_s1``, ``u_ff.u_factor.recip_frac_s1``
    * - edge 2
      - every edge 2
-     - ``u_ff.factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``,
+     - ``u_ff.u_factor.factor_s2``, ``integ_inc_s2``, ``dpart_hi_s2``,
        ``dpart_lo_s2``, ``dfit_s2``, ``dfit_up_s2``, ``dfit_down_s2``,
-       ``u_out.proom_hi_s2``, ``u_out.proom_lo_s2``, ``u_ff.recip_base_s2``,
-       ``u_ff.recip_drop_s2``
+       ``u_out.proom_hi_s2``, ``u_out.proom_lo_s2``,
+       ``u_ff.u_factor.recip_base_s2``, ``u_ff.u_factor.recip_drop_s2``
    * - edge 3
      - every edge 3
-     - ``integ``, ``u_ff.recip_next``, ``u_ff.recip_next_ok``
+     - ``integ``, ``u_ff.u_factor.recip_next``,
+       ``u_ff.u_factor.recip_next_ok``
    * - derivative state
      - edge 3, and edge 0 of a rollback update
      - ``dstate``
@@ -806,7 +821,13 @@ and the writer block ``u_writer``.
        ``u_out.v_under_s4``
    * - edge 5
      - every edge 5
-     - ``u_out.duty_hi_s5``, ``u_out.duty_lo_s5``, ``u_out.saterr``
+     - ``u_out.saterr``
+   * - duty pieces, each piece and its residue a group of its own
+     - every edge 5
+     - ``u_out.duty_hh_s5``, ``u_out.duty_hh_res_s5``, ``u_out.duty_hl_s5``,
+       ``u_out.duty_hl_res_s5``, ``u_out.duty_lh_s5``,
+       ``u_out.duty_lh_res_s5``, ``u_out.duty_ll_s5``,
+       ``u_out.duty_ll_res_s5``
    * - command
      - every edge 6
      - ``u_out.duty_s6_o``
@@ -848,9 +869,10 @@ of the strobes, of the applied settings and of the pulse timing stay in.
 The parity tree of a group sits after the logic that forms its registers, so
 no carry-propagate add or multiply is added to a stage, and the latency is
 unchanged. The edge-1 registers each take a parity bit of their own, so that
-the tree after each product is at most six levels deep. The parity bits are
-``u_pid.u_check.parity``, one bit for each group above the writer's, and
-``u_pid.u_writer.parity``.
+the tree after each product is at most six levels deep. The residues of the
+duty pieces are formed from the multiplier operands, so no tree follows the
+edge-5 products. The parity bits are ``u_pid.u_check.parity``, one bit for
+each parity group above the writer's, and ``u_pid.u_writer.parity``.
 
 Reference
 =========
