@@ -34,6 +34,10 @@ else
 TEST_BENCHES := $(filter-out $(SLOW_BENCHES),$(ALL_BENCHES))
 endif
 
+# benches ordered by their wall-clock limit, highest first, so that under -j the longest start first
+longest_first = $(shell printf '%s\n' $(foreach b,$(1),$(or $($(b)_TIMEOUT),$(BENCH_TIMEOUT)):$(b)) | \
+  sort -t: -k1,1nr -s | cut -d: -f2)
+
 # file lists (.f) and single sources
 source_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 
@@ -44,7 +48,10 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
-ci: lint test elab coverage formal mutants
+# make starts the goals' jobs in this order and goes back to the front whenever a job ends, so
+# the longest chains come first: the bounded proof of commit, the coverage models with the
+# benches behind them, then the benches, the mutants and the short checks
+ci: formal coverage test mutants elab lint
 
 include tools/tools.mk
 include tools/synth.mk
@@ -91,7 +98,7 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	  -f $($*_FILES)
 
 # simulation
-test: $(addprefix sim-,$(filter $(BENCHES),$(TEST_BENCHES))) \
+test: $(addprefix sim-,$(call longest_first,$(filter $(BENCHES),$(TEST_BENCHES)))) \
       $(addprefix pytest-,$(filter $(PYTEST_BENCHES),$(TEST_BENCHES)))
 	@$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(SIM_DIR) --known $(KNOWN_FAILURES) \
 	  --summary $(SIM_DIR)/summary.txt $(TEST_BENCHES)
@@ -132,7 +139,7 @@ VERILATOR_COV_BUILD := --public-depth 1 dv/coverage/public.vlt \
 # share one model. make test still runs that assertion in every bench that makes no deposit.
 cov_defines = $(sort $($(1)_DEFINES) $(if $(filter evr_top,$($(1)_TOP)),EVR_COPY_DEPOSITS))
 
-verilator_cov_args = --cc --exe --build --top-module $($(1)_TOP) \
+verilator_cov_args = --cc --exe --top-module $($(1)_TOP) \
   --vpi --prefix Vtop -o Vtop \
   $(VERILATOR_COV_FLAGS) $(VERILATOR_COV_BUILD) \
   +incdir+$(RTL_INCDIR) \
@@ -142,6 +149,8 @@ verilator_cov_args = --cc --exe --build --top-module $($(1)_TOP) \
 
 # benches with the same build arguments share one model, named by a hash of them. Each model
 # is a target of its own, so make builds the models side by side before the runs that need them.
+# The compile of a model is a sub-make on the job server of a run with -j, so the models and the
+# benches share its slots; without -j it takes COV_BUILD_JOBS jobs of its own.
 COV_GOALS := $(filter ci coverage cov-%,$(or $(MAKECMDGOALS),ci))
 ifneq ($(COV_GOALS),)
 $(foreach b,$(BENCHES),$(eval COV_KEY_$(b) := $(shell printf '%s' '$(call verilator_cov_args,$(b))' | md5sum | cut -c1-12)))
@@ -161,7 +170,7 @@ cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
 
 .PHONY: coverage $(addprefix cov-,$(BENCHES)) $(COV_MODELS)
 
-coverage: $(addprefix cov-,$(COV_BENCHES))
+coverage: $(addprefix cov-,$(call longest_first,$(COV_BENCHES)))
 	@status=0; \
 	$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(COV_DIR) --known $(KNOWN_FAILURES) \
 	  --summary $(COV_DIR)/summary.txt $(COV_BENCHES) || status=1; \
@@ -182,10 +191,11 @@ $(COV_MODELS): cov-model-%: | $(VENV_STAMP)
 	@mkdir -p $(COV_DIR)/build-$*
 	@libdir=$$($(VENV_BIN)/cocotb-config --lib-dir) && \
 	  share=$$($(VENV_BIN)/cocotb-config --share) && \
-	  verilator $(call verilator_cov_args,$(COV_BENCH_OF_$*)) -Mdir $(COV_DIR)/build-$* \
-	    --build-jobs $(COV_BUILD_JOBS) \
+	  { verilator $(call verilator_cov_args,$(COV_BENCH_OF_$*)) -Mdir $(COV_DIR)/build-$* \
 	    -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
-	    $$share/lib/verilator/verilator.cpp \
+	    $$share/lib/verilator/verilator.cpp && \
+	    $(MAKE) --no-print-directory -C $(COV_DIR)/build-$* -f Vtop.mk \
+	      $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(COV_BUILD_JOBS)); } \
 	    > $(COV_DIR)/build-$*/build.log 2>&1 || \
 	    { tail -n 30 $(COV_DIR)/build-$*/build.log; echo "coverage model $* ($(COV_BENCH_OF_$*)): build FAILED"; exit 1; }
 	@echo "coverage model $* ($(COV_BENCH_OF_$*)): built"
