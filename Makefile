@@ -159,11 +159,16 @@ $(foreach b,$(BENCHES),$(eval cov-$(b): cov-model-$(COV_KEY_$(b))))
 endif
 COV_MODELS := $(sort $(foreach b,$(BENCHES),$(addprefix cov-model-,$(COV_KEY_$(b)))))
 
+# cocotb's environment for one bench, after cocotb_paths in the same shell line
+cocotb_paths = libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
+  entry=$$($(VENV_BIN)/cocotb-config --pygpi-entry-point)
 cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
   COCOTB_TOPLEVEL=$($(1)_TOP) \
   COCOTB_RANDOM_SEED=$($(1)_SEED) \
   COCOTB_RESULTS_FILE=cocotb_results.xml \
   COCOTB_ANSI_OUTPUT=0 \
+  PYGPI_PYTHON_BIN=$(VENV_BIN)/python \
+  GPI_USERS="$$libpython;$$entry" \
   PYTHONPATH=$(call bench_pythonpath,$(1)) \
   EVR_BENCH_PARAMS="$($(1)_PARAMS)" \
   EVR_BENCH_DEFINES="$($(1)_DEFINES)"
@@ -205,12 +210,8 @@ $(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
 	@ln -s $(ROOT)/rtl $(COV_DIR)/$*/rtl
 	@ln -s $(ROOT)/dv $(COV_DIR)/$*/dv
 	@ln -s $(COV_DIR)/build-$(COV_KEY_$*) $(COV_DIR)/$*/obj
-	@cd $(COV_DIR)/$* && \
-	  libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
-	  entry=$$($(VENV_BIN)/cocotb-config --pygpi-entry-point) && \
+	@cd $(COV_DIR)/$* && $(cocotb_paths) && \
 	  env $(call cocotb_env,$*) \
-	    PYGPI_PYTHON_BIN=$(VENV_BIN)/python \
-	    GPI_USERS="$$libpython;$$entry" \
 	    timeout -k 30 $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	    ./obj/Vtop \
 	      +verilator+rand+reset+0 \
