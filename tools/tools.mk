@@ -20,20 +20,9 @@ $(addprefix sim-,$(BENCHES)): sim-%: | $(VENV_STAMP)
 	@rm -rf $(SIM_DIR)/$* && mkdir -p $(SIM_DIR)/$*
 	@ln -s $(ROOT)/rtl $(SIM_DIR)/$*/rtl
 	@ln -s $(ROOT)/dv $(SIM_DIR)/$*/dv
-	@cd $(SIM_DIR)/$* && \
+	@cd $(SIM_DIR)/$* && $(cocotb_paths) && \
 	  vpi=$$($(VENV_BIN)/cocotb-config --lib-name-path vpi icarus) && \
-	  libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
-	  entry=$$($(VENV_BIN)/cocotb-config --pygpi-entry-point) && \
-	  env COCOTB_TEST_MODULES=$(basename $(notdir $($*_TEST))) \
-	    COCOTB_TOPLEVEL=$($*_TOP) \
-	    COCOTB_RANDOM_SEED=$($*_SEED) \
-	    COCOTB_RESULTS_FILE=cocotb_results.xml \
-	    COCOTB_ANSI_OUTPUT=0 \
-	    PYGPI_PYTHON_BIN=$(VENV_BIN)/python \
-	    GPI_USERS="$$libpython;$$entry" \
-	    PYTHONPATH=$(call bench_pythonpath,$*) \
-	    EVR_BENCH_PARAMS="$($*_PARAMS)" \
-	    EVR_BENCH_DEFINES="$($*_DEFINES)" \
+	  env $(call cocotb_env,$*) \
 	    timeout -k 30 $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	    $(SIMULATOR) sim \
 	      $(SIM_FLAGS) \
