@@ -4,42 +4,34 @@ import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+OUTCOMES = ("passed", "failed", "known", "skipped")
+
 
 def read_known(path, benches):
-    known = {}
-    problems = []
-    if not path.is_file():
-        return known, problems
-    for number, raw in enumerate(path.read_text().splitlines(), start=1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
+    known, problems = {}, []
+    lines = path.read_text().splitlines() if path.is_file() else []
+    for number, raw in enumerate(lines, start=1):
+        parts = raw.split(None, 1)
+        if not parts or parts[0].startswith("#"):
             continue
-        parts = line.split(None, 1)
         if "::" not in parts[0] or len(parts) < 2:
             problems.append(f"{path}:{number}: expected 'bench::test  reason'")
-            continue
-        bench, test = parts[0].split("::", 1)
-        if bench in benches:
-            known[(bench, test)] = parts[1].strip()
+        elif parts[0].split("::", 1)[0] in benches:
+            known[tuple(parts[0].split("::", 1))] = parts[1].strip()
     return known, problems
 
 
 def read_cases(path):
+    """(name, outcome, first line of the message) of every test case"""
     cases = []
     for testcase in ET.parse(path).getroot().iter("testcase"):
         failure = testcase.find("failure")
-        if failure is None:
-            failure = testcase.find("error")
+        failure = testcase.find("error") if failure is None else failure
         if failure is not None:
             message = (failure.get("message") or failure.text or "").strip()
-            outcome = "failed"
-        elif testcase.find("skipped") is not None:
-            message = ""
-            outcome = "skipped"
+            cases.append((testcase.get("name"), "failed", message.splitlines()[0] if message else ""))
         else:
-            message = ""
-            outcome = "passed"
-        cases.append((testcase.get("name"), outcome, message.splitlines()[0] if message else ""))
+            cases.append((testcase.get("name"), "skipped" if testcase.find("skipped") is not None else "passed", ""))
     return cases
 
 
@@ -52,54 +44,38 @@ def main():
     args = parser.parse_args()
 
     known, errors = read_known(args.known, set(args.benches))
-    totals = {"passed": 0, "failed": 0, "skipped": 0, "known": 0}
-    seen = set()
-    notes = []
-    rows = []
-
+    totals = dict.fromkeys(OUTCOMES, 0)
+    seen, notes = set(), []
+    print(f"{'bench':<24}{'tests':>7}{'passed':>8}{'failed':>8}{'known':>7}{'skipped':>9}")
     for bench in args.benches:
+        counts = dict.fromkeys(OUTCOMES, 0)
         results = args.sim_dir / bench / "results.xml"
-        if not results.is_file():
-            errors.append(f"{bench}: no results file {results}")
-            totals["failed"] += 1
-            rows.append((bench, 0, 0, 1, 0, 0))
-            continue
         try:
             cases = read_cases(results)
-        except ET.ParseError as exc:
-            errors.append(f"{bench}: unreadable results file {results}: {exc}")
-            totals["failed"] += 1
-            rows.append((bench, 0, 0, 1, 0, 0))
-            continue
-        if not cases:
-            errors.append(f"{bench}: ran no test")
-        counts = {"passed": 0, "failed": 0, "skipped": 0, "known": 0}
+        except (OSError, ET.ParseError) as error:
+            errors.append(f"{bench}: no readable results file {results}: {error}")
+            cases = []
+            counts["failed"] = 1
+        else:
+            if not cases:
+                errors.append(f"{bench}: ran no test")
         for name, outcome, message in cases:
-            key = (bench, name)
-            seen.add(key)
+            seen.add((bench, name))
             counts[outcome] += 1
-            if key in known:
+            if (bench, name) in known:
                 if outcome == "failed":
                     counts["known"] += 1
-                    notes.append(f"known failure {bench}::{name}: {known[key]}")
+                    notes.append(f"known failure {bench}::{name}: {known[(bench, name)]}")
                 else:
                     notes.append(f"listed as known failure but {outcome}: {bench}::{name}")
             elif outcome == "failed":
                 errors.append(f"{bench}::{name} failed: {message}")
-        for outcome in counts:
-            totals[outcome] += counts[outcome]
-        rows.append((bench, len(cases), counts["passed"], counts["failed"], counts["known"], counts["skipped"]))
-
-    for bench, test in sorted(set(known) - seen):
-        notes.append(f"listed as known failure but not run: {bench}::{test}")
-
-    print(f"{'bench':<24}{'tests':>7}{'passed':>8}{'failed':>8}{'known':>7}{'skipped':>9}")
-    for bench, tests, passed, failed, listed, skipped in rows:
-        print(f"{bench:<24}{tests:>7}{passed:>8}{failed:>8}{listed:>7}{skipped:>9}")
-    for note in notes:
-        print(note)
-    for error in errors:
-        print(f"error: {error}")
+        totals = {outcome: totals[outcome] + counts[outcome] for outcome in OUTCOMES}
+        print(f"{bench:<24}{len(cases):>7}{counts['passed']:>8}{counts['failed']:>8}{counts['known']:>7}"
+              f"{counts['skipped']:>9}")
+    notes += [f"listed as known failure but not run: {bench}::{test}" for bench, test in sorted(set(known) - seen)]
+    for line in notes + [f"error: {error}" for error in errors]:
+        print(line)
 
     line = f"{totals['passed']} passed, {totals['failed']} failed"
     if totals["skipped"]:
