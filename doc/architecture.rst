@@ -955,8 +955,12 @@ and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
 the default and the minimal build are one model each: 57 benches share 10
 models. Each model is a make target of its own, so the models build side by
-side before the runs that need them, each with ``COV_BUILD_JOBS`` (4) C++
-jobs. The figures and the cover points are in the README. The generated
+side before the runs that need them. Under ``make -j`` the C++ compile of a
+model takes its jobs from the make job server, and without ``-j`` it runs
+``COV_BUILD_JOBS`` (4) jobs of its own. ``make ci`` starts the formal proofs
+and the coverage models first and every bench list in the order of the
+benches' wall-clock limits, highest first, so that the longest runs do not
+start last. The figures and the cover points are in the README. The generated
 table of ``evr_tre_recip_rom.v`` is excluded, with its reason in
 ``dv/coverage/exclusions.txt``, because its line points count the override
 lengths that the benches made.
