@@ -9,15 +9,15 @@ parameters=("$@")
 rm -rf "$out"
 mkdir -p "$out/synth" "$out/eq/in"
 result=$out/result.txt
-failures=()
+: > "$result"
+failures=0
 fail() {
-  failures+=("$1")
+  failures=$((failures + 1))
   echo "pnr $unit: FAILED ($1)"
 }
 record() {
   echo "$1 $2" >> "$result"
 }
-: > "$result"
 
 # synthesis at the slow corner
 echo "pnr $unit: synthesis"
@@ -30,30 +30,19 @@ if [ $status -ne 0 ] || [ ! -s "$out/synth/$unit.v" ]; then
   record status FAIL
   exit 1
 fi
-if grep -q -E '\[SDC-[0-9]+\]' "$out/synth/synth.log"; then
-  grep -E '\[SDC-[0-9]+\]' "$out/synth/synth.log"
-  fail "constraint not applied in synthesis"
-fi
-record synth_cells "$(awk '$1 == "cells" {print $2}' "$out/synth/summary.txt")"
-record synth_flops "$(awk '$1 == "flops" {print $2}' "$out/synth/summary.txt")"
+grep -E '\[SDC-[0-9]+\]' "$out/synth/synth.log" && fail "constraint not applied in synthesis"
+awk '$1 == "cells" || $1 == "flops" {print "synth_" $0}' "$out/synth/summary.txt" >> "$result"
 
 # layout
 echo "pnr $unit: layout, log in $out/flow.log"
 start=$(date +%s)
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-  make -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$PNR_CONFIG" \
-  DESIGN_NAME="$unit" \
-  SYNTH_NETLIST_FILES="$out/synth/$unit.v" \
-  WORK_HOME="$out/flow" \
-  OPENROAD_EXE="$LAYOUT_TOOL" \
-  NUM_CORES="$PNR_CORES" \
-  > "$out/flow.log" 2>&1
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PNR_CONFIG" \
+  DESIGN_NAME="$unit" SYNTH_NETLIST_FILES="$out/synth/$unit.v" WORK_HOME="$out/flow" \
+  OPENROAD_EXE="$LAYOUT_TOOL" NUM_CORES="$PNR_CORES" > "$out/flow.log" 2>&1
 status=$?
 record layout_seconds $(( $(date +%s) - start ))
 results=$out/flow/results/asap7/$unit/base
 reports=$out/flow/reports/asap7/$unit/base
-logs=$out/flow/logs/asap7/$unit/base
 if [ $status -ne 0 ]; then
   tail -n 20 "$out/flow.log"
   fail "layout exit $status"
@@ -61,93 +50,74 @@ fi
 
 # routing and timing, from the report of the final step
 signoff=$reports/signoff.txt
-if [ -s "$signoff" ]; then
-  cat "$signoff" >> "$result"
+[ -s "$signoff" ] || fail "no final report"
+[ -s "$signoff" ] && cat "$signoff" >> "$result" && \
   for name in unrouted_nets setup_wns_ps_wc hold_wns_ps_wc setup_wns_ps_bc hold_wns_ps_bc; do
     value=$(awk -v name=$name '$1 == name {print $2}' "$signoff")
     if [ -z "$value" ]; then
       fail "$name missing from the final report"
-    elif [ "$name" = unrouted_nets ]; then
+    elif [ $name = unrouted_nets ]; then
       [ "$value" = 0 ] || fail "$value nets not routed"
     elif awk -v value="$value" 'BEGIN {exit !(value < 0)}'; then
       fail "$name $value"
     fi
   done
-else
-  fail "no final report"
-fi
 
 # opens, dead ends and rings in the routed metal
 if [ -s "$results/6_final.odb" ]; then
   printf 'read_db %s\nputs "wiring_faults [check_wiring]"\n' "$results/6_final.odb" > "$out/wiring.tcl"
   $LAYOUT_TOOL -exit "$out/wiring.tcl" > "$out/wiring.log" 2>&1
   faults=$(awk '$1 == "wiring_faults" {print $2}' "$out/wiring.log")
-  if [ -z "$faults" ]; then
-    fail "wiring check did not run"
-  else
-    record wiring_faults "$faults"
-    [ "$faults" = 0 ] || fail "$faults wiring faults"
-  fi
+  [ -n "$faults" ] && record wiring_faults "$faults" || fail "wiring check did not run"
+  [ "${faults:-0}" = 0 ] || fail "$faults wiring faults"
 fi
 
 # router DRC: the report lists one 'violation type' line for each violation
-if [ -f "$reports/5_route_drc.rpt" ] && grep -q 'Number of violations' "$logs/5_2_route.log" 2> /dev/null; then
+if [ -f "$reports/5_route_drc.rpt" ] && \
+   grep -q 'Number of violations' "$out/flow/logs/asap7/$unit/base/5_2_route.log" 2> /dev/null; then
   drc=$(grep -c 'violation type' "$reports/5_route_drc.rpt")
   record drc_violations "$drc"
   [ "$drc" = 0 ] || fail "$drc router DRC violations"
 else
   fail "no router DRC report"
 fi
-if [ -s "$results/6_final.v" ]; then
+[ -s "$results/6_final.v" ] && \
   record routed_cells "$(grep -c -E '^ *[A-Za-z0-9_]+_ASAP7_75t_[RLS] ' "$results/6_final.v")"
-fi
 
 # equivalence of the routed netlist with the RTL
 echo "pnr $unit: equivalence"
 options=()
-for lib in $SYNTH_LIBS; do
-  options+=(--lib "$lib")
-done
-for parameter in "${parameters[@]}"; do
-  options+=(-G "$parameter")
-done
-gatesyn ref --top "$unit" "${options[@]}" \
-  --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v" -f "$FILE_LIST" \
-  > "$out/eq/ref.log" 2>&1
-status=$?
-if [ $status -ne 0 ] || [ ! -s "$results/6_final.v" ]; then
+for lib in $SYNTH_LIBS; do options+=(--lib "$lib"); done
+for parameter in "${parameters[@]}"; do options+=(-G "$parameter"); done
+if ! gatesyn ref --top "$unit" "${options[@]}" --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v" \
+       -f "$FILE_LIST" > "$out/eq/ref.log" 2>&1 || [ ! -s "$results/6_final.v" ]; then
   fail "no reference or no routed netlist for the equivalence check"
   record equivalence "not run"
 else
   cp "$results/6_final.v" "$out/eq/in/$unit.v"
   cp -r "$out/synth/stages" "$out/eq/in/stages"
-  {
-    echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/$unit.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '$unit'"
-    echo "verilog_design2_top: '$unit'"
-    echo "liberty_files: [$(printf "'%s', " $SYNTH_LIBS | sed 's/, $//')]"
-    echo "mode: replace"
-    echo "golden_x: free"
-    echo "coarse_cells: true"
-    echo "clock: ['clk']"
-    echo "hints: ['in/stages']"
-    echo "report_json: 'report.json'"
-    echo "budget_wall_s: 7200"
-  } > "$out/eq/job.yaml"
+  cat > "$out/eq/job.yaml" <<YAML
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$unit.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$(printf "'%s', " $SYNTH_LIBS | sed 's/, $//')]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+budget_wall_s: 7200
+YAML
   (cd "$out/eq" && eqcheck --config job.yaml > eq.log 2>&1)
   status=$?
   grep -h 'Verdict' "$out/eq/eq.log" | sed 's/^.*Verdict: /  /'
-  if [ $status -eq 0 ]; then
-    record equivalence proved
-  else
-    record equivalence "exit $status"
-    fail "equivalence exit $status"
-  fi
+  [ $status -eq 0 ] && record equivalence proved || { record equivalence "exit $status"; fail "equivalence exit $status"; }
 fi
 
-if [ ${#failures[@]} -eq 0 ]; then
+if [ $failures -eq 0 ]; then
   record status PASS
   echo "pnr $unit: passed"
   exit 0
