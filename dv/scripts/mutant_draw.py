@@ -5,7 +5,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from mutants import COLUMNS, HEADER, read_table, removed_ids
+from mutants import read_table, removed_ids
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -111,10 +111,7 @@ def main():
         if max(need.values()) > 0:
             raise SystemExit(f"unit {name}: not enough candidate lines, still needed {need}")
 
-    new_table = not args.table.is_file()
     with args.table.open("a") as table:
-        if new_table:
-            table.write("\n".join(HEADER) + "\n" + "\t".join(COLUMNS) + "\n")
         table.write(f"# draw with seed {args.seed}: {' '.join(args.unit)}\n")
         for row in added:
             table.write("\t".join(str(field) for field in row) + "\n")
