@@ -53,12 +53,16 @@ def merge(bench_dir, read_messages, required=()):
                           testcase))
         except (KeyError, ValueError):
             continue
+    charged = {}
     for time_ps, text in messages:
         owner = next((testcase for start, stop, testcase in spans if start <= time_ps <= stop), None)
         if owner is not None:
-            add_failure(owner, text)
+            charged.setdefault(owner, []).append(text)
         else:
             problems.append(text)
+    # joined once per test, because a failing run can hold many thousand messages
+    for owner, texts in charged.items():
+        add_failure(owner, "\n".join(texts))
     problems += [f"the simulation wrote no {name}" for name in required if not (bench_dir / name).is_file()]
     if status_text != "0" and not messages and not problems:
         problems.append(f"the simulator exited with status {status_text or 'unknown'}")
