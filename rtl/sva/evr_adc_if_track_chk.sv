@@ -4,59 +4,82 @@ module evr_adc_if_track_chk #(
     parameter integer DATA_W = 1,
     parameter integer TAGGED = 0
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire [    TIME_W-1:0] tick_i,
-    input wire [    TIME_W-1:0] timeout_i,
-    input wire                  push_i,
-    input wire                  valid_i,
-    input wire [    DATA_W-1:0] tag_i,
-    input wire                  pending,
-    input wire                  accept_o,
-    input wire [(1<<PTR_W)-1:0] lost_o,
-    input wire                  miss_o,
-    input wire                  wrong_o,
-    input wire                  expire_o,
-    input wire [    TIME_W-1:0] head_age,
-    input wire [       PTR_W:0] pop_count,
-    input wire [    DATA_W-1:0] hit_data,
-    input wire [    TIME_W-1:0] hit_time,
-    input wire [     PTR_W-1:0] wr_ptr_q,
-    input wire [     PTR_W-1:0] rd_ptr_q,
-    input wire [       PTR_W:0] count_q,
-    input wire [    TIME_W-1:0] lat_q,
-    input wire                  lat_known_q,
-    input wire                  any_timed,
-    input wire [(1<<PTR_W)-1:0] timed_by_age,
-    input wire [     PTR_W-1:0] timed_index,
-    input wire                  timed_good,
-    input wire [     PTR_W-1:0] taken,
-    input wire                  answer,
-    input wire                  repeat_take,
-    input wire                  take_timed,
-    input wire                  take_late,
-    input wire                  take_older,
-    input wire                  take_first,
-    input wire                  take_untimed,
-    input wire                  charge,
-    input wire [     PTR_W-1:0] charge_index,
-    input wire [(1<<PTR_W)-1:0] charged_by_age,
-    input wire [(1<<PTR_W)-1:0] live,
-    input wire                  expiring,
-    input wire                  tag_confirm,
-    input wire                  young_confirm,
-    input wire                  first_q,
-    input wire                  hold_q,
-    input wire [(1<<PTR_W)-1:0] other_by_age,
-    input wire [(1<<PTR_W)-1:0] charge_o
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire [           TIME_W-1:0] tick_i,
+    input wire [           TIME_W-1:0] timeout_i,
+    input wire                         push_i,
+    input wire                         valid_i,
+    input wire [           DATA_W-1:0] tag_i,
+    input wire                         pending,
+    input wire                         accept_o,
+    input wire [       (1<<PTR_W)-1:0] lost_o,
+    input wire                         miss_o,
+    input wire                         wrong_o,
+    input wire                         expire_o,
+    input wire [           TIME_W-1:0] head_age,
+    input wire [(1<<PTR_W)*DATA_W-1:0] entry_data_o,
+    input wire [           TIME_W-1:0] taken_age,
+    input wire [            PTR_W-1:0] wr_ptr_q,
+    input wire [            PTR_W-1:0] rd_ptr_q,
+    input wire [              PTR_W:0] count_q,
+    input wire [           TIME_W-1:0] lat_q,
+    input wire                         lat_known_q,
+    input wire                         any_timed,
+    input wire [       (1<<PTR_W)-1:0] timed_by_age,
+    input wire [       (1<<PTR_W)-1:0] timed_pick,
+    input wire                         timed_good,
+    input wire [       (1<<PTR_W)-1:0] taken,
+    input wire                         answer,
+    input wire                         repeat_take,
+    input wire                         take_timed,
+    input wire                         take_late,
+    input wire                         take_older,
+    input wire                         take_first,
+    input wire                         take_untimed,
+    input wire                         charge,
+    input wire [       (1<<PTR_W)-1:0] charged_by_age,
+    input wire [       (1<<PTR_W)-1:0] live,
+    input wire                         expiring,
+    input wire                         tag_confirm,
+    input wire                         young_confirm,
+    input wire                         first_q,
+    input wire                         hold_q,
+    input wire                         any_other,
+    input wire [       (1<<PTR_W)-1:0] charge_o
 );
 
   localparam [PTR_W:0] DEPTH = 1 << PTR_W;
 
-  wire [TIME_W-1:0] hit_age;
   wire [PTR_W:0] lost_count;
+  wire [PTR_W:0] pop_count;
+  reg [PTR_W-1:0] timed_index;
+  reg [PTR_W-1:0] charge_index;
+  reg [PTR_W-1:0] taken_index;
+  reg [DATA_W-1:0] hit_data;
+  integer i;
 
-  assign hit_age = tick_i - hit_time;
+  // positions of the start at LAT, the charged start and the answered start
+  always @(*) begin
+    timed_index  = {PTR_W{1'b0}};
+    charge_index = {PTR_W{1'b0}};
+    taken_index  = {PTR_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (timed_pick[i]) begin
+        timed_index = i[PTR_W-1:0];
+      end
+      if (charge_o[i]) begin
+        charge_index = i[PTR_W-1:0];
+      end
+      if (taken[i]) begin
+        taken_index = i[PTR_W-1:0];
+      end
+    end
+    hit_data = entry_data_o[taken_index*DATA_W+:DATA_W];
+  end
+
+  // the answered start and every older one leave, or the head at its timeout
+  assign pop_count  = answer ? ({1'b0, taken_index} + 1'b1) : {{PTR_W{1'b0}}, expiring};
   assign lost_count = $countones(lost_o);
 
   // the tracker never overflows
@@ -76,7 +99,14 @@ module evr_adc_if_track_chk #(
 
   a_accept_valid :
   assert property (@(posedge clk) disable iff (!rst_n) accept_o |-> valid_i && pending &&
-      ({1'b0, taken} < count_q));
+      ({1'b0, taken_index} < count_q));
+
+  // the picks are one-hot
+  a_taken_one :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> $onehot(taken));
+
+  a_timed_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) timed_pick == timed_by_age);
 
   // starts are two clocks apart, so at most one of them has the age LAT
   a_push_spacing :
@@ -91,11 +121,11 @@ module evr_adc_if_track_chk #(
       hit_data == tag_i);
 
   a_hit_age :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> hit_age != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> taken_age != 0);
 
   a_untagged_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) (accept_o && (TAGGED == 0)) |->
-      (taken == 0) && answer);
+      (taken_index == 0) && answer);
 
   // one outcome per sample
   a_one_outcome :
@@ -116,31 +146,33 @@ module evr_adc_if_track_chk #(
   // of the sample's phase
   a_timed_good :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_i && any_timed && timed_good && !first_q)
-      |-> accept_o && ((taken == timed_index) || take_late));
+      |-> accept_o && ((taken_index == timed_index) || take_late));
 
   a_older_tag :
   assert property (@(posedge clk) disable iff (!rst_n) (take_older || take_late) |->
-      (taken < timed_index) && (hit_data == tag_i));
+      (taken_index < timed_index) && (hit_data == tag_i));
 
   a_late_uncharged :
   assert property (@(posedge clk) disable iff (!rst_n) take_late |-> timed_good &&
-      !charged_by_age[taken]);
+      !charged_by_age[taken_index]);
 
   // a held verdict is settled by the next sample, which cannot hold again
   a_hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (take_late && hold_q) |-> (other_by_age != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) (take_late && hold_q) |-> any_other);
 
   a_hold_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) (TAGGED == 0) |-> !hold_q);
 
-  // the charged start is reported by its position
+  // one start is charged at a time
   a_charge_position :
-  assert property (@(posedge clk) disable iff (!rst_n) charge_o == (charge ? ({{(DEPTH - 1) {1'b0}}, 1'b1} << charge_index) : {DEPTH{1'b0}}));
+  assert property (@(posedge clk) disable iff (!rst_n) charge ? $onehot(
+      charge_o
+  ) : (charge_o == 0));
 
   // lost starts are the uncharged starts older than the answered one
   a_lost_older :
   assert property (@(posedge clk) disable iff (!rst_n) (lost_o != 0) |-> answer &&
-      (lost_count <= {1'b0, taken}) && ((lost_o & charged_by_age) == 0));
+      (lost_count <= {1'b0, taken_index}) && ((lost_o & charged_by_age) == 0));
 
   a_lost_only_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !answer |-> lost_o == 0);
@@ -208,9 +240,8 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .wrong_o(wrong_o),
     .expire_o(expire_o),
     .head_age(head_age),
-    .pop_count(pop_count),
-    .hit_data(data_q[rd_ptr_q+taken]),
-    .hit_time(time_q[rd_ptr_q+taken]),
+    .entry_data_o(entry_data_o),
+    .taken_age(taken_age),
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
     .count_q(count_q),
@@ -218,9 +249,9 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .lat_known_q(lat_known_q),
     .any_timed(any_timed),
     .timed_by_age(timed_by_age),
-    .timed_index(timed_index),
+    .timed_pick(timed_pick),
     .timed_good(timed_good),
-    .taken(taken),
+    .taken(take_timed ? timed_pick : (use_free ? first_free_hit : first_hit)),
     .answer(answer),
     .repeat_take(repeat_take),
     .take_timed(take_timed),
@@ -229,7 +260,6 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .take_first(take_first),
     .take_untimed(take_untimed),
     .charge(charge),
-    .charge_index(charge_index),
     .charged_by_age(charged_by_age),
     .live(live),
     .expiring(expiring),
@@ -237,6 +267,6 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .young_confirm(young_confirm),
     .first_q(first_q),
     .hold_q(hold_q),
-    .other_by_age(other_by_age),
+    .any_other(any_other),
     .charge_o(charge_o)
 );
