@@ -740,9 +740,15 @@ nothing, while a next sample at the learnt age counts the passed starts as
 lost. Besides the consecutive count, every phase keeps a count of its own
 mismatches that only its own accepted samples clear, so a tag stuck on the
 value of another phase still raises cause TAG. All outstanding starts are
-compared in parallel in the clock of the valid strobe, and the count of lost
-starts and the per-phase counts are summed in the clock after it, beside the
-mismatch count.
+compared in parallel in the clock of the valid strobe. The tag arrives late
+in that clock, so every pick that depends on it (the oldest match, the oldest
+uncharged match and the oldest match younger than the start at the learnt
+latency, with the flags of the timed rule) is formed for each tag value from
+registers, and the tag only selects one set. The picks are one-hot vectors
+over the starts seen from the oldest, and the read pointer and the count that
+follow each pick are formed beside the match rules, which then select one of
+them. The count of lost starts and the per-phase counts are summed in the
+clock after the valid strobe, beside the mismatch count.
 
 Verification
 ============
