@@ -59,7 +59,7 @@ module evr_adc_if_track #(
   wire                 sample;
   reg     [TIME_W-1:0] time_by_age        [0:DEPTH-1];
   reg     [DATA_W-1:0] data_by_age        [0:DEPTH-1];
-  reg     [TIME_W-1:0] age_by_age         [0:DEPTH-1];
+  reg     [TIME_W-1:0] stamp_by_age       [0:DEPTH-1];
   reg     [ DEPTH-1:0] live;
   reg     [ DEPTH-1:0] charged_by_age;
   reg     [ DEPTH-1:0] free_by_age;
@@ -71,11 +71,14 @@ module evr_adc_if_track #(
   integer              v;
 
   // learnt latency, its two candidates and the first-sample state
-  reg     [TIME_W-1:0] lat_q;
+  // each age is held as the start time that has that age in the current clock, which the
+  // free-running tick makes one larger every clock, so no entry forms its own age for the
+  // compares and no subtract lies in front of the match rules
+  reg     [TIME_W-1:0] lat_time_q;
   reg                  lat_known_q;
-  reg     [TIME_W-1:0] cand_q;
+  reg     [TIME_W-1:0] cand_time_q;
   reg                  cand_known_q;
-  reg     [TIME_W-1:0] young_q;
+  reg     [TIME_W-1:0] young_time_q;
   reg                  young_known_q;
   reg                  first_q;
   reg                  hold_q;
@@ -98,30 +101,19 @@ module evr_adc_if_track #(
 
   assign head_data_o = data_by_age[0];
 
-  // start times that have the age LAT and the two candidate ages
-  // each entry compares its start time with one difference instead of forming its own age,
-  // which keeps the subtracts and the fanout of the tick off the path into the match rules
-  wire [TIME_W-1:0] lat_time;
-  wire [TIME_W-1:0] cand_time;
-  wire [TIME_W-1:0] young_time;
-
-  assign lat_time   = tick_i - lat_q;
-  assign cand_time  = tick_i - cand_q;
-  assign young_time = tick_i - young_q;
-
   // per-entry compares from registers
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      age_by_age[i] = tick_i - time_by_age[i];
+      stamp_by_age[i] = time_by_age[i] + 1'b1;
       free_by_age[i] = live[i] & ~charged_by_age[i];
-      lat_by_age[i] = (time_by_age[i] == lat_time);
-      cand_by_age[i] = (time_by_age[i] == cand_time);
-      young_match_by_age[i] = (time_by_age[i] == young_time);
+      lat_by_age[i] = (time_by_age[i] == lat_time_q);
+      cand_by_age[i] = (time_by_age[i] == cand_time_q);
+      young_match_by_age[i] = (time_by_age[i] == young_time_q);
       timed_by_age[i] = (TAGGED != 0) & lat_known_q & live[i] & lat_by_age[i];
     end
   end
 
-  assign head_age = age_by_age[0];
+  assign head_age = tick_i - time_by_age[0];
 
   // start at LAT and the oldest uncharged start
   wire [DEPTH-1:0] timed_up_to;
@@ -321,14 +313,14 @@ module evr_adc_if_track #(
   assign wrong_o  = wrong;
   assign expire_o = expiring & ~head_silent;
 
-  // ages and confirmations of the picked starts, selected after the rules
-  reg [TIME_W-1:0] hit_age;
-  reg [TIME_W-1:0] free_hit_age;
-  reg [TIME_W-1:0] timed_age;
-  reg [TIME_W-1:0] young_age;
-  wire [TIME_W-1:0] repeat_age;
-  wire [TIME_W-1:0] taken_age;
-  wire [TIME_W-1:0] tag_age;
+  // start times of the picked starts one clock on, selected after the rules
+  reg [TIME_W-1:0] hit_stamp;
+  reg [TIME_W-1:0] free_hit_stamp;
+  reg [TIME_W-1:0] timed_stamp;
+  reg [TIME_W-1:0] young_stamp;
+  wire [TIME_W-1:0] repeat_stamp;
+  wire [TIME_W-1:0] taken_stamp;
+  wire [TIME_W-1:0] tag_stamp;
   wire taken_confirm;
   wire taken_at_lat;
   wire tag_confirm;
@@ -336,52 +328,58 @@ module evr_adc_if_track #(
   wire young_confirm;
 
   always @(*) begin
-    hit_age      = {TIME_W{1'b0}};
-    free_hit_age = {TIME_W{1'b0}};
-    timed_age    = {TIME_W{1'b0}};
-    young_age    = {TIME_W{1'b0}};
+    hit_stamp      = {TIME_W{1'b0}};
+    free_hit_stamp = {TIME_W{1'b0}};
+    timed_stamp    = {TIME_W{1'b0}};
+    young_stamp    = {TIME_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      hit_age      = hit_age | ({TIME_W{first_hit[i]}} & age_by_age[i]);
-      free_hit_age = free_hit_age | ({TIME_W{first_free_hit[i]}} & age_by_age[i]);
-      timed_age    = timed_age | ({TIME_W{timed_pick[i]}} & age_by_age[i]);
-      young_age    = young_age | ({TIME_W{young_pick[i]}} & age_by_age[i]);
+      hit_stamp      = hit_stamp | ({TIME_W{first_hit[i]}} & stamp_by_age[i]);
+      free_hit_stamp = free_hit_stamp | ({TIME_W{first_free_hit[i]}} & stamp_by_age[i]);
+      timed_stamp    = timed_stamp | ({TIME_W{timed_pick[i]}} & stamp_by_age[i]);
+      young_stamp    = young_stamp | ({TIME_W{young_pick[i]}} & stamp_by_age[i]);
     end
   end
 
-  assign repeat_age = tick_i - repeat_time_q;
-  assign taken_age = take_timed ? timed_age : (use_free ? free_hit_age : hit_age);
+  assign repeat_stamp = repeat_time_q + 1'b1;
+  assign taken_stamp = take_timed ? timed_stamp : (use_free ? free_hit_stamp : hit_stamp);
   assign taken_confirm = take_timed ? |(timed_pick & cand_by_age) :
       (use_free ? |(first_free_hit & cand_by_age) : |(first_hit & cand_by_age));
   assign taken_at_lat = take_timed ? |(timed_pick & lat_by_age) :
       (use_free ? |(first_free_hit & lat_by_age) : |(first_hit & lat_by_age));
 
-  assign tag_age = repeat_take ? repeat_age : taken_age;
-  assign tag_confirm = cand_known_q & (repeat_take ? (cand_q == repeat_age) : taken_confirm);
-  assign tag_at_lat = repeat_take ? (repeat_age == lat_q) : taken_at_lat;
+  assign tag_stamp = repeat_take ? repeat_stamp : taken_stamp;
+  assign tag_confirm = cand_known_q & (repeat_take ? (cand_time_q == repeat_time_q) : taken_confirm);
+  assign tag_at_lat = repeat_take ? (repeat_time_q == lat_time_q) : taken_at_lat;
   assign young_confirm = any_young & young_known_q & (|(young_pick & young_match_by_age));
 
   // latency updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lat_q         <= {TIME_W{1'b0}};
+      lat_time_q    <= {TIME_W{1'b0}};
       lat_known_q   <= 1'b0;
-      cand_q        <= {TIME_W{1'b0}};
+      cand_time_q   <= {TIME_W{1'b0}};
       cand_known_q  <= 1'b0;
-      young_q       <= {TIME_W{1'b0}};
+      young_time_q  <= {TIME_W{1'b0}};
       young_known_q <= 1'b0;
     end else if ((TAGGED != 0) && sample) begin
       if (take_first || take_untimed) begin
-        lat_q       <= taken_age;
+        lat_time_q  <= taken_stamp;
         lat_known_q <= 1'b1;
       end else if ((take_late || take_older || repeat_take) && tag_confirm) begin
-        lat_q <= tag_age;
+        lat_time_q <= tag_stamp;
       end else if (wrong && young_confirm) begin
-        lat_q <= young_age;
+        lat_time_q <= young_stamp;
+      end else begin
+        lat_time_q <= lat_time_q + 1'b1;
       end
-      cand_q <= tag_age;
-      cand_known_q <= (take_late || take_older || repeat_take) && !tag_confirm && !tag_at_lat;
-      young_q <= young_age;
+      cand_time_q   <= tag_stamp;
+      cand_known_q  <= (take_late || take_older || repeat_take) && !tag_confirm && !tag_at_lat;
+      young_time_q  <= young_stamp;
       young_known_q <= wrong && any_young && !young_confirm;
+    end else begin
+      lat_time_q   <= lat_time_q + 1'b1;
+      cand_time_q  <= cand_time_q + 1'b1;
+      young_time_q <= young_time_q + 1'b1;
     end
   end
 

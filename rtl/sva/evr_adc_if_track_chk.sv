@@ -19,11 +19,11 @@ module evr_adc_if_track_chk #(
     input wire                         expire_o,
     input wire [           TIME_W-1:0] head_age,
     input wire [(1<<PTR_W)*DATA_W-1:0] entry_data_o,
-    input wire [           TIME_W-1:0] taken_age,
+    input wire [           TIME_W-1:0] taken_stamp,
     input wire [            PTR_W-1:0] wr_ptr_q,
     input wire [            PTR_W-1:0] rd_ptr_q,
     input wire [              PTR_W:0] count_q,
-    input wire [           TIME_W-1:0] lat_q,
+    input wire [           TIME_W-1:0] lat_time_q,
     input wire                         lat_known_q,
     input wire                         any_timed,
     input wire [       (1<<PTR_W)-1:0] timed_by_age,
@@ -115,13 +115,14 @@ module evr_adc_if_track_chk #(
   a_timed_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timed_by_age));
 
-  // an answered start carries the tag and is at least one clock old
+  // an answered start carries the tag and is at least one clock old, so its start time
+  // one clock on is not the next tick
   a_hit_tag :
   assert property (@(posedge clk) disable iff (!rst_n) (answer && (TAGGED != 0)) |->
       hit_data == tag_i);
 
   a_hit_age :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> taken_age != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> taken_stamp != tick_i + 1'b1);
 
   a_untagged_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) (accept_o && (TAGGED == 0)) |->
@@ -198,9 +199,9 @@ module evr_adc_if_track_chk #(
 
   // LAT moves only when learnt untimed or when two consecutive samples agree
   a_lat_confirmed :
-  assert property (@(posedge clk) disable iff (!rst_n) (lat_known_q && !$stable(
-      lat_q
-  )) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (lat_known_q && (lat_time_q != $past(
+      lat_time_q
+  ) + 1'b1)) |-> $past(
       take_first || take_untimed || ((take_late || take_older || repeat_take) && tag_confirm) ||
       (wrong_o && young_confirm)
   ));
@@ -241,11 +242,11 @@ bind evr_adc_if_track evr_adc_if_track_chk #(
     .expire_o(expire_o),
     .head_age(head_age),
     .entry_data_o(entry_data_o),
-    .taken_age(taken_age),
+    .taken_stamp(taken_stamp),
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
     .count_q(count_q),
-    .lat_q(lat_q),
+    .lat_time_q(lat_time_q),
     .lat_known_q(lat_known_q),
     .any_timed(any_timed),
     .timed_by_age(timed_by_age),
