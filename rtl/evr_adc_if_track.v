@@ -407,6 +407,21 @@ module evr_adc_if_track #(
     end
   end
 
+  // the two starts that a sample can charge, in ring order
+  // both come from registers, so the late rules only choose between them
+  reg  [DEPTH-1:0] timed_slot;
+  reg  [DEPTH-1:0] free_slot;
+  wire [DEPTH-1:0] charge_slot;
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      timed_slot[i] = timed_pick[i[PTR_W-1:0]-rd_ptr_q];
+      free_slot[i]  = first_free[i[PTR_W-1:0]-rd_ptr_q];
+    end
+  end
+
+  assign charge_slot = ({DEPTH{wrong}} & timed_slot) | ({DEPTH{miss & any_free}} & free_slot);
+
   // the answered start and every older one leave
   // the read pointer and the count are formed for each of the three picks beside the
   // rules, so the rules only select a result and no adder follows them
@@ -463,11 +478,7 @@ module evr_adc_if_track #(
         data_q[i] <= {DATA_W{1'b0}};
       end
     end else begin
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (charge_pick[i]) begin
-          charged_q[rd_ptr_q+i[PTR_W-1:0]] <= 1'b1;
-        end
-      end
+      charged_q <= charged_q | charge_slot;
       if (push_i) begin
         time_q[wr_ptr_q]    <= tick_i;
         data_q[wr_ptr_q]    <= push_data_i;
