@@ -744,11 +744,15 @@ compared in parallel in the clock of the valid strobe. The tag arrives late
 in that clock, so every pick that depends on it (the oldest match, the oldest
 uncharged match and the oldest match younger than the start at the learnt
 latency, with the flags of the timed rule) is formed for each tag value from
-registers, and the tag only selects one set. The picks are one-hot vectors
-over the starts seen from the oldest, and the read pointer and the count that
-follow each pick are formed beside the match rules, which then select one of
-them. The count of lost starts and the per-phase counts are summed in the
-clock after the valid strobe, beside the mismatch count.
+registers, and the tag only selects one set. The learnt latency and both
+candidates are held as the start time that has that age in the current clock,
+which advances with the tick, so every start compares its own start time and
+no age is formed in front of the rules. The picks are one-hot vectors over the
+starts seen from the oldest. The read pointer and the count that follow each
+pick, and the ring positions of the two starts that a sample can charge, are
+formed beside the match rules, which then select one of them. The count of
+lost starts and the per-phase counts are summed in the clock after the valid
+strobe, beside the mismatch count.
 
 Verification
 ============
