@@ -556,8 +556,9 @@ repair. Rotation and the replacement of a faulted phase work in place and
 keep the count. A due rotation also waits until one PWM counter cycle has
 passed since the last present or swap, so that every channel kept by a drop
 has started its raised period before it can be swapped out. The offsets come
-from a two-stage pipeline (period times 1/count, then one multiply per slot) instead of a walk
-over the phases.
+from a two-stage pipeline instead of a walk over the phases. The first stage
+multiplies the period by the odd factors of the 1/count table, and the second
+picks the step by the count and takes one multiply per slot.
 
 At a drop from n to m phases evr_dpwm raises the next period of every kept
 channel by the on-time that lifts its current by Itot (n - m) / (n m)

@@ -23,8 +23,7 @@ module evr_phmgr_offset #(
   localparam integer MULT_W = STEP_W + IDX_W;
   localparam integer SOURCE_W = N + SLOT_W + EVR_PH_COUNT_W + EVR_COARSE_W;
   localparam integer TABLE_W = N * OFS_W;
-  localparam integer TMR_NUM = 4;
-  localparam integer TABLE_COUNTS = 8;
+  localparam integer TMR_NUM = 6;
 
   input wire clk;
   input wire rst_n;
@@ -36,49 +35,56 @@ module evr_phmgr_offset #(
   output wire ready_o;
   output wire tmr_err_o;
 
-  // ceil(65536 / n), entry 0 unused
-  function [EVR_INVN_W-1:0] inverse;
-    input [EVR_PH_COUNT_W-1:0] count;
-    begin
-      case (count)
-        4'd1: inverse = 17'd65536;
-        4'd2: inverse = 17'd32768;
-        4'd3: inverse = 17'd21846;
-        4'd4: inverse = 17'd16384;
-        4'd5: inverse = 17'd13108;
-        4'd6: inverse = 17'd10923;
-        4'd7: inverse = 17'd9363;
-        4'd8: inverse = 17'd8192;
-        default: inverse = {EVR_INVN_W{1'b0}};
-      endcase
-    end
-  endfunction
+  // R[n] = ceil(65536 / n) as an odd factor and a shift
+  localparam integer THIRD = 10923;
+  localparam integer FIFTH = 3277;
+  localparam integer SEVENTH = 9363;
+  localparam integer THIRD_W = EVR_COARSE_W + $clog2(THIRD);
+  localparam integer FIFTH_W = EVR_COARSE_W + $clog2(FIFTH);
+  localparam integer SEVENTH_W = EVR_COARSE_W + $clog2(SEVENTH);
 
   wire [TMR_NUM-1:0] mismatch;
 
-  // stage 1: source copy and P x R[count]
+  // stage 1: source copy and the period times each odd factor
   wire [SOURCE_W-1:0] source = {mask_i, slot_i, count_i, period_i};
   wire [SOURCE_W-1:0] source_q;
-  wire [STEP_W-1:0] step_q;
-  reg [STEP_W-1:0] step_d;
-  integer n;
 
-  // The count comes through the staged voter with a large fan-out, so every product is formed
-  // from the period alone and the count only selects one of them. A table lookup in front of a
-  // full multiply missed the clock.
-  always @* begin
-    step_d = {STEP_W{1'b0}};
-    for (n = 1; n <= TABLE_COUNTS; n = n + 1) begin
-      if (count_i == n[EVR_PH_COUNT_W-1:0]) begin
-        step_d = {{(STEP_W - EVR_COARSE_W) {1'b0}}, period_i} *
-            {{(STEP_W - EVR_INVN_W) {1'b0}}, inverse(n[EVR_PH_COUNT_W-1:0])};
-      end
-    end
-  end
+  // Only the period goes through a multiplier here, because the staged count arrives late
+  // from its voter. The count picks the step from these registers in stage 2.
+  wire [THIRD_W-1:0] third_d = {{(THIRD_W - EVR_COARSE_W) {1'b0}}, period_i} * THIRD[THIRD_W-1:0];
+  wire [FIFTH_W-1:0] fifth_d = {{(FIFTH_W - EVR_COARSE_W) {1'b0}}, period_i} * FIFTH[FIFTH_W-1:0];
+  wire [SEVENTH_W-1:0] seventh_d = {{(SEVENTH_W - EVR_COARSE_W) {1'b0}}, period_i} *
+      SEVENTH[SEVENTH_W-1:0];
+  wire [THIRD_W-1:0] third_q;
+  wire [FIFTH_W-1:0] fifth_q;
+  wire [SEVENTH_W-1:0] seventh_q;
 
   wire changed = source != source_q;
 
-  // stage 2: offset of every slot, then each phase takes the offset of its slot
+  // stage 2: step P x R[count]
+  wire [EVR_PH_COUNT_W-1:0] source_count = source_q[EVR_COARSE_W+:EVR_PH_COUNT_W];
+  wire [EVR_COARSE_W-1:0] source_period = source_q[EVR_COARSE_W-1:0];
+  wire [STEP_W-1:0] period_wide = {{(STEP_W - EVR_COARSE_W) {1'b0}}, source_period};
+  wire [STEP_W-1:0] third_wide = {{(STEP_W - THIRD_W) {1'b0}}, third_q};
+  wire [STEP_W-1:0] fifth_wide = {{(STEP_W - FIFTH_W) {1'b0}}, fifth_q};
+  wire [STEP_W-1:0] seventh_wide = {{(STEP_W - SEVENTH_W) {1'b0}}, seventh_q};
+  reg [STEP_W-1:0] step;
+
+  always @* begin
+    case (source_count)
+      4'd1: step = period_wide << 16;
+      4'd2: step = period_wide << 15;
+      4'd3: step = third_wide << 1;
+      4'd4: step = period_wide << 14;
+      4'd5: step = fifth_wide << 2;
+      4'd6: step = third_wide;
+      4'd7: step = seventh_wide;
+      4'd8: step = period_wide << 13;
+      default: step = {STEP_W{1'b0}};
+    endcase
+  end
+
+  // offset of every slot, then each phase takes the offset of its slot
   wire [TABLE_W-1:0] slot_offset;
 
   genvar s;
@@ -87,7 +93,7 @@ module evr_phmgr_offset #(
       localparam [IDX_W-1:0] SLOT = s;
       // only the integer bits below P are kept
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [MULT_W-1:0] product = {{IDX_W{1'b0}}, step_q} * {{STEP_W{1'b0}}, SLOT};
+      wire [MULT_W-1:0] product = {{IDX_W{1'b0}}, step} * {{STEP_W{1'b0}}, SLOT};
       /* verilator lint_on UNUSEDSIGNAL */
       assign slot_offset[s*OFS_W+:OFS_W] = product[EVR_INVN_FRAC+:OFS_W];
     end
@@ -128,15 +134,39 @@ module evr_phmgr_offset #(
   );
 
   evr_tmr_reg #(
-      .WIDTH(STEP_W),
-      .RESET_VALUE({STEP_W{1'b0}})
-  ) u_step (
+      .WIDTH(THIRD_W),
+      .RESET_VALUE({THIRD_W{1'b0}})
+  ) u_third (
       .clk(clk),
       .rst_n(rst_n),
       .en_i(1'b1),
-      .d_i(step_d),
-      .q_o(step_q),
+      .d_i(third_d),
+      .q_o(third_q),
       .mismatch_o(mismatch[1])
+  );
+
+  evr_tmr_reg #(
+      .WIDTH(FIFTH_W),
+      .RESET_VALUE({FIFTH_W{1'b0}})
+  ) u_fifth (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(fifth_d),
+      .q_o(fifth_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  evr_tmr_reg #(
+      .WIDTH(SEVENTH_W),
+      .RESET_VALUE({SEVENTH_W{1'b0}})
+  ) u_seventh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(seventh_d),
+      .q_o(seventh_q),
+      .mismatch_o(mismatch[3])
   );
 
   evr_tmr_reg #(
@@ -148,7 +178,7 @@ module evr_phmgr_offset #(
       .en_i(1'b1),
       .d_i(offset_d),
       .q_o(offset_q),
-      .mismatch_o(mismatch[2])
+      .mismatch_o(mismatch[4])
   );
 
   evr_tmr_reg #(
@@ -160,11 +190,11 @@ module evr_phmgr_offset #(
       .en_i(1'b1),
       .d_i(settled_d),
       .q_o(settled_q),
-      .mismatch_o(mismatch[3])
+      .mismatch_o(mismatch[5])
   );
 
-  assign offset_o = offset_q;
-  assign ready_o = !changed && settled_q;
+  assign offset_o  = offset_q;
+  assign ready_o   = !changed && settled_q;
   assign tmr_err_o = |mismatch;
 
 endmodule
