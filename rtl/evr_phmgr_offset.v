@@ -55,6 +55,8 @@ module evr_phmgr_offset #(
   wire [FIFTH_W-1:0] fifth_d = {{(FIFTH_W - EVR_COARSE_W) {1'b0}}, period_i} * FIFTH[FIFTH_W-1:0];
   wire [SEVENTH_W-1:0] seventh_d = {{(SEVENTH_W - EVR_COARSE_W) {1'b0}}, period_i} *
       SEVENTH[SEVENTH_W-1:0];
+  // Each product has a register of its own. Their low bits are equal, and synthesis joins
+  // equal flops inside one TMR copy.
   wire [THIRD_W-1:0] third_q;
   wire [FIFTH_W-1:0] fifth_q;
   wire [SEVENTH_W-1:0] seventh_q;
