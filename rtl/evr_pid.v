@@ -6,6 +6,9 @@ module evr_pid (
     err_s0_i,
     run_i,
     vin_i,
+    regulate_i,
+    ref_value_i,
+    cfg_vid_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -100,6 +103,9 @@ module evr_pid (
   input wire [EVR_ERR_W-1:0] err_s0_i;
   input wire run_i;
   input wire [EVR_VIN_W-1:0] vin_i;
+  input wire regulate_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -159,6 +165,8 @@ module evr_pid (
   wire [EVR_INTEG_W-1:0] integ_base;
   wire ki_on;
   wire kaw_on;
+  wire ki_slow;
+  wire ki_ramp;
   wire restore;
   wire [EVR_DSTATE_W-1:0] restore_dstate;
   wire [EVR_ERR_W-1:0] restore_err;
@@ -372,7 +380,16 @@ module evr_pid (
   wire signed [INC_W-1:0] kaw_lo_wide = {
     {(INC_W - KS_PIECE_W) {kaw_slo_s1[KS_PIECE_W-1]}}, kaw_slo_s1
   };
-  wire signed [INC_W-1:0] ki_term = ki_wide <<< I_SHIFT;
+  reg signed [INC_W-1:0] ki_term;
+  always @(*) begin
+    if (ki_slow) begin
+      ki_term = ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT);
+    end else if (ki_ramp) begin
+      ki_term = ki_wide <<< (I_SHIFT - EVR_RAMP_SHIFT);
+    end else begin
+      ki_term = ki_wide <<< I_SHIFT;
+    end
+  end
   wire signed [INC_W-1:0] kaw_hi_term = kaw_hi_wide <<< (SAT_LO_W + AW_SHIFT);
   wire signed [INC_W-1:0] kaw_lo_term = kaw_lo_wide <<< AW_SHIFT;
 
@@ -580,9 +597,15 @@ module evr_pid (
       .clk(clk),
       .rst_n(rst_n),
       .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
       .vld_s4_i(vld_s4),
       .vld_s5_i(vld_s5),
       .vld_s6_i(pid_vld_s6_o),
+      .run_s0_i(run_s0),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
+      .err_now_i(err_s0_i),
       .tre_active_i(tre_active_i),
       .tre_handback_i(tre_handback_i),
       .tre_preset_i(tre_preset_i),
@@ -600,6 +623,8 @@ module evr_pid (
       .base_o(integ_base),
       .ki_on_o(ki_on),
       .kaw_on_o(kaw_on),
+      .ki_slow_o(ki_slow),
+      .ki_ramp_o(ki_ramp),
       .recompute_o(recompute),
       .restore_o(restore),
       .restore_dstate_o(restore_dstate),

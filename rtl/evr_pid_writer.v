@@ -2,9 +2,15 @@ module evr_pid_writer (
     clk,
     rst_n,
     upd_i,
+    upd_s0_i,
     vld_s4_i,
     vld_s5_i,
     vld_s6_i,
+    run_s0_i,
+    regulate_i,
+    ref_value_i,
+    cfg_vid_i,
+    err_now_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -22,6 +28,8 @@ module evr_pid_writer (
     base_o,
     ki_on_o,
     kaw_on_o,
+    ki_slow_o,
+    ki_ramp_o,
     recompute_o,
     restore_o,
     restore_dstate_o,
@@ -47,9 +55,15 @@ module evr_pid_writer (
   input wire clk;
   input wire rst_n;
   input wire upd_i;
+  input wire upd_s0_i;
   input wire vld_s4_i;
   input wire vld_s5_i;
   input wire vld_s6_i;
+  input wire run_s0_i;
+  input wire regulate_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DAC_W-1:0] cfg_vid_i;
+  input wire [EVR_ERR_W-1:0] err_now_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -67,6 +81,8 @@ module evr_pid_writer (
   output reg [EVR_INTEG_W-1:0] base_o;
   output reg ki_on_o;
   output reg kaw_on_o;
+  output reg ki_slow_o;
+  output reg ki_ramp_o;
   output reg [EVR_INTEG_W-1:0] recompute_o;
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
@@ -143,6 +159,77 @@ module evr_pid_writer (
       base_o   <= base_next;
       ki_on_o  <= ki_on_next;
       kaw_on_o <= kaw_on_next;
+    end
+  end
+
+  // windup guard flags, edge 0
+  wire [EVR_REF_W-1:0] vid_wide = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
+  wire ramp_up_next = regulate_i && ref_value_i < vid_wide;
+  wire ramp_down_next = regulate_i && ref_value_i > vid_wide;
+
+  reg ramp_up_s0;
+  reg ramp_down_s0;
+  reg handback_s0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_up_s0   <= 1'b0;
+      ramp_down_s0 <= 1'b0;
+      handback_s0  <= 1'b0;
+    end else if (upd_i) begin
+      ramp_up_s0   <= ramp_up_next;
+      ramp_down_s0 <= ramp_down_next;
+      handback_s0  <= tre_handback_i;
+    end
+  end
+
+  // edge 1: guarded sign and the marks of this update
+  reg  guard_neg;
+  reg  guard_pos;
+  reg  guard_seen;
+  wire err_neg = err_now_i[EVR_ERR_W-1];
+  wire err_pos = !err_neg && |err_now_i;
+  wire guard_idle = !guard_neg && !guard_pos;
+
+  reg  event_neg;
+  reg  event_pos;
+  reg  event_seen;
+  always @(*) begin
+    if (!run_s0_i) begin
+      event_neg  = 1'b0;
+      event_pos  = 1'b0;
+      event_seen = 1'b0;
+    end else if (handback_s0) begin
+      event_neg  = err_neg;
+      event_pos  = err_pos;
+      event_seen = 1'b1;
+    end else if (guard_idle && (ramp_up_s0 || ramp_down_s0)) begin
+      event_neg  = ramp_up_s0;
+      event_pos  = ramp_down_s0;
+      event_seen = 1'b0;
+    end else begin
+      event_neg  = guard_neg;
+      event_pos  = guard_pos;
+      event_seen = guard_seen;
+    end
+  end
+
+  wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
+  wire guard_clear = !guard_match && event_seen;
+  wire ki_ramp_next = !guard_match && run_s0_i && (ramp_up_s0 || ramp_down_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_neg  <= 1'b0;
+      guard_pos  <= 1'b0;
+      guard_seen <= 1'b0;
+      ki_slow_o  <= 1'b0;
+      ki_ramp_o  <= 1'b0;
+    end else if (upd_s0_i) begin
+      guard_neg  <= event_neg && !guard_clear;
+      guard_pos  <= event_pos && !guard_clear;
+      guard_seen <= (event_seen || guard_match) && !guard_clear;
+      ki_slow_o  <= guard_match;
+      ki_ramp_o  <= ki_ramp_next;
     end
   end
 

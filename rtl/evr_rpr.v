@@ -8,6 +8,9 @@ module evr_rpr (
     adc_vin_code_i,
     vin_vld_i,
     run_i,
+    regulate_i,
+    ref_value_i,
+    cfg_vid_i,
     pid_duty_s6_i,
     pid_vld_s6_i,
     pid_integ_i,
@@ -86,6 +89,9 @@ module evr_rpr (
   input wire [EVR_VIN_W-1:0] adc_vin_code_i;
   input wire vin_vld_i;
   input wire run_i;
+  input wire regulate_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire [EVR_DUTY_W-1:0] pid_duty_s6_i;
   input wire pid_vld_s6_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
@@ -284,6 +290,10 @@ module evr_rpr (
       .vin_vld_i(vin_vld_i),
       .main_err_s0_i(err_s0_i),
       .run_i(run_i),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
+      .handback_i(tre_handback_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
       .take_preset_i(take_preset),
@@ -360,6 +370,10 @@ module evr_rpr (
       .vin_vld_i(vin_vld_i),
       .main_err_s0_i(err_s0_i),
       .run_i(run_i),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
+      .handback_i(tre_handback_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
       .take_preset_i(take_preset),

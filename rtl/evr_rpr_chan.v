@@ -16,6 +16,10 @@ module evr_rpr_chan #(
     vin_vld_i,
     main_err_s0_i,
     run_i,
+    regulate_i,
+    ref_value_i,
+    cfg_vid_i,
+    handback_i,
     tre_active_i,
     take_rollback_i,
     take_preset_i,
@@ -133,6 +137,10 @@ module evr_rpr_chan #(
   input wire vin_vld_i;
   input wire [EVR_ERR_W-1:0] main_err_s0_i;
   input wire run_i;
+  input wire regulate_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DAC_W-1:0] cfg_vid_i;
+  input wire handback_i;
   input wire tre_active_i;
   input wire take_rollback_i;
   input wire take_preset_i;
@@ -320,6 +328,75 @@ module evr_rpr_chan #(
       .factor_o(factor_o)
   );
 
+  // windup guard, as in the main
+  wire [EVR_REF_W-1:0] vid_wide = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
+  reg ramp_up_s0;
+  reg ramp_down_s0;
+  reg handback_s0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_up_s0   <= 1'b0;
+      ramp_down_s0 <= 1'b0;
+      handback_s0  <= 1'b0;
+    end else if (upd_i) begin
+      ramp_up_s0   <= regulate_i && ref_value_i < vid_wide;
+      ramp_down_s0 <= regulate_i && ref_value_i > vid_wide;
+      handback_s0  <= handback_i;
+    end
+  end
+
+  reg  guard_neg;
+  reg  guard_pos;
+  reg  guard_seen;
+  reg  ki_slow_s1;
+  reg  ki_ramp_s1;
+  wire err_neg = err_s0[EVR_ERR_W-1];
+  wire err_pos = !err_neg && |err_s0;
+  wire guard_idle = !guard_neg && !guard_pos;
+
+  reg  event_neg;
+  reg  event_pos;
+  reg  event_seen;
+  always @(*) begin
+    if (!run_s0) begin
+      event_neg  = 1'b0;
+      event_pos  = 1'b0;
+      event_seen = 1'b0;
+    end else if (handback_s0) begin
+      event_neg  = err_neg;
+      event_pos  = err_pos;
+      event_seen = 1'b1;
+    end else if (guard_idle && (ramp_up_s0 || ramp_down_s0)) begin
+      event_neg  = ramp_up_s0;
+      event_pos  = ramp_down_s0;
+      event_seen = 1'b0;
+    end else begin
+      event_neg  = guard_neg;
+      event_pos  = guard_pos;
+      event_seen = guard_seen;
+    end
+  end
+
+  wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
+  wire guard_clear = !guard_match && event_seen;
+  wire ki_ramp_next = !guard_match && run_s0 && (ramp_up_s0 || ramp_down_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_neg  <= 1'b0;
+      guard_pos  <= 1'b0;
+      guard_seen <= 1'b0;
+      ki_slow_s1 <= 1'b0;
+      ki_ramp_s1 <= 1'b0;
+    end else if (upd_s0_i) begin
+      guard_neg  <= event_neg && !guard_clear;
+      guard_pos  <= event_pos && !guard_clear;
+      guard_seen <= (event_seen || guard_match) && !guard_clear;
+      ki_slow_s1 <= guard_match;
+      ki_ramp_s1 <= ki_ramp_next;
+    end
+  end
+
   // edge 0: integrator base
   wire signed [EVR_SINTEG_W-1:0] preset_floor = preset_i[EVR_INTEG_W-1:EVR_ACC_FRAC];
   wire preset_frac = |preset_i[EVR_ACC_FRAC-1:0];
@@ -414,17 +491,37 @@ module evr_rpr_chan #(
   end
 
   // edge 2: integrator, the clamp compares taken beside the add
-  wire signed [ISUM_W-1:0] ki_term = {
+  wire signed [ISUM_W-1:0] ki_full_term = {
     {(ISUM_W - KI_R_W) {ki_e_s1[KE_W-1]}}, ki_e_s1[KE_W-1:KI_SHIFT]
   };
+  wire signed [ISUM_W-1:0] ki_slow_term = {
+    {(ISUM_W - KI_R_W + EVR_GUARD_SHIFT) {ki_e_s1[KE_W-1]}},
+    ki_e_s1[KE_W-1:KI_SHIFT+EVR_GUARD_SHIFT]
+  };
+  wire signed [ISUM_W-1:0] ki_ramp_term = {
+    {(ISUM_W - KI_R_W + EVR_RAMP_SHIFT) {ki_e_s1[KE_W-1]}}, ki_e_s1[KE_W-1:KI_SHIFT+EVR_RAMP_SHIFT]
+  };
+  reg signed [ISUM_W-1:0] ki_term;
+  reg ki_frac;
+  always @(*) begin
+    if (ki_slow_s1) begin
+      ki_term = ki_slow_term;
+      ki_frac = |ki_e_s1[KI_SHIFT+EVR_GUARD_SHIFT-1:0];
+    end else if (ki_ramp_s1) begin
+      ki_term = ki_ramp_term;
+      ki_frac = |ki_e_s1[KI_SHIFT+EVR_RAMP_SHIFT-1:0];
+    end else begin
+      ki_term = ki_full_term;
+      ki_frac = |ki_e_s1[KI_SHIFT-1:0];
+    end
+  end
   wire signed [ISUM_W-1:0] kaw_hi_term = {
     {(ISUM_W - AW_HI_W - AW_HI_SHIFT) {kaw_shi_s1[AW_HI_W-1]}}, kaw_shi_s1, {AW_HI_SHIFT{1'b0}}
   };
   wire signed [ISUM_W-1:0] kaw_lo_term = {
     {(ISUM_W - AW_LO_R_W) {kaw_slo_s1[LO_W-1]}}, kaw_slo_s1[LO_W-1:AW_SHIFT]
   };
-  wire [1:0] inc_round = UP ?
-      {1'b0, |ki_e_s1[KI_SHIFT-1:0]} + {1'b0, |kaw_slo_s1[AW_SHIFT-1:0]} : 2'd0;
+  wire [1:0] inc_round = UP ? {1'b0, ki_frac} + {1'b0, |kaw_slo_s1[AW_SHIFT-1:0]} : 2'd0;
   wire signed [ISUM_W-1:0] inc_round_wide = {{(ISUM_W - 2) {1'b0}}, inc_round};
 
   assign integ_cand  = base_wide + ki_term + kaw_hi_term + kaw_lo_term + inc_round_wide;
