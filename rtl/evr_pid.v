@@ -166,7 +166,6 @@ module evr_pid (
   wire ki_on;
   wire kaw_on;
   wire ki_slow;
-  wire ki_ramp;
   wire restore;
   wire [EVR_DSTATE_W-1:0] restore_dstate;
   wire [EVR_ERR_W-1:0] restore_err;
@@ -380,16 +379,7 @@ module evr_pid (
   wire signed [INC_W-1:0] kaw_lo_wide = {
     {(INC_W - KS_PIECE_W) {kaw_slo_s1[KS_PIECE_W-1]}}, kaw_slo_s1
   };
-  reg signed [INC_W-1:0] ki_term;
-  always @(*) begin
-    if (ki_slow) begin
-      ki_term = ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT);
-    end else if (ki_ramp) begin
-      ki_term = ki_wide <<< (I_SHIFT - EVR_RAMP_SHIFT);
-    end else begin
-      ki_term = ki_wide <<< I_SHIFT;
-    end
-  end
+  wire signed [INC_W-1:0] ki_term = ki_slow ? ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT) : ki_wide <<< I_SHIFT;
   wire signed [INC_W-1:0] kaw_hi_term = kaw_hi_wide <<< (SAT_LO_W + AW_SHIFT);
   wire signed [INC_W-1:0] kaw_lo_term = kaw_lo_wide <<< AW_SHIFT;
 
@@ -624,7 +614,6 @@ module evr_pid (
       .ki_on_o(ki_on),
       .kaw_on_o(kaw_on),
       .ki_slow_o(ki_slow),
-      .ki_ramp_o(ki_ramp),
       .recompute_o(recompute),
       .restore_o(restore),
       .restore_dstate_o(restore_dstate),

@@ -29,7 +29,6 @@ module evr_pid_writer (
     ki_on_o,
     kaw_on_o,
     ki_slow_o,
-    ki_ramp_o,
     recompute_o,
     restore_o,
     restore_dstate_o,
@@ -82,7 +81,6 @@ module evr_pid_writer (
   output reg ki_on_o;
   output reg kaw_on_o;
   output reg ki_slow_o;
-  output reg ki_ramp_o;
   output reg [EVR_INTEG_W-1:0] recompute_o;
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
@@ -182,7 +180,7 @@ module evr_pid_writer (
     end
   end
 
-  // edge 1: guarded sign and the marks of this update
+  // edge 1: guarded sign and the mark of this update
   reg  guard_neg;
   reg  guard_pos;
   reg  guard_seen;
@@ -215,7 +213,7 @@ module evr_pid_writer (
 
   wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
   wire guard_clear = !guard_match && event_seen;
-  wire ki_ramp_next = !guard_match && run_s0_i && (ramp_up_s0 || ramp_down_s0);
+  wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,13 +221,11 @@ module evr_pid_writer (
       guard_pos  <= 1'b0;
       guard_seen <= 1'b0;
       ki_slow_o  <= 1'b0;
-      ki_ramp_o  <= 1'b0;
     end else if (upd_s0_i) begin
       guard_neg  <= event_neg && !guard_clear;
       guard_pos  <= event_pos && !guard_clear;
       guard_seen <= (event_seen || guard_match) && !guard_clear;
-      ki_slow_o  <= guard_match;
-      ki_ramp_o  <= ki_ramp_next;
+      ki_slow_o  <= ki_slow_next;
     end
   end
 

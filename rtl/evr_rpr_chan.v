@@ -349,7 +349,6 @@ module evr_rpr_chan #(
   reg  guard_pos;
   reg  guard_seen;
   reg  ki_slow_s1;
-  reg  ki_ramp_s1;
   wire err_neg = err_s0[EVR_ERR_W-1];
   wire err_pos = !err_neg && |err_s0;
   wire guard_idle = !guard_neg && !guard_pos;
@@ -379,7 +378,7 @@ module evr_rpr_chan #(
 
   wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
   wire guard_clear = !guard_match && event_seen;
-  wire ki_ramp_next = !guard_match && run_s0 && (ramp_up_s0 || ramp_down_s0);
+  wire ki_slow_next = guard_match || (run_s0 && (ramp_up_s0 || ramp_down_s0));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,13 +386,11 @@ module evr_rpr_chan #(
       guard_pos  <= 1'b0;
       guard_seen <= 1'b0;
       ki_slow_s1 <= 1'b0;
-      ki_ramp_s1 <= 1'b0;
     end else if (upd_s0_i) begin
       guard_neg  <= event_neg && !guard_clear;
       guard_pos  <= event_pos && !guard_clear;
       guard_seen <= (event_seen || guard_match) && !guard_clear;
-      ki_slow_s1 <= guard_match;
-      ki_ramp_s1 <= ki_ramp_next;
+      ki_slow_s1 <= ki_slow_next;
     end
   end
 
@@ -498,23 +495,8 @@ module evr_rpr_chan #(
     {(ISUM_W - KI_R_W + EVR_GUARD_SHIFT) {ki_e_s1[KE_W-1]}},
     ki_e_s1[KE_W-1:KI_SHIFT+EVR_GUARD_SHIFT]
   };
-  wire signed [ISUM_W-1:0] ki_ramp_term = {
-    {(ISUM_W - KI_R_W + EVR_RAMP_SHIFT) {ki_e_s1[KE_W-1]}}, ki_e_s1[KE_W-1:KI_SHIFT+EVR_RAMP_SHIFT]
-  };
-  reg signed [ISUM_W-1:0] ki_term;
-  reg ki_frac;
-  always @(*) begin
-    if (ki_slow_s1) begin
-      ki_term = ki_slow_term;
-      ki_frac = |ki_e_s1[KI_SHIFT+EVR_GUARD_SHIFT-1:0];
-    end else if (ki_ramp_s1) begin
-      ki_term = ki_ramp_term;
-      ki_frac = |ki_e_s1[KI_SHIFT+EVR_RAMP_SHIFT-1:0];
-    end else begin
-      ki_term = ki_full_term;
-      ki_frac = |ki_e_s1[KI_SHIFT-1:0];
-    end
-  end
+  wire signed [ISUM_W-1:0] ki_term = ki_slow_s1 ? ki_slow_term : ki_full_term;
+  wire ki_frac = ki_slow_s1 ? |ki_e_s1[KI_SHIFT+EVR_GUARD_SHIFT-1:0] : |ki_e_s1[KI_SHIFT-1:0];
   wire signed [ISUM_W-1:0] kaw_hi_term = {
     {(ISUM_W - AW_HI_W - AW_HI_SHIFT) {kaw_shi_s1[AW_HI_W-1]}}, kaw_shi_s1, {AW_HI_SHIFT{1'b0}}
   };

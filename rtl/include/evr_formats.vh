@@ -37,9 +37,8 @@ localparam integer EVR_MINTIME_W = 8;
 localparam integer EVR_COEF_W = 18;
 localparam integer EVR_KP_FRAC = 6;
 localparam integer EVR_KI_FRAC = 14;
-// integral step cuts of the windup guard, as right shifts
+// integral step of a marked update, as a right shift
 localparam integer EVR_GUARD_SHIFT = 3;
-localparam integer EVR_RAMP_SHIFT = 1;
 localparam integer EVR_KD_FRAC = 6;
 localparam integer EVR_ALPHA_FRAC = 17;
 localparam integer EVR_KAW_FRAC = 14;
