@@ -6,6 +6,9 @@ module evr_pid_upset_tb (
     err_s0_i,
     run_i,
     vin_i,
+    regulate_i,
+    ref_value_i,
+    cfg_vid_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -48,6 +51,9 @@ module evr_pid_upset_tb (
   input wire [EVR_ERR_W-1:0] err_s0_i;
   input wire run_i;
   input wire [EVR_VIN_W-1:0] vin_i;
+  input wire regulate_i;
+  input wire [EVR_REF_W-1:0] ref_value_i;
+  input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -88,6 +94,9 @@ module evr_pid_upset_tb (
       .err_s0_i(err_s0_i),
       .run_i(run_i),
       .vin_i(vin_i),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
       .tre_active_i(tre_active_i),
       .tre_handback_i(tre_handback_i),
       .tre_preset_i(tre_preset_i),

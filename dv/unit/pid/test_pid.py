@@ -86,6 +86,7 @@ class Bench:
         # rollback state values come from a stream of their own, so the
         # sequences drawn from rng stay as they were
         self.state_rng = random.Random(seed + 7000)
+        self.guard_rng = random.Random(seed + 9000)
         self.model = PidUnit()
         self.edges = 0
         self.events = {}
@@ -115,6 +116,7 @@ class Bench:
         dut.rpr_rollback_integ_i.value = 0
         dut.rpr_rollback_dstate_i.value = 0
         dut.rpr_rollback_err_i.value = 0
+        self.drive_level_reference()
         self.drive_writers(PidWriters())
         self.drive_next(NextBank())
         self.drive_cfg(self.cfg)
@@ -136,6 +138,15 @@ class Bench:
         dut.tre_preset_i.value = field(preset, 36)
         dut.regs_recompute_i.value = int(writers.recompute)
 
+    def drive_level_reference(self):
+        """The windup guard inputs with the reference on the applied VID, so
+        neither ramp flag is set whatever the run state."""
+        dut = self.dut
+        vid = self.guard_rng.getrandbits(12)
+        dut.regulate_i.value = self.guard_rng.getrandbits(1)
+        dut.cfg_vid_i.value = vid
+        dut.ref_value_i.value = vid << 16
+
     def drive_next(self, bank):
         for name, (port, width) in NEXT_PORTS.items():
             getattr(self.dut, port).value = field(getattr(bank, name), width)
@@ -148,6 +159,9 @@ class Bench:
         dut.tre_handback_i.value = self.rng.getrandbits(1)
         dut.tre_preset_i.value = self.rng.getrandbits(36)
         dut.regs_recompute_i.value = self.rng.getrandbits(1)
+        dut.regulate_i.value = self.guard_rng.getrandbits(1)
+        dut.ref_value_i.value = self.guard_rng.getrandbits(28)
+        dut.cfg_vid_i.value = self.guard_rng.getrandbits(12)
         dut.rpr_rollback_i.value = 0
         dut.rpr_rollback_integ_i.value = self.rng.getrandbits(36)
         dut.rpr_rollback_dstate_i.value = self.state_rng.getrandbits(34)
@@ -238,6 +252,7 @@ class Bench:
         dut.upd_i.value = 1
         dut.run_i.value = run
         dut.vin_i.value = vin
+        self.drive_level_reference()
         self.drive_writers(writers)
         if isinstance(rollback, tuple):
             self.rollback_pulse(*rollback)
@@ -686,6 +701,7 @@ async def test_reset_mid_update(dut):
         # stop the update after `point` clocks, in the middle of its pipeline
         dut.upd_i.value = 1
         dut.run_i.value = 1
+        bench.drive_level_reference()
         bench.drive_writers(PidWriters())
         edge0 = bench.edges + 1
         expected = bench.model.update(err, 1, 512, cfg)
@@ -1064,7 +1080,8 @@ CHECKED_REGISTERS = (
     "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
     "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
     "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",
-    "u_writer.recompute_o", "u_writer.parity",
+    "u_writer.recompute_o", "u_writer.ramp_up_s0", "u_writer.ramp_down_s0", "u_writer.handback_s0",
+    "u_writer.guard_neg", "u_writer.guard_pos", "u_writer.guard_seen", "u_writer.ki_slow_o", "u_writer.parity",
 )
 
 

@@ -192,6 +192,7 @@ class Bench:
         self.check_nets = check_nets
         self.rng = random.Random(seed)
         self.noise_rng = random.Random(seed + 1000)
+        self.guard_rng = random.Random(seed + 2000)
         self.model = ShadowModel()
         self.main = MainCompensator()
         self.regs = Regs(global_set, banks)
@@ -271,6 +272,17 @@ class Bench:
         dut.cfg_next_skp_up_i.value = rng.getrandbits(10)
         dut.cfg_next_imax_i.value = rng.getrandbits(18)
         dut.cfg_next_imin_i.value = rng.getrandbits(18)
+        dut.regulate_i.value = self.guard_rng.getrandbits(1)
+        dut.ref_value_i.value = self.guard_rng.getrandbits(28)
+        dut.cfg_vid_i.value = self.guard_rng.getrandbits(12)
+
+    def drive_level_reference(self):
+        """The windup guard inputs with the reference on the applied VID, so
+        neither ramp flag is set whatever the run state."""
+        vid = self.guard_rng.getrandbits(12)
+        self.dut.regulate_i.value = self.guard_rng.getrandbits(1)
+        self.dut.cfg_vid_i.value = vid
+        self.dut.ref_value_i.value = vid << 16
 
     async def start(self):
         dut = self.dut
@@ -281,6 +293,7 @@ class Bench:
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
                      "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i"):
             getattr(dut, name).value = 0
+        self.drive_level_reference()
         self.drive_config()
         self.set_pin("adc_vin_code_i", self.vin_pins, 10)
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
@@ -442,6 +455,7 @@ class Bench:
         dut.vin_vld_i.value = 1
         dut.tre_active_i.value = int(hold)
         dut.tre_handback_i.value = int(handback is not None)
+        self.drive_level_reference()
         if handback is not None:
             dut.tre_preset_i.value = bits(handback, INTEG_W)
         edge0 = self.edges + 1
