@@ -88,7 +88,7 @@ module evr_pid (
   localparam integer PAR_S4 = 5;
   localparam integer PAR_S5 = 6;
   localparam integer PAR_CMD = 7;
-  localparam integer WRITER_PARITY_N = 6;
+  localparam integer WRITER_PARITY_N = 8;
 
   // widths of the parity groups, the shares of the feed-forward and output
   // blocks apart

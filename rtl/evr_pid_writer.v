@@ -43,13 +43,15 @@ module evr_pid_writer (
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
 
   // parity groups
-  localparam integer PARITY_N = 6;
+  localparam integer PARITY_N = 8;
   localparam integer PAR_BASE = 0;
   localparam integer PAR_PENDING = 1;
   localparam integer PAR_ROLLBACK = 2;
   localparam integer PAR_S5 = 3;
   localparam integer PAR_S6 = 4;
   localparam integer PAR_S7 = 5;
+  localparam integer PAR_FLAGS = 6;
+  localparam integer PAR_GUARD = 7;
 
   input wire clk;
   input wire rst_n;
@@ -214,6 +216,9 @@ module evr_pid_writer (
   wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
   wire guard_clear = !guard_match && event_seen;
   wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
+  wire guard_neg_next = event_neg && !guard_clear;
+  wire guard_pos_next = event_pos && !guard_clear;
+  wire guard_seen_next = (event_seen || guard_match) && !guard_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,9 +227,9 @@ module evr_pid_writer (
       guard_seen <= 1'b0;
       ki_slow_o  <= 1'b0;
     end else if (upd_s0_i) begin
-      guard_neg  <= event_neg && !guard_clear;
-      guard_pos  <= event_pos && !guard_clear;
-      guard_seen <= (event_seen || guard_match) && !guard_clear;
+      guard_neg  <= guard_neg_next;
+      guard_pos  <= guard_pos_next;
+      guard_seen <= guard_seen_next;
       ki_slow_o  <= ki_slow_next;
     end
   end
@@ -325,6 +330,12 @@ module evr_pid_writer (
       if (vld_s6_i) begin
         parity[PAR_S7] <= ^recompute_next;
       end
+      if (upd_i) begin
+        parity[PAR_FLAGS] <= ^{ramp_up_next, ramp_down_next, tre_handback_i};
+      end
+      if (upd_s0_i) begin
+        parity[PAR_GUARD] <= ^{guard_neg_next, guard_pos_next, guard_seen_next, ki_slow_next};
+      end
     end
   end
 
@@ -335,6 +346,8 @@ module evr_pid_writer (
   assign parity_seen[PAR_S5] = ^{diff_s5, kpe_s5};
   assign parity_seen[PAR_S6] = ^{room_hi_s6, room_lo_s6};
   assign parity_seen[PAR_S7] = ^recompute_o;
+  assign parity_seen[PAR_FLAGS] = ^{ramp_up_s0, ramp_down_s0, handback_s0};
+  assign parity_seen[PAR_GUARD] = ^{guard_neg, guard_pos, guard_seen, ki_slow_o};
 
   assign parity_err_o = parity_seen ^ parity;
 
