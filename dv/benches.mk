@@ -247,7 +247,7 @@ top_tlm_min_DEFINES := EVR_COPY_DEPOSITS
 BENCHES += rpr
 rpr_TOP := evr_rpr
 rpr_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_rpr_ff.v \
-  rtl/evr_rpr_anchor.v rtl/evr_rpr_chan.v rtl/evr_rpr_vote.v rtl/evr_rpr.v
+  rtl/evr_rpr_anchor.v rtl/evr_rpr_step.v rtl/evr_rpr_chan.v rtl/evr_rpr_vote.v rtl/evr_rpr.v
 rpr_TEST := dv/unit/rpr/test_rpr.py
 rpr_SEED := 41
 rpr_RANDOM_INIT := 1

@@ -27,6 +27,7 @@ rtl/evr_pid_check.v
 rtl/evr_pid.v
 rtl/evr_rpr_ff.v
 rtl/evr_rpr_anchor.v
+rtl/evr_rpr_step.v
 rtl/evr_rpr_chan.v
 rtl/evr_rpr_vote.v
 rtl/evr_rpr.v
