@@ -3486,11 +3486,13 @@ fault-free run they hold exactly the values that the main reads.
    * - ``run_s0``, ``hold_s0``
      - from ``prot_loop_run`` and ``tre_active`` at edge 0
      - edges 1 to 6
-   * - ``ramp_up_s0``, ``ramp_down_s0``, ``handback_s0``
+   * - ``u_step.ramp_up_s0``, ``u_step.ramp_down_s0``,
+       ``u_step.handback_s0``
      - the windup guard flags, from ``regulate_i``, ``ref_value_i`` against
        ``cfg_vid_i`` << 16 and ``tre_handback_i`` at edge 0
      - edge 1
-   * - ``guard_neg``, ``guard_pos``, ``guard_seen``, ``ki_slow_s1``
+   * - ``u_step.guard_neg``, ``u_step.guard_pos``, ``u_step.guard_seen``,
+       ``u_step.ki_slow_s1``
      - G, S and the mark of the windup guard at edge 1
      - edge 1 (G and S), edge 2 (the mark)
 
