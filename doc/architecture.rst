@@ -442,7 +442,8 @@ the recursion state itself, and places the rest of the work in four blocks.
        saturation error, duty product and clamp, main command
    * - ``evr_pid_writer``
      - ``u_writer``
-     - integrator writers, pending rollback, continuity recompute
+     - integrator writers, windup guard, pending rollback, continuity
+       recompute
    * - ``evr_pid_check``
      - ``u_check``
      - parity bits of the state check and the ``pid_state_err`` pulse
@@ -459,6 +460,17 @@ step, therefore neither winds the integrator against the error nor moves it at
 a switch. v = P + I is formed at edge 4 beside u with its own room to UMAX
 and UMIN, and its clamp serves the saturation error at edge 5 and the
 recompute from edge 5 to edge 7.
+
+The windup guard in ``u_writer`` cuts the integral step to one eighth on the
+updates of a DVID ramp and while the error keeps the sign that a ramp or a
+hand-back left. Most of that error is charge on the output capacitance that
+the phases work off once the reference stops or the override ends, and an
+integrator that follows it at the full Ki swings the output past the
+reference afterwards. The ramp and hand-back flags load at edge 0 beside the
+error capture, and the guarded sign and the mark of the update at edge 1
+beside the Ki product. The mark only selects the shift of the registered
+product in front of the edge-2 add, so the latency is unchanged. Both groups
+of guard registers have parity bits of their own in ``u_writer``.
 
 Every register of evr_pid and of its blocks, except the triplicated
 stage strobes, belongs to a parity group whose even parity bit loads with the
@@ -497,7 +509,12 @@ instance that synthesis also keeps apart, because many registers of the two
 channels load equal values, and merged they would move both bounds together
 on one upset. The recompute value, the re-anchor values and the check of the
 main state against the channel's pair sit in ``evr_rpr_anchor`` inside each
-channel. The main's captured error code enters only the bitwise majorities
+channel, and the edge-1 products of the integrator and derivative, their
+edge-2 sums and the channel's windup guard sit in ``evr_rpr_step``. Each
+channel runs the windup guard of the main on its own captures of the ramp and
+hand-back flags and its own error capture, and a marked update shifts the
+channel's Ki product by 9 instead of 6, so both channels mark the updates that
+the main marks and the cut main step stays inside the pair. The main's captured error code enters only the bitwise majorities
 that give the previous error of a re-anchor and of a rollback, and the width
 limit takes the smaller of the two channel factors. The voter state (the violation
 and rejection runs, the rollback count, the relock window and the lock flag)
