@@ -527,8 +527,9 @@ when lo exceeds hi.
    de[n] = e[n] - e[n-1]
    P[n]  = (Kp * e[n]) << 10
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   I[n]  = clamp(B[n] + ((Ki * e[n]) << 2) + ((Kaw * w[n]) << 2),
-                 IMIN << 16, IMAX << 16)
+   k[n]  = (Ki * e[n]) << 2, (Ki * e[n]) << 1 on a ramp-marked update,
+           (Ki * e[n]) >>> 1 on a guard-marked update
+   I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
    v[n]  = P[n] + I[n]
@@ -537,7 +538,9 @@ when lo exceeds hi.
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
-input w[n] is s[n-1]. The integrator writers below replace both. The
+input w[n] is s[n-1]. The integrator writers below replace both. The integral
+step k[n] is cut to one half or to one eighth, rounded toward minus infinity,
+on an update that the windup guard marks (see Windup guard). The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
@@ -548,7 +551,8 @@ of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
 every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
 UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
-Out of saturation the path is linear, with the transfer function
+Out of saturation, and on updates that the windup guard does not mark, the
+path is linear, with the transfer function
 Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from e to u. The duty
 stays within 2 LSB of a float64 evaluation of it, times f/16384.
 
@@ -601,6 +605,95 @@ upset in it, or in e[n-1], which the next de[n] carries into it, would keep the
 command outside the shadow bounds for many updates after an integrator-only
 rollback. The replaced D[n-1] and e[n-1] are used by update n as on any other
 update, including the transient hold, which keeps the replaced D[n-1].
+
+Windup guard
+------------
+
+The error during a DVID ramp, and the error left after a transient override,
+come mostly from the charge of the output capacitance, which the phases work
+off by themselves once the reference stops or the override ends. An
+integrator that follows such an error at the full Ki winds away from the
+steady duty, and the output then swings past the reference the other way.
+The windup guard therefore marks the updates that carry such an error. A
+guard-marked update takes one eighth of the usual integral step and a
+ramp-marked update one half, as given by k[n] above.
+
+Three flags are sampled in the clock of ``adc_upd`` and loaded at edge 0.
+``ref_value`` is the reference before it moves at that edge 0, and ``VID``
+is the applied value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - ramp up
+     - the run state is REGULATE and ``ref_value`` is below ``VID`` << 16
+   * - ramp down
+     - the run state is REGULATE and ``ref_value`` is above ``VID`` << 16
+   * - hand-back
+     - ``tre_handback`` is high
+
+The guard holds a guarded sign G (none, negative or positive) and a seen flag
+S, both cleared by reset. At edge 1 of update n, with e = e[n], it first forms
+G' and S' from the first row that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - G'
+     - S'
+   * - the run state is not SOFT_START, REGULATE or SOFT_STOP at edge 0
+     - none
+     - 0
+   * - hand-back
+     - negative when e < 0, positive when e > 0, none when e = 0
+     - 1
+   * - ramp up or ramp down, and G is none
+     - negative for ramp up, positive for ramp down
+     - 0
+   * - otherwise
+     - G
+     - S
+
+The error matches when G' is negative and e < 0, or G' is positive and
+e > 0. Update n is guard-marked when the error matches. Otherwise it is
+ramp-marked when ramp up or ramp down is set and the run state runs the loop.
+G and S then load at the same edge 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - G
+     - S
+   * - the error matches
+     - G'
+     - 1
+   * - otherwise, S' is 1
+     - none
+     - 0
+   * - otherwise
+     - G'
+     - S'
+
+During a ramp the lag is therefore integrated at half the rate, and the sign
+against the ramp (negative for an upward ramp, positive for a downward one)
+at one eighth. That sign stays guarded after the reference lands, until the
+error has been on that side and leaves it. A hand-back guards the sign of the
+error that the override left, until the error reaches zero or the other side.
+A hand-back during a ramp replaces the ramp's sign, and after it clears, the
+ramp guards its own sign again from the next update. Because a marked update still integrates, a steady error of
+the guarded sign is worked off at one eighth of the rate and cannot hold the
+output away from the reference.
+
+The guard only scales the Ki term. The writer, the anti-windup term and the
+transient hold are as described above. A held update takes no Ki term, and
+the guard steps on it as on any other update. A rollback or a recompute
+leaves G and S as they are. The two marks are loaded at edge 1 together with
+the Ki product and applied to the integrator increment at edge 2, so the
+latency is unchanged.
 
 Transient hold
 --------------
@@ -827,6 +920,14 @@ and the writer block ``u_writer``.
      - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
        ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
        ``u_writer.recompute_o`` (edge 7), one parity bit per edge
+   * - guard flags
+     - every edge 0
+     - ``u_writer.ramp_up_s0``, ``u_writer.ramp_down_s0``,
+       ``u_writer.handback_s0``
+   * - guard
+     - every edge 1
+     - ``u_writer.guard_neg``, ``u_writer.guard_pos``,
+       ``u_writer.guard_seen``, ``u_writer.ki_slow_o``, ``u_writer.ki_ramp_o``
 
 Not covered are the stage strobes, whose three copies are voted, the
 registers of the check itself (the mismatch of the clock before and the
@@ -3321,7 +3422,7 @@ saturation error held by the channel and B_x the integrator base (see
    P_x     = 4 * pick_x(SKP, e) * e
    D_x[n]  = clamp(rnd_x(pick_x(SALPHA, D_x[n-1]) * D_x[n-1], 9)
                    + 4 * pick_x(SKD, de) * de,  -2^17, 2^17)
-   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, 6)
+   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, g)
                    + rnd_x(pick_x(SKAW, s_x) * s_x, 6),  IMIN, IMAX)
    u_x     = P_x + I_x[n] + D_x[n]
    uc_x    = clamp(u_x, UMIN, UMAX)
@@ -3332,7 +3433,15 @@ saturation error held by the channel and B_x the integrator base (see
    s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
-as in the main. Each product is formed exactly and rounded once. The
+as in the main. Each product is formed exactly and rounded once. The shift g
+of the integral step is 6, or 7 on an update that the channel's windup guard
+ramp-marks and 9 on one that it guard-marks. Each channel runs the windup guard of the main (see "Windup guard"
+of the main compensator) with its own G, S and marks, from its own e, its own
+run flag and its own copies of the three flags, so in a fault-free run both
+channels mark exactly the updates that the main marks, in the same way. A
+cut main step then lies between the two channel steps, because the shift by
+7 or 9 divides by the same power of two as the main's and rounds outward in
+each channel. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
 clamp error of P + I and so subtracts P. f is the feed-forward factor, which
@@ -3379,6 +3488,14 @@ fault-free run they hold exactly the values that the main reads.
    * - ``run_s0``, ``hold_s0``
      - from ``prot_loop_run`` and ``tre_active`` at edge 0
      - edges 1 to 6
+   * - ``ramp_up_s0``, ``ramp_down_s0``, ``handback_s0``
+     - the windup guard flags, from ``regulate_i``, ``ref_value_i`` against
+       ``cfg_vid_i`` << 16 and ``tre_handback_i`` at edge 0
+     - edge 1
+   * - ``guard_neg``, ``guard_pos``, ``guard_seen``, ``ki_slow_s1``,
+       ``ki_ramp_s1``
+     - G, S and the two marks of the windup guard at edge 1
+     - edge 1 (G and S), edge 2 (the marks)
 
 A strobe that evr_adc_if ignores, because no conversion of that converter is
 outstanding, loads neither capture, and a conversion that times out leaves the
@@ -3920,6 +4037,10 @@ there.
      - in
      - 1
      - ``prot_loop_run``, edge 0
+   * - ``regulate_i``, ``ref_value_i``, ``cfg_vid_i``
+     - in
+     - 1, 28, 12
+     - run state REGULATE, ``ref_value`` and the applied ``VID``, edge 0
    * - ``pid_duty_s6_i``, ``pid_vld_s6_i``
      - in
      - 16, 1
@@ -4387,7 +4508,10 @@ fits 0.3 mOhm, eight phases, 12 V and 1248 ns.
 
 evr_pid writes the preset into the integrator on update H, clamped to the
 integrator limits like every integrator write, and each shadow channel takes
-it in its own rounding.
+it in its own rounding. Update H also sets the windup guard of the main and
+of both channels to the sign of e[H] (see "Windup guard"), so the integrator
+does not follow the error that the event leaves until the error has come back
+to the reference.
 
 Blanking and special cases
 --------------------------
