@@ -527,8 +527,7 @@ when lo exceeds hi.
    de[n] = e[n] - e[n-1]
    P[n]  = (Kp * e[n]) << 10
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   k[n]  = (Ki * e[n]) << 2, (Ki * e[n]) << 1 on a ramp-marked update,
-           (Ki * e[n]) >>> 1 on a guard-marked update
+   k[n]  = (Ki * e[n]) << 2,  or (Ki * e[n]) >>> 1 on a marked update
    I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
@@ -539,8 +538,8 @@ when lo exceeds hi.
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
 input w[n] is s[n-1]. The integrator writers below replace both. The integral
-step k[n] is cut to one half or to one eighth, rounded toward minus infinity,
-on an update that the windup guard marks (see Windup guard). The
+step k[n] is cut to one eighth, rounded toward minus infinity, on an update
+that the windup guard marks (see Windup guard). The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
@@ -614,9 +613,9 @@ come mostly from the charge of the output capacitance, which the phases work
 off by themselves once the reference stops or the override ends. An
 integrator that follows such an error at the full Ki winds away from the
 steady duty, and the output then swings past the reference the other way.
-The windup guard therefore marks the updates that carry such an error. A
-guard-marked update takes one eighth of the usual integral step and a
-ramp-marked update one half, as given by k[n] above.
+The windup guard therefore marks the updates that carry such an error, and a
+marked update takes one eighth of the usual integral step, as given by k[n]
+above.
 
 Three flags are sampled in the clock of ``adc_upd`` and loaded at edge 0.
 ``ref_value`` is the reference before it moves at that edge 0, and ``VID``
@@ -658,9 +657,9 @@ G' and S' from the first row that applies:
      - S
 
 The error matches when G' is negative and e < 0, or G' is positive and
-e > 0. Update n is guard-marked when the error matches. Otherwise it is
-ramp-marked when ramp up or ramp down is set and the run state runs the loop.
-G and S then load at the same edge 1:
+e > 0. Update n is marked when the error matches, or when ramp up or ramp
+down is set and the run state runs the loop. G and S then load at the same
+edge 1:
 
 .. list-table::
    :header-rows: 1
@@ -678,10 +677,10 @@ G and S then load at the same edge 1:
      - G'
      - S'
 
-During a ramp the lag is therefore integrated at half the rate, and the sign
-against the ramp (negative for an upward ramp, positive for a downward one)
-at one eighth. That sign stays guarded after the reference lands, until the
-error has been on that side and leaves it. A hand-back guards the sign of the
+During a ramp every integral step is therefore cut, and the sign against the
+ramp (negative for an upward ramp, positive for a downward one) stays guarded
+after the reference lands, until the error has been on that side and leaves
+it. A hand-back guards the sign of the
 error that the override left, until the error reaches zero or the other side.
 A hand-back during a ramp replaces the ramp's sign, and after it clears, the
 ramp guards its own sign again from the next update. Because a marked update still integrates, a steady error of
@@ -691,9 +690,9 @@ output away from the reference.
 The guard only scales the Ki term. The writer, the anti-windup term and the
 transient hold are as described above. A held update takes no Ki term, and
 the guard steps on it as on any other update. A rollback or a recompute
-leaves G and S as they are. The two marks are loaded at edge 1 together with
-the Ki product and applied to the integrator increment at edge 2, so the
-latency is unchanged.
+leaves G and S as they are. The mark is loaded at edge 1 together with the
+Ki product and applied to the integrator increment at edge 2, so the latency
+is unchanged.
 
 Transient hold
 --------------
@@ -927,7 +926,7 @@ and the writer block ``u_writer``.
    * - guard
      - every edge 1
      - ``u_writer.guard_neg``, ``u_writer.guard_pos``,
-       ``u_writer.guard_seen``, ``u_writer.ki_slow_o``, ``u_writer.ki_ramp_o``
+       ``u_writer.guard_seen``, ``u_writer.ki_slow_o``
 
 Not covered are the stage strobes, whose three copies are voted, the
 registers of the check itself (the mismatch of the clock before and the
@@ -3434,14 +3433,13 @@ saturation error held by the channel and B_x the integrator base (see
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The shift g
-of the integral step is 6, or 7 on an update that the channel's windup guard
-ramp-marks and 9 on one that it guard-marks. Each channel runs the windup guard of the main (see "Windup guard"
-of the main compensator) with its own G, S and marks, from its own e, its own
+of the integral step is 6, or 9 on an update that the channel's windup guard
+marks. Each channel runs the windup guard of the main (see "Windup guard"
+of the main compensator) with its own G, S and mark, from its own e, its own
 run flag and its own copies of the three flags, so in a fault-free run both
-channels mark exactly the updates that the main marks, in the same way. A
-cut main step then lies between the two channel steps, because the shift by
-7 or 9 divides by the same power of two as the main's and rounds outward in
-each channel. The
+channels mark exactly the updates that the main marks. The cut main step
+(Ki * e) >>> 1 then lies between the two channel steps, because the shift by
+9 divides by the same 2^17 and rounds outward in each channel. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
 clamp error of P + I and so subtracts P. f is the feed-forward factor, which
@@ -3492,10 +3490,9 @@ fault-free run they hold exactly the values that the main reads.
      - the windup guard flags, from ``regulate_i``, ``ref_value_i`` against
        ``cfg_vid_i`` << 16 and ``tre_handback_i`` at edge 0
      - edge 1
-   * - ``guard_neg``, ``guard_pos``, ``guard_seen``, ``ki_slow_s1``,
-       ``ki_ramp_s1``
-     - G, S and the two marks of the windup guard at edge 1
-     - edge 1 (G and S), edge 2 (the marks)
+   * - ``guard_neg``, ``guard_pos``, ``guard_seen``, ``ki_slow_s1``
+     - G, S and the mark of the windup guard at edge 1
+     - edge 1 (G and S), edge 2 (the mark)
 
 A strobe that evr_adc_if ignores, because no conversion of that converter is
 outstanding, loads neither capture, and a conversion that times out leaves the
