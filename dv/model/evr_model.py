@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 
 import regmap  # noqa: E402
 import rpr_model  # noqa: E402
+from windup_guard import GuardFlags, WindupGuard  # noqa: E402
 from pwm_model import (  # noqa: E402,F401
     drop_share_raise,
     effective_period,
@@ -172,11 +173,12 @@ class Compensator:
         self.recompute = 0
         self.clamps = set()
 
-    def update(self, e, coeffs, f, dmin, dmax, running, integ_start, base=None, hold=False):
+    def update(self, e, coeffs, f, dmin, dmax, running, integ_start, base=None, hold=False, marked=False):
         """One update. base is the integrator base of a writer (rollback,
         hand-back or recompute), which also zeroes the anti-windup input;
         None accumulates on the previous integrator. hold leaves out the Ki
-        and Kaw terms and keeps the derivative state. clamps then names the
+        and Kaw terms and keeps the derivative state. marked cuts the Ki term
+        to one eighth, as the windup guard decides. clamps then names the
         limits that acted (start, integ, dstate, u, duty) and holds "hold"
         for a held update."""
         c = coeffs
@@ -200,7 +202,8 @@ class Compensator:
                 d = saturate(wanted_d, 34)
                 if d != wanted_d:
                     clamps.add("dstate")
-                wanted = start + ((c.ki * e) << 2) + ((c.kaw * anti_windup) << 2)
+                step = (c.ki * e) >> 1 if marked else (c.ki * e) << 2
+                wanted = start + step + ((c.kaw * anti_windup) << 2)
             i = clamp(wanted, c.imin << 16, c.imax << 16)
             if i != wanted:
                 clamps.add("integ")
@@ -287,11 +290,14 @@ class NextBank:
 @dataclass
 class PidWriters:
     """Writer inputs held in the clock of adc_upd. handback is the preset, or
-    None while tre_handback is low."""
+    None while tre_handback is low. ramp_up and ramp_down are the windup
+    guard's flags."""
 
     hold: bool = False
     handback: int = None
     recompute: bool = False
+    ramp_up: bool = False
+    ramp_down: bool = False
 
 
 @dataclass
@@ -308,6 +314,7 @@ class PidResult:
     recompute: int
     restored: int = None
     clamps: set = dataclasses.field(default_factory=set)
+    marked: bool = False
 
 
 def integrator_writer(running, rollback, handback, recompute):
@@ -330,10 +337,12 @@ class PidUnit:
 
     def __init__(self):
         self.pid = Compensator()
+        self.guard = WindupGuard()
         self.reset()
 
     def reset(self):
         self.pid.reset()
+        self.guard.reset()
         self.rollback = None
         self.vin_before = None
 
@@ -367,12 +376,14 @@ class PidUnit:
             factor = ff_factor(self.vin_before, settings.vin_nom, settings.ff_en)
         self.vin_before = vin_code
 
+        flags = GuardFlags(writers.ramp_up, writers.ramp_down, writers.handback is not None)
+        marked = self.guard.step(e, bool(run), flags)
         duty = pid.update(e, settings.bank(), factor, settings.dmin, settings.dmax, bool(run),
-                          settings.signed("integ_start"), base, writers.hold)
+                          settings.signed("integ_start"), base, writers.hold, marked)
         pid.continuity(e, next_bank.bank())
         return PidResult(writer=writer, duty=duty, integ=pid.integ, dstate=pid.dstate, u=pid.u, uc=pid.uc,
                          ui=pid.ui, saterr=pid.s_prev, factor=factor, recompute=pid.recompute,
-                         restored=restored, clamps=set(pid.clamps))
+                         restored=restored, clamps=set(pid.clamps), marked=marked)
 
 
 def float_response(errors, kp, ki, kd, alpha, integ0=0.0, e_prev=0, dstate0=0.0):
@@ -1518,6 +1529,7 @@ class Controller:
         self.shadow = rpr_model.ShadowModel() if shadow and has_rpr else None
         self.regs = RegisterFile(phases, has_rpr, has_tre)
         self.pid = Compensator()
+        self.guard = WindupGuard()
         self.ref = Reference()
         self.phmgr = PhaseManager(phases)
         self.prot = Protection(phases)
@@ -1528,6 +1540,9 @@ class Controller:
     def reset(self):
         self.regs.reset()
         self.pid.reset()
+        self.guard.reset()
+        self.guard_flags = GuardFlags()
+        self.marked = False
         self.ref = Reference()
         self.phmgr = PhaseManager(self.phases)
         self.prot = Protection(self.phases)
@@ -1622,6 +1637,9 @@ class Controller:
         inputs = PhaseInputs(cfg_before, run_before, self.phase_faults_at(edge), hold, self.ref.value,
                              self.bank_hold)
         self.phase_rule = self.phmgr.edge0(inputs)
+        # windup guard flags from the reference before it moves
+        self.guard_flags = GuardFlags.sampled(run_before == RUN_REGULATE, self.ref.value,
+                                              cfg_before.get("VID", "VID"), handback)
         self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
                       cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
         landed = self.regs.edge0(selected, hold)
@@ -1669,8 +1687,9 @@ class Controller:
             base = self.pid.recompute
             self.writer = "recompute"
         self.hold = hold
+        self.marked = self.guard.step(e, run_compute in RUNNING, self.guard_flags)
         duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
-                               cfg.integ_start, base, hold)
+                               cfg.integ_start, base, hold, self.marked)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
 
         # continuity recompute for the next edge 0. A set whose copies differ
@@ -1702,6 +1721,7 @@ class Controller:
         if self.shadow is not None:
             self.vote = self.shadow.update(e, rpr_model.ShadowConfig.from_applied(cfg), rpr_model.UpdateInputs(
                 running=run_compute in RUNNING, vin=self.vin_at_edge0, hold=hold, handback=preset,
+                ramp_up=self.guard_flags.ramp_up, ramp_down=self.guard_flags.ramp_down,
                 recompute=self.recompute_pending, next_kp=rpr_model.shadow_pair(next_words.kp),
                 next_imax=next_words.imax, next_imin=next_words.imin, commit=landed, main_duty=duty,
                 main_integ=self.pid.integ, main_dstate=self.pid.dstate, state_err=edge in self.state_errors))

@@ -3,6 +3,8 @@ voter with its counts, rollback and lock, one call per update."""
 
 from dataclasses import dataclass, field, replace
 
+from windup_guard import GuardFlags, WindupGuard
+
 COEF_W = 10
 INTEG_W = 20
 DSTATE_LIMIT = 1 << 17
@@ -17,6 +19,8 @@ FF_ONE = 1 << 14
 FF_MAX = (1 << 16) - 1
 RECIP_VMIN = 64
 RECIP_ENTRIES = 61
+KI_SHIFT = 6
+KI_SHIFT_MARKED = 9
 COEFFICIENTS = ("kp", "ki", "kd", "alpha", "kaw")
 
 
@@ -142,6 +146,8 @@ class UpdateInputs:
     main_integ: int = 0
     main_dstate: int = 0
     state_err: bool = False
+    ramp_up: bool = False
+    ramp_down: bool = False
 
 
 @dataclass
@@ -202,6 +208,9 @@ class ShadowModel:
 
     def reset(self):
         self.channels = {"lo": Channel(), "up": Channel()}
+        # the guard is not part of the channel state that a lock re-anchor copies
+        self.guards = {"lo": WindupGuard(), "up": WindupGuard()}
+        self.marks = {"lo": False, "up": False}
         self.recompute_value = {"lo": 0, "up": 0}
         self.recompute_pending = False
         self.rollback_pending = False
@@ -241,7 +250,7 @@ class ShadowModel:
         self.vin_prev = vin
         return value
 
-    def _channel(self, name, err, cfg, base, windup, event, factor, hold):
+    def _channel(self, name, err, cfg, base, windup, event, factor, hold, ki_shift=KI_SHIFT):
         state = self.channels[name]
         pick = self.pick
         rnd = self.rnd
@@ -257,7 +266,7 @@ class ShadowModel:
             alpha = pick(cfg.alpha, name, state.dstate)
             dstate = clamp(rnd(name, alpha * state.dstate, 9) + 4 * pick(cfg.kd, name, de) * de,
                            -DSTATE_LIMIT, DSTATE_LIMIT)
-            integ = clamp(base + rnd(name, pick(cfg.ki, name, err) * err, 6)
+            integ = clamp(base + rnd(name, pick(cfg.ki, name, err) * err, ki_shift)
                           + rnd(name, pick(cfg.kaw, name, windup) * windup, 6), cfg.imin, cfg.imax)
         u = p + integ + dstate
         uc = clamp(u, cfg.umin, cfg.umax)
@@ -306,10 +315,14 @@ class ShadowModel:
             # the derivative midpoint replaces both channels' state at edge 0
             for name in ("lo", "up"):
                 self.channels[name].dstate = self.rollback_dmid
+        flags = GuardFlags(inputs.ramp_up, inputs.ramp_down, inputs.handback is not None)
+        for name in ("lo", "up"):
+            self.marks[name] = self.guards[name].step(err, inputs.running, flags)
         results = {}
         for name in ("lo", "up"):
             base, windup = self._base(name, event, inputs)
-            results[name] = self._channel(name, err, cfg, base, windup, event, factor, inputs.hold)
+            shift = KI_SHIFT_MARKED if self.marks[name] else KI_SHIFT
+            results[name] = self._channel(name, err, cfg, base, windup, event, factor, inputs.hold, shift)
         lower, upper = results["lo"], results["up"]
 
         # state written at edges 1 to 4

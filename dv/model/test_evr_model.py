@@ -1696,6 +1696,11 @@ def regulating_controller(updates=3):
 def test_commit_of_new_kp_is_continuous_in_the_controller():
     c = regulating_controller()
     c.vin_sample(600)
+    # let the reference land first, because the windup guard cuts every
+    # integral step of the ramp
+    vid = c.regs.applied.get("VID", "VID")
+    while not c.ref.at_target(vid):
+        c.update(0, m.RUN_REGULATE)
     # let the derivative state of the step decay, so the recompute stays
     # inside the integrator limits
     for _ in range(150):
@@ -1709,6 +1714,7 @@ def test_commit_of_new_kp_is_continuous_in_the_controller():
         writers.append(c.writer)
     # lands on the first, recomputes for the second, which applies the new Kp
     assert writers == ["accumulate", "recompute", "accumulate", "accumulate"]
+    assert not c.marked
     assert c.regs.applied.bank().kp == 4000
     ki_step = ((c.regs.applied.bank().ki * 6) << 2) >> 14
     steps = [after - before for before, after in zip(duties, duties[1:])]
