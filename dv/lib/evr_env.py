@@ -535,6 +535,7 @@ class LoopCheck:
         self.writers = {}
         self.recompute_edges = []
         self.handback_edges = []
+        self.marked_edges = []
         self.landing_edges = []
         self.saturated = []
         self.phase_rules = []
@@ -619,6 +620,8 @@ class LoopCheck:
                     self.recompute_edges.append(edge)
                 elif model.writer == "hand-back":
                     self.handback_edges.append(edge)
+                if model.marked:
+                    self.marked_edges.append(edge)
                 if model.landed:
                     self.landing_edges.append(edge)
                 if model.pid.u != model.pid.uc:
@@ -633,7 +636,8 @@ class LoopCheck:
                 elif observed[0] != duty or observed[1] != model.pid.integ:
                     self.mismatches.append((edge, e, duty, observed,
                                             f"integ expected {model.pid.integ}, writer {model.writer}"
-                                            f"{', hold' if model.hold else ''}"))
+                                            f"{', hold' if model.hold else ''}"
+                                            f"{', marked' if model.marked else ''}"))
                 if env.has_rpr:
                     vote = voted.get(edge + self.VOTE_LATENCY)
                     if vote != model.voted:

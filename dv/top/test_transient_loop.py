@@ -144,6 +144,7 @@ async def load_step_against_model(dut, name, manage):
         "updates_checked": len(check.results),
         "status_reads_checked": len(check.status_reads),
         "writers": check.writers,
+        "marked_updates": len(check.marked_edges),
     }
     write_result(BENCH, name, figures)
     dut._log.info(f"{name}: {figures}")
@@ -151,6 +152,9 @@ async def load_step_against_model(dut, name, manage):
     assert env.fault_n == 1, "a fault latched"
     assert events and events[0][0] == "on", f"no all-on override on the step: {events}"
     assert check.writers.get("hand-back"), f"no hand-back preset: {check.writers}"
+    # the windup guard acts on the hand-back update unless its error is zero
+    assert check.marked_edges and check.marked_edges[0] >= check.handback_edges[0], \
+        f"no update marked from the hand-back at {check.handback_edges[0]}: {check.marked_edges[:5]}"
     assert not watch.outside, f"pid_integ outside its clamp: {watch.outside[:5]}"
     assert peak <= LOAD_STEP_LIMIT, f"output moved {peak * 1e3:.2f} mV"
     assert late <= SETTLE_BAND * SETPOINT, f"output {late * 1e3:.2f} mV away 30 us after the step"
@@ -229,6 +233,7 @@ async def test_dvid_shed_during_release_override(dut):
         "count_at_end": MAP.get("STATUS", "COUNT", words[-1]),
         "updates_checked": len(check.results),
         "status_reads_checked": len(check.status_reads),
+        "marked_while_ramping": sum(1 for edge in check.marked_edges if moving(edge)),
     }
     write_result(BENCH, "dvid_shed_release", figures)
     dut._log.info(f"dvid, release and shed: {figures}")
@@ -239,6 +244,7 @@ async def test_dvid_shed_during_release_override(dut):
     assert len(figures["drops_while_ramping"]) >= 2, f"drops {drops}, while ramping {figures['drops_while_ramping']}"
     assert all(edge >= events[0][2] for edge in drops), f"a drop before the hand-back at {events[0][2]}: {drops}"
     assert figures["count_at_end"] == 1, f"count {figures['count_at_end']} at 10 A"
+    assert figures["marked_while_ramping"], "no update of the ramp marked by the windup guard"
     assert final <= SETTLE_BAND * low_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.65 V at the end"
     assert not rules.findings, "\n".join(rules.findings[:10])
 
@@ -271,12 +277,14 @@ async def test_dvid_ramp_alone_starts_no_override(dut):
         "overrides": events,
         "error_range": (min(errors), max(errors)),
         "final_error_mv": round(final * 1e3, 3),
+        "marked_updates": sum(1 for edge in check.marked_edges if edge > ramp_from),
     }
     write_result(BENCH, "dvid_ramp_alone", figures)
     dut._log.info(f"dvid ramp alone: {figures}")
     check.assert_clean()
     assert env.fault_n == 1, "a fault latched"
     assert not events, f"the ramp started overrides: {events}"
+    assert figures["marked_updates"], "no update of the ramp marked by the windup guard"
     assert final <= SETTLE_BAND * low_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.65 V at the end"
     assert not rules.findings, "\n".join(rules.findings[:10])
 
@@ -315,12 +323,14 @@ async def test_fast_dvid_up_ramp_starts_no_override(dut):
         "errors_every_4_updates": errors[::4],
         "peak_vout_mv": round(max(env.vout_trace[-clocks_for(30e-6):]) * 1e3, 1),
         "final_error_mv": round(final * 1e3, 3),
+        "marked_updates": sum(1 for edge in check.marked_edges if edge > ramp_from),
     }
     write_result(BENCH, "fast_dvid_up_ramp", figures)
     dut._log.info(f"fast dvid up ramp: {figures}")
     check.assert_clean()
     assert env.fault_n == 1, "a fault latched"
     assert not events, f"the ramp started overrides: {events}"
+    assert figures["marked_updates"], "no update of the ramp marked by the windup guard"
     assert final <= SETTLE_BAND * high_vid * VOUT_LSB, f"output {final * 1e3:.1f} mV from 0.85 V at the end"
     assert not rules.findings, "\n".join(rules.findings[:10])
 
