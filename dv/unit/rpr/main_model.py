@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+from windup_guard import GuardFlags, WindupGuard
+
 INTEG_W = 36
 DSTATE_W = 34
 SATERR_W = 18
@@ -52,6 +54,8 @@ class MainInputs:
     recompute: bool = False
     hold: bool = False
     factor: int = FF_ONE
+    ramp_up: bool = False
+    ramp_down: bool = False
 
 
 @dataclass
@@ -70,6 +74,7 @@ class MainCompensator:
         self.reset()
 
     def reset(self):
+        self.guard = WindupGuard()
         self.integ = 0
         self.dstate = 0
         self.saterr = 0
@@ -88,6 +93,9 @@ class MainCompensator:
         de = err - self.err_prev
         self.err_prev = err
         p = (cfg.kp * err) << 10
+        flags = GuardFlags(inputs.ramp_up, inputs.ramp_down, inputs.handback is not None)
+        marked = self.guard.step(err, inputs.running, flags)
+        ki_step = (cfg.ki * err) >> 1 if marked else (cfg.ki * err) << 2
 
         if not inputs.running:
             writer = "start"
@@ -106,7 +114,7 @@ class MainCompensator:
                 integ = clamp(base, imin, imax)
                 dstate = self.dstate
             else:
-                integ = clamp(base + ((cfg.ki * err) << 2) + ((cfg.kaw * windup) << 2), imin, imax)
+                integ = clamp(base + ki_step + ((cfg.kaw * windup) << 2), imin, imax)
                 dstate = sat(((cfg.alpha * self.dstate) >> 17) + ((cfg.kd * de) << 10), DSTATE_W)
 
         u = p + integ + dstate
