@@ -25,7 +25,11 @@ DR-64 come from a review of three changed rules (the bank hold of DR-49, the
 current-tag match of DR-46 and the shadow's own captures of DR-50), made from
 the requirements and the changed specification text only. The first RTL of
 each rule was written while that review ran, and the fixes of rows DR-54 to
-DR-61 came after it. A row whose fix reads
+DR-61 came after it. Rows DR-65 to DR-74 come from a review of the windup
+guard, made from the requirements and the specification without the RTL.
+Their cases were run through the guard's reference model, and those of
+DR-65 and DR-72 also through the compensator and shadow models in open
+loop. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -950,3 +954,125 @@ yet. Those rows are also in the known-issues list of the README.
        channel's writer or hold for one update.
      - ``shadow_inputs::test_shadow_capture_upsets`` (the run and hold copies
        of each channel)
+   * - DR-65
+     - With the eight-phase reset bank (KP 2162, KI 6683, KD 22954, ALPHA
+       125823), the integrator at 10000 duty LSB and no clamp acting, an
+       upward DVID ramp with an error of 3 codes marks every update. The
+       command then leaves a float64 lfilter evaluation of
+       Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) by 2.1 duty LSB on
+       the second update and by 107 duty LSB after 100 updates. A single
+       marked update with an error of 6 already leaves it by 2.14 duty LSB.
+       The requirements ask for 2 LSB whenever the PID is out of saturation,
+       and "Main compensator" states the bound only for updates that the
+       windup guard does not mark.
+     - high
+     - Open. No fix in this release. A time-invariant lfilter cannot follow
+       a Ki that changes with the mark, and the cut step (Ki * e) >>> 1 also
+       drops up to 2^-17 duty LSB of each marked step.
+     - no test. The float check of the evr_pid testbench holds the reference
+       on VID, so it meets no marked update
+   * - DR-66
+     - In REGULATE with ``DVID_SLEW`` at 0 and a VID that differs from the
+       reference, the reference is held, but the ramp flag compares
+       ``ref_value`` with VID << 16 and is set on every update. Every update
+       is marked for as long as the setting stays, so the integral gain is
+       one eighth with no ramp in progress. With an odd Ki x e the floor of
+       the cut step loses 2^-17 duty LSB per update, which reaches 2 duty LSB
+       against an unrounded Ki / 8 integrator after 262144 updates (12.6 ms).
+       A held reference carries no capacitor charge, which is the reason the
+       guard gives for a mark.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-67
+     - An upward ramp whose error stays at 0 or above after the reference
+       lands (errors 3 and 2 during the ramp, then 1 and four times 0) leaves
+       G negative with S clear, and the guard stays set for as long as the
+       error does not go below zero. The next negative error of any cause,
+       such as a load release below the transient detection level long
+       after the ramp, is marked (errors -6, -4 and -2 all took one eighth of
+       the step), so the integrator follows the release at one eighth of its
+       rate. The guard is described as covering only the error that the ramp
+       leaves.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-68
+     - A hand-back with e[H] = 0 sets G to none and, because S' is 1, also
+       clears a sign that a ramp left pending. The all-on exit at
+       e <= ``TRE_EXIT.APPLY`` (8 at reset) makes e[H] = 0 a likely value.
+       The errors -2, -3 and -1 that follow while the output still carries
+       the charge of the override are not marked, although "Hand-back
+       preset" says the guard keeps the integrator from following the error
+       that the event leaves until it has come back to the reference.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-69
+     - A load step during an upward ramp hands back with e > 0, which
+       replaces the ramp's negative sign by the positive one with S set. When
+       the ramp lands while that sign is still guarded, the first error below
+       zero clears the guard, and the ramp row cannot load the negative sign
+       again because the ramp flag is already low. With errors 2 (ramp), 5
+       (hand-back), 3 and 1 (ramp), then -3 and -2 after the landing, the
+       overshoot is not marked. The specification says the ramp guards its
+       own sign again after a hand-back guard clears, which holds only while
+       the ramp still runs.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-70
+     - An upward ramp that a new VID below the reference reverses before it
+       lands keeps G negative, because the ramp row loads a sign only while G
+       is none. The downward ramp's positive sign is never guarded. With
+       errors 3 and 2 (up), -2 and -3 (down), -1 (landing), then 2 and 3, the
+       undershoot after the downward ramp is not marked.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-71
+     - The ramp flags need REGULATE, so no update of the soft-start or
+       soft-stop ramp is marked by a ramp, although its error is the same
+       capacitor charge, and the overshoot at the end of soft start is not
+       guarded. SOFT_STOP keeps the G and S left by REGULATE. After an
+       upward ramp that landed without overshoot (DR-67), every soft-stop
+       update with an error below zero is marked (errors -2, -3 and -3),
+       while the same soft stop without that ramp before it takes the full
+       step, so the soft-stop response depends on the last DVID ramp.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-72
+     - With the loop at e = 0, an upset that sets ``u_writer.guard_pos`` of
+       the main is reported by the guard parity group, and the repair is a
+       rollback, which leaves G and S as they are. The main keeps a positive
+       sign that neither channel holds. In open loop with the eight-phase
+       reset bank, ``RPR_GUARD.GUARD`` 64 and ``RPR_CFG.FINE`` 16, followed
+       by 300 updates at e = 3, the main marked all 300 and the channels
+       none, the pair was re-anchored onto the main on every update (case
+       close), and the main duty ended 321 LSB below the upset-free run with
+       no violation. The same upset in the lower channel's guard stayed for
+       300 updates and was hidden by the re-anchors, which do not copy G and
+       S either. "State check" expects a reported upset to be repaired from
+       the shadow.
+     - medium
+     - Open. No fix in this release.
+     - no test
+   * - DR-73
+     - G is held in two flip-flops, ``guard_neg`` and ``guard_pos``. One
+       upset of the clear one while a sign is set leaves both high, and the
+       specification gives no meaning to that code, so the outcome of that
+       upset cannot be predicted from it.
+     - low
+     - Open. No fix in this release.
+     - no test
+   * - DR-74
+     - The cut step of both channels brackets the main's (Ki * e) >>> 1 for
+       every KI from -131072 to -130473, from -3000 to 2999 and from 130471
+       to 131071 and every error code, including the words above 511 x 256
+       whose upper word is held at 511. The unit test of the cut step draws
+       KI only up to 511 x 256, so the held upper word is not tried.
+     - low
+     - Open. No fix in this release.
+     - ``test_windup_guard::test_cut_main_step_lies_between_the_channel_steps``
+       (KI up to 511 x 256 only)
