@@ -1076,3 +1076,15 @@ yet. Those rows are also in the known-issues list of the README.
      - Open. No fix in this release.
      - ``test_windup_guard::test_cut_main_step_lies_between_the_channel_steps``
        (KI up to 511 x 256 only)
+   * - DR-75
+     - In the minimal build a load release from 100 A to 10 A during a
+       downward DVID ramp leaves the positive sign guarded after the ramp,
+       because the release holds the error on the negative side. The
+       undershoot that follows once the integrator has worked off the
+       release is then integrated at one eighth, and the output is still
+       11.3 mV from 0.70 V 100 us after the release against 7 mV.
+     - high
+     - An unmatched error of more than 16 codes clears the guard, as a change
+       of side does ("Windup guard").
+     - ``phase_events_min::test_dvid_crossing_shed_during_release``,
+       ``test_windup_guard::test_far_error_on_the_other_side_ends_a_ramp_guard``

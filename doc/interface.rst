@@ -670,7 +670,7 @@ edge 1:
    * - the error matches
      - G'
      - 1
-   * - otherwise, S' is 1
+   * - otherwise, S' is 1 or \|e\| exceeds 16 codes
      - none
      - 0
    * - otherwise
@@ -680,7 +680,11 @@ edge 1:
 During a ramp every integral step is therefore cut, and the sign against the
 ramp (negative for an upward ramp, positive for a downward one) stays guarded
 after the reference lands, until the error has been on that side and leaves
-it. A hand-back guards the sign of the
+it. An error of more than 16 codes on the other side comes from a load event
+and not from the charge of the ramp, so it ends the guard as well. Without
+this a load release during a downward ramp leaves the positive sign guarded,
+and the undershoot after the integrator has worked off the release recovers
+at one eighth of the rate. A hand-back guards the sign of the
 error that the override left, until the error reaches zero or the other side.
 A hand-back during a ramp replaces the ramp's sign, and after it clears, the
 ramp guards its own sign again from the next update. Because a marked update still integrates, a steady error of
