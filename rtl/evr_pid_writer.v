@@ -38,6 +38,10 @@ module evr_pid_writer (
 
   `include "evr_formats.vh"
 
+  localparam integer GUARD_BAND_NEG = -EVR_GUARD_BAND;
+  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_HI = EVR_GUARD_BAND[EVR_ERR_W-1:0];
+  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_LO = GUARD_BAND_NEG[EVR_ERR_W-1:0];
+
   localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
   localparam integer KE_W = EVR_COEF_W + EVR_ERR_W;
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
@@ -214,7 +218,11 @@ module evr_pid_writer (
   end
 
   wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
-  wire guard_clear = !guard_match && event_seen;
+  // an error past the band is a load event, not the charge the guard
+  // was set for, so it ends the guard as a change of side does
+  wire signed [EVR_ERR_W-1:0] guard_err = err_now_i;
+  wire guard_far = (guard_err > GUARD_BAND_HI) || (guard_err < GUARD_BAND_LO);
+  wire guard_clear = !guard_match && (event_seen || guard_far);
   wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
   wire guard_neg_next = event_neg && !guard_clear;
   wire guard_pos_next = event_pos && !guard_clear;

@@ -34,6 +34,10 @@ module evr_rpr_step #(
 
   `include "evr_formats.vh"
 
+  localparam integer GUARD_BAND_NEG = -EVR_GUARD_BAND;
+  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_HI = EVR_GUARD_BAND[EVR_ERR_W-1:0];
+  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_LO = GUARD_BAND_NEG[EVR_ERR_W-1:0];
+
   localparam integer SDSTATE_W = EVR_SINTEG_W - 1;
   localparam integer COEF_DROP = EVR_COEF_W - EVR_SCOEF_W;
   localparam integer D_SHIFT = COEF_DROP - EVR_KD_FRAC;
@@ -178,7 +182,11 @@ module evr_rpr_step #(
   end
 
   wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
-  wire guard_clear = !guard_match && event_seen;
+  // an error past the band is a load event, not the charge the guard
+  // was set for, so it ends the guard as a change of side does
+  wire signed [EVR_ERR_W-1:0] guard_err = err_s0_i;
+  wire guard_far = (guard_err > GUARD_BAND_HI) || (guard_err < GUARD_BAND_LO);
+  wire guard_clear = !guard_match && (event_seen || guard_far);
   wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
 
   always @(posedge clk or negedge rst_n) begin
