@@ -150,7 +150,7 @@ def test_random_walk_against_a_plain_reading_of_the_tables():
     guard = WindupGuard()
     g, s = "none", 0
     for _ in range(5000):
-        e = rng.choice((-256, -3, -1, 0, 0, 1, 4, 255))
+        e = rng.choice((-256, -17, -16, -3, -1, 0, 0, 1, 4, 16, 17, 255))
         running = rng.random() > 0.05
         kind = rng.choice(("up", "down", "none", "none"))
         handback = rng.random() < 0.1
@@ -167,13 +167,22 @@ def test_random_walk_against_a_plain_reading_of_the_tables():
         want_mark = match or (kind != "none" and running)
         if match:
             g, s = g1, 1
-        elif s1:
+        elif s1 or abs(e) > 16:
             g, s = "none", 0
         else:
             g, s = g1, s1
         assert guard.step(e, running, flags) == want_mark
         assert guard.guarded == {"none": NONE, "negative": NEGATIVE, "positive": POSITIVE}[g]
         assert guard.seen == bool(s)
+
+
+def test_far_error_on_the_other_side_ends_a_ramp_guard():
+    down = GuardFlags(ramp_down=True)
+    for far, cleared in ((-16, False), (-17, True)):
+        guard = WindupGuard()
+        assert guard.step(-2, True, down) and guard.guarded == POSITIVE
+        assert not guard.step(far, True, GuardFlags())
+        assert (guard.guarded, guard.seen) == ((NONE, False) if cleared else (POSITIVE, False))
 
 
 # the cut step in the main compensator

@@ -7,6 +7,9 @@ NONE = 0
 NEGATIVE = -1
 POSITIVE = 1
 
+# an unmatched error past this many codes clears the guard
+GUARD_BAND = 16
+
 
 def sign(value):
     return (value > 0) - (value < 0)
@@ -59,7 +62,7 @@ class WindupGuard:
 
         if matches:
             self.guarded, self.seen = candidate, True
-        elif candidate_seen:
+        elif candidate_seen or abs(e) > GUARD_BAND:
             self.guarded, self.seen = NONE, False
         else:
             self.guarded, self.seen = candidate, candidate_seen
