@@ -6,6 +6,7 @@ from pathlib import Path
 import cocotb
 
 import evr_model
+from windup_guard import NEGATIVE, NONE, POSITIVE
 from evr_env import Env, bring_up, read_int
 from top_checks import PhaseCheck
 
@@ -23,7 +24,8 @@ LATE = 10
 # how an upset of a register other than the late, command-free default is
 # made and what it does to the state that the next update carries
 EARLY_REGISTERS = ("u_ff.u_factor.recip_next", "u_ff.u_factor.recip_next_ok", "u_out.saterr")
-CARRIED = {"integ": "integ", "dstate": "dstate", "err_prev": "err_prev", "u_writer.rollback_pending": "rollback"}
+CARRIED = {"integ": "integ", "dstate": "dstate", "err_prev": "err_prev", "u_writer.rollback_pending": "rollback",
+           "u_writer.guard_neg": "guard_neg", "u_writer.guard_pos": "guard_pos", "u_writer.guard_seen": "guard_seen"}
 SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 
 
@@ -47,6 +49,7 @@ STATE_REGISTERS = [(name, EARLY if name in EARLY_REGISTERS else LATE, CARRIED.ge
                    for name in state_registers()]
 
 MODEL_STATE = {"integ": ("integ", 36), "dstate": ("dstate", 34), "err_prev": ("e_prev", 9)}
+GUARD_SIGNS = {"guard_neg": NEGATIVE, "guard_pos": POSITIVE}
 
 
 def handle_at(scope, path):
@@ -86,6 +89,17 @@ def flip_model(kind, bit):
     def action(model):
         if kind == "rollback":
             model.main_rollback = True
+            return
+        if kind == "guard_seen":
+            model.guard.seen = not model.guard.seen
+            return
+        if kind in GUARD_SIGNS:
+            # the guard state is carried, and neither the rollback nor the
+            # re-anchor restores it ("Windup guard"), so the model takes the
+            # same upset; both sign flops set has no meaning and is not made
+            flipped = GUARD_SIGNS[kind]
+            assert model.guard.guarded in (NONE, flipped), f"{kind} upset with the guard at {model.guard.guarded}"
+            model.guard.guarded = NONE if model.guard.guarded == flipped else flipped
             return
         name, width = MODEL_STATE[kind]
         setattr(model.pid, name, signed(getattr(model.pid, name) ^ (1 << bit), width))
