@@ -1084,7 +1084,9 @@ yet. Those rows are also in the known-issues list of the README.
        release is then integrated at one eighth, and the output is still
        11.3 mV from 0.70 V 100 us after the release against 7 mV.
      - high
-     - An unmatched error of more than 16 codes clears the guard, as a change
-       of side does ("Windup guard").
+     - An unmatched error of more than 32 codes clears the guard, as a change
+       of side does ("Windup guard"). A band of 16 codes also cleared the
+       guard of a 40 mV/us upward ramp at its landing and raised the
+       counter-swing to 10.99 mV against 10 mV.
      - ``phase_events_min::test_dvid_crossing_shed_during_release``,
        ``test_windup_guard::test_far_error_on_the_other_side_ends_a_ramp_guard``

@@ -670,7 +670,7 @@ edge 1:
    * - the error matches
      - G'
      - 1
-   * - otherwise, S' is 1 or \|e\| exceeds 16 codes
+   * - otherwise, S' is 1 or \|e\| exceeds 32 codes
      - none
      - 0
    * - otherwise
@@ -680,8 +680,9 @@ edge 1:
 During a ramp every integral step is therefore cut, and the sign against the
 ramp (negative for an upward ramp, positive for a downward one) stays guarded
 after the reference lands, until the error has been on that side and leaves
-it. An error of more than 16 codes on the other side comes from a load event
-and not from the charge of the ramp, so it ends the guard as well. Without
+it. An error of more than 32 codes on the other side comes from a load event
+and not from the charge of the ramp, so it ends the guard as well. The lag
+of a 40 mV/us ramp at its landing passes 16 codes, so the band is wider. Without
 this a load release during a downward ramp leaves the positive sign guarded,
 and the undershoot after the integrator has worked off the release recovers
 at one eighth of the rate. A hand-back guards the sign of the
