@@ -40,7 +40,7 @@ localparam integer EVR_KI_FRAC = 14;
 // integral step of a marked update, as a right shift
 localparam integer EVR_GUARD_SHIFT = 3;
 // error beyond which an unmatched error clears the guard, in codes
-localparam integer EVR_GUARD_BAND = 16;
+localparam integer EVR_GUARD_BAND = 32;
 localparam integer EVR_KD_FRAC = 6;
 localparam integer EVR_ALPHA_FRAC = 17;
 localparam integer EVR_KAW_FRAC = 14;
