@@ -150,7 +150,7 @@ def test_random_walk_against_a_plain_reading_of_the_tables():
     guard = WindupGuard()
     g, s = "none", 0
     for _ in range(5000):
-        e = rng.choice((-256, -17, -16, -3, -1, 0, 0, 1, 4, 16, 17, 255))
+        e = rng.choice((-256, -33, -32, -3, -1, 0, 0, 1, 4, 32, 33, 255))
         running = rng.random() > 0.05
         kind = rng.choice(("up", "down", "none", "none"))
         handback = rng.random() < 0.1
@@ -167,7 +167,7 @@ def test_random_walk_against_a_plain_reading_of_the_tables():
         want_mark = match or (kind != "none" and running)
         if match:
             g, s = g1, 1
-        elif s1 or abs(e) > 16:
+        elif s1 or abs(e) > 32:
             g, s = "none", 0
         else:
             g, s = g1, s1
@@ -178,7 +178,7 @@ def test_random_walk_against_a_plain_reading_of_the_tables():
 
 def test_far_error_on_the_other_side_ends_a_ramp_guard():
     down = GuardFlags(ramp_down=True)
-    for far, cleared in ((-16, False), (-17, True)):
+    for far, cleared in ((-32, False), (-33, True)):
         guard = WindupGuard()
         assert guard.step(-2, True, down) and guard.guarded == POSITIVE
         assert not guard.step(far, True, GuardFlags())

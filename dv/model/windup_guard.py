@@ -8,7 +8,7 @@ NEGATIVE = -1
 POSITIVE = 1
 
 # an unmatched error past this many codes clears the guard
-GUARD_BAND = 16
+GUARD_BAND = 32
 
 
 def sign(value):
