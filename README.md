@@ -42,8 +42,8 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_regs` | APB3 slave with zero wait states; shadow set with a parity bit per word, and two active copies of the global set, eight banks and the derated set, with the derived shadow-channel coefficients and a 32-bit signature per set; atomic commit at an update boundary, which waits during a transient override and is refused (`WARN.CFG_ERR`) when a shadow word fails its parity or MIN_ON + MIN_OFF exceed the period; continuous scrub that rewrites a bad copy or signature and raises the configuration fault; applied registers that load only agreeing copies, with a bank switch put off as a whole while the new set has differing copies, which restarts the scrub pass at that set so the switch lands at most two updates late; every applied word that the main compensator and the shadow both read triplicated and voted; status, write-one-to-clear, interrupt, telemetry read port |
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts; current samples matched by age and tag, with a learnt latency that moves only when two samples agree, a held verdict at one active phase, conversions late by whole rounds taken as late, one warning per lost or wrong conversion and a mismatch count per phase; error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
-| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup from the clamp of P + I, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); transient hold; a parity bit per register group of the main state and the reciprocal path, checked every clock, whose mismatch raises `WARN.STATE` and requests the repair from the shadow |
-| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each capturing its own error and Vin codes from the converter pins and copying the run and hold flags, each with its own filter, anti-windup, clamps and feed-forward, kept apart in synthesis; bounds with guard, rejection of inverted or wide pairs, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations or on a state error of the main, lock with the derated set, re-anchoring only while the main agrees with both channel pairs within the fine band; updates 9 to 23 clocks apart; voter state, rollback request, repair state and fault pulses triplicated |
+| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup from the clamp of P + I, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); a windup guard that cuts the integral step to one eighth on the updates of a DVID ramp and on those whose error keeps the sign left by a ramp or a hand-back, ended when the error leaves that side or passes 32 codes the other way; transient hold; a parity bit per register group of the main state and the reciprocal path and a residue modulo 3 for each of the four duty product pieces, checked every clock, whose mismatch raises `WARN.STATE` and requests the repair from the shadow |
+| `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each capturing its own error and Vin codes from the converter pins and copying the run and hold flags, each with its own filter, anti-windup, windup guard, clamps and feed-forward, kept apart in synthesis; bounds with guard, rejection of inverted or wide pairs, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations or on a state error of the main, lock with the derated set, re-anchoring only while the main agrees with both channel pairs within the fine band; updates 9 to 23 clocks apart; voter state, rollback request, repair state and fault pulses triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead, and held with a put-off bank switch so that count and bank land on one update, a waiting change being withdrawn at a phase fault, a transient override or an all-in request; slot offsets from the 1/N table; rotation, which waits one PWM counter cycle after a change; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope; all-on and all-off overrides with timeout and exit levels, all-on ended at a total-current ceiling below the total OCP level; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%, proportional and integral, with the integral held at the limit and cleared while a phase is inactive; cycle-by-cycle positive and negative limits; diode emulation |
@@ -62,9 +62,9 @@ otherwise.
 | --- | --- | --- | --- |
 | Load step 0 to 150 A at 1 A/ns, eight fixed phases, peak deviation | 45 mV | 36.3 mV (minimal build 36.2 mV) | `make test BENCH=targets` (`targets_min`) |
 | Deviation 30 us after that step | 1% (7.5 mV) | 3.3 mV (minimal build 2.1 mV) | `make test BENCH=targets` (`targets_min`) |
-| Load step of 30 A per phase on 1, 2, 4 and 8 fixed phases, each on the reset bank of its count, peak and 30 us figures | 45 mV, 7.5 mV | 1 phase 23.0 mV, 3.4 mV; 2 phases 22.9 mV, 4.8 mV; 4 phases 31.5 mV, 3.6 mV; 8 phases (240 A) 53.6 mV (missed), 4.0 mV; minimal build 21.1/2.7, 23.4/4.6, 32.2/3.4, 53.6/4.3 mV; no violation or rejection of the shadow with any bank | `make test BENCH=banks` (`banks_min`) |
-| Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 32.3 mV, 4.6 mV | `make test BENCH=transient` |
-| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 29.8 mV, 5.7 mV | `make test BENCH=transient` |
+| Load step of 30 A per phase on 1, 2, 4 and 8 fixed phases, each on the reset bank of its count, peak and 30 us figures | 45 mV, 7.5 mV | 1 phase 23.0 mV, 3.4 mV; 2 phases 22.9 mV, 4.8 mV; 4 phases 31.5 mV, 3.6 mV; 8 phases (240 A) 53.6 mV (missed), 4.0 mV; minimal build 21.1/2.7, 23.4/4.6, 32.1/3.4, 53.6/4.3 mV; no violation or rejection of the shadow with any bank | `make test BENCH=banks` (`banks_min`) |
+| Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 32.3 mV, 5.0 mV | `make test BENCH=transient` |
+| Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 29.7 mV, 5.6 mV | `make test BENCH=transient` |
 | Step from 150 A to the rated 300 A with the transient engine on | no fault | no fault | `make test BENCH=transient` |
 | Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 4.29 mV at the 1 to 2 add at 28.2 A, highest phase current 44.3 A against the 45 A cycle-by-cycle level (minimal build 4.66 mV at the 7 to 6 drop at 168.8 A, 44.0 A) | `make test BENCH=phases` (`phases_min`) |
 | Rotation over a long run at 40 A, two phases active | every installed phase takes a share, no double or short pulse | 46 to 62 pulses per phase, no count change, 0 pulse-rule findings | `make test BENCH=phases` |
@@ -72,24 +72,25 @@ otherwise.
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7501 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 660 pulses | `make test BENCH=targets` |
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
-| End of a DVID ramp at 100 A, 40 mV/us, with the shadow on | overshoot 30 mV, counter-swing 10 mV, settled in 10 us (upward); 15 mV, 10 mV, 10 us (downward) | upward 30.8 mV, 10.7 mV, 21.4 us (missed); downward 8.3 mV, 5.9 mV, 2.0 us | `make test BENCH=dvid` |
-| End of a DVID ramp at 100 A, 1 mV/us | 3 mV, 3 mV, 10 us | upward 0.0 mV, 0.8 mV, 0 us; downward 1.0 mV, 0.4 mV, 0 us | `make test BENCH=dvid` |
+| End of a DVID ramp at 100 A, 40 mV/us, with the shadow on | overshoot 30 mV, counter-swing 10 mV, settled in 10 us (upward); 15 mV, 10 mV, 10 us (downward) | upward 25.8 mV, 7.4 mV, 3.4 us; downward 6.4 mV, 9.8 mV, 5.5 us | `make test BENCH=dvid` |
+| End of a DVID ramp at 100 A, 1 mV/us | 3 mV, 3 mV, 10 us | upward 1.8 mV, 0.4 mV, 0 us; downward 0.9 mV, 0.4 mV, 0 us | `make test BENCH=dvid` |
+| DVID ramp from 0.75 V to 0.65 V crossing a shed level during a 100 to 10 A load release (required corner case) | settles on one phase within 6.5 mV of 0.65 V, commands equal to the model | one all-off override, the count ends at 1, the output ends 2.2 mV from 0.65 V, 2669 updates equal to the model | `make test BENCH=transient_loop` |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back, update spacing of 9 to 23 clocks) | no violation, no rejection | none in the `rpr` bench, in `rpr_top`, `rpr_cfg`, `banks` and over the phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top rpr_cfg banks phases"` |
-| Upsets in the main and shadow captures of the error and Vin codes and in the channel copies of the run and hold flags (sign bit and bit 7 of each error capture, bit 9 of each Vin capture) | masked or detected within two updates | 23 of 23 masked or detected, worst Vout move 0.35 mV; main error code: violations and a rollback, main Vin code: a violation, channel captures: rejections or masked | `make test BENCH=shadow_inputs` |
-| Command move of a state-error repair after an upset that changed no command (`u_pid.kd_eprev_s1` after its last read) | half the pair width plus GUARD | at most 2 duty LSB against a bound of at least 65 over 6 repairs | `make test BENCH=shadow_inputs` |
+| Upsets in the main and shadow captures of the error and Vin codes and in the channel copies of the run and hold flags (sign bit and bit 7 of each error capture, bit 9 of each Vin capture) | masked or detected within two updates | 19 of 19 masked or detected (main captures 3 detected and 2 masked, channel captures 8 masked and flagged and 6 masked), worst Vout move 0.35 mV, latency 9 clocks | `make test BENCH=shadow_inputs` |
+| Command move of a state-error repair after an upset that changed no command (`u_pid.kd_eprev_s1` after its last read) | half the pair width plus GUARD | at most 2 duty LSB against a bound of 110.5 over 6 repairs | `make test BENCH=shadow_inputs` |
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (141 masked, 71 masked and flagged, 88 detected, 0 missed) over 5,002 flip-flop bits, on the design before this release; on the design as delivered the run did not finish (99 of 300 upsets, all masked or detected, worst 0.78 mV) | `make upsets` |
-| The same on a second seed | no target | 100% (147 masked, 80 masked and flagged, 73 detected, 0 missed) over 5,399 flip-flop bits, worst 2.91 mV, no return needed; the three extra tables 25 of 25 each | `make test BENCH=upsets_second` |
-| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 3.61 mV on the design before this release (`u_pid.kd_eprev_s1` bit 12, during the phase-move ramp); 2.91 mV on the second seed of this design | `make upsets` (`upsets_second`) |
-| Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +13.2 ps (met), 142,953 cells, 23,033 flops, 21,570 um2 | `make synth` |
-| Setup slack, minimal build | 0 ps or more | -2.5 ps (missed) on one endpoint of the current-tag match, 103,478 cells, 17,114 flops | `make synth SYNTH_BUILD=minimal` |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (141 masked, 71 masked and flagged, 88 detected, 0 missed) over 5,002 flip-flop bits, on the design of an earlier release; not finished since (on the design before the guard band: 99 of 300, all masked or detected, worst 1.51 mV) | `make upsets` |
+| The same on a second seed | no target | 100% (147 masked, 80 masked and flagged, 73 detected, 0 missed) over 5,399 flip-flop bits, worst 2.91 mV, no return needed, the three extra tables 25 of 25 each, on the design of the previous release | `make test BENCH=upsets_second` |
+| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 3.61 mV on the design of an earlier release (`u_pid.kd_eprev_s1` bit 12, during the phase-move ramp); 2.91 mV on the second seed of the previous release | `make upsets` (`upsets_second`) |
+| Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV in those runs | `make upsets` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +36.3 ps (met), 146,290 cells, 23,189 flops, 21,953 um2 | `make synth` |
+| Setup slack, minimal build | 0 ps or more | +123.5 ps (met), 108,114 cells, 17,299 flops | `make synth SYNTH_BUILD=minimal` |
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds | `make synth` (`SYNTH_BUILD=minimal`) |
-| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +112.5 ps slow (`evr_regs`), worst hold +31.5 ps fast, every routed netlist equivalent at its ports; figures by unit in `syn/README.rst` | `make pnr-UNIT` for each unit |
+| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +112.5 ps slow (`evr_regs`), worst hold +26.9 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports; one run of `make pnr` on the design before the last changes of four units (1 h 19 min, two cores per layout on a shared machine of 8) and those four units again on the design as delivered; figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24) | `make mutants` |
-| Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.4% of lines (689 of 700), 98.5% of branches (806 of 818) in the fresh-clone run of `.ci/run`, in which five tests failed under Verilator only (see "Building and testing") | `make coverage` |
+| Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.6% of lines (725 of 735), 99.0% of branches (834 of 842) in the fresh-clone run of `.ci/run` | `make coverage` |
 | Cover points of the five corner cases and the four invariants | every bin hit | every bin of the ten cover points hit | `make coverage` |
 
 ### Upset campaign
@@ -107,7 +108,7 @@ moves of a 10 to 100 to 10 A ramp, 50 at a steady 100 A and 50 during DVID
 ramps. The seed fixes the condition as well as the register, bit and clock.
 `make test BENCH=upsets_second` runs the same campaign on a second seed, so
 the margin can be seen. Only the first seed is the target. Each run takes
-about an hour on a shared machine (the second seed took 60 minutes on the design as delivered), so neither is part of `make test` or `make ci`.
+about an hour or more on a shared machine (the second seed took 60 minutes on the design of the previous release), so neither is part of `make test` or `make ci`.
 
 | Outcome | Rule |
 | --- | --- |
@@ -127,10 +128,10 @@ figures for each upset are written under `build/upsets/`.
 A second table of the same run puts 25 upsets each into the applied
 configuration words, the state of `evr_ref` and the TMR copies of `evr_prot`
 and `evr_phmgr`. It has no target and shows what the rest of the supervisory
-state does under an upset. In the run of the target on the design before
-this release the applied words gave 24 of 25 masked or detected (one missed,
+state does under an upset. In the run of the target on the design of an
+earlier release the applied words gave 24 of 25 masked or detected (one missed,
 bit 12 of the applied `DVID_SLEW` word during a DVID ramp, 0.88 mV). In the
-second-seed run of the design as delivered the applied words gave 25 of 25
+second-seed run of the design of the previous release the applied words gave 25 of 25
 masked, and the `evr_ref` state and the TMR copies 25 of 25 each, all masked
 and flagged.
 
@@ -169,20 +170,16 @@ bench.
 The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
-`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, on the last
-change of the RTL, took 62 min on 8 cores shared with other jobs. Lint and
-elab were clean on both builds, `make test` gave 814 passed and 7 failed, all
-listed, and the four proofs passed. It failed on two points, both mended
-after it: mutant rows M05 to M07 pointed at lines that the current-tag match
-had moved (and so M06 had no changed copy to prove), and five tests failed
-under Verilator only, because the registers they read were not public in the
-coverage build. The rows were re-pointed and the M06 proof was taken on the
-changed unit alone. In the same clone the mutant report then passed (26
-killed, 2 proved equivalent, 2 waived), and under Verilator with the two
-registers public the four benches of the five tests passed 95 of 95
-(`make coverage BENCH="regs regs_minimal regs_2ph rpr_cfg"`, whose own summary
-fails because four benches alone do not hit every cover-point bin). The whole
-`make ci` was not run again after these two changes.
+`make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, on the
+design as delivered, passed in 48 min on 8 cores shared with synthesis, layout
+and an upset campaign. Lint and elab were clean on both builds, `make test`
+gave 881 passed and 4 failed, all listed, the four proofs passed, the mutant
+report passed and coverage met its limits with every cover-point bin hit. An
+earlier run on the same design with a guard band of 16 codes failed on two
+tests (`phase_events_min::test_dvid_crossing_shed_during_release` and
+`pid_state::test_state_upsets_reported_and_repaired`); both were mended before
+the run above (DR-75, and the state-upset test's model now takes the same
+upset of the carried guard state).
 
 | Target | What it does |
 | --- | --- |
@@ -191,7 +188,7 @@ fails because four benches alone do not hit every cover-point bin). The whole
 | `make elab` | the synthesis tool's lint on both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` (deliberate test bugs, never a switch in the product), each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
-| `make upsets` | the upset campaign on the seed of the target, about half an hour, not part of `make test` or `make ci`; `make test BENCH=upsets_second` runs it on the second seed |
+| `make upsets` | the upset campaign on the seed of the target, more than an hour, not part of `make test` or `make ci`; `make test BENCH=upsets_second` runs it on the second seed |
 | `make test BENCH=phases_low` | the 1-2-3 adds and 3-2-1 drops of the phase-switch ramp in about a minute (`phases_low_min` on the minimal build), with the offsets, periods, on-times and inductor currents around every move in `build/results/phases_low/low_counts.json`; not part of `make test` |
 | `make coverage` | the benches of `make test` under Verilator with line and branch coverage, merged, with the cover points of `dv/lib/cover_points.py`; it fails below 90% of lines or branches, on a bin that no bench hit, or on a failed test that is not listed; summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
@@ -202,9 +199,13 @@ does not fail the run. The tool-specific commands are in `tools/`.
 
 The testbench is cocotb 2.1 with cocotbext-apb and cocotb-coverage. The
 transaction-level model `dv/model/evr_model.py` (with the shadow in
-`dv/model/rpr_model.py`, hiccup and the configuration copies in
+`dv/model/rpr_model.py`, the windup guard in `dv/model/windup_guard.py`,
+hiccup, the configuration copies and the per-clock view of `evr_regs` in
 `dv/model/supervisor_model.py` and telemetry in `dv/model/tlm_model.py`) and
-the NumPy plant `dv/model/plant.py` are written from the specification.
+the NumPy plant `dv/model/plant.py` are written from the specification. The
+top-level benches check against it, and so do the four unit benches kept for
+the hardest units (`evr_pid`, `evr_rpr`, `evr_dpwm` and `evr_regs`), which
+have no model of their own.
 
 ## Known issues
 
@@ -212,13 +213,11 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step`, `sharing::test_ramp_phase_peaks`, `dvid::test_up_fastest`, `dvid_end::test_fast_up_ramp_end` and `transient_loop::test_dvid_shed_during_release_override` (`make test` in the fresh-clone run of `.ci/run`: 814 passed and 7 failed).
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 881 passed and 4 failed).
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
-- Corner case of a DVID ramp that crosses a shed level during a load release (`transient_loop::test_dvid_shed_during_release_override`): the count ends at 3 where 1 is expected and the output ends 12.5 mV from 0.65 V against 6.5 mV. The cause is traced, not removed: after the all-off override ends on its time limit the output stays above the falling reference, the phase manager sheds phases that sink current, and the integrator winds down from about 3,100 to 860 duty LSB, so one phase recovers slowly after the ramp and the undershoot starts a second, all-on override. A fix in the integrator writers needs the same rule in both shadow channels and is not built.
-- The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.8 mV and 5.7 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
-- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). A slot whose offset is a multiple of the 16-clock frame sees the command at the same point of the output ripple in every period and carries more current. The integral trim removes the steady part only. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
-- End of a 40 mV/us upward DVID ramp at 100 A: overshoot 30.8 mV, counter-swing 10.7 mV and settling 21.4 us against 30 mV, 10 mV and 10 us (`make test BENCH=dvid`). With the shadow off the same ramp settles in 20.0 us (`make test BENCH=dvid_end`). The other three ramp ends meet their bounds.
-- `make synth SYNTH_BUILD=minimal` misses the clock by 2.5 ps on one endpoint: the current-tag match of `evr_adc_if_track` forms the tag compares, four priority picks, the age of the picked start and its compare with the learnt latency in one clock. The default build meets by 13.2 ps, with the same path at +36.9 ps from the tag input. The path has not been restructured.
+- The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
+- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
+- Windup guard, review rows DR-65 to DR-74 (open, from a review of the specification and the model made after the RTL of the rule was written): the requirement that the fixed-point PID stays within 2 LSB of a float64 model of the same difference equation whenever it is out of saturation is not met on updates the guard marks, whose integral step is one eighth, and the specification states the bound for unmarked updates only (DR-65; the float check holds the reference on VID and so meets no marked update). A `DVID_SLEW` of 0 with VID away from the held reference marks every update for as long as it lasts (DR-66). The guard of a ramp can stay set after the ramp while the error never leaves its side (DR-67), a hand-back with an error of 0 guards nothing and clears a pending ramp guard (DR-68), a load step during a ramp or a reversed ramp leaves the later overshoot unguarded (DR-69, DR-70), and soft start and soft stop are not guarded as ramps (DR-71). An upset of the guard state is reported by its parity group, but the rollback and the re-anchor do not restore it, so the main can run marked updates while the channels do not, with no violation (DR-72); the two flops of the guarded sign have a code with no meaning (DR-73). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
 - The transient engine reads the main's single error capture (review row DR-62, open), so an upset of its top bits just after edge 0 can start an override. The top-level deposit at 100 A moved Vout by 0.35 mV at most; no run at a load step was made. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
 - One upset of a shadow channel's error capture can give two rejections, because the other channel's anchored saturation error and recompute value are formed from the upset channel's P, and after earlier rollbacks it can end in a violation that enters lock (seen in a probe run, not in a committed test).
@@ -226,19 +225,18 @@ this list holds missed targets and open review rows.
 - The shadow's held-state check passes an upset of up to 192 duty LSB in the main integrator or 74 in its derivative state while a command is held (error at -256, reset bank), and a later re-anchor takes it into both channels (`rpr::test_held_upset_bound`). The parity check of `evr_pid` reports such an upset and the shadow repairs it.
 - A state-error repair that waits across a rejected pair restores a main state that carries the error (DR-48). It needs two upsets.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
-- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (in the second-seed run of this design the 25 upsets of the applied words were all masked; the one miss of an earlier design, bit 12 of `DVID_SLEW` during a DVID ramp, came from the seed of the target, whose run did not finish on this design).
+- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (in the second-seed run of the previous release the 25 upsets of the applied words were all masked; the one miss of an earlier design, bit 12 of `DVID_SLEW` during a DVID ramp, came from the seed of the target, whose run has not finished since).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
 - PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first; the one-clock extension of a pulse that a kill ended uses the fine code of the pulse before it.
-- Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moved the output by 12.3 mV while it settled from soft start on an earlier design (`make test BENCH=phases_low`; no requirement covers it; not run on this design).
+- Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moves the output by 12.3 mV while it settles from soft start (no requirement covers it), while the 1 to 2 to 3 adds and the 3 to 2 to 1 drops move it by 3.6 mV at most (minimal build 12.3 mV and 4.1 mV; `make test BENCH=phases_low`, `phases_low_min`).
 - `shadow_inputs` (the deposits into the captures and the repair move, about 6 minutes) runs outside `make test` and `make coverage`, because it copies every register between the twins and the coverage build makes only a few lower registers public.
-- The unit benches of `evr_rpr` and `evr_regs` still check against models of their own (`dv/unit/rpr/main_model.py`, `dv/unit/regs/regs_model.py`). The PWM channel model of the `dpwm` benches now sits in `dv/model/pwm_model.py`, moved from the bench's own model, not written anew.
-- The five coverage points reached by no bench before (dwell and rotation timer saturation, rejection-run saturation, the vote with both bounds past the held command, re-anchor below IMIN) have no test or exclusion of their own.
-- Cases of the removed unit benches that no bench makes now: the two-phase parameter sets of the removed units, free-timing strobes of `evr_bal`, random protection traffic with hiccup, the hand-back preset at its extremes and a difference in two TMR copies (see the verification section of `doc/architecture.rst`).
+- The unit benches check against the one model (`dv/model/`), but restate small rules of it: the duty clamp in the `pid` bench, the slot offsets in the `dpwm` bench, and the commit landing and bank select of its own stimulus in the `rpr` bench. The model holds two views of `evr_regs`, the per-transfer `RegisterFile` of the top level and the per-clock `RegisterBlock` of the unit benches, which share the register map, signature, scrub verdict and minimum-time rule but write the shadow writes, commit pending, status bits and scrub walk once each.
+- Cases of the removed unit benches that no bench makes now: random protection traffic with hiccup, free-timing strobes of `evr_bal` (the top-level pins cannot make them), two-phase parameter sets of `evr_adc_if`, `evr_bal`, `evr_prot` and `evr_tlm` (the top-level bench `units_2ph` makes phase moves and a replaced phase at two phases), a current tag that names the next phase, the hand-back preset sum at the end of its range, and samples dropped after 256.
 - Mutant rows M21 and M24 are waived with their reasons, not proved.
-- Layout: each of the eleven units was laid out on its own target (`make pnr-UNIT`) on RTL identical to the design as delivered, and each passed, and the netlist test passed (`make pnr-netlist`), but `make pnr` was not run as one target and `evr_top` itself is not laid out. `evr_regs` passed only after the reset inputs of the units were given the arrival of a net from a flop in the unit constraints; under the half-period default it missed by -104.7 ps on the path from `bus_rst_n` to `regs_tlm_rd_o`.
-- `make ci` took 62 min in the fresh-clone run of `.ci/run` on 8 cores, with synthesis, layout and two upset campaigns running beside it, against the aim of half an hour.
-- The upset campaign on the seed of the target (`make upsets`) did not finish on the design as delivered: 99 of the 300 target upsets ran, all masked or detected, worst 0.78 mV. The target figures below come from the design before this release. The second seed ran in full on this design.
-- `rtl/evr_rpr_chan.v` holds about 610 lines of logic, just past the split rule.
-- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it.
+- Layout: `make pnr` ran as one target only on the design before the last changes of `evr_pid`, `evr_rpr`, `evr_adc_if` and `evr_phmgr` (1 h 19 min on a shared machine of 8 cores, two per layout; every unit and the netlist test passed). Those four units were laid out again by their own targets on the design as delivered and passed, and the netlist test ran again on its netlist (`make pnr-netlist`: both tests passed, power good 23.8 us after the enable and a Vout peak of 0.7631 V). `evr_top` itself is not laid out.
+- `make ci` took 48 min in the fresh-clone run of `.ci/run` on 8 cores, with synthesis, layout, the netlist test and an upset campaign running beside it, against the aim of half an hour.
+- The upset campaign on the seed of the target (`make upsets`) did not finish: on the design before the guard band (one compare constant in the writer and the shadow step) it ran the 50 steady and 49 of the 50 DVID upsets in 84 minutes, all masked or detected (45 masked, 21 masked and flagged, 33 detected), worst 1.51 mV, and the load-step and phase-move upsets did not run. The target figures below come from the design before this release, and the second seed was not run on this one.
+- Synthesis meets the clock in both builds, but the default build by only 36.3 ps with no spare time in the layout estimate, on the reference of `evr_ref` and the edge-1 products of a shadow channel (`make synth`), while results move by about 100 ps between runs in which only another unit changed (82.5 ps and 50.7 ps on the two designs before the last change of the windup guard). Those paths have not been restructured.
+- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the windup guard (DR-65 to DR-74) after its RTL.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
-- Scripts hold about 2,200 lines. Only the two duplicated parts were removed.
+- Scripts in `dv/scripts/` and `tools/` hold 1,851 lines against an aim of about half the 2,296 before the last cut.
