@@ -527,7 +527,9 @@ when lo exceeds hi.
    de[n] = e[n] - e[n-1]
    P[n]  = (Kp * e[n]) << 10
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   k[n]  = (Ki * e[n]) << 2,  or (Ki * e[n]) >>> 1 on a marked update
+   k[n]  = (Ki * e[n]) << 2                  unmarked update
+   k[n]  = ((Ki * e[n]) + c[n]) >>> 1        marked update
+   h[n]  = ((Ki * e[n]) + c[n]) & 1,  or c[n] on an unmarked update
    I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
@@ -538,8 +540,11 @@ when lo exceeds hi.
 
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
 input w[n] is s[n-1]. The integrator writers below replace both. The integral
-step k[n] is cut to one eighth, rounded toward minus infinity, on an update
-that the windup guard marks (see Windup guard). The
+step k[n] is cut to one eighth on an update that the windup guard marks (see
+Windup guard). The shift of the cut step drops the lowest bit of
+Ki * e[n] + c[n], and the carry h[n] keeps that bit for the next marked
+update. c[n] is h[n-1] on an update that takes the accumulate writer and is
+not held, and 0 on every other update, and h resets to 0. The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
@@ -550,10 +555,33 @@ of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
 every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
 UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
-Out of saturation, and on updates that the windup guard does not mark, the
-path is linear, with the transfer function
-Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from e to u. The duty
-stays within 2 LSB of a float64 evaluation of it, times f/16384.
+Out of saturation the path from e to u is linear. Over a run of unmarked
+updates its transfer function is
+Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1), and over a run of marked
+updates Ki/8 takes the place of Ki. Whenever the compensator is out of
+saturation, marked updates included, the duty stays within 2 LSB of a
+float64 evaluation of the same difference equation, times f/16384.
+
+The evaluation starts from the state that the design holds after some update
+m (I[m], D[m] and e[m], which are exact binary fractions) and forms every
+later update n without rounding, in duty LSB:
+
+.. code-block:: text
+
+   P[n] = Kp e[n] / 64
+   k[n] = Ki e[n] / 2^14,  or Ki e[n] / 2^17 on a marked update
+   D[n] = alpha D[n-1] / 2^17 + Kd (e[n] - e[n-1]) / 64
+   I[n] = B[n] + k[n]
+   duty = (P[n] + I[n] + D[n]) f / 16384
+
+with the mark, the writer, the hold and f of the design. A base written by a
+writer other than the accumulate is taken as the design writes it, and a held
+update takes k[n] = 0 and D[n] = D[n-1]. The bound holds for every update n
+such that no clamp or saturation acted on any update from m + 1 to n: the
+integrator clamp, the saturation of D, the output clamp, a nonzero s (the
+clamp of P + I) and the duty clamp. The carry keeps the integrator within
+2^-17 duty LSB of the exact sum of its steps however many updates are marked,
+so the marked updates add no rounding error that builds up.
 
 Integrator writers
 ------------------
@@ -573,8 +601,9 @@ clock of ``adc_upd``. The first row that applies decides.
        s[n] = 0, no accumulate
    * - shadow rollback
      - a rollback request is pending
-     - B[n] = the requested integrator, w[n] = 0, and D[n-1] and e[n-1]
-       replaced by the requested derivative state and error
+     - B[n] = the requested integrator, w[n] = 0, and D[n-1], e[n-1] and
+       the guard state replaced by the requested derivative state, error and
+       guard state
    * - transient hand-back
      - ``tre_handback`` is high
      - B[n] = ``tre_preset``, w[n] = 0
@@ -586,14 +615,15 @@ clock of ``adc_upd``. The first row that applies decides.
      - B[n] = I[n-1], w[n] = s[n-1]
 
 A pulse on ``rpr_rollback`` records a rollback request together with the
-values on ``rpr_rollback_integ``, ``rpr_rollback_dstate`` and
-``rpr_rollback_err`` in the same clock. The request is taken at the next
-edge 0, which includes the edge 0 right after a pulse in the clock of
-``adc_upd``, and a later pulse before that edge replaces all three values. A
-request that loses to the start value is dropped as a whole.
-``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed values in the
-integrator format, ``rpr_rollback_dstate`` is a 34-bit signed value in the
-derivative-state format and ``rpr_rollback_err`` is an error code. Every base
+values on ``rpr_rollback_integ``, ``rpr_rollback_dstate``,
+``rpr_rollback_err`` and ``rpr_rollback_guard`` in the same clock. The
+request is taken at the next edge 0, which includes the edge 0 right after a
+pulse in the clock of ``adc_upd``, and a later pulse before that edge
+replaces all four values. A request that loses to the start value is dropped
+as a whole. ``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed
+values in the integrator format, ``rpr_rollback_dstate`` is a 34-bit signed
+value in the derivative-state format, ``rpr_rollback_err`` is an error code
+and ``rpr_rollback_guard`` is a guard state word (see Windup guard). Every base
 passes through the integrator clamp, so I[n] stays within the limits whatever
 value a writer supplies. The saturation error s[n-1] belongs to a command that
 was formed from another integrator, so it is not carried into a written base.
@@ -617,87 +647,168 @@ The windup guard therefore marks the updates that carry such an error, and a
 marked update takes one eighth of the usual integral step, as given by k[n]
 above.
 
-Three flags are sampled in the clock of ``adc_upd`` and loaded at edge 0.
-``ref_value`` is the reference before it moves at that edge 0, and ``VID``
-is the applied value.
+The guard acts only in REGULATE. Four flags are sampled in the clock of
+``adc_upd`` and loaded at edge 0. ``ref_value`` is the reference before it
+moves at that edge 0, and ``VID`` and ``DVID_SLEW`` are the applied values.
 
 .. list-table::
    :header-rows: 1
 
    * - Flag
      - Set when
+   * - regulate
+     - the run state is REGULATE
    * - ramp up
-     - the run state is REGULATE and ``ref_value`` is below ``VID`` << 16
+     - the run state is REGULATE, ``DVID_SLEW`` is not 0 and ``ref_value``
+       is below ``VID`` << 16
    * - ramp down
-     - the run state is REGULATE and ``ref_value`` is above ``VID`` << 16
+     - the run state is REGULATE, ``DVID_SLEW`` is not 0 and ``ref_value``
+       is above ``VID`` << 16
    * - hand-back
      - ``tre_handback`` is high
 
-The guard holds a guarded sign G (none, negative or positive) and a seen flag
-S, both cleared by reset. At edge 1 of update n, with e = e[n], it first forms
-G' and S' from the first row that applies:
+A ramp flag is therefore set exactly on the updates at which the reference
+moves (see Reference). A ``DVID_SLEW`` of 0 holds the reference where it
+stands and sets neither flag, so a reference held away from ``VID`` marks no
+update, and a guard left by an earlier ramp ends by the rules below.
+
+The guard keeps the sign left by a ramp and the sign left by a hand-back
+apart, so that each ends by its own rule. Its state is one 12-bit word,
+which is also the value that the rollback and the re-anchor carry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Register
+     - Meaning
+   * - [11]
+     - ``ramp_active``
+     - a ramp guard is held
+   * - [10]
+     - ``ramp_neg``
+     - the ramp guard's sign is negative (after an upward ramp) when set,
+       positive when clear
+   * - [9]
+     - ``ramp_seen``
+     - an error of the ramp guard's sign has been seen since the ramp ended
+   * - [8:2]
+     - ``ramp_wait``
+     - updates since the ramp ended without an error of that sign
+   * - [1]
+     - ``back_active``
+     - a hand-back guard is held
+   * - [0]
+     - ``back_neg``
+     - the hand-back guard's sign is negative when set, positive when clear
+
+``ramp_neg``, ``ramp_seen`` and ``ramp_wait`` are read only while
+``ramp_active`` is set, ``ramp_wait`` only while ``ramp_seen`` is clear, and
+``back_neg`` only while ``back_active`` is set. Every write loads 0 into a
+field that is not read, so every code of the word has a meaning, and a
+fault-free run never holds a nonzero field that is not read. Reset clears
+the word.
+
+At edge 1 of update n, with e = e[n], the ramp guard matches when
+``ramp_active`` is set and either ``ramp_neg`` is set and e < 0 or
+``ramp_neg`` is clear and e > 0. The hand-back guard matches in the same way
+with ``back_active`` and ``back_neg``. Both use the word as it stands before
+edge 1. The ramp guard then loads from the first row that applies:
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
-     - G'
-     - S'
-   * - the run state is not SOFT_START, REGULATE or SOFT_STOP at edge 0
-     - none
-     - 0
-   * - hand-back
-     - negative when e < 0, positive when e > 0, none when e = 0
-     - 1
-   * - ramp up or ramp down, and G is none
-     - negative for ramp up, positive for ramp down
-     - 0
+     - Ramp guard after edge 1
+   * - regulate clear
+     - cleared
+   * - ramp up or ramp down
+     - active, negative for ramp up and positive for ramp down, seen clear,
+       wait 0
+   * - the ramp guard matches
+     - kept, seen set, wait 0
+   * - ``ramp_active`` clear
+     - cleared
+   * - ``ramp_seen`` set, \|e\| above 32 codes, or ``ramp_wait`` at 127
+     - cleared
    * - otherwise
-     - G
-     - S
+     - kept, wait + 1
 
-The error matches when G' is negative and e < 0, or G' is positive and
-e > 0. Update n is marked when the error matches, or when ramp up or ramp
-down is set and the run state runs the loop. G and S then load at the same
-edge 1:
+and the hand-back guard from the first row that applies:
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - G
-     - S
-   * - the error matches
-     - G'
-     - 1
-   * - otherwise, S' is 1 or \|e\| exceeds 32 codes
-     - none
-     - 0
+   * - Condition
+     - Hand-back guard after edge 1
+   * - regulate clear
+     - cleared
+   * - hand-back
+     - active when e is not 0, negative when e < 0
+   * - the hand-back guard matches
+     - kept
    * - otherwise
-     - G'
-     - S'
+     - cleared
 
-During a ramp every integral step is therefore cut, and the sign against the
-ramp (negative for an upward ramp, positive for a downward one) stays guarded
-after the reference lands, until the error has been on that side and leaves
-it. An error of more than 32 codes on the other side comes from a load event
-and not from the charge of the ramp, so it ends the guard as well. The lag
-of a 40 mV/us ramp at its landing passes 16 codes, so the band is wider. Without
-this a load release during a downward ramp leaves the positive sign guarded,
-and the undershoot after the integrator has worked off the release recovers
-at one eighth of the rate. A hand-back guards the sign of the
-error that the override left, until the error reaches zero or the other side.
-A hand-back during a ramp replaces the ramp's sign, and after it clears, the
-ramp guards its own sign again from the next update. Because a marked update still integrates, a steady error of
-the guarded sign is worked off at one eighth of the rate and cannot hold the
-output away from the reference.
+Update n is marked when regulate is set and at least one of these holds: a
+ramp flag is set, the ramp guard matches, the hand-back guard matches, or the
+hand-back flag is set and e is not 0.
+
+During a ramp every integral step is therefore cut. After the ramp, the sign
+against it (negative after an upward ramp, positive after a downward one)
+stays guarded until the error has been on that side and leaves it. An error
+of more than 32 codes on the other side comes from a load event and not from
+the charge of the ramp, so it ends the guard as well. The lag of a 40 mV/us
+ramp at its landing passes 16 codes, so the band is wider. Without this a
+load release during a downward ramp leaves the positive sign guarded, and the
+undershoot after the integrator has worked off the release recovers at one
+eighth of the rate. A ramp guard that has seen no error of its sign ends on
+the 128th update after the ramp (6.1 us at 16 clocks), so a ramp that lands
+without a swing past the reference, with the error staying on the ramp's own
+side or at 0, leaves no guard behind. A new ramp guards the sign of its own
+direction, also when it reverses a ramp that has not landed.
+
+A hand-back guards the sign of the error that the override left, until the
+error reaches zero or the other side. It neither replaces nor clears the
+guard of a ramp, so a load step during a ramp leaves the ramp's sign guarded
+after the landing. A hand-back with an error of 0 guards no sign. The
+override ends once the error is back inside its exit level and the preset
+already moves the integrator by the charge of the event, so no sign is left
+to attribute to the override, and the errors that follow take the full step.
+Because a marked update still integrates, a steady error of a guarded sign is
+worked off at one eighth of the rate and cannot hold the output away from the
+reference.
+
+Outside REGULATE no update is marked and both guards are cleared at every
+edge 1. The soft-start ramp starts from ``INTEG_START`` and must carry the
+integrator up to the steady duty of ``VID``, which is most of its rise, so a
+cut step would hold the output behind the reference for the whole ramp. Its
+capacitor current at the reset ``SS_SLEW`` of 5 mV/us is 15 A, an eighth of
+that of a 40 mV/us DVID ramp. The soft stop takes the output to zero and is
+followed by no regulation, so it has no swing to guard, and it does not keep
+a guard left by REGULATE.
 
 The guard only scales the Ki term. The writer, the anti-windup term and the
 transient hold are as described above. A held update takes no Ki term, and
-the guard steps on it as on any other update. A rollback or a recompute
-leaves G and S as they are. The mark is loaded at edge 1 together with the
-Ki product and applied to the integrator increment at edge 2, so the latency
-is unchanged.
+the guard steps on it as on any other update. The mark and the carry are
+loaded at edge 1 together with the Ki product and applied to the integrator
+increment at edge 2, so the latency is unchanged. The lowest bit of Ki x e is
+the AND of the lowest bits of Ki and e, so the carry needs no product. The
+carry belongs to the main only, because each shadow channel rounds its cut
+step outward instead (see Channel arithmetic).
+
+The guard state is restored with the loop state. The main's word is
+``pid_guard``. A rollback loads ``rpr_rollback_guard`` into the word of the
+main and of both channels at the edge 0 that takes it. That value is the
+bitwise majority of the main's word and the two channels' words (see "Bounds
+and vote" of the shadow), so an upset of any one word is outvoted. Where the
+channels differ from each other, as after an upset in one of them, each bit
+that differs takes the main's value. A re-anchor from the main loads the
+main's word as sampled at edge 4 into both channels at edge 8, and a
+re-anchor in lock copies the other channel's word. A recompute and a
+hand-back preset leave the word to the rules of edge 1. The carry is not
+restored: the update that takes a rollback has c = 0 as for every written
+base. The mark is loaded at every edge 1 and read at edge 2 only.
 
 Transient hold
 --------------
@@ -817,6 +928,10 @@ the first update loads it.
      - 18
      - s[n], signed duty LSB
      - edge 5
+   * - ``pid_guard``
+     - 12
+     - the windup guard state word (see Windup guard)
+     - edge 1, and edge 0 of a rollback update
    * - ``pid_duty_s6``
      - 16
      - duty[n]
@@ -939,7 +1054,7 @@ writer block ``u_writer``.
      - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
        every edge 0, which clears them
      - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
-       ``u_writer.rollback_err``
+       ``u_writer.rollback_err``, ``u_writer.rollback_guard``
    * - recompute
      - edges 5, 6 and 7
      - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
@@ -947,12 +1062,17 @@ writer block ``u_writer``.
        ``u_writer.recompute_o`` (edge 7), one parity bit per edge
    * - guard flags
      - every edge 0
-     - ``u_writer.ramp_up_s0``, ``u_writer.ramp_down_s0``,
-       ``u_writer.handback_s0``
-   * - guard
+     - ``u_writer.u_guard.regulate_s0``, ``u_writer.u_guard.ramp_up_s0``,
+       ``u_writer.u_guard.ramp_down_s0``, ``u_writer.u_guard.handback_s0``
+   * - guard state
+     - every edge 1, and edge 0 of a rollback update
+     - ``u_writer.u_guard.ramp_active``, ``u_writer.u_guard.ramp_neg``,
+       ``u_writer.u_guard.ramp_seen``, ``u_writer.u_guard.ramp_wait``,
+       ``u_writer.u_guard.back_active``, ``u_writer.u_guard.back_neg``
+   * - guard mark
      - every edge 1
-     - ``u_writer.guard_neg``, ``u_writer.guard_pos``,
-       ``u_writer.guard_seen``, ``u_writer.ki_slow_o``
+     - ``u_writer.u_guard.mark_s1``, ``u_writer.ki_carry``,
+       ``u_writer.ki_round_s1`` (the bit added to a marked step at edge 2)
 
 Not covered are the stage strobes, whose three copies are voted, the
 registers of the check itself (the mismatch of the clock before and the
@@ -3462,11 +3582,14 @@ clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
 as in the main. Each product is formed exactly and rounded once. The shift g
 of the integral step is 6, or 9 on an update that the channel's windup guard
 marks. Each channel runs the windup guard of the main (see "Windup guard"
-of the main compensator) with its own G, S and mark, from its own e, its own
-run flag and its own copies of the three flags, so in a fault-free run both
-channels mark exactly the updates that the main marks. The cut main step
-(Ki * e) >>> 1 then lies between the two channel steps, because the shift by
-9 divides by the same 2^17 and rounds outward in each channel. The
+of the main compensator) with its own guard state word and mark, from its
+own e and its own copies of the four flags, so in a fault-free run both
+channels hold the main's word and mark exactly the updates that the main
+marks. The channels keep no carry. The cut main step
+((Ki * e) + c) >>> 1 then lies between the two channel steps whatever the
+carry c, because the shift by 9 divides by the same 2^17 and rounds outward
+to an integer in each channel, and an integer at or above a value is also at
+or above that value rounded up to a multiple of 2^-16. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
 clamp error of P + I and so subtracts P. f is the feed-forward factor, which
@@ -3513,15 +3636,21 @@ fault-free run they hold exactly the values that the main reads.
    * - ``run_s0``, ``hold_s0``
      - from ``prot_loop_run`` and ``tre_active`` at edge 0
      - edges 1 to 6
-   * - ``u_step.ramp_up_s0``, ``u_step.ramp_down_s0``,
-       ``u_step.handback_s0``
-     - the windup guard flags, from ``regulate_i``, ``ref_value_i`` against
-       ``cfg_vid_i`` << 16 and ``tre_handback_i`` at edge 0
+   * - ``u_step.u_guard.regulate_s0``, ``u_step.u_guard.ramp_up_s0``,
+       ``u_step.u_guard.ramp_down_s0``, ``u_step.u_guard.handback_s0``
+     - the windup guard flags, from ``regulate_i``, ``cfg_dvid_slew_i``,
+       ``ref_value_i`` against ``cfg_vid_i`` << 16 and ``tre_handback_i`` at
+       edge 0
      - edge 1
-   * - ``u_step.guard_neg``, ``u_step.guard_pos``, ``u_step.guard_seen``,
-       ``u_step.ki_slow_s1``
-     - G, S and the mark of the windup guard at edge 1
-     - edge 1 (G and S), edge 2 (the mark)
+   * - ``u_step.u_guard.ramp_active``, ``u_step.u_guard.ramp_neg``,
+       ``u_step.u_guard.ramp_seen``, ``u_step.u_guard.ramp_wait``,
+       ``u_step.u_guard.back_active``, ``u_step.u_guard.back_neg``
+     - the channel's guard state word, at edge 1, at the edge 0 of a
+       rollback and at a re-anchor
+     - edge 1, and edge 4 to the next edge 1 for a rollback or a re-anchor
+   * - ``u_step.u_guard.mark_s1``
+     - the channel's mark, at edge 1
+     - edge 2
 
 A strobe that evr_adc_if ignores, because no conversion of that converter is
 outstanding, loads neither capture, and a conversion that times out leaves the
@@ -3614,7 +3743,9 @@ sampled there, and the first that applies wins:
      - start value as above, no accumulate
    * - ``rpr_rollback_o`` high
      - B_x = ``rpr_rollback_integ`` >>> 16 and D_x[n] replaced by
-       (D_lo[n] + D_up[n]) >>> 1 in both channels, s_x taken as 0
+       (D_lo[n] + D_up[n]) >>> 1 in both channels, s_x taken as 0, and the
+       guard state word of both channels loaded from
+       ``rpr_rollback_guard``
    * - ``tre_handback_i`` high
      - B_lo = tre_preset >>> 16, B_up = -((-tre_preset) >>> 16), the
        upper one held at 2^19 - 1, s_x taken as 0
@@ -3668,6 +3799,7 @@ channels load at edge 8:
    ep   = maj(ep of lower, ep of upper, adc_err_s0)
    R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   guard word = pid_guard
 
 m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
 loaded I_x, and s_x is 0 while the run state does not run the loop. maj is
@@ -3678,10 +3810,12 @@ its base comes from the re-anchored state and not from the state before it.
 The main's own saturation error is not copied, and neither is main state that
 changes after edge 4, because an upset there has not reached the voted
 command. It is caught on the next update instead of being carried into both
-channels.
+channels. ``pid_guard`` is sampled at edge 4 with I and D, and the guard
+state word of both channels loads it at edge 8, so a channel whose word was
+upset follows the main's marks again from the next update.
 
 In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
-ep and R_x are copied as they stand at edge 8.
+ep, R_x and the guard state word are copied as they stand at edge 8.
 
 Bounds and vote
 ---------------
@@ -3842,9 +3976,13 @@ update and hold until the next request:
                          ((R_lo + R_up) >>> 1) << 16    recompute high
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
    rpr_rollback_err    = maj(ep of lower, ep of upper, adc_err_s0)
+   rpr_rollback_guard  = maj(guard word of lower, guard word of upper,
+                             pid_guard)
 
-The main uses them as its integrator base, D[n-1] and e[n-1] of the next
-update, and both channels take the same integrator and derivative midpoints,
+The guard words are taken as they stand in the clock of the request. The
+main uses the values as its integrator base, D[n-1], e[n-1] and guard state
+word of the next update, and both channels take the same integrator and
+derivative midpoints and the same guard state word,
 so the main state of the next update is the shadow's midpoint state and the
 main is again inside the bounds. The channels keep their own ep, which equals
 ``rpr_rollback_err`` in a fault-free run. In a fault-free run the saturation
@@ -3990,8 +4128,8 @@ Timing
      - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
        smaller of the two factors
    * - 4
-     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
-       a re-anchor; main I and D compared with the channel pairs widened by
+     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I, D and guard
+       state word sampled for a re-anchor; main I and D compared with the channel pairs widened by
        GUARD and by FINE; partial products of the width limit
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
@@ -4004,7 +4142,7 @@ Timing
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
        with its clamp compares beside the sum
    * - 8
-     - re-anchor, with R_x
+     - re-anchor, with R_x and the guard state word
    * - 8 to S - 1
      - rollback request of a state-error repair after an open vote
 
@@ -4063,10 +4201,11 @@ there.
      - in
      - 1
      - ``prot_loop_run``, edge 0
-   * - ``regulate_i``, ``ref_value_i``, ``cfg_vid_i``
+   * - ``regulate_i``, ``ref_value_i``, ``cfg_vid_i``, ``cfg_dvid_slew_i``
      - in
-     - 1, 28, 12
-     - run state REGULATE, ``ref_value`` and the applied ``VID``, edge 0
+     - 1, 28, 12, 18
+     - run state REGULATE, ``ref_value`` and the applied ``VID`` and
+       ``DVID_SLEW``, edge 0
    * - ``pid_duty_s6_i``, ``pid_vld_s6_i``
      - in
      - 16, 1
@@ -4075,6 +4214,11 @@ there.
      - in
      - 36, 34
      - main integrator and derivative state after the update, edge 4
+   * - ``pid_guard_i``
+     - in
+     - 12
+     - ``pid_guard``, the main's guard state word, edge 4 and the clock of a
+       rollback request
    * - ``cfg_skp_lo_i``, ``cfg_skp_up_i``, and the same for SKI, SKD,
        SALPHA, SKAW
      - in
@@ -4137,6 +4281,10 @@ there.
      - out
      - 34, 9
      - derivative state and previous error that the rollback loads
+   * - ``rpr_rollback_guard_o``
+     - out
+     - 12
+     - guard state word that the rollback loads
    * - ``rpr_lock_o``
      - out
      - 1
@@ -4301,6 +4449,19 @@ both builds:
      - the main derivative state register D, 34 bits, signed Q18.16
    * - ``u_pid.err_prev``
      - the main previous error e[n-1], 9 bits
+   * - ``u_pid.u_writer.u_guard.ramp_active``, ``ramp_neg``, ``ramp_seen``,
+       ``ramp_wait``, ``back_active``, ``back_neg`` (each under
+       ``u_pid.u_writer.u_guard``)
+     - the main's guard state word, field by field (see "Windup guard")
+   * - ``u_pid.u_writer.u_guard.regulate_s0``, ``ramp_up_s0``,
+       ``ramp_down_s0``, ``handback_s0``, ``mark_s1``
+     - the main's guard flags and mark
+   * - ``u_pid.u_writer.ki_carry``, ``u_pid.u_writer.ki_round_s1``
+     - the main's carry h and the bit that edge 2 adds to a marked step
+   * - ``g_rpr.u_rpr.u_lower.u_step.u_guard``,
+       ``g_rpr.u_rpr.u_upper.u_step.u_guard``
+     - the same guard registers of each channel, less the carry (see
+       "Shadow inputs")
 
 A deposit into a channel integrator after edge 2 is carried into the next
 update. ``pid_integ`` and ``pid_dstate`` are nets driven from ``u_pid.integ``
@@ -4308,7 +4469,10 @@ and ``u_pid.dstate``, so a deposit into them does not reach the registers. A
 deposit into ``u_pid.integ`` or ``u_pid.dstate`` between edge 4 and the next
 edge 0 leaves the command and the re-anchor sample of that update unchanged
 and is carried into the next update. ``u_pid.err_prev`` is loaded at edge 1, so a deposit there
-after edge 1 reaches the next update.
+after edge 1 reaches the next update. The guard state words load at edge 1,
+so a deposit into one between edge 1 and the next edge 1 is read by the next
+edge 1, and the main's word is also read at edge 4 for a re-anchor and in
+the clock of a rollback request.
 
 Transient engine
 ================
@@ -4534,10 +4698,10 @@ fits 0.3 mOhm, eight phases, 12 V and 1248 ns.
 
 evr_pid writes the preset into the integrator on update H, clamped to the
 integrator limits like every integrator write, and each shadow channel takes
-it in its own rounding. Update H also sets the windup guard of the main and
-of both channels to the sign of e[H] (see "Windup guard"), so the integrator
-does not follow the error that the event leaves until the error has come back
-to the reference.
+it in its own rounding. Update H also sets the hand-back guard of the main
+and of both channels to the sign of e[H] (see "Windup guard"), so the
+integrator does not follow the error that the event leaves until the error
+has come back to the reference.
 
 Blanking and special cases
 --------------------------
