@@ -28,7 +28,7 @@ targets_min_TIMEOUT := 1500
 
 BENCHES += pid
 pid_TOP := evr_pid
-pid_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_pid_writer.v \
+pid_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_wguard.v rtl/evr_pid_writer.v \
   rtl/evr_ff_factor.v rtl/evr_pid_ff.v rtl/evr_pid_out.v rtl/evr_pid_check.v rtl/evr_pid.v
 pid_TEST := dv/unit/pid/test_pid.py
 pid_SEED := 23
@@ -247,7 +247,7 @@ top_tlm_min_DEFINES := EVR_COPY_DEPOSITS
 BENCHES += rpr
 rpr_TOP := evr_rpr
 rpr_FILES := +incdir+rtl/include rtl/evr_tmr_copy.v rtl/evr_tmr_reg.v rtl/evr_recip_rom.v rtl/evr_ff_factor.v \
-  rtl/evr_rpr_ff.v rtl/evr_rpr_anchor.v rtl/evr_rpr_step.v rtl/evr_rpr_chan.v rtl/evr_rpr_vote.v rtl/evr_rpr.v
+  rtl/evr_rpr_ff.v rtl/evr_rpr_anchor.v rtl/evr_wguard.v rtl/evr_rpr_step.v rtl/evr_rpr_chan.v rtl/evr_rpr_vote.v rtl/evr_rpr.v
 rpr_TEST := dv/unit/rpr/test_rpr.py
 rpr_SEED := 41
 rpr_RANDOM_INIT := 1

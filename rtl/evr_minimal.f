@@ -20,6 +20,7 @@ rtl/evr_adc_if_iph.v
 rtl/evr_adc_if.v
 rtl/evr_ref.v
 rtl/evr_recip_rom.v
+rtl/evr_wguard.v
 rtl/evr_pid_writer.v
 rtl/evr_ff_factor.v
 rtl/evr_pid_ff.v

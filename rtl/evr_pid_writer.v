@@ -38,10 +38,6 @@ module evr_pid_writer (
 
   `include "evr_formats.vh"
 
-  localparam integer GUARD_BAND_NEG = -EVR_GUARD_BAND;
-  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_HI = EVR_GUARD_BAND[EVR_ERR_W-1:0];
-  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_LO = GUARD_BAND_NEG[EVR_ERR_W-1:0];
-
   localparam integer UC_W = EVR_CMD_W + EVR_ACC_FRAC;
   localparam integer KE_W = EVR_COEF_W + EVR_ERR_W;
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
@@ -86,7 +82,7 @@ module evr_pid_writer (
   output reg [EVR_INTEG_W-1:0] base_o;
   output reg ki_on_o;
   output reg kaw_on_o;
-  output reg ki_slow_o;
+  output wire ki_slow_o;
   output reg [EVR_INTEG_W-1:0] recompute_o;
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
@@ -166,81 +162,29 @@ module evr_pid_writer (
     end
   end
 
-  // windup guard flags, edge 0
-  wire [EVR_REF_W-1:0] vid_wide = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
-  wire ramp_up_next = regulate_i && ref_value_i < vid_wide;
-  wire ramp_down_next = regulate_i && ref_value_i > vid_wide;
+  // windup guard
+  wire guard_flags_parity_next;
+  wire guard_flags_parity_seen;
+  wire guard_parity_next;
+  wire guard_parity_seen;
 
-  reg ramp_up_s0;
-  reg ramp_down_s0;
-  reg handback_s0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ramp_up_s0   <= 1'b0;
-      ramp_down_s0 <= 1'b0;
-      handback_s0  <= 1'b0;
-    end else if (upd_i) begin
-      ramp_up_s0   <= ramp_up_next;
-      ramp_down_s0 <= ramp_down_next;
-      handback_s0  <= tre_handback_i;
-    end
-  end
-
-  // edge 1: guarded sign and the mark of this update
-  reg  guard_neg;
-  reg  guard_pos;
-  reg  guard_seen;
-  wire err_neg = err_now_i[EVR_ERR_W-1];
-  wire err_pos = !err_neg && |err_now_i;
-  wire guard_idle = !guard_neg && !guard_pos;
-
-  reg  event_neg;
-  reg  event_pos;
-  reg  event_seen;
-  always @(*) begin
-    if (!run_s0_i) begin
-      event_neg  = 1'b0;
-      event_pos  = 1'b0;
-      event_seen = 1'b0;
-    end else if (handback_s0) begin
-      event_neg  = err_neg;
-      event_pos  = err_pos;
-      event_seen = 1'b1;
-    end else if (guard_idle && (ramp_up_s0 || ramp_down_s0)) begin
-      event_neg  = ramp_up_s0;
-      event_pos  = ramp_down_s0;
-      event_seen = 1'b0;
-    end else begin
-      event_neg  = guard_neg;
-      event_pos  = guard_pos;
-      event_seen = guard_seen;
-    end
-  end
-
-  wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
-  // an error past the band is a load event, not the charge the guard
-  // was set for, so it ends the guard as a change of side does
-  wire signed [EVR_ERR_W-1:0] guard_err = err_now_i;
-  wire guard_far = (guard_err > GUARD_BAND_HI) || (guard_err < GUARD_BAND_LO);
-  wire guard_clear = !guard_match && (event_seen || guard_far);
-  wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
-  wire guard_neg_next = event_neg && !guard_clear;
-  wire guard_pos_next = event_pos && !guard_clear;
-  wire guard_seen_next = (event_seen || guard_match) && !guard_clear;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_neg  <= 1'b0;
-      guard_pos  <= 1'b0;
-      guard_seen <= 1'b0;
-      ki_slow_o  <= 1'b0;
-    end else if (upd_s0_i) begin
-      guard_neg  <= guard_neg_next;
-      guard_pos  <= guard_pos_next;
-      guard_seen <= guard_seen_next;
-      ki_slow_o  <= ki_slow_next;
-    end
-  end
+  evr_wguard u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
+      .handback_i(tre_handback_i),
+      .run_s0_i(run_s0_i),
+      .err_i(err_now_i),
+      .mark_o(ki_slow_o),
+      .flags_parity_next_o(guard_flags_parity_next),
+      .flags_parity_seen_o(guard_flags_parity_seen),
+      .state_parity_next_o(guard_parity_next),
+      .state_parity_seen_o(guard_parity_seen)
+  );
 
   // edge 5: p + i clamped, and the product with the next kp
   // the derivative state is kept across the switch, so it is left out here
@@ -339,10 +283,10 @@ module evr_pid_writer (
         parity[PAR_S7] <= ^recompute_next;
       end
       if (upd_i) begin
-        parity[PAR_FLAGS] <= ^{ramp_up_next, ramp_down_next, tre_handback_i};
+        parity[PAR_FLAGS] <= guard_flags_parity_next;
       end
       if (upd_s0_i) begin
-        parity[PAR_GUARD] <= ^{guard_neg_next, guard_pos_next, guard_seen_next, ki_slow_next};
+        parity[PAR_GUARD] <= guard_parity_next;
       end
     end
   end
@@ -354,8 +298,8 @@ module evr_pid_writer (
   assign parity_seen[PAR_S5] = ^{diff_s5, kpe_s5};
   assign parity_seen[PAR_S6] = ^{room_hi_s6, room_lo_s6};
   assign parity_seen[PAR_S7] = ^recompute_o;
-  assign parity_seen[PAR_FLAGS] = ^{ramp_up_s0, ramp_down_s0, handback_s0};
-  assign parity_seen[PAR_GUARD] = ^{guard_neg, guard_pos, guard_seen, ki_slow_o};
+  assign parity_seen[PAR_FLAGS] = guard_flags_parity_seen;
+  assign parity_seen[PAR_GUARD] = guard_parity_seen;
 
   assign parity_err_o = parity_seen ^ parity;
 

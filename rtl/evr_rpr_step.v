@@ -34,10 +34,6 @@ module evr_rpr_step #(
 
   `include "evr_formats.vh"
 
-  localparam integer GUARD_BAND_NEG = -EVR_GUARD_BAND;
-  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_HI = EVR_GUARD_BAND[EVR_ERR_W-1:0];
-  localparam signed [EVR_ERR_W-1:0] GUARD_BAND_LO = GUARD_BAND_NEG[EVR_ERR_W-1:0];
-
   localparam integer SDSTATE_W = EVR_SINTEG_W - 1;
   localparam integer COEF_DROP = EVR_COEF_W - EVR_SCOEF_W;
   localparam integer D_SHIFT = COEF_DROP - EVR_KD_FRAC;
@@ -133,75 +129,30 @@ module evr_rpr_step #(
     end
   endfunction
 
-  // windup guard, as in the main, from the channel's own flags
-  wire [EVR_REF_W-1:0] vid_wide = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
-  reg ramp_up_s0;
-  reg ramp_down_s0;
-  reg handback_s0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ramp_up_s0   <= 1'b0;
-      ramp_down_s0 <= 1'b0;
-      handback_s0  <= 1'b0;
-    end else if (upd_i) begin
-      ramp_up_s0   <= regulate_i && ref_value_i < vid_wide;
-      ramp_down_s0 <= regulate_i && ref_value_i > vid_wide;
-      handback_s0  <= handback_i;
-    end
-  end
+  // windup guard, as in the main, from the channel's own flags. The shadow
+  // is checked against the main by the bounds, so the parity shares are left
+  // open and synthesis removes their trees.
+  wire ki_slow_s1;
 
-  reg  guard_neg;
-  reg  guard_pos;
-  reg  guard_seen;
-  reg  ki_slow_s1;
-  wire err_neg = err_s0_i[EVR_ERR_W-1];
-  wire err_pos = !err_neg && |err_s0_i;
-  wire guard_idle = !guard_neg && !guard_pos;
-
-  reg  event_neg;
-  reg  event_pos;
-  reg  event_seen;
-  always @(*) begin
-    if (!run_s0_i) begin
-      event_neg  = 1'b0;
-      event_pos  = 1'b0;
-      event_seen = 1'b0;
-    end else if (handback_s0) begin
-      event_neg  = err_neg;
-      event_pos  = err_pos;
-      event_seen = 1'b1;
-    end else if (guard_idle && (ramp_up_s0 || ramp_down_s0)) begin
-      event_neg  = ramp_up_s0;
-      event_pos  = ramp_down_s0;
-      event_seen = 1'b0;
-    end else begin
-      event_neg  = guard_neg;
-      event_pos  = guard_pos;
-      event_seen = guard_seen;
-    end
-  end
-
-  wire guard_match = (event_neg && err_neg) || (event_pos && err_pos);
-  // an error past the band is a load event, not the charge the guard
-  // was set for, so it ends the guard as a change of side does
-  wire signed [EVR_ERR_W-1:0] guard_err = err_s0_i;
-  wire guard_far = (guard_err > GUARD_BAND_HI) || (guard_err < GUARD_BAND_LO);
-  wire guard_clear = !guard_match && (event_seen || guard_far);
-  wire ki_slow_next = guard_match || (run_s0_i && (ramp_up_s0 || ramp_down_s0));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_neg  <= 1'b0;
-      guard_pos  <= 1'b0;
-      guard_seen <= 1'b0;
-      ki_slow_s1 <= 1'b0;
-    end else if (upd_s0_i) begin
-      guard_neg  <= event_neg && !guard_clear;
-      guard_pos  <= event_pos && !guard_clear;
-      guard_seen <= (event_seen || guard_match) && !guard_clear;
-      ki_slow_s1 <= ki_slow_next;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  evr_wguard u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_i(upd_i),
+      .upd_s0_i(upd_s0_i),
+      .regulate_i(regulate_i),
+      .ref_value_i(ref_value_i),
+      .cfg_vid_i(cfg_vid_i),
+      .handback_i(handback_i),
+      .run_s0_i(run_s0_i),
+      .err_i(err_s0_i),
+      .mark_o(ki_slow_s1),
+      .flags_parity_next_o(),
+      .flags_parity_seen_o(),
+      .state_parity_next_o(),
+      .state_parity_seen_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // edge 1: products and integrator room
   wire signed [EVR_ERR_W-1:0] err = err_s0_i;

@@ -30,6 +30,7 @@ public_flat_rw -module "evr_dpwm" -var "tre_alloff_i"
 public_flat_rw -module "evr_dpwm" -var "switch_i"
 public_flat_rw -module "evr_pid" -var "*"
 public_flat_rw -module "evr_pid_writer" -var "*"
+public_flat_rw -module "evr_wguard" -var "*"
 public_flat_rw -module "evr_pid_ff" -var "*"
 public_flat_rw -module "evr_ff_factor" -var "*"
 public_flat_rw -module "evr_pid_out" -var "*"

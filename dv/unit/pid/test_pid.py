@@ -1083,8 +1083,10 @@ CHECKED_REGISTERS = (
     "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
     "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
     "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",
-    "u_writer.recompute_o", "u_writer.ramp_up_s0", "u_writer.ramp_down_s0", "u_writer.handback_s0",
-    "u_writer.guard_neg", "u_writer.guard_pos", "u_writer.guard_seen", "u_writer.ki_slow_o", "u_writer.parity",
+    "u_writer.recompute_o", "u_writer.u_guard.ramp_up_s0", "u_writer.u_guard.ramp_down_s0",
+    "u_writer.u_guard.handback_s0",
+    "u_writer.u_guard.guard_neg", "u_writer.u_guard.guard_pos", "u_writer.u_guard.guard_seen",
+    "u_writer.u_guard.mark_o", "u_writer.parity",
 )
 
 
