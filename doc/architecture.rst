@@ -251,13 +251,25 @@ Compensator, shadow and vote
      - evr_bal
      - voted command after edge 7 and its strobe. In the minimal build the
        main command goes to evr_bal one clock earlier
+   * - ``pid_guard``
+     - 12
+     - evr_rpr
+     - the main's windup guard state word, sampled by the shadow at edge 4
+       for the channels' copy at edge 8 and read in the clock of a rollback
+       request for the majority
+   * - ``cfg_dvid_slew``
+     - 18
+     - evr_pid, evr_rpr
+     - applied ``DVID_SLEW``, so that the guard sets a ramp flag only while
+       the reference moves
    * - ``rpr_rollback``, ``rpr_rollback_integ``, ``rpr_rollback_dstate``,
-       ``rpr_rollback_err``
-     - 1, 36, 34, 9
+       ``rpr_rollback_err``, ``rpr_rollback_guard``
+     - 1, 36, 34, 9, 12
      - evr_pid
      - integrator, derivative state and previous error loaded from the shadow
-       midpoint, requested at the vote or by a state-error repair before the
-       next edge 0, which applies them in the main
+       midpoint, and the majority of the three guard state words, requested
+       at the vote or by a state-error repair before the next edge 0, which
+       applies them in the main
    * - ``rpr_lock``
      - 1
      - evr_regs
@@ -443,7 +455,8 @@ the recursion state itself, and places the rest of the work in four blocks.
        saturation error, duty product and clamp, main command
    * - ``evr_pid_writer``
      - ``u_writer``
-     - integrator writers, windup guard, pending rollback, continuity
+     - integrator writers, the windup guard in an ``evr_wguard`` instance
+       with the carry of the cut step, pending rollback, continuity
        recompute
    * - ``evr_pid_check``
      - ``u_check``
@@ -462,16 +475,24 @@ a switch. v = P + I is formed at edge 4 beside u with its own room to UMAX
 and UMIN, and its clamp serves the saturation error at edge 5 and the
 recompute from edge 5 to edge 7.
 
-The windup guard in ``u_writer`` cuts the integral step to one eighth on the
-updates of a DVID ramp and while the error keeps the sign that a ramp or a
-hand-back left. Most of that error is charge on the output capacitance that
-the phases work off once the reference stops or the override ends, and an
-integrator that follows it at the full Ki swings the output past the
-reference afterwards. The ramp and hand-back flags load at edge 0 beside the
-error capture, and the guarded sign and the mark of the update at edge 1
-beside the Ki product. The mark only selects the shift of the registered
-product in front of the edge-2 add, so the latency is unchanged. Both groups
-of guard registers have parity bits of their own in ``u_writer``.
+The windup guard cuts the integral step to one eighth on the updates at which
+the reference ramps in REGULATE and while the error keeps the sign that a
+ramp or a hand-back left. Most of that error is charge on the output
+capacitance that the phases work off once the reference stops or the
+override ends, and an integrator that follows it at the full Ki swings the
+output past the reference afterwards. The rule is one module,
+``evr_wguard``, instanced as ``u_guard`` in ``u_writer`` and in the
+``evr_rpr_step`` of each shadow channel. It keeps the sign of a ramp and the
+sign of a hand-back apart in one 12-bit state word. The flags load at edge 0
+beside the error capture, and the word and the mark of the update at edge 1
+beside the Ki product. The mark selects the shift of the registered product
+in front of the edge-2 add, and the writer adds the carried bit of the cut
+step there as a carry-in, so the latency is unchanged. The lowest bit of
+Ki x e is the AND of the operands' lowest bits, so the carry needs no
+product. The flags, the word and the mark with the carry each have a parity
+bit of their own in ``u_writer``. A rollback loads the majority of the
+main's and both channels' words into all three at edge 0, and outside lock
+both channels load the main's word at edge 8 of every update.
 
 Every register of evr_pid and of its blocks, except the triplicated
 stage strobes, belongs to a parity group whose even parity bit loads with the
@@ -515,8 +536,8 @@ on one upset. The recompute value, the re-anchor values and the check of the
 main state against the channel's pair sit in ``evr_rpr_anchor`` inside each
 channel, and the edge-1 products of the integrator and derivative, their
 edge-2 sums and the channel's windup guard sit in ``evr_rpr_step``. Each
-channel runs the windup guard of the main on its own captures of the ramp and
-hand-back flags and its own error capture, and a marked update shifts the
+channel runs the windup guard of the main (its own ``evr_wguard``) on its own
+captures of the guard flags and its own error capture, and a marked update shifts the
 channel's Ki product by 9 instead of 6, so both channels mark the updates that
 the main marks and the cut main step stays inside the pair. The main's captured error code enters only the bitwise majorities
 that give the previous error of a re-anchor and of a rollback, and the width

@@ -29,7 +29,11 @@ DR-61 came after it. Rows DR-65 to DR-74 come from a review of the windup
 guard, made from the requirements and the specification without the RTL.
 Their cases were run through the guard's reference model, and those of
 DR-65 and DR-72 also through the compensator and shadow models in open
-loop. A row whose fix reads
+loop. Rows DR-76 to DR-82 come from a review of the changed guard rules
+(separate ramp and hand-back guards, the carry of the cut step, the float
+bound and the restored guard state), made from the requirements and the
+changed specification only, with a separate implementation of the
+compensator equations and the project's plant model driven by it. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -966,11 +970,14 @@ yet. Those rows are also in the known-issues list of the README.
        and "Main compensator" states the bound only for updates that the
        windup guard does not mark.
      - high
-     - Open. No fix in this release. A time-invariant lfilter cannot follow
-       a Ki that changes with the mark, and the cut step (Ki * e) >>> 1 also
-       drops up to 2^-17 duty LSB of each marked step.
-     - no test. The float check of the evr_pid testbench holds the reference
-       on VID, so it meets no marked update
+     - Fixed in the specification ("Main compensator"). The bound is stated
+       for every update out of saturation, marked updates included, against
+       a float64 evaluation whose integral step is Ki e / 2^14 or
+       Ki e / 2^17 by the mark. The cut step carries the bit that its shift
+       drops into the next marked step, so the integrator stays within
+       2^-17 duty LSB of the exact sum of its steps.
+     - not yet written (float check of the evr_pid testbench through DVID
+       ramps and hand-backs)
    * - DR-66
      - In REGULATE with ``DVID_SLEW`` at 0 and a VID that differs from the
        reference, the reference is held, but the ramp flag compares
@@ -982,8 +989,11 @@ yet. Those rows are also in the known-issues list of the README.
        A held reference carries no capacitor charge, which is the reason the
        guard gives for a mark.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard"). A ramp flag is set only
+       when ``DVID_SLEW`` is not 0, that is on the updates at which the
+       reference moves, so a held reference marks no update.
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-67
      - An upward ramp whose error stays at 0 or above after the reference
        lands (errors 3 and 2 during the ramp, then 1 and four times 0) leaves
@@ -995,8 +1005,10 @@ yet. Those rows are also in the known-issues list of the README.
        rate. The guard is described as covering only the error that the ramp
        leaves.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard"). A ramp guard that has
+       seen no error of its sign ends on the 128th update after the ramp.
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-68
      - A hand-back with e[H] = 0 sets G to none and, because S' is 1, also
        clears a sign that a ramp left pending. The all-on exit at
@@ -1006,8 +1018,14 @@ yet. Those rows are also in the known-issues list of the README.
        preset" says the guard keeps the integrator from following the error
        that the event leaves until it has come back to the reference.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - The ramp guard and the hand-back guard are kept apart, so a hand-back
+       no longer clears a ramp's sign. A hand-back with e[H] = 0 still
+       guards no sign: the override ends once the error is inside its exit
+       level and the preset already moves the integrator by the charge of
+       the event, so the errors that follow take the full step
+       ("Windup guard").
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-69
      - A load step during an upward ramp hands back with e > 0, which
        replaces the ramp's negative sign by the positive one with S set. When
@@ -1019,8 +1037,11 @@ yet. Those rows are also in the known-issues list of the README.
        own sign again after a hand-back guard clears, which holds only while
        the ramp still runs.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard"). The hand-back guard
+       neither replaces nor clears the ramp guard, so the ramp's sign stays
+       guarded after the landing.
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-70
      - An upward ramp that a new VID below the reference reverses before it
        lands keeps G negative, because the ramp row loads a sign only while G
@@ -1028,8 +1049,10 @@ yet. Those rows are also in the known-issues list of the README.
        errors 3 and 2 (up), -2 and -3 (down), -1 (landing), then 2 and 3, the
        undershoot after the downward ramp is not marked.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard"). On every update with a
+       ramp flag the ramp guard takes the sign of the present direction.
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-71
      - The ramp flags need REGULATE, so no update of the soft-start or
        soft-stop ramp is marked by a ramp, although its error is the same
@@ -1040,8 +1063,14 @@ yet. Those rows are also in the known-issues list of the README.
        while the same soft stop without that ramp before it takes the full
        step, so the soft-stop response depends on the last DVID ramp.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Outside REGULATE both guards clear and no update is marked, so soft
+       stop no longer keeps a guard from REGULATE. The soft-start ramp is not
+       guarded, because its integrator must climb from ``INTEG_START`` to the
+       steady duty of ``VID`` and its capacitor current at the reset
+       ``SS_SLEW`` is 15 A, an eighth of that of a 40 mV/us DVID ramp
+       ("Windup guard").
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-72
      - With the loop at e = 0, an upset that sets ``u_writer.guard_pos`` of
        the main is reported by the guard parity group, and the repair is a
@@ -1056,16 +1085,24 @@ yet. Those rows are also in the known-issues list of the README.
        S either. "State check" expects a reported upset to be repaired from
        the shadow.
      - medium
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard", "Re-anchor", "Bounds and
+       vote"). The guard state is one 12-bit word. A rollback loads the
+       bitwise majority of the main's and both channels' words into all
+       three, and outside lock both channels load the main's word, sampled
+       at edge 4, at every edge 8.
+     - not yet written (deposits into every guard flop of the main and both
+       channels at the top level)
    * - DR-73
      - G is held in two flip-flops, ``guard_neg`` and ``guard_pos``. One
        upset of the clear one while a sign is set leaves both high, and the
        specification gives no meaning to that code, so the outcome of that
        upset cannot be predicted from it.
      - low
-     - Open. No fix in this release.
-     - no test
+     - Fixed in the specification ("Windup guard"). Each guard is held as an
+       active flag and a sign flag, and a field that is not read loads 0,
+       so every code of the word has a meaning.
+     - not yet written (guard cases of the model bench and the top-level
+       guard tests, written from the specification)
    * - DR-74
      - The cut step of both channels brackets the main's (Ki * e) >>> 1 for
        every KI from -131072 to -130473, from -3000 to 2999 and from 130471
@@ -1090,3 +1127,90 @@ yet. Those rows are also in the known-issues list of the README.
        counter-swing to 10.99 mV against 10 mV.
      - ``phase_events_min::test_dvid_crossing_shed_during_release``,
        ``test_windup_guard::test_far_error_on_the_other_side_ends_a_ramp_guard``
+   * - DR-76
+     - The float bound started from I[m], D[m] and e[m] but left out the
+       anti-windup input w[m + 1] = s[m]. With the eight-phase reset bank,
+       IMIN 0, I = 1 duty LSB, D = 2000 and e[m-1] = -3, update m clamps I at
+       0 with s[m] = 101, and update m + 1 (e = 0, no clamp) gives a duty of
+       2929 against 2918.99 from the evaluation, 10 LSB apart, and the gap
+       stays in the integrator.
+     - medium
+     - Fixed in the specification ("Main compensator"). The evaluation
+       starts from s[m] as well and adds Kaw w[n] / 2^14, with w[m + 1] =
+       s[m].
+     - not yet written (float check of the evr_pid testbench starting
+       right after a saturated update)
+   * - DR-77
+     - The bound took the mark, the writer, the hold and f of the design, so a
+       guard fault that marks one extra update would be evaluated with the
+       same wrong mark and pass. Reading "the same difference equation" as
+       the switched equation of the guard had not been recorded as a
+       decision.
+     - medium
+     - Fixed in the specification ("Main compensator"). The mark, writer,
+       hold and f come from the rules of the specification for the same
+       inputs, never from the design, and the reading of the same
+       difference equation as the one with the guard's step, an lfilter
+       with Ki or Ki/8 per run of equal marks, is stated with its reason.
+       That reading is not confirmed by the customer and is listed in the
+       known issues.
+     - not yet written (float check with DVID ramps and hand-backs and
+       marks from the model)
+   * - DR-78
+     - Every update of a ramp is cut, so the integrator cannot follow the
+       steady duty through a long ramp. On a plant run from 0.40 V to
+       1.20 V at 40 mV/us and 100 A the lag reaches 59 codes at the landing
+       (26 without the guard), the band ends the ramp guard at once, 1%
+       settling takes 35.3 us, and for 139 updates the error is above the
+       36-code apply level of a fast upward ramp, so an enabled transient
+       engine would start an all-on during the ramp. A 10 mV/us ramp of
+       100 mV lands 300 duty LSB behind.
+     - medium
+     - Open. No fix in this change. The cut during the ramp was chosen on the
+       DVID benches of the 100 mV table, and leaving it out changes the
+       response those bounds were measured with, so the change has to be
+       measured on the plant against that table and a long ramp first.
+     - no test yet (a top-level DVID run from 0.40 V to 1.20 V and back at
+       40 mV/us and 100 A with the engine enabled)
+   * - DR-79
+     - One code of dither at the zero crossing ended a ramp guard before the
+       swing it covers. After an upward ramp the errors 3, 1, 0, -1, 0, -2,
+       -5, -9 and -12 gave a match at -1, a clear at 0, and the full step
+       from -2 on.
+     - low
+     - Fixed in the specification ("Windup guard"). A ramp guard that has
+       seen its sign ends only when the error leaves that side for two
+       updates in a row or by 2 codes or more.
+     - not yet written (model bench case of this sequence)
+   * - DR-80
+     - "Testbench nets" said that a deposit into a guard state word is read
+       at the next edge 1, which does not hold for a channel word that a
+       re-anchor replaces at edge 8 or for the main's word that a rollback
+       replaces at edge 0.
+     - low
+     - Fixed in the specification ("Testbench nets"). The window of each
+       word is given apart.
+     - not yet written (guard deposit cases at the top level)
+   * - DR-81
+     - An upset of a channel's guard flop was repaired only by a close vote.
+       With bank 2 (KI 17195) under a positive hand-back guard, clearing
+       ``back_active`` of the lower channel after edge 8 of H and e = +25
+       puts the lower integrator 22.7 duty LSB above the main at H + 1,
+       outside FINE, so no re-anchor follows, and the gap grows to about 43
+       at H + 2 with no report.
+     - low
+     - Fixed in the specification ("Windup guard", "Re-anchor"). Outside
+       lock both channels load the main's word at edge 8 of every update,
+       whatever the vote, so a channel word is restored on the update that
+       reads it. The integrator difference it has left is handled as any
+       other channel state difference.
+     - not yet written (flip of every channel guard bit at bank 2 near
+       e = 25 under a hand-back guard)
+   * - DR-82
+     - The architecture did not list ``pid_guard``, ``rpr_rollback_guard`` or
+       ``cfg_dvid_slew`` among the nets of evr_rpr, and its evr_pid_writer
+       text still said that the mark only selects the shift at edge 2.
+     - low
+     - Fixed in the architecture ("Unit interfaces" and the evr_pid
+       blocks).
+     - none, documents only

@@ -562,26 +562,36 @@ updates Ki/8 takes the place of Ki. Whenever the compensator is out of
 saturation, marked updates included, the duty stays within 2 LSB of a
 float64 evaluation of the same difference equation, times f/16384.
 
-The evaluation starts from the state that the design holds after some update
-m (I[m], D[m] and e[m], which are exact binary fractions) and forms every
-later update n without rounding, in duty LSB:
+The same difference equation is read as the one given above, with the
+integral step that the windup guard sets on each update, because the guard
+is part of the compensator's equation and not a saturation. The evaluation
+starts from the state held after some update m (I[m], D[m], e[m] and s[m],
+which are exact binary fractions and integers) and forms every later update
+n without rounding, in duty LSB:
 
 .. code-block:: text
 
    P[n] = Kp e[n] / 64
    k[n] = Ki e[n] / 2^14,  or Ki e[n] / 2^17 on a marked update
    D[n] = alpha D[n-1] / 2^17 + Kd (e[n] - e[n-1]) / 64
-   I[n] = B[n] + k[n]
+   I[n] = B[n] + k[n] + Kaw w[n] / 2^14
    duty = (P[n] + I[n] + D[n]) f / 16384
 
-with the mark, the writer, the hold and f of the design. A base written by a
-writer other than the accumulate is taken as the design writes it, and a held
-update takes k[n] = 0 and D[n] = D[n-1]. The bound holds for every update n
-such that no clamp or saturation acted on any update from m + 1 to n: the
-integrator clamp, the saturation of D, the output clamp, a nonzero s (the
-clamp of P + I) and the duty clamp. The carry keeps the integrator within
-2^-17 duty LSB of the exact sum of its steps however many updates are marked,
-so the marked updates add no rounding error that builds up.
+The mark, the writer, the hold and f are those that this specification gives
+for the same inputs (the rules of Windup guard, Integrator writers, Transient
+hold and Feed-forward), never values read from the design. w[n] is s[n-1] on
+an accumulate update and 0 on a written base as above, so w[m + 1] = s[m]
+can be nonzero and every later w is 0. A base written by a writer other than
+the accumulate is taken as that writer gives it, and a held update takes
+k[n] = 0, w[n] = 0 and D[n] = D[n-1]. Over a run of updates with the same
+mark and no writer, hold or w other than the accumulate, this is an lfilter
+of the transfer function above with Ki or Ki/8, its state carried into the
+next run. The bound holds for every update n such that no clamp or
+saturation acted on any update from m + 1 to n: the integrator clamp, the
+saturation of D, the output clamp, a nonzero s[m + 1] to s[n] (the clamp of
+P + I) and the duty clamp. The carry keeps the integrator within 2^-17 duty
+LSB of the exact sum of its steps however many updates are marked, so the
+marked updates add no rounding error that builds up.
 
 Integrator writers
 ------------------
@@ -694,7 +704,9 @@ which is also the value that the rollback and the re-anchor carry:
      - an error of the ramp guard's sign has been seen since the ramp ended
    * - [8:2]
      - ``ramp_wait``
-     - updates since the ramp ended without an error of that sign
+     - while ``ramp_seen`` is clear, updates since the ramp ended without an
+       error of the guard's sign. While ``ramp_seen`` is set, 1 when the
+       last update did not match and 0 when it did
    * - [1]
      - ``back_active``
      - a hand-back guard is held
@@ -703,16 +715,18 @@ which is also the value that the rollback and the re-anchor carry:
      - the hand-back guard's sign is negative when set, positive when clear
 
 ``ramp_neg``, ``ramp_seen`` and ``ramp_wait`` are read only while
-``ramp_active`` is set, ``ramp_wait`` only while ``ramp_seen`` is clear, and
-``back_neg`` only while ``back_active`` is set. Every write loads 0 into a
-field that is not read, so every code of the word has a meaning, and a
-fault-free run never holds a nonzero field that is not read. Reset clears
-the word.
+``ramp_active`` is set, and ``back_neg`` only while ``back_active`` is set.
+While ``ramp_seen`` is set, a ``ramp_wait`` other than 0 is read as 1. Every
+write loads 0 into a field that is not read, so every code of the word has a
+meaning, and a fault-free run never holds a nonzero field that is not read.
+Reset clears the word.
 
 At edge 1 of update n, with e = e[n], the ramp guard matches when
 ``ramp_active`` is set and either ``ramp_neg`` is set and e < 0 or
-``ramp_neg`` is clear and e > 0. The hand-back guard matches in the same way
-with ``back_active`` and ``back_neg``. Both use the word as it stands before
+``ramp_neg`` is clear and e > 0. It is crossed when ``ramp_active`` is set and
+e is 2 codes or more on the other side (e >= 2 with ``ramp_neg`` set, e <= -2
+with it clear). The hand-back guard matches in the same way with
+``back_active`` and ``back_neg``. All three use the word as it stands before
 edge 1. The ramp guard then loads from the first row that applies:
 
 .. list-table::
@@ -729,7 +743,13 @@ edge 1. The ramp guard then loads from the first row that applies:
      - kept, seen set, wait 0
    * - ``ramp_active`` clear
      - cleared
-   * - ``ramp_seen`` set, \|e\| above 32 codes, or ``ramp_wait`` at 127
+   * - \|e\| above 32 codes
+     - cleared
+   * - ``ramp_seen`` set, and the guard is crossed or ``ramp_wait`` is not 0
+     - cleared
+   * - ``ramp_seen`` set
+     - kept, wait 1
+   * - ``ramp_wait`` at 127
      - cleared
    * - otherwise
      - kept, wait + 1
@@ -756,7 +776,11 @@ hand-back flag is set and e is not 0.
 
 During a ramp every integral step is therefore cut. After the ramp, the sign
 against it (negative after an upward ramp, positive after a downward one)
-stays guarded until the error has been on that side and leaves it. An error
+stays guarded until the error has been on that side and leaves it, for two
+updates in a row or by 2 codes or more. A sample near a phase's rising edge
+can read one code off (see Current balance), so a single update at 0 or one
+code over at the zero crossing does not end the guard before the swing it is
+meant to cover. An error
 of more than 32 codes on the other side comes from a load event and not from
 the charge of the ramp, so it ends the guard as well. The lag of a 40 mV/us
 ramp at its landing passes 16 codes, so the band is wider. Without this a
@@ -803,9 +827,12 @@ main and of both channels at the edge 0 that takes it. That value is the
 bitwise majority of the main's word and the two channels' words (see "Bounds
 and vote" of the shadow), so an upset of any one word is outvoted. Where the
 channels differ from each other, as after an upset in one of them, each bit
-that differs takes the main's value. A re-anchor from the main loads the
-main's word as sampled at edge 4 into both channels at edge 8, and a
-re-anchor in lock copies the other channel's word. A recompute and a
+that differs takes the main's value. Outside lock, both channels load the
+main's word as sampled at edge 4 at edge 8 of every update, whatever the
+vote, so a channel word that differs from the main's is restored on the
+update that reads it even where the vote re-anchors no other channel state.
+In lock the main is not trusted, and a re-anchor copies the other channel's
+word. A recompute and a
 hand-back preset leave the word to the rules of edge 1. The carry is not
 restored: the update that takes a rollback has c = 0 as for every written
 base. The mark is loaded at every edge 1 and read at edge 2 only.
@@ -3646,8 +3673,9 @@ fault-free run they hold exactly the values that the main reads.
        ``u_step.u_guard.ramp_seen``, ``u_step.u_guard.ramp_wait``,
        ``u_step.u_guard.back_active``, ``u_step.u_guard.back_neg``
      - the channel's guard state word, at edge 1, at the edge 0 of a
-       rollback and at a re-anchor
-     - edge 1, and edge 4 to the next edge 1 for a rollback or a re-anchor
+       rollback, and at edge 8 (see Re-anchor)
+     - edge 1, and from edge 2 to the next edge 1 for a rollback or an
+       in-lock re-anchor
    * - ``u_step.u_guard.mark_s1``
      - the channel's mark, at edge 1
      - edge 2
@@ -3810,12 +3838,15 @@ its base comes from the re-anchored state and not from the state before it.
 The main's own saturation error is not copied, and neither is main state that
 changes after edge 4, because an upset there has not reached the voted
 command. It is caught on the next update instead of being carried into both
-channels. ``pid_guard`` is sampled at edge 4 with I and D, and the guard
-state word of both channels loads it at edge 8, so a channel whose word was
-upset follows the main's marks again from the next update.
+channels. ``pid_guard`` is sampled at edge 4 with I and D. Outside lock, the
+guard state word of both channels loads it at edge 8 of every update, with a
+re-anchor or without one (see Windup guard), so a channel whose word was
+upset follows the main's marks again from the next update. Lock is taken as
+it stands after the vote of the update.
 
 In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
-ep, R_x and the guard state word are copied as they stand at edge 8.
+ep, R_x and the guard state word are copied as they stand at edge 8. In lock
+no other update writes a channel's word at edge 8.
 
 Bounds and vote
 ---------------
@@ -4142,7 +4173,7 @@ Timing
      - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
        with its clamp compares beside the sum
    * - 8
-     - re-anchor, with R_x and the guard state word
+     - re-anchor, with R_x; guard state words from the main outside lock
    * - 8 to S - 1
      - rollback request of a state-error repair after an open vote
 
@@ -4469,10 +4500,18 @@ and ``u_pid.dstate``, so a deposit into them does not reach the registers. A
 deposit into ``u_pid.integ`` or ``u_pid.dstate`` between edge 4 and the next
 edge 0 leaves the command and the re-anchor sample of that update unchanged
 and is carried into the next update. ``u_pid.err_prev`` is loaded at edge 1, so a deposit there
-after edge 1 reaches the next update. The guard state words load at edge 1,
-so a deposit into one between edge 1 and the next edge 1 is read by the next
-edge 1, and the main's word is also read at edge 4 for a re-anchor and in
-the clock of a rollback request.
+after edge 1 reaches the next update.
+
+The guard state words load at edge 1, and a deposit into one is read at the
+next edge 1 unless a write comes first. The main's word is replaced at the
+edge 0 of a rollback update, so a deposit made after the clock of the
+rollback request and before that edge 0 is lost, and one made earlier is
+read at edge 4 (the re-anchor sample) and in the clock of a rollback request
+as well. Outside lock a channel's word is replaced at edge 8 of every update,
+so a deposit into it from edge 1 to edge 8 is never read at an edge 1, and
+one made after edge 8 is read at the next edge 1 unless a rollback loads the
+word at the edge 0 before it. A deposit into a mark between edge 1 and edge 2
+is read at edge 2.
 
 Transient engine
 ================

@@ -42,7 +42,7 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_regs` | APB3 slave with zero wait states; shadow set with a parity bit per word, and two active copies of the global set, eight banks and the derated set, with the derived shadow-channel coefficients and a 32-bit signature per set; atomic commit at an update boundary, which waits during a transient override and is refused (`WARN.CFG_ERR`) when a shadow word fails its parity or MIN_ON + MIN_OFF exceed the period; continuous scrub that rewrites a bad copy or signature and raises the configuration fault; applied registers that load only agreeing copies, with a bank switch put off as a whole while the new set has differing copies, which restarts the scrub pass at that set so the switch lands at most two updates late; every applied word that the main compensator and the shadow both read triplicated and voted; status, write-one-to-clear, interrupt, telemetry read port |
 | `evr_adc_if` | frame timer; error, Vout, Vin, temperature and pipelined round-robin current conversions; timeouts; current samples matched by age and tag, with a learnt latency that moves only when two samples agree, a held verdict at one active phase, conversions late by whole rounds taken as late, one warning per lost or wrong conversion and a mismatch count per phase; error cross-check, repetition and range warnings; total current |
 | `evr_ref` | soft-start, DVID and soft-stop ramps with 16 fraction bits; load line; DAC code; all held in triplicated registers |
-| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup from the clamp of P + I, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); a windup guard that cuts the integral step to one eighth on the updates of a DVID ramp and on those whose error keeps the sign left by a ramp or a hand-back, ended when the error leaves that side or passes 32 codes the other way; transient hold; a parity bit per register group of the main state and the reciprocal path and a residue modulo 3 for each of the four duty product pieces, checked every clock, whose mismatch raises `WARN.STATE` and requests the repair from the shadow |
+| `evr_pid` | PID with filtered derivative, 36-bit integrator, back-calculation anti-windup from the clamp of P + I, integrator, output and duty clamps, Vin feed-forward from an interpolated constant table; integrator writers in priority (start value, shadow rollback, which also loads the derivative state and previous error, transient hand-back preset, continuity recompute at a commit or bank switch, accumulate); a windup guard (`evr_wguard`, the same module in each shadow channel) that cuts the integral step to one eighth on the updates at which the reference ramps and on those whose error keeps the sign left by a ramp or a hand-back, the two signs kept apart and each ended by its own rule, with the bit that the cut step drops carried to the next marked step and the guard state restored by the rollback and copied into the channels; transient hold; a parity bit per register group of the main state and the reciprocal path and a residue modulo 3 for each of the four duty product pieces, checked every clock, whose mismatch raises `WARN.STATE` and requests the repair from the shadow |
 | `evr_rpr` | two shadow channels with 10-bit coefficients and 20-bit integrators in interval arithmetic, each capturing its own error and Vin codes from the converter pins and copying the run and hold flags, each with its own filter, anti-windup, windup guard, clamps and feed-forward, kept apart in synthesis; bounds with guard, rejection of inverted or wide pairs, vote, check of the main integrator and derivative state while a channel command is clamped, rollback of the main state after three violations or on a state error of the main, lock with the derated set, re-anchoring only while the main agrees with both channel pairs within the fine band; updates 9 to 23 clocks apart; voter state, rollback request, repair state and fault pulses triplicated |
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead, and held with a put-off bank switch so that count and bank land on one update, a waiting change being withdrawn at a phase fault, a transient override or an all-in request; slot offsets from the 1/N table; rotation, which waits one PWM counter cycle after a change; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope; all-on and all-off overrides with timeout and exit levels, all-on ended at a total-current ceiling below the total OCP level; hand-back preset from the charge delivered; blanking |
@@ -217,7 +217,7 @@ this list holds missed targets and open review rows.
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
-- Windup guard, review rows DR-65 to DR-74 (open, from a review of the specification and the model made after the RTL of the rule was written): the requirement that the fixed-point PID stays within 2 LSB of a float64 model of the same difference equation whenever it is out of saturation is not met on updates the guard marks, whose integral step is one eighth, and the specification states the bound for unmarked updates only (DR-65; the float check holds the reference on VID and so meets no marked update). A `DVID_SLEW` of 0 with VID away from the held reference marks every update for as long as it lasts (DR-66). The guard of a ramp can stay set after the ramp while the error never leaves its side (DR-67), a hand-back with an error of 0 guards nothing and clears a pending ramp guard (DR-68), a load step during a ramp or a reversed ramp leaves the later overshoot unguarded (DR-69, DR-70), and soft start and soft stop are not guarded as ramps (DR-71). An upset of the guard state is reported by its parity group, but the rollback and the re-anchor do not restore it, so the main can run marked updates while the channels do not, with no violation (DR-72); the two flops of the guarded sign have a code with no meaning (DR-73). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
+- Windup guard, review rows DR-65 to DR-82: the rules of DR-65 to DR-73 and DR-76 to DR-82 are fixed in the specification (separate ramp and hand-back guards, the ramp flags only while the reference moves, a ramp guard that ends 128 updates after the ramp without its sign, the carry of the cut step, the float bound on marked updates with marks from the model, and the guard state restored by the rollback majority and copied into the channels at every edge 8 outside lock), and their RTL and tests are not yet written. The float bound reads "the same difference equation" as the compensator's equation with the guard's cut step, an lfilter with Ki or Ki/8 per run of equal marks; that reading is the project's and has not been confirmed by the customer (DR-77). Open: every update of a DVID ramp is cut, so on a long fast ramp (0.40 V to 1.20 V at 40 mV/us) the lag grows to about 59 codes, above the apply level of the transient engine during a fast upward ramp, and settling to 1% takes about 35 us (DR-78, from a plant run outside the project's benches); the unit test of the shadow's cut step does not try KI above 511 x 256 (DR-74). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
 - The transient engine reads the main's single error capture (review row DR-62, open), so an upset of its top bits just after edge 0 can start an override. The top-level deposit at 100 A moved Vout by 0.35 mV at most; no run at a load step was made. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
 - One upset of a shadow channel's error capture can give two rejections, because the other channel's anchored saturation error and recompute value are formed from the upset channel's P, and after earlier rollbacks it can end in a violation that enters lock (seen in a probe run, not in a committed test).
