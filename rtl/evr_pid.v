@@ -7,6 +7,7 @@ module evr_pid (
     run_i,
     vin_i,
     regulate_i,
+    cfg_dvid_slew_i,
     ref_value_i,
     cfg_vid_i,
     tre_active_i,
@@ -16,6 +17,7 @@ module evr_pid (
     rpr_rollback_integ_i,
     rpr_rollback_dstate_i,
     rpr_rollback_err_i,
+    rpr_rollback_guard_i,
     regs_recompute_i,
     cfg_kp_i,
     cfg_ki_i,
@@ -39,6 +41,7 @@ module evr_pid (
     pid_integ_o,
     pid_dstate_o,
     pid_saterr_o,
+    pid_guard_o,
     pid_state_err_o
 );
 
@@ -88,7 +91,7 @@ module evr_pid (
   localparam integer PAR_S4 = 5;
   localparam integer PAR_S5 = 6;
   localparam integer PAR_CMD = 7;
-  localparam integer WRITER_PARITY_N = 8;
+  localparam integer WRITER_PARITY_N = 9;
 
   // widths of the parity groups, the shares of the feed-forward and output
   // blocks apart
@@ -104,6 +107,7 @@ module evr_pid (
   input wire run_i;
   input wire [EVR_VIN_W-1:0] vin_i;
   input wire regulate_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire tre_active_i;
@@ -113,6 +117,7 @@ module evr_pid (
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
   input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
   input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
+  input wire [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_kp_i;
   input wire [EVR_COEF_W-1:0] cfg_ki_i;
@@ -136,6 +141,7 @@ module evr_pid (
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
+  output wire [EVR_GUARD_WORD_W-1:0] pid_guard_o;
   output wire pid_state_err_o;
 
   // high part of the derivative sum that still fits the state
@@ -166,6 +172,7 @@ module evr_pid (
   wire ki_on;
   wire kaw_on;
   wire ki_slow;
+  wire ki_round;
   wire restore;
   wire [EVR_DSTATE_W-1:0] restore_dstate;
   wire [EVR_ERR_W-1:0] restore_err;
@@ -382,6 +389,7 @@ module evr_pid (
   wire signed [INC_W-1:0] ki_term = ki_slow ? ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT) : ki_wide <<< I_SHIFT;
   wire signed [INC_W-1:0] kaw_hi_term = kaw_hi_wide <<< (SAT_LO_W + AW_SHIFT);
   wire signed [INC_W-1:0] kaw_lo_term = kaw_lo_wide <<< AW_SHIFT;
+  wire signed [INC_W-1:0] ki_round_term = {{(INC_W - 1) {1'b0}}, ki_round};
 
   // edge 2: derivative in two parts, the high half of alpha x D with the kd
   // terms, and the low half of alpha x D below its binary point
@@ -417,7 +425,7 @@ module evr_pid (
   wire dhigh_up_fits = (dhigh_fits && dpart_high != DHIGH_MAX) || dpart_high == DHIGH_MIN - 1;
   wire dhigh_down_fits = (dhigh_fits && dpart_high != DHIGH_MIN) || dpart_high == DHIGH_MAX + 1;
 
-  wire signed [INC_W-1:0] integ_inc_next = ki_term + kaw_hi_term + kaw_lo_term;
+  wire signed [INC_W-1:0] integ_inc_next = ki_term + kaw_hi_term + kaw_lo_term + ki_round_term;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,9 +606,11 @@ module evr_pid (
       .vld_s6_i(pid_vld_s6_o),
       .run_s0_i(run_s0),
       .regulate_i(regulate_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
       .err_now_i(err_s0_i),
+      .ki_lsb_i(cfg_ki_i[0]),
       .tre_active_i(tre_active_i),
       .tre_handback_i(tre_handback_i),
       .tre_preset_i(tre_preset_i),
@@ -608,6 +618,8 @@ module evr_pid (
       .rpr_rollback_integ_i(rpr_rollback_integ_i),
       .rpr_rollback_dstate_i(rpr_rollback_dstate_i),
       .rpr_rollback_err_i(rpr_rollback_err_i),
+      .rpr_rollback_guard_i(rpr_rollback_guard_i),
+      .restore_take_i(restore_take),
       .regs_recompute_i(regs_recompute_i),
       .cfg_next_kp_i(cfg_next_kp_i),
       .cfg_next_imax_i(cfg_next_imax_i),
@@ -619,6 +631,8 @@ module evr_pid (
       .ki_on_o(ki_on),
       .kaw_on_o(kaw_on),
       .ki_slow_o(ki_slow),
+      .ki_round_s1(ki_round),
+      .guard_o(pid_guard_o),
       .recompute_o(recompute),
       .restore_o(restore),
       .restore_dstate_o(restore_dstate),

@@ -8,9 +8,11 @@ module evr_pid_writer (
     vld_s6_i,
     run_s0_i,
     regulate_i,
+    cfg_dvid_slew_i,
     ref_value_i,
     cfg_vid_i,
     err_now_i,
+    ki_lsb_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -18,6 +20,8 @@ module evr_pid_writer (
     rpr_rollback_integ_i,
     rpr_rollback_dstate_i,
     rpr_rollback_err_i,
+    rpr_rollback_guard_i,
+    restore_take_i,
     regs_recompute_i,
     cfg_next_kp_i,
     cfg_next_imax_i,
@@ -29,6 +33,8 @@ module evr_pid_writer (
     ki_on_o,
     kaw_on_o,
     ki_slow_o,
+    ki_round_s1,
+    guard_o,
     recompute_o,
     restore_o,
     restore_dstate_o,
@@ -43,7 +49,7 @@ module evr_pid_writer (
   localparam integer P_SHIFT = EVR_ACC_FRAC - EVR_KP_FRAC;
 
   // parity groups
-  localparam integer PARITY_N = 8;
+  localparam integer PARITY_N = 9;
   localparam integer PAR_BASE = 0;
   localparam integer PAR_PENDING = 1;
   localparam integer PAR_ROLLBACK = 2;
@@ -52,6 +58,7 @@ module evr_pid_writer (
   localparam integer PAR_S7 = 5;
   localparam integer PAR_FLAGS = 6;
   localparam integer PAR_GUARD = 7;
+  localparam integer PAR_MARK = 8;
 
   input wire clk;
   input wire rst_n;
@@ -62,9 +69,11 @@ module evr_pid_writer (
   input wire vld_s6_i;
   input wire run_s0_i;
   input wire regulate_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire [EVR_ERR_W-1:0] err_now_i;
+  input wire ki_lsb_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -72,6 +81,8 @@ module evr_pid_writer (
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
   input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
   input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
+  input wire [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard_i;
+  input wire restore_take_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_next_kp_i;
   input wire [EVR_LIMIT_W-1:0] cfg_next_imax_i;
@@ -83,6 +94,8 @@ module evr_pid_writer (
   output reg ki_on_o;
   output reg kaw_on_o;
   output wire ki_slow_o;
+  output reg ki_round_s1;
+  output wire [EVR_GUARD_WORD_W-1:0] guard_o;
   output reg [EVR_INTEG_W-1:0] recompute_o;
   output wire restore_o;
   output wire [EVR_DSTATE_W-1:0] restore_dstate_o;
@@ -95,6 +108,7 @@ module evr_pid_writer (
   reg [EVR_INTEG_W-1:0] rollback_value;
   reg [EVR_DSTATE_W-1:0] rollback_dstate;
   reg [EVR_ERR_W-1:0] rollback_err;
+  reg [EVR_GUARD_WORD_W-1:0] rollback_guard;
 
   // recompute pipeline
   reg signed [EVR_SUM_W-1:0] diff_s5;
@@ -112,6 +126,7 @@ module evr_pid_writer (
       rollback_value <= {EVR_INTEG_W{1'b0}};
       rollback_dstate <= {EVR_DSTATE_W{1'b0}};
       rollback_err <= {EVR_ERR_W{1'b0}};
+      rollback_guard <= {EVR_GUARD_WORD_W{1'b0}};
     end else if (upd_i) begin
       // the values are cleared once taken, so that an upset in them is
       // reported once and does not stay behind in the parity check
@@ -119,19 +134,22 @@ module evr_pid_writer (
       rollback_value <= {EVR_INTEG_W{1'b0}};
       rollback_dstate <= {EVR_DSTATE_W{1'b0}};
       rollback_err <= {EVR_ERR_W{1'b0}};
+      rollback_guard <= {EVR_GUARD_WORD_W{1'b0}};
     end else if (rpr_rollback_i) begin
       rollback_pending <= 1'b1;
       rollback_value <= rpr_rollback_integ_i;
       rollback_dstate <= rpr_rollback_dstate_i;
       rollback_err <= rpr_rollback_err_i;
+      rollback_guard <= rpr_rollback_guard_i;
     end
   end
 
-  // derivative state and previous error of a rollback, written by evr_pid at
-  // the same edge 0 as the base
+  // derivative state, previous error and guard state of a rollback, written
+  // at the same edge 0 as the base
   assign restore_o = rollback_take;
   assign restore_dstate_o = rpr_rollback_i ? rpr_rollback_dstate_i : rollback_dstate;
   assign restore_err_o = rpr_rollback_i ? rpr_rollback_err_i : rollback_err;
+  wire [EVR_GUARD_WORD_W-1:0] restore_guard = rpr_rollback_i ? rpr_rollback_guard_i : rollback_guard;
 
   // edge 0: integrator base, first writer that applies
   reg [EVR_INTEG_W-1:0] base_next;
@@ -167,6 +185,7 @@ module evr_pid_writer (
   wire guard_flags_parity_seen;
   wire guard_parity_next;
   wire guard_parity_seen;
+  wire mark_next;
 
   evr_wguard u_guard (
       .clk(clk),
@@ -174,17 +193,41 @@ module evr_pid_writer (
       .upd_i(upd_i),
       .upd_s0_i(upd_s0_i),
       .regulate_i(regulate_i),
+      .dvid_slew_i(cfg_dvid_slew_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
       .handback_i(tre_handback_i),
-      .run_s0_i(run_s0_i),
       .err_i(err_now_i),
+      .load_i(restore_take_i),
+      .load_word_i(restore_guard),
+      .word_o(guard_o),
+      .mark_next_o(mark_next),
       .mark_o(ki_slow_o),
       .flags_parity_next_o(guard_flags_parity_next),
       .flags_parity_seen_o(guard_flags_parity_seen),
       .state_parity_next_o(guard_parity_next),
       .state_parity_seen_o(guard_parity_seen)
   );
+
+  // edge 1: carry of the cut step. The shift of a marked step drops the low
+  // bit of ki x e, which is the and of the low bits of its operands, and the
+  // carry adds it to the next marked step. Only an accumulate without hold
+  // keeps the carry, because every written base is exact.
+  reg  ki_carry;
+  wire ki_odd = ki_lsb_i && err_now_i[0] && ki_on_o;
+  wire carry_in = run_s0_i && kaw_on_o && ki_carry;
+  wire ki_carry_next = carry_in ^ (mark_next && ki_odd);
+  wire ki_round_next = carry_in && mark_next && ki_odd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ki_carry <= 1'b0;
+      ki_round_s1 <= 1'b0;
+    end else if (upd_s0_i) begin
+      ki_carry <= ki_carry_next;
+      ki_round_s1 <= ki_round_next;
+    end
+  end
 
   // edge 5: p + i clamped, and the product with the next kp
   // the derivative state is kept across the switch, so it is left out here
@@ -271,7 +314,9 @@ module evr_pid_writer (
       if (upd_i) begin
         parity[PAR_ROLLBACK] <= 1'b0;
       end else if (rpr_rollback_i) begin
-        parity[PAR_ROLLBACK] <= ^{rpr_rollback_integ_i, rpr_rollback_dstate_i, rpr_rollback_err_i};
+        parity[PAR_ROLLBACK] <= ^{
+          rpr_rollback_integ_i, rpr_rollback_dstate_i, rpr_rollback_err_i, rpr_rollback_guard_i
+        };
       end
       if (vld_s4_i) begin
         parity[PAR_S5] <= ^{diff_next, kpe_next};
@@ -285,8 +330,11 @@ module evr_pid_writer (
       if (upd_i) begin
         parity[PAR_FLAGS] <= guard_flags_parity_next;
       end
-      if (upd_s0_i) begin
+      if (upd_s0_i || restore_take_i) begin
         parity[PAR_GUARD] <= guard_parity_next;
+      end
+      if (upd_s0_i) begin
+        parity[PAR_MARK] <= ^{mark_next, ki_carry_next, ki_round_next};
       end
     end
   end
@@ -294,12 +342,13 @@ module evr_pid_writer (
   wire [PARITY_N-1:0] parity_seen;
   assign parity_seen[PAR_BASE] = ^{base_o, ki_on_o, kaw_on_o};
   assign parity_seen[PAR_PENDING] = rollback_pending;
-  assign parity_seen[PAR_ROLLBACK] = ^{rollback_value, rollback_dstate, rollback_err};
+  assign parity_seen[PAR_ROLLBACK] = ^{rollback_value, rollback_dstate, rollback_err, rollback_guard};
   assign parity_seen[PAR_S5] = ^{diff_s5, kpe_s5};
   assign parity_seen[PAR_S6] = ^{room_hi_s6, room_lo_s6};
   assign parity_seen[PAR_S7] = ^recompute_o;
   assign parity_seen[PAR_FLAGS] = guard_flags_parity_seen;
   assign parity_seen[PAR_GUARD] = guard_parity_seen;
+  assign parity_seen[PAR_MARK] = ^{ki_slow_o, ki_carry, ki_round_s1};
 
   assign parity_err_o = parity_seen ^ parity;
 

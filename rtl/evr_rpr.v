@@ -11,10 +11,12 @@ module evr_rpr (
     regulate_i,
     ref_value_i,
     cfg_vid_i,
+    cfg_dvid_slew_i,
     pid_duty_s6_i,
     pid_vld_s6_i,
     pid_integ_i,
     pid_dstate_i,
+    pid_guard_i,
     cfg_skp_lo_i,
     cfg_skp_up_i,
     cfg_ski_lo_i,
@@ -56,6 +58,7 @@ module evr_rpr (
     rpr_rollback_integ_o,
     rpr_rollback_dstate_o,
     rpr_rollback_err_o,
+    rpr_rollback_guard_o,
     rpr_lock_o,
     rpr_violation_o,
     rpr_reject_o,
@@ -92,10 +95,12 @@ module evr_rpr (
   input wire regulate_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_DUTY_W-1:0] pid_duty_s6_i;
   input wire pid_vld_s6_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
+  input wire [EVR_GUARD_WORD_W-1:0] pid_guard_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
   input wire [EVR_SCOEF_W-1:0] cfg_ski_lo_i;
@@ -137,6 +142,7 @@ module evr_rpr (
   output wire [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
   output wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_o;
   output wire [EVR_ERR_W-1:0] rpr_rollback_err_o;
+  output wire [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard_o;
   output wire rpr_lock_o;
   output wire rpr_violation_o;
   output wire rpr_reject_o;
@@ -268,6 +274,17 @@ module evr_rpr (
   // previous error of a rollback, by majority like the ep of a re-anchor
   wire [EVR_ERR_W-1:0] rollback_err = (lo_ep & up_ep) | (lo_ep & err_s0_i) | (up_ep & err_s0_i);
 
+  // both channel guard words take the main's at every edge 8 outside lock,
+  // whatever the vote, so a channel word that differs never outlives the
+  // update that reads it
+  wire anchor_guard = rpr_vld_s7_o && !rpr_lock_o;
+
+  // guard state of a rollback, by majority of the main's and both channels'
+  wire [EVR_GUARD_WORD_W-1:0] lo_guard;
+  wire [EVR_GUARD_WORD_W-1:0] up_guard;
+  wire [EVR_GUARD_WORD_W-1:0] rollback_guard = (lo_guard & up_guard) | (lo_guard & pid_guard_i) |
+      (up_guard & pid_guard_i);
+
   // Each channel is kept as its own instance, because many registers of the
   // two channels load equal values, and joined they would move both bounds
   // together on one upset.
@@ -293,6 +310,7 @@ module evr_rpr (
       .regulate_i(regulate_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .handback_i(tre_handback_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
@@ -300,6 +318,7 @@ module evr_rpr (
       .take_recompute_i(take_recompute),
       .rollback_base_i(rollback_base),
       .rollback_dstate_i(rollback_dmid),
+      .rollback_guard_i(rpr_rollback_guard_o),
       .preset_i(tre_preset_i),
       .cfg_skp_lo_i(cfg_skp_lo_i),
       .cfg_skp_up_i(cfg_skp_up_i),
@@ -332,11 +351,14 @@ module evr_rpr (
       .other_saterr_i(up_saterr),
       .other_ep_i(up_ep),
       .other_pnext_i(up_pnext),
+      .other_guard_i(up_guard),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
+      .pid_guard_i(pid_guard_i),
       .other_recomp_i(up_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_lo),
+      .anchor_guard_i(anchor_guard),
       .integ_o(lo_integ),
       .dstate_o(lo_dstate),
       .saterr_o(lo_saterr),
@@ -348,6 +370,7 @@ module evr_rpr (
       .held_o(lo_held),
       .state_out_o(lo_state_out),
       .state_far_o(lo_state_far),
+      .guard_o(lo_guard),
       .factor_o(lo_factor)
   );
 
@@ -373,6 +396,7 @@ module evr_rpr (
       .regulate_i(regulate_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .handback_i(tre_handback_i),
       .tre_active_i(tre_active_i),
       .take_rollback_i(take_rollback),
@@ -380,6 +404,7 @@ module evr_rpr (
       .take_recompute_i(take_recompute),
       .rollback_base_i(rollback_base),
       .rollback_dstate_i(rollback_dmid),
+      .rollback_guard_i(rpr_rollback_guard_o),
       .preset_i(tre_preset_i),
       .cfg_skp_lo_i(cfg_skp_lo_i),
       .cfg_skp_up_i(cfg_skp_up_i),
@@ -412,11 +437,14 @@ module evr_rpr (
       .other_saterr_i(lo_saterr),
       .other_ep_i(lo_ep),
       .other_pnext_i(lo_pnext),
+      .other_guard_i(lo_guard),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
+      .pid_guard_i(pid_guard_i),
       .other_recomp_i(lo_recomp),
       .anchor_main_i(anchor_main),
       .anchor_copy_i(anchor_copy_up),
+      .anchor_guard_i(anchor_guard),
       .integ_o(up_integ),
       .dstate_o(up_dstate),
       .saterr_o(up_saterr),
@@ -428,6 +456,7 @@ module evr_rpr (
       .held_o(up_held),
       .state_out_o(up_state_out),
       .state_far_o(up_state_far),
+      .guard_o(up_guard),
       .factor_o(up_factor)
   );
 
@@ -447,6 +476,7 @@ module evr_rpr (
       .dstate_lo_i(lo_dstate),
       .dstate_up_i(up_dstate),
       .rollback_err_i(rollback_err),
+      .rollback_guard_i(rollback_guard),
       .recomp_lo_i(lo_recomp),
       .recomp_up_i(up_recomp),
       .recompute_i(recompute_s3),
@@ -469,6 +499,7 @@ module evr_rpr (
       .rpr_rollback_integ_o(rpr_rollback_integ_o),
       .rpr_rollback_dstate_o(rpr_rollback_dstate_o),
       .rpr_rollback_err_o(rpr_rollback_err_o),
+      .rpr_rollback_guard_o(rpr_rollback_guard_o),
       .rollback_dmid_o(rollback_dmid),
       .rpr_lock_o(rpr_lock_o),
       .rpr_violation_o(rpr_violation_o),

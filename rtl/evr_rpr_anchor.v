@@ -15,6 +15,7 @@ module evr_rpr_anchor #(
     dstate_i,
     pid_integ_i,
     pid_dstate_i,
+    pid_guard_i,
     cfg_imax_i,
     cfg_imin_i,
     cfg_umax_i,
@@ -40,6 +41,7 @@ module evr_rpr_anchor #(
     dstate_o,
     saterr_o,
     ep_o,
+    guard_o,
     recomp_o
 );
 
@@ -71,6 +73,7 @@ module evr_rpr_anchor #(
   input wire [SDSTATE_W-1:0] dstate_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
+  input wire [EVR_GUARD_WORD_W-1:0] pid_guard_i;
   input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
   input wire [EVR_CMD_W-1:0] cfg_umax_i;
@@ -96,6 +99,7 @@ module evr_rpr_anchor #(
   output reg [SDSTATE_W-1:0] dstate_o;
   output reg [EVR_SATERR_W-1:0] saterr_o;
   output reg [EVR_ERR_W-1:0] ep_o;
+  output reg [EVR_GUARD_WORD_W-1:0] guard_o;
   output reg [EVR_SINTEG_W-1:0] recomp_o;
 
   reg [EVR_CMD_W-1:0] vc_s4;
@@ -233,6 +237,15 @@ module evr_rpr_anchor #(
     end else if (vld_s3_i) begin
       state_out_o <= integ_room[ICHECK_W-1] || dstate_room[ICHECK_W-1];
       state_far_o <= integ_fine_room[ICHECK_W-1] || dstate_fine_room[ICHECK_W-1];
+    end
+  end
+
+  // edge 4: main guard state, copied as it is
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_o <= {EVR_GUARD_WORD_W{1'b0}};
+    end else if (vld_s3_i) begin
+      guard_o <= pid_guard_i;
     end
   end
 

@@ -17,6 +17,7 @@ module evr_rpr_chan #(
     main_err_s0_i,
     run_i,
     regulate_i,
+    cfg_dvid_slew_i,
     ref_value_i,
     cfg_vid_i,
     handback_i,
@@ -26,6 +27,7 @@ module evr_rpr_chan #(
     take_recompute_i,
     rollback_base_i,
     rollback_dstate_i,
+    rollback_guard_i,
     preset_i,
     cfg_skp_lo_i,
     cfg_skp_up_i,
@@ -58,11 +60,14 @@ module evr_rpr_chan #(
     other_saterr_i,
     other_ep_i,
     other_pnext_i,
+    other_guard_i,
     pid_integ_i,
     pid_dstate_i,
+    pid_guard_i,
     other_recomp_i,
     anchor_main_i,
     anchor_copy_i,
+    anchor_guard_i,
     integ_o,
     dstate_o,
     saterr_o,
@@ -74,6 +79,7 @@ module evr_rpr_chan #(
     held_o,
     state_out_o,
     state_far_o,
+    guard_o,
     factor_o
 );
 
@@ -117,6 +123,7 @@ module evr_rpr_chan #(
   input wire [EVR_ERR_W-1:0] main_err_s0_i;
   input wire run_i;
   input wire regulate_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire handback_i;
@@ -126,6 +133,7 @@ module evr_rpr_chan #(
   input wire take_recompute_i;
   input wire [EVR_SINTEG_W-1:0] rollback_base_i;
   input wire [SDSTATE_W-1:0] rollback_dstate_i;
+  input wire [EVR_GUARD_WORD_W-1:0] rollback_guard_i;
   input wire [EVR_INTEG_W-1:0] preset_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_lo_i;
   input wire [EVR_SCOEF_W-1:0] cfg_skp_up_i;
@@ -158,11 +166,14 @@ module evr_rpr_chan #(
   input wire [EVR_SATERR_W-1:0] other_saterr_i;
   input wire [EVR_ERR_W-1:0] other_ep_i;
   input wire [P_W-1:0] other_pnext_i;
+  input wire [EVR_GUARD_WORD_W-1:0] other_guard_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
+  input wire [EVR_GUARD_WORD_W-1:0] pid_guard_i;
   input wire [EVR_SINTEG_W-1:0] other_recomp_i;
   input wire anchor_main_i;
   input wire anchor_copy_i;
+  input wire anchor_guard_i;
   output wire [EVR_SINTEG_W-1:0] integ_o;
   output wire [SDSTATE_W-1:0] dstate_o;
   output wire [EVR_SATERR_W-1:0] saterr_o;
@@ -174,6 +185,7 @@ module evr_rpr_chan #(
   output reg held_o;
   output wire state_out_o;
   output wire state_far_o;
+  output wire [EVR_GUARD_WORD_W-1:0] guard_o;
   output wire [EVR_FF_W-1:0] factor_o;
 
   // channel state
@@ -217,6 +229,7 @@ module evr_rpr_chan #(
   wire signed [EVR_SATERR_W-1:0] anchor_saterr_s6;
   wire signed [EVR_ERR_W-1:0] anchor_ep_s6;
   wire signed [EVR_SINTEG_W-1:0] anchor_recomp_s7;
+  wire [EVR_GUARD_WORD_W-1:0] anchor_guard_s4;
 
   // full-width sums of which only the sign or a slice is kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -327,6 +340,20 @@ module evr_rpr_chan #(
     end
   end
 
+  // guard state: the main's at every edge 8 outside lock, the other
+  // channel's on a re-anchor in lock, and the rollback word at edge 0
+  wire guard_load = anchor_guard_i || anchor_copy_i || (upd_i && take_rollback_i);
+  reg [EVR_GUARD_WORD_W-1:0] guard_load_word;
+  always @(*) begin
+    if (anchor_copy_i) begin
+      guard_load_word = other_guard_i;
+    end else if (anchor_guard_i) begin
+      guard_load_word = anchor_guard_s4;
+    end else begin
+      guard_load_word = rollback_guard_i;
+    end
+  end
+
   // edges 1 and 2: windup guard, integrator and derivative step
   evr_rpr_step #(
       .UPPER(UPPER)
@@ -336,9 +363,12 @@ module evr_rpr_chan #(
       .upd_i(upd_i),
       .upd_s0_i(upd_s0_i),
       .regulate_i(regulate_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
       .handback_i(handback_i),
+      .guard_load_i(guard_load),
+      .guard_load_word_i(guard_load_word),
       .run_s0_i(run_s0),
       .hold_s0_i(hold_s0),
       .err_s0_i(err_s0),
@@ -359,7 +389,8 @@ module evr_rpr_chan #(
       .cfg_imin_i(cfg_imin_i),
       .cfg_integ_start_i(cfg_integ_start_i),
       .integ_next_o(integ_next),
-      .dstate_next_o(dstate_next)
+      .dstate_next_o(dstate_next),
+      .guard_o(guard_o)
   );
 
   // edge 2: room from p to each output limit, for this channel's sum and for
@@ -559,6 +590,7 @@ module evr_rpr_chan #(
       .dstate_i(dstate),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
+      .pid_guard_i(pid_guard_i),
       .cfg_imax_i(cfg_imax_i),
       .cfg_imin_i(cfg_imin_i),
       .cfg_umax_i(cfg_umax_i),
@@ -584,6 +616,7 @@ module evr_rpr_chan #(
       .dstate_o(anchor_dstate_s4),
       .saterr_o(anchor_saterr_s6),
       .ep_o(anchor_ep_s6),
+      .guard_o(anchor_guard_s4),
       .recomp_o(anchor_recomp_s7)
   );
 

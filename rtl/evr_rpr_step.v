@@ -6,9 +6,12 @@ module evr_rpr_step #(
     upd_i,
     upd_s0_i,
     regulate_i,
+    cfg_dvid_slew_i,
     ref_value_i,
     cfg_vid_i,
     handback_i,
+    guard_load_i,
+    guard_load_word_i,
     run_s0_i,
     hold_s0_i,
     err_s0_i,
@@ -29,7 +32,8 @@ module evr_rpr_step #(
     cfg_imin_i,
     cfg_integ_start_i,
     integ_next_o,
-    dstate_next_o
+    dstate_next_o,
+    guard_o
 );
 
   `include "evr_formats.vh"
@@ -67,9 +71,12 @@ module evr_rpr_step #(
   input wire upd_i;
   input wire upd_s0_i;
   input wire regulate_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
   input wire handback_i;
+  input wire guard_load_i;
+  input wire [EVR_GUARD_WORD_W-1:0] guard_load_word_i;
   input wire run_s0_i;
   input wire hold_s0_i;
   input wire [EVR_ERR_W-1:0] err_s0_i;
@@ -91,6 +98,7 @@ module evr_rpr_step #(
   input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
   output reg [EVR_SINTEG_W-1:0] integ_next_o;
   output reg [SDSTATE_W-1:0] dstate_next_o;
+  output wire [EVR_GUARD_WORD_W-1:0] guard_o;
 
   reg signed [KE_W-1:0] ki_e_s1;
   reg signed [KE_W-1:0] kd_lo_e_s1;
@@ -141,11 +149,15 @@ module evr_rpr_step #(
       .upd_i(upd_i),
       .upd_s0_i(upd_s0_i),
       .regulate_i(regulate_i),
+      .dvid_slew_i(cfg_dvid_slew_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
       .handback_i(handback_i),
-      .run_s0_i(run_s0_i),
       .err_i(err_s0_i),
+      .load_i(guard_load_i),
+      .load_word_i(guard_load_word_i),
+      .word_o(guard_o),
+      .mark_next_o(),
       .mark_o(ki_slow_s1),
       .flags_parity_next_o(),
       .flags_parity_seen_o(),

@@ -13,6 +13,7 @@ module evr_rpr_vote (
     dstate_lo_i,
     dstate_up_i,
     rollback_err_i,
+    rollback_guard_i,
     recomp_lo_i,
     recomp_up_i,
     recompute_i,
@@ -35,6 +36,7 @@ module evr_rpr_vote (
     rpr_rollback_integ_o,
     rpr_rollback_dstate_o,
     rpr_rollback_err_o,
+    rpr_rollback_guard_o,
     rollback_dmid_o,
     rpr_lock_o,
     rpr_violation_o,
@@ -83,6 +85,7 @@ module evr_rpr_vote (
   input wire [SDSTATE_W-1:0] dstate_lo_i;
   input wire [SDSTATE_W-1:0] dstate_up_i;
   input wire [EVR_ERR_W-1:0] rollback_err_i;
+  input wire [EVR_GUARD_WORD_W-1:0] rollback_guard_i;
   input wire [EVR_SINTEG_W-1:0] recomp_lo_i;
   input wire [EVR_SINTEG_W-1:0] recomp_up_i;
   input wire recompute_i;
@@ -105,6 +108,7 @@ module evr_rpr_vote (
   output reg [EVR_INTEG_W-1:0] rpr_rollback_integ_o;
   output wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_o;
   output reg [EVR_ERR_W-1:0] rpr_rollback_err_o;
+  output reg [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard_o;
   output reg [SDSTATE_W-1:0] rollback_dmid_o;
   output wire rpr_lock_o;
   output reg rpr_violation_o;
@@ -462,10 +466,12 @@ module evr_rpr_vote (
       rpr_rollback_integ_o <= {EVR_INTEG_W{1'b0}};
       rollback_dmid_o <= {SDSTATE_W{1'b0}};
       rpr_rollback_err_o <= {EVR_ERR_W{1'b0}};
+      rpr_rollback_guard_o <= {EVR_GUARD_WORD_W{1'b0}};
     end else if (request_set) begin
       rpr_rollback_integ_o <= {recompute_i ? recomp_mid : integ_mid, {EVR_ACC_FRAC{1'b0}}};
       rollback_dmid_o <= dstate_mid;
       rpr_rollback_err_o <= rollback_err_i;
+      rpr_rollback_guard_o <= rollback_guard_i;
     end
   end
 

@@ -280,6 +280,8 @@ module evr_top #(
   wire [EVR_INTEG_W-1:0] rpr_rollback_integ;
   wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate;
   wire [EVR_ERR_W-1:0] rpr_rollback_err;
+  wire [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard;
+  wire [EVR_GUARD_WORD_W-1:0] pid_guard;
   wire rpr_lock;
   wire rpr_violation;
   wire rpr_reject;
@@ -588,6 +590,7 @@ module evr_top #(
       .run_i(prot_loop_run),
       .vin_i(adc_vin),
       .regulate_i(prot_regulate),
+      .cfg_dvid_slew_i(cfg_dvid_slew),
       .ref_value_i(ref_value),
       .cfg_vid_i(cfg_vid),
       .tre_active_i(tre_active),
@@ -597,6 +600,7 @@ module evr_top #(
       .rpr_rollback_integ_i(rpr_rollback_integ),
       .rpr_rollback_dstate_i(rpr_rollback_dstate),
       .rpr_rollback_err_i(rpr_rollback_err),
+      .rpr_rollback_guard_i(rpr_rollback_guard),
       .regs_recompute_i(regs_recompute),
       .cfg_kp_i(cfg_kp),
       .cfg_ki_i(cfg_ki),
@@ -620,6 +624,7 @@ module evr_top #(
       .pid_integ_o(pid_integ),
       .pid_dstate_o(pid_dstate),
       .pid_saterr_o(pid_saterr),
+      .pid_guard_o(pid_guard),
       .pid_state_err_o(pid_state_err)
   );
 
@@ -642,10 +647,12 @@ module evr_top #(
           .regulate_i(prot_regulate),
           .ref_value_i(ref_value),
           .cfg_vid_i(cfg_vid),
+          .cfg_dvid_slew_i(cfg_dvid_slew),
           .pid_duty_s6_i(pid_duty_s6),
           .pid_vld_s6_i(pid_vld_s6),
           .pid_integ_i(pid_integ),
           .pid_dstate_i(pid_dstate),
+          .pid_guard_i(pid_guard),
           .cfg_skp_lo_i(cfg_skp_lo),
           .cfg_skp_up_i(cfg_skp_up),
           .cfg_ski_lo_i(cfg_ski_lo),
@@ -687,6 +694,7 @@ module evr_top #(
           .rpr_rollback_integ_o(rpr_rollback_integ),
           .rpr_rollback_dstate_o(rpr_rollback_dstate),
           .rpr_rollback_err_o(rpr_rollback_err),
+          .rpr_rollback_guard_o(rpr_rollback_guard),
           .rpr_lock_o(rpr_lock),
           .rpr_violation_o(rpr_violation),
           .rpr_reject_o(rpr_reject),
@@ -705,6 +713,7 @@ module evr_top #(
       assign rpr_rollback_integ = {EVR_INTEG_W{1'b0}};
       assign rpr_rollback_dstate = {EVR_DSTATE_W{1'b0}};
       assign rpr_rollback_err = {EVR_ERR_W{1'b0}};
+      assign rpr_rollback_guard = {EVR_GUARD_WORD_W{1'b0}};
       assign rpr_lock = 1'b0;
       assign rpr_violation = 1'b0;
       assign rpr_reject = 1'b0;

@@ -33,6 +33,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_s*_lo'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_s*_up'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_next_skp_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_guard'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'phmgr_dvid_up'*"
 

@@ -41,6 +41,11 @@ localparam integer EVR_KI_FRAC = 14;
 localparam integer EVR_GUARD_SHIFT = 3;
 // error beyond which an unmatched error clears the guard, in codes
 localparam integer EVR_GUARD_BAND = 32;
+// updates after a ramp that a ramp guard waits for an error of its sign, as
+// a count width: the guard ends on the 128th
+localparam integer EVR_GUARD_WAIT_W = 7;
+// guard state word: ramp active, sign, seen and wait, hand-back active and sign
+localparam integer EVR_GUARD_WORD_W = EVR_GUARD_WAIT_W + 5;
 localparam integer EVR_KD_FRAC = 6;
 localparam integer EVR_ALPHA_FRAC = 17;
 localparam integer EVR_KAW_FRAC = 14;

@@ -116,6 +116,7 @@ class Bench:
         dut.rpr_rollback_integ_i.value = 0
         dut.rpr_rollback_dstate_i.value = 0
         dut.rpr_rollback_err_i.value = 0
+        dut.rpr_rollback_guard_i.value = 0
         self.drive_level_reference()
         self.drive_writers(PidWriters())
         self.drive_next(NextBank())
@@ -146,6 +147,7 @@ class Bench:
         dut.regulate_i.value = self.guard_rng.getrandbits(1)
         dut.cfg_vid_i.value = vid
         dut.ref_value_i.value = vid << 16
+        dut.cfg_dvid_slew_i.value = self.guard_rng.getrandbits(18)
 
     def drive_next(self, bank):
         for name, (port, width) in NEXT_PORTS.items():
@@ -166,6 +168,7 @@ class Bench:
         dut.rpr_rollback_integ_i.value = self.rng.getrandbits(36)
         dut.rpr_rollback_dstate_i.value = self.state_rng.getrandbits(34)
         dut.rpr_rollback_err_i.value = self.state_rng.getrandbits(9)
+        dut.rpr_rollback_guard_i.value = self.state_rng.getrandbits(12)
         self.drive_next(NextBank(*(self.rng.getrandbits(18) for _ in range(3))))
 
     def rollback_pulse(self, value, dstate=None, err=None):
@@ -182,6 +185,7 @@ class Bench:
         self.dut.rpr_rollback_integ_i.value = field(value, 36)
         self.dut.rpr_rollback_dstate_i.value = field(dstate, 34)
         self.dut.rpr_rollback_err_i.value = field(err, 9)
+        self.dut.rpr_rollback_guard_i.value = 0
         self.model.request_rollback(value, dstate, err)
 
     def check_reset_outputs(self):
@@ -1083,10 +1087,11 @@ CHECKED_REGISTERS = (
     "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
     "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
     "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",
-    "u_writer.recompute_o", "u_writer.u_guard.ramp_up_s0", "u_writer.u_guard.ramp_down_s0",
-    "u_writer.u_guard.handback_s0",
-    "u_writer.u_guard.guard_neg", "u_writer.u_guard.guard_pos", "u_writer.u_guard.guard_seen",
-    "u_writer.u_guard.mark_o", "u_writer.parity",
+    "u_writer.recompute_o", "u_writer.rollback_guard", "u_writer.u_guard.regulate_s0",
+    "u_writer.u_guard.ramp_up_s0", "u_writer.u_guard.ramp_down_s0", "u_writer.u_guard.handback_s0",
+    "u_writer.u_guard.ramp_active", "u_writer.u_guard.ramp_neg", "u_writer.u_guard.ramp_seen",
+    "u_writer.u_guard.ramp_wait", "u_writer.u_guard.back_active", "u_writer.u_guard.back_neg",
+    "u_writer.u_guard.mark_s1", "u_writer.ki_carry", "u_writer.ki_round_s1", "u_writer.parity",
 )
 
 

@@ -278,6 +278,7 @@ class Bench:
         dut.regulate_i.value = self.guard_rng.getrandbits(1)
         dut.ref_value_i.value = self.guard_rng.getrandbits(28)
         dut.cfg_vid_i.value = self.guard_rng.getrandbits(12)
+        dut.cfg_dvid_slew_i.value = self.guard_rng.getrandbits(18)
 
     def drive_level_reference(self):
         """The windup guard inputs with the reference on the applied VID, so
@@ -286,6 +287,7 @@ class Bench:
         self.dut.regulate_i.value = self.guard_rng.getrandbits(1)
         self.dut.cfg_vid_i.value = vid
         self.dut.ref_value_i.value = vid << 16
+        self.dut.cfg_dvid_slew_i.value = self.guard_rng.getrandbits(18)
 
     async def start(self):
         dut = self.dut
@@ -294,7 +296,7 @@ class Bench:
                      "pid_vld_s6_i",
                      "pid_integ_i", "pid_dstate_i", "regs_recompute_i", "regs_commit_i",
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
-                     "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i"):
+                     "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i", "pid_guard_i"):
             getattr(dut, name).value = 0
         self.drive_level_reference()
         self.drive_config()
