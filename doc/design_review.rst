@@ -1167,9 +1167,12 @@ yet. Those rows are also in the known-issues list of the README.
        100 mV lands 300 duty LSB behind.
      - medium
      - Open. No fix in this change. The cut during the ramp was chosen on the
-       DVID benches of the 100 mV table, and leaving it out changes the
-       response those bounds were measured with, so the change has to be
-       measured on the plant against that table and a long ramp first.
+       DVID benches of the 100 mV table. With the ramp updates left unmarked
+       and marking only after the landing, ``make test BENCH=dvid`` gave
+       30.84 mV of overshoot on the 40 mV/us upward ramp against 30 mV
+       (counter-swing 3.41 mV) and 8.33 mV and 5.38 mV on the downward one,
+       so that variant misses the upward bound. A fix has to keep the
+       100 mV table and bound the lag of a long ramp.
      - no test yet (a top-level DVID run from 0.40 V to 1.20 V and back at
        40 mV/us and 100 A with the engine enabled)
    * - DR-79
