@@ -544,7 +544,9 @@ step k[n] is cut to one eighth on an update that the windup guard marks (see
 Windup guard). The shift of the cut step drops the lowest bit of
 Ki * e[n] + c[n], and the carry h[n] keeps that bit for the next marked
 update. c[n] is h[n-1] on an update that takes the accumulate writer and is
-not held, and 0 on every other update, and h resets to 0. The
+not held, and 0 on every other update, and h resets to 0. A held update
+takes no Ki term, so Ki * e[n] counts as 0 in k[n] and in h[n] alike, and
+h[n] is 0 after it. The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
