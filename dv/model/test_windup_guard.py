@@ -1,9 +1,10 @@
 import random
 
+import numpy as np
 import pytest
 
 import evr_model as m
-from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, shadow_pair
+from rpr_model import KI_SHIFT_MARKED, ShadowConfig, ShadowModel, UpdateInputs, shadow_pair
 from windup_guard import NEGATIVE, NONE, POSITIVE, GuardFlags, WindupGuard
 
 UP = GuardFlags(ramp_up=True)
@@ -334,16 +335,19 @@ def test_channel_step_takes_shift_nine_when_marked(e):
 
 
 def test_cut_main_step_lies_between_the_channel_steps():
-    rng = random.Random(43)
-    for _ in range(20000):
-        # words above 511 x 256 have an upper word held below K / 256
-        ki = rng.randint(-(1 << 17), 511 * 256)
-        e = rng.randint(-256, 255)
-        lower, upper = shadow_pair(ki)
-        lo_step = ((lower if e >= 0 else upper) * e) // 512
-        up_step = ceil_div((upper if e >= 0 else lower) * e, 512)
-        main_step = (ki * e) // 2
-        assert lo_step << 16 <= main_step <= up_step << 16, (ki, e)
+    # every KI word against every error code, with the channels' own pick and
+    # rounding; the words above 511 x 256 have an upper word held at 511
+    words = np.arange(-(1 << 17), 1 << 17, dtype=np.int64)
+    pairs = np.array([shadow_pair(int(ki)) for ki in words], dtype=np.int64)
+    pair = (pairs[:, 0], pairs[:, 1])
+    held = words > 511 * 256
+    assert held.sum() == 255 and (pair[1][held] == 511).all()
+    for e in range(-256, 256):
+        lo_step = ShadowModel.rnd("lo", ShadowModel.pick(pair, "lo", e) * e, KI_SHIFT_MARKED)
+        up_step = ShadowModel.rnd("up", ShadowModel.pick(pair, "up", e) * e, KI_SHIFT_MARKED)
+        main_step = (words * e) >> 1
+        outside = (main_step < lo_step << 16) | (main_step > up_step << 16)
+        assert not outside.any(), [(int(ki), e) for ki in words[outside][:5]]
 
 
 def test_each_channel_keeps_its_own_guard():
