@@ -8,7 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from scipy.signal import lfilter
 
-from evr_model import FF_ONE, NextBank, PidSettings, PidUnit, PidWriters, signed
+from evr_model import FF_ONE, RUN_REGULATE, NextBank, PidSettings, PidUnit, PidWriters, Reference, signed
+from windup_guard import GuardFlags
 
 CLOCK_NS = 3
 FRAME = 16
@@ -147,6 +148,15 @@ class Bench:
         dut.cfg_vid_i.value = vid
         dut.ref_value_i.value = vid << 16
 
+    def drive_reference(self, regulate, ref_value, vid):
+        """The windup guard inputs as given, and the ramp flags that the
+        model's guard takes from them."""
+        dut = self.dut
+        dut.regulate_i.value = int(regulate)
+        dut.ref_value_i.value = field(ref_value, 28)
+        dut.cfg_vid_i.value = field(vid, 12)
+        return GuardFlags.sampled(regulate, ref_value, vid, False)
+
     def drive_next(self, bank):
         for name, (port, width) in NEXT_PORTS.items():
             getattr(self.dut, port).value = field(getattr(bank, name), width)
@@ -236,14 +246,16 @@ class Bench:
         self.writer_noise()
 
     async def update(
-        self, err, run, cfg, gap=FRAME, vin=None, writers=None, next_bank=None, rollback=None, pulses=()
+        self, err, run, cfg, gap=FRAME, vin=None, writers=None, next_bank=None, rollback=None, pulses=(),
+        reference=None,
     ):
         """One update: upd_i in this clock, then gap - 1 more clocks.
 
         writers are the writer inputs held with upd_i, rollback a rollback
         pulse in that same clock, next_bank the cfg_next values presented in
         the frame and pulses a list of (clock after edge 0, value) rollback
-        pulses for the next update."""
+        pulses for the next update. reference is (regulate, ref_value, VID)
+        for the windup guard, or None for a reference held on VID."""
         assert gap >= FRAME
         dut = self.dut
         vin = self.rng.getrandbits(10) if vin is None else vin
@@ -252,7 +264,11 @@ class Bench:
         dut.upd_i.value = 1
         dut.run_i.value = run
         dut.vin_i.value = vin
-        self.drive_level_reference()
+        if reference is None:
+            self.drive_level_reference()
+        else:
+            flags = self.drive_reference(*reference)
+            writers = dataclasses.replace(writers, ramp_up=flags.ramp_up, ramp_down=flags.ramp_down)
         self.drive_writers(writers)
         if isinstance(rollback, tuple):
             self.rollback_pulse(*rollback)
@@ -731,50 +747,158 @@ async def test_reset_mid_update(dut):
     check_duties(bench)
 
 
+def integral_gain(record, ki):
+    """Gain of the integrator branch on one update: left out while held, and
+    cut to one eighth on an update that the model's windup guard marks."""
+    if record.writers.hold:
+        return 0.0
+    return ki / 8.0 if record.expected.marked else ki
+
+
+def float_commands(window):
+    """float64 u over a window that starts on an update with the run flag low.
+
+    The integrator branch is an lfilter over each run of updates with an
+    equal gain, and the derivative branch one over each run of updates that
+    are not held, with the state carried from run to run through zi. A
+    hand-back starts a run of its own from the preset."""
+    cfg = window[0].cfg
+    kp = cfg.signed("kp") / 64.0
+    ki = cfg.signed("ki") / 2.0**14
+    kd = cfg.signed("kd") / 64.0
+    alpha = cfg.signed("alpha") / 2.0**17
+    errs = np.array([r.err for r in window], dtype=np.float64)
+    integ = np.zeros(len(window))
+    deriv = np.zeros(len(window))
+    integ[0] = float(cfg.signed("integ_start"))
+
+    n = 1
+    while n < len(window):
+        gain = integral_gain(window[n], ki)
+        base = integ[n - 1]
+        if window[n].writers.handback is not None:
+            base = signed(window[n].writers.handback, 36) / 2.0**16
+        end = n + 1
+        while (end < len(window) and window[end].writers.handback is None
+               and integral_gain(window[end], ki) == gain):
+            end += 1
+        integ[n:end], _ = lfilter([gain], [1.0, -1.0], errs[n:end], zi=[base])
+        n = end
+
+    n = 1
+    while n < len(window):
+        held = window[n].writers.hold
+        end = n + 1
+        while end < len(window) and window[end].writers.hold == held:
+            end += 1
+        if held:
+            deriv[n:end] = deriv[n - 1]
+        else:
+            zi = [alpha * deriv[n - 1] - kd * errs[n - 1]]
+            deriv[n:end], _ = lfilter([kd, -kd], [1.0, -alpha], errs[n:end], zi=zi)
+        n = end
+    return kp * errs + integ + deriv
+
+
 def float_windows(records):
     """Yield (index, float64 u) for every update whose whole history window
-    is free of clamps.
+    is out of saturation.
 
     The window of update n runs from the latest update m0 <= n with the run
     flag low (the integrator is set to the start value, D and s to zero) to
     n. Update n is compared only if no clamp acted at any update of the
     window (integrator clamp, start-value clamp, derivative saturation,
-    output clamp, duty clamp) and the applied settings stayed the same over
-    it. Over such a window the difference equation is linear, and scipy's
-    lfilter evaluates it in float64 with P = Kp/64 e, the integrator branch
-    Ki/2^14 / (1 - z^-1) started at the start value, and the derivative
-    branch Kd/64 (1 - z^-1) / (1 - alpha/2^17 z^-1) started from zero with
-    e[m0] as its previous input."""
-    start = None
-    for n, record in enumerate(records):
-        if not record.run:
-            start = n
-        if start is None:
-            continue
-        window = records[start : n + 1]
-        if any(r.expected.clamps for r in window) or any(r.cfg is not record.cfg for r in window):
-            continue
-        cfg = record.cfg
-        kp = cfg.signed("kp") / 64.0
-        ki = cfg.signed("ki") / 2.0**14
-        kd = cfg.signed("kd") / 64.0
-        alpha = cfg.signed("alpha") / 2.0**17
-        integ0 = float(cfg.signed("integ_start"))
-        errs = np.array([r.err for r in records[start + 1 : n + 1]], dtype=np.float64)
-        u = kp * record.err + integ0
-        if len(errs):
-            integ_branch, _ = lfilter([ki], [1.0, -1.0], errs, zi=[integ0])
-            deriv_branch, _ = lfilter([kd, -kd], [1.0, -alpha], errs, zi=[-kd * records[start].err])
-            u = kp * record.err + integ_branch[-1] + deriv_branch[-1]
-        yield n, u
+    output clamp, duty clamp), no earlier update of it left a saturation
+    error and the applied settings stayed the same over it. Over such a
+    window the path is the difference equation with P = Kp/64 e, the
+    integrator branch Ki/2^14 / (1 - z^-1) started at the start value, and
+    the derivative branch Kd/64 (1 - z^-1) / (1 - alpha/2^17 z^-1) started
+    from zero with e[m0] as its previous input. The integrator gain is
+    Ki/2^17 on an update that the model's guard marks, and a held update
+    takes no integral step and keeps the derivative state."""
+    starts = [n for n, record in enumerate(records) if not record.run]
+    for index, start in enumerate(starts):
+        stop = starts[index + 1] if index + 1 < len(starts) else len(records)
+        cfg = records[start].cfg
+        end = start
+        while (end < stop and not (records[end].expected.clamps - {"hold"}) and records[end].cfg is cfg
+               and (end == start or records[end - 1].expected.saterr == 0)):
+            end += 1
+        if end > start:
+            for offset, u in enumerate(float_commands(records[start:end])):
+                yield start + offset, u
 
 
-async def run_float_check(dut, seed, vin_low, vin_high, ff_en):
+class GuardStimulus:
+    """Errors and windup guard inputs of a regulating loop: DVID ramps at
+    slews of 0, 1, 10 and 40 mV/us with a lag toward the ramp and an
+    overshoot the other way after the landing, and transient overrides of
+    up to five held updates, each ending in a hand-back."""
+
+    SLEWS = (0, 6291, 62915, 251658)
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.reference = Reference()
+        self.vid = 1500
+        self.reference.value = self.vid << 16
+        self.slew = 6291
+        self.err = 0
+        self.tail = 0
+        self.override = None
+
+    def next(self, run, integ):
+        """(error, reference inputs, writers) of the next update, with integ
+        the model's integrator before it."""
+        rng = self.rng
+        ref = self.reference
+        stuck = self.slew == 0 and rng.random() < 0.05
+        if run and (ref.at_target(self.vid) or stuck) and rng.random() < 0.05:
+            self.vid = min(max(self.vid + rng.choice((-1, 1)) * rng.randint(10, 400), 200), 2400)
+            self.slew = rng.choice(self.SLEWS)
+        regulate = bool(run) and rng.random() > 0.03
+        before = ref.value
+        direction = (before < self.vid << 16) - (before > self.vid << 16)
+        if regulate:
+            ref.step(RUN_REGULATE, self.vid, self.slew, 0, 0)
+
+        if self.override is None and run and rng.random() < 0.03:
+            self.override = rng.randint(0, 5)
+        writers = PidWriters()
+        if self.override is not None and run:
+            if self.override > 0:
+                self.override -= 1
+                err = rng.randint(-60, 60)
+                writers = PidWriters(hold=True)
+            else:
+                self.override = None
+                err = rng.choice((0, 0, rng.randint(-25, 25)))
+                self.tail = err
+                preset = integ + (rng.randint(-1500, 1500) << 16) + rng.getrandbits(16)
+                writers = PidWriters(handback=preset)
+        elif direction and regulate:
+            err = direction * rng.randint(0, 12) + rng.randint(-2, 2)
+            self.tail = -direction * rng.randint(0, 15)
+        elif self.tail:
+            err = self.tail + rng.randint(-1, 1)
+            self.tail = int(self.tail * 0.7)
+        else:
+            err = err_walk(rng, self.err, 3, 40)
+        self.err = err
+        return err, (regulate, before, self.vid), writers
+
+
+async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
+    """With guard set, the stimulus is that of GuardStimulus, so that the
+    windup guard marks updates, and the largest difference is kept apart
+    for marked and unmarked updates."""
     bench = Bench(dut, seed)
     rng = bench.rng
     await bench.start()
-    compared = 0
-    worst = 0.0
+    compared = {False: 0, True: 0}
+    worst = {False: 0.0, True: 0.0}
+    written = {"hand-back": 0, "hold": 0}
+    ramps = set()
     failures = []
     for case in range(6):
         cfg = random_cfg(rng, "tame")
@@ -785,11 +909,17 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en):
         cfg.vin_nom = 600
         cfg.ff_en = ff_en
         bench.records.clear()
+        stimulus = GuardStimulus(random.Random(seed * 1000 + case)) if guard else None
         err = 0
         for n in range(400):
             run = 0 if n % 100 == 0 else 1
-            err = err_walk(rng, err, 6, 60)
-            await bench.update(err, run, cfg, vin=rng.randint(vin_low, vin_high))
+            if stimulus is None:
+                err = err_walk(rng, err, 6, 60)
+                await bench.update(err, run, cfg, vin=rng.randint(vin_low, vin_high))
+            else:
+                err, reference, writers = stimulus.next(run, bench.model.pid.integ)
+                await bench.update(err, run, cfg, vin=rng.randint(vin_low, vin_high), writers=writers,
+                                   reference=reference)
         for _ in range(FRAME):
             await bench.clock()
         check_duties(bench)
@@ -797,12 +927,27 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en):
             record = bench.records[n]
             duty_float = u * record.expected.factor / FF_ONE
             error = abs(record.duty_seen - duty_float)
-            worst = max(worst, error)
-            compared += 1
+            marked = record.expected.marked
+            worst[marked] = max(worst[marked], error)
+            compared[marked] += 1
+            if record.writers.handback is not None and record.run:
+                written["hand-back"] += 1
+            if record.writers.hold and record.run:
+                written["hold"] += 1
+            if marked:
+                ramps.add("up" if record.writers.ramp_up else "down" if record.writers.ramp_down else "landed")
             if error > FLOAT_TOLERANCE:
-                failures.append(f"case {case} update {n}: duty {record.duty_seen}, float {duty_float:.3f}")
-    dut._log.info("float check: %d updates compared, largest difference %.3f LSB", compared, worst)
-    assert compared >= 1000, f"only {compared} updates were free of clamps"
+                failures.append(f"case {case} update {n} ({'marked' if marked else 'unmarked'}, error {record.err}): "
+                                f"duty {record.duty_seen}, float {duty_float:.3f}")
+    dut._log.info("float check: %d unmarked and %d marked updates compared, largest difference %.3f LSB "
+                  "unmarked and %.3f LSB marked, with %d hand-backs and %d held updates",
+                  compared[False], compared[True], worst[False], worst[True], written["hand-back"],
+                  written["hold"])
+    assert compared[False] + compared[True] >= 1000, f"only {sum(compared.values())} updates were free of clamps"
+    if guard:
+        assert compared[True] >= 300 and compared[False] >= 100, f"marked and unmarked updates compared: {compared}"
+        assert written["hand-back"] >= 20 and written["hold"] >= 40, f"too few writes compared: {written}"
+        assert ramps == {"up", "down", "landed"}, f"marked updates compared only in {ramps}"
     assert not failures, f"{len(failures)} duties off the float64 filter by more than 2 LSB: {failures[:5]}"
 
 
@@ -817,6 +962,19 @@ async def test_float_ff_off(dut):
 async def test_float_ff_on(dut):
     """The same with feed-forward on and Vin within 10% of VIN_NOM."""
     await run_float_check(dut, 7, 540, 660, ff_en=1)
+
+
+@cocotb.test()
+async def test_float_guard_ff_off(dut):
+    """The float check through DVID ramps, overrides and hand-backs, with the
+    marks of the model's windup guard, feed-forward off."""
+    await run_float_check(dut, 31, 0, 1023, ff_en=0, guard=True)
+
+
+@cocotb.test()
+async def test_float_guard_ff_on(dut):
+    """The same with feed-forward on and Vin within 10% of VIN_NOM."""
+    await run_float_check(dut, 37, 540, 660, ff_en=1, guard=True)
 
 
 BANK_FIELDS = ("kp", "ki", "kd", "alpha", "kaw", "imax", "imin", "umax", "umin")
