@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 import regmap  # noqa: E402
 import rpr_model  # noqa: E402
 import supervisor_model  # noqa: E402
-from windup_guard import GuardFlags, WindupGuard  # noqa: E402
+from windup_guard import GuardFlags, WindupGuard, majority  # noqa: E402
 from pwm_model import (  # noqa: E402,F401
     drop_share_raise,
     effective_period,
@@ -172,6 +172,7 @@ class Compensator:
         self.vc = 0
         self.duty = 0
         self.recompute = 0
+        self.carry = 0
         self.clamps = set()
 
     def update(self, e, coeffs, f, dmin, dmax, running, integ_start, base=None, hold=False, marked=False):
@@ -179,13 +180,24 @@ class Compensator:
         hand-back or recompute), which also zeroes the anti-windup input;
         None accumulates on the previous integrator. hold leaves out the Ki
         and Kaw terms and keeps the derivative state. marked cuts the Ki term
-        to one eighth, as the windup guard decides. clamps then names the
+        to one eighth, as the windup guard decides, with the bit that the
+        shift drops carried to the next marked update. clamps then names the
         limits that acted (start, integ, dstate, u, duty) and holds "hold"
         for a held update."""
         c = coeffs
         de = e - self.e_prev
         p = (c.kp * e) << 10
         clamps = set()
+
+        # the carry enters only an accumulate that is not held
+        carry_in = self.carry if running and base is None and not hold else 0
+        if marked:
+            cut = c.ki * e + carry_in
+            step = cut >> 1
+            self.carry = cut & 1
+        else:
+            step = (c.ki * e) << 2
+            self.carry = carry_in
         if not running:
             d = 0
             i = clamp(integ_start << 16, c.imin << 16, c.imax << 16)
@@ -203,7 +215,6 @@ class Compensator:
                 d = saturate(wanted_d, 34)
                 if d != wanted_d:
                     clamps.add("dstate")
-                step = (c.ki * e) >> 1 if marked else (c.ki * e) << 2
                 wanted = start + step + ((c.kaw * anti_windup) << 2)
             i = clamp(wanted, c.imin << 16, c.imax << 16)
             if i != wanted:
@@ -291,12 +302,13 @@ class NextBank:
 @dataclass
 class PidWriters:
     """Writer inputs held in the clock of adc_upd. handback is the preset, or
-    None while tre_handback is low. ramp_up and ramp_down are the windup
-    guard's flags."""
+    None while tre_handback is low. regulate, ramp_up and ramp_down are the
+    windup guard's flags."""
 
     hold: bool = False
     handback: int = None
     recompute: bool = False
+    regulate: bool = False
     ramp_up: bool = False
     ramp_down: bool = False
 
@@ -316,6 +328,8 @@ class PidResult:
     restored: int = None
     clamps: set = dataclasses.field(default_factory=set)
     marked: bool = False
+    guard: int = 0
+    carry: int = 0
 
 
 def integrator_writer(running, rollback, handback, recompute):
@@ -347,10 +361,10 @@ class PidUnit:
         self.rollback = None
         self.vin_before = None
 
-    def request_rollback(self, integ, dstate=0, err=0):
+    def request_rollback(self, integ, dstate=0, err=0, guard=0):
         """A pulse on rpr_rollback. A later pulse before the next edge 0
-        replaces all three values."""
-        self.rollback = (signed(integ, 36), signed(dstate, 34), signed(err, 9))
+        replaces all four values."""
+        self.rollback = (signed(integ, 36), signed(dstate, 34), signed(err, 9), guard & ((1 << 12) - 1))
 
     def update(self, e, run, vin_code, settings, writers=None, next_bank=None):
         """Update n from the error, run flag and Vin code held at its edge 0,
@@ -364,7 +378,7 @@ class PidUnit:
         base = None
         restored = None
         if writer == "rollback":
-            base, pid.dstate, pid.e_prev = rollback
+            base, pid.dstate, pid.e_prev, self.guard.word = rollback
             restored = pid.dstate
         elif writer == "hand-back":
             base = signed(writers.handback, 36)
@@ -377,14 +391,15 @@ class PidUnit:
             factor = ff_factor(self.vin_before, settings.vin_nom, settings.ff_en)
         self.vin_before = vin_code
 
-        flags = GuardFlags(writers.ramp_up, writers.ramp_down, writers.handback is not None)
-        marked = self.guard.step(e, bool(run), flags)
+        flags = GuardFlags(writers.regulate, writers.ramp_up, writers.ramp_down, writers.handback is not None)
+        marked = self.guard.step(e, flags)
         duty = pid.update(e, settings.bank(), factor, settings.dmin, settings.dmax, bool(run),
                           settings.signed("integ_start"), base, writers.hold, marked)
         pid.continuity(e, next_bank.bank())
         return PidResult(writer=writer, duty=duty, integ=pid.integ, dstate=pid.dstate, u=pid.u, uc=pid.uc,
                          ui=pid.ui, saterr=pid.s_prev, factor=factor, recompute=pid.recompute,
-                         restored=restored, clamps=set(pid.clamps), marked=marked)
+                         restored=restored, clamps=set(pid.clamps), marked=marked, guard=self.guard.word,
+                         carry=pid.carry)
 
 
 def float_response(errors, kp, ki, kd, alpha, integ0=0.0, e_prev=0, dstate0=0.0):
@@ -1634,7 +1649,7 @@ class Controller:
         self.phase_rule = self.phmgr.edge0(inputs)
         # windup guard flags from the reference before it moves
         self.guard_flags = GuardFlags.sampled(run_before == RUN_REGULATE, self.ref.value,
-                                              cfg_before.get("VID", "VID"), handback)
+                                              cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"), handback)
         self.ref.step(run_before, cfg_before.get("VID", "VID"), cfg_before.word("DVID_SLEW"),
                       cfg_before.word("SS_SLEW"), cfg_before.word("SD_SLEW"))
         landed = self.regs.edge0(selected, hold)
@@ -1669,11 +1684,13 @@ class Controller:
             base = self.shadow.rollback_integ
             self.pid.dstate = self.shadow.rollback_dstate
             self.pid.e_prev = self.shadow.rollback_err
+            self.guard.word = self.shadow.rollback_guard
             self.writer = "rollback"
         elif main_rollback:
             base = 0
             self.pid.dstate = 0
             self.pid.e_prev = 0
+            self.guard.word = 0
             self.writer = "rollback"
         elif preset is not None:
             base = preset
@@ -1682,7 +1699,7 @@ class Controller:
             base = self.pid.recompute
             self.writer = "recompute"
         self.hold = hold
-        self.marked = self.guard.step(e, run_compute in RUNNING, self.guard_flags)
+        self.marked = self.guard.step(e, self.guard_flags)
         duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
                                cfg.integ_start, base, hold, self.marked)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
@@ -1716,7 +1733,8 @@ class Controller:
         if self.shadow is not None:
             self.vote = self.shadow.update(e, rpr_model.ShadowConfig.from_applied(cfg), rpr_model.UpdateInputs(
                 running=run_compute in RUNNING, vin=self.vin_at_edge0, hold=hold, handback=preset,
-                ramp_up=self.guard_flags.ramp_up, ramp_down=self.guard_flags.ramp_down,
+                regulate=self.guard_flags.regulate, ramp_up=self.guard_flags.ramp_up,
+                ramp_down=self.guard_flags.ramp_down, main_guard=self.guard.word,
                 recompute=self.recompute_pending, next_kp=rpr_model.shadow_pair(next_words.kp),
                 next_imax=next_words.imax, next_imin=next_words.imin, commit=landed, main_duty=duty,
                 main_integ=self.pid.integ, main_dstate=self.pid.dstate, state_err=edge in self.state_errors))

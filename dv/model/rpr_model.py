@@ -3,7 +3,7 @@ voter with its counts, rollback and lock, one call per update."""
 
 from dataclasses import dataclass, field, replace
 
-from windup_guard import GuardFlags, WindupGuard
+from windup_guard import GuardFlags, WindupGuard, majority
 
 COEF_W = 10
 INTEG_W = 20
@@ -146,8 +146,10 @@ class UpdateInputs:
     main_integ: int = 0
     main_dstate: int = 0
     state_err: bool = False
+    regulate: bool = False
     ramp_up: bool = False
     ramp_down: bool = False
+    main_guard: int = 0
 
 
 @dataclass
@@ -191,6 +193,7 @@ class VoteResult:
     rollback_integ: int = 0
     rollback_dstate: int = 0
     rollback_err: int = 0
+    rollback_guard: int = 0
     held: bool = False
     state_ok: bool = True
     agree: bool = True
@@ -208,7 +211,6 @@ class ShadowModel:
 
     def reset(self):
         self.channels = {"lo": Channel(), "up": Channel()}
-        # the guard is not part of the channel state that a lock re-anchor copies
         self.guards = {"lo": WindupGuard(), "up": WindupGuard()}
         self.marks = {"lo": False, "up": False}
         self.recompute_value = {"lo": 0, "up": 0}
@@ -218,6 +220,7 @@ class ShadowModel:
         self.rollback_dstate = 0
         self.rollback_dmid = 0
         self.rollback_err = 0
+        self.rollback_guard = 0
         self.exit_owed = False
         self.repair_pending = False
         self.vin_prev = None
@@ -315,9 +318,10 @@ class ShadowModel:
             # the derivative midpoint replaces both channels' state at edge 0
             for name in ("lo", "up"):
                 self.channels[name].dstate = self.rollback_dmid
-        flags = GuardFlags(inputs.ramp_up, inputs.ramp_down, inputs.handback is not None)
+                self.guards[name].word = self.rollback_guard
+        flags = GuardFlags(inputs.regulate, inputs.ramp_up, inputs.ramp_down, inputs.handback is not None)
         for name in ("lo", "up"):
-            self.marks[name] = self.guards[name].step(err, inputs.running, flags)
+            self.marks[name] = self.guards[name].step(err, flags)
         results = {}
         for name in ("lo", "up"):
             base, windup = self._base(name, event, inputs)
@@ -390,6 +394,7 @@ class ShadowModel:
         result.rollback_integ = self.rollback_integ
         result.rollback_dstate = self.rollback_dstate
         result.rollback_err = self.rollback_err
+        result.rollback_guard = self.rollback_guard
         result.counts = {
             "violation_run": self.violation_run,
             "reject_run": self.reject_run,
@@ -508,6 +513,7 @@ class ShadowModel:
             self.rollback_dmid = midpoint_dstate
             self.rollback_dstate = sat(midpoint_dstate << MAIN_FRACTION, MAIN_DSTATE_W)
             self.rollback_err = midpoint_err
+            self.rollback_guard = majority(self.guards["lo"].word, self.guards["up"].word, inputs.main_guard)
         self.duty = result.duty
 
     def _step_window(self):
@@ -529,7 +535,11 @@ class ShadowModel:
 
     def _reanchor(self, result, cfg, inputs, err):
         """Edge 8: from the main state sampled at edge 4, where the main
-        formed its sum, or in lock one channel from the other."""
+        formed its sum, or in lock one channel from the other. Outside lock
+        both channels take the main's guard word whatever the vote."""
+        if not self.lock:
+            for name in ("lo", "up"):
+                self.guards[name].word = inputs.main_guard
         if result.reanchor is None:
             return
         lower = self.channels["lo"]
@@ -558,3 +568,4 @@ class ShadowModel:
         source = "lo" if result.reanchor == "up" else "up"
         self.channels[result.reanchor] = replace(self.channels[source])
         self.recompute_value[result.reanchor] = self.recompute_value[source]
+        self.guards[result.reanchor].word = self.guards[source].word
