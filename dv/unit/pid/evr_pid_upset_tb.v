@@ -9,6 +9,7 @@ module evr_pid_upset_tb (
     regulate_i,
     ref_value_i,
     cfg_vid_i,
+    cfg_dvid_slew_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -16,6 +17,7 @@ module evr_pid_upset_tb (
     rpr_rollback_integ_i,
     rpr_rollback_dstate_i,
     rpr_rollback_err_i,
+    rpr_rollback_guard_i,
     regs_recompute_i,
     cfg_kp_i,
     cfg_ki_i,
@@ -39,10 +41,13 @@ module evr_pid_upset_tb (
     pid_integ_o,
     pid_dstate_o,
     pid_saterr_o,
+    pid_guard_o,
     pid_state_err_o
 );
 
   `include "evr_formats.vh"
+
+  localparam integer GuardWordWidth = 12;
 
   input wire clk;
   input wire rst_n;
@@ -54,6 +59,7 @@ module evr_pid_upset_tb (
   input wire regulate_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -61,6 +67,7 @@ module evr_pid_upset_tb (
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
   input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
   input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
+  input wire [GuardWordWidth-1:0] rpr_rollback_guard_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_kp_i;
   input wire [EVR_COEF_W-1:0] cfg_ki_i;
@@ -84,6 +91,7 @@ module evr_pid_upset_tb (
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
+  output wire [GuardWordWidth-1:0] pid_guard_o;
   output wire pid_state_err_o;
 
   evr_pid u_pid (
@@ -97,6 +105,7 @@ module evr_pid_upset_tb (
       .regulate_i(regulate_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .tre_active_i(tre_active_i),
       .tre_handback_i(tre_handback_i),
       .tre_preset_i(tre_preset_i),
@@ -104,6 +113,7 @@ module evr_pid_upset_tb (
       .rpr_rollback_integ_i(rpr_rollback_integ_i),
       .rpr_rollback_dstate_i(rpr_rollback_dstate_i),
       .rpr_rollback_err_i(rpr_rollback_err_i),
+      .rpr_rollback_guard_i(rpr_rollback_guard_i),
       .regs_recompute_i(regs_recompute_i),
       .cfg_kp_i(cfg_kp_i),
       .cfg_ki_i(cfg_ki_i),
@@ -127,6 +137,7 @@ module evr_pid_upset_tb (
       .pid_integ_o(pid_integ_o),
       .pid_dstate_o(pid_dstate_o),
       .pid_saterr_o(pid_saterr_o),
+      .pid_guard_o(pid_guard_o),
       .pid_state_err_o(pid_state_err_o)
   );
 

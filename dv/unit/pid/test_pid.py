@@ -20,6 +20,7 @@ ERR_MIN = -256
 ERR_MAX = 255
 
 # edges after edge 0 at which each output moves
+GUARD_EDGE = 1
 INTEG_EDGE = 3
 SATERR_EDGE = 5
 DUTY_EDGE = 6
@@ -96,6 +97,7 @@ class Bench:
         self.expect_integ = 0
         self.expect_dstate = 0
         self.expect_saterr = 0
+        self.expect_guard = 0
         self.records = []
         self.pending_duty = {}
         self.cfg = PidSettings()
@@ -117,6 +119,7 @@ class Bench:
         dut.rpr_rollback_integ_i.value = 0
         dut.rpr_rollback_dstate_i.value = 0
         dut.rpr_rollback_err_i.value = 0
+        dut.rpr_rollback_guard_i.value = 0
         self.drive_level_reference()
         self.drive_writers(PidWriters())
         self.drive_next(NextBank())
@@ -141,21 +144,22 @@ class Bench:
 
     def drive_level_reference(self):
         """The windup guard inputs with the reference on the applied VID, so
-        neither ramp flag is set whatever the run state."""
-        dut = self.dut
+        neither ramp flag is set whatever the run state. Returns the flags
+        that the model's guard takes from them."""
         vid = self.guard_rng.getrandbits(12)
-        dut.regulate_i.value = self.guard_rng.getrandbits(1)
-        dut.cfg_vid_i.value = vid
-        dut.ref_value_i.value = vid << 16
+        regulate = self.guard_rng.getrandbits(1)
+        slew = self.guard_rng.choice((0, self.guard_rng.getrandbits(18)))
+        return self.drive_reference(regulate, vid << 16, vid, slew)
 
-    def drive_reference(self, regulate, ref_value, vid):
-        """The windup guard inputs as given, and the ramp flags that the
-        model's guard takes from them."""
+    def drive_reference(self, regulate, ref_value, vid, slew):
+        """The windup guard inputs as given, and the flags that the model's
+        guard takes from them."""
         dut = self.dut
         dut.regulate_i.value = int(regulate)
         dut.ref_value_i.value = field(ref_value, 28)
         dut.cfg_vid_i.value = field(vid, 12)
-        return GuardFlags.sampled(regulate, ref_value, vid, False)
+        dut.cfg_dvid_slew_i.value = field(slew, 18)
+        return GuardFlags.sampled(regulate, ref_value, vid, slew, False)
 
     def drive_next(self, bank):
         for name, (port, width) in NEXT_PORTS.items():
@@ -172,27 +176,32 @@ class Bench:
         dut.regulate_i.value = self.guard_rng.getrandbits(1)
         dut.ref_value_i.value = self.guard_rng.getrandbits(28)
         dut.cfg_vid_i.value = self.guard_rng.getrandbits(12)
+        dut.cfg_dvid_slew_i.value = self.guard_rng.getrandbits(18)
         dut.rpr_rollback_i.value = 0
+        dut.rpr_rollback_guard_i.value = self.guard_rng.getrandbits(12)
         dut.rpr_rollback_integ_i.value = self.rng.getrandbits(36)
         dut.rpr_rollback_dstate_i.value = self.state_rng.getrandbits(34)
         dut.rpr_rollback_err_i.value = self.state_rng.getrandbits(9)
         self.drive_next(NextBank(*(self.rng.getrandbits(18) for _ in range(3))))
 
-    def rollback_pulse(self, value, dstate=None, err=None):
+    def rollback_pulse(self, value, dstate=None, err=None, guard=None):
         """A rollback request in this clock, taken at the next edge 0. The
         derivative state and error are drawn unless given: near the present
-        state, at the limits or anywhere."""
+        state, at the limits or anywhere, and the guard word is any word."""
         rng = self.state_rng
         if dstate is None:
             dstate = rng.choice((self.model.pid.dstate + rng.randint(-(1 << 22), 1 << 22), -(1 << 33), (1 << 33) - 1,
                                  rng.randint(-(1 << 33), (1 << 33) - 1)))
         if err is None:
             err = rng.randint(-256, 255)
+        if guard is None:
+            guard = self.guard_rng.getrandbits(12)
         self.dut.rpr_rollback_i.value = 1
         self.dut.rpr_rollback_integ_i.value = field(value, 36)
         self.dut.rpr_rollback_dstate_i.value = field(dstate, 34)
         self.dut.rpr_rollback_err_i.value = field(err, 9)
-        self.model.request_rollback(value, dstate, err)
+        self.dut.rpr_rollback_guard_i.value = field(guard, 12)
+        self.model.request_rollback(value, dstate, err, guard)
 
     def check_reset_outputs(self):
         assert read(self.dut.pid_duty_s6_o) == 0, "duty not zero in reset"
@@ -200,6 +209,7 @@ class Bench:
         assert read(self.dut.pid_integ_o) == 0, "integrator not zero in reset"
         assert read(self.dut.pid_dstate_o) == 0, "derivative state not zero in reset"
         assert read(self.dut.pid_saterr_o) == 0, "saturation error not zero in reset"
+        assert read(self.dut.pid_guard_o) == 0, "guard state word not zero in reset"
         assert read(self.dut.pid_state_err_o) == 0, "state error in reset"
 
     def check_outputs(self):
@@ -222,6 +232,8 @@ class Bench:
         assert dstate == self.expect_dstate, f"derivative state {dstate} != {self.expect_dstate} {when}"
         saterr = signed(read(dut.pid_saterr_o), 18)
         assert saterr == self.expect_saterr, f"saturation error {saterr} != {self.expect_saterr} {when}"
+        guard = read(dut.pid_guard_o)
+        assert guard == self.expect_guard, f"guard state word {guard:#05x} != {self.expect_guard:#05x} {when}"
         record = self.pending_duty.pop(self.edges, None)
         if record is not None:
             record.duty_seen = duty
@@ -265,16 +277,18 @@ class Bench:
         dut.run_i.value = run
         dut.vin_i.value = vin
         if reference is None:
-            self.drive_level_reference()
+            flags = self.drive_level_reference()
         else:
             flags = self.drive_reference(*reference)
-            writers = dataclasses.replace(writers, ramp_up=flags.ramp_up, ramp_down=flags.ramp_down)
+        writers = dataclasses.replace(writers, regulate=flags.regulate, ramp_up=flags.ramp_up,
+                                      ramp_down=flags.ramp_down)
         self.drive_writers(writers)
         if isinstance(rollback, tuple):
             self.rollback_pulse(*rollback)
         elif rollback is not None:
             self.rollback_pulse(rollback)
         edge0 = self.edges + 1
+        pending = self.model.rollback
         expected = self.model.update(err, run, vin, cfg, writers, next_bank)
         record = Record(err, run, vin, cfg, expected)
         record.writers = writers
@@ -285,6 +299,10 @@ class Bench:
 
         def load_restored():
             self.expect_dstate = expected.restored
+            self.expect_guard = pending[3]
+
+        def load_guard():
+            self.expect_guard = expected.guard
 
         def load_integ():
             self.expect_integ = expected.integ
@@ -302,6 +320,7 @@ class Bench:
 
         if expected.restored is not None:
             self.schedule(edge0, load_restored)
+        self.schedule(edge0 + GUARD_EDGE, load_guard)
         self.schedule(edge0 + INTEG_EDGE, load_integ)
         self.schedule(edge0 + SATERR_EDGE, load_saterr)
         self.schedule(edge0 + DUTY_EDGE, load_duty)
@@ -339,6 +358,7 @@ class Bench:
         self.expect_integ = 0
         self.expect_dstate = 0
         self.expect_saterr = 0
+        self.expect_guard = 0
         for _ in range(clocks):
             await self.clock()
         self.dut.rst_n.value = 1
@@ -717,14 +737,15 @@ async def test_reset_mid_update(dut):
         # stop the update after `point` clocks, in the middle of its pipeline
         dut.upd_i.value = 1
         dut.run_i.value = 1
-        bench.drive_level_reference()
+        flags = bench.drive_level_reference()
         bench.drive_writers(PidWriters())
         edge0 = bench.edges + 1
-        expected = bench.model.update(err, 1, 512, cfg)
+        expected = bench.model.update(err, 1, 512, cfg, PidWriters(regulate=flags.regulate))
         dut.vin_i.value = 512
         await bench.clock()
         dut.upd_s0_i.value = 1
         dut.err_s0_i.value = field(err, 9)
+        bench.schedule(edge0 + GUARD_EDGE, lambda e=expected: setattr(bench, "expect_guard", e.guard))
         if point >= INTEG_EDGE:
             bench.schedule(edge0 + INTEG_EDGE, lambda e=expected: setattr(bench, "expect_integ", e.integ))
             bench.schedule(edge0 + INTEG_EDGE, lambda e=expected: setattr(bench, "expect_dstate", e.dstate))
@@ -755,85 +776,108 @@ def integral_gain(record, ki):
     return ki / 8.0 if record.expected.marked else ki
 
 
-def float_commands(window):
-    """float64 u over a window that starts on an update with the run flag low.
+def model_state(record):
+    """I, D, e and s after an update as the model holds them, in duty LSB."""
+    return (record.expected.integ / 2.0**16, record.expected.dstate / 2.0**16, record.err, record.expected.saterr)
+
+
+def float_commands(window, state):
+    """float64 u over the updates of a window, from the state after the
+    update before it.
 
     The integrator branch is an lfilter over each run of updates with an
     equal gain, and the derivative branch one over each run of updates that
     are not held, with the state carried from run to run through zi. A
-    hand-back starts a run of its own from the preset."""
+    hand-back starts a run of its own from the preset, and the anti-windup
+    input of the state enters the first update if it accumulates."""
+    integ, dstate, e_prev, saterr = state
     cfg = window[0].cfg
     kp = cfg.signed("kp") / 64.0
     ki = cfg.signed("ki") / 2.0**14
     kd = cfg.signed("kd") / 64.0
+    kaw = cfg.signed("kaw") / 2.0**14
     alpha = cfg.signed("alpha") / 2.0**17
     errs = np.array([r.err for r in window], dtype=np.float64)
-    integ = np.zeros(len(window))
-    deriv = np.zeros(len(window))
-    integ[0] = float(cfg.signed("integ_start"))
+    integ_out = np.zeros(len(window))
+    deriv_out = np.zeros(len(window))
+    if window[0].expected.writer == "accumulate" and not window[0].writers.hold:
+        integ += kaw * saterr
 
-    n = 1
+    n = 0
     while n < len(window):
         gain = integral_gain(window[n], ki)
-        base = integ[n - 1]
+        base = integ_out[n - 1] if n else integ
         if window[n].writers.handback is not None:
             base = signed(window[n].writers.handback, 36) / 2.0**16
         end = n + 1
         while (end < len(window) and window[end].writers.handback is None
                and integral_gain(window[end], ki) == gain):
             end += 1
-        integ[n:end], _ = lfilter([gain], [1.0, -1.0], errs[n:end], zi=[base])
+        integ_out[n:end], _ = lfilter([gain], [1.0, -1.0], errs[n:end], zi=[base])
         n = end
 
-    n = 1
+    n = 0
     while n < len(window):
         held = window[n].writers.hold
+        before_d, before_e = (deriv_out[n - 1], errs[n - 1]) if n else (dstate, e_prev)
         end = n + 1
         while end < len(window) and window[end].writers.hold == held:
             end += 1
         if held:
-            deriv[n:end] = deriv[n - 1]
+            deriv_out[n:end] = before_d
         else:
-            zi = [alpha * deriv[n - 1] - kd * errs[n - 1]]
-            deriv[n:end], _ = lfilter([kd, -kd], [1.0, -alpha], errs[n:end], zi=zi)
+            zi = [alpha * before_d - kd * before_e]
+            deriv_out[n:end], _ = lfilter([kd, -kd], [1.0, -alpha], errs[n:end], zi=zi)
         n = end
-    return kp * errs + integ + deriv
+    return kp * errs + integ_out + deriv_out
+
+
+def window_start(record):
+    """An update after which an evaluation starts: the start value, or an
+    update on which a clamp or saturation acted."""
+    return not record.run or bool(record.expected.clamps - {"hold"}) or record.expected.saterr != 0
 
 
 def float_windows(records):
-    """Yield (index, float64 u) for every update whose whole history window
-    is out of saturation.
+    """Yield (index, float64 u, flag) for every update that is out of
+    saturation since the start of its window, the flag set on the first
+    update after a saturated one that takes its anti-windup input.
 
-    The window of update n runs from the latest update m0 <= n with the run
-    flag low (the integrator is set to the start value, D and s to zero) to
-    n. Update n is compared only if no clamp acted at any update of the
-    window (integrator clamp, start-value clamp, derivative saturation,
-    output clamp, duty clamp), no earlier update of it left a saturation
-    error and the applied settings stayed the same over it. Over such a
-    window the path is the difference equation with P = Kp/64 e, the
-    integrator branch Ki/2^14 / (1 - z^-1) started at the start value, and
-    the derivative branch Kd/64 (1 - z^-1) / (1 - alpha/2^17 z^-1) started
-    from zero with e[m0] as its previous input. The integrator gain is
-    Ki/2^17 on an update that the model's guard marks, and a held update
-    takes no integral step and keeps the derivative state."""
-    starts = [n for n, record in enumerate(records) if not record.run]
-    for index, start in enumerate(starts):
-        stop = starts[index + 1] if index + 1 < len(starts) else len(records)
-        cfg = records[start].cfg
-        end = start
-        while (end < stop and not (records[end].expected.clamps - {"hold"}) and records[end].cfg is cfg
-               and (end == start or records[end - 1].expected.saterr == 0)):
+    A window starts from the state that the model holds after an update m
+    that took the start value or on which a clamp or saturation acted (the
+    integrator clamp, the start-value clamp, the saturation of D, the output
+    clamp, a nonzero s or the duty clamp), and it runs over the updates after
+    m for as long as none of them is clamped or saturated and the applied
+    settings stay the same. Over such a window the path is the difference
+    equation with P = Kp/64 e, the integrator branch Ki/2^14 / (1 - z^-1)
+    with Kaw/2^14 s[m] added on update m + 1 if it accumulates, and the
+    derivative branch Kd/64 (1 - z^-1) / (1 - alpha/2^17 z^-1). The integrator
+    gain is Ki/2^17 on an update that the model's guard marks, and a held
+    update takes no integral step and keeps the derivative state. The update
+    that takes the start value is compared as well, with u = P + I."""
+    for m, record in enumerate(records):
+        if not window_start(record):
+            continue
+        state = model_state(record)
+        if not record.run and not record.expected.clamps:
+            yield m, record.cfg.signed("kp") / 64.0 * record.err + state[0], False
+        end = m + 1
+        while (end < len(records) and not window_start(records[end]) and records[end].cfg is records[m + 1].cfg
+               and records[end].expected.writer in ("accumulate", "hand-back")):
             end += 1
-        if end > start:
-            for offset, u in enumerate(float_commands(records[start:end])):
-                yield start + offset, u
+        if end > m + 1:
+            after_saturation = bool(record.run and state[3] and records[m + 1].expected.writer == "accumulate"
+                                    and not records[m + 1].writers.hold)
+            for offset, u in enumerate(float_commands(records[m + 1 : end], state)):
+                yield m + 1 + offset, u, after_saturation and offset == 0
 
 
 class GuardStimulus:
     """Errors and windup guard inputs of a regulating loop: DVID ramps at
     slews of 0, 1, 10 and 40 mV/us with a lag toward the ramp and an
-    overshoot the other way after the landing, and transient overrides of
-    up to five held updates, each ending in a hand-back."""
+    overshoot the other way after the landing, transient overrides of up to
+    five held updates, each ending in a hand-back, and short bursts of large
+    errors that drive the command into its clamps."""
 
     SLEWS = (0, 6291, 62915, 251658)
 
@@ -846,6 +890,7 @@ class GuardStimulus:
         self.err = 0
         self.tail = 0
         self.override = None
+        self.burst = 0
 
     def next(self, run, integ):
         """(error, reference inputs, writers) of the next update, with integ
@@ -876,16 +921,23 @@ class GuardStimulus:
                 self.tail = err
                 preset = integ + (rng.randint(-1500, 1500) << 16) + rng.getrandbits(16)
                 writers = PidWriters(handback=preset)
-        elif direction and regulate:
+        elif direction and regulate and self.slew:
             err = direction * rng.randint(0, 12) + rng.randint(-2, 2)
             self.tail = -direction * rng.randint(0, 15)
+        elif self.burst or rng.random() < 0.03:
+            if not self.burst:
+                self.burst = rng.randint(3, 8)
+                self.tail = rng.choice((-1, 1)) * rng.randint(150, 255)
+            self.burst -= 1
+            err = self.tail
+            self.tail = int(self.tail * 0.6)
         elif self.tail:
             err = self.tail + rng.randint(-1, 1)
             self.tail = int(self.tail * 0.7)
         else:
             err = err_walk(rng, self.err, 3, 40)
-        self.err = err
-        return err, (regulate, before, self.vid), writers
+        self.err = max(ERR_MIN, min(ERR_MAX, err))
+        return self.err, (regulate, before, self.vid, self.slew), writers
 
 
 async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
@@ -897,7 +949,7 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
     await bench.start()
     compared = {False: 0, True: 0}
     worst = {False: 0.0, True: 0.0}
-    written = {"hand-back": 0, "hold": 0}
+    written = {"hand-back": 0, "hold": 0, "after saturation": 0}
     ramps = set()
     failures = []
     for case in range(6):
@@ -908,6 +960,10 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
         cfg.integ_start = rng.randint(8000, 40000)
         cfg.vin_nom = 600
         cfg.ff_en = ff_en
+        if guard:
+            # output limits near the start value, so that the bursts saturate P + I
+            cfg.umin = cfg.integ_start - 1500
+            cfg.umax = cfg.integ_start + 1500
         bench.records.clear()
         stimulus = GuardStimulus(random.Random(seed * 1000 + case)) if guard else None
         err = 0
@@ -923,7 +979,7 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
         for _ in range(FRAME):
             await bench.clock()
         check_duties(bench)
-        for n, u in float_windows(bench.records):
+        for n, u, after_saturation in float_windows(bench.records):
             record = bench.records[n]
             duty_float = u * record.expected.factor / FF_ONE
             error = abs(record.duty_seen - duty_float)
@@ -934,19 +990,21 @@ async def run_float_check(dut, seed, vin_low, vin_high, ff_en, guard=False):
                 written["hand-back"] += 1
             if record.writers.hold and record.run:
                 written["hold"] += 1
+            written["after saturation"] += after_saturation
             if marked:
                 ramps.add("up" if record.writers.ramp_up else "down" if record.writers.ramp_down else "landed")
             if error > FLOAT_TOLERANCE:
                 failures.append(f"case {case} update {n} ({'marked' if marked else 'unmarked'}, error {record.err}): "
                                 f"duty {record.duty_seen}, float {duty_float:.3f}")
     dut._log.info("float check: %d unmarked and %d marked updates compared, largest difference %.3f LSB "
-                  "unmarked and %.3f LSB marked, with %d hand-backs and %d held updates",
-                  compared[False], compared[True], worst[False], worst[True], written["hand-back"],
-                  written["hold"])
+                  "unmarked and %.3f LSB marked, with %d hand-backs, %d held updates and %d windows that start "
+                  "after a saturated update", compared[False], compared[True], worst[False], worst[True],
+                  written["hand-back"], written["hold"], written["after saturation"])
     assert compared[False] + compared[True] >= 1000, f"only {sum(compared.values())} updates were free of clamps"
     if guard:
         assert compared[True] >= 300 and compared[False] >= 100, f"marked and unmarked updates compared: {compared}"
-        assert written["hand-back"] >= 20 and written["hold"] >= 40, f"too few writes compared: {written}"
+        assert written["hand-back"] >= 20 and written["hold"] >= 40 and written["after saturation"] >= 20, (
+            f"too few writes and windows after saturation compared: {written}")
         assert ramps == {"up", "down", "landed"}, f"marked updates compared only in {ramps}"
     assert not failures, f"{len(failures)} duties off the float64 filter by more than 2 LSB: {failures[:5]}"
 
@@ -975,6 +1033,47 @@ async def test_float_guard_ff_off(dut):
 async def test_float_guard_ff_on(dut):
     """The same with feed-forward on and Vin within 10% of VIN_NOM."""
     await run_float_check(dut, 37, 540, 660, ff_en=1, guard=True)
+
+
+@cocotb.test()
+async def test_float_after_saturation(dut):
+    """The float check from the state after a saturated update, whose clamp
+    error of P + I enters the next update as its anti-windup input. The
+    eight-phase reset bank with IMIN and UMIN at 0, the integrator rolled back
+    to 1 duty LSB with D at 2000 and e[n-1] at -3, and an update at -3 that
+    clamps I at 0 and leaves s = 101; the update after it at e = 0 is out of
+    saturation and takes Kaw x 101."""
+    bench = Bench(dut, 41)
+    rng = bench.rng
+    await bench.start()
+    cfg = PidSettings(kp=2162, ki=6683, kd=22954, alpha=125823, kaw=1638, imax=60000, imin=0, umax=65535, umin=0,
+                      integ_start=0, vin_nom=600, ff_en=0, dmin=0, dmax=65535)
+    await bench.update(0, 0, cfg)
+    saturated = await bench.update(-3, 1, cfg, rollback=(1 << 16, 2000 << 16, -3, 0))
+    assert saturated.expected.writer == "rollback" and "integ" in saturated.expected.clamps
+    assert saturated.expected.saterr == 101, saturated.expected.saterr
+    err = 0
+    for _ in range(60):
+        await bench.update(err, 1, cfg)
+        err = err_walk(rng, err, 2, 8)
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+
+    start = bench.records.index(saturated)
+    recovery = bench.records[start + 1]
+    assert not recovery.expected.clamps and recovery.expected.saterr == 0
+    state = model_state(saturated)
+    with_input = float_commands([recovery], state)[0]
+    without_input = float_commands([recovery], state[:3] + (0,))[0]
+    dut._log.info("recovery update: duty %d, float %.3f, float without the anti-windup input %.3f",
+                  recovery.duty_seen, with_input, without_input)
+    assert abs(recovery.duty_seen - without_input) > 2 * FLOAT_TOLERANCE
+    compared = {index: u for index, u, _ in float_windows(bench.records) if index > start}
+    assert len(compared) >= 50 and start + 1 in compared, sorted(compared)[:5]
+    failures = [(index, bench.records[index].duty_seen, round(u, 3)) for index, u in compared.items()
+                if abs(bench.records[index].duty_seen - u) > FLOAT_TOLERANCE]
+    assert not failures, f"duties off the float64 filter by more than 2 LSB: {failures[:5]}"
 
 
 BANK_FIELDS = ("kp", "ki", "kd", "alpha", "kaw", "imax", "imin", "umax", "umin")
@@ -1174,7 +1273,7 @@ async def test_rollback_restores_state(dut):
         upset = await bench.update(err, 1, cfg, vin=vin, next_bank=same)
         assert upset.expected.dstate != want.dstate, f"the {target} upset did not reach the derivative state"
 
-        state = (clean.pid.integ, clean.pid.dstate, clean.pid.e_prev)
+        state = (clean.pid.integ, clean.pid.dstate, clean.pid.e_prev, clean.guard.word)
         clean.request_rollback(*state)
         for step in range(6):
             err = err_walk(rng, err, 10, 60)
@@ -1239,10 +1338,13 @@ CHECKED_REGISTERS = (
     "u_out.duty_hl_res_s5", "u_out.duty_lh_res_s5", "u_out.duty_ll_res_s5", "u_out.saterr", "u_out.duty_s6_o",
     "u_check.parity",
     "u_writer.base_o", "u_writer.ki_on_o", "u_writer.kaw_on_o", "u_writer.rollback_pending",
-    "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err",
+    "u_writer.rollback_value", "u_writer.rollback_dstate", "u_writer.rollback_err", "u_writer.rollback_guard",
     "u_writer.diff_s5", "u_writer.kpe_s5", "u_writer.room_hi_s6", "u_writer.room_lo_s6",
-    "u_writer.recompute_o", "u_writer.ramp_up_s0", "u_writer.ramp_down_s0", "u_writer.handback_s0",
-    "u_writer.guard_neg", "u_writer.guard_pos", "u_writer.guard_seen", "u_writer.ki_slow_o", "u_writer.parity",
+    "u_writer.recompute_o", "u_writer.u_guard.regulate_s0", "u_writer.u_guard.ramp_up_s0",
+    "u_writer.u_guard.ramp_down_s0", "u_writer.u_guard.handback_s0",
+    "u_writer.u_guard.ramp_active", "u_writer.u_guard.ramp_neg", "u_writer.u_guard.ramp_seen",
+    "u_writer.u_guard.ramp_wait", "u_writer.u_guard.back_active", "u_writer.u_guard.back_neg",
+    "u_writer.u_guard.mark_s1", "u_writer.ki_carry", "u_writer.ki_round_s1", "u_writer.parity",
 )
 
 
