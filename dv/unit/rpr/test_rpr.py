@@ -9,6 +9,9 @@ from cocotb.triggers import FallingEdge, Timer
 import cover_points
 from evr_model import NextBank, PidSettings, PidUnit, PidWriters
 from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, shadow_pair, to_signed
+from windup_guard import FIELDS as GUARD_FIELDS
+from windup_guard import WORD_W as GUARD_W
+from windup_guard import GuardFlags
 
 CLOCK_NS = 3
 FRAME = 16
@@ -41,6 +44,7 @@ OUTPUTS = {
     "rpr_rollback_integ_o": INTEG_W,
     "rpr_rollback_dstate_o": DSTATE_W,
     "rpr_rollback_err_o": ERR_W,
+    "rpr_rollback_guard_o": GUARD_W,
     "rpr_lock_o": 1,
     "rpr_violation_o": 1,
     "rpr_reject_o": 1,
@@ -278,14 +282,20 @@ class Bench:
         dut.regulate_i.value = self.guard_rng.getrandbits(1)
         dut.ref_value_i.value = self.guard_rng.getrandbits(28)
         dut.cfg_vid_i.value = self.guard_rng.getrandbits(12)
+        dut.cfg_dvid_slew_i.value = self.guard_rng.getrandbits(18)
 
     def drive_level_reference(self):
         """The windup guard inputs with the reference on the applied VID, so
-        neither ramp flag is set whatever the run state."""
+        neither ramp flag is set whatever the run state. Returns the flags
+        that the model's guards take from them."""
         vid = self.guard_rng.getrandbits(12)
-        self.dut.regulate_i.value = self.guard_rng.getrandbits(1)
+        regulate = self.guard_rng.getrandbits(1)
+        slew = self.guard_rng.choice((0, self.guard_rng.getrandbits(18)))
+        self.dut.regulate_i.value = regulate
         self.dut.cfg_vid_i.value = vid
         self.dut.ref_value_i.value = vid << 16
+        self.dut.cfg_dvid_slew_i.value = slew
+        return GuardFlags.sampled(regulate, vid << 16, vid, slew, False)
 
     async def start(self):
         dut = self.dut
@@ -294,7 +304,7 @@ class Bench:
                      "pid_vld_s6_i",
                      "pid_integ_i", "pid_dstate_i", "regs_recompute_i", "regs_commit_i",
                      "tre_active_i", "tre_handback_i", "tre_preset_i", "cfg_next_skp_lo_i", "cfg_next_skp_up_i",
-                     "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i"):
+                     "cfg_next_imax_i", "cfg_next_imin_i", "pid_state_err_i", "pid_guard_i"):
             getattr(dut, name).value = 0
         self.drive_level_reference()
         self.drive_config()
@@ -342,6 +352,9 @@ class Bench:
             expected[f"u_{name}.dstate"] = (state.dstate, 19)
             expected[f"u_{name}.saterr"] = (state.saterr, 18)
             expected[f"u_{name}.duty_o"] = (result.duty, 0)
+            for field, (bit, width) in GUARD_FIELDS.items():
+                value = (self.model.guards[name[:2]].word >> bit) & ((1 << width) - 1)
+                expected[f"u_{name}.u_step.u_guard.{field}"] = (value, 0)
         expected["u_vote.bound_lo"] = (vote.bound_lo, 18)
         expected["u_vote.bound_up"] = (vote.bound_up, 18)
         # voter state without bit 0, whose clock the specification leaves open
@@ -415,8 +428,10 @@ class Bench:
 
         if self.model.rollback_pending:
             self.main_unit.request_rollback(self.model.rollback_integ, self.model.rollback_dstate,
-                                            self.model.rollback_err)
-        writers = PidWriters(hold=hold, handback=handback, recompute=self.model.recompute_pending)
+                                            self.model.rollback_err, self.model.rollback_guard)
+        flags = self.drive_level_reference()
+        writers = PidWriters(hold=hold, handback=handback, recompute=self.model.recompute_pending,
+                             regulate=flags.regulate)
         main = self.main_unit.update(err, running, captured, main_cfg, writers,
                                      NextBank(next_bank.kp, next_bank.imax, next_bank.imin))
         upset_integ = None
@@ -430,7 +445,8 @@ class Bench:
         inputs = UpdateInputs(
             running=running, vin=captured, hold=hold, handback=handback, recompute=recompute,
             next_kp=next_pair, next_imax=next_bank.imax, next_imin=next_bank.imin, commit=landed,
-            main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate,
+            main_duty=main.duty, main_integ=main.integ, main_dstate=main.dstate, main_guard=main.guard,
+            regulate=flags.regulate,
             state_err=self.repair_owed or (state_err is not None and state_err <= VOTE_EDGE
                                            and not (state_err == 0 and self.model.rollback_pending)),
         )
@@ -458,7 +474,6 @@ class Bench:
         dut.vin_vld_i.value = 1
         dut.tre_active_i.value = int(hold)
         dut.tre_handback_i.value = int(handback is not None)
-        self.drive_level_reference()
         if handback is not None:
             dut.tre_preset_i.value = bits(handback, INTEG_W)
         edge0 = self.edges + 1
@@ -475,6 +490,8 @@ class Bench:
         def at_edge1():
             dut.upd_s0_i.value = 0
             dut.regs_commit_i.value = 0
+            # the main's guard word holds from its edge 1 to the next
+            dut.pid_guard_i.value = main.guard
 
         def at_recompute():
             self.drive_next(next_bank, recompute, RECOMPUTE_EDGE)
@@ -491,7 +508,8 @@ class Bench:
             dut.pid_vld_s6_i.value = 1
 
         rollback_values = dict(rpr_rollback_o=1, rpr_rollback_integ_o=vote.rollback_integ,
-                               rpr_rollback_dstate_o=vote.rollback_dstate, rpr_rollback_err_o=vote.rollback_err)
+                               rpr_rollback_dstate_o=vote.rollback_dstate, rpr_rollback_err_o=vote.rollback_err,
+                               rpr_rollback_guard_o=vote.rollback_guard)
 
         def at_vote():
             dut.pid_vld_s6_i.value = 0
@@ -578,7 +596,8 @@ class Bench:
         self.hold = False
         # the strobes and the main's nets restart with their units
         for name in ("upd_i", "upd_s0_i", "vin_vld_i", "pid_vld_s6_i", "pid_duty_s6_i", "pid_integ_i",
-                     "pid_dstate_i", "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i"):
+                     "pid_dstate_i", "regs_commit_i", "regs_recompute_i", "tre_handback_i", "tre_active_i",
+                     "pid_guard_i"):
             getattr(self.dut, name).value = 0
         for _ in range(clocks):
             await self.clock()
