@@ -7,9 +7,9 @@ module evr_pid_upset_tb (
     run_i,
     vin_i,
     regulate_i,
+    cfg_dvid_slew_i,
     ref_value_i,
     cfg_vid_i,
-    cfg_dvid_slew_i,
     tre_active_i,
     tre_handback_i,
     tre_preset_i,
@@ -47,8 +47,6 @@ module evr_pid_upset_tb (
 
   `include "evr_formats.vh"
 
-  localparam integer GuardWordWidth = 12;
-
   input wire clk;
   input wire rst_n;
   input wire upd_i;
@@ -57,9 +55,9 @@ module evr_pid_upset_tb (
   input wire run_i;
   input wire [EVR_VIN_W-1:0] vin_i;
   input wire regulate_i;
+  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire [EVR_REF_W-1:0] ref_value_i;
   input wire [EVR_DAC_W-1:0] cfg_vid_i;
-  input wire [EVR_SLEW_W-1:0] cfg_dvid_slew_i;
   input wire tre_active_i;
   input wire tre_handback_i;
   input wire [EVR_INTEG_W-1:0] tre_preset_i;
@@ -67,7 +65,7 @@ module evr_pid_upset_tb (
   input wire [EVR_INTEG_W-1:0] rpr_rollback_integ_i;
   input wire [EVR_DSTATE_W-1:0] rpr_rollback_dstate_i;
   input wire [EVR_ERR_W-1:0] rpr_rollback_err_i;
-  input wire [GuardWordWidth-1:0] rpr_rollback_guard_i;
+  input wire [EVR_GUARD_WORD_W-1:0] rpr_rollback_guard_i;
   input wire regs_recompute_i;
   input wire [EVR_COEF_W-1:0] cfg_kp_i;
   input wire [EVR_COEF_W-1:0] cfg_ki_i;
@@ -91,7 +89,7 @@ module evr_pid_upset_tb (
   output wire [EVR_INTEG_W-1:0] pid_integ_o;
   output wire [EVR_DSTATE_W-1:0] pid_dstate_o;
   output wire [EVR_SATERR_W-1:0] pid_saterr_o;
-  output wire [GuardWordWidth-1:0] pid_guard_o;
+  output wire [EVR_GUARD_WORD_W-1:0] pid_guard_o;
   output wire pid_state_err_o;
 
   evr_pid u_pid (
@@ -103,9 +101,9 @@ module evr_pid_upset_tb (
       .run_i(run_i),
       .vin_i(vin_i),
       .regulate_i(regulate_i),
+      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .ref_value_i(ref_value_i),
       .cfg_vid_i(cfg_vid_i),
-      .cfg_dvid_slew_i(cfg_dvid_slew_i),
       .tre_active_i(tre_active_i),
       .tre_handback_i(tre_handback_i),
       .tre_preset_i(tre_preset_i),
