@@ -522,6 +522,14 @@ pid_state_SEED := 67
 pid_state_TIMEOUT := 900
 pid_state_DEFINES := EVR_PID_DEPOSITS
 
+# the windup guard rules on scripted ramps, overrides, soft start and soft stop
+BENCHES += guard
+guard_TOP := evr_top
+guard_FILES := rtl/evr_default.f
+guard_TEST := dv/top/test_guard.py
+guard_SEED := 83
+guard_TIMEOUT := 1200
+
 # the captured error and Vin codes of the main and of each shadow channel
 # upset in steady regulation against an upset-free twin, the move of the
 # command after a state-error repair, and the latency of the same runs. Like

@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 
 import evr_model
-from windup_guard import NEGATIVE, NONE, POSITIVE
+from windup_guard import FIELDS as GUARD_FIELDS
 from evr_env import Env, bring_up, read_int
 from top_checks import PhaseCheck
 
@@ -25,7 +25,8 @@ LATE = 10
 # made and what it does to the state that the next update carries
 EARLY_REGISTERS = ("u_ff.u_factor.recip_next", "u_ff.u_factor.recip_next_ok", "u_out.saterr")
 CARRIED = {"integ": "integ", "dstate": "dstate", "err_prev": "err_prev", "u_writer.rollback_pending": "rollback",
-           "u_writer.guard_neg": "guard_neg", "u_writer.guard_pos": "guard_pos", "u_writer.guard_seen": "guard_seen"}
+           "u_writer.ki_carry": "carry"}
+CARRIED.update({f"u_writer.u_guard.{field}": f"guard.{field}" for field in GUARD_FIELDS})
 SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 
 
@@ -49,7 +50,6 @@ STATE_REGISTERS = [(name, EARLY if name in EARLY_REGISTERS else LATE, CARRIED.ge
                    for name in state_registers()]
 
 MODEL_STATE = {"integ": ("integ", 36), "dstate": ("dstate", 34), "err_prev": ("e_prev", 9)}
-GUARD_SIGNS = {"guard_neg": NEGATIVE, "guard_pos": POSITIVE}
 
 
 def handle_at(scope, path):
@@ -90,16 +90,11 @@ def flip_model(kind, bit):
         if kind == "rollback":
             model.main_rollback = True
             return
-        if kind == "guard_seen":
-            model.guard.seen = not model.guard.seen
+        if kind == "carry":
+            model.pid.carry ^= 1
             return
-        if kind in GUARD_SIGNS:
-            # the guard state is carried, and neither the rollback nor the
-            # re-anchor restores it ("Windup guard"), so the model takes the
-            # same upset; both sign flops set has no meaning and is not made
-            flipped = GUARD_SIGNS[kind]
-            assert model.guard.guarded in (NONE, flipped), f"{kind} upset with the guard at {model.guard.guarded}"
-            model.guard.guarded = NONE if model.guard.guarded == flipped else flipped
+        if kind.startswith("guard."):
+            model.guard.word ^= 1 << (GUARD_FIELDS[kind.split(".")[1]][0] + bit)
             return
         name, width = MODEL_STATE[kind]
         setattr(model.pid, name, signed(getattr(model.pid, name) ^ (1 << bit), width))
@@ -212,3 +207,142 @@ async def test_fault_free_state_check_quiet(dut):
     assert not m.get("WARN", "STATE", warn), f"WARN {warn:#x}"
     assert "recompute" in check.writers, f"no recompute in the run: {check.writers}"
     check.assert_clean()
+
+
+# the guard flops of the main and of each channel under evr_top, as "Testbench nets" names them
+MAIN_GUARD = "u_pid.u_writer.u_guard"
+CHANNEL_GUARDS = {"lo": "g_rpr.u_rpr.u_lower.u_step.u_guard", "up": "g_rpr.u_rpr.u_upper.u_step.u_guard"}
+GUARD_FLAGS = ("regulate_s0", "ramp_up_s0", "ramp_down_s0", "handback_s0", "mark_s1")
+MAIN_CARRY = ("u_pid.u_writer.ki_carry", "u_pid.u_writer.ki_round_s1")
+
+
+def guard_word(dut, scope):
+    """The state word of one guard assembled from its field registers, None
+    where one is missing or unknown."""
+    word = 0
+    for field, (bit, width) in GUARD_FIELDS.items():
+        try:
+            value = read_int(handle_at(dut, f"{scope}.{field}"))
+        except AttributeError:
+            return None
+        if value is None:
+            return None
+        word |= (value & ((1 << width) - 1)) << bit
+    return word
+
+
+def guard_flops():
+    """(owner, path, bit, when) of every guard flop: the word early and late
+    in the frame, the flags, the mark and the carry late."""
+    flops = []
+    for owner, scope in (("main", MAIN_GUARD),) + tuple(CHANNEL_GUARDS.items()):
+        for field, (_, width) in GUARD_FIELDS.items():
+            for bit in range(width):
+                flops.append((owner, f"{scope}.{field}", bit, LATE))
+                flops.append((owner, f"{scope}.{field}", bit, EARLY))
+        for name in GUARD_FLAGS:
+            flops.append((owner, f"{scope}.{name}", 0, LATE))
+    flops += [("main", path, 0, LATE) for path in MAIN_CARRY]
+    return flops
+
+
+def flip_guard(owner, path, bit):
+    """The model's copy of an upset of a word field, made before the edge 0
+    after the deposit."""
+    field = path.split(".")[-1]
+
+    def action(model):
+        guard = model.guard if owner == "main" else model.shadow.guards[owner]
+        guard.word ^= 1 << (GUARD_FIELDS[field][0] + bit)
+    return action
+
+
+@cocotb.test()
+async def test_guard_upsets_restored(dut):
+    """A single-bit upset of every windup guard flop of the main and of both
+    shadow channels, one at a time while regulating with an error that
+    changes sign, made after edge 2 and after edge 10 of an update. An upset
+    of the main is reported by pid_state_err with the command strobe that the
+    state check gives and repaired by the rollback, which loads the majority
+    of the three words. An upset of a channel word read at edge 1 is masked,
+    because the channel takes the main's word at the next edge 8, and the
+    votes of the two updates that follow it pass the main's command. Three
+    updates after each upset the three words are equal, and every command is
+    that of the model, which takes the same upsets."""
+    env = await regulating(dut)
+    assert env.has_rpr, "the guard upsets need the shadow of the default build"
+    pulses = Pulses(env)
+    flops = guard_flops()
+    env.err_script.extend(slow_error(6 * len(flops) + 200, amplitude=12, period=24))
+    await env.clocks(20 * FRAME)
+    start = env.clock
+    model = evr_model.Controller(has_rpr=env.has_rpr, has_tre=env.has_tre, shadow=True)
+    model.run_at = env.run_at
+    expected = []
+    channel_windows = []
+    differences = []
+    missing = []
+    for owner, path, bit, when in flops:
+        try:
+            handle = handle_at(dut, path)
+        except AttributeError:
+            missing.append(path)
+            continue
+        edge = env.updates[-1] + 2 * FRAME
+        field = path.split(".")[-1]
+        word_field = field in GUARD_FIELDS
+
+        def deposit(env, handle=handle, bit=bit):
+            value = read_int(handle)
+            if value is not None:
+                handle.value = value ^ (1 << bit)
+        env.at(edge + when, deposit)
+        if owner == "main":
+            reported = edge if when < 6 else edge + FRAME
+            model.state_errors.add(reported)
+            expected.append((path, bit, when, reported + 6))
+            if when == LATE and word_field:
+                model.deposits[edge + FRAME] = flip_guard(owner, path, bit)
+            elif path == MAIN_CARRY[0]:
+                model.deposits[edge + FRAME] = flip_model("carry", bit)
+        else:
+            # read at the next edge 1 only from after edge 8
+            if when == LATE and word_field:
+                model.deposits[edge + FRAME] = flip_guard(owner, path, bit)
+            channel_windows.append((path, bit, when, edge + FRAME, edge + 2 * FRAME))
+
+        def compare(env, path=path, bit=bit, when=when):
+            words = {"main": guard_word(dut, MAIN_GUARD)}
+            words.update({name: guard_word(dut, scope) for name, scope in CHANNEL_GUARDS.items()})
+            if len(set(words.values())) != 1 or None in words.values():
+                differences.append((path, bit, when, words))
+        env.at(edge + 3 * FRAME + LATE, compare)
+        await env.until_clock(edge + 4 * FRAME)
+    await env.clocks(8 * FRAME)
+
+    check = PhaseCheck(env, model)
+    check.run()
+    seen = [clock for clock in pulses.state_err if clock >= start]
+    wanted = [clock for _, _, _, clock in expected]
+    votes = dict(check.votes)
+    problems = []
+    if missing:
+        problems.append(f"guard nets named by the specification not found: {missing}")
+    undetected = [entry for entry in expected if entry[3] not in seen]
+    if undetected:
+        problems.append(f"main guard upsets with no pid_state_err (path, bit, edge, clock): {undetected}")
+    extra = [clock for clock in seen if clock not in wanted]
+    if extra:
+        problems.append(f"pid_state_err in clocks {extra} with no main upset reported there")
+    unmasked = [(path, bit, when, [votes.get(edge) for edge in window])
+                for path, bit, when, *window in channel_windows
+                if any(votes.get(edge) not in ("inside", "close") for edge in window)]
+    if unmasked:
+        problems.append(f"channel guard upsets not masked by the votes after them: {unmasked}")
+    if differences:
+        problems.append(f"guard words differ three updates after the upset: {differences[:6]}")
+    if check.mismatches or check.apb_mismatches:
+        problems.append(f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches "
+                        f"with the model\n{check.report()}")
+    dut._log.info(f"{len(flops)} guard upsets, {len(expected)} of the main; pid_state_err in {len(seen)} clocks")
+    assert not problems, "\n".join(problems)
