@@ -145,19 +145,45 @@ async def test_load_step_during_a_ramp_keeps_the_ramp_sign(dut):
     assert all(check.trace[index][4] for index in swing), check.describe(ramps[-1], swing[-1] + 1)
 
 
+class Lag:
+    """Error codes of a loop that lags the reference: 3 and 2 codes toward a
+    ramp while the DAC code moves, then the codes given for the end of a ramp
+    in that direction, then 0."""
+
+    def __init__(self, after):
+        self.after = after
+        self.last = None
+        self.queue = []
+        self.toggle = 0
+
+    def __call__(self, env):
+        dac = env.dac_code
+        if self.last is not None and dac != self.last:
+            direction = 1 if dac > self.last else -1
+            self.queue = list(self.after.get(direction, ()))
+            self.toggle ^= 1
+            value = direction * (3 if self.toggle else 2)
+        else:
+            value = self.queue.pop(0) if self.queue else 0
+        self.last = dac
+        return value
+
+
 @cocotb.test()
 async def test_reversed_ramp_guards_its_own_direction(dut):
     """DR-70: an upward ramp that a lower VID reverses before it lands: the
     downward ramp guards the positive sign, so the undershoot of 2 and 3 codes
     after its landing is marked."""
     env = await scripted(dut)
-    await ramp_to(env, VID + 60, errors=[3, 2] * 8)
-    await ramp_to(env, VID - 20, errors=[-2, -3] * 30 + [-1, 2, 3, 2, 1] + [0] * 20)
-    await env.clocks(90 * FRAME)
+    env.err_default = Lag({-1: [-1, 2, 3, 2, 1]})
+    await ramp_to(env, VID + 60)
+    await env.clocks(10 * FRAME)
+    await ramp_to(env, VID - 20)
+    await env.clocks(80 * FRAME)
     check = checked(env)
     ramps = check.ramp_updates()
-    downward = [index for index in ramps if check.trace[index][1] < 0]
-    assert downward, check.describe(ramps[0], ramps[-1] + 1)
+    downward = [index for index in ramps if not check.trace[index][5] >> 10 & 1]
+    assert downward and downward[0] > ramps[0], check.describe(ramps[0], ramps[-1] + 1)
     first_down = downward[0]
     # the ramp word: active with the negative sign up to the reversal, then positive
     assert check.trace[first_down - 1][5] >> 10 == 0b11 and check.trace[first_down][5] >> 10 == 0b10, \
