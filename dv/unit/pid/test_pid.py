@@ -1301,6 +1301,53 @@ async def test_rollback_restores_state(dut):
     check_duties(bench)
 
 
+CARRY_KINDS = ("accumulate", "hold", "rollback", "held rollback", "hand-back", "held hand-back", "recompute", "start")
+
+
+@cocotb.test()
+async def test_carry_of_the_cut_step(dut):
+    """The bit that the cut step drops: a marked accumulate with an odd
+    Ki x e leaves a carry of 1, then an update of each writer, held or not,
+    marked or not, and a marked accumulate that takes the carry left by it."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    cfg = PidSettings(kp=64, ki=6683, kd=0, alpha=0, kaw=0, imax=100000, imin=-100000, umax=65535, umin=0,
+                      integ_start=20000, vin_nom=600, ff_en=0, dmin=0, dmax=65535)
+    same = NextBank(cfg.kp, cfg.imax, cfg.imin)
+    vid = 1500
+    # a ramp flag marks every update; after it a ramp guard of the negative
+    # sign leaves a positive error unmarked
+    ramp = (1, (vid << 16) - 1, vid, 1)
+    level = (1, vid << 16, vid, 1)
+    stopped = (0, vid << 16, vid, 1)
+    carries = set()
+    for kind in CARRY_KINDS:
+        for marked in (False, True):
+            if kind == "start" and marked:
+                continue
+            await bench.update(0, 0, cfg, next_bank=same, reference=stopped)
+            lead = await bench.update(-1, 1, cfg, next_bank=same, reference=ramp)
+            assert lead.expected.marked and lead.expected.carry == 1, bench.recent()
+            handback = "hand-back" in kind
+            writers = PidWriters(hold="held" in kind or kind == "hold",
+                                 handback=(20000 << 16) if handback else None, recompute=kind == "recompute")
+            rollback = ((20000 << 16), 0, 3, 0) if "rollback" in kind else None
+            # a hand-back marks any error but 0
+            err = -3 if marked else (0 if handback else 3)
+            reference = stopped if kind == "start" else ramp if marked else level
+            first = await bench.update(err, 0 if kind == "start" else 1, cfg, next_bank=same, writers=writers,
+                                       rollback=rollback, reference=reference)
+            assert first.expected.marked == marked, bench.recent()
+            carries.add((kind, marked, first.expected.carry))
+            follow = await bench.update(-5, 1, cfg, next_bank=same, reference=ramp)
+            assert follow.expected.writer == "accumulate" and follow.expected.marked, bench.recent()
+    for _ in range(FRAME):
+        await bench.clock()
+    check_duties(bench)
+    dut._log.info(f"carry after each writer (kind, marked, carry): {sorted(carries)}")
+    assert {carry for _, _, carry in carries} == {0, 1}
+
+
 @cocotb.test()
 async def test_transient_hold(dut):
     """Overrides of several updates: the integrator and the derivative state
