@@ -19,8 +19,12 @@ module evr_ref (
   `include "evr_formats.vh"
   `include "evr_states.vh"
 
-  // signed working width of the step, one sign bit and one carry bit above the reference
-  localparam integer STEP_W = EVR_REF_W + 2;
+  // target - reference, and the landing compare once it lies within one largest slew
+  localparam integer DIFF_W = EVR_REF_W + 1;
+  localparam integer NEAR_W = EVR_SLEW_W + 2;
+
+  // a step adds into the low part, and the high part takes the carry or the borrow
+  localparam integer HIGH_W = EVR_REF_W - EVR_SLEW_W;
   localparam integer PRODUCT_W = EVR_ITOT_W + EVR_LL_W + 1;
   localparam integer DROOP_W = PRODUCT_W - EVR_LL_SHIFT;
   localparam integer CODE_W = EVR_DAC_W + 2;
@@ -32,12 +36,20 @@ module evr_ref (
   localparam integer STAGE_UPD_S1 = 2;
   localparam integer STAGE_ZERO_S1 = 3;
 
+  // next reference of each ramping run state
+  localparam integer NEXT_W = 3 * EVR_REF_W;
+  localparam integer NEXT_START = 0;
+  localparam integer NEXT_TRACK = EVR_REF_W;
+  localparam integer NEXT_STOP = 2 * EVR_REF_W;
+
   // triplicated registers
-  localparam integer TMR_NUM = 4;
+  localparam integer TMR_NUM = 6;
   localparam integer TMR_REF = 0;
   localparam integer TMR_DROOP = 1;
   localparam integer TMR_DAC = 2;
   localparam integer TMR_STAGE = 3;
+  localparam integer TMR_DIFF = 4;
+  localparam integer TMR_NEXT = 5;
 
   input wire clk;
   input wire rst_n;
@@ -71,78 +83,140 @@ module evr_ref (
   assign upd_s1  = stage_q[STAGE_UPD_S1];
   assign zero_s1 = stage_q[STAGE_ZERO_S1];
 
+  // reference plus or minus a slew
+  function [EVR_REF_W-1:0] step_up;
+    input [EVR_REF_W-1:0] from;
+    input [EVR_SLEW_W-1:0] slew;
+    reg [EVR_SLEW_W:0] low;
+    reg [  HIGH_W-1:0] high;
+    begin
+      low = {1'b0, from[EVR_SLEW_W-1:0]} + {1'b0, slew};
+      high = from[EVR_REF_W-1:EVR_SLEW_W];
+      step_up = {low[EVR_SLEW_W] ? high + 1'b1 : high, low[EVR_SLEW_W-1:0]};
+    end
+  endfunction
+
+  function [EVR_REF_W-1:0] step_down;
+    input [EVR_REF_W-1:0] from;
+    input [EVR_SLEW_W-1:0] slew;
+    reg [EVR_SLEW_W:0] low;
+    reg [  HIGH_W-1:0] high;
+    begin
+      low = {1'b0, from[EVR_SLEW_W-1:0]} - {1'b0, slew};
+      high = from[EVR_REF_W-1:EVR_SLEW_W];
+      step_down = {low[EVR_SLEW_W] ? high - 1'b1 : high, low[EVR_SLEW_W-1:0]};
+    end
+  endfunction
+
   // step toward the target, landing exactly on it
-  // the landing takes the signs of target - ref - slew - 1 and ref - slew - target - 1, so that no
-  // zero detect follows the carry chains, and the sign on the far side of the target is always set
+  // it lands when -slew <= target - ref <= slew, which needs target - ref within one slew, so
+  // the compares are taken on its low bits only
   function [EVR_REF_W-1:0] ramp_toward;
     input [EVR_REF_W-1:0] from;
     input [EVR_REF_W-1:0] to;
     input [EVR_SLEW_W-1:0] slew;
-    input from_below;
-    reg [STEP_W-1:0] from_wide;
-    reg [STEP_W-1:0] to_wide;
-    reg [STEP_W-1:0] slew_wide;
-    reg [STEP_W-1:0] up_short;
-    reg [STEP_W-1:0] down_short;
+    input [DIFF_W-1:0] diff;
+    reg near;
+    reg [NEAR_W-1:0] diff_short;
+    reg [NEAR_W-1:0] slew_short;
+    reg [NEAR_W-1:0] above_room;
+    reg [NEAR_W-1:0] below_room;
     reg landed;
+    reg from_below;
     begin
-      from_wide = {2'b00, from};
-      to_wide = {2'b00, to};
-      slew_wide = {{(STEP_W - EVR_SLEW_W) {1'b0}}, slew};
-      up_short = to_wide + ~from_wide + ~slew_wide + 1'b1;
-      down_short = from_wide + ~slew_wide + ~to_wide + 1'b1;
-      landed = up_short[STEP_W-1] & down_short[STEP_W-1];
+      near = &diff[DIFF_W-1:EVR_SLEW_W] | ~|diff[DIFF_W-1:EVR_SLEW_W];
+      diff_short = {diff[EVR_SLEW_W], diff[EVR_SLEW_W:0]};
+      slew_short = {2'b00, slew};
+      above_room = slew_short - diff_short;
+      below_room = diff_short + slew_short;
+      landed = near & ~above_room[NEAR_W-1] & ~below_room[NEAR_W-1];
+      from_below = ~diff[DIFF_W-1] & |diff;
 
       if (landed) begin
         ramp_toward = to;
       end else if (from_below) begin
-        ramp_toward = from + {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
+        ramp_toward = step_up(from, slew);
       end else begin
-        ramp_toward = from - {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, slew};
+        ramp_toward = step_down(from, slew);
       end
     end
   endfunction
 
   // next reference for each run state
-  // every candidate comes from registered values, and the run state, which arrives late through
-  // the sequencer vote, only selects among them
+  // the reference and its settings move only at edge 0, so the distance to the target and then
+  // the candidates are registered in every clock, with one short carry chain in each stage, and
+  // both have settled long before the next update strobe
+  // the run state, which arrives late through the sequencer vote, only selects among the
+  // candidates, and both stages are triplicated because an upset there would move the rail
   wire [EVR_REF_W-1:0] target;
   wire [EVR_SLEW_W-1:0] start_slew;
   wire [EVR_SLEW_W-1:0] stop_slew;
-  wire below;
+  wire [DIFF_W-1:0] diff_d;
+  wire [DIFF_W-1:0] diff_q;
   wire [EVR_REF_W-1:0] start_next;
   wire [EVR_REF_W-1:0] track_next;
-  wire [EVR_REF_W-1:0] stop_slew_wide;
-  wire [EVR_REF_W-1:0] stop_step;
+  wire [EVR_SLEW_W:0] stop_room;
   wire stop_landed;
+  reg [EVR_REF_W-1:0] stop_next;
+  wire [NEXT_W-1:0] next_d;
+  wire [NEXT_W-1:0] next_q;
   reg [EVR_REF_W-1:0] ref_next;
 
   assign target = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
-  assign below = (ref_s0 < target);
+  assign diff_d = {1'b0, target} - {1'b0, ref_s0};
+
+  evr_tmr_reg #(
+      .WIDTH(DIFF_W),
+      .RESET_VALUE({DIFF_W{1'b0}})
+  ) u_diff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(diff_d),
+      .q_o(diff_q),
+      .mismatch_o(mismatch[TMR_DIFF])
+  );
 
   // a zero ramp slew would never end soft start or soft stop
-  assign start_slew = {cfg_ss_slew_i[EVR_SLEW_W-1:1], cfg_ss_slew_i[0] | ~|cfg_ss_slew_i};
-  assign stop_slew = {cfg_sd_slew_i[EVR_SLEW_W-1:1], cfg_sd_slew_i[0] | ~|cfg_sd_slew_i};
+  assign start_slew  = {cfg_ss_slew_i[EVR_SLEW_W-1:1], cfg_ss_slew_i[0] | ~|cfg_ss_slew_i};
+  assign stop_slew   = {cfg_sd_slew_i[EVR_SLEW_W-1:1], cfg_sd_slew_i[0] | ~|cfg_sd_slew_i};
 
-  assign start_next = ramp_toward(ref_s0, target, start_slew, below);
-  assign track_next = ramp_toward(ref_s0, target, cfg_dvid_slew_i, below);
+  assign start_next  = ramp_toward(ref_s0, target, start_slew, diff_q);
+  assign track_next  = ramp_toward(ref_s0, target, cfg_dvid_slew_i, diff_q);
 
-  assign stop_slew_wide = {{(EVR_REF_W - EVR_SLEW_W) {1'b0}}, stop_slew};
-  assign stop_step = ref_s0 - stop_slew_wide;
-  assign stop_landed = (ref_s0 <= stop_slew_wide);
+  assign stop_room   = {1'b0, stop_slew} - {1'b0, ref_s0[EVR_SLEW_W-1:0]};
+  assign stop_landed = ~|ref_s0[EVR_REF_W-1:EVR_SLEW_W] & ~stop_room[EVR_SLEW_W];
+
+  always @(*) begin
+    if (stop_landed) begin
+      stop_next = {EVR_REF_W{1'b0}};
+    end else begin
+      stop_next = step_down(ref_s0, stop_slew);
+    end
+  end
+
+  assign next_d[NEXT_START+:EVR_REF_W] = start_next;
+  assign next_d[NEXT_TRACK+:EVR_REF_W] = track_next;
+  assign next_d[NEXT_STOP+:EVR_REF_W]  = stop_next;
+
+  evr_tmr_reg #(
+      .WIDTH(NEXT_W),
+      .RESET_VALUE({NEXT_W{1'b0}})
+  ) u_next (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(next_d),
+      .q_o(next_q),
+      .mismatch_o(mismatch[TMR_NEXT])
+  );
 
   always @(*) begin
     case (ramp_i)
       EVR_RAMP_ZERO:  ref_next = {EVR_REF_W{1'b0}};
-      EVR_RAMP_START: ref_next = start_next;
-      EVR_RAMP_TRACK: ref_next = track_next;
-      default: begin
-        if (stop_landed) begin
-          ref_next = {EVR_REF_W{1'b0}};
-        end else begin
-          ref_next = stop_step;
-        end
-      end
+      EVR_RAMP_START: ref_next = next_q[NEXT_START+:EVR_REF_W];
+      EVR_RAMP_TRACK: ref_next = next_q[NEXT_TRACK+:EVR_REF_W];
+      default:        ref_next = next_q[NEXT_STOP+:EVR_REF_W];
     endcase
   end
 
