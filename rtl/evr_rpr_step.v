@@ -58,11 +58,18 @@ module evr_rpr_step #(
   localparam integer AD_HI_W = EVR_SCOEF_W + DHI_W;
   localparam integer LO_W = EVR_SCOEF_W + PIECE_W + 1;
   localparam integer AW_LO_R_W = LO_W - AW_SHIFT;
-  localparam integer AD_LO_R_W = LO_W - ALPHA_SHIFT;
   localparam integer AW_HI_SHIFT = PIECE_W - AW_SHIFT;
+
+  // the low piece of the derivative state is taken again in two, and the
+  // pieces are summed with the rounding at full precision at edge 2
+  localparam integer DMID_W = 5;
+  localparam integer DLOW_W = PIECE_W - DMID_W;
+  localparam integer AD_MID_W = EVR_SCOEF_W + DMID_W + 1;
+  localparam integer AD_LOW_W = EVR_SCOEF_W + DLOW_W + 1;
 
   localparam integer ISUM_W = EVR_SINTEG_W + 6;
   localparam integer DSUM_W = KD_W + 2;
+  localparam integer DFULL_W = DSUM_W + ALPHA_SHIFT;
   localparam integer D_LIMIT = 1 << (EVR_DSTATE_W - EVR_ACC_FRAC - 1);
   localparam UP = (UPPER != 0);
 
@@ -104,8 +111,10 @@ module evr_rpr_step #(
   reg de_neg_s1;
   reg signed [AD_HI_W-1:0] alpha_lo_dhi_s1;
   reg signed [AD_HI_W-1:0] alpha_up_dhi_s1;
-  reg signed [LO_W-1:0] alpha_lo_dlo_s1;
-  reg signed [LO_W-1:0] alpha_up_dlo_s1;
+  reg signed [AD_MID_W-1:0] alpha_lo_dmid_s1;
+  reg signed [AD_MID_W-1:0] alpha_up_dmid_s1;
+  reg signed [AD_LOW_W-1:0] alpha_lo_dlow_s1;
+  reg signed [AD_LOW_W-1:0] alpha_up_dlow_s1;
   reg alpha_up_pick_s1;
   reg signed [AW_HI_W-1:0] kaw_shi_s1;
   reg signed [LO_W-1:0] kaw_slo_s1;
@@ -117,9 +126,9 @@ module evr_rpr_step #(
   wire signed [ISUM_W-1:0] integ_cand;
   wire signed [ISUM_W-1:0] integ_above;
   wire signed [ISUM_W-1:0] integ_below;
-  wire signed [DSUM_W-1:0] dstate_cand;
-  wire signed [DSUM_W-1:0] dstate_above;
-  wire signed [DSUM_W-1:0] dstate_below;
+  wire signed [DFULL_W-1:0] dstate_cand;
+  wire signed [DFULL_W-1:0] dstate_above;
+  wire signed [DFULL_W-1:0] dstate_below;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // coefficient word by the sign of its operand: the lower channel takes the
@@ -226,7 +235,8 @@ module evr_rpr_step #(
   wire signed [ISUM_W-1:0] base_wide = {{(ISUM_W - EVR_SINTEG_W) {base[EVR_SINTEG_W-1]}}, base};
 
   wire signed [DHI_W-1:0] dstate_hi = dstate[SDSTATE_W-1:PIECE_W];
-  wire signed [PIECE_W:0] dstate_lo = {1'b0, dstate[PIECE_W-1:0]};
+  wire signed [DMID_W:0] dstate_mid = {1'b0, dstate[PIECE_W-1:DLOW_W]};
+  wire signed [DLOW_W:0] dstate_low = {1'b0, dstate[DLOW_W-1:0]};
   wire signed [SHI_W-1:0] saterr_hi = saterr[EVR_SATERR_W-1:PIECE_W];
   wire signed [PIECE_W:0] saterr_lo = {1'b0, saterr[PIECE_W-1:0]};
 
@@ -241,8 +251,10 @@ module evr_rpr_step #(
       de_neg_s1 <= 1'b0;
       alpha_lo_dhi_s1 <= {AD_HI_W{1'b0}};
       alpha_up_dhi_s1 <= {AD_HI_W{1'b0}};
-      alpha_lo_dlo_s1 <= {LO_W{1'b0}};
-      alpha_up_dlo_s1 <= {LO_W{1'b0}};
+      alpha_lo_dmid_s1 <= {AD_MID_W{1'b0}};
+      alpha_up_dmid_s1 <= {AD_MID_W{1'b0}};
+      alpha_lo_dlow_s1 <= {AD_LOW_W{1'b0}};
+      alpha_up_dlow_s1 <= {AD_LOW_W{1'b0}};
       alpha_up_pick_s1 <= 1'b0;
       kaw_shi_s1 <= {AW_HI_W{1'b0}};
       kaw_slo_s1 <= {LO_W{1'b0}};
@@ -257,8 +269,10 @@ module evr_rpr_step #(
       de_neg_s1 <= err < ep;
       alpha_lo_dhi_s1 <= alpha_lo_word * dstate_hi;
       alpha_up_dhi_s1 <= alpha_up_word * dstate_hi;
-      alpha_lo_dlo_s1 <= alpha_lo_word * dstate_lo;
-      alpha_up_dlo_s1 <= alpha_up_word * dstate_lo;
+      alpha_lo_dmid_s1 <= alpha_lo_word * dstate_mid;
+      alpha_up_dmid_s1 <= alpha_up_word * dstate_mid;
+      alpha_lo_dlow_s1 <= alpha_lo_word * dstate_low;
+      alpha_up_dlow_s1 <= alpha_up_word * dstate_low;
       alpha_up_pick_s1 <= dstate[SDSTATE_W-1] ^ UP;
       kaw_shi_s1 <= kaw_word * saterr_hi;
       kaw_slo_s1 <= kaw_word * saterr_lo;
@@ -324,14 +338,21 @@ module evr_rpr_step #(
 
   // edge 2: derivative filter, saturated beside the add. Both alpha
   // products are registered and the sign of the state picks one here, so
-  // that synthesis cannot share one multiplier behind the pick.
+  // that synthesis cannot share one multiplier behind the pick. The sum is
+  // formed with the 9 bits below the binary point of the alpha term, and the
+  // upper channel adds 2^9 - 1 there, so that the floor of the sum rounds
+  // the alpha term as rnd_x does and no detect of the low bits is needed.
   wire signed [AD_HI_W-1:0] alpha_dhi_s1 = alpha_up_pick_s1 ? alpha_up_dhi_s1 : alpha_lo_dhi_s1;
-  wire signed [LO_W-1:0] alpha_dlo_s1 = alpha_up_pick_s1 ? alpha_up_dlo_s1 : alpha_lo_dlo_s1;
-  wire signed [DSUM_W-1:0] alpha_hi_term = {
-    {(DSUM_W - AD_HI_W) {alpha_dhi_s1[AD_HI_W-1]}}, alpha_dhi_s1
+  wire signed [AD_MID_W-1:0] alpha_dmid_s1 = alpha_up_pick_s1 ? alpha_up_dmid_s1 : alpha_lo_dmid_s1;
+  wire signed [AD_LOW_W-1:0] alpha_dlow_s1 = alpha_up_pick_s1 ? alpha_up_dlow_s1 : alpha_lo_dlow_s1;
+  wire signed [DFULL_W-1:0] alpha_hi_term = {
+    {(DFULL_W - AD_HI_W - ALPHA_SHIFT) {alpha_dhi_s1[AD_HI_W-1]}}, alpha_dhi_s1, {ALPHA_SHIFT{1'b0}}
   };
-  wire signed [DSUM_W-1:0] alpha_lo_term = {
-    {(DSUM_W - AD_LO_R_W) {alpha_dlo_s1[LO_W-1]}}, alpha_dlo_s1[LO_W-1:ALPHA_SHIFT]
+  wire signed [DFULL_W-1:0] alpha_mid_term = {
+    {(DFULL_W - AD_MID_W - DLOW_W) {alpha_dmid_s1[AD_MID_W-1]}}, alpha_dmid_s1, {DLOW_W{1'b0}}
+  };
+  wire signed [DFULL_W-1:0] alpha_low_term = {
+    {(DFULL_W - AD_LOW_W) {alpha_dlow_s1[AD_LOW_W-1]}}, alpha_dlow_s1
   };
   // kd x (e - ep) is taken as two products with each word, and the word is
   // picked afterwards by the sign of e - ep, so that neither a subtract nor
@@ -339,30 +360,39 @@ module evr_rpr_step #(
   wire kd_take_up = de_neg_s1 ^ UP;
   wire signed [KE_W-1:0] kd_e = kd_take_up ? kd_up_e_s1 : kd_lo_e_s1;
   wire signed [KE_W-1:0] kd_ep = kd_take_up ? kd_up_ep_s1 : kd_lo_ep_s1;
-  wire signed [DSUM_W-1:0] kd_term = {
-    {(DSUM_W - KE_W - D_SHIFT) {kd_e[KE_W-1]}}, kd_e, {D_SHIFT{1'b0}}
+  wire signed [DFULL_W-1:0] kd_term = {
+    {(DFULL_W - KE_W - D_SHIFT - ALPHA_SHIFT) {kd_e[KE_W-1]}},
+    kd_e,
+    {(D_SHIFT + ALPHA_SHIFT) {1'b0}}
   };
-  wire signed [DSUM_W-1:0] kd_prev_term = {
-    {(DSUM_W - KE_W - D_SHIFT) {kd_ep[KE_W-1]}}, kd_ep, {D_SHIFT{1'b0}}
+  wire signed [DFULL_W-1:0] kd_prev_term = {
+    {(DFULL_W - KE_W - D_SHIFT - ALPHA_SHIFT) {kd_ep[KE_W-1]}},
+    kd_ep,
+    {(D_SHIFT + ALPHA_SHIFT) {1'b0}}
   };
-  wire signed [DSUM_W-1:0] d_round = {{(DSUM_W - 1) {1'b0}}, UP && |alpha_dlo_s1[ALPHA_SHIFT-1:0]};
+  wire signed [DFULL_W-1:0] d_frac_max = {{(DFULL_W - ALPHA_SHIFT) {1'b0}}, {ALPHA_SHIFT{1'b1}}};
+  wire signed [DFULL_W-1:0] d_round = UP ? d_frac_max : {DFULL_W{1'b0}};
   wire signed [DSUM_W-1:0] d_limit = D_LIMIT[DSUM_W-1:0];
+  wire signed [DFULL_W-1:0] d_limit_full = {d_limit, {ALPHA_SHIFT{1'b0}}};
 
-  assign dstate_cand  = alpha_hi_term + alpha_lo_term + kd_term - kd_prev_term + d_round;
-  assign dstate_above = d_limit - alpha_hi_term - alpha_lo_term - kd_term + kd_prev_term - d_round;
-  assign dstate_below = alpha_hi_term + alpha_lo_term + kd_term - kd_prev_term + d_round + d_limit;
+  assign dstate_cand = alpha_hi_term + alpha_mid_term + alpha_low_term + kd_term - kd_prev_term
+      + d_round;
+  assign dstate_above = d_limit_full + d_frac_max - alpha_hi_term - alpha_mid_term - alpha_low_term
+      - kd_term + kd_prev_term - d_round;
+  assign dstate_below = alpha_hi_term + alpha_mid_term + alpha_low_term + kd_term - kd_prev_term
+      + d_round + d_limit_full;
 
   always @(*) begin
     if (!run_s0_i) begin
       dstate_next_o = {SDSTATE_W{1'b0}};
     end else if (hold_s0_i) begin
       dstate_next_o = dstate;
-    end else if (dstate_above[DSUM_W-1]) begin
+    end else if (dstate_above[DFULL_W-1]) begin
       dstate_next_o = d_limit[SDSTATE_W-1:0];
-    end else if (dstate_below[DSUM_W-1]) begin
+    end else if (dstate_below[DFULL_W-1]) begin
       dstate_next_o = -d_limit[SDSTATE_W-1:0];
     end else begin
-      dstate_next_o = dstate_cand[SDSTATE_W-1:0];
+      dstate_next_o = dstate_cand[ALPHA_SHIFT+SDSTATE_W-1:ALPHA_SHIFT];
     end
   end
 
