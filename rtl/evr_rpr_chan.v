@@ -185,9 +185,7 @@ module evr_rpr_chan #(
   reg signed [EVR_SINTEG_W-1:0] recomp;
 
   // pipeline
-  reg signed [KE_W-1:0] kp_lo_e_s1;
-  reg signed [KE_W-1:0] kp_up_e_s1;
-  reg kp_up_pick_s1;
+  reg signed [KE_W-1:0] kp_e_s1;
   reg u_crossed_s1;
   reg signed [UROOM_W-1:0] proom_hi_s2;
   reg signed [UROOM_W-1:0] proom_lo_s2;
@@ -316,27 +314,18 @@ module evr_rpr_chan #(
   end
 
   // edge 1: proportional product
-  // the product is taken with each word and the word is picked by the sign of e at edge 2, so
-  // that no pick sits in front of the multiply
   wire signed [  EVR_ERR_W-1:0] err = err_s0;
-  wire signed [EVR_SCOEF_W-1:0] skp_lo = cfg_skp_lo_i;
-  wire signed [EVR_SCOEF_W-1:0] skp_up = cfg_skp_up_i;
+  wire signed [EVR_SCOEF_W-1:0] kp_word = pick(cfg_skp_lo_i, cfg_skp_up_i, err[EVR_ERR_W-1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kp_lo_e_s1 <= {KE_W{1'b0}};
-      kp_up_e_s1 <= {KE_W{1'b0}};
-      kp_up_pick_s1 <= 1'b0;
+      kp_e_s1 <= {KE_W{1'b0}};
       u_crossed_s1 <= 1'b0;
     end else if (upd_s0_i) begin
-      kp_lo_e_s1 <= skp_lo * err;
-      kp_up_e_s1 <= skp_up * err;
-      kp_up_pick_s1 <= err[EVR_ERR_W-1] ^ UP;
+      kp_e_s1 <= kp_word * err;
       u_crossed_s1 <= cfg_umin_i > cfg_umax_i;
     end
   end
-
-  wire signed [KE_W-1:0] kp_e_s1 = kp_up_pick_s1 ? kp_up_e_s1 : kp_lo_e_s1;
 
   // edges 1 and 2: windup guard, integrator and derivative step
   evr_rpr_step #(
