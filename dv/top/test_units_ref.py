@@ -50,9 +50,12 @@ def check_reference(env, dut):
         f"{len(check.mismatches)} command and {len(check.apb_mismatches)} register mismatches\n{check.report()}"
 
     # the DAC pin in the clock after each model change at edge 0 + 2
+    # the check models only the updates whose edge 0 lies at or before its horizon, so the pin is
+    # compared up to edge 0 + 2 of the last of them, where a later update could first move it
     changes = model.timeline.get("DAC", [])
     trace = dict(env.dac_trace)
-    last = max(trace)
+    horizon = env.clock - check.TRIM_LATENCY - 2
+    last = min(max(trace), horizon + 2)
     compared = 0
     for index, (edge, value) in enumerate(changes):
         following = changes[index + 1][0] if index + 1 < len(changes) else last + 1
