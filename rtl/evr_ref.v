@@ -36,20 +36,13 @@ module evr_ref (
   localparam integer STAGE_UPD_S1 = 2;
   localparam integer STAGE_ZERO_S1 = 3;
 
-  // next reference of each ramping run state
-  localparam integer NEXT_W = 3 * EVR_REF_W;
-  localparam integer NEXT_START = 0;
-  localparam integer NEXT_TRACK = EVR_REF_W;
-  localparam integer NEXT_STOP = 2 * EVR_REF_W;
-
   // triplicated registers
-  localparam integer TMR_NUM = 6;
+  localparam integer TMR_NUM = 5;
   localparam integer TMR_REF = 0;
   localparam integer TMR_DROOP = 1;
   localparam integer TMR_DAC = 2;
   localparam integer TMR_STAGE = 3;
   localparam integer TMR_DIFF = 4;
-  localparam integer TMR_NEXT = 5;
 
   input wire clk;
   input wire rst_n;
@@ -143,11 +136,10 @@ module evr_ref (
   endfunction
 
   // next reference for each run state
-  // the reference and its settings move only at edge 0, so the distance to the target and then
-  // the candidates are registered in every clock, with one short carry chain in each stage, and
-  // both have settled long before the next update strobe
-  // the run state, which arrives late through the sequencer vote, only selects among the
-  // candidates, and both stages are triplicated because an upset there would move the rail
+  // the reference and its settings move only at edge 0, so the distance to the target is
+  // registered in every clock and has settled long before the next update strobe, and the
+  // landing compares and the steps behind it are each one carry chain of the slew width
+  // the distance is triplicated, because an upset in it before edge 0 would move the rail
   wire [EVR_REF_W-1:0] target;
   wire [EVR_SLEW_W-1:0] start_slew;
   wire [EVR_SLEW_W-1:0] stop_slew;
@@ -158,8 +150,6 @@ module evr_ref (
   wire [EVR_SLEW_W:0] stop_room;
   wire stop_landed;
   reg [EVR_REF_W-1:0] stop_next;
-  wire [NEXT_W-1:0] next_d;
-  wire [NEXT_W-1:0] next_q;
   reg [EVR_REF_W-1:0] ref_next;
 
   assign target = {cfg_vid_i, {EVR_REF_FRAC_W{1'b0}}};
@@ -195,28 +185,12 @@ module evr_ref (
     end
   end
 
-  assign next_d[NEXT_START+:EVR_REF_W] = start_next;
-  assign next_d[NEXT_TRACK+:EVR_REF_W] = track_next;
-  assign next_d[NEXT_STOP+:EVR_REF_W]  = stop_next;
-
-  evr_tmr_reg #(
-      .WIDTH(NEXT_W),
-      .RESET_VALUE({NEXT_W{1'b0}})
-  ) u_next (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en_i(1'b1),
-      .d_i(next_d),
-      .q_o(next_q),
-      .mismatch_o(mismatch[TMR_NEXT])
-  );
-
   always @(*) begin
     case (ramp_i)
       EVR_RAMP_ZERO:  ref_next = {EVR_REF_W{1'b0}};
-      EVR_RAMP_START: ref_next = next_q[NEXT_START+:EVR_REF_W];
-      EVR_RAMP_TRACK: ref_next = next_q[NEXT_TRACK+:EVR_REF_W];
-      default:        ref_next = next_q[NEXT_STOP+:EVR_REF_W];
+      EVR_RAMP_START: ref_next = start_next;
+      EVR_RAMP_TRACK: ref_next = track_next;
+      default:        ref_next = stop_next;
     endcase
   end
 
