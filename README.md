@@ -84,8 +84,8 @@ otherwise.
 | The same on a second seed | no target | 100% (147 masked, 80 masked and flagged, 73 detected, 0 missed) over 5,399 flip-flop bits, worst 2.91 mV, no return needed, the three extra tables 25 of 25 each, on the design of the previous release | `make test BENCH=upsets_second` |
 | Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 3.61 mV on the design of an earlier release (`u_pid.kd_eprev_s1` bit 12, during the phase-move ramp); 2.91 mV on the second seed of the previous release | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV in those runs | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +36.3 ps (met), 146,290 cells, 23,189 flops, 21,953 um2 | `make synth` |
-| Setup slack, minimal build | 0 ps or more | +123.5 ps (met), 108,114 cells, 17,299 flops | `make synth SYNTH_BUILD=minimal` |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +56.5 ps (met), 146,641 cells, 23,326 flops, 22,036 um2 | `make synth` |
+| Setup slack, minimal build | 0 ps or more | +189.3 ps (met), 108,360 cells, 17,386 flops | `make synth SYNTH_BUILD=minimal` |
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds | `make synth` (`SYNTH_BUILD=minimal`) |
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +112.5 ps slow (`evr_regs`), worst hold +26.9 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports; one run of `make pnr` on the design before the last changes of four units (1 h 19 min, two cores per layout on a shared machine of 8) and those four units again on the design as delivered; figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
@@ -236,7 +236,7 @@ this list holds missed targets and open review rows.
 - Layout: `make pnr` ran as one target only on the design before the last changes of `evr_pid`, `evr_rpr`, `evr_adc_if` and `evr_phmgr` (1 h 19 min on a shared machine of 8 cores, two per layout; every unit and the netlist test passed). Those four units were laid out again by their own targets on the design as delivered and passed, and the netlist test ran again on its netlist (`make pnr-netlist`: both tests passed, power good 23.8 us after the enable and a Vout peak of 0.7631 V). `evr_top` itself is not laid out.
 - `make ci` took 48 min in the fresh-clone run of `.ci/run` on 8 cores, with synthesis, layout, the netlist test and an upset campaign running beside it, against the aim of half an hour.
 - The upset campaign on the seed of the target (`make upsets`) did not finish: on the design before the guard band (one compare constant in the writer and the shadow step) it ran the 50 steady and 49 of the 50 DVID upsets in 84 minutes, all masked or detected (45 masked, 21 masked and flagged, 33 detected), worst 1.51 mV, and the load-step and phase-move upsets did not run. The target figures below come from the design before this release, and the second seed was not run on this one.
-- Synthesis meets the clock in both builds, but the default build by only 36.3 ps with no spare time in the layout estimate, on the reference of `evr_ref` and the edge-1 products of a shadow channel (`make synth`), while results move by about 100 ps between runs in which only another unit changed (82.5 ps and 50.7 ps on the two designs before the last change of the windup guard). Those paths have not been restructured.
+- Synthesis meets the clock in both builds with spare time in the layout estimate (37 ps and 34 ps), but two endpoints of the default build lie within 100 ps of the clock (`make synth`): the parity of the edge-2 group of `evr_pid` behind the windup guard mark (+56.5 ps) and the integral trim of `evr_bal` (+66.6 ps). Results move by more than 100 ps between runs in which only another unit changed, as `syn/README.rst` shows, and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the windup guard (DR-65 to DR-74) after its RTL.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
 - Scripts in `dv/scripts/` and `tools/` hold 1,851 lines against an aim of about half the 2,296 before the last cut.
