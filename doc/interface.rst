@@ -1159,7 +1159,10 @@ so that the ramp always ends. ``LOADLINE`` values above 256 are used as
 written. ``WARN.TMR`` also records a mismatch in these registers.
 The reference, the droop and the DAC code are held in triplicated registers,
 because an upset in them would move the rail in a way that the error, the
-shadow channels and the ADC cross-check would all follow.
+shadow channels and the ADC cross-check would all follow. The distance from
+the reference to the target, which the ramps compare with the slew, is
+registered in every clock and triplicated as well, so ``WARN.TMR`` also
+records a mismatch in it.
 
 DVID transitions
 ----------------
