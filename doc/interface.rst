@@ -289,7 +289,8 @@ each clamped to its code range and rounded to the nearest code:
 Reference DAC
 -------------
 
-``dac_code_o`` is the reference in 0.5 mV steps. The DAC output is taken as
+``dac_code_o`` is the reference in 0.5 mV steps, with the dither offset of
+"Dither". The DAC output is taken as
 settled in the clock after the code changes. The code changes at most once
 per update, at edge 2 (see the update pipeline).
 
@@ -349,6 +350,15 @@ Numeric formats
    * - reference R
      - 28
      - unsigned, 12 integer bits of DAC code and 16 fraction bits
+   * - dither offset a
+     - 3
+     - signed DAC steps, -2 to +2
+   * - correction word y
+     - 10
+     - signed, error LSB with 8 fraction bits, -461 to 461
+   * - canceller entry T
+     - 16
+     - signed, error LSB with 12 fraction bits
    * - slew step
      - 18
      - unsigned, DAC codes x 2^-16 per update (1 mV/us is 6291, 40 mV/us
@@ -416,12 +426,12 @@ is not reported.
    * - Edge
      - Work
    * - 0
-     - error code captured; applied registers, reciprocal of Vin and a
-       landing commit loaded; reference stepped
+     - error code and correction word captured; applied registers,
+       reciprocal of Vin and a landing commit loaded; reference stepped
    * - 1
      - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s[n-1] and
-       alpha·D[n-1]; shadow products; integrator room to its limits; rail
-       and range flags
+       alpha·D[n-1], and products Kp·y, Ki·y, Kd·y and Kd·y[n-1]; shadow
+       products; integrator room to its limits; rail and range flags
    * - 2
      - integrator increment, derivative partial sums, output-clamp room;
        feed-forward factor; DAC code loaded
@@ -525,9 +535,12 @@ when lo exceeds hi.
 .. code-block:: text
 
    de[n] = e[n] - e[n-1]
-   P[n]  = (Kp * e[n]) << 10
-   D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
-   k[n]  = (Ki * e[n]) << 2,  or (Ki * e[n]) >>> 1 on a marked update
+   dy[n] = y[n] - y[n-1]
+   P[n]  = ((Kp * e[n]) << 10) - ((Kp * y[n]) << 2)
+   D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10)
+                 - ((Kd * dy[n]) << 2))
+   k[n]  = (((Ki * e[n]) << 8) - Ki * y[n]) >>> 6,
+           or >>> 9 instead of >>> 6 on a marked update
    I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
@@ -536,6 +549,10 @@ when lo exceeds hi.
    uf[n] = uc[n] >>> 14
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
+e[n] is the error code and y[n] the correction word of the update (see
+"Error correction"), so the compensator acts on the corrected error
+x[n] = e[n] - y[n] / 256. With y at 0 the equations are those of the error
+code alone. The products Kd·dy[n] are formed as Kd·y[n] and Kd·y[n-1].
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
 input w[n] is s[n-1]. The integrator writers below replace both. The integral
 step k[n] is cut to one eighth, rounded toward minus infinity, on an update
@@ -546,13 +563,13 @@ step, therefore does not wind the integrator against the error, while an
 integrator that runs into the clamp behind a held error is still pulled back.
 Two fraction
 bits of the clamped sum reach the feed-forward multiply, so the rounding error
-of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
-every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
+of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] and y[n-1]
+are updated on every update and reset to 0. If UMIN exceeds UMAX the output clamp gives
 UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
 Out of saturation, and on updates that the windup guard does not mark, the
 path is linear, with the transfer function
-Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from e to u. The duty
+Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1) from x to u. The duty
 stays within 2 LSB of a float64 evaluation of it, times f/16384.
 
 Integrator writers
@@ -573,8 +590,9 @@ clock of ``adc_upd``. The first row that applies decides.
        s[n] = 0, no accumulate
    * - shadow rollback
      - a rollback request is pending
-     - B[n] = the requested integrator, w[n] = 0, and D[n-1] and e[n-1]
-       replaced by the requested derivative state and error
+     - B[n] = the requested integrator, w[n] = 0, and D[n-1], e[n-1] and
+       y[n-1] replaced by the requested derivative state, error and
+       correction
    * - transient hand-back
      - ``tre_handback`` is high
      - B[n] = ``tre_preset``, w[n] = 0
@@ -586,24 +604,27 @@ clock of ``adc_upd``. The first row that applies decides.
      - B[n] = I[n-1], w[n] = s[n-1]
 
 A pulse on ``rpr_rollback`` records a rollback request together with the
-values on ``rpr_rollback_integ``, ``rpr_rollback_dstate`` and
-``rpr_rollback_err`` in the same clock. The request is taken at the next
-edge 0, which includes the edge 0 right after a pulse in the clock of
-``adc_upd``, and a later pulse before that edge replaces all three values. A
+values on ``rpr_rollback_integ``, ``rpr_rollback_dstate``,
+``rpr_rollback_err`` and ``rpr_rollback_corr`` in the same clock. The request
+is taken at the next edge 0, which includes the edge 0 right after a pulse in
+the clock of ``adc_upd``, and a later pulse before that edge replaces all four
+values. A
 request that loses to the start value is dropped as a whole.
 ``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed values in the
 integrator format, ``rpr_rollback_dstate`` is a 34-bit signed value in the
-derivative-state format and ``rpr_rollback_err`` is an error code. Every base
+derivative-state format, ``rpr_rollback_err`` is an error code and
+``rpr_rollback_corr`` a correction word. Every base
 passes through the integrator clamp, so I[n] stays within the limits whatever
 value a writer supplies. The saturation error s[n-1] belongs to a command that
 was formed from another integrator, so it is not carried into a written base.
 
-A rollback replaces the derivative state and the previous error together with
-the integrator. The derivative state decays only by alpha per update, so an
-upset in it, or in e[n-1], which the next de[n] carries into it, would keep the
-command outside the shadow bounds for many updates after an integrator-only
-rollback. The replaced D[n-1] and e[n-1] are used by update n as on any other
-update, including the transient hold, which keeps the replaced D[n-1].
+A rollback replaces the derivative state and the previous error and
+correction together with the integrator. The derivative state decays only by
+alpha per update, so an upset in it, or in e[n-1] or y[n-1], which the next
+de[n] or dy[n] carries into it, would keep the command outside the shadow
+bounds for many updates after an integrator-only rollback. The replaced
+D[n-1], e[n-1] and y[n-1] are used by update n as on any other update,
+including the transient hold, which keeps the replaced D[n-1].
 
 Windup guard
 ------------
@@ -706,8 +727,8 @@ While ``tre_active`` is high in the clock of ``adc_upd``, update n holds the
 loop state. The writer is still chosen as above, but the Ki and Kaw terms are
 left out, so I[n] = clamp(B[n], IMIN << 16, IMAX << 16), and the derivative
 state is kept, D[n] = D[n-1]. The start value outranks the hold. The previous
-error e[n-1] is still updated, so the first update after the override sees
-the difference from the last sample taken during it.
+error e[n-1] and correction y[n-1] are still updated, so the first update
+after the override sees the difference from the last sample taken during it.
 
 The command of a held update is formed as usual from P[n], the held I[n] and
 D[n], the output clamp and the feed-forward factor, and s[n] is computed from
@@ -728,7 +749,8 @@ the spare clocks of that frame evr_pid forms
 .. code-block:: text
 
    vc[n] = clamp(v[n], UMIN << 16, UMAX << 16)
-   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10), IMIN' << 16, IMAX' << 16)
+   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10) + ((Kp' * y[n]) << 2),
+                 IMIN' << 16, IMAX' << 16)
 
 and update n+1, if no writer above applies, takes B[n+1] = R[n] with
 w[n+1] = 0. The anti-windup input is zero because vc[n] already holds the
@@ -749,7 +771,8 @@ inside the output clamp.
    * - 4 of update n
      - v[n] = P[n] + I[n] beside its room to UMAX and UMIN
    * - 5
-     - vc[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that clock
+     - vc[n], and Kp' x e[n] and Kp' x y[n] with ``cfg_next_kp`` as held in
+       that clock
    * - 6
      - room from vc[n] to IMAX' << 16 and to IMIN' << 16
    * - 7
@@ -792,8 +815,8 @@ Table indexes 60 to 63 are never addressed.
 Outputs
 -------
 
-The previous error loads at edge 1, and also at edge 0 of a rollback update,
-which loads the requested error. The run state, the Vin code and the
+The previous error and correction load at edge 1, and also at edge 0 of a
+rollback update, which loads the requested ones. The run state, the Vin code and the
 writer inputs are sampled at edge 0. Every output below is 0 from reset until
 the first update loads it.
 
@@ -813,6 +836,10 @@ the first update loads it.
      - D[n], signed Q18.16; on a rollback update the requested derivative
        state from edge 0 to edge 3
      - edge 3, and edge 0 of a rollback update
+   * - ``pid_corr_s0``
+     - 10
+     - y[n], the main's capture of ``adc_err_corr``
+     - edge 0
    * - ``pid_saterr``
      - 18
      - s[n], signed duty LSB
@@ -885,14 +912,15 @@ writer block ``u_writer``.
      - Registers
    * - edge 0
      - every edge 0
-     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
+     - ``run_s0``, ``corr_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
        ``u_ff.u_factor.recip_ok_s0``
    * - previous error
      - edge 1, and edge 0 of a rollback update
-     - ``err_prev``
+     - ``err_prev``, ``corr_prev``
    * - edge 1, each register a group of its own
      - every edge 1
-     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
+     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``, ``kp_y_s1``,
+       ``ki_y_s1``, ``kd_y_s1``, ``kd_yprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
        ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
        ``u_ff.u_factor.ffprod_hi_s1``, ``u_ff.u_factor.ffprod_lo_s1``,
@@ -939,10 +967,10 @@ writer block ``u_writer``.
      - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
        every edge 0, which clears them
      - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
-       ``u_writer.rollback_err``
+       ``u_writer.rollback_err``, ``u_writer.rollback_corr``
    * - recompute
      - edges 5, 6 and 7
-     - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
+     - ``u_writer.diff_s5``, ``u_writer.kpe_s5``, ``u_writer.kpy_s5`` (edge 5),
        ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
        ``u_writer.recompute_o`` (edge 7), one parity bit per edge
    * - guard flags
@@ -1002,15 +1030,17 @@ The reference R moves at edge 0 of every update according to the run state.
 SOFT_START ends when R equals the target, and SOFT_STOP ends when R is zero.
 If R is above the target at the start of SOFT_START it moves down by the same
 step. The droop (Itot x LOADLINE) >>> 12 is registered at edge 1, with Itot as
-loaded at edge 0, and at edge 2 the DAC code loads
-clamp(R[27:16] - droop, 0, 4095). An update taken in OFF, HICCUP or FAULT loads DAC code 0 at its edge 2,
-whatever the droop. In SOFT_STOP with R at zero the droop still applies. A
+loaded at edge 0, and at edge 2 the base code loads
+clamp(R[27:16] - droop, 0, 4095) and the DAC code loads the base code plus
+the dither offset of "Dither". An update taken in OFF, HICCUP or FAULT loads
+base and DAC code 0 at its edge 2, whatever the droop. In SOFT_STOP with R at zero the droop still applies. A
 ``DVID_SLEW`` of 0 holds R, while an ``SS_SLEW`` or ``SD_SLEW`` of 0 acts as 1
 so that the ramp always ends. ``LOADLINE`` values above 256 are used as
 written. ``WARN.TMR`` also records a mismatch in these registers.
-The reference, the droop and the DAC code are held in triplicated registers,
-because an upset in them would move the rail in a way that the error, the
-shadow channels and the ADC cross-check would all follow.
+The reference, the droop, the base code, the DAC code, the dither offset and
+the dither state are held in triplicated registers, because an upset in them
+would move the rail in a way that the error, the shadow channels and the ADC
+cross-check would all follow.
 
 DVID transitions
 ----------------
@@ -1060,6 +1090,490 @@ only about 68 A/us at 0.85 V, so an upward ramp at that slew always ends with
 an overshoot. The bound of 30 mV leaves 20 mV to the reset ``OV.LIMIT`` of
 900 mV at the end of the upward ramp.
 
+Error correction
+================
+
+The phases start every P/N clocks and the error converter samples every 16
+clocks. The reset period of 416 clocks is 26 frames, so every sample falls on
+the same point of the period in every period, and from three phases up the
+slots sit off the sample grid (0, 4, 8 and 12 clocks off at eight phases).
+The output ripple is smaller than one error code. Without correction the code
+of a sample therefore depends on the DC level and on a ripple position that
+is fixed per slot, and P and D turn it into a difference of several hundred
+duty LSB between the commands that end the pulses of different slots, more
+than the balance trim can hold (see "Slot spread"). Two mechanisms take that
+difference out of the error before the compensator:
+
+* A subtractive dither. evr_ref adds an offset of -2 to +2 DAC steps to the
+  DAC code, and every user of the error code takes the same offset out
+  again, so the mean of the corrected code follows the output linearly
+  whatever the DC level.
+* A ripple canceller. evr_adc_if learns the corrected code at each sample
+  position of the period and takes out the part that differs from the mean
+  of the positions, which is the sampled ripple.
+
+Every conversion of the error converter carries a correction word y, fixed
+at its start:
+
+.. code-block:: text
+
+   y = o(a) + c
+   x = e - y / 256
+
+a is the dither offset of the DAC code at the start, o(a) its offset word and
+c the canceller correction of the start. The main compensator and both
+shadow channels use the corrected error x in place of the error code e in P,
+I and D (see "Main compensator" and "Channel arithmetic"). With
+``PHASE_CFG.DITHER`` and ``PHASE_CFG.CANCEL`` clear, a, c and y are 0 and the
+compensator acts on e.
+
+The windup guard, the transient engine, the rail and range checks and the
+error cross-check read the error code e itself. The dither moves the error
+that the transient engine sees by at most 0.8 LSB and its two-sample slope by
+at most 1.6 LSB, against the reset levels of 20 and 40 and slopes of 24.
+
+Dither
+------
+
+evr_ref holds an 8-bit LFSR state s. At edge 2 of every update in which the
+run state is SOFT_START, REGULATE or SOFT_STOP and ``PHASE_CFG.DITHER`` is
+set, it forms
+
+.. code-block:: text
+
+   base = clamp(R[27:16] - droop, 0, 4095)
+   r    = ((5 * s) >> 8) - 2
+   DAC  = clamp(base + r, 0, 4095)
+   a    = DAC - base
+
+loads base, DAC and a, and steps s to {s[6:0], s[7] ^ s[5] ^ s[4] ^ s[3]}.
+On any other update the DAC code loads base (0 in OFF, HICCUP and FAULT), a
+loads 0 and s holds. s resets to 1 and a and base to 0. s never reaches 0
+in a fault-free run, and a voted s of 0 loads 1 at the next edge 2.
+
+The LFSR repeats after 255 steps, and (5 s) >> 8 takes each value from 0 to 4
+exactly 51 times in that cycle, so the offsets -2 to +2 are equally likely.
+255 and the 26 frames of the reset period are coprime, so in 255 periods
+every sample position of the period meets every state once.
+
+The DAC step is 2/5 of an error LSB, so the five offsets place the
+thresholds of the error converter at five points spread evenly over one code.
+The offset word is a in error LSB with 8 fraction bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - a
+     - -2
+     - -1
+     - 0
+     - 1
+     - 2
+   * - o(a)
+     - -205
+     - -102
+     - 0
+     - 102
+     - 205
+
+Averaged over the five offsets, e - o(a) / 256 is within 0.1 LSB of the
+error before the converter, plus the rounding of o. a is the offset that the
+DAC code carries, so a clamp of the DAC code at 0 or 4095 shortens the offset
+that is taken out as well.
+
+Power good compares Vout with the base code (``ref_dac_base``), so the dither
+does not move its window. ``dac_code_o`` and the live ``DAC`` register carry
+the DAC code with its offset, and the Vout loop follows R, because the
+compensator takes the offset out.
+
+Ripple canceller
+----------------
+
+The canceller is the block ``u_adc_if.u_ripple`` of evr_adc_if, present in
+both builds. The main compensator and both shadow channels read its result
+alike, so every register of it is triplicated (``evr_tmr_reg``, each copy
+rewritten with the voted value every clock), and a copy that differs sets
+``WARN.TMR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Content
+   * - ``u_table``
+     - 26 x 16
+     - entries T[0] to T[25], signed, 12 fraction bits of an error LSB
+   * - ``u_position``
+     - 5
+     - q, the position of the next error start
+   * - ``u_pending``
+     - 22
+     - pending write: [21] valid, [20:16] position p, [15:0] value d
+   * - ``u_code``
+     - 18
+     - the canceller's own capture at edge 0: [17] learn, [16:12] position p
+       and [11:9] offset a of the answered start, [8:0] error code e
+   * - ``u_held``
+     - 13
+     - [12:9] active count and [8:0] applied period, as at the last start
+   * - ``u_sum``, ``u_mean``, ``u_corr``
+     - 21, 16, 10
+     - S, M and C below
+
+The canceller is active while ``PHASE_CFG.CANCEL`` is set and the applied
+``PWM_PERIOD.PERIOD`` is a multiple of 16 from 32 to 416. It then uses
+K = PERIOD / 16 positions. At a period that is not a multiple of 16 the
+sample grid moves against the slots from period to period, so the position
+of a slot on the ripple is not fixed. Periods of 432 to 496 that are
+multiples of 16 are not covered, and at those the slot bias is not removed.
+
+In every clock the three pipeline registers load from the voted registers as
+they stood in the clock before:
+
+.. code-block:: text
+
+   S = T[0] + ... + T[K-1]
+   M = (S * RECIP[K]) >>> 16          RECIP[K] = floor(65536 / K + 1/2)
+   C = clamp((T[q] - M) >>> 4, -256, 256)
+
+RECIP is a constant table for K from 2 to 26. C follows a change of the
+table or of q within three clocks. Every register of the canceller and every
+tracker copy of a, c and p resets to 0, so the first corrections after reset
+are 0.
+
+At every error start (frame count 0) the following take effect at the start
+edge:
+
+#. The tracker entry of the start in evr_adc_if loads a (``ref_dac_offset``),
+   c = C and p = q, each in three copies, beside the DAC code that it already
+   holds for the cross-check.
+#. The canceller clears when it is not active, when the run state is not
+   REGULATE, or when ``phmgr_count`` or the applied period differs from the
+   value in ``u_held``. A clear loads 0 into every entry, the pending write
+   and q.
+#. Otherwise a valid pending write moves one entry,
+   T[p] = T[p] + ((d - T[p]) >>> 5), the pending write loads 0, and q steps
+   to (q + 1) mod K.
+#. ``u_held`` loads the active count and the applied period.
+
+The table changes only at starts, and C settles in three clocks, so the c of
+a start holds every write made at earlier starts and not the write made at
+its own start.
+
+At edge 0 of every update ``u_code`` loads the error code from the pins, p
+and a from the bitwise majority of the three copies of the answered entry,
+and the learn flag, which is set when the run state is REGULATE and
+``tre_active`` is low in the clock of ``adc_upd``. At edge 1 the pending write
+loads from ``u_code``:
+
+.. code-block:: text
+
+   d     = (e << 12) - (o(a) << 4)
+   valid = learn and active and abs(e) <= 2
+
+A pending write that has not reached a start by the next edge 1 (an error
+latency of 15 clocks or more) is replaced. An error code of more than 2 LSB
+comes from a load event, a ramp or soft start and not from the ripple, so it
+is not learnt. A conversion that times out has no update and no write, and
+the positions still step with the starts.
+
+Each entry learns with a time constant of 32 periods (40 us at the reset
+period). After a clear the corrections are 0 until the entries have learnt
+the ripple again, and for about that time after a phase is added or dropped
+the slots carry the bias of the design without the canceller.
+
+In the linear range the canceller is a comb with a notch at every harmonic
+of the switching frequency except DC. On the loop model of the reset banks,
+at a latency of 8 and of 9 clocks, it lowers the phase margin at every count
+by at most 0.3 degrees (to 45.5 degrees from three phases up) and the gain
+margin to no less than 18.6 dB, against the limits of 45 degrees and 6 dB
+(``python dv/model/slot_spread.py --margins``).
+
+Correction word
+---------------
+
+In the clock of an accepted error valid strobe, evr_adc_if presents the
+correction word of the answered start on ``adc_err_corr``:
+
+.. code-block:: text
+
+   y = o(maj(a)) + maj(c)
+
+where maj is the bitwise majority of the three copies in the tracker entry.
+The main compensator loads y into ``u_pid.corr_s0`` at edge 0 together with
+the code, and each shadow channel loads it into its own ``corr_s0``. In a
+fault-free run the three captures hold the same y.
+
+Because y is fixed at the start, before the code arrives, its products are
+formed at edge 1 beside those of the code and join the sums of edges 2 and
+4 as one more operand. The latency from the error valid strobe to the PWM
+load stays at nine clocks in the default build and eight in the minimal
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Work
+   * - start edge
+     - the converter samples Vout against the DAC code with offset a; the
+       tracker entry loads a, c and p; the pending write of an earlier update
+       is applied or the table is cleared; q steps
+   * - edge 0
+     - code and y captured by the main and each channel; ``u_code`` loaded
+   * - edge 1
+     - Kp·y, Ki·y, Kd·y and Kd·y[n-1] in the main, the channel products of
+       y; pending write loaded
+   * - edge 2
+     - base, DAC code and a of the next start loaded; s steps
+   * - three clocks after a start
+     - S, M and C follow the table
+
+The nets between units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Width
+     - From, to
+     - Meaning
+   * - ``ref_dac_offset``
+     - 3
+     - evr_ref, evr_adc_if
+     - voted a of the DAC code on ``dac_code_o``
+   * - ``ref_dac_base``
+     - 12
+     - evr_ref, evr_prot
+     - voted base code, for power good
+   * - ``adc_err_corr``
+     - 10
+     - evr_adc_if, evr_pid, evr_rpr
+     - y of the answered start, valid in the clock of the accepted strobe
+   * - ``pid_corr_s0``
+     - 10
+     - evr_pid, evr_rpr
+     - the main's capture of y, read only in the majorities of the
+       previous correction
+   * - ``rpr_rollback_corr``
+     - 10
+     - evr_rpr, evr_pid
+     - previous correction loaded with a rollback
+   * - ``adc_tmr_err``
+     - 1
+     - evr_adc_if, evr_regs, evr_tlm
+     - mismatch between the copies of a canceller register, or between the
+       tracker copies of a, c and p of the answered entry
+
+``phmgr_count`` and the applied ``PWM_PERIOD`` and ``PHASE_CFG`` words also
+reach evr_adc_if.
+
+Upsets
+------
+
+An upset of one copy of a triplicated register is outvoted in the clock it
+occurs and repaired at the next edge. The three tracker copies of a, c and p
+are not rewritten, but they are read only through their majority and the
+entry reloads at a later start. Neither kind moves the DAC code, y or the
+table. The single registers behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and when the bit is inverted
+     - Outcome
+   * - ``u_pid.corr_s0``, between edge 0 and edge 1
+     - The main's P, I and D move by the changed y, up to Kp + Kd times 2 LSB
+       for the sign bit. A command that leaves the bounds is a violation
+       with mid passed, and the parity group reports the upset at edge 6,
+       so the state-error repair restores the main from the shadow. A small
+       change stays inside the bounds and is repaired the same way
+   * - ``u_pid.corr_s0``, from edge 1 to the next edge 0
+     - Reported by the parity group and repaired, with no change of the
+       command of the update, except on an update that announces a
+       recompute, where R takes the changed y at edge 5 and the next update
+       can be a violation
+   * - ``u_pid.corr_prev``
+     - As ``err_prev``: dy of the next update is wrong, the command can
+       leave the bounds, and the parity group reports it for the repair
+   * - ``u_pid.kp_y_s1``, ``ki_y_s1``, ``kd_y_s1``, ``kd_yprev_s1``
+     - As the other edge-1 products: each is its own parity group
+   * - ``u_pid.u_writer.rollback_corr``, ``u_pid.u_writer.kpy_s5``
+     - As the other registers of their parity groups (rollback values,
+       recompute)
+   * - ``u_lower.corr_s0`` or ``u_upper.corr_s0``, between edge 0 and
+       edge 1
+     - The channel's P, I and D move. Moved toward the other channel the
+       pair is inverted, and moved away it is wide or still holds the main,
+       so the vote passes m, with ``WARN.REJECT`` and a re-anchor of both
+       channels on a rejected pair. A re-anchor loads the majority of the
+       previous correction
+   * - ``u_lower.corr_s0`` or ``u_upper.corr_s0``, from edge 1 to the next
+       edge 0
+     - Masked, except on an update that announces a recompute, where P'_x
+       and so the other channel's R_x take it, and the next vote is a
+       rejection or a violation
+   * - ``u_lower.corr_prev`` or ``u_upper.corr_prev``
+     - The channel's dy of the next update is wrong, which is rejected,
+       inside the bounds or masked like an upset of ep
+   * - a channel register that holds a product or sum with a term of y
+     - As the channel's other registers of the same stage: the pair is
+       rejected and re-anchored, still holds the main, or is masked
+
+An upset of the LFSR state, of a, of the base code or of the DAC code lands in
+one of three copies and is outvoted. None of the new registers adds a path
+by which a single upset moves the main and both channels together.
+
+Slot spread
+-----------
+
+The slot spread at a phase count is the largest difference between two
+slots of the on-time averaged over 255 periods, in duty LSB, for the command
+of the loop without balance trim. It is found by the model
+``dv/model/slot_spread.py`` in two ways, each at a latency from the error
+valid strobe to the PWM load of 8 and of 9 clocks and with the reset bank of
+the count:
+
+* Sweep. The output is held at a DC level and the ripple of the plant at
+  equal duties is added. The DC level takes 20 points across one error code
+  and the sample grid each of its 16 clock positions against the period.
+  P and D run without the loop, with the integrator held.
+* Loop. The loop is closed on the plant at 10 A and 37.5 A per phase, and
+  the sample grid takes 8 positions against the period. The loop sets the DC
+  level.
+
+The trim reaches 61/1024 of the command, about 198 duty LSB at 0.75 V. The
+spread of the loop must stay at or below half of that (99 duty LSB) and that
+of the sweep at or below two thirds (132 duty LSB), so that at least a third
+of the reach is left for the mismatch of the board in every case. The sweep
+forces DC levels that the loop does not hold, so its bound is the looser one.
+
+The spread in duty LSB at each phase count, for the design without
+correction, for the correction chosen, and for the mechanisms that were
+studied and not chosen:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correction, method
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - none, sweep
+     - 0
+     - 16
+     - 1044
+     - 792
+     - 652
+     - 528
+     - 456
+     - 408
+   * - none, loop
+     - 0
+     - 58
+     - 494
+     - 419
+     - 379
+     - 288
+     - 274
+     - 187
+   * - boxcar, sweep
+     - 0
+     - 16
+     - 152
+     - 196
+     - 152
+     - 144
+     - 116
+     - 104
+   * - boxcar, loop
+     - 0
+     - 58
+     - 7
+     - 6
+     - 8
+     - 3
+     - 1
+     - 0
+   * - dither, sweep
+     - 0
+     - 3
+     - 380
+     - 234
+     - 204
+     - 164
+     - 135
+     - 117
+   * - dither, loop
+     - 0
+     - 49
+     - 228
+     - 188
+     - 152
+     - 121
+     - 108
+     - 87
+   * - canceller, sweep
+     - 0
+     - 0
+     - 26
+     - 20
+     - 18
+     - 13
+     - 12
+     - 11
+   * - canceller, loop
+     - 0
+     - 39
+     - 165
+     - 108
+     - 108
+     - 82
+     - 83
+     - 52
+   * - dither and canceller, sweep
+     - 0
+     - 7
+     - 122
+     - 92
+     - 69
+     - 54
+     - 46
+     - 42
+   * - dither and canceller, loop
+     - 0
+     - 32
+     - 69
+     - 65
+     - 59
+     - 44
+     - 42
+     - 34
+
+The design without correction passes the trim reach from three phases up.
+The dither alone leaves the part of the ripple that P and D pass linearly.
+The canceller alone must learn the ripple again whenever the DC level moves
+across a threshold of the converter, which the integrator does every few
+periods without the dither, and it leaves up to 165 duty LSB in the loop.
+A boxcar of up to eight samples in front of P and D (8 samples at three,
+four and six to eight phases and 5 at five, the lengths with the least sweep
+spread) holds the loop well inside the bound, but it lowers the phase margin
+of the reset banks to 33 to 39 degrees against the limit of 45. Banks that met the
+limit with it would have a lower crossover and a larger load-step
+deviation. The dither and canceller together stay inside both bounds at
+every count and keep the margins.
+
+``make test BENCH=model`` checks the sweep of every count and the loop at
+three and eight phases with the dither and canceller against these bounds
+(``test_slot_spread.py``). The full table is printed by
+``python dv/model/slot_spread.py --loop``.
+
 ADC checks
 ==========
 
@@ -1081,9 +1595,9 @@ ADC checks
        (0 acts as 1), raise the ADC fault, cause TAG
    * - cross-check
      - in REGULATE, per frame, with e the error code, v the Vout code of the
-       same start and d the DAC code at that start: fail when
-       abs(5e - 2(d - v)) > 5 x ``ADC_CFG.XCHK_TOL``. A frame with e at a
-       rail is skipped and a pass clears the count
+       same start and d the DAC code at that start, dither offset included:
+       fail when abs(5e - 2(d - v)) > 5 x ``ADC_CFG.XCHK_TOL``. A frame
+       with e at a rail is skipped and a pass clears the count
      - ``ADC_CFG.XCHK_COUNT`` consecutive fails (0 acts as 1) raise the ADC
        fault, cause XCHECK
    * - repetition
@@ -2048,7 +2562,7 @@ write of one to their ``FAULT`` bit while enable is low, or by reset. A clear
 written while enable is high is ignored. ``FAULT.RPR`` clears by a write of
 one whatever the enable.
 
-Power good is asserted in REGULATE once abs(Vout - DAC code) <=
+Power good is asserted in REGULATE once abs(Vout - base code) <=
 ``PGOOD.WINDOW`` has held for ``PGOOD.DELAY`` consecutive Vout samples. It
 drops in the clock after a Vout sample leaves the window, after REGULATE is
 left, or after any shutdown fault.
@@ -2070,7 +2584,8 @@ OFF to SOFT_START.
 
 Power good counts only Vout samples taken while the run state is REGULATE
 before and after the sampling edge. A difference equal to the window is
-inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
+inside it, a delay of 0 acts as 1, and the comparison uses the base code
+(``ref_dac_base``, the DAC code without its dither offset, see "Dither") in
 the clock of the sample.
 
 The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
@@ -3039,8 +3554,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [17:0] integrator start value, signed duty LSB
    * - 0x15C
      - PHASE_CFG
-     - 0x4FF
-     - [7:0] INSTALLED, [8] MANAGE, [9] ROTATE, [10] BALANCE, [11] DIODE
+     - 0x34FF
+     - [7:0] INSTALLED, [8] MANAGE, [9] ROTATE, [10] BALANCE, [11] DIODE,
+       [12] DITHER, [13] CANCEL (see "Error correction")
    * - 0x160
      - PH_TIMING
      - 0x51610823
@@ -3414,6 +3930,9 @@ bits.
    * - bounds L, U
      - 18
      - signed duty word
+   * - correction word y, previous correction yp
+     - 10
+     - as in the main, error LSB with 8 fraction bits
 
 The shadow coefficients are derived at commit by evr_regs, as given under
 "Coefficient banks", and reach evr_rpr as applied registers at the same edge
@@ -3438,17 +3957,21 @@ infinity in the upper channel:
    rnd_lo(a, k)  = a >>> k
    rnd_up(a, k)  = -((-a) >>> k)
 
-On update n, with e = e[n], ep the previous error of the channel, s_x the
-saturation error held by the channel and B_x the integrator base (see
-"Integrator writers"):
+On update n, with e = e[n], y = y[n], ep and yp the previous error and
+correction of the channel, s_x the saturation error held by the channel and
+B_x the integrator base (see "Integrator writers"), and with x' naming the
+other channel:
 
 .. code-block:: text
 
    de      = e - ep
-   P_x     = 4 * pick_x(SKP, e) * e
+   dy      = y - yp
+   P_x     = 4 * pick_x(SKP, e) * e + rnd_x(-4 * pick_x'(SKP, y) * y, 8)
    D_x[n]  = clamp(rnd_x(pick_x(SALPHA, D_x[n-1]) * D_x[n-1], 9)
-                   + 4 * pick_x(SKD, de) * de,  -2^17, 2^17)
-   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, g)
+                   + 4 * pick_x(SKD, de) * de
+                   + rnd_x(-4 * pick_x'(SKD, dy) * dy, 8),  -2^17, 2^17)
+   I_x[n]  = clamp(B_x + rnd_x((pick_x(SKI, e) * e << 8)
+                               - pick_x'(SKI, y) * y, g + 8)
                    + rnd_x(pick_x(SKAW, s_x) * s_x, 6),  IMIN, IMAX)
    u_x     = P_x + I_x[n] + D_x[n]
    uc_x    = clamp(u_x, UMIN, UMAX)
@@ -3459,7 +3982,13 @@ saturation error held by the channel and B_x the integrator base (see
    s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
-as in the main. Each product is formed exactly and rounded once. The shift g
+as in the main. Each product is formed exactly and rounded once. The terms
+of y are subtracted, so each takes its coefficient word by the rule of the
+other channel. The main forms K·x as K·e - K·y/256 with one K, and the
+channels bound the two terms apart, so the interval of P is wider than that
+of Kp·x by at most 4 abs(y) / 256 duty LSB and one rounding step (about 9),
+that of D by 4 abs(dy) / 256 and one step (about 16), and that of I by about
+one step. The shift g
 of the integral step is 6, or 9 on an update that the channel's windup guard
 marks. Each channel runs the windup guard of the main (see "Windup guard"
 of the main compensator) with its own G, S and mark, from its own e, its own
@@ -3473,9 +4002,10 @@ clamp error of P + I and so subtracts P. f is the feed-forward factor, which
 each channel forms again from its own capture of the Vin code and the ``FF``
 settings by the rule under "Feed-forward", at the same edges as the main, so
 an upset in the main's factor shows as a violation. e is the channel's own
-capture of the error code (see "Shadow inputs").
+capture of the error code and y its own capture of the correction word (see
+"Shadow inputs").
 
-ep is set to e at edge 1 of every update. While the run state is not
+ep and yp are set to e and y at edge 1 of every update. While the run state is not
 SOFT_START, REGULATE or SOFT_STOP at edge 0, the update sets
 I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
 errors it produces are 0. u_x, uc_x and duty_x are still formed from these
@@ -3505,6 +4035,12 @@ fault-free run they hold exactly the values that the main reads.
      - as ``err_s0``, a second copy that halves the load of the code at
        edge 1 (its reset value is all ones)
      - edge 1 (SKD products)
+   * - ``corr_s0`` (10 bits)
+     - from ``adc_err_corr`` at edge 0, with ``err_s0``
+     - edge 1 (products of y, yp) and edge 3 (P'_x)
+   * - ``corr_prev`` (10 bits)
+     - yp, from ``corr_s0`` at edge 1, and by a re-anchor
+     - edge 1 (SKD product of dy)
    * - ``vin_s0`` (10 bits)
      - from ``adc_vin_code_i`` as registered in the clock of the Vin strobe,
        at the edge after each Vin strobe that evr_adc_if accepts
@@ -3533,8 +4069,12 @@ samples from ``adc_vin`` at edge 0.
 The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
 the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
 which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
-All three are e[n] in a fault-free run, and a single upset in any one of them
-is outvoted.
+The main's capture of the correction word ``pid_corr_s0`` likewise reaches it
+only through the majority of the two channels' yp and ``pid_corr_s0``, which
+is the yp of a re-anchor and ``rpr_rollback_corr``. All three are e[n], or
+y[n], in a fault-free run, and a single upset in any one of them is
+outvoted. The upsets of ``corr_s0`` and ``corr_prev`` are given under
+"Error correction".
 
 The table gives the outcome of an inverted sign bit (bit 8) or top magnitude
 bit (bit 7) of a captured error code and of an inverted top bit (bit 9) of a
@@ -3638,14 +4178,14 @@ term is taken from the other channel:
 
 .. code-block:: text
 
-   P'_x = 4 * pick_x(SKP', e[n]) * e[n]
+   P'_x = 4 * pick_x(SKP', e[n]) * e[n] + rnd_x(-4 * pick_x'(SKP', y[n]) * y[n], 8)
    R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
-The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
-IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
+The main does the same with R[n] of "Continuity recompute", where vc[n] is the
+clamp of P[n] + I[n]. Note that
 the clamped sum is the channel's own P + I, not the mixed sum m_x of the
 anti-windup, because R rises with P while the anti-windup falls with it.
 
@@ -3666,6 +4206,7 @@ channels load at edge 8:
    D_up = -((-pid_dstate) >>> 16)
    s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
    ep   = maj(ep of lower, ep of upper, adc_err_s0)
+   yp   = maj(yp of lower, yp of upper, pid_corr_s0)
    R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
@@ -3681,7 +4222,7 @@ command. It is caught on the next update instead of being carried into both
 channels.
 
 In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
-ep and R_x are copied as they stand at edge 8.
+ep, yp and R_x are copied as they stand at edge 8.
 
 Bounds and vote
 ---------------
@@ -3842,12 +4383,13 @@ update and hold until the next request:
                          ((R_lo + R_up) >>> 1) << 16    recompute high
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
    rpr_rollback_err    = maj(ep of lower, ep of upper, adc_err_s0)
+   rpr_rollback_corr   = maj(yp of lower, yp of upper, pid_corr_s0)
 
-The main uses them as its integrator base, D[n-1] and e[n-1] of the next
-update, and both channels take the same integrator and derivative midpoints,
+The main uses them as its integrator base, D[n-1], e[n-1] and y[n-1] of the
+next update, and both channels take the same integrator and derivative midpoints,
 so the main state of the next update is the shadow's midpoint state and the
-main is again inside the bounds. The channels keep their own ep, which equals
-``rpr_rollback_err`` in a fault-free run. In a fault-free run the saturation
+main is again inside the bounds. The channels keep their own ep and yp, which
+equal ``rpr_rollback_err`` and ``rpr_rollback_corr`` in a fault-free run. In a fault-free run the saturation
 of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
 2^-16 below the channels, and the guard covers it.
 
@@ -3978,11 +4520,12 @@ Timing
    * - Edge
      - Work in evr_rpr
    * - 0
-     - error code captured and run and hold copied in each channel; writer
-       decided; base B_x loaded; reciprocal for f
+     - error code and correction word captured and run and hold copied in
+       each channel; writer decided; base B_x loaded; reciprocal for f
    * - 1
-     - products of both channels; integrator room to its limits; ep; Vin
-       capture into the reciprocal table of each channel
+     - products of both channels, those of y and dy beside those of e and
+       de; integrator room to its limits; ep and yp; Vin capture into the
+       reciprocal table of each channel
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
        from P_x to the output limits; f of each channel
@@ -4050,6 +4593,16 @@ there.
      - 9
      - ``adc_err_s0``, the main's captured error code, read only in the
        majorities of ep
+   * - ``adc_err_corr_i``
+     - in
+     - 10
+     - ``adc_err_corr``, the correction word of the answered start, captured
+       by each channel at edge 0
+   * - ``corr_s0_i``
+     - in
+     - 10
+     - ``pid_corr_s0``, the main's captured correction word, read only in
+       the majorities of yp
    * - ``adc_vin_code_i``
      - in
      - 10
@@ -4133,10 +4686,12 @@ there.
      - out
      - 1, 36
      - rollback request and the integrator it loads
-   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``
+   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``,
+       ``rpr_rollback_corr_o``
      - out
-     - 34, 9
-     - derivative state and previous error that the rollback loads
+     - 34, 9, 10
+     - derivative state, previous error and previous correction that the
+       rollback loads
    * - ``rpr_lock_o``
      - out
      - 1
@@ -4224,9 +4779,11 @@ at the nominal Vin, in duty words:
 .. code-block:: text
 
    2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
+           + 4 abs(y) / 256 + 4 abs(dy) / 256 + 3
 
 The reset P and D words differ by one (4 duty LSB per error LSB), and every
-other term adds one rounding step. In saturation the anti-windup adds about
+other term adds one rounding step. The terms of y add at most about 26 duty
+LSB (abs(y) up to 461, abs(dy) up to 922). In saturation the anti-windup adds about
 abs(s) / 64 for the interval of the SKAW words and KAW times the width of the
 mixed sums. Because every fault-free update re-anchors, this is the width of
 every fault-free pair. On the 0 to 150 A step at 1 A/ns the output
@@ -4301,6 +4858,18 @@ both builds:
      - the main derivative state register D, 34 bits, signed Q18.16
    * - ``u_pid.err_prev``
      - the main previous error e[n-1], 9 bits
+   * - ``u_pid.corr_s0``, ``u_pid.corr_prev``
+     - the main correction word y[n] and previous correction y[n-1], 10 bits
+       each
+   * - ``g_rpr.u_rpr.u_lower.corr_s0``, ``g_rpr.u_rpr.u_upper.corr_s0``,
+       ``g_rpr.u_rpr.u_lower.corr_prev``, ``g_rpr.u_rpr.u_upper.corr_prev``
+     - channel captures of the correction word and channel yp
+   * - ``u_adc_if.u_ripple.u_table``, ``u_position``, ``u_pending``,
+       ``u_code``, ``u_held``, ``u_sum``, ``u_mean``, ``u_corr``
+     - the canceller's triplicated registers (see "Ripple canceller"),
+       present in both builds
+   * - ``adc_err_corr``
+     - the correction word of the answered start
 
 A deposit into a channel integrator after edge 2 is carried into the next
 update. ``pid_integ`` and ``pid_dstate`` are nets driven from ``u_pid.integ``
@@ -4639,15 +5208,13 @@ phase resistance R (1.2 A at 0.75 V and 0.3 mOhm for half a step).
 Because the reset period is 26 frames, the error samples fall on the same
 clocks of the period in every period, and each slot is governed by the
 commands of the same frames. A sample taken within about four clocks of a
-phase's rising edge sees the valley of the output ripple, where the error code
-is often one code higher than between edges. The command formed from that
-sample reaches the PWM registers at edge 9 of its update, during the pulse of
-the phase that has just risen, and it sets the trailing edge of that pulse
-unless a later load comes before the pulse ends. At eight phases this holds
-for slots 0 and 4 (offset 0 modulo 16) and slots 3 and 7 (offset 12 modulo
-16), so without trim these slots carry more current than slots 2, 5 and 6. The
-trim has to hold this difference, which changes with the load and with the
-error code on which the output settles.
+phase's rising edge sees the valley of the output ripple, and the command
+formed from it reaches the PWM registers during the pulse of the phase that
+has just risen and sets its trailing edge. The error correction (see "Error
+correction") takes the resulting slot bias out of the command, so the trim
+holds the mismatch of the board and the slot spread of "Slot spread". The
+canceller clears at every add and drop, and for about 40 us after it the
+slots carry the bias of the design without the canceller.
 After an add the added phase starts near 0 A and every trim runs to its limit
 while it catches up, so the difference shows until the trims leave the limit,
 and the integral trim then removes what the proportional trim leaves.
