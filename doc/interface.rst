@@ -539,8 +539,10 @@ when lo exceeds hi.
    P[n]  = ((Kp * e[n]) << 10) - ((Kp * y[n]) << 2)
    D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10)
                  - ((Kd * dy[n]) << 2))
-   k[n]  = (((Ki * e[n]) << 8) - Ki * y[n]) >>> 6,
-           or >>> 9 instead of >>> 6 on a marked update
+   t[n]  = ((Ki * e[n]) << 11) - ((Ki * y[n]) << 3) + kc[n-1],
+           or ((Ki * e[n]) << 8) - Ki * y[n] + kc[n-1] on a marked update
+   k[n]  = t[n] >>> 9
+   kc[n] = t[n] - (k[n] << 9)
    I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
@@ -553,10 +555,21 @@ e[n] is the error code and y[n] the correction word of the update (see
 "Error correction"), so the compensator acts on the corrected error
 x[n] = e[n] - y[n] / 256. With y at 0 the equations are those of the error
 code alone. The products Kd·dy[n] are formed as Kd·y[n] and Kd·y[n-1].
+
+kc[n] is the carry of the integral step, 0 to 511 in units of 2^-25 duty LSB,
+which holds the part of a 2^-16 duty LSB that the step dropped. It is added
+to the next step, so the sum of the integral steps stays within 2^-16 duty
+LSB of the exact sum and the integrator does not drift from a float64
+evaluation, whatever the error and correction words. With y at 0 and no
+marked update, kc stays 0 and k[n] is (Ki * e[n]) << 2. kc is 0 from reset
+and after a start-value update, and a held update (see Transient hold)
+leaves it unchanged. Every other writer keeps it, because the step is still
+added to the written base.
+
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
 input w[n] is s[n-1]. The integrator writers below replace both. The integral
-step k[n] is cut to one eighth, rounded toward minus infinity, on an update
-that the windup guard marks (see Windup guard). The
+step k[n] is cut to one eighth on an update that the windup guard marks (see
+Windup guard), with its dropped bits carried like those of any other step. The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
@@ -936,6 +949,10 @@ writer block ``u_writer``.
      - every edge 3
      - ``integ``, ``u_ff.u_factor.recip_next``,
        ``u_ff.u_factor.recip_next_ok``
+   * - integral carry
+     - edge 2 of every update that takes the Ki term, and of a start-value
+       update
+     - ``integ_carry`` (kc)
    * - derivative state
      - edge 3, and edge 0 of a rollback update
      - ``dstate``
@@ -1106,8 +1123,8 @@ difference out of the error before the compensator:
 
 * A subtractive dither. evr_ref adds an offset of -2 to +2 DAC steps to the
   DAC code, and every user of the error code takes the same offset out
-  again, so the mean of the corrected code follows the output linearly
-  whatever the DC level.
+  again (except for a code at a rail, see "Correction word"), so the mean of
+  the corrected code follows the output linearly whatever the DC level.
 * A ripple canceller. evr_adc_if learns the corrected code at each sample
   position of the period and takes out the part that differs from the mean
   of the positions, which is the sampled ripple.
@@ -1302,8 +1319,11 @@ correction word of the answered start on ``adc_err_corr``:
 
 where maj is the bitwise majority of the three copies in the tracker entry.
 The main compensator loads y into ``u_pid.corr_s0`` at edge 0 together with
-the code, and each shadow channel loads it into its own ``corr_s0``. In a
-fault-free run the three captures hold the same y.
+the code, and each shadow channel loads it into its own ``corr_s0``. Each of
+the three loads 0 instead when the code at the pins in that clock is at a
+rail (-256 or +255). The converter clips such a code, so it does not carry
+the dither offset, and a correction would move x while the code stands still.
+In a fault-free run the three captures hold the same y.
 
 Because y is fixed at the start, before the code arrives, its products are
 formed at edge 1 beside those of the code and join the sums of edges 2 and
@@ -1404,26 +1424,37 @@ table. The single registers behave as follows.
        recompute)
    * - ``u_lower.corr_s0`` or ``u_upper.corr_s0``, between edge 0 and
        edge 1
-     - The channel's P, I and D move. Moved toward the other channel the
-       pair is inverted, and moved away it is wide or still holds the main,
-       so the vote passes m, with ``WARN.REJECT`` and a re-anchor of both
-       channels on a rejected pair. A re-anchor loads the majority of the
-       previous correction
+     - The channel's P, I and D move, by about 1.5 (eight phases) to 4 (three
+       phases) duty LSB per unit of y with the reset banks. A move away from
+       the other channel makes the pair wide or still holds the main, and a
+       move across the other channel's command inverts the pair, so the vote
+       passes m, with ``WARN.REJECT`` and a re-anchor of both channels on a
+       rejected pair. A move toward the main by more than GUARD that does
+       not invert the pair (about 70 to 145 duty LSB on a steady pair, bit
+       5 or 6 of y with the reset banks) puts m outside the bounds, and the
+       vote is a violation that passes mid for that update. On the next
+       update yp carries the wrong y, dy moves the channel back and the pair
+       holds the main again, so one violation results and no rollback. A
+       re-anchor loads the majority of the previous correction. P'_x takes
+       yv, so the recompute is not moved
    * - ``u_lower.corr_s0`` or ``u_upper.corr_s0``, from edge 1 to the next
        edge 0
-     - Masked, except on an update that announces a recompute, where P'_x
-       and so the other channel's R_x take it, and the next vote is a
-       rejection or a violation
+     - Masked. P'_x reads y only through yv
    * - ``u_lower.corr_prev`` or ``u_upper.corr_prev``
-     - The channel's dy of the next update is wrong, which is rejected,
-       inside the bounds or masked like an upset of ep
+     - The channel's dy of the next update is wrong. As for ``corr_s0``,
+       the vote is a rejection, inside the bounds, masked, or, for a move
+       toward the main by more than GUARD, one violation
    * - a channel register that holds a product or sum with a term of y
      - As the channel's other registers of the same stage: the pair is
        rejected and re-anchored, still holds the main, or is masked
 
 An upset of the LFSR state, of a, of the base code or of the DAC code lands in
-one of three copies and is outvoted. None of the new registers adds a path
-by which a single upset moves the main and both channels together.
+one of three copies and is outvoted. An upset of ``u_pid.integ_carry`` moves
+the integrator by less than 2^-16 duty LSB, and its parity group reports it
+for the repair. None of the new registers adds a path by which a single
+upset moves the main and both channels together, and every upset of one is
+masked or detected (a rejection, a violation or a parity report) within the
+update it hits or the next.
 
 Slot spread
 -----------
@@ -3993,9 +4024,10 @@ of the integral step is 6, or 9 on an update that the channel's windup guard
 marks. Each channel runs the windup guard of the main (see "Windup guard"
 of the main compensator) with its own G, S and mark, from its own e, its own
 run flag and its own copies of the three flags, so in a fault-free run both
-channels mark exactly the updates that the main marks. The cut main step
-(Ki * e) >>> 1 then lies between the two channel steps, because the shift by
-9 divides by the same 2^17 and rounds outward in each channel. The
+channels mark exactly the updates that the main marks. The main's step k[n],
+cut or not and with its carry, then lies between the two channel steps,
+because it is the exact step rounded to 2^-16 duty LSB, and the channels
+round the same quotient outward to whole duty LSB. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
 clamp error of P + I and so subtracts P. f is the feed-forward factor, which
@@ -4036,8 +4068,9 @@ fault-free run they hold exactly the values that the main reads.
        edge 1 (its reset value is all ones)
      - edge 1 (SKD products)
    * - ``corr_s0`` (10 bits)
-     - from ``adc_err_corr`` at edge 0, with ``err_s0``
-     - edge 1 (products of y, yp) and edge 3 (P'_x)
+     - from ``adc_err_corr`` at edge 0, with ``err_s0``, or 0 for a code at
+       a rail
+     - edge 1 (products of y, yp) and edge 3 (yv of P'_x in both channels)
    * - ``corr_prev`` (10 bits)
      - yp, from ``corr_s0`` at edge 1, and by a re-anchor
      - edge 1 (SKD product of dy)
@@ -4178,12 +4211,16 @@ term is taken from the other channel:
 
 .. code-block:: text
 
-   P'_x = 4 * pick_x(SKP', e[n]) * e[n] + rnd_x(-4 * pick_x'(SKP', y[n]) * y[n], 8)
+   P'_x = 4 * pick_x(SKP', e[n]) * e[n] + rnd_x(-4 * pick_x'(SKP', yv) * yv, 8)
+   yv   = maj(corr_s0 of lower, corr_s0 of upper, pid_corr_s0)
    R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
 SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
+yv is the bitwise majority of the three captures of y as they stand at edge
+3, formed in each channel without a register of its own, so an upset of one
+capture cannot reach the other channel's R_x through P'_x.
 The main does the same with R[n] of "Continuity recompute", where vc[n] is the
 clamp of P[n] + I[n]. Note that
 the clamped sum is the channel's own P + I, not the mixed sum m_x of the
