@@ -29,7 +29,12 @@ DR-61 came after it. Rows DR-65 to DR-74 come from a review of the windup
 guard, made from the requirements and the specification without the RTL.
 Their cases were run through the guard's reference model, and those of
 DR-65 and DR-72 also through the compensator and shadow models in open
-loop. A row whose fix reads
+loop. Rows DR-96 to DR-99 come from a review of the error correction (the
+dither on the DAC code and the ripple canceller), made from the
+requirements and the changed specification text only, before any RTL of it
+was written. Their cases were worked from the specification's formulas, and
+the DVID ramps were also run on the plant with a compensator written
+independently from the changed equations. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -763,8 +768,11 @@ yet. Those rows are also in the known-issues list of the README.
        the -61 limit in part of the time, against the -4 to +4 that the
        board's mismatch needs.
      - medium
-     - Open. The integral trim removes the steady part only. The cause in
-       the command timing of the PWM channels is not removed.
+     - Open. The integral trim removes the steady part only. The error
+       correction of the specification ("Error correction": a subtractive
+       dither on the DAC code and a ripple canceller) takes the slot bias out
+       of the command, with a slot spread on the loop model of at most 69
+       duty LSB against 494 without it. Its RTL is not written.
      - ``sharing::test_shares_after_load_step``,
        ``sharing::test_ramp_phase_peaks`` (both listed)
    * - DR-53
@@ -1090,3 +1098,71 @@ yet. Those rows are also in the known-issues list of the README.
        counter-swing to 10.99 mV against 10 mV.
      - ``phase_events_min::test_dvid_crossing_shed_during_release``,
        ``test_windup_guard::test_far_error_on_the_other_side_ends_a_ramp_guard``
+   * - DR-96
+     - The integral step of the corrected error, (((Ki·e) << 8) - Ki·y) >>> 6
+       (>>> 9 when marked), drops its low bits toward minus infinity on every
+       update, while (Ki·e) << 2 was exact. With e at 0, DITHER set and y
+       running through the offset words, the integrator loses 0.400 of
+       2^-16 duty LSB per update on average at banks 1 to 7 (bank 0, KI
+       8192, is exact), so the duty is 2 LSB from a float64 evaluation after
+       about 15.7 ms of unsaturated regulation, and the requirement of 2 LSB
+       out of saturation is not met.
+     - medium
+     - The step carries its dropped bits: kc, 9 bits in units of 2^-25 duty
+       LSB, is added to the next step, marked or not, so the sum of the
+       steps stays within 2^-16 duty LSB of the exact sum. kc is its own
+       parity group, 0 after a start-value update and held on a held update
+       ("Main compensator"). The channels round outward and are unchanged.
+     - no test yet: the float check of the main over 20 ms of steady
+       regulation with DITHER and CANCEL set, at banks 2 and 7
+   * - DR-97
+     - An upset of a channel's capture of the correction word (or of its
+       previous correction) that moves the channel toward the main by more
+       than GUARD without inverting the pair gives a violation, which the
+       outcome table left out. Bank 7, e = 0, y[n-1] = 0, y[n] = 102: bit 6
+       of ``u_lower.corr_s0`` inverted between edge 0 and edge 1 gives y =
+       38, the lower command rises by 99 duty LSB, L is m + 31 and U about
+       m + 68, so mid (about m + 50) is passed for one update. The band is
+       bit 6 of y at banks 0 and 5 to 7 and bit 5 at banks 1 to 4 on a
+       steady pair.
+     - medium
+     - The outcome table under "Upsets" of "Error correction" now gives the
+       violation: one violation with mid passed, and the pair closes on the
+       next update, so no rollback follows. A violation is a detection.
+     - no test yet: every bit of both channels' ``corr_s0`` and
+       ``corr_prev`` at e = 0 with y of +-102 and +-205, at banks 2 and 7,
+       against an upset-free twin
+   * - DR-98
+     - At an error rail the converter clips the code, so it does not carry
+       the dither offset, but y still subtracted o(a) and c. With the code
+       held at -256 or +255, x jitters by up to 0.8 LSB from the dither and
+       up to 1 LSB from c, D takes kicks of Kd/64 x 1.6 LSB per update from
+       dy alone (574 duty LSB at bank 7 to 1476 at bank 2), and leaves the
+       rail with a random residue of about 205 (bank 7) to 527 (bank 2) duty
+       LSB rms, where the design without correction holds 0. This is the
+       corner case of codes at the window rail while the integrator is
+       clamped.
+     - low
+     - The main and each channel capture y as 0 when the code at the pins
+       is at a rail ("Correction word"), with the rail test beside the
+       capture, so the latency is unchanged.
+     - no test yet: the rail corner case at every bank with DITHER and
+       CANCEL set, D and the command against the model through the release
+       from the rail
+   * - DR-99
+     - The integral step and the rollback words are also changed by the
+       carry of the windup guard's cut step, and the shadow recompute by a
+       majority error for P'_x. The specification of the correction did
+       not state them together: P'_x took each channel's own y, so with the
+       majority error in place an upset of the lower channel's ``corr_s0``
+       on an announcing update still reached R_up through P'_lo.
+     - low
+     - kc carries every dropped bit of the step, marked or not (DR-96), which
+       covers the carry of the cut step. P'_x takes y through yv, the
+       bitwise majority of the three captures of y at edge 3, formed without
+       a register ("Integrator writers" of the shadow). Where these rules
+       are combined with the other changes, k[n] is stated once with kc,
+       P'_x and the anchored P take the majorities of both e and y, and the
+       rollback carries every word of both.
+     - no test yet: the tests of the guard, the rollback and the re-anchor
+       on the model of the combined specification

@@ -216,7 +216,7 @@ this list holds missed targets and open review rows.
 - Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 881 passed and 4 failed).
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
-- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
+- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level. The specification gives a correction for it under "Error correction" (a subtractive dither on the DAC code and a ripple canceller, with a slot spread on the loop model of at most 69 duty LSB against 494 without it, checked by `make test BENCH=model`), which is not built. Its review rows DR-96 to DR-99 are fixed in the specification and have no test yet.
 - Windup guard, review rows DR-65 to DR-74 (open, from a review of the specification and the model made after the RTL of the rule was written): the requirement that the fixed-point PID stays within 2 LSB of a float64 model of the same difference equation whenever it is out of saturation is not met on updates the guard marks, whose integral step is one eighth, and the specification states the bound for unmarked updates only (DR-65; the float check holds the reference on VID and so meets no marked update). A `DVID_SLEW` of 0 with VID away from the held reference marks every update for as long as it lasts (DR-66). The guard of a ramp can stay set after the ramp while the error never leaves its side (DR-67), a hand-back with an error of 0 guards nothing and clears a pending ramp guard (DR-68), a load step during a ramp or a reversed ramp leaves the later overshoot unguarded (DR-69, DR-70), and soft start and soft stop are not guarded as ramps (DR-71). An upset of the guard state is reported by its parity group, but the rollback and the re-anchor do not restore it, so the main can run marked updates while the channels do not, with no violation (DR-72); the two flops of the guarded sign have a code with no meaning (DR-73). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
 - The transient engine reads the main's single error capture (review row DR-62, open), so an upset of its top bits just after edge 0 can start an override. The top-level deposit at 100 A moved Vout by 0.35 mV at most; no run at a load step was made. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
