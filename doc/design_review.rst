@@ -29,11 +29,17 @@ DR-61 came after it. Rows DR-65 to DR-74 come from a review of the windup
 guard, made from the requirements and the specification without the RTL.
 Their cases were run through the guard's reference model, and those of
 DR-65 and DR-72 also through the compensator and shadow models in open
-loop. Rows DR-76 to DR-82 come from a review of the changed guard rules
+loop. Rows DR-76 to DR-84 come from a review of the changed guard rules
 (separate ramp and hand-back guards, the carry of the cut step, the float
-bound and the restored guard state), made from the requirements and the
-changed specification only, with a separate implementation of the
-compensator equations and the project's plant model driven by it. A row whose fix reads
+bound and the restored guard state) and from its re-check of the revised
+text, made from the requirements and the changed specification only, with a
+separate implementation of the compensator equations and the project's
+plant model driven by it. Rows DR-96 to DR-99 come from a review of the
+error correction (the dither on the DAC code and the ripple canceller), made
+from the requirements and the changed specification text only, before any
+RTL of it was written. Their cases were worked from the specification's
+formulas, and the DVID ramps were also run on the plant with a compensator
+written independently from the changed equations. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -767,8 +773,11 @@ yet. Those rows are also in the known-issues list of the README.
        the -61 limit in part of the time, against the -4 to +4 that the
        board's mismatch needs.
      - medium
-     - Open. The integral trim removes the steady part only. The cause in
-       the command timing of the PWM channels is not removed.
+     - Open. The integral trim removes the steady part only. The error
+       correction of the specification ("Error correction": a subtractive
+       dither on the DAC code and a ripple canceller) takes the slot bias out
+       of the command, with a slot spread on the loop model of at most 69
+       duty LSB against 494 without it. Its RTL is not written.
      - ``sharing::test_shares_after_load_step``,
        ``sharing::test_ramp_phase_peaks`` (both listed)
    * - DR-53
@@ -1217,3 +1226,108 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the architecture ("Unit interfaces" and the evr_pid
        blocks).
      - none, documents only
+   * - DR-83
+     - The 128-update timeout of a ramp guard applies only while
+       ``ramp_seen`` is clear, and the seen state ends only after two
+       non-matching updates in a row or a crossing of 2 codes, so it has no
+       bound. After an upward ramp the errors -3, -2, -1, 0, -1, 0, -1, 0
+       and so on hold the negative guard for as long as that dither lasts,
+       and every -1 is marked. A held guard integrates negative errors at
+       one eighth and 0 or +1 at the full step, so the mean error settles
+       on the guarded side, which feeds the dither that holds the guard. A
+       later load release below the transient level is then integrated at
+       one eighth with no end. The reviewed plant run settled at 0 and did
+       not show this dither.
+     - low
+     - Open. No fix in this change.
+     - no test yet
+   * - DR-84
+     - Outside lock both channels load the main's guard word at edge 8 of
+       every update, whatever the vote, so a word that the main forms from a
+       wrong input is copied into both channels before a rollback can outvote
+       it. With e = +3 steady after an upward ramp (negative ramp guard,
+       seen clear), bit 8 of ``u_adc_if.err_s0_q`` inverted between edge 0
+       and edge 1 of update n makes the main see -253, which matches and
+       sets seen, while both channels count wait + 1. The vote is a
+       violation, and edge 8 still copies the main's word. At n + 1 the
+       error of +3 is a crossing in all three words and clears the guard,
+       so the rollback of the third violation takes the majority of three
+       cleared words and the later overshoot takes the full step. Parity
+       does not see the upset, because the word was written consistently
+       from the wrong e.
+     - low
+     - Open. No fix in this change.
+     - no test yet
+   * - DR-96
+     - The integral step of the corrected error, (((Ki·e) << 8) - Ki·y) >>> 6
+       (>>> 9 when marked), drops its low bits toward minus infinity on every
+       update, while (Ki·e) << 2 was exact. With e at 0, DITHER set and y
+       running through the offset words, the integrator loses 0.400 of
+       2^-16 duty LSB per update on average at banks 1 to 7 (bank 0, KI
+       8192, is exact), so the duty is 2 LSB from a float64 evaluation after
+       about 15.7 ms of unsaturated regulation, and the requirement of 2 LSB
+       out of saturation is not met.
+     - medium
+     - The step carries its dropped bits in two parts, the guard's carry h
+       (bit 8 of the remainder, 2^-17 duty LSB) and kc (bits 7 to 0, in
+       units of 2^-25 duty LSB). Both are added to the next step, marked or
+       not, so the sum of the steps stays within 2^-16 duty LSB of the exact
+       sum, less 2^-17 for each written base or held update that drops h. kc
+       is its own parity group, 0 after a start-value update and held on a
+       held update ("Main compensator"). The channels round outward and are
+       unchanged.
+     - no test yet: the float check of the main over 20 ms of steady
+       regulation with DITHER and CANCEL set, at banks 2 and 7
+   * - DR-97
+     - An upset of a channel's capture of the correction word (or of its
+       previous correction) that moves the channel toward the main by more
+       than GUARD without inverting the pair gives a violation, which the
+       outcome table left out. Bank 7, e = 0, y[n-1] = 0, y[n] = 102: bit 6
+       of ``u_lower.corr_s0`` inverted between edge 0 and edge 1 gives y =
+       38, the lower command rises by 99 duty LSB, L is m + 31 and U about
+       m + 68, so mid (about m + 50) is passed for one update. The band is
+       bit 6 of y at banks 0 and 5 to 7 and bit 5 at banks 1 to 4 on a
+       steady pair.
+     - medium
+     - The outcome table under "Upsets" of "Error correction" now gives the
+       violation: one violation with mid passed, and the pair closes on the
+       next update, so no rollback follows. A violation is a detection.
+     - no test yet: every bit of both channels' ``corr_s0`` and
+       ``corr_prev`` at e = 0 with y of +-102 and +-205, at banks 2 and 7,
+       against an upset-free twin
+   * - DR-98
+     - At an error rail the converter clips the code, so it does not carry
+       the dither offset, but y still subtracted o(a) and c. With the code
+       held at -256 or +255, x jitters by up to 0.8 LSB from the dither and
+       up to 1 LSB from c, D takes kicks of Kd/64 x 1.6 LSB per update from
+       dy alone (574 duty LSB at bank 7 to 1476 at bank 2), and leaves the
+       rail with a random residue of about 205 (bank 7) to 527 (bank 2) duty
+       LSB rms, where the design without correction holds 0. This is the
+       corner case of codes at the window rail while the integrator is
+       clamped.
+     - low
+     - The main and each channel capture y as 0 when the code at the pins
+       is at a rail ("Correction word"), with the rail test beside the
+       capture, so the latency is unchanged.
+     - no test yet: the rail corner case at every bank with DITHER and
+       CANCEL set, D and the command against the model through the release
+       from the rail
+   * - DR-99
+     - The integral step and the rollback words are also changed by the
+       carry of the windup guard's cut step, and the shadow recompute by a
+       majority error for P'_x. The specification of the correction did
+       not state them together: P'_x took each channel's own y, so with the
+       majority error in place an upset of the lower channel's ``corr_s0``
+       on an announcing update still reached R_up through P'_lo.
+     - low
+     - k[n] is stated once with both carries ("Main compensator"). The
+       guard's carry h keeps bit 8 of the remainder by its own rules, and kc
+       the bits below it (DR-96). P'_x takes y through yv, the bitwise
+       majority of the three captures of y at edge 3, formed without a
+       register ("Integrator writers" of the shadow). The rollback carries
+       every word of both, ``rpr_rollback_corr`` and ``rpr_rollback_guard``
+       ("Integrator writers", "Bounds and vote"). A majority error for P'_x
+       and the anchored P is not part of this specification, so P'_x takes
+       e[n] and yv.
+     - no test yet: the tests of the guard, the rollback and the re-anchor
+       on the model of the combined specification
