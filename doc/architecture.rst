@@ -233,6 +233,11 @@ Compensator, shadow and vote
        for the state check, the agreement and a re-anchor. The shadow forms
        the anchored saturation error itself, so ``pid_saterr`` is an
        observation net only
+   * - ``rpr_err_lo``, ``rpr_err_up``
+     - 9, 9
+     - evr_tre
+     - the error code as each shadow channel captured it at edge 0, which
+       the transient engine votes with ``adc_err_s0``
    * - ``adc_upd_s0``, ``prot_loop_run``, ``regs_commit``
      - 1 each
      - evr_rpr
@@ -589,7 +594,9 @@ rises cancels every pending raise, and a phase replaced for a fault before its
 raised period loses its raise.
 
 evr_tre compares each error sample with its apply and release levels and
-with the two-sample slope at edge 1. A level that has started an override is
+with the two-sample slope at edge 1. The sample is the bitwise majority of
+the main's capture and the two shadow channels' own captures, so one upset
+capture cannot start an override. A level that has started an override is
 armed again only by a sample back inside its exit level, so an error that
 stays out does not restart it after every blanking. While the phase
 manager's DVID flag is set, and until the error has come back inside the

@@ -3534,7 +3534,10 @@ The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
 the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
 which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
 All three are e[n] in a fault-free run, and a single upset in any one of them
-is outvoted.
+is outvoted. The channels' error captures also leave evr_rpr
+(``rpr_err_lo_o`` and ``rpr_err_up_o``) for the transient engine, which
+detects on the bitwise majority of them and ``adc_err_s0`` (see
+"Detection"), so no single error capture can start an override.
 
 The table gives the outcome of an inverted sign bit (bit 8) or top magnitude
 bit (bit 7) of a captured error code and of an inverted top bit (bit 9) of a
@@ -3554,7 +3557,8 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        mid and raises ``WARN.VIOLATION``. The main's previous error and
        integrator carry the upset, so the following votes are violations
        too, and the third rolls the main back to the shadow. The transient
-       engine reads the same register and may also start an override
+       engine reads the majority of the three captures, so the upset starts
+       no override
    * - ``u_adc_if.err_s0_q``, from edge 1 to the next edge 0
      - Masked for the compensators. evr_pid reads the code at edge 1 only,
        and both majorities of evr_rpr outvote it
@@ -4155,6 +4159,11 @@ there.
      - out
      - 1
      - pulse for ``FAULT.RPR_STOP``: persistent rejection in lock
+   * - ``rpr_err_lo_o``, ``rpr_err_up_o``
+     - out
+     - 9, 9
+     - ``err_s0`` of the lower and of the upper channel, the error code
+       captured at edge 0, for the detection of the transient engine
    * - ``rpr_tmr_err_o``
      - out
      - 1
@@ -4325,9 +4334,22 @@ Detection
 ---------
 
 The comparisons are registered at edge 1 of every update, with e[n] the error
-code captured at edge 0 and e[n-2] the code of two updates earlier. All
+code of the update and e[n-2] the code of two updates earlier. All
 operands are taken as exact integers (the error codes signed, the fields
 unsigned), so no comparison wraps.
+
+e[n] is the bitwise majority of three captures of the same conversion, all
+loaded at edge 0: the main's ``adc_err_s0`` and the two shadow channels' own
+captures (``err_s0`` of each channel, see "Shadow inputs"). In a fault-free
+run the three are equal, so e[n] is the code that the main reads, and a
+single upset of any one capture between edge 0 and edge 1 is outvoted. Such
+an upset therefore starts no override, ends none, and does not enter the
+stored codes, the armed flags or the ramp flag. Every rule of the engine that
+reads e[n] (the conditions below, the ramp flag, the re-arm and the exit
+check) takes the same majority, and the stored codes e[n-1] and e[n-2] are
+loaded from it. The stored codes, the flags and the override state are
+single registers of the engine. The minimal build has neither the shadow nor
+the engine.
 
 .. list-table::
    :header-rows: 1
