@@ -62,6 +62,8 @@ module evr_rpr (
     rpr_rollback_evt_o,
     rpr_lock_evt_o,
     rpr_stop_o,
+    rpr_err_lo_o,
+    rpr_err_up_o,
     rpr_tmr_err_o
 );
 
@@ -143,6 +145,8 @@ module evr_rpr (
   output wire rpr_rollback_evt_o;
   output wire rpr_lock_evt_o;
   output wire rpr_stop_o;
+  output wire [EVR_ERR_W-1:0] rpr_err_lo_o;
+  output wire [EVR_ERR_W-1:0] rpr_err_up_o;
   output wire rpr_tmr_err_o;
 
   // pipeline strobes
@@ -341,6 +345,7 @@ module evr_rpr (
       .dstate_o(lo_dstate),
       .saterr_o(lo_saterr),
       .ep_o(lo_ep),
+      .err_s0_o(rpr_err_lo_o),
       .p_o(lo_p),
       .pnext_o(lo_pnext),
       .recomp_o(lo_recomp),
@@ -421,6 +426,7 @@ module evr_rpr (
       .dstate_o(up_dstate),
       .saterr_o(up_saterr),
       .ep_o(up_ep),
+      .err_s0_o(rpr_err_up_o),
       .p_o(up_p),
       .pnext_o(up_pnext),
       .recomp_o(up_recomp),

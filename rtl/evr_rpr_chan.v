@@ -67,6 +67,7 @@ module evr_rpr_chan #(
     dstate_o,
     saterr_o,
     ep_o,
+    err_s0_o,
     p_o,
     pnext_o,
     recomp_o,
@@ -167,6 +168,7 @@ module evr_rpr_chan #(
   output wire [SDSTATE_W-1:0] dstate_o;
   output wire [EVR_SATERR_W-1:0] saterr_o;
   output wire [EVR_ERR_W-1:0] ep_o;
+  output wire [EVR_ERR_W-1:0] err_s0_o;
   output wire [P_W-1:0] p_o;
   output wire [P_W-1:0] pnext_o;
   output wire [EVR_SINTEG_W-1:0] recomp_o;
@@ -636,6 +638,7 @@ module evr_rpr_chan #(
   assign dstate_o = dstate;
   assign saterr_o = saterr;
   assign ep_o     = ep;
+  assign err_s0_o = err_s0;
   assign recomp_o = recomp;
 
 endmodule

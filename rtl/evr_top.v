@@ -287,6 +287,8 @@ module evr_top #(
   wire rpr_lock_evt;
   wire rpr_stop;
   wire rpr_tmr_err;
+  wire [EVR_ERR_W-1:0] rpr_err_lo;
+  wire [EVR_ERR_W-1:0] rpr_err_up;
 
   // transient engine
   wire tre_allon;
@@ -693,6 +695,8 @@ module evr_top #(
           .rpr_rollback_evt_o(rpr_rollback_evt),
           .rpr_lock_evt_o(rpr_lock_evt),
           .rpr_stop_o(rpr_stop),
+          .rpr_err_lo_o(rpr_err_lo),
+          .rpr_err_up_o(rpr_err_up),
           .rpr_tmr_err_o(rpr_tmr_err)
       );
 
@@ -712,6 +716,8 @@ module evr_top #(
       assign rpr_lock_evt = 1'b0;
       assign rpr_stop = 1'b0;
       assign rpr_tmr_err = 1'b0;
+      assign rpr_err_lo = adc_err_s0;
+      assign rpr_err_up = adc_err_s0;
       assign vote_duty = pid_duty_s6;
       assign vote_vld = pid_vld_s6;
     end
@@ -724,6 +730,8 @@ module evr_top #(
           .rst_n(rst_core_n),
           .upd_i(adc_upd),
           .err_s0_i(adc_err_s0),
+          .err_lo_i(rpr_err_lo),
+          .err_up_i(rpr_err_up),
           .regulate_i(prot_regulate),
           .itot_i(adc_itot),
           .cfg_ocp_limit_i(cfg_ocp_limit),

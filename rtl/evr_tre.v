@@ -3,6 +3,8 @@ module evr_tre (
     rst_n,
     upd_i,
     err_s0_i,
+    err_lo_i,
+    err_up_i,
     regulate_i,
     itot_i,
     cfg_ocp_limit_i,
@@ -61,6 +63,8 @@ module evr_tre (
   input wire rst_n;
   input wire upd_i;
   input wire [EVR_ERR_W-1:0] err_s0_i;
+  input wire [EVR_ERR_W-1:0] err_lo_i;
+  input wire [EVR_ERR_W-1:0] err_up_i;
   input wire regulate_i;
   input wire [EVR_ITOT_W-1:0] itot_i;
   input wire [EVR_ITOT_W-1:0] cfg_ocp_limit_i;
@@ -175,19 +179,23 @@ module evr_tre (
     end
   end
 
+  // error sample, by majority over the main's capture and both shadow
+  // captures, so that one upset capture cannot start or end an override
+  wire [EVR_ERR_W-1:0] err_vote = (err_s0_i & err_lo_i) | (err_s0_i & err_up_i) | (err_lo_i & err_up_i);
+
   // error history
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_prev1_q <= {EVR_ERR_W{1'b0}};
       err_prev2_q <= {EVR_ERR_W{1'b0}};
     end else if (upd_s0_q) begin
-      err_prev1_q <= err_s0_i;
+      err_prev1_q <= err_vote;
       err_prev2_q <= err_prev1_q;
     end
   end
 
   // level and slope compares
-  assign err_now = {{2{err_s0_i[EVR_ERR_W-1]}}, err_s0_i};
+  assign err_now = {{2{err_vote[EVR_ERR_W-1]}}, err_vote};
   assign err_old = {{2{err_prev2_q[EVR_ERR_W-1]}}, err_prev2_q};
   assign err_neg = -err_now;
   assign rise = err_now - err_old;

@@ -35,6 +35,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'cfg_next_skp_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'pid_dstate'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'regs_commit'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'phmgr_dvid_up'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_err_lo'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/evr_top.v" -match "*'rpr_err_up'*"
 
 // the copies of the compensator's stage strobes reload every clock, so a copy that differs is
 // repaired at the next edge and its mismatch is left unreported
