@@ -563,3 +563,12 @@ units_2ph_FILES := rtl/evr_default.f
 units_2ph_TEST := dv/top/test_units_2ph.py
 units_2ph_PARAMS := EVR_PHASES=2
 units_2ph_SEED := 77
+
+# one upset of a shadow channel's capture or state after earlier rollbacks:
+# no lock, and a pair that stops agreeing is re-anchored
+BENCHES += shadow_recovery
+shadow_recovery_TOP := evr_top
+shadow_recovery_FILES := rtl/evr_default.f
+shadow_recovery_TEST := dv/top/test_shadow_recovery.py
+shadow_recovery_SEED := 61
+shadow_recovery_TIMEOUT := 1500
