@@ -3523,6 +3523,36 @@ fault-free run they hold exactly the values that the main reads.
      - G, S and the mark of the windup guard at edge 1
      - edge 1 (G and S), edge 2 (the mark)
 
+The two channels' copies are compared where the channel arithmetic reads
+them, because in a fault-free run they are equal and a difference means that
+one of them was upset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copies compared
+     - At
+     - Pair rejected
+   * - ``err_s0`` of both channels, and ``err_kd_s0`` of both channels
+     - edge 1
+     - of the same update
+   * - ``run_s0`` of both channels, and ``hold_s0`` of both channels
+     - every edge from 1 to 6
+     - of the same update
+   * - ``vin_s0`` of both channels
+     - edge 1
+     - of the next update, whose factor is formed from them
+
+The compare does not say which channel was upset, and it needs none, because
+the main did not read the channel copies. A pair found so is rejected at its
+vote like an inverted or a wide pair (see "Bounds and vote"), whatever its
+bounds. Its vote passes m and re-anchors both channels from the main, and
+the re-anchor forms every value from the main state and the majority error
+(see "Re-anchor"), so nothing of the upset copy reaches the next update. One
+upset of a channel copy therefore gives at most one rejection, never a
+violation, outside lock. In lock the rejected pair follows the rule of
+"Lock".
+
 A strobe that evr_adc_if ignores, because no conversion of that converter is
 outstanding, loads neither capture, and a conversion that times out leaves the
 previous code in both, as in evr_adc_if. A code at a range limit or at the
@@ -3531,8 +3561,10 @@ error rail is captured as it is. The Vin capture is one clock later than
 samples from ``adc_vin`` at edge 0.
 
 The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
-the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
-which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
+the bitwise majority of three of the two channels' ep and ``adc_err_s0``.
+Formed at edge 2, it is ev, from which the recompute and the re-anchor take
+their proportional terms (see "Integrator writers" and "Re-anchor"), and
+it is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
 All three are e[n] in a fault-free run, and a single upset in any one of them
 is outvoted. The channels' error captures also leave evr_rpr
 (``rpr_err_lo_o`` and ``rpr_err_up_o``) for the transient engine, which
@@ -3563,24 +3595,15 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
      - Masked for the compensators. evr_pid reads the code at edge 1 only,
        and both majorities of evr_rpr outvote it
    * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 0 and edge 1
-     - The channel's P and I move by thousands of duty LSB. Moved toward
-       the other channel, the pair is inverted, and moved away, the pair is
-       wide, so the vote of the same update passes m, raises
-       ``WARN.REJECT`` and re-anchors both channels from the main. A pair
-       that still holds the main because a duty clamp stopped the channel
-       agrees and is re-anchored, and the upset is masked. When both
-       commands are held at a clamp, the state check fails and the vote is a
-       violation instead. The re-anchor loads the majority ep. The other
-       channel's anchored s_x and R_x are formed from this channel's wrong P
-       and P', so the vote of the next update can be a rejection or a
-       violation once more
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
-     - Masked, except on an update that announces a recompute. There the
-       channel's P'_x is wrong, so the other channel's R_x is, and the vote
-       of the next update is a rejection or a violation
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 3 to the next
+     - The channel's P and I move by thousands of duty LSB. The copy check
+       at edge 1 rejects the pair, so the vote of the same update passes m,
+       raises ``WARN.REJECT`` and re-anchors both channels from the main and
+       the majority error. The next update is formed from correct values
+       and agrees
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 1 to the next
        edge 0
-     - Masked. Nothing reads it until edge 0 loads the next code
+     - Masked. Nothing reads it after edge 1 until edge 0 loads the next
+       code
    * - ``u_adc_if.vin_q``, from a Vin capture to the next edge 0
      - The main's factor of the next update is wrong, and its command leaves
        the bounds, so that vote passes mid and raises ``WARN.VIOLATION``.
@@ -3590,17 +3613,17 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        0, the upset is overwritten and masked
    * - ``u_lower.vin_s0`` or ``u_upper.vin_s0``, when the next edge 1 comes
        before the next Vin capture
-     - The channel's factor of the next update is wrong. A channel command
-       that moves toward the other channel inverts the pair, and one that
-       moves away makes it wide, or leaves the main inside and in agreement.
-       The vote passes m, with ``WARN.REJECT`` and a re-anchor on a rejected
-       pair, and the update after it uses the recaptured code. Otherwise the
-       upset is overwritten and masked
+     - The channel's factor of the next update is wrong, and the copy check
+       of that edge 1 rejects the pair of the next update. Its vote passes
+       m, raises ``WARN.REJECT`` and re-anchors both channels, and the update
+       after it uses the recaptured code. Otherwise the upset is overwritten
+       and masked
 
 An upset of ``run_s0`` or ``hold_s0`` of one channel changes only the writer
-or the hold of that channel on one update. It is rejected, passes inside the
-bounds, or is a violation, like an upset in that channel's state, and the
-next edge 0 reloads both copies.
+or the hold of that channel on one update. The copy check rejects the pair
+of that update, and the next edge 0 reloads both copies. An upset of
+``err_kd_s0`` of one channel moves only that channel's derivative products
+and is rejected by the copy check in the same way.
 
 Integrator writers
 ------------------
@@ -3642,11 +3665,13 @@ term is taken from the other channel:
 
 .. code-block:: text
 
-   P'_x = 4 * pick_x(SKP', e[n]) * e[n]
+   P'_x = 4 * pick_x(SKP', ev) * ev
    R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
-SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
+ev is the bitwise majority of the two channels' ep and ``adc_err_s0``,
+formed at edge 2 of update n, which is e[n] in a fault-free run (see "Shadow
+inputs"). SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
 The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
 IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
@@ -3668,14 +3693,22 @@ channels load at edge 8:
    I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
-   s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
-   ep   = maj(ep of lower, ep of upper, adc_err_s0)
-   R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
-   R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   ev   = maj(ep of lower, ep of upper, adc_err_s0)
+   Pv_x = 4 * pick_x(SKP, ev) * ev
+   s_lo = sat18(clamp(Pv_up + I_lo, UMIN, UMAX) - (Pv_up + I_lo))
+   s_up = sat18(clamp(Pv_lo + I_up, UMIN, UMAX) - (Pv_lo + I_up))
+   ep   = ev
+   R_lo = clamp(clamp(Pv_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
+   R_up = clamp(clamp(Pv_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
 
-m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
-loaded I_x, and s_x is 0 while the run state does not run the loop. maj is
-the bitwise majority of three (see "Shadow inputs").
+The anchored values take the loaded I_x, and s_x is 0 while the run state
+does not run the loop. maj is the bitwise majority of three (see "Shadow
+inputs"). Pv_x is the proportional term of update n formed again from ev
+at edge 3, and P'_x is formed from ev as well (see "Integrator writers").
+In a fault-free run ev is e[n], so Pv_x equals P_x and the anchored s_x are
+those of the mixed sums of "Channel arithmetic". After an upset of one
+channel's error capture, the channel's own P_x is wrong, and a re-anchor
+that used it would carry it into the other channel's s_x and both R_x.
 R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
 under "Integrator writers"), so when the next update takes the recompute,
 its base comes from the re-anchored state and not from the state before it.
@@ -3735,9 +3768,10 @@ the held flags are registered at edge 5, and held and state_ok at edge 6. I_x
 and D_x are the channel state of the update, before any re-anchor.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
-voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
-wide. m is inside when L <= m <= U and state_ok holds, and close when in
-addition agree holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
+voted command ``rpr_duty_s7``. A pair is rejected when it is inverted, wide,
+found by the copy check of "Shadow inputs", or stale (below). m is inside
+when L <= m <= U and state_ok holds, and close when in addition agree
+holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
 of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that applies
 decides:
 
@@ -3766,6 +3800,37 @@ A vote that requests a rollback re-anchors no channel, whatever its case
 from the main needs agreement within the fine band, as the requirement
 states. A rejected pair has no agreement to judge, and without a re-anchor a
 channel upset would leave it rejected until ``FAULT.RPR``.
+
+A fault-free main is close on every vote, so a vote that is inside but not
+close follows an upset, of the main by less than GUARD or of a channel that
+moved toward the main. The stale flag keeps a channel upset of that kind
+from lasting:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vote, outside lock with ``RPR_CFG.EN`` set
+     - Stale flag after the vote
+   * - inside and not close, not rejected otherwise, no repair pending or
+       pulsed, no exit rollback owed, and the flag clear
+     - set
+   * - the same with the flag set
+     - clear. The pair is stale, and the vote is a rejection
+   * - any other vote
+     - clear
+
+The flag clears on every vote in lock and while ``RPR_CFG.EN`` is clear, and
+at reset. A stale vote passes m, raises ``WARN.REJECT``, steps the rejection
+run and re-anchors both channels from the main, like any rejection. A channel
+moved toward the main by less than GUARD is therefore re-anchored by the
+second vote after the upset, instead of staying apart from the main until
+the outward rounding has widened the pair back over it (about 27 updates for
+40 duty LSB at errors of a few codes). A main state upset of less than GUARD
+is reported by the parity check of evr_pid, and its repair outranks the stale
+rule, so the rule does not copy it into the channels. A main command upset
+that leaves the state alone lasts one vote, which the flag lets pass. The
+flag is a single register, because an upset of it can only bring the stale
+rejection one vote earlier or later.
 
 The fine band is the channel pair widened by FINE, not a fixed band around
 the midpoint. The pair is the arithmetic uncertainty of the present update:
@@ -3986,27 +4051,31 @@ Timing
        decided; base B_x loaded; reciprocal for f
    * - 1
      - products of both channels; integrator room to its limits; ep; Vin
-       capture into the reciprocal table of each channel
+       capture into the reciprocal table of each channel; error and Vin
+       copies compared
+   * - 1 to 6
+     - run and hold copies compared
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
-       from P_x to the output limits; f of each channel
+       from P_x to the output limits; f of each channel; ev
    * - 3
-     - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
-       smaller of the two factors
+     - u_x, m_x, P_x + I_x and their room to the output limits; Pv_x and
+       P'_x from ev; smaller of the two factors
    * - 4
-     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I and D sampled for
-       a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD and by FINE; partial products of the width limit
+     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces;
+       main I and D sampled for a re-anchor; main I and D compared with the
+       channel pairs widened by GUARD and by FINE; partial products of the
+       width limit; room from Pv_x to the output limits
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum; anchored sum P_x + I_x and its room to the
+       the anchored mixed sum; anchored sum Pv_x + I_x and its room to the
        output limits; IMIN' and IMAX' kept; width limit
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
        anchored s_x and ep; anchored sum clamped
    * - 7
-     - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
-       with its clamp compares beside the sum
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock, stale flag;
+       anchored R_x with its clamp compares beside the sum
    * - 8
      - re-anchor, with R_x
    * - 8 to S - 1
@@ -4304,6 +4373,8 @@ both builds:
    * - ``g_rpr.u_rpr.u_vote.u_repair``
      - the triplicated repair state (``evr_tmr_reg``, 2 bits): [1] request
        window open, [0] repair pending
+   * - ``g_rpr.u_rpr.u_vote.stale``
+     - the stale flag of "Bounds and vote"
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
