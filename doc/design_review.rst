@@ -29,7 +29,13 @@ DR-61 came after it. Rows DR-65 to DR-74 come from a review of the windup
 guard, made from the requirements and the specification without the RTL.
 Their cases were run through the guard's reference model, and those of
 DR-65 and DR-72 also through the compensator and shadow models in open
-loop. A row whose fix reads
+loop. Rows DR-86 to DR-92 come from a review of the engine's detection on
+the majority of the error captures and of the shadow's copy check, majority
+error and stale pair, made from the requirements and the changed
+specification text only. A first RTL of the shadow rules had been drafted
+but was neither committed nor read in that review, and it was changed for
+DR-86 and DR-87. Rows DR-93 and DR-94 come from top-level runs of single
+upsets in a shadow channel. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -911,11 +917,14 @@ yet. Those rows are also in the known-issues list of the README.
        model, the add to three phases leaves it at 7 clocks and the add to
        four phases raises cause TAG at the reset ``ADC_CFG.TAG_LIMIT`` of 4.
      - medium
-     - Open. It needs two events at once, while the specification brings
-       the match back after any single event. A rule that lets the first
-       sample of a phase that has just entered the active mask answer the
-       oldest start of that phase and set the learnt latency would end the
-       lag at the first add. It is not specified or built.
+     - Open, kept in the known issues. It needs two events at once, while
+       the specification brings the match back after any single event, and
+       it only raises the ADC fault, which stops the rail, at a later add.
+       A rule that lets the first sample of a phase that has just entered
+       the active mask answer the oldest start of that phase and set the
+       learnt latency would end the lag at the first add. It changes the
+       current-tag match that the model and the current-ADC tests check in
+       every event pair, and it is not specified or built.
      - no test
    * - DR-62
      - With the loop regulating at an error near zero, bit 7 of the main's
@@ -926,13 +935,15 @@ yet. Those rows are also in the known-issues list of the README.
        carries into the integrator. "Shadow inputs" says only that the
        engine may start an override.
      - medium
-     - Open. The vote catches the main's command on the same update, but the
-       transient engine reads the single main capture. A detection on the
-       majority of the three error captures would close it; it is not
-       specified or built. The top-level deposit at 100 A moved Vout by
-       0.35 mV at most.
+     - Fixed. The engine detects on the bitwise majority of the main's
+       capture and both channels' own captures (``rpr_err_lo``,
+       ``rpr_err_up``), so one upset capture is outvoted, with the same
+       compare edge and latency. The engine's own registers are covered by
+       DR-88.
      - ``shadow_inputs::test_main_capture_upsets`` (bits 8 and 7 after edge
-       0 at a steady load); no test at a load step
+       0 at a steady load), ``transient``, ``transient_loop`` and
+       ``units_tre`` fault-free; the deposits at a 0 to 150 A step are not
+       yet written
    * - DR-63
      - The register that holds ``adc_vin_code_i`` in the clock of the Vin
        strobe was neither named nor said to be per channel. Shared, one
@@ -1090,3 +1101,116 @@ yet. Those rows are also in the known-issues list of the README.
        counter-swing to 10.99 mV against 10 mV.
      - ``phase_events_min::test_dvid_crossing_shed_during_release``,
        ``test_windup_guard::test_far_error_on_the_other_side_ends_a_ramp_guard``
+   * - DR-86
+     - The majority error ev of the re-anchor and recompute was one value
+       that fed the proportional terms of both channels' anchored s_x and
+       R_x and the anchored ep. With the eight-phase reset bank at e = 0,
+       bit 8 of ev inverted between edge 2 and edge 6 of a close update
+       loaded ep = -256 into both channels, so de = +256 on the next update
+       put both D words near 91000 and both commands at UMAX while the main
+       stayed near 4096. Three violations passed mid = 26000 and the
+       rollback took the main to the corrupted midpoint. A rough closed loop
+       on the plant took Vout 369 mV high.
+     - high
+     - Fixed. Each channel forms its own ev_x and takes from it every term
+       of its own anchored values and recompute value, the other channel's
+       words included, so one upset of a majority reaches one channel only.
+       The anchored ep and ``rpr_rollback_err`` come from majorities of
+       their own ("Shadow inputs", "Integrator writers", "Re-anchor").
+     - ``shadow_recovery::test_majority_error_upset`` (bit 8 of each
+       channel's ev_x after edge 2 of a close update: no violation)
+   * - DR-87
+     - The copy check left out the windup guard flag copies of each channel.
+       At e = -256 with the command held below UMIN, ``handback_s0`` of the
+       lower channel set between edge 0 and edge 1 marks that channel alone,
+       which leaves I_lo 90 to 235 duty LSB above the main over the banks,
+       past GUARD, so the vote is a violation, against "never a violation".
+     - medium
+     - Fixed. The copy check compares the two channels' marks at edge 2,
+       which stand for the guard flag copies and the guard state of each
+       channel, because in a fault-free run both mark exactly the main's
+       updates.
+     - ``shadow_recovery::test_guard_flag_upset`` (``handback_s0`` of
+       each channel at e = -256 with the command held: a rejection and no
+       violation)
+   * - DR-88
+     - The majority closed DR-62 for the capture only. The engine's stored
+       codes e[n-1] and e[n-2], its armed and ramp flags, its blanking count
+       and its override state stayed single registers. At e = 0 and the
+       reset slope levels of 24, bit 8 of e[n-2] inverted at any time in the
+       16 clocks before edge 1 starts an all-on by slope, and bits 5 to 7
+       start an all-off.
+     - medium
+     - Fixed. The stored codes and flags, the override state, its clock
+       count and the blanking count are held in two triplicated registers
+       ("Detection"). The current samples and the preset pipeline stay
+       single, and an upset there moves one preset (listed in the known
+       issues).
+     - ``shadow_recovery::test_engine_state_upset`` (bits 5 to 8 of each
+       stored code and the flags and state in one copy, at e = 0: no
+       override)
+   * - DR-89
+     - The re-anchor after a copy-check rejection did not load the channel's
+       windup guard state, which the upset capture had already moved at
+       edge 1. With a hand-back guard set, bit 8 of ``u_lower.err_s0``
+       cleared the lower channel's guard, so every second later vote was a
+       stale rejection while the main's guard held.
+     - low
+     - Fixed with the guard state that both channels copy from the main at
+       every edge 8 outside lock ("Windup guard"). Until then the copy check
+       of the marks rejects each update whose marks differ.
+     - not yet written
+   * - DR-90
+     - The table of "Shadow inputs" still gave edge 3 (P'_x) as a read of
+       ``err_s0``, which the copy check at edge 1 would not cover.
+     - low
+     - Fixed in the specification. ``err_s0`` is read at edge 1 only.
+     - the specification only
+   * - DR-91
+     - The stale rule rested on a fault-free main being close on every vote,
+       which does not hold for coefficient words above 130816, where the
+       upper shadow word is held at 511. At KD = 131071 and an error rising
+       5 codes per update, the main's D is about 20 duty LSB above D_up, and
+       every second vote is a stale rejection with ``WARN.REJECT``.
+     - low
+     - Stated. "Bounds and vote" gives the range in which the shadow is
+       close by design and the stale rejections outside it, which pass m
+       and never reach ``FAULT.RPR``. Such banks are not refused.
+     - the specification only; no unit case yet, because the model does not
+       yet carry the stale flag
+   * - DR-92
+     - The engine needs both channel captures, but nothing said what it reads
+       with the engine and without the shadow, which is not a shipped build.
+     - low
+     - Fixed. It reads ``adc_err_s0`` alone ("Detection").
+     - lint of that parameter set, run by hand (not a make target)
+   * - DR-93
+     - One upset of a shadow channel's error capture between edge 0 and
+       edge 1 that moved the channel onto its output clamp short of
+       inverting the pair left the main outside the bounds, so the vote was
+       a violation, and after two earlier rollbacks it entered lock. Other
+       captures gave two rejections, because the re-anchor formed the other
+       channel's saturation error and both recompute values from the upset
+       channel's P, or passed with no count. A cleared run copy of one
+       channel entered lock the same way.
+     - high
+     - Fixed. The two channels' copies of the error code, the Vin code, the
+       run and hold flags and the guard mark are compared where they are
+       read, and a difference rejects the pair, whatever its bounds. The
+       re-anchor takes its proportional terms from the majority error
+       (DR-86), so one upset of a channel copy gives one rejection and never
+       a violation outside lock.
+     - ``shadow_recovery::test_capture_upset_after_rollbacks`` (sign and
+       top magnitude bits of each channel's capture at four error
+       conditions), ``shadow_recovery::test_copy_upset_after_rollbacks``
+   * - DR-94
+     - A channel integrator moved toward the main by 40 duty LSB by an
+       upset left the main inside its bounds but outside the fine band, so
+       no vote re-anchored or counted anything for about 27 updates, until
+       the outward rounding had widened the pair back over the main.
+     - medium
+     - Fixed. A second vote in a row that is inside but not close, with no
+       repair and no exit rollback, is a stale rejection that re-anchors
+       both channels from the main ("Bounds and vote").
+     - ``shadow_recovery::test_channel_moved_toward_main_is_reanchored``
+       (40 and 60 duty LSB, upper and lower channel)

@@ -3500,7 +3500,7 @@ fault-free run they hold exactly the values that the main reads.
    * - ``err_s0`` (9 bits)
      - from ``adc_err_code_i`` at edge 0, so only for an error strobe that
        evr_adc_if accepts
-     - edge 1 (SKP and SKI products, ep) and edge 3 (P'_x)
+     - edge 1 (SKP and SKI products, ep, the windup guard)
    * - ``err_kd_s0`` (9 bits)
      - as ``err_s0``, a second copy that halves the load of the code at
        edge 1 (its reset value is all ones)
@@ -3542,6 +3542,15 @@ one of them was upset:
    * - ``vin_s0`` of both channels
      - edge 1
      - of the next update, whose factor is formed from them
+   * - ``u_step.ki_slow_s1`` of both channels, the mark of the windup guard
+     - edge 2
+     - of the same update
+
+In a fault-free run both channels mark exactly the updates that the main
+marks, so the marks stand for the guard flag copies and the guard state of
+each channel, which are not compared one by one. A flag copy or a guard state
+that an upset moved changes the mark of its channel on an update where it
+matters, and that pair is rejected.
 
 The compare does not say which channel was upset, and it needs none, because
 the main did not read the channel copies. A pair found so is rejected at its
@@ -3562,9 +3571,12 @@ samples from ``adc_vin`` at edge 0.
 
 The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
 the bitwise majority of three of the two channels' ep and ``adc_err_s0``.
-Formed at edge 2, it is ev, from which the recompute and the re-anchor take
-their proportional terms (see "Integrator writers" and "Re-anchor"), and
-it is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
+Each channel forms it for itself at edge 2, as ev_x, and takes from it the
+proportional terms of its own recompute and re-anchor values (see
+"Integrator writers" and "Re-anchor"). A majority is also formed at edge 6
+for the ep that a re-anchor loads, and at the request for
+``rpr_rollback_err``. No majority is one register that both channels read,
+so an upset of one reaches one channel only.
 All three are e[n] in a fault-free run, and a single upset in any one of them
 is outvoted. The channels' error captures also leave evr_rpr
 (``rpr_err_lo_o`` and ``rpr_err_up_o``) for the transient engine, which
@@ -3665,13 +3677,16 @@ term is taken from the other channel:
 
 .. code-block:: text
 
-   P'_x = 4 * pick_x(SKP', ev) * ev
-   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
-   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX)
+                - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX)
+                - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
 
-ev is the bitwise majority of the two channels' ep and ``adc_err_s0``,
-formed at edge 2 of update n, which is e[n] in a fault-free run (see "Shadow
-inputs"). SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
+ev_x is the bitwise majority of the two channels' ep and ``adc_err_s0``,
+formed by channel x at edge 2 of update n, which is e[n] in a fault-free run
+(see "Shadow inputs"). Each channel forms the subtracted term of the other
+channel's word itself, from its own ev_x, so the term is the P' of the other
+channel in a fault-free run. SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
 The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
 IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
@@ -3693,23 +3708,27 @@ channels load at edge 8:
    I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
-   ev   = maj(ep of lower, ep of upper, adc_err_s0)
-   Pv_x = 4 * pick_x(SKP, ev) * ev
-   s_lo = sat18(clamp(Pv_up + I_lo, UMIN, UMAX) - (Pv_up + I_lo))
-   s_up = sat18(clamp(Pv_lo + I_up, UMIN, UMAX) - (Pv_lo + I_up))
-   ep   = ev
-   R_lo = clamp(clamp(Pv_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
-   R_up = clamp(clamp(Pv_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   Q_lo = 4 * pick_lo(SKP, ev_lo) * ev_lo     Q'_lo = 4 * pick_up(SKP, ev_lo) * ev_lo
+   Q_up = 4 * pick_up(SKP, ev_up) * ev_up     Q'_up = 4 * pick_lo(SKP, ev_up) * ev_up
+   s_lo = sat18(clamp(Q'_lo + I_lo, UMIN, UMAX) - (Q'_lo + I_lo))
+   s_up = sat18(clamp(Q'_up + I_up, UMIN, UMAX) - (Q'_up + I_up))
+   ep   = maj(ep of lower, ep of upper, adc_err_s0)
+   R_lo = clamp(clamp(Q_lo + I_lo, UMIN, UMAX)
+                - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
+   R_up = clamp(clamp(Q_up + I_up, UMIN, UMAX)
+                - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
 
 The anchored values take the loaded I_x, and s_x is 0 while the run state
 does not run the loop. maj is the bitwise majority of three (see "Shadow
-inputs"). Pv_x is the proportional term of update n formed again from ev
-at edge 3, and P'_x is formed from ev as well (see "Integrator writers").
-In a fault-free run ev is e[n], so Pv_x equals P_x and the anchored s_x are
-those of the mixed sums of "Channel arithmetic". After an upset of one
-channel's error capture, the channel's own P_x is wrong, and a re-anchor
-that used it would carry it into the other channel's s_x and both R_x.
-R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
+inputs"), and each channel forms its own. Q_x is the proportional term of
+update n formed again by channel x from its ev_x at edge 3, and Q'_x is the
+other channel's term formed by channel x, so that every term of a channel's
+anchored values comes from its own majority. In a fault-free run ev_x is
+e[n], so Q_lo = P_lo, Q'_lo = P_up and so on, and the anchored s_x are those
+of the mixed sums of "Channel arithmetic". After an upset of one channel's
+error capture, that channel's own P_x is wrong, and a re-anchor that used it
+would carry it into the other channel's s_x and both R_x.
+R_x replaces the recompute value of the channel (SKP', IMIN' and IMAX' as
 under "Integrator writers"), so when the next update takes the recompute,
 its base comes from the re-anchored state and not from the state before it.
 The main's own saturation error is not copied, and neither is main state that
@@ -3801,10 +3820,10 @@ from the main needs agreement within the fine band, as the requirement
 states. A rejected pair has no agreement to judge, and without a re-anchor a
 channel upset would leave it rejected until ``FAULT.RPR``.
 
-A fault-free main is close on every vote, so a vote that is inside but not
-close follows an upset, of the main by less than GUARD or of a channel that
-moved toward the main. The stale flag keeps a channel upset of that kind
-from lasting:
+Where the intervals hold the main (see "Why the bounds hold"), a fault-free
+main is close on every vote, so a vote that is inside but not close follows
+an upset, of the main by less than GUARD or of a channel that moved toward
+the main. The stale flag keeps a channel upset of that kind from lasting:
 
 .. list-table::
    :header-rows: 1
@@ -3831,6 +3850,19 @@ rule, so the rule does not copy it into the channels. A main command upset
 that leaves the state alone lasts one vote, which the flag lets pass. The
 flag is a single register, because an upset of it can only bring the stale
 rejection one vote earlier or later.
+
+The intervals hold the main while KP, KI and KD are at most 130816 (511 x
+256, so that no upper word is held at 511), ALPHA and KAW are 0 or more, and
+KAW is at most 1.0. Outside that range the guard, not FINE, covers the gap
+between the main and the pair, and a fault-free vote can be inside but not
+close. Two such votes in a row then give a stale rejection. For example, at
+KD = 131071 (both SKD words 511) and an error rising 5 codes per update with
+no clamp, the main's D lies about 20 duty LSB above D_up, and every second
+vote raises ``WARN.REJECT``. The rejection passes m, as the inside vote
+would, and re-anchors the pair from the main inside GUARD. The next vote
+clears the rejection run, so such rejections never reach ``FAULT.RPR``. They
+are counted by ``REJECTIONS``, and a bank with words outside the range is
+not refused at commit.
 
 The fine band is the channel pair widened by FINE, not a fixed band around
 the midpoint. The pair is the arithmetic uncertainty of the present update:
@@ -4057,18 +4089,20 @@ Timing
      - run and hold copies compared
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
-       from P_x to the output limits; f of each channel; ev
+       from P_x to the output limits; f of each channel; ev_x; marks
+       compared
    * - 3
-     - u_x, m_x, P_x + I_x and their room to the output limits; Pv_x and
-       P'_x from ev; smaller of the two factors
+     - u_x, m_x, P_x + I_x and their room to the output limits; Q_x, Q'_x
+       and the subtracted recompute term from ev_x; smaller of the two
+       factors
    * - 4
      - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces;
        main I and D sampled for a re-anchor; main I and D compared with the
        channel pairs widened by GUARD and by FINE; partial products of the
-       width limit; room from Pv_x to the output limits
+       width limit; room from Q_x and Q'_x to the output limits
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum; anchored sum Pv_x + I_x and its room to the
+       the anchored mixed sum; anchored sum Q_x + I_x and its room to the
        output limits; IMIN' and IMAX' kept; width limit
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
@@ -4375,6 +4409,9 @@ both builds:
        window open, [0] repair pending
    * - ``g_rpr.u_rpr.u_vote.stale``
      - the stale flag of "Bounds and vote"
+   * - ``g_rpr.u_rpr.u_lower.err_vote_s2``,
+       ``g_rpr.u_rpr.u_upper.err_vote_s2``
+     - ev_lo and ev_up, loaded at edge 2 and read at edge 3
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
@@ -4418,9 +4455,35 @@ an upset therefore starts no override, ends none, and does not enter the
 stored codes, the armed flags or the ramp flag. Every rule of the engine that
 reads e[n] (the conditions below, the ramp flag, the re-arm and the exit
 check) takes the same majority, and the stored codes e[n-1] and e[n-2] are
-loaded from it. The stored codes, the flags and the override state are
-single registers of the engine. The minimal build has neither the shadow nor
-the engine.
+loaded from it. The minimal build has neither the shadow nor the engine. A
+build with the engine and without the shadow, which is not shipped, has no
+channel captures, and its engine takes ``adc_err_s0`` alone.
+
+The engine's own state is held in two triplicated registers with per-bit
+voting, so that a single upset of one copy neither starts, ends nor
+lengthens an override:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Fields
+     - Loaded
+   * - ``g_tre.u_tre.u_history``
+     - 21
+     - [20:12] e[n-1], [11:3] e[n-2], [2] apply armed, [1] release armed,
+       [0] ramp flag
+     - at edge 1 of every update
+   * - ``g_tre.u_tre.u_override``
+     - 27
+     - [26:25] override state (0 idle, 1 all-on, 2 all-off, 3 waiting for
+       the hand-back), [24:13] clocks left, [12:0] blanking count
+     - every clock
+
+The current samples, the charge sum and the preset pipeline are single
+registers. An upset there moves the preset of one hand-back, which the main
+and both channels take alike.
 
 .. list-table::
    :header-rows: 1
