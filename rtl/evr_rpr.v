@@ -249,8 +249,16 @@ module evr_rpr (
   wire [EVR_SATERR_W-1:0] up_saterr;
   wire [EVR_ERR_W-1:0] lo_ep;
   wire [EVR_ERR_W-1:0] up_ep;
-  wire [P_W-1:0] lo_pnext;
-  wire [P_W-1:0] up_pnext;
+  wire [EVR_ERR_W-1:0] lo_err_kd;
+  wire [EVR_ERR_W-1:0] up_err_kd;
+  wire [EVR_VIN_W-1:0] lo_vin;
+  wire [EVR_VIN_W-1:0] up_vin;
+  wire lo_run;
+  wire up_run;
+  wire lo_hold;
+  wire up_hold;
+  wire lo_mark;
+  wire up_mark;
   wire [EVR_SINTEG_W-1:0] lo_recomp;
   wire [EVR_SINTEG_W-1:0] up_recomp;
   wire [P_W-1:0] lo_p;
@@ -335,7 +343,6 @@ module evr_rpr (
       .other_dstate_i(up_dstate),
       .other_saterr_i(up_saterr),
       .other_ep_i(up_ep),
-      .other_pnext_i(up_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
       .other_recomp_i(up_recomp),
@@ -346,8 +353,12 @@ module evr_rpr (
       .saterr_o(lo_saterr),
       .ep_o(lo_ep),
       .err_s0_o(rpr_err_lo_o),
+      .err_kd_s0_o(lo_err_kd),
+      .vin_s0_o(lo_vin),
+      .run_s0_o(lo_run),
+      .hold_s0_o(lo_hold),
+      .mark_o(lo_mark),
       .p_o(lo_p),
-      .pnext_o(lo_pnext),
       .recomp_o(lo_recomp),
       .duty_o(lo_duty),
       .held_o(lo_held),
@@ -416,7 +427,6 @@ module evr_rpr (
       .other_dstate_i(lo_dstate),
       .other_saterr_i(lo_saterr),
       .other_ep_i(lo_ep),
-      .other_pnext_i(lo_pnext),
       .pid_integ_i(pid_integ_i),
       .pid_dstate_i(pid_dstate_i),
       .other_recomp_i(lo_recomp),
@@ -427,8 +437,12 @@ module evr_rpr (
       .saterr_o(up_saterr),
       .ep_o(up_ep),
       .err_s0_o(rpr_err_up_o),
+      .err_kd_s0_o(up_err_kd),
+      .vin_s0_o(up_vin),
+      .run_s0_o(up_run),
+      .hold_s0_o(up_hold),
+      .mark_o(up_mark),
       .p_o(up_p),
-      .pnext_o(up_pnext),
       .recomp_o(up_recomp),
       .duty_o(up_duty),
       .held_o(up_held),
@@ -436,6 +450,35 @@ module evr_rpr (
       .state_far_o(up_state_far),
       .factor_o(up_factor)
   );
+
+  // copies of the converter codes, the loop flags and the guard mark,
+  // compared between the channels at the edges that read them. A difference
+  // rejects the pair of the update whose arithmetic read it, the next one for
+  // the vin code.
+  reg copies_differ;
+  reg vin_differ_s1;
+  wire codes_differ = (rpr_err_lo_o != rpr_err_up_o) || (lo_err_kd != up_err_kd);
+  wire flags_differ = (lo_run != up_run) || (lo_hold != up_hold);
+  wire marks_differ = vld_s1 && (lo_mark != up_mark);
+  wire flags_read = vld_s1 || vld_s2 || vld_s3 || vld_s4 || vld_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copies_differ <= 1'b0;
+      vin_differ_s1 <= 1'b0;
+    end else begin
+      if (upd_i) begin
+        copies_differ <= vin_differ_s1;
+      end else if (upd_s0_i) begin
+        copies_differ <= copies_differ || codes_differ || flags_differ;
+      end else if (flags_read) begin
+        copies_differ <= copies_differ || flags_differ || marks_differ;
+      end
+      if (upd_s0_i) begin
+        vin_differ_s1 <= lo_vin != up_vin;
+      end
+    end
+  end
 
   // bounds and vote
   evr_rpr_vote u_vote (
@@ -462,6 +505,7 @@ module evr_rpr (
       .state_out_up_i(up_state_out),
       .state_far_lo_i(lo_state_far),
       .state_far_up_i(up_state_far),
+      .copies_differ_i(copies_differ),
       .pid_state_err_i(pid_state_err_i),
       .cfg_rpr_guard_i(cfg_rpr_guard_i),
       .width_limit_i(width_limit_s5),

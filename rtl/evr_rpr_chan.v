@@ -57,7 +57,6 @@ module evr_rpr_chan #(
     other_dstate_i,
     other_saterr_i,
     other_ep_i,
-    other_pnext_i,
     pid_integ_i,
     pid_dstate_i,
     other_recomp_i,
@@ -68,8 +67,12 @@ module evr_rpr_chan #(
     saterr_o,
     ep_o,
     err_s0_o,
+    err_kd_s0_o,
+    vin_s0_o,
+    run_s0_o,
+    hold_s0_o,
+    mark_o,
     p_o,
-    pnext_o,
     recomp_o,
     duty_o,
     held_o,
@@ -158,7 +161,6 @@ module evr_rpr_chan #(
   input wire [SDSTATE_W-1:0] other_dstate_i;
   input wire [EVR_SATERR_W-1:0] other_saterr_i;
   input wire [EVR_ERR_W-1:0] other_ep_i;
-  input wire [P_W-1:0] other_pnext_i;
   input wire [EVR_INTEG_W-1:0] pid_integ_i;
   input wire [EVR_DSTATE_W-1:0] pid_dstate_i;
   input wire [EVR_SINTEG_W-1:0] other_recomp_i;
@@ -169,8 +171,12 @@ module evr_rpr_chan #(
   output wire [EVR_SATERR_W-1:0] saterr_o;
   output wire [EVR_ERR_W-1:0] ep_o;
   output wire [EVR_ERR_W-1:0] err_s0_o;
+  output wire [EVR_ERR_W-1:0] err_kd_s0_o;
+  output wire [EVR_VIN_W-1:0] vin_s0_o;
+  output wire run_s0_o;
+  output wire hold_s0_o;
+  output wire mark_o;
   output wire [P_W-1:0] p_o;
-  output wire [P_W-1:0] pnext_o;
   output wire [EVR_SINTEG_W-1:0] recomp_o;
   output reg [EVR_DUTY_W-1:0] duty_o;
   output reg held_o;
@@ -202,6 +208,13 @@ module evr_rpr_chan #(
   reg signed [UROOM_W-1:0] mroom_hi_s3;
   reg signed [UROOM_W-1:0] mroom_lo_s3;
   reg signed [KE_W-1:0] kp_next_s3;
+  reg signed [EVR_ERR_W-1:0] err_vote_s2;
+  reg signed [KE_W-1:0] kp_vote_s3;
+  reg signed [KE_W-1:0] kp_cross_s3;
+  reg signed [UROOM_W-1:0] pvroom_hi_s4;
+  reg signed [UROOM_W-1:0] pvroom_lo_s4;
+  reg signed [UROOM_W-1:0] mvroom_hi_s4;
+  reg signed [UROOM_W-1:0] mvroom_lo_s4;
   reg [EVR_FF_W-1:0] factor_s3;
   reg [DTOP_W-1:0] duty_hi_s4;
   reg [DPIECE_W-1:0] duty_mid_s4;
@@ -235,6 +248,16 @@ module evr_rpr_chan #(
     input operand_neg;
     begin
       pick = (operand_neg ^ UP) ? word_up : word_lo;
+    end
+  endfunction
+
+  // the word that the other channel picks for the same operand
+  function [EVR_SCOEF_W-1:0] pick_other;
+    input [EVR_SCOEF_W-1:0] word_lo;
+    input [EVR_SCOEF_W-1:0] word_up;
+    input operand_neg;
+    begin
+      pick_other = (operand_neg ^ UP) ? word_lo : word_up;
     end
   endfunction
 
@@ -360,6 +383,7 @@ module evr_rpr_chan #(
       .cfg_imax_i(cfg_imax_i),
       .cfg_imin_i(cfg_imin_i),
       .cfg_integ_start_i(cfg_integ_start_i),
+      .mark_o(mark_o),
       .integ_next_o(integ_next),
       .dstate_next_o(dstate_next)
   );
@@ -387,6 +411,18 @@ module evr_rpr_chan #(
     end
   end
 
+  // edge 2: this channel's own majority error of the update. Every
+  // proportional term of its recompute and re-anchor values, the other
+  // channel's words included, is formed from it, so that neither an upset
+  // capture nor an upset of one majority reaches both channels.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_vote_s2 <= {EVR_ERR_W{1'b0}};
+    end else if (vld_s1_i) begin
+      err_vote_s2 <= (ep & other_ep_i) | (ep & main_err_s0_i) | (other_ep_i & main_err_s0_i);
+    end
+  end
+
   // edge 3: u and its room to each output limit; recompute product; a copy of
   // the factor for each channel, to halve the fan-out into the duty multiply
   wire signed [UROOM_W-1:0] integ_u = {{(UROOM_W - EVR_SINTEG_W) {integ[EVR_SINTEG_W-1]}}, integ};
@@ -395,8 +431,14 @@ module evr_rpr_chan #(
   // only the low bits of u reach the command, so it is formed at that width
   wire [EVR_CMD_W-1:0] u_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0] + dstate[EVR_CMD_W-1:0];
   wire [EVR_CMD_W-1:0] v_sum = p_term[EVR_CMD_W-1:0] + integ[EVR_CMD_W-1:0];
-  wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick(
-      cfg_next_skp_lo_i, cfg_next_skp_up_i, err[EVR_ERR_W-1]
+  wire signed [EVR_SCOEF_W-1:0] kp_next_word = pick_other(
+      cfg_next_skp_lo_i, cfg_next_skp_up_i, err_vote_s2[EVR_ERR_W-1]
+  );
+  wire signed [EVR_SCOEF_W-1:0] kp_vote_word = pick(
+      cfg_skp_lo_i, cfg_skp_up_i, err_vote_s2[EVR_ERR_W-1]
+  );
+  wire signed [EVR_SCOEF_W-1:0] kp_cross_word = pick_other(
+      cfg_skp_lo_i, cfg_skp_up_i, err_vote_s2[EVR_ERR_W-1]
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -410,6 +452,8 @@ module evr_rpr_chan #(
       mroom_hi_s3 <= {UROOM_W{1'b0}};
       mroom_lo_s3 <= {UROOM_W{1'b0}};
       kp_next_s3 <= {KE_W{1'b0}};
+      kp_vote_s3 <= {KE_W{1'b0}};
+      kp_cross_s3 <= {KE_W{1'b0}};
       factor_s3 <= {EVR_FF_W{1'b0}};
     end else if (vld_s2_i) begin
       u_s3 <= u_sum;
@@ -420,13 +464,39 @@ module evr_rpr_chan #(
       uroom_lo_s3 <= proom_lo_s2 - integ_u - dstate_u;
       mroom_hi_s3 <= mroom_hi_s2 - integ_u;
       mroom_lo_s3 <= mroom_lo_s2 - integ_u;
-      kp_next_s3 <= kp_next_word * err;
+      kp_next_s3 <= kp_next_word * err_vote_s2;
+      kp_vote_s3 <= kp_vote_word * err_vote_s2;
+      kp_cross_s3 <= kp_cross_word * err_vote_s2;
       factor_s3 <= factor_o;
     end
   end
 
   assign p_o = p_term[P_W-1:0];
-  assign pnext_o = {kp_next_s3, {P_SHIFT{1'b0}}};
+  wire [P_W-1:0] pnext_other = {kp_next_s3, {P_SHIFT{1'b0}}};
+
+  // edge 4: room from the majority p to each output limit, with this
+  // channel's word for the anchored recompute and with the other channel's
+  // word for the anchored saturation error
+  wire signed [UROOM_W-1:0] pvote_term = {
+    {(UROOM_W - KE_W - P_SHIFT) {kp_vote_s3[KE_W-1]}}, kp_vote_s3, {P_SHIFT{1'b0}}
+  };
+  wire signed [UROOM_W-1:0] pvote_other = {
+    {(UROOM_W - KE_W - P_SHIFT) {kp_cross_s3[KE_W-1]}}, kp_cross_s3, {P_SHIFT{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pvroom_hi_s4 <= {UROOM_W{1'b0}};
+      pvroom_lo_s4 <= {UROOM_W{1'b0}};
+      mvroom_hi_s4 <= {UROOM_W{1'b0}};
+      mvroom_lo_s4 <= {UROOM_W{1'b0}};
+    end else if (vld_s3_i) begin
+      pvroom_hi_s4 <= umax_wide - pvote_term;
+      pvroom_lo_s4 <= umin_wide - pvote_term;
+      mvroom_hi_s4 <= umax_wide - pvote_other;
+      mvroom_lo_s4 <= umin_wide - pvote_other;
+    end
+  end
 
   // edge 4: output clamp
   wire u_over = uroom_hi_s3[UROOM_W-1] || u_crossed_s1;
@@ -573,12 +643,12 @@ module evr_rpr_chan #(
       .v_i(v_s3),
       .vroom_hi_i(vroom_hi_s3),
       .vroom_lo_i(vroom_lo_s3),
-      .p_i(p_term[EVR_CMD_W-1:0]),
-      .proom_hi_i(proom_hi_s2),
-      .proom_lo_i(proom_lo_s2),
-      .mroom_hi_i(mroom_hi_s2),
-      .mroom_lo_i(mroom_lo_s2),
-      .pnext_i(other_pnext_i),
+      .p_i(pvote_term[EVR_CMD_W-1:0]),
+      .proom_hi_i(pvroom_hi_s4),
+      .proom_lo_i(pvroom_lo_s4),
+      .mroom_hi_i(mvroom_hi_s4),
+      .mroom_lo_i(mvroom_lo_s4),
+      .pnext_i(pnext_other),
       .state_out_o(state_out_o),
       .state_far_o(state_far_o),
       .recomp_next_o(recomp_next),
@@ -639,6 +709,10 @@ module evr_rpr_chan #(
   assign saterr_o = saterr;
   assign ep_o     = ep;
   assign err_s0_o = err_s0;
+  assign err_kd_s0_o = err_kd_s0;
+  assign vin_s0_o = vin_s0;
+  assign run_s0_o = run_s0;
+  assign hold_s0_o = hold_s0;
   assign recomp_o = recomp;
 
 endmodule

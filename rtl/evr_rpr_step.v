@@ -28,6 +28,7 @@ module evr_rpr_step #(
     cfg_imax_i,
     cfg_imin_i,
     cfg_integ_start_i,
+    mark_o,
     integ_next_o,
     dstate_next_o
 );
@@ -93,6 +94,7 @@ module evr_rpr_step #(
   input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
   input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
+  output wire mark_o;
   output reg [EVR_SINTEG_W-1:0] integ_next_o;
   output reg [SDSTATE_W-1:0] dstate_next_o;
 
@@ -365,5 +367,8 @@ module evr_rpr_step #(
       dstate_next_o = dstate_cand[SDSTATE_W-1:0];
     end
   end
+
+  // mark of the update, for the copy check of evr_rpr
+  assign mark_o = ki_slow_s1;
 
 endmodule

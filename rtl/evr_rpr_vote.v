@@ -22,6 +22,7 @@ module evr_rpr_vote (
     state_out_up_i,
     state_far_lo_i,
     state_far_up_i,
+    copies_differ_i,
     pid_state_err_i,
     cfg_rpr_guard_i,
     width_limit_i,
@@ -92,6 +93,7 @@ module evr_rpr_vote (
   input wire state_out_up_i;
   input wire state_far_lo_i;
   input wire state_far_up_i;
+  input wire copies_differ_i;
   input wire pid_state_err_i;
   input wire [GUARD_W-1:0] cfg_rpr_guard_i;
   input wire [LIMIT_W-1:0] width_limit_i;
@@ -248,8 +250,9 @@ module evr_rpr_vote (
   wire signed [BOUND_W-1:0] main = {2'b00, pid_duty_s6_i};
   wire in_bounds = main >= bound_lo && main <= bound_up && !state_bad;
   wire agree = main >= band_lo && main <= band_up && !state_far;
-  wire reject = inverted || wide;
-  wire violation = !reject && !in_bounds;
+  wire reject_pair = inverted || wide || copies_differ_i;
+  wire reject;
+  wire violation = !reject_pair && !in_bounds;
   wire window_open = |window;
   wire lock_enter = violation && rollbacks == RB_LOCK && window_open;
   wire rollback = violation && !lock_enter && vrun == VRUN_ROLLBACK;
@@ -339,6 +342,24 @@ module evr_rpr_vote (
   wire repair_pulse = pid_state_err_i && !rpr_rollback_o;
   wire repair_live = checking && !lock;
   wire repair_vote = vote && repair_live && (repair_pending || repair_pulse);
+
+  // stale pair: the second vote in a row that finds the main inside but not
+  // close, outside lock and with no rollback coming, is taken as a rejection,
+  // because a fault-free main is close on every vote
+  reg stale;
+  wire drift = vote && unlocked_check && !reject_pair && in_bounds && !agree && !repair_vote &&
+      !exit_owed;
+  wire stale_reject = drift && stale;
+  assign reject = reject_pair || stale_reject;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale <= 1'b0;
+    end else if (vote) begin
+      stale <= drift && !stale;
+    end
+  end
+
   wire repair_take = repair_vote && !reject && !lock_enter;
   wire repair_keep = repair_vote && reject;
   wire repair_direct = !vote && !upd_i && repair_open && repair_pulse;

@@ -47,6 +47,13 @@ module evr_tre (
   localparam integer PRESET_SUM_W = EVR_INTEG_W + 1;
   localparam integer BLANK_CNT_W = EVR_TRE_BLANK_W + 1;
 
+  // triplicated engine state: the error history with the level and ramp
+  // flags, loaded at edge 1, and the override state with its clock and
+  // blanking counts, loaded every clock
+  localparam integer HISTORY_W = 2 * EVR_ERR_W + 3;
+  localparam integer OVERRIDE_W = 2 + EVR_TRE_TIME_W + BLANK_CNT_W;
+  localparam [HISTORY_W-1:0] HISTORY_RESET = {{(2 * EVR_ERR_W) {1'b0}}, 3'b110};
+
   // override state
   localparam integer STATE_W = 2;
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
@@ -92,18 +99,23 @@ module evr_tre (
 
   reg upd_s0_q;
   reg sample_q;
-  reg [EVR_ERR_W-1:0] err_prev1_q;
-  reg [EVR_ERR_W-1:0] err_prev2_q;
-  reg armed_apply_q;
-  reg armed_release_q;
-  reg ramp_q;
+  wire [EVR_ERR_W-1:0] err_prev1_q;
+  wire [EVR_ERR_W-1:0] err_prev2_q;
+  wire armed_apply_q;
+  wire armed_release_q;
+  wire ramp_q;
+  wire [HISTORY_W-1:0] history;
+  wire [HISTORY_W-1:0] history_next;
 
-  reg [STATE_W-1:0] state_q;
+  wire [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_next;
   reg apply_q;
   reg warn_q;
-  reg [EVR_TRE_TIME_W-1:0] remaining_q;
-  reg [BLANK_CNT_W-1:0] blank_q;
+  wire [EVR_TRE_TIME_W-1:0] remaining_q;
+  reg [EVR_TRE_TIME_W-1:0] remaining_next;
+  wire [BLANK_CNT_W-1:0] blank_q;
+  reg [BLANK_CNT_W-1:0] blank_next;
+  wire [OVERRIDE_W-1:0] override_q;
 
   reg [EVR_ITOT_W-1:0] itot_start_q;
   reg [SUM_W-1:0] charge_q;
@@ -183,16 +195,29 @@ module evr_tre (
   // captures, so that one upset capture cannot start or end an override
   wire [EVR_ERR_W-1:0] err_vote = (err_s0_i & err_lo_i) | (err_s0_i & err_up_i) | (err_lo_i & err_up_i);
 
-  // error history
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_prev1_q <= {EVR_ERR_W{1'b0}};
-      err_prev2_q <= {EVR_ERR_W{1'b0}};
-    end else if (upd_s0_q) begin
-      err_prev1_q <= err_vote;
-      err_prev2_q <= err_prev1_q;
-    end
-  end
+  // error history and flags, triplicated, because an upset of a stored code
+  // or a flag would start an override on its own. Every copy takes the vote
+  // in each clock that does not load it, so a copy that differs is repaired
+  // at the next edge, and the mismatch is left unreported.
+  /* verilator lint_off PINCONNECTEMPTY */
+  evr_tmr_reg #(
+      .WIDTH(HISTORY_W),
+      .RESET_VALUE(HISTORY_RESET)
+  ) u_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(upd_s0_q),
+      .d_i(history_next),
+      .q_o(history),
+      .mismatch_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_prev1_q = history[HISTORY_W-1-:EVR_ERR_W];
+  assign err_prev2_q = history[HISTORY_W-1-EVR_ERR_W-:EVR_ERR_W];
+  assign armed_apply_q = history[2];
+  assign armed_release_q = history[1];
+  assign ramp_q = history[0];
 
   // level and slope compares
   assign err_now = {{2{err_vote[EVR_ERR_W-1]}}, err_vote};
@@ -224,26 +249,16 @@ module evr_tre (
 
   // level re-arm: a level that started an override waits for a sample inside its
   // exit level, so an error held outside (the tail of a long event or a ramp lag)
-  // does not restart the override after every blanking
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_apply_q   <= 1'b1;
-      armed_release_q <= 1'b1;
-    end else if (upd_s0_q) begin
-      armed_apply_q   <= start_on ? 1'b0 : (armed_apply_q | inside_apply);
-      armed_release_q <= start_off ? 1'b0 : (armed_release_q | inside_release);
-    end
-  end
-
-  // ramp flag: the allowance stays on after the reference stops, because the error sample
-  // trails it and the loop needs several updates to work off the lag
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ramp_q <= 1'b0;
-    end else if (upd_s0_q) begin
-      ramp_q <= phmgr_dvid_up_i | (ramp_q & ~inside_apply);
-    end
-  end
+  // does not restart the override after every blanking. The ramp flag keeps the
+  // allowance on after the reference stops, because the error sample trails it and
+  // the loop needs several updates to work off the lag.
+  assign history_next = {
+    err_vote,
+    err_prev1_q,
+    start_on ? 1'b0 : (armed_apply_q | inside_apply),
+    start_off ? 1'b0 : (armed_release_q | inside_release),
+    phmgr_dvid_up_i | (ramp_q & ~inside_apply)
+  };
 
   // override start, end and hand-back
   assign allon = state_q == STATE_ALLON;
@@ -298,34 +313,55 @@ module evr_tre (
     endcase
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= STATE_IDLE;
-      apply_q <= 1'b0;
-      warn_q <= 1'b0;
-      remaining_q <= {EVR_TRE_TIME_W{1'b0}};
+  always @(*) begin
+    if (start_on) begin
+      remaining_next = time_apply;
+    end else if (start_off) begin
+      remaining_next = time_release;
+    end else if (active) begin
+      remaining_next = remaining_q - 1'b1;
     end else begin
-      state_q <= state_next;
-      apply_q <= start_on;
-      warn_q  <= start_on | start_off;
-      if (start_on) begin
-        remaining_q <= time_apply;
-      end else if (start_off) begin
-        remaining_q <= time_release;
-      end else if (active) begin
-        remaining_q <= remaining_q - 1'b1;
-      end
+      remaining_next = remaining_q;
     end
   end
 
   // blanking, counted in updates from the hand-back update
+  always @(*) begin
+    if (handback) begin
+      blank_next = {1'b0, cfg_tre_blank_i} + 1'b1;
+    end else if (upd_i && blank_q != {BLANK_CNT_W{1'b0}}) begin
+      blank_next = blank_q - 1'b1;
+    end else begin
+      blank_next = blank_q;
+    end
+  end
+
+  // override state, triplicated, because a single upset of it or of its
+  // counts would start or lengthen an override
+  /* verilator lint_off PINCONNECTEMPTY */
+  evr_tmr_reg #(
+      .WIDTH(OVERRIDE_W)
+  ) u_override (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i({state_next, remaining_next, blank_next}),
+      .q_o(override_q),
+      .mismatch_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign state_q = override_q[OVERRIDE_W-1-:STATE_W];
+  assign remaining_q = override_q[OVERRIDE_W-1-STATE_W-:EVR_TRE_TIME_W];
+  assign blank_q = override_q[BLANK_CNT_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blank_q <= {BLANK_CNT_W{1'b0}};
-    end else if (handback) begin
-      blank_q <= {1'b0, cfg_tre_blank_i} + 1'b1;
-    end else if (upd_i && blank_q != {BLANK_CNT_W{1'b0}}) begin
-      blank_q <= blank_q - 1'b1;
+      apply_q <= 1'b0;
+      warn_q  <= 1'b0;
+    end else begin
+      apply_q <= start_on;
+      warn_q  <= start_on | start_off;
     end
   end
 

@@ -11,6 +11,7 @@ module evr_rpr_chk (
     input wire               inverted,
     input wire               wide,
     input wire               state_bad,
+    input wire               copies_differ_i,
     input wire               lock,
     input wire        [15:0] rpr_duty_s7_o,
     input wire               rpr_vld_s7_o,
@@ -68,7 +69,7 @@ module evr_rpr_chk (
     end
   end
 
-  wire accepted = history && en_q && !inverted && !wide;
+  wire accepted = history && en_q && !inverted && !wide && !copies_differ_i;
   wire rollback_rose = history && rpr_rollback_o && !rollback_q;
   wire lock_rose = history && rpr_lock_o && !lock_q;
   wire lock_fell = history && !rpr_lock_o && lock_q;
@@ -103,7 +104,13 @@ module evr_rpr_chk (
   // violation outside lock
   a_held_state_violation :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pid_vld_s6_i && cfg_rpr_en_i && !lock && state_bad && !inverted && !wide) |=> rpr_violation_o);
+      (pid_vld_s6_i && cfg_rpr_en_i && !lock && state_bad && !inverted && !wide && !copies_differ_i)
+      |=> rpr_violation_o);
+
+  // a pair whose channel copies differ is rejected, whatever its bounds
+  a_copies_differ_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pid_vld_s6_i && cfg_rpr_en_i && copies_differ_i) |=> rpr_reject_o);
 
   // bounds move only at edge 6
   a_bounds_at_edge6 :
@@ -193,6 +200,7 @@ bind evr_rpr_vote evr_rpr_chk u_rpr_chk (
     .inverted(inverted),
     .wide(wide),
     .state_bad(state_bad),
+    .copies_differ_i(copies_differ_i),
     .lock(lock),
     .rpr_duty_s7_o(rpr_duty_s7_o),
     .rpr_vld_s7_o(rpr_vld_s7_o),
