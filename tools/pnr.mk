@@ -22,6 +22,7 @@ PNR_PARAMS_tlm := PHASES=8
 PNR_KEEP_regs := evr_tmr_copy evr_regs_copy
 PNR_KEEP_ref := evr_tmr_copy
 PNR_KEEP_rpr := evr_tmr_copy evr_rpr_chan
+PNR_KEEP_tre := evr_tmr_copy
 PNR_KEEP_phmgr := evr_tmr_copy
 PNR_KEEP_prot := evr_tmr_copy
 PNR_RESETS_regs := rst_n bus_rst_n
