@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from evr_env import fast_reader
-from test_transient_loop import SHADOW_INTEG_W, scripted
+from test_transient_loop import SHADOW_INTEG_W, engine_on, scripted
 from top_checks import MAP
 
 SPACING = 16
@@ -67,8 +67,8 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) & 1 else value
 
 
-async def regulating(dut, error):
-    env, rules = await scripted(dut)
+async def regulating(dut, error, writes=()):
+    env, rules = await scripted(dut, writes)
     watch = Watch(dut)
     env.hooks.append(watch)
     if error == "random":
@@ -98,7 +98,9 @@ async def forced_rollback(env, offset=400):
 async def invert_after_edge0(env, channel, register, bit):
     """One bit of a channel register inverted in the clock after edge 0;
     the clock of the deposit."""
-    handle = getattr(getattr(env.dut.g_rpr.u_rpr, channel), register)
+    handle = getattr(env.dut.g_rpr.u_rpr, channel)
+    for part in register.split("."):
+        handle = getattr(handle, part)
     clock = env.updates[-1] + SPACING
 
     def deposit(env):
@@ -210,4 +212,123 @@ async def test_channel_moved_toward_main_is_reanchored(dut, move):
             apart.append((edge, lower, main, upper))
     assert edges and not apart, f"{label}: main integrator outside the channel pair widened by FINE: {apart[:4]}"
     assert env.fault_n == 1, f"{label}: a fault latched"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+@cocotb.test()
+@cocotb.parametrize(channel=CHANNELS)
+async def test_majority_error_upset(dut, channel):
+    """The sign bit of one channel's majority error ev_x inverted between edge
+    2 and edge 3 of a close update, at an error of -2 codes. Only that
+    channel's anchored values take it ("Re-anchor"), so the bounds do not
+    move together: no rollback and no lock, and every voted command that
+    is not the main's lies inside the pair of its own vote."""
+    env, rules, watch = await regulating(dut, -2)
+    rpr = env.dut.g_rpr.u_rpr
+    handle = getattr(rpr, channel).err_vote_s2
+    commands = []
+    vote = rpr.u_vote
+    readers = (fast_reader(vote.bound_lo), fast_reader(vote.bound_up), fast_reader(env.dut.pid_duty_s6),
+               fast_reader(env.dut.rpr_duty_s7), fast_reader(env.dut.rpr_vld_s7))
+    env.hooks.append(lambda env, clock: commands.append((clock,) + tuple(read() for read in readers)))
+    before = await counts(env)
+    clock = env.updates[-1] + SPACING + 2
+
+    def deposit(env):
+        handle.value = int(handle.value) ^ (1 << 8)
+
+    env.at(clock, deposit)
+    await env.clocks(SPACING * AFTER)
+    after = await counts(env)
+    change = {name: after[name] - before[name] for name in COUNTERS}
+    votes, events = watch.after(clock)
+    label = f"{channel}.err_vote_s2[8]"
+    dut._log.info(f"{label}: change {change}, votes {votes[:3]}, events {events[:6]}")
+
+    moved = []
+    for row in commands:
+        row_clock, low, high, main, voted, valid = row
+        low, high = signed(low, 18), signed(high, 18)
+        if row_clock > clock and valid == 1 and voted != main and not low <= voted <= high:
+            moved.append((row_clock, low, main, high, voted))
+    assert change["ROLLBACKS"] == 0 and change["LOCKS"] == 0, f"{label}: {change}"
+    assert not watch.lock_clocks, f"{label}: rpr_lock high from clock {watch.lock_clocks[0]}"
+    assert not moved, f"{label}: voted commands outside their pair: {moved[:4]}"
+    assert env.fault_n == 1, f"{label}: a fault latched"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+# a guard flag copy set with the error at a rail of the converter and the
+# command held at an output clamp, where the marked channel's step parts it
+# from the main by more than GUARD
+GUARD_CASES = {"u_lower": -256, "u_upper": 255}
+RAIL_UPDATES = 2
+
+
+@cocotb.test()
+@cocotb.parametrize(channel=CHANNELS)
+async def test_guard_flag_upset(dut, channel):
+    """The hand-back flag copy of one channel's windup guard set between
+    edge 0 and edge 1, two updates after the error went to a rail and the
+    command to an output clamp. That channel alone marks the update, so the
+    copy check of the marks rejects the pair of the same update ("Shadow
+    inputs"): one rejection, no violation and no lock."""
+    env, rules, watch = await regulating(dut, -2)
+    rail = GUARD_CASES[channel]
+    env.err_default = lambda env: rail
+    await env.clocks(SPACING * RAIL_UPDATES)
+    before = await counts(env)
+    step = getattr(env.dut.g_rpr.u_rpr, channel).u_step
+    flag = "u_step.u_guard.handback_s0" if hasattr(step, "u_guard") else "u_step.handback_s0"
+    clock = await invert_after_edge0(env, channel, flag, 0)
+    after = await counts(env)
+    change = {name: after[name] - before[name] for name in COUNTERS}
+    votes, events = watch.after(clock)
+    label = f"{channel}.{flag} at {rail} error codes"
+    dut._log.info(f"{label}: change {change}, votes {votes[:3]}, events {events[:6]}")
+    assert not watch.lock_clocks, f"{label}: rpr_lock high from clock {watch.lock_clocks[0]}"
+    assert change["VIOLATIONS"] == 0 and change["LOCKS"] == 0 and change["ROLLBACKS"] == 0, f"{label}: {change}"
+    assert events and events[0] == (votes[0], ("reject",)), f"{label}: votes {votes[:2]}, events {events[:3]}"
+    assert env.fault_n == 1, f"{label}: a fault latched"
+    assert not rules.findings, "\n".join(rules.findings[:10])
+
+
+# bits of the engine's triplicated registers ("Detection") deposited into
+# one copy: bits 5 to 8 of e[n-1] and of e[n-2], both armed flags, the ramp
+# flag, and the low bit of the override state (idle to all-on)
+HISTORY = "g_tre.u_tre.u_history.u_copy0.q"
+OVERRIDE = "g_tre.u_tre.u_override.u_copy0.q"
+ENGINE_BITS = ([(HISTORY, 12 + bit) for bit in range(5, 9)] + [(HISTORY, 3 + bit) for bit in range(5, 9)]
+               + [(HISTORY, 2), (HISTORY, 1), (HISTORY, 0), (OVERRIDE, 25)])
+
+
+@cocotb.test()
+async def test_engine_state_upset(dut):
+    """With the engine enabled and the error at 0, one bit of one copy of
+    the engine's stored codes, flags or override state inverted in the
+    clocks before edge 1 of an update starts no override."""
+    env, rules, watch = await regulating(dut, 0, engine_on())
+    active = fast_reader(env.dut.tre_active)
+    seen = []
+    env.hooks.append(lambda env, clock: seen.append(clock) if active() == 1 else None)
+    await env.clocks(SPACING * 4)
+    assert not seen, f"an override before any upset, from clock {seen[0]}"
+    starts = []
+    for register, bit in ENGINE_BITS:
+        handle = env.dut
+        for part in register.split("."):
+            handle = getattr(handle, part)
+        clock = env.updates[-1] + SPACING + 8
+
+        def deposit(env, handle=handle, bit=bit):
+            handle.value = int(handle.value) ^ (1 << bit)
+
+        env.at(clock, deposit)
+        await env.clocks(SPACING * 4)
+        started = [edge for edge in seen if edge > clock]
+        dut._log.info(f"{register}[{bit}] at clock {clock}: tre_active from {started[:1]}")
+        if started:
+            starts.append((register, bit, started[0]))
+    assert not starts, f"overrides started by one upset (register, bit, first clock): {starts}"
+    assert env.fault_n == 1, "a fault latched"
     assert not rules.findings, "\n".join(rules.findings[:10])
