@@ -3655,7 +3655,7 @@ fault-free run they hold exactly the values that the main reads.
    * - ``err_s0`` (9 bits)
      - from ``adc_err_code_i`` at edge 0, so only for an error strobe that
        evr_adc_if accepts
-     - edge 1 (SKP and SKI products, ep) and edge 3 (P'_x)
+     - edge 1 (SKP and SKI products, ep, the windup guard)
    * - ``err_kd_s0`` (9 bits)
      - as ``err_s0``, a second copy that halves the load of the code at
        edge 1 (its reset value is all ones)
@@ -3685,6 +3685,45 @@ fault-free run they hold exactly the values that the main reads.
      - the channel's mark, at edge 1
      - edge 2
 
+The two channels' copies are compared where the channel arithmetic reads
+them, because in a fault-free run they are equal and a difference means that
+one of them was upset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copies compared
+     - At
+     - Pair rejected
+   * - ``err_s0`` of both channels, and ``err_kd_s0`` of both channels
+     - edge 1
+     - of the same update
+   * - ``run_s0`` of both channels, and ``hold_s0`` of both channels
+     - every edge from 1 to 6
+     - of the same update
+   * - ``vin_s0`` of both channels
+     - edge 1
+     - of the next update, whose factor is formed from them
+   * - ``u_step.ki_slow_s1`` of both channels, the mark of the windup guard
+     - edge 2
+     - of the same update
+
+In a fault-free run both channels mark exactly the updates that the main
+marks, so the marks stand for the guard flag copies and the guard state of
+each channel, which are not compared one by one. A flag copy or a guard state
+that an upset moved changes the mark of its channel on an update where it
+matters, and that pair is rejected.
+
+The compare does not say which channel was upset, and it needs none, because
+the main did not read the channel copies. A pair found so is rejected at its
+vote like an inverted or a wide pair (see "Bounds and vote"), whatever its
+bounds. Its vote passes m and re-anchors both channels from the main, and
+the re-anchor forms every value from the main state and the majority error
+(see "Re-anchor"), so nothing of the upset copy reaches the next update. One
+upset of a channel copy therefore gives at most one rejection, never a
+violation, outside lock. In lock the rejected pair follows the rule of
+"Lock".
+
 A strobe that evr_adc_if ignores, because no conversion of that converter is
 outstanding, loads neither capture, and a conversion that times out leaves the
 previous code in both, as in evr_adc_if. A code at a range limit or at the
@@ -3693,10 +3732,18 @@ error rail is captured as it is. The Vin capture is one clock later than
 samples from ``adc_vin`` at edge 0.
 
 The main's captured error code ``adc_err_s0`` reaches evr_rpr only through
-the bitwise majority of three of the two channels' ep and ``adc_err_s0``,
-which is the ep that a re-anchor loads at edge 6 and ``rpr_rollback_err``.
+the bitwise majority of three of the two channels' ep and ``adc_err_s0``.
+Each channel forms it for itself at edge 2, as ev_x, and takes from it the
+proportional terms of its own recompute and re-anchor values (see
+"Integrator writers" and "Re-anchor"). A majority is also formed at edge 6
+for the ep that a re-anchor loads, and at the request for
+``rpr_rollback_err``. No majority is one register that both channels read,
+so an upset of one reaches one channel only.
 All three are e[n] in a fault-free run, and a single upset in any one of them
-is outvoted.
+is outvoted. The channels' error captures also leave evr_rpr
+(``rpr_err_lo_o`` and ``rpr_err_up_o``) for the transient engine, which
+detects on the bitwise majority of them and ``adc_err_s0`` (see
+"Detection"), so no single error capture can start an override.
 
 The table gives the outcome of an inverted sign bit (bit 8) or top magnitude
 bit (bit 7) of a captured error code and of an inverted top bit (bit 9) of a
@@ -3716,29 +3763,21 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        mid and raises ``WARN.VIOLATION``. The main's previous error and
        integrator carry the upset, so the following votes are violations
        too, and the third rolls the main back to the shadow. The transient
-       engine reads the same register and may also start an override
+       engine reads the majority of the three captures, so the upset starts
+       no override
    * - ``u_adc_if.err_s0_q``, from edge 1 to the next edge 0
      - Masked for the compensators. evr_pid reads the code at edge 1 only,
        and both majorities of evr_rpr outvote it
    * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 0 and edge 1
-     - The channel's P and I move by thousands of duty LSB. Moved toward
-       the other channel, the pair is inverted, and moved away, the pair is
-       wide, so the vote of the same update passes m, raises
-       ``WARN.REJECT`` and re-anchors both channels from the main. A pair
-       that still holds the main because a duty clamp stopped the channel
-       agrees and is re-anchored, and the upset is masked. When both
-       commands are held at a clamp, the state check fails and the vote is a
-       violation instead. The re-anchor loads the majority ep. The other
-       channel's anchored s_x and R_x are formed from this channel's wrong P
-       and P', so the vote of the next update can be a rejection or a
-       violation once more
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, between edge 1 and edge 3
-     - Masked, except on an update that announces a recompute. There the
-       channel's P'_x is wrong, so the other channel's R_x is, and the vote
-       of the next update is a rejection or a violation
-   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 3 to the next
+     - The channel's P and I move by thousands of duty LSB. The copy check
+       at edge 1 rejects the pair, so the vote of the same update passes m,
+       raises ``WARN.REJECT`` and re-anchors both channels from the main and
+       the majority error. The next update is formed from correct values
+       and agrees
+   * - ``u_lower.err_s0`` or ``u_upper.err_s0``, from edge 1 to the next
        edge 0
-     - Masked. Nothing reads it until edge 0 loads the next code
+     - Masked. Nothing reads it after edge 1 until edge 0 loads the next
+       code
    * - ``u_adc_if.vin_q``, from a Vin capture to the next edge 0
      - The main's factor of the next update is wrong, and its command leaves
        the bounds, so that vote passes mid and raises ``WARN.VIOLATION``.
@@ -3748,17 +3787,17 @@ fault-free pair of a few hundred. Bit 9 of a Vin code moves the code by 512
        0, the upset is overwritten and masked
    * - ``u_lower.vin_s0`` or ``u_upper.vin_s0``, when the next edge 1 comes
        before the next Vin capture
-     - The channel's factor of the next update is wrong. A channel command
-       that moves toward the other channel inverts the pair, and one that
-       moves away makes it wide, or leaves the main inside and in agreement.
-       The vote passes m, with ``WARN.REJECT`` and a re-anchor on a rejected
-       pair, and the update after it uses the recaptured code. Otherwise the
-       upset is overwritten and masked
+     - The channel's factor of the next update is wrong, and the copy check
+       of that edge 1 rejects the pair of the next update. Its vote passes
+       m, raises ``WARN.REJECT`` and re-anchors both channels, and the update
+       after it uses the recaptured code. Otherwise the upset is overwritten
+       and masked
 
 An upset of ``run_s0`` or ``hold_s0`` of one channel changes only the writer
-or the hold of that channel on one update. It is rejected, passes inside the
-bounds, or is a violation, like an upset in that channel's state, and the
-next edge 0 reloads both copies.
+or the hold of that channel on one update. The copy check rejects the pair
+of that update, and the next edge 0 reloads both copies. An upset of
+``err_kd_s0`` of one channel moves only that channel's derivative products
+and is rejected by the copy check in the same way.
 
 Integrator writers
 ------------------
@@ -3802,11 +3841,16 @@ term is taken from the other channel:
 
 .. code-block:: text
 
-   P'_x = 4 * pick_x(SKP', e[n]) * e[n]
-   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX) - P'_up, IMIN', IMAX')
-   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   R_lo = clamp(clamp(P_lo + I_lo[n], UMIN, UMAX)
+                - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
+   R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX)
+                - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
 
-SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
+ev_x is the bitwise majority of the two channels' ep and ``adc_err_s0``,
+formed by channel x at edge 2 of update n, which is e[n] in a fault-free run
+(see "Shadow inputs"). Each channel forms the subtracted term of the other
+channel's word itself, from its own ev_x, so the term is the P' of the other
+channel in a fault-free run. SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
 The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
 IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
@@ -3828,16 +3872,28 @@ channels load at edge 8:
    I_up = clamp(-((-pid_integ) >>> 16), IMIN, IMAX)
    D_lo = pid_dstate >>> 16
    D_up = -((-pid_dstate) >>> 16)
-   s_x  = sat18(clamp(m_x, UMIN, UMAX) - m_x), m_x from the loaded I and D
+   Q_lo = 4 * pick_lo(SKP, ev_lo) * ev_lo     Q'_lo = 4 * pick_up(SKP, ev_lo) * ev_lo
+   Q_up = 4 * pick_up(SKP, ev_up) * ev_up     Q'_up = 4 * pick_lo(SKP, ev_up) * ev_up
+   s_lo = sat18(clamp(Q'_lo + I_lo, UMIN, UMAX) - (Q'_lo + I_lo))
+   s_up = sat18(clamp(Q'_up + I_up, UMIN, UMAX) - (Q'_up + I_up))
    ep   = maj(ep of lower, ep of upper, adc_err_s0)
-   R_lo = clamp(clamp(P_lo + I_lo, UMIN, UMAX) - P'_up, IMIN', IMAX')
-   R_up = clamp(clamp(P_up + I_up, UMIN, UMAX) - P'_lo, IMIN', IMAX')
+   R_lo = clamp(clamp(Q_lo + I_lo, UMIN, UMAX)
+                - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
+   R_up = clamp(clamp(Q_up + I_up, UMIN, UMAX)
+                - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
    guard word = pid_guard
 
-m_x is the mixed sum of "Channel arithmetic" with P_x of update n and the
-loaded I_x, and s_x is 0 while the run state does not run the loop. maj is
-the bitwise majority of three (see "Shadow inputs").
-R_x replaces the recompute value of the channel (P'_x, IMIN' and IMAX' as
+The anchored values take the loaded I_x, and s_x is 0 while the run state
+does not run the loop. maj is the bitwise majority of three (see "Shadow
+inputs"), and each channel forms its own. Q_x is the proportional term of
+update n formed again by channel x from its ev_x at edge 3, and Q'_x is the
+other channel's term formed by channel x, so that every term of a channel's
+anchored values comes from its own majority. In a fault-free run ev_x is
+e[n], so Q_lo = P_lo, Q'_lo = P_up and so on, and the anchored s_x are those
+of the mixed sums of "Channel arithmetic". After an upset of one channel's
+error capture, that channel's own P_x is wrong, and a re-anchor that used it
+would carry it into the other channel's s_x and both R_x.
+R_x replaces the recompute value of the channel (SKP', IMIN' and IMAX' as
 under "Integrator writers"), so when the next update takes the recompute,
 its base comes from the re-anchored state and not from the state before it.
 The main's own saturation error is not copied, and neither is main state that
@@ -3901,9 +3957,10 @@ the held flags are registered at edge 5, and held and state_ok at edge 6. I_x
 and D_x are the channel state of the update, before any re-anchor.
 
 At edge 7 the voter takes the main command m (``pid_duty_s6``) and loads the
-voted command ``rpr_duty_s7``. A pair is rejected when it is inverted or
-wide. m is inside when L <= m <= U and state_ok holds, and close when in
-addition agree holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
+voted command ``rpr_duty_s7``. A pair is rejected when it is inverted, wide,
+found by the copy check of "Shadow inputs", or stale (below). m is inside
+when L <= m <= U and state_ok holds, and close when in addition agree
+holds. GUARD, WIDTH, FINE, REJECT, RELOCK and EN are the fields
 of ``RPR_GUARD`` and ``RPR_CFG``. Outside lock, the first case that applies
 decides:
 
@@ -3932,6 +3989,50 @@ A vote that requests a rollback re-anchors no channel, whatever its case
 from the main needs agreement within the fine band, as the requirement
 states. A rejected pair has no agreement to judge, and without a re-anchor a
 channel upset would leave it rejected until ``FAULT.RPR``.
+
+Where the intervals hold the main (see "Why the bounds hold"), a fault-free
+main is close on every vote, so a vote that is inside but not close follows
+an upset, of the main by less than GUARD or of a channel that moved toward
+the main. The stale flag keeps a channel upset of that kind from lasting:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vote, outside lock with ``RPR_CFG.EN`` set
+     - Stale flag after the vote
+   * - inside and not close, not rejected otherwise, no repair pending or
+       pulsed, no exit rollback owed, and the flag clear
+     - set
+   * - the same with the flag set
+     - clear. The pair is stale, and the vote is a rejection
+   * - any other vote
+     - clear
+
+The flag clears on every vote in lock and while ``RPR_CFG.EN`` is clear, and
+at reset. A stale vote passes m, raises ``WARN.REJECT``, steps the rejection
+run and re-anchors both channels from the main, like any rejection. A channel
+moved toward the main by less than GUARD is therefore re-anchored by the
+second vote after the upset, instead of staying apart from the main until
+the outward rounding has widened the pair back over it (about 27 updates for
+40 duty LSB at errors of a few codes). A main state upset of less than GUARD
+is reported by the parity check of evr_pid, and its repair outranks the stale
+rule, so the rule does not copy it into the channels. A main command upset
+that leaves the state alone lasts one vote, which the flag lets pass. The
+flag is a single register, because an upset of it can only bring the stale
+rejection one vote earlier or later.
+
+The intervals hold the main while KP, KI and KD are at most 130816 (511 x
+256, so that no upper word is held at 511), ALPHA and KAW are 0 or more, and
+KAW is at most 1.0. Outside that range the guard, not FINE, covers the gap
+between the main and the pair, and a fault-free vote can be inside but not
+close. Two such votes in a row then give a stale rejection. For example, at
+KD = 131071 (both SKD words 511) and an error rising 5 codes per update with
+no clamp, the main's D lies about 20 duty LSB above D_up, and every second
+vote raises ``WARN.REJECT``. The rejection passes m, as the inside vote
+would, and re-anchors the pair from the main inside GUARD. The next vote
+clears the rejection run, so such rejections never reach ``FAULT.RPR``. They
+are counted by ``REJECTIONS``, and a bank with words outside the range is
+not refused at commit.
 
 The fine band is the channel pair widened by FINE, not a fixed band around
 the midpoint. The pair is the arithmetic uncertainty of the present update:
@@ -4156,27 +4257,34 @@ Timing
        decided; base B_x loaded; reciprocal for f
    * - 1
      - products of both channels; integrator room to its limits; ep; Vin
-       capture into the reciprocal table of each channel
+       capture into the reciprocal table of each channel; error and Vin
+       copies compared
+   * - 1 to 6
+     - run and hold copies compared
    * - 2
      - I_x and D_x written, with the clamp compares beside the adds; room
-       from P_x to the output limits; f of each channel
+       from P_x to the output limits; f of each channel; ev_x; marks
+       compared
    * - 3
-     - u_x, m_x, P_x + I_x and their room to the output limits; P'_x;
-       smaller of the two factors
+     - u_x, m_x, P_x + I_x and their room to the output limits; Q_x, Q'_x
+       and the subtracted recompute term from ev_x; smaller of the two
+       factors
    * - 4
-     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces; main I, D and guard
-       state word sampled for a re-anchor; main I and D compared with the channel pairs widened by
-       GUARD and by FINE; partial products of the width limit
+     - uc_x, the clamp of P_x + I_x, and s_x written; duty product pieces;
+       main I, D and guard state word sampled for a re-anchor; main I and D
+       compared with the channel pairs widened by GUARD and by FINE; partial
+       products of the width limit; room from Q_x and Q'_x to the output
+       limits
    * - 5
      - duty_x with its clamp compares beside the sum; held_x; R_x; room of
-       the anchored mixed sum; anchored sum P_x + I_x and its room to the
+       the anchored mixed sum; anchored sum Q_x + I_x and its room to the
        output limits; IMIN' and IMAX' kept; width limit
    * - 6
      - L, U, mid, band, inverted, wide, held, state_ok; midpoint of R_x;
        anchored s_x and ep; anchored sum clamped
    * - 7
-     - vote: ``rpr_duty_s7``, pulses, rollback request, lock; anchored R_x
-       with its clamp compares beside the sum
+     - vote: ``rpr_duty_s7``, pulses, rollback request, lock, stale flag;
+       anchored R_x with its clamp compares beside the sum
    * - 8
      - re-anchor, with R_x; guard state words from the main outside lock
    * - 8 to S - 1
@@ -4339,6 +4447,11 @@ there.
      - out
      - 1
      - pulse for ``FAULT.RPR_STOP``: persistent rejection in lock
+   * - ``rpr_err_lo_o``, ``rpr_err_up_o``
+     - out
+     - 9, 9
+     - ``err_s0`` of the lower and of the upper channel, the error code
+       captured at edge 0, for the detection of the transient engine
    * - ``rpr_tmr_err_o``
      - out
      - 1
@@ -4479,6 +4592,11 @@ both builds:
    * - ``g_rpr.u_rpr.u_vote.u_repair``
      - the triplicated repair state (``evr_tmr_reg``, 2 bits): [1] request
        window open, [0] repair pending
+   * - ``g_rpr.u_rpr.u_vote.stale``
+     - the stale flag of "Bounds and vote"
+   * - ``g_rpr.u_rpr.u_lower.err_vote_s2``,
+       ``g_rpr.u_rpr.u_upper.err_vote_s2``
+     - ev_lo and ev_up, loaded at edge 2 and read at edge 3
    * - ``u_pid.integ``
      - the main integrator register I, 36 bits, signed Q20.16
    * - ``u_pid.dstate``
@@ -4533,9 +4651,48 @@ Detection
 ---------
 
 The comparisons are registered at edge 1 of every update, with e[n] the error
-code captured at edge 0 and e[n-2] the code of two updates earlier. All
+code of the update and e[n-2] the code of two updates earlier. All
 operands are taken as exact integers (the error codes signed, the fields
 unsigned), so no comparison wraps.
+
+e[n] is the bitwise majority of three captures of the same conversion, all
+loaded at edge 0: the main's ``adc_err_s0`` and the two shadow channels' own
+captures (``err_s0`` of each channel, see "Shadow inputs"). In a fault-free
+run the three are equal, so e[n] is the code that the main reads, and a
+single upset of any one capture between edge 0 and edge 1 is outvoted. Such
+an upset therefore starts no override, ends none, and does not enter the
+stored codes, the armed flags or the ramp flag. Every rule of the engine that
+reads e[n] (the conditions below, the ramp flag, the re-arm and the exit
+check) takes the same majority, and the stored codes e[n-1] and e[n-2] are
+loaded from it. The minimal build has neither the shadow nor the engine. A
+build with the engine and without the shadow, which is not shipped, has no
+channel captures, and its engine takes ``adc_err_s0`` alone.
+
+The engine's own state is held in two triplicated registers with per-bit
+voting, so that a single upset of one copy neither starts, ends nor
+lengthens an override:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Fields
+     - Loaded
+   * - ``g_tre.u_tre.u_history``
+     - 21
+     - [20:12] e[n-1], [11:3] e[n-2], [2] apply armed, [1] release armed,
+       [0] ramp flag
+     - at edge 1 of every update
+   * - ``g_tre.u_tre.u_override``
+     - 27
+     - [26:25] override state (0 idle, 1 all-on, 2 all-off, 3 waiting for
+       the hand-back), [24:13] clocks left, [12:0] blanking count
+     - every clock
+
+The current samples, the charge sum and the preset pipeline are single
+registers. An upset there moves the preset of one hand-back, which the main
+and both channels take alike.
 
 .. list-table::
    :header-rows: 1

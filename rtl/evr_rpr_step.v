@@ -31,6 +31,7 @@ module evr_rpr_step #(
     cfg_imax_i,
     cfg_imin_i,
     cfg_integ_start_i,
+    mark_o,
     integ_next_o,
     dstate_next_o,
     guard_o
@@ -103,6 +104,7 @@ module evr_rpr_step #(
   input wire [EVR_LIMIT_W-1:0] cfg_imax_i;
   input wire [EVR_LIMIT_W-1:0] cfg_imin_i;
   input wire [EVR_LIMIT_W-1:0] cfg_integ_start_i;
+  output wire mark_o;
   output reg [EVR_SINTEG_W-1:0] integ_next_o;
   output reg [SDSTATE_W-1:0] dstate_next_o;
   output wire [EVR_GUARD_WORD_W-1:0] guard_o;
@@ -358,5 +360,8 @@ module evr_rpr_step #(
       dstate_next_o = dstate_cand[ALPHA_SHIFT+SDSTATE_W-1:ALPHA_SHIFT];
     end
   end
+
+  // mark of the update, for the copy check of evr_rpr
+  assign mark_o = ki_slow_s1;
 
 endmodule
