@@ -976,8 +976,9 @@ yet. Those rows are also in the known-issues list of the README.
        Ki e / 2^17 by the mark. The cut step carries the bit that its shift
        drops into the next marked step, so the integrator stays within
        2^-17 duty LSB of the exact sum of its steps.
-     - not yet written (float check of the evr_pid testbench through DVID
-       ramps and hand-backs)
+     - ``pid::test_float_guard_ff_off``, ``pid::test_float_guard_ff_on``
+       (through DVID ramps, overrides and hand-backs, marks from the model;
+       largest difference 1.000 LSB and 1.256 LSB on marked updates)
    * - DR-66
      - In REGULATE with ``DVID_SLEW`` at 0 and a VID that differs from the
        reference, the reference is held, but the ramp flag compares
@@ -992,8 +993,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Windup guard"). A ramp flag is set only
        when ``DVID_SLEW`` is not 0, that is on the updates at which the
        reference moves, so a held reference marks no update.
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_slew_of_zero_sets_no_ramp_flag``,
+       ``guard::test_held_reference_marks_nothing``
    * - DR-67
      - An upward ramp whose error stays at 0 or above after the reference
        lands (errors 3 and 2 during the ramp, then 1 and four times 0) leaves
@@ -1007,8 +1008,8 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - Fixed in the specification ("Windup guard"). A ramp guard that has
        seen no error of its sign ends on the 128th update after the ramp.
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_ramp_guard_without_a_swing_ends_on_the_128th_update``,
+       ``guard::test_ramp_guard_without_a_swing_ends``
    * - DR-68
      - A hand-back with e[H] = 0 sets G to none and, because S' is 1, also
        clears a sign that a ramp left pending. The all-on exit at
@@ -1024,8 +1025,8 @@ yet. Those rows are also in the known-issues list of the README.
        level and the preset already moves the integrator by the charge of
        the event, so the errors that follow take the full step
        ("Windup guard").
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_handback_at_zero_error_keeps_a_pending_ramp_guard``,
+       ``guard::test_handback_at_zero_keeps_the_ramp_guard``
    * - DR-69
      - A load step during an upward ramp hands back with e > 0, which
        replaces the ramp's negative sign by the positive one with S set. When
@@ -1040,8 +1041,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Windup guard"). The hand-back guard
        neither replaces nor clears the ramp guard, so the ramp's sign stays
        guarded after the landing.
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_handback_during_a_ramp_leaves_the_ramp_sign``,
+       ``guard::test_load_step_during_a_ramp_keeps_the_ramp_sign``
    * - DR-70
      - An upward ramp that a new VID below the reference reverses before it
        lands keeps G negative, because the ramp row loads a sign only while G
@@ -1051,8 +1052,8 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - Fixed in the specification ("Windup guard"). On every update with a
        ramp flag the ramp guard takes the sign of the present direction.
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_reversed_ramp_guards_its_own_direction``,
+       ``guard::test_reversed_ramp_guards_its_own_direction``
    * - DR-71
      - The ramp flags need REGULATE, so no update of the soft-start or
        soft-stop ramp is marked by a ramp, although its error is the same
@@ -1069,8 +1070,8 @@ yet. Those rows are also in the known-issues list of the README.
        steady duty of ``VID`` and its capacitor current at the reset
        ``SS_SLEW`` is 15 A, an eighth of that of a 40 mV/us DVID ramp
        ("Windup guard").
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_soft_stop_does_not_keep_a_guard_left_by_regulate``,
+       ``guard::test_soft_start_and_soft_stop_mark_nothing``
    * - DR-72
      - With the loop at e = 0, an upset that sets ``u_writer.guard_pos`` of
        the main is reported by the guard parity group, and the repair is a
@@ -1090,8 +1091,9 @@ yet. Those rows are also in the known-issues list of the README.
        bitwise majority of the main's and both channels' words into all
        three, and outside lock both channels load the main's word, sampled
        at edge 4, at every edge 8.
-     - not yet written (deposits into every guard flop of the main and both
-       channels at the top level)
+     - ``pid_state::test_guard_upsets_restored``,
+       ``test_windup_guard::test_rollback_word_is_the_majority_and_loads_all_three``,
+       and the channel words checked after every update in ``rpr``
    * - DR-73
      - G is held in two flip-flops, ``guard_neg`` and ``guard_pos``. One
        upset of the clear one while a sign is set leaves both high, and the
@@ -1101,8 +1103,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Windup guard"). Each guard is held as an
        active flag and a sign flag, and a field that is not read loads 0,
        so every code of the word has a meaning.
-     - not yet written (guard cases of the model bench and the top-level
-       guard tests, written from the specification)
+     - ``test_windup_guard::test_every_word_has_a_meaning``,
+       ``pid_state::test_guard_upsets_restored`` (every bit of every field)
    * - DR-74
      - The cut step of both channels brackets the main's (Ki * e) >>> 1 for
        every KI from -131072 to -130473, from -3000 to 2999 and from 130471
@@ -1110,9 +1112,10 @@ yet. Those rows are also in the known-issues list of the README.
        whose upper word is held at 511. The unit test of the cut step draws
        KI only up to 511 x 256, so the held upper word is not tried.
      - low
-     - Open. No fix in this release.
+     - Fixed in the model bench. The cut-step test draws every KI word,
+       those with the upper word held at 511 included, with a carry of 0 and
+       of 1.
      - ``test_windup_guard::test_cut_main_step_lies_between_the_channel_steps``
-       (KI up to 511 x 256 only)
    * - DR-75
      - In the minimal build a load release from 100 A to 10 A during a
        downward DVID ramp leaves the positive sign guarded after the ramp,
@@ -1138,8 +1141,7 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Main compensator"). The evaluation
        starts from s[m] as well and adds Kaw w[n] / 2^14, with w[m + 1] =
        s[m].
-     - not yet written (float check of the evr_pid testbench starting
-       right after a saturated update)
+     - ``pid::test_float_after_saturation`` (duty 2929 against 2929.087)
    * - DR-77
      - The bound took the mark, the writer, the hold and f of the design, so a
        guard fault that marks one extra update would be evaluated with the
@@ -1154,8 +1156,8 @@ yet. Those rows are also in the known-issues list of the README.
        with Ki or Ki/8 per run of equal marks, is stated with its reason.
        That reading is not confirmed by the customer and is listed in the
        known issues.
-     - not yet written (float check with DVID ramps and hand-backs and
-       marks from the model)
+     - ``pid::test_float_guard_ff_off``, ``pid::test_float_guard_ff_on``
+       (marks from the model; no mutant that marks an extra update was run)
    * - DR-78
      - Every update of a ramp is cut, so the integrator cannot follow the
        steady duty through a long ramp. On a plant run from 0.40 V to
@@ -1184,7 +1186,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Windup guard"). A ramp guard that has
        seen its sign ends only when the error leaves that side for two
        updates in a row or by 2 codes or more.
-     - not yet written (model bench case of this sequence)
+     - ``test_windup_guard::test_one_code_of_dither_at_the_crossing_keeps_a_seen_guard``,
+       ``guard::test_one_code_of_dither_keeps_a_seen_ramp_guard``
    * - DR-80
      - "Testbench nets" said that a deposit into a guard state word is read
        at the next edge 1, which does not hold for a channel word that a
@@ -1193,7 +1196,8 @@ yet. Those rows are also in the known-issues list of the README.
      - low
      - Fixed in the specification ("Testbench nets"). The window of each
        word is given apart.
-     - not yet written (guard deposit cases at the top level)
+     - ``pid_state::test_guard_upsets_restored`` (deposits after edge 2 and
+       after edge 10)
    * - DR-81
      - An upset of a channel's guard flop was repaired only by a close vote.
        With bank 2 (KI 17195) under a positive hand-back guard, clearing
@@ -1207,8 +1211,8 @@ yet. Those rows are also in the known-issues list of the README.
        whatever the vote, so a channel word is restored on the update that
        reads it. The integrator difference it has left is handled as any
        other channel state difference.
-     - not yet written (flip of every channel guard bit at bank 2 near
-       e = 25 under a hand-back guard)
+     - ``pid_state::test_guard_upsets_restored``,
+       ``test_windup_guard::test_channel_words_take_the_main_word_at_every_update_outside_lock``
    * - DR-82
      - The architecture did not list ``pid_guard``, ``rpr_rollback_guard`` or
        ``cfg_dvid_slew`` among the nets of evr_rpr, and its evr_pid_writer
