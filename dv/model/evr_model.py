@@ -189,9 +189,13 @@ class Compensator:
         p = (c.kp * e) << 10
         clamps = set()
 
-        # the carry enters only an accumulate that is not held
+        # the carry enters only an accumulate that is not held, and a held
+        # update takes no Ki term, so it leaves no carry either
         carry_in = self.carry if running and base is None and not hold else 0
-        if marked:
+        if running and hold:
+            step = 0
+            self.carry = 0
+        elif marked:
             cut = c.ki * e + carry_in
             step = cut >> 1
             self.carry = cut & 1

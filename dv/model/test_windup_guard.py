@@ -376,7 +376,7 @@ def test_carry_keeps_a_long_marked_run_on_the_exact_sum():
     assert 0 <= total / 2 - (pid.integ - integ0) <= 0.5
 
 
-def test_carry_passes_unmarked_accumulates_and_ends_at_a_written_base_or_hold():
+def test_carry_passes_unmarked_accumulates_and_ends_at_a_written_base_or_a_hold():
     coefficients = bank(ki=3)
     cases = (
         # (base, hold, marked): the carry after a marked odd step of 3 x 1
@@ -384,6 +384,8 @@ def test_carry_passes_unmarked_accumulates_and_ends_at_a_written_base_or_hold():
         ((None, False, True), 0),
         ((100 << 16, False, False), 0),
         ((None, True, False), 0),
+        ((None, True, True), 0),
+        ((100 << 16, True, True), 0),
     )
     for (base, hold, marked), carry in cases:
         pid = m.Compensator()
@@ -392,7 +394,7 @@ def test_carry_passes_unmarked_accumulates_and_ends_at_a_written_base_or_hold():
         before = pid.integ
         pid.update(1, coefficients, m.FF_ONE, 0, 65535, True, 0, base=base, hold=hold, marked=marked)
         assert pid.carry == carry, (base, hold, marked)
-        if marked:
+        if marked and not hold:
             # (3 + 1) >>> 1, the carried bit taken in
             assert pid.integ - before == 2
     pid = m.Compensator()
