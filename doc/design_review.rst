@@ -1209,8 +1209,11 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed in the specification ("Windup guard", "Re-anchor"). Outside
        lock both channels load the main's word at edge 8 of every update,
        whatever the vote, so a channel word is restored on the update that
-       reads it. The integrator difference it has left is handled as any
-       other channel state difference.
+       reads it. The integrator offset that the one wrong mark leaves is not
+       closed by this: in the model at bank 2 it stays 23 to 16 duty LSB for
+       11 updates, each vote inside and not close, with no re-anchor and no
+       report, because a re-anchor needs agreement within FINE. That part is
+       open, with the other channel offsets that no re-anchor closes.
      - ``pid_state::test_guard_upsets_restored``,
        ``test_windup_guard::test_channel_words_take_the_main_word_at_every_update_outside_lock``
    * - DR-82

@@ -217,7 +217,7 @@ this list holds missed targets and open review rows.
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
-- Windup guard, review rows DR-65 to DR-82: the rules of DR-65 to DR-77 and DR-79 to DR-82 are fixed in the specification, the RTL of both builds and the model, with the tests named in the design review (separate ramp and hand-back guards, ramp flags only while the reference moves, a ramp guard that ends 128 updates after the ramp without its sign, a seen ramp guard kept across one code of dither, the carry of the cut step, the float bound on marked updates with marks from the model, and the guard word restored by the rollback majority and copied into the channels at every edge 8 outside lock). The float check gives at most 1.000 LSB (feed-forward off) and 1.256 LSB (on) on marked updates. The float bound reads "the same difference equation" as the compensator's equation with the guard's cut step, an lfilter with Ki or Ki/8 per run of equal marks; that reading is the project's and has not been confirmed by the customer (DR-77). Open (DR-78): every update of a DVID ramp is cut, so on a long fast ramp (0.40 V to 1.20 V at 40 mV/us, a plant run outside the project's benches) the lag grows to about 59 codes, above the apply level of the transient engine during a fast upward ramp, and settling to 1% takes about 35 us; marking only after the landing instead gave 30.84 mV of overshoot on the 40 mV/us upward ramp of `make test BENCH=dvid` against 30 mV. The down ramp at 40 mV/us swings back 9.76 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
+- Windup guard, review rows DR-65 to DR-82: the rules of DR-65 to DR-77 and DR-79 to DR-82 are fixed in the specification, the RTL of both builds and the model, with the tests named in the design review (separate ramp and hand-back guards, ramp flags only while the reference moves, a ramp guard that ends 128 updates after the ramp without its sign, a seen ramp guard kept across one code of dither, the carry of the cut step, the float bound on marked updates with marks from the model, and the guard word restored by the rollback majority and copied into the channels at every edge 8 outside lock). The float check gives at most 1.000 LSB (feed-forward off) and 1.256 LSB (on) on marked updates. The float bound reads "the same difference equation" as the compensator's equation with the guard's cut step, an lfilter with Ki or Ki/8 per run of equal marks; that reading is the project's and has not been confirmed by the customer (DR-77). Open (DR-78): every update of a DVID ramp is cut, so on a long fast ramp (0.40 V to 1.20 V at 40 mV/us, a plant run outside the project's benches) the lag grows to about 59 codes, above the apply level of the transient engine during a fast upward ramp, and settling to 1% takes about 35 us; marking only after the landing instead gave 30.84 mV of overshoot on the 40 mV/us upward ramp of `make test BENCH=dvid` against 30 mV. An upset of a channel's guard word is restored at the next edge 8, but the integrator offset that one wrong mark leaves stays inside the bounds and outside the fine band for about 11 updates with no re-anchor and no report (model at bank 2 under a hand-back guard, DR-81). The down ramp at 40 mV/us swings back 9.76 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
 - The transient engine reads the main's single error capture (review row DR-62, open), so an upset of its top bits just after edge 0 can start an override. The top-level deposit at 100 A moved Vout by 0.35 mV at most; no run at a load step was made. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
 - One upset of a shadow channel's error capture can give two rejections, because the other channel's anchored saturation error and recompute value are formed from the upset channel's P, and after earlier rollbacks it can end in a violation that enters lock (seen in a probe run, not in a committed test).
