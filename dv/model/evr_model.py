@@ -104,6 +104,19 @@ def ff_factor(vin_code, vin_nom, enabled):
     return min((vin_nom * reciprocal(vin_code)) >> 10, 65535)
 
 
+# compensator output
+
+def scaled_command(uc, factor):
+    """The clamped sum with two fraction bits, times the feed-forward factor."""
+    return ((uc >> 14) * factor) >> 16
+
+
+def output_duty(u, umin, umax, factor, dmin, dmax):
+    """duty[n] from u[n]: the output clamp, the feed-forward multiply and the
+    duty clamp."""
+    return clamp(scaled_command(clamp(u, umin << 16, umax << 16), factor), dmin, dmax)
+
+
 # configuration views
 
 class Coefficients:
@@ -218,10 +231,8 @@ class Compensator:
         vc = clamp(v, c.umin << 16, c.umax << 16)
         s = saturate((vc - v) >> 16, 18) if running else 0
         ui = uc >> 16
-        uf = uc >> 14
-        duty_raw = (uf * f) >> 16
-        duty = clamp(duty_raw, dmin, dmax)
-        if duty != duty_raw:
+        duty = output_duty(u, c.umin, c.umax, f, dmin, dmax)
+        if duty != scaled_command(uc, f):
             clamps.add("duty")
         self.clamps = clamps
         self.e_prev = e
@@ -441,13 +452,18 @@ def offset_fraction(count):
     return -((-65536) // count)
 
 
+def slot_offset(slot, count, period):
+    """Period-start offset of a slot in a set of count phases."""
+    return (slot * period * offset_fraction(count)) >> 16
+
+
 def slot_offsets(mask, period, phases=8):
     """Period-start offset of every active phase, by phase index."""
     active = [k for k in range(phases) if mask >> k & 1]
     count = len(active)
     offsets = {}
     for slot, phase in enumerate(active):
-        offsets[phase] = (slot * period * offset_fraction(count)) >> 16
+        offsets[phase] = slot_offset(slot, count, period)
     return offsets
 
 
@@ -1413,7 +1429,7 @@ class RegisterFile:
         named.update(self.applied_bank)
         self.applied = Config(named)
         landed = False
-        if self.pending and not hold:
+        if commit_lands(self.pending, hold):
             self.pending = False
             self.waiting = False
             reason = self.refusal()
@@ -1502,6 +1518,19 @@ def phases_to_bank(count):
 
 # the derated set that the lock selects
 LOCK_SET = 8
+
+
+def commit_lands(pending, hold):
+    """A pending commit lands at edge 0 unless a transient override is seen there."""
+    return bool(pending) and not hold
+
+
+def next_selection(lock, bank, applied_set, landed):
+    """The set that edge 1 selects for the next edge 0 (the derated set in
+    lock, else the bank of the phase count) and whether the next update
+    starts from the continuity recompute."""
+    selected = LOCK_SET if lock else bank
+    return selected, selected != applied_set or landed
 
 
 # the controller
@@ -1689,8 +1718,9 @@ class Controller:
 
         # continuity recompute for the next edge 0. A set whose copies differ
         # at edge 2 is not switched to, and the next words stay the applied ones
-        selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
+        selected, recompute = next_selection(lock_before, phases_to_bank(self.phmgr.bank), self.regs.bank_select,
+                                             self.landed_since)
         if landed:
             self.regs.end_differing(edge)
         held_set = self.held_set
@@ -1706,7 +1736,7 @@ class Controller:
             self.recompute_pending = False
         else:
             self.next_set = selected
-            self.recompute_pending = selected != self.regs.bank_select or self.landed_since
+            self.recompute_pending = recompute
             self.landed_since = False
         next_words = self.regs.next_bank(self.next_set)
         self.pid.continuity(e, next_words)

@@ -2017,3 +2017,16 @@ def test_waiting_set_of_every_healthy_phase_stays():
     inputs.tre_active = True
     pm.all_in_request()
     assert pm.edge0(inputs) is None and pm.staged == [0, 1, 2, 3] and pm.request
+
+
+
+def test_output_stage_and_selection_helpers():
+    assert m.output_duty(100 << 16, 0, 50, 16384, 0, 65535) == 50
+    assert m.output_duty(100 << 16, 200, 50, 16384, 0, 65535) == 50
+    assert m.output_duty(100 << 16, 0, 1000, 16384, 200, 60) == 60
+    assert m.next_selection(True, 3, 3, False) == (m.LOCK_SET, True)
+    assert m.next_selection(False, 3, 3, False) == (3, False)
+    assert m.next_selection(False, 3, 3, True) == (3, True)
+    assert m.commit_lands(True, False) and not m.commit_lands(True, True) and not m.commit_lands(False, False)
+    assert [m.slot_offset(slot, 3, 300) for slot in range(3)] == [0, 100, 200]
+

@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from evr_model import slot_offset
 from pwm_model import (
     COARSE_BITS,
     DUTY_BITS,
@@ -46,10 +47,11 @@ def read(handle):
 
 
 def slot_offsets(period, order=None):
+    """Offsets of a full set with the given phase in each slot, by phase index."""
     order = order if order is not None else list(range(PHASES))
     offsets = [0] * PHASES
     for slot, phase in enumerate(order):
-        offsets[phase] = slot * period // PHASES
+        offsets[phase] = slot_offset(slot, PHASES, period)
     return offsets
 
 

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from scipy.signal import lfilter
 
-from evr_model import FF_ONE, NextBank, PidSettings, PidUnit, PidWriters, signed
+from evr_model import FF_ONE, NextBank, PidSettings, PidUnit, PidWriters, clamp, output_duty, signed
 
 CLOCK_NS = 3
 FRAME = 16
@@ -482,10 +482,8 @@ ACC_FRAC = 16
 
 
 def edge_duty(p, integ, dstate, cfg, factor):
-    """Duty of one update from its P, I and D, as the specification forms it."""
-    u = p + integ + dstate
-    uc = min(max(u, cfg.umin << ACC_FRAC), cfg.umax << ACC_FRAC)
-    return min(max(((uc >> 14) * factor) >> 16, cfg.dmin), cfg.dmax)
+    """Duty of one update from its P, I and D, by the model's output stage."""
+    return output_duty(p + integ + dstate, cfg.umin, cfg.umax, factor, cfg.dmin, cfg.dmax)
 
 
 def derivative_edge_case(rng, high, to_fit):
@@ -903,7 +901,7 @@ async def test_recompute_continuity(dut):
             step = (nxt.signed("ki") * err) << 2
             change = after.expected.dstate - before.expected.dstate
             v = before.expected.u - before.expected.dstate
-            vc = min(max(v, now.umin << 16), now.umax << 16)
+            vc = clamp(v, now.umin << 16, now.umax << 16)
             assert after.expected.u - (vc + before.expected.dstate) == step + change, "command not continuous"
             if before.expected.uc == before.expected.u:
                 assert after.expected.u - before.expected.uc == step + change, "command not continuous"

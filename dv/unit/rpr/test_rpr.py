@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import cover_points
-from evr_model import NextBank, PidSettings, PidUnit, PidWriters
+from evr_model import LOCK_SET, NextBank, PidSettings, PidUnit, PidWriters, commit_lands, next_selection
 from rpr_model import ShadowConfig, ShadowModel, UpdateInputs, shadow_pair, to_signed
 
 CLOCK_NS = 3
@@ -17,7 +17,7 @@ GAP_MIN = 9
 GAP_MAX = 23
 ERR_MIN = -256
 ERR_MAX = 255
-DERATED_SET = 8
+DERATED_SET = LOCK_SET
 BANKS = 8
 INTEG_W = 36
 DSTATE_W = 34
@@ -144,17 +144,15 @@ class Regs:
         if not hold:
             self.applied_set = self.next_set
             self.applied_bank = self.next_bank
-        landed = False
-        if self.pending is not None and not hold:
+        landed = commit_lands(self.pending is not None, hold)
+        if landed:
             self.active_global, self.active_banks = self.pending
             self.pending = None
-            landed = True
         if self.announce is not None:
             self.bank = self.announce
             self.announce = None
-        self.next_set = DERATED_SET if lock else self.bank
+        self.next_set, recompute = next_selection(lock, self.bank, self.applied_set, landed)
         self.next_bank = self.active_banks[self.next_set]
-        recompute = self.next_set != self.applied_set or landed
         return landed, recompute
 
     def main_config(self):
@@ -551,7 +549,7 @@ class Bench:
     def exit_pending(self):
         """A commit that lands at the coming edge 0 ends lock at edge 1,
         before evr_regs selects the set for the next update."""
-        return self.regs.pending is not None and not self.hold
+        return commit_lands(self.regs.pending is not None, self.hold)
 
     def check_invariants(self, vote, main):
         """The voter never passes a command outside accepted bounds."""
