@@ -913,6 +913,10 @@ also runs on the minimal build.
      - resets, also from a random register state and in mid-traffic
    * - ``top_prot``, ``top_prot_min``, ``top_hiccup``, ``top_hiccup_min``
      - ADC checks, protection and hiccup
+   * - ``prot_random``, ``prot_random_min``
+     - random protection traffic on fixed seeds, with every fault kind in
+       latch or hiccup mode, retries, clears, enable toggles and a core reset
+       in mid-sequence, against the model clock by clock, and the fault log
    * - ``top_random``, ``top_random_min``
      - the compensator, clamps, feed-forward, offsets, balance trim and
        commits in scripted and random traffic against the model
@@ -995,8 +999,7 @@ These cases of the former unit benches are made by no bench: the two-phase
 parameter sets of evr_adc_if, evr_bal, evr_prot and evr_tlm, and of evr_phmgr
 beyond the moves and the replacement of ``units_2ph``; update and command strobes and
 settings changing in arbitrary clocks of evr_bal, which the pins cannot
-produce; a current tag that names the next phase; random protection traffic
-with resets and hiccup against a cycle model; the hand-back preset with the
+produce; a current tag that names the next phase; the hand-back preset with the
 sum of current differences at the end of its 22-bit range, and samples
 dropped after the count has reached 256, which needs updates closer than 16
 clocks for the whole override.
@@ -1008,7 +1011,7 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 58 benches share 12
+the default and the minimal build are one model each: 60 benches share 12
 models (counted from the bench list of ``dv/benches.mk``). Each model is a make target of its own, so the models build side by
 side before the runs that need them. Under ``make -j`` the C++ compile of a
 model takes its jobs from the make job server, and without ``-j`` it runs

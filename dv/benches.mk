@@ -104,6 +104,21 @@ top_prot_min_TEST := dv/top/test_prot_top.py
 top_prot_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 top_prot_min_SEED := 10
 
+# random protection traffic against the model: every fault kind in latch or
+# hiccup mode, clears, enable toggles and a core reset in mid-sequence
+BENCHES += prot_random
+prot_random_TOP := evr_top
+prot_random_FILES := rtl/evr_default.f
+prot_random_TEST := dv/top/test_prot_random.py
+prot_random_SEED := 83
+
+BENCHES += prot_random_min
+prot_random_min_TOP := evr_top
+prot_random_min_FILES := rtl/evr_minimal.f
+prot_random_min_TEST := dv/top/test_prot_random.py
+prot_random_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+prot_random_min_SEED := 84
+
 BENCHES += top_random
 top_random_TOP := evr_top
 top_random_FILES := rtl/evr_default.f

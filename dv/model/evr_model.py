@@ -1345,6 +1345,156 @@ class Protection:
         return 0
 
 
+class ProtectionEdges:
+    """Protection and sequencing edge by edge, with the detection of
+    Protection and the hiccup rules of supervisor_model.Hiccup on one set of
+    FAULT bits. The moves that need the reference (soft start done, the stop
+    on enable low and the end of soft stop) and the start from OFF are taken
+    from the caller through follow(), which refuses those the rules forbid."""
+
+    def __init__(self, cfg, phases=8):
+        self.phases = phases
+        self.prot = Protection(phases)
+        self.hiccup = None
+        self.set_config(cfg)
+        self.previous_run = RUN_OFF
+
+    def set_config(self, cfg):
+        """A new applied set. Counts, bits and the hiccup wait carry over."""
+        self.cfg = cfg
+        old = self.hiccup
+        hiccup = supervisor_model.Hiccup(cfg.word("FAULT_MODE"), cfg.get("HICCUP", "WAIT"),
+                                         cfg.get("HICCUP", "RETRIES"), cfg.get("OV", "LIMIT"), cfg.get("OT", "LIMIT"))
+        if old is None:
+            hiccup.run = RUN_OFF
+        else:
+            for name in ("run", "faults", "count", "strobes", "vout_low", "temp_low", "restarts"):
+                setattr(hiccup, name, getattr(old, name))
+        self.hiccup = hiccup
+
+    @property
+    def run(self):
+        return self.hiccup.run
+
+    @property
+    def faults(self):
+        return self.hiccup.faults
+
+    @property
+    def phase_faults(self):
+        return self.prot.phase_faults
+
+    @property
+    def count(self):
+        return self.hiccup.count
+
+    @property
+    def shutdown(self):
+        return bool(self.faults & self.prot.kill_mask())
+
+    def may_start(self, enable):
+        return self.run == RUN_OFF and enable and not self.prot.uvlo and not self.shutdown
+
+    def edge(self, judged=None, registered=None, clears=(), enable=False, strobe=False, installed=0xFF):
+        """One clock edge. judged holds the samples registered at the edge
+        before, which a detection judges here: "vout" (code, DAC code), "vin",
+        "temp", "currents" [(phase, code)], "itot" at edge 3 of an update and
+        "adc" for an ADC fault. registered holds the Vout and temperature
+        samples that this edge registers, which count for the hiccup wait
+        from the next clock. clears holds (FAULT bits, PHASE_FAULT bits,
+        enable in the clock of the write) for writes that act here. enable
+        and strobe are as held in the clock before. Returns the FAULT and
+        PHASE_FAULT bits that went from 0 to 1."""
+        judged = judged or {}
+        registered = registered or {}
+        cfg = self.cfg
+        hiccup = self.hiccup
+        prot = self.prot
+        run_before = hiccup.run
+        faults_before = hiccup.faults
+        phases_before = prot.phase_faults
+
+        # counts are held at zero in every clock in which their fault is not armed
+        if run_before not in RUNNING:
+            prot.ov_count = 0
+            prot.ocp_count = 0
+            prot.phase_counts = [0] * self.phases
+        if run_before != RUN_REGULATE:
+            prot.uv_count = 0
+
+        # end of the hiccup wait, judged in the clock before
+        hiccup.clock(strobe=strobe, vout=registered.get("vout"), temp=registered.get("temp"),
+                     enable=enable, uvlo=prot.uvlo)
+
+        # clears act before the latches, so a bit set again at its clear stays set
+        for bits, phase_bits, clear_enable in clears:
+            if clear_enable:
+                hiccup.faults &= ~(bits & ~SHUTDOWN_MASK)
+                hiccup._decide()
+            else:
+                hiccup.clear(bits, False)
+                prot.phase_faults &= ~phase_bits
+
+        # detection, armed by the run state before this edge
+        latched = []
+        prot.faults = hiccup.faults
+        uvlo_before = prot.uvlo
+        if "vout" in judged:
+            prot.run = run_before
+            code, dac = judged["vout"]
+            latched.append(prot.on_vout(code, dac, cfg))
+            # power good counts a sample only with REGULATE on both sides of its sampling edge
+            if self.previous_run != RUN_REGULATE:
+                prot.pg_count = 0
+                prot.pgood = False
+        if "vin" in judged:
+            prot.run = run_before
+            prot.on_vin(judged["vin"], cfg)
+        if "temp" in judged:
+            latched.append(prot.on_temp(judged["temp"], cfg))
+        for phase, code in judged.get("currents", ()):
+            prot.run = run_before
+            latched.append(prot.on_iph(phase, code, cfg))
+        if "itot" in judged:
+            prot.run = run_before
+            latched.append(prot.on_update(judged["itot"], cfg, installed))
+        if judged.get("adc"):
+            latched.append("ADC")
+        for name in latched:
+            if name is not None and (name != "PHASE_OCP" or not prot.managed):
+                hiccup.trip(name)
+
+        # UVLO stops a running rail at once
+        if prot.uvlo and not uvlo_before and hiccup.run in RUNNING:
+            hiccup.run = RUN_OFF
+        if not hiccup.faults >> FAULT_BITS["OVP"] & 1:
+            prot.discharge = False
+        if hiccup.run != RUN_REGULATE:
+            prot.pgood = False
+            prot.pg_count = 0
+        prot.faults = hiccup.faults
+        prot.run = hiccup.run
+        self.previous_run = run_before
+        return hiccup.faults & ~faults_before, prot.phase_faults & ~phases_before
+
+    def follow(self, seen, enable):
+        """Takes a move of the sequencer that the model leaves open. Returns
+        False when the rules do not allow it."""
+        run = self.run
+        allowed = (run in RUNNING and seen in RUNNING) or (run == RUN_SOFT_STOP and seen == RUN_OFF) or \
+            (seen == RUN_SOFT_START and self.may_start(enable))
+        if allowed and seen != run:
+            self.hiccup.run = seen
+            self.prot.run = seen
+            if seen != RUN_REGULATE:
+                self.prot.pgood = False
+                self.prot.pg_count = 0
+        return allowed or seen == run
+
+    def pwm_enable_mask(self, active_mask):
+        return self.prot.pwm_enable_mask(active_mask)
+
+
 # register file
 
 class RegisterFile:

@@ -2019,6 +2019,73 @@ def test_waiting_set_of_every_healthy_phase_stays():
     assert pm.edge0(inputs) is None and pm.staged == [0, 1, 2, 3] and pm.request
 
 
+# protection edge by edge
+
+def protection_edges(fields=None):
+    regs = m.RegisterFile()
+    for (register, name), value in (fields or {}).items():
+        address = MAP.addr(register)
+        regs.shadow_write(address, MAP.put(register, name, value, regs.shadow[address]))
+    regs.pending = True
+    regs.edge0(0)
+    regs.edge0(0)
+    model = m.ProtectionEdges(regs.applied)
+    model.prot.uvlo = False
+    model.follow(m.RUN_SOFT_START, True)
+    model.follow(m.RUN_REGULATE, True)
+    return model
+
+
+def test_edges_ovp_hiccup_restart_and_retry():
+    model = protection_edges({("FAULT_MODE", "OVP"): 1, ("HICCUP", "WAIT"): 1,
+                               ("HICCUP", "RETRIES"): 1, ("OV", "COUNT"): 1})
+    assert model.edge({"vout": (1801, 1500)}, enable=True) == (1, 0)
+    assert model.run == m.RUN_HICCUP and model.prot.discharge
+    # the wait needs one strobe in an earlier clock and a low Vout sample
+    model.edge(registered={"vout": 1500}, enable=True, strobe=True)
+    assert model.run == m.RUN_HICCUP
+    model.edge(enable=True)
+    assert model.run == m.RUN_SOFT_START and model.count == 1 and model.faults == 0
+    assert not model.prot.discharge
+    new, _ = model.edge({"vout": (1801, 1500)}, enable=True)
+    assert new == 1 | 1 << m.FAULT_BITS["RETRY"] and model.run == m.RUN_FAULT
+
+
+def test_edges_counts_held_outside_their_states():
+    model = protection_edges({("OV", "COUNT"): 3, ("UV", "COUNT"): 2})
+    model.edge({"vout": (1801, 1500)}, enable=True)
+    model.edge({"vout": (1801, 1500)}, enable=True)
+    assert model.follow(m.RUN_SOFT_STOP, False)
+    assert model.follow(m.RUN_OFF, False)
+    model.edge(enable=False)
+    assert model.prot.ov_count == 0
+    assert model.follow(m.RUN_SOFT_START, True)
+    assert model.edge({"vout": (1801, 1500)}, enable=True) == (0, 0)
+
+
+def test_edges_clear_rules_and_refused_moves():
+    model = protection_edges()
+    model.edge({"temp": 700}, enable=True)
+    assert model.edge({"temp": 700}, enable=True)[0] == 1 << m.FAULT_BITS["OT"]
+    assert model.run == m.RUN_FAULT
+    ot = 1 << m.FAULT_BITS["OT"]
+    model.edge(clears=[(ot, 0, True)], enable=True)
+    assert model.faults == ot
+    assert not model.follow(m.RUN_SOFT_START, True)
+    # a bit set again at the edge of its clear stays set and gives no event
+    assert model.edge({"temp": 700}, clears=[(ot, 0, False)]) == (0, 0) and model.faults == ot
+    model.edge({"temp": 300}, clears=[(ot, 0, False)])
+    assert model.faults == 0 and model.run == m.RUN_OFF
+    assert model.may_start(True) and not model.may_start(False)
+
+
+def test_edges_power_good_needs_regulate_before_the_sample():
+    model = protection_edges({("PGOOD", "DELAY"): 1})
+    model.edge({"vout": (1500, 1500)}, enable=True)
+    assert not model.prot.pgood
+    model.edge({"vout": (1500, 1500)}, enable=True)
+    assert model.prot.pgood
+
 
 def test_output_stage_and_selection_helpers():
     assert m.output_duty(100 << 16, 0, 50, 16384, 0, 65535) == 50
