@@ -79,10 +79,14 @@ module evr_adc_if_chk #(
   a_upd_s0_follows :
   assert property (@(posedge clk) disable iff (!rst_n) adc_upd_s0_o == $past(adc_upd_o));
 
+  // benches that deposit upsets into the error capture after edge 0 define
+  // EVR_CAPTURE_DEPOSITS, because the upset is in the value that this check reads
+`ifndef EVR_CAPTURE_DEPOSITS
   a_err_capture :
   assert property (@(posedge clk) disable iff (!rst_n) adc_upd_o |=> adc_err_s0_o == $past(
       adc_err_code_i
   ));
+`endif
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n) !adc_upd_o |=> $stable(adc_err_s0_o));
