@@ -939,6 +939,10 @@ also runs on the minimal build.
    * - ``transient``, ``transient_loop``
      - the transient engine on the plant against the load-step target and
        the model
+   * - ``transient_upsets``
+     - the sign bit and the top magnitude bit of the main's error capture
+       inverted just after edge 0, at steady load and on the first update
+       of a 0 to 150 A step, against the model and the load-step target
    * - ``dvid``, ``dvid_end``
      - the end of DVID ramps at 1 and 40 mV/us, up and down
    * - ``drop_share``
@@ -1011,7 +1015,7 @@ Coverage
 coverage. Benches with the same top, parameters and defines share one model,
 and the top-level builds all define ``EVR_COPY_DEPOSITS``, which only turns
 off the checker assertion that a deposit into a configuration copy fires, so
-the default and the minimal build are one model each: 60 benches share 12
+the default and the minimal build are one model each: 61 benches share 13
 models (counted from the bench list of ``dv/benches.mk``). Each model is a make target of its own, so the models build side by
 side before the runs that need them. Under ``make -j`` the C++ compile of a
 model takes its jobs from the make job server, and without ``-j`` it runs

@@ -329,6 +329,19 @@ transient_loop_TEST := dv/top/test_transient_loop.py
 transient_loop_SEED := 53
 transient_loop_TIMEOUT := 1500
 
+# upsets of the main's error capture just after edge 0, at steady load and on
+# the first update of a 0 to 150 A step: no override that the model does not
+# start, and the load-step limits kept. The minimal build has neither the
+# shadow channels nor the transient engine, so the bench runs on the default
+# build only
+BENCHES += transient_upsets
+transient_upsets_TOP := evr_top
+transient_upsets_FILES := rtl/evr_default.f
+transient_upsets_TEST := dv/top/test_transient_upsets.py
+transient_upsets_SEED := 57
+transient_upsets_TIMEOUT := 1500
+transient_upsets_DEFINES := EVR_CAPTURE_DEPOSITS
+
 # the end of a DVID ramp at both slew limits, up and down, on the plant
 BENCHES += dvid_end
 dvid_end_TOP := evr_top

@@ -104,6 +104,19 @@ def ff_factor(vin_code, vin_nom, enabled):
     return min((vin_nom * reciprocal(vin_code)) >> 10, 65535)
 
 
+# error captures
+
+ERROR_WIDTH = 9
+ERROR_MASK = (1 << ERROR_WIDTH) - 1
+
+
+def error_majority(main, lower, upper):
+    """The bitwise majority of three captures of one error code, the sample
+    that the transient engine detects on."""
+    a, b, c = (code & ERROR_MASK for code in (main, lower, upper))
+    return signed((a & b) | (a & c) | (b & c), ERROR_WIDTH)
+
+
 # compensator output
 
 def scaled_command(uc, factor):
@@ -1744,6 +1757,7 @@ class Controller:
         self.vote = None
         self.voted = 0
         self.deposits = {}
+        self.capture_flips = {}
         self.state_errors = set()
         self.main_rollback = False
         self.phase_fault_edges = {}
@@ -1796,6 +1810,12 @@ class Controller:
             timed = False
         else:
             timed = True
+        # an upset that the test has made in the main's error capture after
+        # this edge 0, which the main compensator reads and the transient
+        # engine outvotes with the two channel captures
+        flip = self.capture_flips.pop(edge, 0) if timed else 0
+        main_e = signed((e & ERROR_MASK) ^ flip, ERROR_WIDTH)
+        tre_e = error_majority(main_e, e, e) if self.regs.has_rpr else main_e
         # an upset that the test has made in the model's state before this edge 0
         deposit = self.deposits.pop(edge, None)
         if deposit is not None:
@@ -1828,7 +1848,7 @@ class Controller:
         preset = None
         if self.regs.has_tre:
             events = len(self.tre.events)
-            preset = self.tre.edge1(self.updates, edge, e, self.itot, cfg, run_compute, hold, handback,
+            preset = self.tre.edge1(self.updates, edge, tre_e, self.itot, cfg, run_compute, hold, handback,
                                     self.pid.integ, self.phmgr.dvid_flag)
             started = self.tre.events[events:]
             if started and started[0][0] == "start" and started[0][3] == "on":
@@ -1861,8 +1881,8 @@ class Controller:
             base = self.pid.recompute
             self.writer = "recompute"
         self.hold = hold
-        self.marked = self.guard.step(e, run_compute in RUNNING, self.guard_flags)
-        duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
+        self.marked = self.guard.step(main_e, run_compute in RUNNING, self.guard_flags)
+        duty = self.pid.update(main_e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
                                cfg.integ_start, base, hold, self.marked)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
 
@@ -1889,7 +1909,7 @@ class Controller:
             self.recompute_pending = recompute
             self.landed_since = False
         next_words = self.regs.next_bank(self.next_set)
-        self.pid.continuity(e, next_words)
+        self.pid.continuity(main_e, next_words)
 
         # the shadow of the same update and its vote
         self.voted = duty

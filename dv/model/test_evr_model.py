@@ -2097,3 +2097,28 @@ def test_output_stage_and_selection_helpers():
     assert m.commit_lands(True, False) and not m.commit_lands(True, True) and not m.commit_lands(False, False)
     assert [m.slot_offset(slot, 3, 300) for slot in range(3)] == [0, 100, 200]
 
+
+def test_error_majority():
+    assert m.error_majority(-256, 0, 0) == 0
+    assert m.error_majority(128, 0, 128) == 128
+    assert m.error_majority(-1, -2, 1) == -1
+    assert m.error_majority(0b101010101, 0b010101010, 0b111100000) == 0b111100000 - (1 << 9)
+
+
+@pytest.mark.parametrize("has_rpr,starts", [(True, []), (False, ["on"])])
+def test_main_capture_upset_and_the_transient_engine(has_rpr, starts):
+    """An upset of the main's error capture between edge 0 and edge 1 moves
+    the main's previous error, and the transient engine detects on the
+    majority with the two channel captures, which the minimal set of units
+    does not have."""
+    c = m.Controller(has_rpr=has_rpr)
+    address = MAP.addr("TRE_CFG")
+    c.regs.shadow_write(address, MAP.put("TRE_CFG", "EN", 1, MAP.reset("TRE_CFG")))
+    c.regs.pending = True
+    edges = [1000 + 16 * index for index in range(8)]
+    c.capture_flips[edges[6]] = 1 << 7
+    for edge in edges:
+        c.update(0, m.RUN_REGULATE, edge=edge)
+        if edge == edges[6]:
+            assert c.pid.e_prev == 128
+    assert [event[3] for event in c.tre.events if event[0] == "start"] == starts
