@@ -4,7 +4,7 @@ import cocotb
 
 import evr_model
 import tlm_model
-from evr_env import MAX_SLEW, Env, commit, read_int
+from evr_env import MAX_SLEW, Env, commit
 
 FRAME = 16
 SEEDS = (5, 17, 29)
@@ -21,15 +21,15 @@ VID = 400
 OV_LIMIT = 520
 UV_LIMIT = 300
 BASE_CURRENT = 40
-# the cause of a timeout is raised in the clock after its edge, and the text
-# leaves open whether the FAULT latch takes it at that edge or the next one
+# a timeout cause is raised in the clock after its edge, and FAULT.ADC may
+# latch at that edge or at the next one
 ADC_LATCH_WINDOW = 1
 # registered pins (pgood_o, fault_n_o) and the kill follow their cause within two clocks
 PIN_SETTLE = 2
 
 
 class Recorder:
-    """Pins and event nets of every clock, kept in lists by clock."""
+    """Pins and event nets of every clock, kept by clock."""
 
     def __init__(self, env):
         self.env = env
@@ -400,6 +400,7 @@ class Replay:
         self.differences = []
         self.model_events = []
         self.history = {}
+        self.status = {}
         self.inputs = {}
         self.clock = None
         self.first = None
@@ -435,8 +436,7 @@ class Replay:
         vin = by_edge(env.vin, segment, end)
         temp = by_edge(env.temp, segment, end)
         iph = by_edge(env.iph, segment, end, signed_width=10)
-        updates = sorted(edge for edge in env.updates if segment.start < edge <= end)
-        update_set = set(updates)
+        update_set = {edge for edge in env.updates if segment.start < edge <= end}
         model = evr_model.ProtectionEdges(segment.config_at(segment.start))
         latest = [0] * env.phases
         totals = {}
@@ -448,7 +448,6 @@ class Replay:
             while config_index + 1 < len(segment.configs) and segment.configs[config_index + 1][0] <= edge:
                 config_index += 1
                 model.set_config(segment.configs[config_index][1])
-            cfg = model.cfg
 
             # itot loads at edge 0 from the samples held before it
             for tag, code in iph.get(edge - 1, ()):
@@ -513,6 +512,7 @@ class Replay:
         active = 0xFF & ~model.phase_faults
         snapshot = (model.run, model.faults, model.prot.pgood, model.pwm_enable_mask(active))
         self.history[clock] = snapshot
+        self.status[clock] = (model.count, int(model.prot.uvlo))
         settled = all(self.history.get(clock - back) == snapshot for back in range(1, PIN_SETTLE + 1))
         run, faults, pgood, lowside = snapshot
 
@@ -537,8 +537,10 @@ class Replay:
         if run in (evr_model.RUN_FAULT, evr_model.RUN_HICCUP) and rec.pwm_en.get(clock) != lowside:
             self.differ(f"clock {clock}: pwm_en_o {rec.pwm_en.get(clock):#x} in run state {run}, model {lowside:#x}")
 
-    def stable(self, clock, index):
-        values = {self.history[c][index] for c in range(clock - 3, clock + 2) if c in self.history}
+    @staticmethod
+    def stable(record, clock, index):
+        """True when the model value has not moved within a few clocks of a read."""
+        values = {record[c][index] for c in range(clock - 3, clock + 2) if c in record}
         return len(values) == 1
 
     def check_reads(self):
@@ -555,18 +557,22 @@ class Replay:
             if transfer.address not in names or not segment.start + 4 < clock < end - 2:
                 continue
             name = names[transfer.address]
-            if name == "FAULT" and self.stable(clock, 1):
+            if name == "FAULT" and self.stable(self.history, clock, 1):
                 expected = self.history[clock][1]
                 if transfer.prdata != expected:
                     self.differ(f"{transfer}: FAULT, model {expected:#x}")
                 checked += 1
-            elif name == "STATUS" and self.stable(clock, 0):
-                seen = m.get("STATUS", "RUN", transfer.prdata)
-                if seen != self.history[clock][0]:
-                    self.differ(f"{transfer}: STATUS.RUN {seen}, model {self.history[clock][0]}")
+            elif name == "STATUS" and self.stable(self.history, clock, 0) and self.stable(self.status, clock, 1):
+                seen = (m.get("STATUS", "RUN", transfer.prdata), m.get("STATUS", "UVLO", transfer.prdata))
+                expected = (self.history[clock][0], self.status[clock][1])
+                if seen != expected:
+                    self.differ(f"{transfer}: STATUS.RUN and UVLO {seen}, model {expected}")
                 checked += 1
-            elif name == "HICCUP_COUNT":
-                pass
+            elif name == "HICCUP_COUNT" and self.stable(self.status, clock, 0):
+                seen = m.get("HICCUP_COUNT", "HICCUP_COUNT", transfer.prdata)
+                if seen != self.status[clock][0]:
+                    self.differ(f"{transfer}: HICCUP_COUNT {seen}, model {self.status[clock][0]}")
+                checked += 1
         return checked
 
     def check_log(self):
