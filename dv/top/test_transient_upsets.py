@@ -33,7 +33,8 @@ APPLY_SLOPE = MAP.get("TRE_APPLY", "SLOPE", MAP.reset("TRE_APPLY"))
 
 class CaptureUpsets:
     """Inverts one bit of the main's error capture in the clock after edge 0
-    of the updates that choose() picks, when their conversion starts. The
+    of the updates that choose(index, start, last three codes) picks, when
+    their conversion starts. The
     code of a conversion is fixed at its start, so the update that a load
     step first shows in can be picked before its edge 0."""
 
@@ -55,10 +56,10 @@ class CaptureUpsets:
                 self.overrides.append((clock, kind))
             self.levels[kind] = level
         while self.fed < len(env.errors_fed):
-            start, code, due = env.errors_fed[self.fed]
-            codes = [entry[1] for entry in env.errors_fed[:self.fed + 1]]
+            start, _, due = env.errors_fed[self.fed]
+            recent = [entry[1] for entry in env.errors_fed[max(0, self.fed - 2):self.fed + 1]]
+            bit = self.choose(self.fed, start, recent) if due is not None else None
             self.fed += 1
-            bit = self.choose(start, codes) if due is not None else None
             if bit is None:
                 continue
             self.upsets.append((due, bit))
@@ -102,8 +103,8 @@ async def test_capture_upsets_at_steady_load(dut):
     first = len(env.errors_fed) + 20
     picks = {first: SIGN_BIT, first + 100: TOP_BIT}
 
-    def choose(start, codes):
-        return picks.get(len(codes) - 1)
+    def choose(index, start, recent):
+        return picks.get(index)
     upsets = CaptureUpsets(env, choose)
     await env.write_ok(MAP.addr("WARN"), 0xFFFFFFFF)
     await poll_status(env, 16 * 260)
@@ -141,11 +142,11 @@ async def load_step_with_upset(dut, name, bit):
     step_clock = env.clock + 100
     before = max(abs(value - SETPOINT) for value in env.vout_trace[-clocks_for(5e-6):])
 
-    def choose(start, codes):
+    def choose(index, start, recent):
         if upsets.upsets or start < step_clock:
             return None
-        older = codes[-3] if len(codes) >= 3 else 0
-        return bit if codes[-1] > APPLY_LEVEL or codes[-1] - older > APPLY_SLOPE else None
+        older = recent[-3] if len(recent) >= 3 else 0
+        return bit if recent[-1] > APPLY_LEVEL or recent[-1] - older > APPLY_SLOPE else None
     upsets = CaptureUpsets(env, choose)
     first = len(env.vout_trace) + 100
     plant.load_wave = load_step((plant.clock + 100) * plant.dt, 0.0, STEP_HIGH, STEP_SLEW)
