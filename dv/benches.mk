@@ -104,6 +104,21 @@ top_prot_min_TEST := dv/top/test_prot_top.py
 top_prot_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 top_prot_min_SEED := 10
 
+# random protection traffic against the model: every fault kind in latch or
+# hiccup mode, clears, enable toggles and a core reset in mid-sequence
+BENCHES += prot_random
+prot_random_TOP := evr_top
+prot_random_FILES := rtl/evr_default.f
+prot_random_TEST := dv/top/test_prot_random.py
+prot_random_SEED := 83
+
+BENCHES += prot_random_min
+prot_random_min_TOP := evr_top
+prot_random_min_FILES := rtl/evr_minimal.f
+prot_random_min_TEST := dv/top/test_prot_random.py
+prot_random_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+prot_random_min_SEED := 84
+
 BENCHES += top_random
 top_random_TOP := evr_top
 top_random_FILES := rtl/evr_default.f
@@ -313,6 +328,19 @@ transient_loop_FILES := rtl/evr_default.f
 transient_loop_TEST := dv/top/test_transient_loop.py
 transient_loop_SEED := 53
 transient_loop_TIMEOUT := 1500
+
+# upsets of the main's error capture just after edge 0, at steady load and on
+# the first update of a 0 to 150 A step: no override that the model does not
+# start, and the load-step limits kept. The minimal build has neither the
+# shadow channels nor the transient engine, so the bench runs on the default
+# build only
+BENCHES += transient_upsets
+transient_upsets_TOP := evr_top
+transient_upsets_FILES := rtl/evr_default.f
+transient_upsets_TEST := dv/top/test_transient_upsets.py
+transient_upsets_SEED := 57
+transient_upsets_TIMEOUT := 1500
+transient_upsets_DEFINES := EVR_CAPTURE_DEPOSITS
 
 # the end of a DVID ramp at both slew limits, up and down, on the plant
 BENCHES += dvid_end

@@ -104,6 +104,32 @@ def ff_factor(vin_code, vin_nom, enabled):
     return min((vin_nom * reciprocal(vin_code)) >> 10, 65535)
 
 
+# error captures
+
+ERROR_WIDTH = 9
+ERROR_MASK = (1 << ERROR_WIDTH) - 1
+
+
+def error_majority(main, lower, upper):
+    """The bitwise majority of three captures of one error code, the sample
+    that the transient engine detects on."""
+    a, b, c = (code & ERROR_MASK for code in (main, lower, upper))
+    return signed((a & b) | (a & c) | (b & c), ERROR_WIDTH)
+
+
+# compensator output
+
+def scaled_command(uc, factor):
+    """The clamped sum with two fraction bits, times the feed-forward factor."""
+    return ((uc >> 14) * factor) >> 16
+
+
+def output_duty(u, umin, umax, factor, dmin, dmax):
+    """duty[n] from u[n]: the output clamp, the feed-forward multiply and the
+    duty clamp."""
+    return clamp(scaled_command(clamp(u, umin << 16, umax << 16), factor), dmin, dmax)
+
+
 # configuration views
 
 class Coefficients:
@@ -233,10 +259,8 @@ class Compensator:
         vc = clamp(v, c.umin << 16, c.umax << 16)
         s = saturate((vc - v) >> 16, 18) if running else 0
         ui = uc >> 16
-        uf = uc >> 14
-        duty_raw = (uf * f) >> 16
-        duty = clamp(duty_raw, dmin, dmax)
-        if duty != duty_raw:
+        duty = output_duty(u, c.umin, c.umax, f, dmin, dmax)
+        if duty != scaled_command(uc, f):
             clamps.add("duty")
         self.clamps = clamps
         self.e_prev = e
@@ -460,13 +484,18 @@ def offset_fraction(count):
     return -((-65536) // count)
 
 
+def slot_offset(slot, count, period):
+    """Period-start offset of a slot in a set of count phases."""
+    return (slot * period * offset_fraction(count)) >> 16
+
+
 def slot_offsets(mask, period, phases=8):
     """Period-start offset of every active phase, by phase index."""
     active = [k for k in range(phases) if mask >> k & 1]
     count = len(active)
     offsets = {}
     for slot, phase in enumerate(active):
-        offsets[phase] = (slot * period * offset_fraction(count)) >> 16
+        offsets[phase] = slot_offset(slot, count, period)
     return offsets
 
 
@@ -1348,6 +1377,156 @@ class Protection:
         return 0
 
 
+class ProtectionEdges:
+    """Protection and sequencing edge by edge, with the detection of
+    Protection and the hiccup rules of supervisor_model.Hiccup on one set of
+    FAULT bits. The moves that need the reference (soft start done, the stop
+    on enable low and the end of soft stop) and the start from OFF are taken
+    from the caller through follow(), which refuses those the rules forbid."""
+
+    def __init__(self, cfg, phases=8):
+        self.phases = phases
+        self.prot = Protection(phases)
+        self.hiccup = None
+        self.set_config(cfg)
+        self.previous_run = RUN_OFF
+
+    def set_config(self, cfg):
+        """A new applied set. Counts, bits and the hiccup wait carry over."""
+        self.cfg = cfg
+        old = self.hiccup
+        hiccup = supervisor_model.Hiccup(cfg.word("FAULT_MODE"), cfg.get("HICCUP", "WAIT"),
+                                         cfg.get("HICCUP", "RETRIES"), cfg.get("OV", "LIMIT"), cfg.get("OT", "LIMIT"))
+        if old is None:
+            hiccup.run = RUN_OFF
+        else:
+            for name in ("run", "faults", "count", "strobes", "vout_low", "temp_low", "restarts"):
+                setattr(hiccup, name, getattr(old, name))
+        self.hiccup = hiccup
+
+    @property
+    def run(self):
+        return self.hiccup.run
+
+    @property
+    def faults(self):
+        return self.hiccup.faults
+
+    @property
+    def phase_faults(self):
+        return self.prot.phase_faults
+
+    @property
+    def count(self):
+        return self.hiccup.count
+
+    @property
+    def shutdown(self):
+        return bool(self.faults & self.prot.kill_mask())
+
+    def may_start(self, enable):
+        return self.run == RUN_OFF and enable and not self.prot.uvlo and not self.shutdown
+
+    def edge(self, judged=None, registered=None, clears=(), enable=False, strobe=False, installed=0xFF):
+        """One clock edge. judged holds the samples registered at the edge
+        before, which a detection judges here: "vout" (code, DAC code), "vin",
+        "temp", "currents" [(phase, code)], "itot" at edge 3 of an update and
+        "adc" for an ADC fault. registered holds the Vout and temperature
+        samples that this edge registers, which count for the hiccup wait
+        from the next clock. clears holds (FAULT bits, PHASE_FAULT bits,
+        enable in the clock of the write) for writes that act here. enable
+        and strobe are as held in the clock before. Returns the FAULT and
+        PHASE_FAULT bits that went from 0 to 1."""
+        judged = judged or {}
+        registered = registered or {}
+        cfg = self.cfg
+        hiccup = self.hiccup
+        prot = self.prot
+        run_before = hiccup.run
+        faults_before = hiccup.faults
+        phases_before = prot.phase_faults
+
+        # counts are held at zero in every clock in which their fault is not armed
+        if run_before not in RUNNING:
+            prot.ov_count = 0
+            prot.ocp_count = 0
+            prot.phase_counts = [0] * self.phases
+        if run_before != RUN_REGULATE:
+            prot.uv_count = 0
+
+        # end of the hiccup wait, judged in the clock before
+        hiccup.clock(strobe=strobe, vout=registered.get("vout"), temp=registered.get("temp"),
+                     enable=enable, uvlo=prot.uvlo)
+
+        # clears act before the latches, so a bit set again at its clear stays set
+        for bits, phase_bits, clear_enable in clears:
+            if clear_enable:
+                hiccup.faults &= ~(bits & ~SHUTDOWN_MASK)
+                hiccup._decide()
+            else:
+                hiccup.clear(bits, False)
+                prot.phase_faults &= ~phase_bits
+
+        # detection, armed by the run state before this edge
+        latched = []
+        prot.faults = hiccup.faults
+        uvlo_before = prot.uvlo
+        if "vout" in judged:
+            prot.run = run_before
+            code, dac = judged["vout"]
+            latched.append(prot.on_vout(code, dac, cfg))
+            # power good counts a sample only with REGULATE on both sides of its sampling edge
+            if self.previous_run != RUN_REGULATE:
+                prot.pg_count = 0
+                prot.pgood = False
+        if "vin" in judged:
+            prot.run = run_before
+            prot.on_vin(judged["vin"], cfg)
+        if "temp" in judged:
+            latched.append(prot.on_temp(judged["temp"], cfg))
+        for phase, code in judged.get("currents", ()):
+            prot.run = run_before
+            latched.append(prot.on_iph(phase, code, cfg))
+        if "itot" in judged:
+            prot.run = run_before
+            latched.append(prot.on_update(judged["itot"], cfg, installed))
+        if judged.get("adc"):
+            latched.append("ADC")
+        for name in latched:
+            if name is not None and (name != "PHASE_OCP" or not prot.managed):
+                hiccup.trip(name)
+
+        # UVLO stops a running rail at once
+        if prot.uvlo and not uvlo_before and hiccup.run in RUNNING:
+            hiccup.run = RUN_OFF
+        if not hiccup.faults >> FAULT_BITS["OVP"] & 1:
+            prot.discharge = False
+        if hiccup.run != RUN_REGULATE:
+            prot.pgood = False
+            prot.pg_count = 0
+        prot.faults = hiccup.faults
+        prot.run = hiccup.run
+        self.previous_run = run_before
+        return hiccup.faults & ~faults_before, prot.phase_faults & ~phases_before
+
+    def follow(self, seen, enable):
+        """Takes a move of the sequencer that the model leaves open. Returns
+        False when the rules do not allow it."""
+        run = self.run
+        allowed = (run in RUNNING and seen in RUNNING) or (run == RUN_SOFT_STOP and seen == RUN_OFF) or \
+            (seen == RUN_SOFT_START and self.may_start(enable))
+        if allowed and seen != run:
+            self.hiccup.run = seen
+            self.prot.run = seen
+            if seen != RUN_REGULATE:
+                self.prot.pgood = False
+                self.prot.pg_count = 0
+        return allowed or seen == run
+
+    def pwm_enable_mask(self, active_mask):
+        return self.prot.pwm_enable_mask(active_mask)
+
+
 # register file
 
 class RegisterFile:
@@ -1432,7 +1611,7 @@ class RegisterFile:
         named.update(self.applied_bank)
         self.applied = Config(named)
         landed = False
-        if self.pending and not hold:
+        if commit_lands(self.pending, hold):
             self.pending = False
             self.waiting = False
             reason = self.refusal()
@@ -1523,6 +1702,19 @@ def phases_to_bank(count):
 LOCK_SET = 8
 
 
+def commit_lands(pending, hold):
+    """A pending commit lands at edge 0 unless a transient override is seen there."""
+    return bool(pending) and not hold
+
+
+def next_selection(lock, bank, applied_set, landed):
+    """The set that edge 1 selects for the next edge 0 (the derated set in
+    lock, else the bank of the phase count) and whether the next update
+    starts from the continuity recompute."""
+    selected = LOCK_SET if lock else bank
+    return selected, selected != applied_set or landed
+
+
 # the controller
 
 class Controller:
@@ -1584,6 +1776,7 @@ class Controller:
         self.vote = None
         self.voted = 0
         self.deposits = {}
+        self.capture_flips = {}
         self.state_errors = set()
         self.main_rollback = False
         self.phase_fault_edges = {}
@@ -1636,6 +1829,12 @@ class Controller:
             timed = False
         else:
             timed = True
+        # an upset that the test has made in the main's error capture after
+        # this edge 0, which the main compensator reads and the transient
+        # engine outvotes with the two channel captures
+        flip = self.capture_flips.pop(edge, 0) if timed else 0
+        main_e = signed((e & ERROR_MASK) ^ flip, ERROR_WIDTH)
+        tre_e = error_majority(main_e, e, e) if self.regs.has_rpr else main_e
         # an upset that the test has made in the model's state before this edge 0
         deposit = self.deposits.pop(edge, None)
         if deposit is not None:
@@ -1668,7 +1867,7 @@ class Controller:
         preset = None
         if self.regs.has_tre:
             events = len(self.tre.events)
-            preset = self.tre.edge1(self.updates, edge, e, self.itot, cfg, run_compute, hold, handback,
+            preset = self.tre.edge1(self.updates, edge, tre_e, self.itot, cfg, run_compute, hold, handback,
                                     self.pid.integ, self.phmgr.dvid_flag)
             started = self.tre.events[events:]
             if started and started[0][0] == "start" and started[0][3] == "on":
@@ -1703,15 +1902,16 @@ class Controller:
             base = self.pid.recompute
             self.writer = "recompute"
         self.hold = hold
-        self.marked = self.guard.step(e, self.guard_flags)
-        duty = self.pid.update(e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
+        self.marked = self.guard.step(main_e, self.guard_flags)
+        duty = self.pid.update(main_e, cfg.bank(), self.factor, cfg.dmin, cfg.dmax, run_compute in RUNNING,
                                cfg.integ_start, base, hold, self.marked)
         self.phmgr.filter(self.itot, cfg.get("PH_FILTER", "PH_FILTER"))
 
         # continuity recompute for the next edge 0. A set whose copies differ
         # at edge 2 is not switched to, and the next words stay the applied ones
-        selected = LOCK_SET if lock_before else phases_to_bank(self.phmgr.bank)
         self.landed_since = self.landed_since or landed
+        selected, recompute = next_selection(lock_before, phases_to_bank(self.phmgr.bank), self.regs.bank_select,
+                                             self.landed_since)
         if landed:
             self.regs.end_differing(edge)
         held_set = self.held_set
@@ -1727,10 +1927,10 @@ class Controller:
             self.recompute_pending = False
         else:
             self.next_set = selected
-            self.recompute_pending = selected != self.regs.bank_select or self.landed_since
+            self.recompute_pending = recompute
             self.landed_since = False
         next_words = self.regs.next_bank(self.next_set)
-        self.pid.continuity(e, next_words)
+        self.pid.continuity(main_e, next_words)
 
         # the shadow of the same update and its vote
         self.voted = duty
