@@ -44,7 +44,7 @@ source_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 # the test module's own folder and the shared models are importable
 bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$(ROOT)/dv/model
 
-.PHONY: ci lint test elab venv check-tools upsets
+.PHONY: ci lint test elab venv check-tools $(UPSET_CAMPAIGNS)
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 .PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
@@ -103,10 +103,22 @@ test: $(addprefix sim-,$(call longest_first,$(filter $(BENCHES),$(TEST_BENCHES))
 	@$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(SIM_DIR) --known $(KNOWN_FAILURES) \
 	  --summary $(SIM_DIR)/summary.txt $(TEST_BENCHES)
 
-# benches outside make test, each with a target of its own
-upsets: sim-upsets
-	@$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $(SIM_DIR) --known $(KNOWN_FAILURES) \
-	  --summary $(SIM_DIR)/upsets/summary.txt upsets
+# the upset campaign of one seed: its shares side by side under -j, then the results of every
+# share and the merge of their figures, each of which fails the target on its own
+UPSETS_DIR := $(BUILD_DIR)/upsets
+
+define upset_campaign_rule
+$(1): $$(addprefix sim-,$$(call upset_shares,$(1)))
+	@status=0; \
+	$$(VENV_BIN)/python dv/scripts/check_results.py --sim-dir $$(SIM_DIR) --known $$(KNOWN_FAILURES) \
+	  --summary $$(UPSETS_DIR)/$(1)_summary.txt $$(call upset_shares,$(1)) || status=1; \
+	PYTHONPATH=$$(ROOT)/dv/top:$$(ROOT)/dv/lib:$$(ROOT)/dv/model \
+	  $$(VENV_BIN)/python dv/scripts/upsets_merge.py --sim-dir $$(SIM_DIR) --out $$(UPSETS_DIR) \
+	  --seed $$($(1)_SEED) --shares $$(UPSET_SHARES) $$(if $$(UPSET_SMOKE),--limit $$(UPSET_SMOKE)) \
+	  --target "make $(1)" $(1) || status=1; \
+	exit $$$$status
+endef
+$(foreach c,$(UPSET_CAMPAIGNS),$(eval $(call upset_campaign_rule,$(c))))
 
 $(addprefix pytest-,$(PYTEST_BENCHES)): pytest-%: | $(VENV_STAMP)
 	@rm -rf $(SIM_DIR)/$* && mkdir -p $(SIM_DIR)/$*
@@ -171,7 +183,8 @@ cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
   GPI_USERS="$$libpython;$$entry" \
   PYTHONPATH=$(call bench_pythonpath,$(1)) \
   EVR_BENCH_PARAMS="$($(1)_PARAMS)" \
-  EVR_BENCH_DEFINES="$($(1)_DEFINES)"
+  EVR_BENCH_DEFINES="$($(1)_DEFINES)" \
+  $($(1)_ENV)
 
 .PHONY: coverage $(addprefix cov-,$(BENCHES)) $(COV_MODELS)
 

@@ -1,7 +1,8 @@
 # cocotb benches: NAME_TOP, NAME_FILES (file lists or sources), NAME_TEST (test module
 # under dv/), NAME_PARAMS and NAME_DEFINES (NAME=VALUE each, decimal values), NAME_SEED,
 # NAME_RANDOM_INIT (1: registers of NAME_TOP start from a random state drawn
-# from the seed) and optionally NAME_TIMEOUT in wall-clock seconds
+# from the seed), and optionally NAME_TIMEOUT in wall-clock seconds and
+# NAME_ENV (NAME=VALUE each) for the environment of the test
 
 # python tests of the testbench models, run by pytest
 PYTEST_BENCHES += model
@@ -263,25 +264,36 @@ rpr_top_TIMEOUT := 900
 rpr_top_DEFINES := EVR_PID_DEPOSITS
 
 # upset campaign against an upset-free twin, spread over a load step, phase
-# moves, steady load and DVID ramps; it runs for several minutes, so it has
-# its own target (make upsets) and is left out of make test
-SLOW_BENCHES += upsets
-BENCHES += upsets
-upsets_TOP := evr_upset_tb
-upsets_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
-upsets_TEST := dv/top/test_upsets.py
+# moves, steady load and DVID ramps. It runs for hours in one simulation, so
+# each seed is split into UPSET_SHARES benches (NAME.1 to NAME.N), each with
+# its own bring-up and its share of the seed's draws, left out of make test
+# and run under make -j by its own target (make upsets, make upsets_second),
+# whose merge gives the figures. UPSET_SMOKE=N runs only the first N upsets
+# of each condition in every share, for a short check of the split.
+UPSET_SHARES ?= 8
+UPSET_SMOKE ?=
+UPSET_CAMPAIGNS := upsets upsets_second
 upsets_SEED := 47
 upsets_TIMEOUT := 7200
 
-# the same campaign on a second set of draws, which gives the margin of the
-# first; its figures are reported and not held to the target
-SLOW_BENCHES += upsets_second
-BENCHES += upsets_second
-upsets_second_TOP := evr_upset_tb
-upsets_second_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
-upsets_second_TEST := dv/top/test_upsets.py
+# the second set of draws gives the margin of the first; its figures are
+# reported and not held to the target
 upsets_second_SEED := 59
 upsets_second_TIMEOUT := 7200
+
+upset_shares = $(addprefix $(1).,$(shell seq $(UPSET_SHARES)))
+
+define upset_share_bench
+SLOW_BENCHES += $(1).$(2)
+BENCHES += $(1).$(2)
+$(1).$(2)_TOP := evr_upset_tb
+$(1).$(2)_FILES := rtl/evr_default.f dv/top/evr_upset_tb.v
+$(1).$(2)_TEST := dv/top/test_upsets.py
+$(1).$(2)_SEED := $($(1)_SEED)
+$(1).$(2)_TIMEOUT := $($(1)_TIMEOUT)
+$(1).$(2)_ENV := EVR_UPSET_SHARE=$(2) EVR_UPSET_SHARES=$(UPSET_SHARES) $(if $(UPSET_SMOKE),EVR_UPSET_LIMIT=$(UPSET_SMOKE))
+endef
+$(foreach c,$(UPSET_CAMPAIGNS),$(foreach k,$(shell seq $(UPSET_SHARES)),$(eval $(call upset_share_bench,$(c),$(k)))))
 
 # loop corners: the error and Vin codes at their rails with the integrator
 # clamped, rotation with a faulted phase, every count on a current ramp with

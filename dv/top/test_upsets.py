@@ -14,9 +14,7 @@ from pins import Board, make_reader
 from plant import CLOCK_PERIOD, BuckPlant, Waveform
 from twins import Prefixed, StateMirror, copy_board, flip_bit, list_flops, resolve_any
 
-RESULTS_DIR = Path(__file__).resolve().parents[2] / "build" / "upsets"
-MAKE_TARGET = "make upsets"
-SECOND_TARGET = "make test BENCH=upsets_second"
+SHARE_FILE = Path("upsets.jsonl")
 
 # registers, from the register map
 CTRL = 0x008
@@ -311,12 +309,32 @@ def draw_upsets(widths, seed):
     return bits, {table: len(found) for table, found in extra_bits.items()}, upsets
 
 
+def deal(upsets, shares):
+    """Shares of the drawn upsets for parallel runs, dealt in turn over the
+    upsets of each condition in index order, so every share gets about the
+    same number of each condition. The draws themselves do not change."""
+    order = sorted(upsets, key=lambda record: (list(CONDITIONS).index(record["condition"]), record["index"]))
+    return [[record for position, record in enumerate(order) if position % shares == share]
+            for share in range(shares)]
+
+
+def first_of_each_condition(records, limit):
+    """The first limit upsets of each condition, for a short run."""
+    kept, taken = [], dict.fromkeys(CONDITIONS, 0)
+    for record in records:
+        if taken[record["condition"]] < limit:
+            taken[record["condition"]] += 1
+            kept.append(record)
+    return kept
+
+
 class Campaign:
     twins_class = Twins
 
-    def __init__(self, tb, seed):
+    def __init__(self, tb, seed, lines=None):
         self.tb = tb
         self.seed = seed
+        self.lines = lines
         self.twins = None
         self.apb = None
         self.mirror = None
@@ -459,6 +477,8 @@ class Campaign:
             "ref_irq": watch.ref_irq,
         }
         self.results.append(result)
+        if self.lines is not None:
+            self.lines.write(json.dumps({"kind": "upset", **result}) + "\n")
         self.log(f"upset {record['index']} ({record['table']}, {record['condition']}) "
                  f"{record['register']}[{record['bit']}]: {result['outcome']}, {result['deviation_mv']} mV, "
                  f"{result['window_clocks']} clocks")
@@ -614,18 +634,31 @@ def summary(results):
 
 @cocotb.test()
 async def test_upset_campaign(dut):
-    """300 single-bit upsets in the compensator and phase manager against an
-    upset-free twin, spread over a load step, phase moves, steady load and
-    DVID ramps, and a table of upsets in the other supervisory state."""
+    """One share of the 300 single-bit upsets in the compensator and phase
+    manager against an upset-free twin, spread over a load step, phase moves,
+    steady load and DVID ramps, with its share of the upsets in the other
+    supervisory state. The merge of the shares gives the figures."""
     tb = dut
     seed = int(os.environ["COCOTB_RANDOM_SEED"])
-    target_set = seed == TARGET_SEED
+    share = int(os.environ.get("EVR_UPSET_SHARE", "1"))
+    shares = int(os.environ.get("EVR_UPSET_SHARES", "1"))
+    limit = int(os.environ["EVR_UPSET_LIMIT"]) if os.environ.get("EVR_UPSET_LIMIT") else None
+    assert 1 <= share <= shares, f"share {share} of {shares}"
     widths, memories, aliases = list_flops()
     bits, extra_bits, upsets = draw_upsets(widths, seed)
-    campaign = Campaign(tb, seed)
+    given = deal(upsets, shares)[share - 1]
+    if limit is not None:
+        given = first_of_each_condition(given, limit)
+
+    # one line per finished upset, so a share that stops leaves what it ran
+    lines = SHARE_FILE.open("w", buffering=1)
+    lines.write(json.dumps({"kind": "share", "seed": seed, "share": share, "shares": shares, "limit": limit,
+                            "flop_bits_drawn_from": len(bits), "extra_bits": extra_bits,
+                            "drawn": upsets, "given": [record["index"] for record in given]}) + "\n")
+    campaign = Campaign(tb, seed, lines)
     campaign.aliases = aliases
-    campaign.log(f"seed {seed}: {len(widths)} registers, {len(bits)} bits in the checked units, "
-                 f"extra tables {extra_bits}")
+    campaign.log(f"seed {seed}, share {share} of {shares}: {len(given)} of {len(upsets)} upsets, "
+                 f"{len(widths)} registers, {len(bits)} bits in the checked units, extra tables {extra_bits}")
 
     await campaign.bring_up()
     twins = campaign.twins
@@ -654,7 +687,7 @@ async def test_upset_campaign(dut):
     # the bench's own control: with no deposit the twins must stay identical
     await campaign.control_window()
 
-    by_condition = {name: [record for record in upsets if record["condition"] == name] for name in CONDITIONS}
+    by_condition = {name: [record for record in given if record["condition"] == name] for name in CONDITIONS}
     await campaign.block("steady", campaign.steady_block, by_condition["steady"])
     await campaign.block("dvid", campaign.dvid_block, by_condition["dvid"])
 
@@ -672,53 +705,15 @@ async def test_upset_campaign(dut):
     await campaign.write(WARN, WARN_ALL)
     await campaign.block("ramp", campaign.ramp_block, by_condition["ramp"])
 
-    # figures
-    results = sorted(campaign.results, key=lambda record: record["index"])
-    target = [record for record in results if record["table"] == "target"]
-    figures = {
-        "make_target": MAKE_TARGET if target_set else SECOND_TARGET,
-        "seed": seed,
-        "held_to_target": target_set,
-        "flop_bits_drawn_from": len(bits),
-        **summary(target),
-        "masked_or_detected_target": COVERED_TARGET,
-        "deviation_limit_mv": DEVIATION_LIMIT * 1e3,
-        "return_limit_us": RETURN_LIMIT * 1e6,
-        "return_band_mv": RETURN_BAND * 1e3,
-        "by_condition": {name: summary([record for record in target if record["condition"] == name])
-                         for name in CONDITIONS},
-        "survey_moves": campaign.moves,
-        "extra_tables": {table: {"bits_drawn_from": extra_bits[table],
-                                 **summary([record for record in results if record["table"] == table])}
-                         for table in EXTRA_TABLES},
-        "steady_error_mv": round(steady_mv, 3),
-        "neither_masked_nor_detected": [
-            {key: record[key] for key in ("table", "condition", "register", "bit", "outcome",
-                                          "first_difference_by_net", "detect_clocks", "deviation_mv",
-                                          "return_us", "warn", "fault")}
-            for record in results if record["outcome"] not in COVERED],
-        "blocks": campaign.block_times,
-        "control_windows_after_copy": campaign.controls,
-        "resync_failures": campaign.resync_failures,
-        "unknown_reads": len(twins.unknown),
-        "run_time_s": round(time.monotonic() - campaign.started, 1),
-    }
-    RESULTS_DIR.mkdir(parents=True, exist_ok=True)
-    (RESULTS_DIR / f"upsets_seed{seed}.json").write_text(json.dumps(figures, indent=2) + "\n")
-    (RESULTS_DIR / f"upsets_seed{seed}_each.json").write_text(json.dumps(results, indent=1) + "\n")
-    campaign.log(f"upsets: { {k: v for k, v in figures.items() if k != 'neither_masked_nor_detected'} }")
+    ran = sorted(record["index"] for record in campaign.results)
+    lines.write(json.dumps({"kind": "end", "ran": len(ran), "survey_moves": campaign.moves,
+                            "steady_error_mv": round(steady_mv, 3), "blocks": campaign.block_times,
+                            "control_windows_after_copy": campaign.controls,
+                            "resync_failures": campaign.resync_failures, "unknown_reads": len(twins.unknown),
+                            "run_time_s": round(time.monotonic() - campaign.started, 1)}) + "\n")
+    lines.close()
+    campaign.log(f"share {share} of {shares}: {len(ran)} upsets, {campaign.block_times}")
 
-    assert len(target) == UPSETS, f"{len(target)} of {UPSETS} upsets made"
+    assert ran == sorted(record["index"] for record in given), f"{len(ran)} of the {len(given)} upsets given ran"
     assert not twins.unknown, f"X or Z on {len(twins.unknown)} compared reads"
     assert not campaign.resync_failures, f"twins differed before an upset: {campaign.resync_failures[:5]}"
-    if not target_set:
-        return
-    worst = max(target, key=lambda record: record["deviation_mv"])
-    slowest = max(target, key=lambda record: record["return_us"])
-    fraction = figures["masked_or_detected_fraction"]
-    assert fraction >= COVERED_TARGET, (
-        f"{fraction:.2%} masked or detected within two updates, {UPSETS - round(fraction * UPSETS)} not")
-    assert worst["deviation_mv"] <= DEVIATION_LIMIT * 1e3, (
-        f"{worst['register']}[{worst['bit']}] moved Vout {worst['deviation_mv']} mV from the upset-free run")
-    assert slowest["return_us"] <= RETURN_LIMIT * 1e6, (
-        f"{slowest['register']}[{slowest['bit']}] kept Vout outside 1% for {slowest['return_us']} us")
