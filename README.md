@@ -81,7 +81,7 @@ otherwise.
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
 | Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (141 masked, 71 masked and flagged, 88 detected, 0 missed) over 5,002 flip-flop bits, on the design of an earlier release; not finished since (on the design before the guard band: 99 of 300, all masked or detected, worst 1.51 mV) | `make upsets` |
-| The same on a second seed | no target | 100% (147 masked, 80 masked and flagged, 73 detected, 0 missed) over 5,399 flip-flop bits, worst 2.91 mV, no return needed, the three extra tables 25 of 25 each, on the design of the previous release | `make test BENCH=upsets_second` |
+| The same on a second seed | no target | 100% (147 masked, 80 masked and flagged, 73 detected, 0 missed) over 5,399 flip-flop bits, worst 2.91 mV, no return needed, the three extra tables 25 of 25 each, on the design of the previous release | `make upsets_second` |
 | Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 3.61 mV on the design of an earlier release (`u_pid.kd_eprev_s1` bit 12, during the phase-move ramp); 2.91 mV on the second seed of the previous release | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV in those runs | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +36.3 ps (met), 146,290 cells, 23,189 flops, 21,953 um2 | `make synth` |
@@ -95,7 +95,7 @@ otherwise.
 
 ### Upset campaign
 
-`make upsets` runs two copies of `evr_top` side by side in one simulation
+`make upsets` runs two copies of `evr_top` side by side in each simulation
 (`dv/top/evr_upset_tb.v`), each on its own plant, with the bus, enable pin and
 resets shared. The first copy is the upset-free run. Its bound checkers stay
 on, while those of the upset copy are turned off. One bit at a time is
@@ -106,9 +106,24 @@ upsets are spread over the conditions in which the checked state moves: 100
 during a 0 to 150 A load step and its 30 us recovery, 100 around the six phase
 moves of a 10 to 100 to 10 A ramp, 50 at a steady 100 A and 50 during DVID
 ramps. The seed fixes the condition as well as the register, bit and clock.
-`make test BENCH=upsets_second` runs the same campaign on a second seed, so
-the margin can be seen. Only the first seed is the target. Each run takes
-about an hour or more on a shared machine (the second seed took 60 minutes on the design of the previous release), so neither is part of `make test` or `make ci`.
+`make upsets_second` runs the same campaign on a second seed, so the margin
+can be seen. Only the first seed is the target. Neither is part of `make test`
+or `make ci`.
+
+The campaign of one seed runs as eight shares by default (`UPSET_SHARES`),
+each a simulation of its own with its own power-up, so `make upsets -j8` runs
+a seed on eight cores. Every share draws the whole set of the seed. The upsets,
+ordered by condition and then by index, are dealt to the shares in turn, so
+the draws do not depend on the number of shares. A share writes one line per
+finished upset to `build/sim/upsets.N/upsets.jsonl`. The merge draws the set
+again from the elaborated design and fails on a missing, crashed or timed-out
+share, on a line that does not parse, on a share whose draws differ from that
+set and on a share that ran fewer upsets than it was given. It then gives the
+share masked or detected within two updates, the worst Vout move and the
+longest return over the 300 upsets, and fails the seed of the target where a
+figure misses its target. `UPSET_SMOKE=N` stops every share after the first N
+upsets of each condition, as a short check of the split. Such a run always
+fails, because it does not make the 300 upsets.
 
 | Outcome | Rule |
 | --- | --- |
@@ -121,8 +136,8 @@ The window lasts 12 us, or ends earlier once every register outside
 `evr_tlm` equals its twin and the plants agree. The Vout deviation is taken
 against the upset-free plant, and the return time is the last clock at which
 it exceeds 7.5 mV. The upset copy is then loaded with the whole register state
-and plant of the upset-free copy. A window without a deposit after every 50th
-upset checks that load, and the run fails if the copies part in it. The
+and plant of the upset-free copy. A window without a deposit at the start of
+every share and after every 50th upset of a share checks that load, and the run fails if the copies part in it. The
 figures for each upset are written under `build/upsets/`.
 
 A second table of the same run puts 25 upsets each into the applied
@@ -188,7 +203,8 @@ upset of the carried guard state).
 | `make elab` | the synthesis tool's lint on both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` (deliberate test bugs, never a switch in the product), each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
-| `make upsets` | the upset campaign on the seed of the target, more than an hour, not part of `make test` or `make ci`; `make test BENCH=upsets_second` runs it on the second seed |
+| `make upsets` | the upset campaign on the seed of the target in parallel shares, run with `-j8`, and the merge of their figures; `UPSET_SHARES` sets the number of shares and `UPSET_SMOKE=N` runs N upsets of each condition per share; not part of `make test` or `make ci` |
+| `make upsets_second` | the same campaign on the second seed, whose figures are not held to the target |
 | `make test BENCH=phases_low` | the 1-2-3 adds and 3-2-1 drops of the phase-switch ramp in about a minute (`phases_low_min` on the minimal build), with the offsets, periods, on-times and inductor currents around every move in `build/results/phases_low/low_counts.json`; not part of `make test` |
 | `make coverage` | the benches of `make test` under Verilator with line and branch coverage, merged, with the cover points of `dv/lib/cover_points.py`; it fails below 90% of lines or branches, on a bin that no bench hit, or on a failed test that is not listed; summary in `build/coverage/summary.txt` |
 | `make synth` | synthesis of the default build at the slow corner, timing, and the netlist check of the kept storage |
