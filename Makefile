@@ -34,6 +34,39 @@ else
 TEST_BENCHES := $(filter-out $(SLOW_BENCHES),$(ALL_BENCHES))
 endif
 
+# benches run in parts side by side: NAME_PARTS holds groups of test names, each group
+# comma-separated, and part k (bench NAME.k) runs group k. One more part runs every test of
+# NAME_TEST that no group names, so a new test is never left out. The results of the parts are
+# joined under the bench's own name for the summary, the known failures and the mutant runs.
+comma := ,
+space := $(subst ,, )
+SPLIT_BENCHES := $(foreach b,$(BENCHES),$(if $($(b)_PARTS),$(b)))
+bench_parts = $(addprefix $(1).,$(shell seq $(words $($(1)_PARTS) rest)))
+bench_runs = $(foreach b,$(1),$(if $($(b)_PARTS),$(call bench_parts,$(b)),$(b)))
+RUN_BENCHES := $(call bench_runs,$(BENCHES))
+
+# cocotb matches the filter against module.test, and a parametrized test adds /NAME=VALUE
+part_tests = $(subst $(comma),|,$(1))
+part_filter = ^$(basename $(notdir $($(1)_TEST)))\.$(if $(word $(2),$($(1)_PARTS)),(?:$(call part_tests,$(word $(2),$($(1)_PARTS))))(?:/|$$$$),(?!(?:$(subst $(space),|,$(call part_tests,$($(1)_PARTS))))(?:/|$$$$)))
+
+define bench_part
+$(foreach v,TOP FILES TEST PARAMS DEFINES SEED RANDOM_INIT TIMEOUT,$(1).$(2)_$(v) := $$($(1)_$(v))
+)$(1).$(2)_ENV := $$($(1)_ENV) COCOTB_TEST_FILTER='$(call part_filter,$(1),$(2))'
+endef
+$(foreach b,$(SPLIT_BENCHES),$(foreach k,$(shell seq $(words $($(b)_PARTS) rest)),$(eval $(call bench_part,$(b),$(k)))))
+
+define bench_join
+sim-$(1): $(addprefix sim-,$(call bench_parts,$(1)))
+	@rm -rf $$(SIM_DIR)/$(1)
+	@$$(VENV_BIN)/python $$(ROOT)/dv/scripts/check_results.py --join $$(SIM_DIR)/$(1) \
+	  $(addprefix $$(SIM_DIR)/,$(call bench_parts,$(1)))
+
+cov-$(1): $(addprefix cov-,$(call bench_parts,$(1)))
+	@rm -rf $$(COV_DIR)/$(1)
+	@$$(VENV_BIN)/python $$(ROOT)/dv/scripts/check_results.py --join $$(COV_DIR)/$(1) \
+	  $(addprefix $$(COV_DIR)/,$(call bench_parts,$(1)))
+endef
+
 # benches ordered by their wall-clock limit, highest first, so that under -j the longest start first
 longest_first = $(shell printf '%s\n' $(foreach b,$(1),$(or $($(b)_TIMEOUT),$(BENCH_TIMEOUT)):$(b)) | \
   sort -t: -k1,1nr -s | cut -d: -f2)
@@ -46,7 +79,7 @@ bench_pythonpath = $(ROOT)/$(patsubst %/,%,$(dir $($(1)_TEST))):$(ROOT)/dv/lib:$
 
 .PHONY: ci lint test elab venv check-tools $(UPSET_CAMPAIGNS)
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
-.PHONY: $(addprefix sim-,$(BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
+.PHONY: $(addprefix sim-,$(BENCHES) $(RUN_BENCHES)) $(addprefix pytest-,$(PYTEST_BENCHES))
 
 # make starts the goals' jobs in this order and goes back to the front whenever a job ends, so
 # the longest chains come first: the bounded proof of commit, the coverage models with the
@@ -56,6 +89,8 @@ ci: formal coverage test mutants elab lint
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+
+$(foreach b,$(SPLIT_BENCHES),$(eval $(call bench_join,$(b))))
 
 # python environment. The stamp holds a copy of the requirements it was built from, and the
 # environment is rebuilt only where that copy differs, because a checkout or a copy of the tree
@@ -165,11 +200,11 @@ verilator_cov_args = --cc --exe --top-module $($(1)_TOP) \
 # benches share its slots; without -j it takes COV_BUILD_JOBS jobs of its own.
 COV_GOALS := $(filter ci coverage cov-%,$(or $(MAKECMDGOALS),ci))
 ifneq ($(COV_GOALS),)
-$(foreach b,$(BENCHES),$(eval COV_KEY_$(b) := $(shell printf '%s' '$(call verilator_cov_args,$(b))' | md5sum | cut -c1-12)))
-$(foreach b,$(BENCHES),$(if $(COV_BENCH_OF_$(COV_KEY_$(b))),,$(eval COV_BENCH_OF_$(COV_KEY_$(b)) := $(b))))
-$(foreach b,$(BENCHES),$(eval cov-$(b): cov-model-$(COV_KEY_$(b))))
+$(foreach b,$(RUN_BENCHES),$(eval COV_KEY_$(b) := $(shell printf '%s' '$(call verilator_cov_args,$(b))' | md5sum | cut -c1-12)))
+$(foreach b,$(RUN_BENCHES),$(if $(COV_BENCH_OF_$(COV_KEY_$(b))),,$(eval COV_BENCH_OF_$(COV_KEY_$(b)) := $(b))))
+$(foreach b,$(RUN_BENCHES),$(eval cov-$(b): cov-model-$(COV_KEY_$(b))))
 endif
-COV_MODELS := $(sort $(foreach b,$(BENCHES),$(addprefix cov-model-,$(COV_KEY_$(b)))))
+COV_MODELS := $(sort $(foreach b,$(RUN_BENCHES),$(addprefix cov-model-,$(COV_KEY_$(b)))))
 
 # cocotb's environment for one bench, after cocotb_paths in the same shell line
 cocotb_paths = libpython=$$($(VENV_BIN)/cocotb-config --libpython) && \
@@ -186,7 +221,7 @@ cocotb_env = COCOTB_TEST_MODULES=$(basename $(notdir $($(1)_TEST))) \
   EVR_BENCH_DEFINES="$($(1)_DEFINES)" \
   $($(1)_ENV)
 
-.PHONY: coverage $(addprefix cov-,$(BENCHES)) $(COV_MODELS)
+.PHONY: coverage $(addprefix cov-,$(BENCHES) $(RUN_BENCHES)) $(COV_MODELS)
 
 coverage: $(addprefix cov-,$(call longest_first,$(COV_BENCHES)))
 	@status=0; \
@@ -194,15 +229,15 @@ coverage: $(addprefix cov-,$(call longest_first,$(COV_BENCHES)))
 	  --summary $(COV_DIR)/summary.txt $(COV_BENCHES) || status=1; \
 	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR) && \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
-	  $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/coverage.dat)) \
+	  $(wildcard $(foreach b,$(call bench_runs,$(COV_BENCHES)),$(COV_DIR)/$(b)/coverage.dat)) \
 	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; exit 1; }; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-all $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }; \
 	$(VENV_BIN)/python dv/scripts/coverage_summary.py --goal $(COVERAGE_GOAL) \
 	  --out $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/merged.dat rtl/*.v rtl/include/*.vh \
 	  --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --built $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) \
-	  --cover-points $(wildcard $(foreach b,$(COV_BENCHES),$(COV_DIR)/$(b)/cover_points.yml)) || status=1; \
+	  --built $(wildcard $(foreach b,$(call bench_runs,$(COV_BENCHES)),$(COV_DIR)/$(b)/obj/Vtop__verFiles.dat)) \
+	  --cover-points $(wildcard $(foreach b,$(call bench_runs,$(COV_BENCHES)),$(COV_DIR)/$(b)/cover_points.yml)) || status=1; \
 	exit $$status
 
 $(COV_MODELS): cov-model-%: | $(VENV_STAMP)
@@ -218,7 +253,7 @@ $(COV_MODELS): cov-model-%: | $(VENV_STAMP)
 	    { tail -n 30 $(COV_DIR)/build-$*/build.log; echo "coverage model $* ($(COV_BENCH_OF_$*)): build FAILED"; exit 1; }
 	@echo "coverage model $* ($(COV_BENCH_OF_$*)): built"
 
-$(addprefix cov-,$(BENCHES)): cov-%: | $(VENV_STAMP)
+$(addprefix cov-,$(RUN_BENCHES)): cov-%: | $(VENV_STAMP)
 	@rm -rf $(COV_DIR)/$* && mkdir -p $(COV_DIR)/$*
 	@ln -s $(ROOT)/rtl $(COV_DIR)/$*/rtl
 	@ln -s $(ROOT)/dv $(COV_DIR)/$*/dv

@@ -35,7 +35,49 @@ def read_cases(path):
     return cases
 
 
+def join_parts(bench_dir, parts):
+    """Results of a bench run in parts, as if it had run whole. A part with no results or no test
+    is a failed test of the bench. The cocotb results are joined only where every part has them,
+    and the status is a time-out where a part timed out, else the first that is not 0."""
+    joined = ET.Element("testsuites", name="cocotb tests")
+    cocotb_joined = ET.Element("testsuites", name="cocotb tests")
+    statuses, complete = [], True
+    for part in parts:
+        try:
+            root = ET.parse(part / "results.xml").getroot()
+            cases = read_cases(part / "results.xml")
+        except (OSError, ET.ParseError) as error:
+            root, cases = ET.Element("testsuites"), []
+            problem = f"no readable results file: {error}"
+        else:
+            problem = None if cases else "ran no test"
+        joined.extend(root.iter("testsuite"))
+        if problem:
+            suite = ET.SubElement(joined, "testsuite", name=part.name)
+            testcase = ET.SubElement(suite, "testcase", classname=part.name, name=f"part {part.name}")
+            ET.SubElement(testcase, "failure", message=f"{part.name}: {problem}", type="PartError")
+        try:
+            cocotb_joined.extend(ET.parse(part / "cocotb_results.xml").getroot().iter("testsuite"))
+        except (OSError, ET.ParseError):
+            complete = False
+        status = part / "sim.status"
+        statuses.append(status.read_text().strip() if status.is_file() else "")
+
+    bench_dir.mkdir(parents=True, exist_ok=True)
+    ET.ElementTree(joined).write(bench_dir / "results.xml", encoding="utf-8", xml_declaration=True)
+    if complete:
+        ET.ElementTree(cocotb_joined).write(bench_dir / "cocotb_results.xml", encoding="utf-8", xml_declaration=True)
+    timed_out = [status for status in statuses if status in ("124", "137")]
+    failed = [status for status in statuses if status != "0"]
+    (bench_dir / "sim.status").write_text((timed_out or failed or ["0"])[0] + "\n")
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--join":
+        if len(sys.argv) < 4:
+            sys.exit("usage: check_results.py --join BENCH_DIR PART_DIR...")
+        join_parts(Path(sys.argv[2]), [Path(part) for part in sys.argv[3:]])
+        return 0
     parser = argparse.ArgumentParser(description="Summarize the JUnit results of the test benches.")
     parser.add_argument("--sim-dir", type=Path, required=True)
     parser.add_argument("--known", type=Path, required=True)
