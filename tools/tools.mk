@@ -16,7 +16,7 @@ check-vendor-tools:
 	done
 
 # one cocotb bench
-$(addprefix sim-,$(BENCHES)): sim-%: | $(VENV_STAMP)
+$(addprefix sim-,$(RUN_BENCHES)): sim-%: | $(VENV_STAMP)
 	@rm -rf $(SIM_DIR)/$* && mkdir -p $(SIM_DIR)/$*
 	@ln -s $(ROOT)/rtl $(SIM_DIR)/$*/rtl
 	@ln -s $(ROOT)/dv $(SIM_DIR)/$*/dv
