@@ -519,10 +519,15 @@ class Campaign:
         run of the condition."""
         deferred = []
         for target, record in sorted(planned, key=lambda item: item[0]):
-            if target < self.twins.updates + LEAD_UPDATES + 1:
+            if target < self.twins.updates + LEAD_UPDATES:
                 deferred.append(record)
                 continue
             await self.upset(record, target)
+
+        # a run that places none would repeat forever, because the next run
+        # starts from the same origin
+        assert not planned or len(deferred) < len(planned), (
+            f"upsets {[record['index'] for record in deferred]} cannot be placed in their condition")
         return deferred
 
     # conditions
