@@ -524,8 +524,13 @@ channel runs the windup guard of the main on its own captures of the ramp and
 hand-back flags and its own error capture, and a marked update shifts the
 channel's Ki product by 9 instead of 6, so both channels mark the updates that
 the main marks and the cut main step stays inside the pair. The main's captured error code enters only the bitwise majorities
-that give the previous error of a re-anchor and of a rollback, and the width
-limit takes the smaller of the two channel factors. The voter state (the violation
+that give the previous error of a re-anchor and of a rollback and each
+channel's own majority error, from which the channel forms every
+proportional term of its recompute and re-anchor values, the other channel's
+words included. The two channels' copies of the error code, the Vin code, the
+run and hold flags and the guard mark are compared where they are read, and
+a difference rejects the pair, so one upset copy is a rejection and never a
+violation. The width limit takes the smaller of the two channel factors. The voter state (the violation
 and rejection runs, the rollback count, the relock window and the lock flag)
 is one ``evr_tmr_reg``, and the rollback request, the two fault pulses and
 the repair state are three more. A rollback is a request that the main takes
@@ -545,8 +550,11 @@ lie within the channel pairs widened by FINE. The state terms are compared at
 edge 4 beside the state check against the pairs widened by GUARD, which
 applies while a channel command is held. A fault-free main agrees on every
 update, so every pair starts from the one re-anchored on the update before
-and is one update wide. A vote that requests a rollback re-anchors no
-channel.
+and is one update wide. A second vote in a row that finds the main inside its
+bounds but not in agreement is taken as a stale rejection and re-anchors both
+channels, so a channel that an upset moved toward the main by less than
+``RPR_GUARD.GUARD`` does not stay apart from it. A vote that requests a
+rollback re-anchors no channel.
 
 evr_rpr answers ``pid_state_err`` with the repair of a rollback. The vote of
 the update takes a pulse that arrives up to its edge 7. After a vote that
@@ -596,7 +604,9 @@ raised period loses its raise.
 evr_tre compares each error sample with its apply and release levels and
 with the two-sample slope at edge 1. The sample is the bitwise majority of
 the main's capture and the two shadow channels' own captures, so one upset
-capture cannot start an override. A level that has started an override is
+capture cannot start an override, and the stored codes, the level and ramp
+flags and the override state with its counts are held in triplicated
+registers. A level that has started an override is
 armed again only by a sample back inside its exit level, so an error that
 stays out does not restart it after every blanking. While the phase
 manager's DVID flag is set, and until the error has come back inside the

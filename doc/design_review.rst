@@ -1131,8 +1131,8 @@ yet. Those rows are also in the known-issues list of the README.
        channel, because in a fault-free run both mark exactly the main's
        updates.
      - ``shadow_recovery::test_guard_flag_upset`` (``handback_s0`` of
-       each channel at e = -256 with the command held: a rejection and no
-       violation)
+       each channel at the error rail with the command held: one rejection
+       and no violation), listed as failing until DR-89 is closed
    * - DR-88
      - The majority closed DR-62 for the capture only. The engine's stored
        codes e[n-1] and e[n-2], its armed and ramp flags, its blanking count
@@ -1156,10 +1156,13 @@ yet. Those rows are also in the known-issues list of the README.
        cleared the lower channel's guard, so every second later vote was a
        stale rejection while the main's guard held.
      - low
-     - Fixed with the guard state that both channels copy from the main at
-       every edge 8 outside lock ("Windup guard"). Until then the copy check
-       of the marks rejects each update whose marks differ.
-     - not yet written
+     - Open on this design. It is closed by the copy of the guard state
+       from the main into both channels at every edge 8 outside lock, which
+       the windup guard rules give. Until then the copy check of the marks
+       rejects every update whose marks differ, and REJECT + 1 of them in a
+       row raise ``FAULT.RPR``, as a guard flag upset at the error rail does
+       (DR-87).
+     - ``shadow_recovery::test_guard_flag_upset`` (listed as failing)
    * - DR-90
      - The table of "Shadow inputs" still gave edge 3 (P'_x) as a read of
        ``err_s0``, which the copy check at edge 1 would not cover.

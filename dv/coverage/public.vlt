@@ -18,6 +18,8 @@ public_flat_rw -module "evr_rpr_chan" -var "err_kd_s0"
 public_flat_rw -module "evr_rpr_chan" -var "vin_s0"
 public_flat_rw -module "evr_rpr_chan" -var "run_s0"
 public_flat_rw -module "evr_rpr_chan" -var "hold_s0"
+public_flat_rw -module "evr_rpr_chan" -var "err_vote_s2"
+public_flat_rw -module "evr_rpr_step" -var "handback_s0"
 public_flat_rw -module "evr_adc_if" -var "err_s0_q"
 public_flat_rw -module "evr_adc_if" -var "vin_q"
 public_flat_rw -module "evr_tlm_meter" -var "energy_q"

@@ -76,7 +76,8 @@ otherwise.
 | End of a DVID ramp at 100 A, 1 mV/us | 3 mV, 3 mV, 10 us | upward 1.8 mV, 0.4 mV, 0 us; downward 0.9 mV, 0.4 mV, 0 us | `make test BENCH=dvid` |
 | DVID ramp from 0.75 V to 0.65 V crossing a shed level during a 100 to 10 A load release (required corner case) | settles on one phase within 6.5 mV of 0.65 V, commands equal to the model | one all-off override, the count ends at 1, the output ends 2.2 mV from 0.65 V, 2669 updates equal to the model | `make test BENCH=transient_loop` |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back, update spacing of 9 to 23 clocks) | no violation, no rejection | none in the `rpr` bench, in `rpr_top`, `rpr_cfg`, `banks` and over the phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top rpr_cfg banks phases"` |
-| Upsets in the main and shadow captures of the error and Vin codes and in the channel copies of the run and hold flags (sign bit and bit 7 of each error capture, bit 9 of each Vin capture) | masked or detected within two updates | 19 of 19 masked or detected (main captures 3 detected and 2 masked, channel captures 8 masked and flagged and 6 masked), worst Vout move 0.35 mV, latency 9 clocks | `make test BENCH=shadow_inputs` |
+| Upsets in the main and shadow captures of the error and Vin codes and in the channel copies of the run and hold flags (sign bit and bit 7 of each error capture, bit 9 of each Vin capture) | masked or detected within two updates | 19 of 19 masked or detected (main captures 3 detected and 2 masked, channel captures 10 masked and flagged with `WARN.REJECT` and 4 masked), worst Vout move 0.35 mV, latency 9 clocks | `make test BENCH=shadow_inputs` |
+| One upset of a shadow channel's copy of the error code (4 error conditions), Vin code, run or hold flag after two rollbacks, of one channel's majority error, of a guard flag copy, a channel integrator moved 40 or 60 duty LSB toward the main, and one copy of the transient engine's state | no lock, at most one rejection, no override | 30 of 32 cases met: no lock and no violation, one rejection for each upset error capture and at most one for the other copies, the moved channel re-anchored by the second vote, no override; the guard flag copy at the error rail raises `FAULT.RPR` (DR-89, 2 cases listed) | `make test BENCH=shadow_recovery` |
 | Command move of a state-error repair after an upset that changed no command (`u_pid.kd_eprev_s1` after its last read) | half the pair width plus GUARD | at most 2 duty LSB against a bound of 110.5 over 6 repairs | `make test BENCH=shadow_inputs` |
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
@@ -213,15 +214,16 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 881 passed and 4 failed).
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 881 passed and 4 failed), and, since that run, `rpr::test_random_bit_exact` (the model has no stale flag yet) and the two cases of `shadow_recovery::test_guard_flag_upset` (DR-89).
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
 - Windup guard, review rows DR-65 to DR-74 (open, from a review of the specification and the model made after the RTL of the rule was written): the requirement that the fixed-point PID stays within 2 LSB of a float64 model of the same difference equation whenever it is out of saturation is not met on updates the guard marks, whose integral step is one eighth, and the specification states the bound for unmarked updates only (DR-65; the float check holds the reference on VID and so meets no marked update). A `DVID_SLEW` of 0 with VID away from the held reference marks every update for as long as it lasts (DR-66). The guard of a ramp can stay set after the ramp while the error never leaves its side (DR-67), a hand-back with an error of 0 guards nothing and clears a pending ramp guard (DR-68), a load step during a ramp or a reversed ramp leaves the later overshoot unguarded (DR-69, DR-70), and soft start and soft stop are not guarded as ramps (DR-71). An upset of the guard state is reported by its parity group, but the rollback and the re-anchor do not restore it, so the main can run marked updates while the channels do not, with no violation (DR-72); the two flops of the guarded sign have a code with no meaning (DR-73). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
-- Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
-- The transient engine reads the main's single error capture (review row DR-62, open), so an upset of its top bits just after edge 0 can start an override. The top-level deposit at 100 A moved Vout by 0.35 mV at most; no run at a load step was made. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
-- One upset of a shadow channel's error capture can give two rejections, because the other channel's anchored saturation error and recompute value are formed from the upset channel's P, and after earlier rollbacks it can end in a violation that enters lock (seen in a probe run, not in a committed test).
-- An upset that takes a shadow channel's integrator to its clamp can leave that channel 20 to 60 duty LSB from the main for about 27 updates with no re-anchor and no count, because the re-anchor needs agreement (seen on the waveform of `transient_loop::test_shadow_upset_inverts_bounds` before its stimulus was changed).
+- Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG. It is kept open because it needs two events at once and its fix would change the match rules that every event pair of the current-ADC tests checks.
+- The transient engine detects on the majority of the main's and both shadow channels' error captures and holds its stored codes, flags and override state in triplicated registers (DR-62, DR-88). Its current samples, charge sum and preset pipeline are single registers, and an upset there moves one hand-back preset, which the main and both channels take alike. The deposits at a 0 to 150 A step have not been run. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
+- The re-anchor does not restore a shadow channel's windup guard state (DR-89). An upset of a channel's error capture while a ramp or hand-back guard is set can clear that channel's guard, and the copy check then rejects every later update on which the channels' marks differ, so a guard that stays set for REJECT + 1 updates raises `FAULT.RPR`. The copy of the guard state into both channels at every edge 8 of the windup guard rules closes it; no test covers the case yet.
+- With coefficient words above 130816, a negative ALPHA or KAW, or KAW above 1.0, fault-free votes can be inside but not close, and every second such vote is a stale rejection with `WARN.REJECT` (DR-91, stated under "Bounds and vote"). Such banks are not refused, and no unit case runs one.
+- `rpr::test_random_bit_exact` fails until the model carries the stale flag and the copy check of "Bounds and vote" and "Shadow inputs": its random channel and main upsets now give stale rejections that the model does not make.
 - The shadow's held-state check passes an upset of up to 192 duty LSB in the main integrator or 74 in its derivative state while a command is held (error at -256, reset bank), and a later re-anchor takes it into both channels (`rpr::test_held_upset_bound`). The parity check of `evr_pid` reports such an upset and the shadow repairs it.
 - A state-error repair that waits across a rejected pair restores a main state that carries the error (DR-48). It needs two upsets.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
@@ -237,6 +239,6 @@ this list holds missed targets and open review rows.
 - `make ci` took 48 min in the fresh-clone run of `.ci/run` on 8 cores, with synthesis, layout, the netlist test and an upset campaign running beside it, against the aim of half an hour.
 - The upset campaign on the seed of the target (`make upsets`) did not finish: on the design before the guard band (one compare constant in the writer and the shadow step) it ran the 50 steady and 49 of the 50 DVID upsets in 84 minutes, all masked or detected (45 masked, 21 masked and flagged, 33 detected), worst 1.51 mV, and the load-step and phase-move upsets did not run. The target figures below come from the design before this release, and the second seed was not run on this one.
 - Synthesis meets the clock in both builds, but the default build by only 36.3 ps with no spare time in the layout estimate, on the reference of `evr_ref` and the edge-1 products of a shadow channel (`make synth`), while results move by about 100 ps between runs in which only another unit changed (82.5 ps and 50.7 ps on the two designs before the last change of the windup guard). Those paths have not been restructured.
-- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the windup guard (DR-65 to DR-74) after its RTL.
+- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the windup guard (DR-65 to DR-74) after its RTL. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
 - Scripts in `dv/scripts/` and `tools/` hold 1,851 lines against an aim of about half the 2,296 before the last cut.
