@@ -1118,7 +1118,9 @@ yet. Those rows are also in the known-issues list of the README.
        The anchored ep and ``rpr_rollback_err`` come from majorities of
        their own ("Shadow inputs", "Integrator writers", "Re-anchor").
      - ``shadow_recovery::test_majority_error_upset`` (bit 8 of each
-       channel's ev_x after edge 2 of a close update: no violation)
+       channel's ev_x after edge 2 of a close update at errors of 2 and -2
+       codes: at most one rejection and no violation; no run on an
+       announcing update or against an upset-free twin)
    * - DR-87
      - The copy check left out the windup guard flag copies of each channel.
        At e = -256 with the command held below UMIN, ``handback_s0`` of the

@@ -216,14 +216,15 @@ async def test_channel_moved_toward_main_is_reanchored(dut, move):
 
 
 @cocotb.test()
-@cocotb.parametrize(channel=CHANNELS)
-async def test_majority_error_upset(dut, channel):
+@cocotb.parametrize(error=(2, -2), channel=CHANNELS)
+async def test_majority_error_upset(dut, error, channel):
     """The sign bit of one channel's majority error ev_x inverted between edge
-    2 and edge 3 of a close update, at an error of -2 codes. Only that
+    2 and edge 3 of a close update, at errors of 2 and -2 codes. Only that
     channel's anchored values take it ("Re-anchor"), so the bounds do not
-    move together: no rollback and no lock, and every voted command that
-    is not the main's lies inside the pair of its own vote."""
-    env, rules, watch = await regulating(dut, -2)
+    move together: at most one rejection, no violation, no rollback and no
+    lock, and every voted command that is not the main's lies inside the
+    pair of its own vote."""
+    env, rules, watch = await regulating(dut, error)
     rpr = env.dut.g_rpr.u_rpr
     handle = getattr(rpr, channel).err_vote_s2
     commands = []
@@ -242,7 +243,7 @@ async def test_majority_error_upset(dut, channel):
     after = await counts(env)
     change = {name: after[name] - before[name] for name in COUNTERS}
     votes, events = watch.after(clock)
-    label = f"{channel}.err_vote_s2[8]"
+    label = f"{channel}.err_vote_s2[8] at {error} error codes"
     dut._log.info(f"{label}: change {change}, votes {votes[:3]}, events {events[:6]}")
 
     moved = []
@@ -252,6 +253,7 @@ async def test_majority_error_upset(dut, channel):
         if row_clock > clock and valid == 1 and voted != main and not low <= voted <= high:
             moved.append((row_clock, low, main, high, voted))
     assert change["ROLLBACKS"] == 0 and change["LOCKS"] == 0, f"{label}: {change}"
+    assert change["VIOLATIONS"] == 0 and change["REJECTIONS"] <= 1, f"{label}: {change}"
     assert not watch.lock_clocks, f"{label}: rpr_lock high from clock {watch.lock_clocks[0]}"
     assert not moved, f"{label}: voted commands outside their pair: {moved[:4]}"
     assert env.fault_n == 1, f"{label}: a fault latched"

@@ -77,7 +77,7 @@ otherwise.
 | DVID ramp from 0.75 V to 0.65 V crossing a shed level during a 100 to 10 A load release (required corner case) | settles on one phase within 6.5 mV of 0.65 V, commands equal to the model | one all-off override, the count ends at 1, the output ends 2.2 mV from 0.65 V, 2669 updates equal to the model | `make test BENCH=transient_loop` |
 | Fault-free runs of the shadow (saturation, bank switch, commit, DVID, soft start, hand-back, update spacing of 9 to 23 clocks) | no violation, no rejection | none in the `rpr` bench, in `rpr_top`, `rpr_cfg`, `banks` and over the phase changes of `phases::test_phase_switch_ramp` | `make test BENCH="rpr rpr_top rpr_cfg banks phases"` |
 | Upsets in the main and shadow captures of the error and Vin codes and in the channel copies of the run and hold flags (sign bit and bit 7 of each error capture, bit 9 of each Vin capture) | masked or detected within two updates | 19 of 19 masked or detected (main captures 3 detected and 2 masked, channel captures 10 masked and flagged with `WARN.REJECT` and 4 masked), worst Vout move 0.35 mV, latency 9 clocks | `make test BENCH=shadow_inputs` |
-| One upset of a shadow channel's copy of the error code (4 error conditions), Vin code, run or hold flag after two rollbacks, of one channel's majority error, of a guard flag copy, a channel integrator moved 40 or 60 duty LSB toward the main, and one copy of the transient engine's state | no lock, at most one rejection, no override | 30 of 32 cases met: no lock and no violation, one rejection for each upset error capture and at most one for the other copies, the moved channel re-anchored by the second vote, no override; the guard flag copy at the error rail raises `FAULT.RPR` (DR-89, 2 cases listed) | `make test BENCH=shadow_recovery` |
+| One upset of a shadow channel's copy of the error code (4 error conditions), Vin code, run or hold flag after two rollbacks, of one channel's majority error, of a guard flag copy, a channel integrator moved 40 or 60 duty LSB toward the main, and one copy of the transient engine's state | no lock, at most one rejection, no override | 32 of 34 cases met: no lock and no violation, one rejection for each upset error capture and at most one for the other copies, the moved channel re-anchored by the second vote, no override; the guard flag copy at the error rail raises `FAULT.RPR` (DR-89, 2 cases listed) | `make test BENCH=shadow_recovery` |
 | Command move of a state-error repair after an upset that changed no command (`u_pid.kd_eprev_s1` after its last read) | half the pair width plus GUARD | at most 2 duty LSB against a bound of 110.5 over 6 repairs | `make test BENCH=shadow_inputs` |
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
