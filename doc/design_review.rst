@@ -940,10 +940,13 @@ yet. Those rows are also in the known-issues list of the README.
        ``rpr_err_up``), so one upset capture is outvoted, with the same
        compare edge and latency. The engine's own registers are covered by
        DR-88.
-     - ``shadow_inputs::test_main_capture_upsets`` (bits 8 and 7 after edge
-       0 at a steady load), ``transient``, ``transient_loop`` and
-       ``units_tre`` fault-free; the deposits at a 0 to 150 A step are not
-       yet written
+     - ``transient_upsets::test_capture_upsets_at_steady_load``,
+       ``transient_upsets::test_sign_upset_at_load_step`` and
+       ``transient_upsets::test_top_bit_upset_at_load_step`` (the main's
+       capture at steady load and on the first update of a 0 to 150 A step,
+       against the model: no spurious override, 39.35 mV peak and 5.24 mV
+       after 30 us), ``shadow_inputs::test_main_capture_upsets``, and
+       ``transient``, ``transient_loop`` and ``units_tre`` fault-free
    * - DR-63
      - The register that holds ``adc_vin_code_i`` in the clock of the Vin
        strobe was neither named nor said to be per channel. Shared, one

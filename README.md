@@ -220,7 +220,7 @@ this list holds missed targets and open review rows.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level.
 - Windup guard, review rows DR-65 to DR-74 (open, from a review of the specification and the model made after the RTL of the rule was written): the requirement that the fixed-point PID stays within 2 LSB of a float64 model of the same difference equation whenever it is out of saturation is not met on updates the guard marks, whose integral step is one eighth, and the specification states the bound for unmarked updates only (DR-65; the float check holds the reference on VID and so meets no marked update). A `DVID_SLEW` of 0 with VID away from the held reference marks every update for as long as it lasts (DR-66). The guard of a ramp can stay set after the ramp while the error never leaves its side (DR-67), a hand-back with an error of 0 guards nothing and clears a pending ramp guard (DR-68), a load step during a ramp or a reversed ramp leaves the later overshoot unguarded (DR-69, DR-70), and soft start and soft stop are not guarded as ramps (DR-71). An upset of the guard state is reported by its parity group, but the rollback and the re-anchor do not restore it, so the main can run marked updates while the channels do not, with no violation (DR-72); the two flops of the guarded sign have a code with no meaning (DR-73). The down ramp at 40 mV/us swings back 9.8 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG. It is kept open because it needs two events at once and its fix would change the match rules that every event pair of the current-ADC tests checks.
-- The transient engine detects on the majority of the main's and both shadow channels' error captures and holds its stored codes, flags and override state in triplicated registers (DR-62, DR-88). Its current samples, charge sum and preset pipeline are single registers, and an upset there moves one hand-back preset, which the main and both channels take alike. The deposits at a 0 to 150 A step have not been run. `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
+- The transient engine detects on the majority of the main's and both shadow channels' error captures and holds its stored codes, flags and override state in triplicated registers (DR-62, DR-88). Its current samples, charge sum and preset pipeline are single registers, and an upset there moves one hand-back preset, which the main and both channels take alike. Upsets of the main's capture at steady load and on the first update of a 0 to 150 A step start no spurious override and keep the step at 39.35 mV peak and 5.24 mV after 30 us (`make test BENCH=transient_upsets`). `tre_active`, the update strobe and the Vin strobe are single nets that the main and both shadow channels read alike.
 - The re-anchor does not restore a shadow channel's windup guard state (DR-89). An upset of a channel's error capture while a ramp or hand-back guard is set can clear that channel's guard, and the copy check then rejects every later update on which the channels' marks differ, so a guard that stays set for REJECT + 1 updates raises `FAULT.RPR`. The copy of the guard state into both channels at every edge 8 of the windup guard rules closes it; no test covers the case yet.
 - With coefficient words above 130816, a negative ALPHA or KAW, or KAW above 1.0, fault-free votes can be inside but not close, and every second such vote is a stale rejection with `WARN.REJECT` (DR-91, stated under "Bounds and vote"). Such banks are not refused, and no unit case runs one.
 - `rpr::test_random_bit_exact` fails until the model carries the stale flag and the copy check of "Bounds and vote" and "Shadow inputs": its random channel and main upsets now give stale rejections that the model does not make.
