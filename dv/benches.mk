@@ -564,8 +564,10 @@ units_2ph_TEST := dv/top/test_units_2ph.py
 units_2ph_PARAMS := EVR_PHASES=2
 units_2ph_SEED := 77
 
-# one upset of a shadow channel's capture or state after earlier rollbacks:
-# no lock, and a pair that stops agreeing is re-anchored
+# one upset of a shadow channel's input copies after earlier rollbacks, of a
+# channel's majority error or guard flag, or of the transient engine's state:
+# no lock, at most one rejection, no override; and a pair that stops agreeing
+# is re-anchored (about 9 minutes)
 BENCHES += shadow_recovery
 shadow_recovery_TOP := evr_top
 shadow_recovery_FILES := rtl/evr_default.f
