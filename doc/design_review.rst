@@ -954,10 +954,13 @@ yet. Those rows are also in the known-issues list of the README.
        ``rpr_err_up``), so one upset capture is outvoted, with the same
        compare edge and latency. The engine's own registers are covered by
        DR-88.
-     - ``shadow_inputs::test_main_capture_upsets`` (bits 8 and 7 after edge
-       0 at a steady load), ``transient``, ``transient_loop`` and
-       ``units_tre`` fault-free; the deposits at a 0 to 150 A step are not
-       yet written
+     - ``transient_upsets::test_capture_upsets_at_steady_load``,
+       ``transient_upsets::test_sign_upset_at_load_step`` and
+       ``transient_upsets::test_top_bit_upset_at_load_step`` (the main's
+       capture at steady load and on the first update of a 0 to 150 A step,
+       against the model: no spurious override, 39.35 mV peak and 5.24 mV
+       after 30 us), ``shadow_inputs::test_main_capture_upsets``, and
+       ``transient``, ``transient_loop`` and ``units_tre`` fault-free
    * - DR-63
      - The register that holds ``adc_vin_code_i`` in the clock of the Vin
        strobe was neither named nor said to be per channel. Shared, one
@@ -1294,7 +1297,9 @@ yet. Those rows are also in the known-issues list of the README.
        The anchored ep and ``rpr_rollback_err`` come from majorities of
        their own ("Shadow inputs", "Integrator writers", "Re-anchor").
      - ``shadow_recovery::test_majority_error_upset`` (bit 8 of each
-       channel's ev_x after edge 2 of a close update: no violation)
+       channel's ev_x after edge 2 of a close update at errors of 2 and -2
+       codes: at most one rejection and no violation; no run on an
+       announcing update or against an upset-free twin)
    * - DR-87
      - The copy check left out the windup guard flag copies of each channel.
        At e = -256 with the command held below UMIN, ``handback_s0`` of the
@@ -1307,8 +1312,8 @@ yet. Those rows are also in the known-issues list of the README.
        channel, because in a fault-free run both mark exactly the main's
        updates.
      - ``shadow_recovery::test_guard_flag_upset`` (``handback_s0`` of
-       each channel at e = -256 with the command held: a rejection and no
-       violation)
+       each channel at the error rail with the command held: one rejection
+       and no violation), listed as failing until DR-89 is closed
    * - DR-88
      - The majority closed DR-62 for the capture only. The engine's stored
        codes e[n-1] and e[n-2], its armed and ramp flags, its blanking count
@@ -1332,10 +1337,13 @@ yet. Those rows are also in the known-issues list of the README.
        cleared the lower channel's guard, so every second later vote was a
        stale rejection while the main's guard held.
      - low
-     - Fixed with the guard state that both channels copy from the main at
-       every edge 8 outside lock ("Windup guard"). Until then the copy check
-       of the marks rejects each update whose marks differ.
-     - not yet written
+     - Open on this design. It is closed by the copy of the guard state
+       from the main into both channels at every edge 8 outside lock, which
+       the windup guard rules give. Until then the copy check of the marks
+       rejects every update whose marks differ, and REJECT + 1 of them in a
+       row raise ``FAULT.RPR``, as a guard flag upset at the error rail does
+       (DR-87).
+     - ``shadow_recovery::test_guard_flag_upset`` (listed as failing)
    * - DR-90
      - The table of "Shadow inputs" still gave edge 3 (P'_x) as a read of
        ``err_s0``, which the copy check at edge 1 would not cover.
