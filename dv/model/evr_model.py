@@ -1358,6 +1358,12 @@ class Protection:
         return 0
 
 
+# bits of prot_warn
+PROT_WARN_OT = 0
+PROT_WARN_UVLO = 1
+PROT_WARN_RESTART = 2
+
+
 class ProtectionEdges:
     """Protection and sequencing edge by edge, with the detection of
     Protection and the hiccup rules of supervisor_model.Hiccup on one set of
@@ -1371,6 +1377,8 @@ class ProtectionEdges:
         self.hiccup = None
         self.set_config(cfg)
         self.previous_run = RUN_OFF
+        self.temp_above_warn = False
+        self.warn_pulse = 0
 
     def set_config(self, cfg):
         """A new applied set. Counts, bits and the hiccup wait carry over."""
@@ -1417,7 +1425,8 @@ class ProtectionEdges:
         from the next clock. clears holds (FAULT bits, PHASE_FAULT bits,
         enable in the clock of the write) for writes that act here. enable
         and strobe are as held in the clock before. Returns the FAULT and
-        PHASE_FAULT bits that went from 0 to 1."""
+        PHASE_FAULT bits that went from 0 to 1, and leaves the prot_warn
+        pulses of the edge in warn_pulse."""
         judged = judged or {}
         registered = registered or {}
         cfg = self.cfg
@@ -1434,6 +1443,8 @@ class ProtectionEdges:
             prot.phase_counts = [0] * self.phases
         if run_before != RUN_REGULATE:
             prot.uv_count = 0
+
+        restarts_before = hiccup.restarts
 
         # end of the hiccup wait, judged in the clock before
         hiccup.clock(strobe=strobe, vout=registered.get("vout"), temp=registered.get("temp"),
@@ -1480,6 +1491,18 @@ class ProtectionEdges:
         # UVLO stops a running rail at once
         if prot.uvlo and not uvlo_before and hiccup.run in RUNNING:
             hiccup.run = RUN_OFF
+
+        # warning pulses: temperature crossing above OT.WARN, UVLO set, restart
+        self.warn_pulse = 0
+        if "temp" in judged:
+            above = judged["temp"] > cfg.get("OT", "WARN")
+            if above and not self.temp_above_warn:
+                self.warn_pulse |= 1 << PROT_WARN_OT
+            self.temp_above_warn = above
+        if prot.uvlo and not uvlo_before:
+            self.warn_pulse |= 1 << PROT_WARN_UVLO
+        if hiccup.restarts > restarts_before:
+            self.warn_pulse |= 1 << PROT_WARN_RESTART
         if not hiccup.faults >> FAULT_BITS["OVP"] & 1:
             prot.discharge = False
         if hiccup.run != RUN_REGULATE:

@@ -2046,6 +2046,7 @@ def test_edges_ovp_hiccup_restart_and_retry():
     assert model.run == m.RUN_HICCUP
     model.edge(enable=True)
     assert model.run == m.RUN_SOFT_START and model.count == 1 and model.faults == 0
+    assert model.warn_pulse == 1 << m.PROT_WARN_RESTART
     assert not model.prot.discharge
     new, _ = model.edge({"vout": (1801, 1500)}, enable=True)
     assert new == 1 | 1 << m.FAULT_BITS["RETRY"] and model.run == m.RUN_FAULT
@@ -2066,7 +2067,9 @@ def test_edges_counts_held_outside_their_states():
 def test_edges_clear_rules_and_refused_moves():
     model = protection_edges()
     model.edge({"temp": 700}, enable=True)
+    assert model.warn_pulse == 1 << m.PROT_WARN_OT
     assert model.edge({"temp": 700}, enable=True)[0] == 1 << m.FAULT_BITS["OT"]
+    assert model.warn_pulse == 0
     assert model.run == m.RUN_FAULT
     ot = 1 << m.FAULT_BITS["OT"]
     model.edge(clears=[(ot, 0, True)], enable=True)

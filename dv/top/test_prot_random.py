@@ -41,6 +41,7 @@ class Recorder:
         self.dac = {}
         self.fault_evt = {}
         self.phase_evt = {}
+        self.warn = {}
         self.count = {}
         env.hooks.append(self)
 
@@ -57,6 +58,9 @@ class Recorder:
             self.fault_evt[clock] = fault
         if phase:
             self.phase_evt[clock] = phase
+        warn = env.read_net("prot_warn")
+        if warn:
+            self.warn[clock] = warn
         self.count[clock] = env.read_net("prot_hiccup_count")
 
 
@@ -524,6 +528,8 @@ class Replay:
             names = [FAULT_NAMES[lsb] for lsb in FAULT_NAMES if (evt ^ expected_fault) >> lsb & 1]
             self.differ(f"clock {clock}: prot_fault_evt {evt:#x} prot_phase_fault_evt {phase_evt:#x}, "
                         f"model {expected_fault:#x} {expected_phase:#x} ({', '.join(names)})")
+        if rec.warn.get(clock, 0) != model.warn_pulse:
+            self.differ(f"clock {clock}: prot_warn {rec.warn.get(clock, 0):#x}, model {model.warn_pulse:#x}")
         if rec.count.get(clock) != model.count:
             self.differ(f"clock {clock}: prot_hiccup_count {rec.count.get(clock)}, model {model.count}")
         if not settled:
@@ -607,9 +613,10 @@ async def test_random_protection(dut, seed):
     OCP, over-temperature, UVLO and converter timeouts, each fault in latch
     or hiccup mode with random retries, waits and counts, clears with enable
     high and low, enable toggles on the pin and in CTRL, and one core reset
-    in mid-sequence. The run state, the fault events, HICCUP_COUNT, power
-    good, fault_n_o, the kill and the OVP low sides of every clock, the
-    FAULT and STATUS reads and the fault log are checked against the model."""
+    in mid-sequence. The run state, the fault and warning events,
+    HICCUP_COUNT, power good, fault_n_o, the kill and the OVP low sides of
+    every clock, the FAULT, STATUS and HICCUP_COUNT reads and the fault log
+    are checked against the model."""
     bench = Bench(dut, seed)
     await bench.start()
     reset_at = bench.rng.randrange(2, EPISODES - 2)
@@ -635,8 +642,8 @@ async def test_random_protection(dut, seed):
     restarts = sum(1 for clock, count in bench.recorder.count.items() if count and bench.recorder.count.get(clock - 1) == count - 1)
     dut._log.info(f"seed {seed}: {len(bench.segments)} segments to clock {bench.env.clock}, kinds "
                   f"{sorted(bench.kinds_seen)}, modes {sorted(bench.modes_seen)}, {events} model fault events, "
-                  f"{observed} seen, {restarts} hiccup restarts, {retries} retry latches, {reads} reads and {logs} log "
-                  f"reads checked")
+                  f"{observed} seen, {restarts} hiccup restarts, {retries} retry latches, "
+                  f"{len(bench.recorder.warn)} warning pulses, {reads} reads and {logs} log reads checked")
     assert not bench.env.unknown, f"outputs unknown from clock {bench.env.unknown[0][0]}: {bench.env.unknown[0][1]}"
     assert len(bench.segments) == 2, "no core reset in the sequence"
     assert events >= EPISODES // 2, f"only {events} fault events in {EPISODES} episodes"
