@@ -4284,7 +4284,7 @@ one of them was upset:
    * - ``vin_s0`` of both channels
      - edge 1
      - of the next update, whose factor is formed from them
-   * - ``u_step.ki_slow_s1`` of both channels, the mark of the windup guard
+   * - ``u_step.u_guard.mark_s1`` of both channels, the mark of the windup guard
      - edge 2
      - of the same update
 
