@@ -1287,7 +1287,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Fixed with the guard state that both channels copy from the main at
        every edge 8 outside lock ("Windup guard"). Until then the copy check
        of the marks rejects each update whose marks differ.
-     - not yet written
+     - ``shadow_recovery::test_guard_flag_upset`` (hand-back flag copy of
+       each channel at e = -256 and +255: one rejection)
    * - DR-90
      - The table of "Shadow inputs" still gave edge 3 (P'_x) as a read of
        ``err_s0``, which the copy check at edge 1 would not cover.
@@ -1304,8 +1305,8 @@ yet. Those rows are also in the known-issues list of the README.
      - Stated. "Bounds and vote" gives the range in which the shadow is
        close by design and the stale rejections outside it, which pass m
        and never reach ``FAULT.RPR``. Such banks are not refused.
-     - the specification only; no unit case yet, because the model does not
-       yet carry the stale flag
+     - ``rpr::test_dr91_stale_rejections_outside_range`` and
+       ``model::test_stale_rejections_outside_the_coefficient_range``
    * - DR-92
      - The engine needs both channel captures, but nothing said what it reads
        with the engine and without the shadow, which is not a shipped build.

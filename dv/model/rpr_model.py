@@ -22,6 +22,10 @@ RECIP_ENTRIES = 61
 KI_SHIFT = 6
 KI_SHIFT_MARKED = 9
 COEFFICIENTS = ("kp", "ki", "kd", "alpha", "kaw")
+CHANNELS = ("lo", "up")
+# a channel's own copies of its inputs, which a test can set apart from the
+# other channel's for one update
+COPIES = ("err", "err_kd", "vin", "running", "hold", "regulate", "ramp_up", "ramp_down", "handback", "err_vote")
 
 
 def to_signed(value, width):
@@ -150,6 +154,7 @@ class UpdateInputs:
     ramp_up: bool = False
     ramp_down: bool = False
     main_guard: int = 0
+    main_err: int = None
 
 
 @dataclass
@@ -202,6 +207,11 @@ class VoteResult:
     event: str = "accumulate"
     hold: bool = False
     reanchor: str = None
+    copy_reject: bool = False
+    stale: bool = False
+    events: dict = field(default_factory=dict)
+    ev: dict = field(default_factory=dict)
+    ep: int = 0
     counts: dict = field(default_factory=dict)
 
 
@@ -213,6 +223,10 @@ class ShadowModel:
         self.channels = {"lo": Channel(), "up": Channel()}
         self.guards = {"lo": WindupGuard(), "up": WindupGuard()}
         self.marks = {"lo": False, "up": False}
+        self.vins = {"lo": None, "up": None}
+        self.vin_differs = False
+        self.upsets = {"lo": {}, "up": {}}
+        self.stale = False
         self.recompute_value = {"lo": 0, "up": 0}
         self.recompute_pending = False
         self.rollback_pending = False
@@ -223,7 +237,6 @@ class ShadowModel:
         self.rollback_guard = 0
         self.exit_owed = False
         self.repair_pending = False
-        self.vin_prev = None
         self.duty = 0
         self.lock = False
         self.violation_run = 0
@@ -244,21 +257,38 @@ class ShadowModel:
     def rnd(channel, value, bits):
         return floor_shift(value, bits) if channel == "lo" else ceil_shift(value, bits)
 
-    def factor(self, cfg, vin):
-        """f of this update from the Vin code of the previous one."""
-        if cfg.ff_en and self.vin_prev is not None:
-            value = min((cfg.vin_nom * reciprocal(self.vin_prev)) >> 10, FF_MAX)
-        else:
-            value = FF_ONE
-        self.vin_prev = vin
-        return value
+    @property
+    def vin_prev(self):
+        return self.vins["lo"]
 
-    def _channel(self, name, err, cfg, base, windup, event, factor, hold, ki_shift=KI_SHIFT):
+    def upset(self, channel, copy, value):
+        """Set one copy of a channel ("err", "err_kd", "vin", "running",
+        "hold", a guard flag or "err_vote") for the next update only, as a
+        deposit between its edge 0 and the edge that reads it."""
+        assert copy in COPIES, copy
+        self.upsets[channel][copy] = value
+
+    @staticmethod
+    def factor_of(cfg, vin):
+        """f of an update from the Vin code captured on the update before."""
+        if cfg.ff_en and vin is not None:
+            return min((cfg.vin_nom * reciprocal(vin)) >> 10, FF_MAX)
+        return FF_ONE
+
+    def _copies(self, err, inputs):
+        common = {"err": err, "err_kd": err, "vin": inputs.vin, "running": inputs.running, "hold": inputs.hold,
+                  "regulate": inputs.regulate, "ramp_up": inputs.ramp_up, "ramp_down": inputs.ramp_down,
+                  "handback": inputs.handback is not None, "err_vote": None}
+        copies = {name: {**common, **self.upsets[name]} for name in CHANNELS}
+        self.upsets = {"lo": {}, "up": {}}
+        return copies
+
+    def _channel(self, name, err, cfg, base, windup, event, factor, hold, ki_shift=KI_SHIFT, err_kd=None):
         state = self.channels[name]
         pick = self.pick
         rnd = self.rnd
         p = 4 * pick(cfg.kp, name, err) * err
-        de = err - state.err_prev
+        de = (err if err_kd is None else err_kd) - state.err_prev
         if event == "start":
             integ = clamp(cfg.integ_start, cfg.imin, cfg.imax)
             dstate = 0
@@ -280,8 +310,8 @@ class ShadowModel:
                 or raw > cfg.dmax or raw < cfg.dmin or cfg.dmin > cfg.dmax)
         return ChannelResult(p=p, integ=integ, dstate=dstate, u=u, uc=uc, duty=duty, recompute=0, held=held)
 
-    def _event(self, inputs):
-        if not inputs.running:
+    def _event(self, inputs, running):
+        if not running:
             return "start"
         if self.rollback_pending:
             return "rollback"
@@ -311,43 +341,67 @@ class ShadowModel:
     def update(self, err, cfg, inputs):
         """Update n from edge 0 to edge 8, with the settings applied at its
         edge 0 and the main's command and state of the same update."""
-        event = self._event(inputs)
-        factor = self.factor(cfg, inputs.vin)
+        copies = self._copies(err, inputs)
+        main_err = err if inputs.main_err is None else inputs.main_err
+        events = {name: self._event(inputs, copies[name]["running"]) for name in CHANNELS}
+        event = events["lo"]
+        factors = {name: self.factor_of(cfg, self.vins[name]) for name in CHANNELS}
+        factor = min(factors.values())
+        # the Vin copies read at edge 1 decide the pair of the next update
+        vin_differs = self.vin_differs
+        self.vin_differs = copies["lo"]["vin"] != copies["up"]["vin"]
+        for name in CHANNELS:
+            self.vins[name] = copies[name]["vin"]
         self.rollback_pending = False
-        if event == "rollback":
+        if "rollback" in events.values():
             # the derivative midpoint replaces both channels' state at edge 0
-            for name in ("lo", "up"):
+            for name in CHANNELS:
                 self.channels[name].dstate = self.rollback_dmid
                 self.guards[name].word = self.rollback_guard
-        flags = GuardFlags(inputs.regulate, inputs.ramp_up, inputs.ramp_down, inputs.handback is not None)
-        for name in ("lo", "up"):
-            self.marks[name] = self.guards[name].step(err, flags)
+        for name in CHANNELS:
+            copy = copies[name]
+            flags = GuardFlags(copy["regulate"], copy["ramp_up"], copy["ramp_down"], copy["handback"])
+            self.marks[name] = self.guards[name].step(copy["err"], flags)
         results = {}
-        for name in ("lo", "up"):
-            base, windup = self._base(name, event, inputs)
+        for name in CHANNELS:
+            copy = copies[name]
+            base, windup = self._base(name, events[name], inputs)
             shift = KI_SHIFT_MARKED if self.marks[name] else KI_SHIFT
-            results[name] = self._channel(name, err, cfg, base, windup, event, factor, inputs.hold, shift)
+            results[name] = self._channel(name, copy["err"], cfg, base, windup, events[name], factors[name],
+                                          copy["hold"], shift, copy["err_kd"])
         lower, upper = results["lo"], results["up"]
+
+        # copy check: any two copies apart reject the pair
+        lo_copy, up_copy = copies["lo"], copies["up"]
+        copy_reject = (vin_differs or self.marks["lo"] != self.marks["up"]
+                       or any(lo_copy[name] != up_copy[name] for name in ("err", "err_kd", "running", "hold")))
 
         # state written at edges 1 to 4
         for name, result in results.items():
             state = self.channels[name]
-            state.err_prev = err
+            state.err_prev = copies[name]["err"]
             state.integ = result.integ
             state.dstate = result.dstate
         # anti-windup from each channel's own integrator with the other
         # channel's P, because the main's takes the clamp error of P + I
         mixed = {"lo": upper.p + lower.integ, "up": lower.p + upper.integ}
-        for name in ("lo", "up"):
-            saterr = 0 if event == "start" else sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
+        for name in CHANNELS:
+            start = events[name] == "start"
+            saterr = 0 if start else sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
             self.channels[name].saterr = saterr
 
-        # recompute for the next update, subtracted terms from the other channel
+        # majority errors at edge 2, one per channel, and the ep majority
+        ep = majority(self.channels["lo"].err_prev, self.channels["up"].err_prev, main_err)
+        ev = {}
+        for name in CHANNELS:
+            deposited = copies[name]["err_vote"]
+            ev[name] = ep if deposited is None else deposited
+
+        # recompute for the next update, subtracted terms from the other
+        # channel's pick of each channel's own majority error
         self.recompute_pending = inputs.recompute
-        p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
-        sums = {name: clamp(results[name].p + results[name].integ, cfg.umin, cfg.umax) for name in ("lo", "up")}
-        self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"], inputs.next_imin, inputs.next_imax)
-        self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"], inputs.next_imin, inputs.next_imax)
+        sums = {name: clamp(results[name].p + results[name].integ, cfg.umin, cfg.umax) for name in CHANNELS}
+        self._set_recompute(sums, ev, inputs)
         lower.recompute = self.recompute_value["lo"]
         upper.recompute = self.recompute_value["up"]
 
@@ -366,7 +420,7 @@ class ShadowModel:
         else:
             midpoint_integ = ((lower.integ + upper.integ) >> 1) << MAIN_FRACTION
         midpoint_dstate = (lower.dstate + upper.dstate) >> 1
-        midpoint_err = self.channels["lo"].err_prev
+        midpoint_err = ep
 
         # while a command is held the main integrator and derivative state
         # are checked against the channel pairs, widened by the guard
@@ -388,7 +442,8 @@ class ShadowModel:
 
         result = VoteResult(duty=0, lower=lower, upper=upper, bound_lo=bound_lo, bound_up=bound_up, mid=mid,
                             inverted=inverted, wide=wide, case="", factor=factor, event=event,
-                            hold=inputs.hold and event != "start", held=held, state_ok=state_ok, agree=agree)
+                            hold=inputs.hold and event != "start", held=held, state_ok=state_ok, agree=agree,
+                            copy_reject=copy_reject, events=events, ev=ev, ep=ep)
         self._vote(result, cfg, inputs, (midpoint_integ, midpoint_dstate, midpoint_err), exiting)
         result.lock = self.lock
         result.rollback_integ = self.rollback_integ
@@ -401,8 +456,14 @@ class ShadowModel:
             "rollback_count": self.rollback_count,
             "relock_window": self.relock_window,
         }
-        self._reanchor(result, cfg, inputs, err)
+        self._reanchor(result, cfg, inputs)
         return result
+
+    def _set_recompute(self, sums, ev, inputs):
+        other = {"lo": "up", "up": "lo"}
+        for name in CHANNELS:
+            term = 4 * self.pick(inputs.next_kp, other[name], ev[name]) * ev[name]
+            self.recompute_value[name] = clamp(sums[name] - term, inputs.next_imin, inputs.next_imax)
 
     @staticmethod
     def _state_within(lower, upper, inputs, margin):
@@ -426,12 +487,14 @@ class ShadowModel:
             self.rollback_count = 0
             self.relock_window = 0
             self.exit_owed = False
+            self.stale = False
             self.duty = m
             result.reanchor = "both"
             return
-        rejected = result.inverted or result.wide
+        rejected = result.inverted or result.wide or result.copy_reject
 
         if self.lock:
+            self.stale = False
             if rejected:
                 result.case = "lock_reject"
                 result.duty = self.duty
@@ -447,6 +510,13 @@ class ShadowModel:
 
         window_open = self.relock_window > 0
         inside = result.bound_lo <= m <= result.bound_up and result.state_ok
+        # two votes in a row inside and not close make a stale pair
+        apart = (inside and not result.agree and not rejected and not repair
+                 and not (exiting or self.exit_owed))
+        if apart and self.stale:
+            result.stale = True
+            rejected = True
+        self.stale = apart and not self.stale
         if rejected:
             result.case = "reject"
             result.duty = m
@@ -533,12 +603,12 @@ class ShadowModel:
             else:
                 result.lock_evt = True
 
-    def _reanchor(self, result, cfg, inputs, err):
+    def _reanchor(self, result, cfg, inputs):
         """Edge 8: from the main state sampled at edge 4, where the main
         formed its sum, or in lock one channel from the other. Outside lock
         both channels take the main's guard word whatever the vote."""
         if not self.lock:
-            for name in ("lo", "up"):
+            for name in CHANNELS:
                 self.guards[name].word = inputs.main_guard
         if result.reanchor is None:
             return
@@ -549,21 +619,25 @@ class ShadowModel:
             upper.integ = clamp(ceil_shift(inputs.main_integ, MAIN_FRACTION), cfg.imin, cfg.imax)
             lower.dstate = floor_shift(inputs.main_dstate, MAIN_FRACTION)
             upper.dstate = ceil_shift(inputs.main_dstate, MAIN_FRACTION)
-            # anti-windup from the anchored integrators with this update's P
-            mixed = {"lo": result.upper.p + lower.integ, "up": result.lower.p + upper.integ}
-            for name, state in (("lo", lower), ("up", upper)):
-                if result.event == "start":
+            # every proportional term formed again from the channel's own
+            # majority error, its own pick (Q) and the other channel's (Q')
+            other = {"lo": "up", "up": "lo"}
+            ev = result.ev
+            own = {name: 4 * self.pick(cfg.kp, name, ev[name]) * ev[name] for name in CHANNELS}
+            crossed = {name: 4 * self.pick(cfg.kp, other[name], ev[name]) * ev[name] for name in CHANNELS}
+            for name in CHANNELS:
+                state = self.channels[name]
+                mixed = crossed[name] + state.integ
+                # the unit's run input rather than the channel's run copy, so
+                # that an upset copy does not reach the anchored values
+                if not inputs.running:
                     state.saterr = 0
                 else:
-                    state.saterr = sat(clamp(mixed[name], cfg.umin, cfg.umax) - mixed[name], SATERR_W)
-            lower.err_prev = err
-            upper.err_prev = err
+                    state.saterr = sat(clamp(mixed, cfg.umin, cfg.umax) - mixed, SATERR_W)
+                state.err_prev = result.ep
             # the recompute value is formed again from the anchored integrators
-            p_next = {name: 4 * self.pick(inputs.next_kp, name, err) * err for name in ("lo", "up")}
-            sums = {"lo": clamp(result.lower.p + lower.integ, cfg.umin, cfg.umax),
-                    "up": clamp(result.upper.p + upper.integ, cfg.umin, cfg.umax)}
-            self.recompute_value["lo"] = clamp(sums["lo"] - p_next["up"], inputs.next_imin, inputs.next_imax)
-            self.recompute_value["up"] = clamp(sums["up"] - p_next["lo"], inputs.next_imin, inputs.next_imax)
+            sums = {name: clamp(own[name] + self.channels[name].integ, cfg.umin, cfg.umax) for name in CHANNELS}
+            self._set_recompute(sums, ev, inputs)
             return
         source = "lo" if result.reanchor == "up" else "up"
         self.channels[result.reanchor] = replace(self.channels[source])

@@ -4,7 +4,7 @@ from dataclasses import dataclass, replace
 import pytest
 
 import evr_model
-from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, reciprocal, shadow_pair
+from rpr_model import FF_ONE, ShadowConfig, ShadowModel, UpdateInputs, ceil_shift, clamp, reciprocal, shadow_pair
 
 
 @dataclass
@@ -98,14 +98,14 @@ class Loop:
             return min((self.cfg.vin_nom * reciprocal(previous)) >> 10, 65535)
         return FF_ONE
 
-    def step(self, err, running=True, vin=600):
+    def step(self, err, running=True, vin=600, **inputs):
         rollback = self.shadow.rollback_integ if self.shadow.rollback_pending else None
         main = self.main.update(err, self.main_cfg, MainInputs(
             running=running, rollback=rollback, rollback_dstate=self.shadow.rollback_dstate,
             rollback_err=self.shadow.rollback_err, factor=self.factor(vin)))
         vote = self.shadow.update(err, self.cfg, UpdateInputs(
             running=running, vin=vin, main_duty=main.duty, main_integ=main.integ,
-            main_dstate=main.dstate))
+            main_dstate=main.dstate, **inputs))
         self.results.append((err, main, vote))
         return main, vote
 
@@ -373,3 +373,202 @@ def test_state_error_repair():
     shadow.lock = True
     main, vote = step(3, state_err=True)
     assert vote.case == "lock" and not vote.rollback and not shadow.repair_pending
+
+
+def settled(**settings):
+    loop = Loop(**settings)
+    loop.step(0, running=False)
+    for _ in range(40):
+        loop.step(-2)
+    return loop
+
+
+@pytest.mark.parametrize("channel, offset", (("up", -40), ("lo", 40), ("up", -60)))
+def test_stale_pair_is_reanchored(channel, offset):
+    """A channel integrator moved toward the main by less than GUARD after
+    a re-anchor: the first vote is inside and not close, the second is a
+    stale rejection that re-anchors both channels, and the next is close."""
+    loop = settled()
+    assert loop.results[-1][2].case == "close"
+    loop.shadow.channels[channel].integ += offset
+    votes = [loop.step(-2)[1] for _ in range(4)]
+    assert [vote.case for vote in votes] == ["inside", "reject", "close", "close"], [v.case for v in votes]
+    assert votes[1].stale and votes[1].reject and votes[1].reanchor == "both" and votes[1].duty == loop.results[-3][1].duty
+    assert not votes[0].stale and not votes[0].reject and votes[0].reanchor is None
+    assert votes[1].counts["reject_run"] == 1 and votes[2].counts["reject_run"] == 0
+    assert not any(vote.violation or vote.rollback or vote.lock_evt for vote in votes)
+
+
+@pytest.mark.parametrize("between", ("close", "repair", "disabled", "lock"))
+def test_stale_flag_cleared(between):
+    """The flag set by one vote inside and not close is cleared by any other
+    vote, by a vote with a repair, with EN clear and in lock, so the next
+    vote inside and not close only sets it again."""
+    loop = settled()
+    shadow = loop.shadow
+    shadow.channels["up"].integ -= 40
+    assert loop.step(-2)[1].case == "inside" and shadow.stale
+    if between == "close":
+        shadow.channels["up"].integ += 40
+        assert loop.step(-2)[1].case == "close"
+    elif between == "repair":
+        vote = loop.step(-2, state_err=True)[1]
+        assert vote.case == "inside" and vote.repair and not vote.stale and vote.rollback
+        loop.step(-2)
+    elif between == "disabled":
+        loop.cfg = replace(loop.cfg, enable=0)
+        assert loop.step(-2)[1].case == "disabled"
+        loop.cfg = replace(loop.cfg, enable=1)
+    else:
+        shadow.lock = True
+        assert loop.step(-2)[1].case == "lock"
+        shadow.lock = False
+    assert not shadow.stale
+    shadow.channels["up"].integ = loop.shadow.channels["up"].integ - 40
+    vote = loop.step(-2)[1]
+    assert vote.case == "inside" and not vote.stale and shadow.stale
+
+
+def test_stale_rejections_outside_the_coefficient_range():
+    """At KD = 131071 both SKD words are 511, so with no filter pole and an
+    error rising 5 codes per update the main's D lies 20 duty LSB above
+    D_up: every second vote is a stale rejection that passes m, and the
+    rejection run never reaches REJECT + 1."""
+    loop = Loop(MainConfig(kd=131071, alpha=0))
+    loop.step(0, running=False)
+    for _ in range(30):
+        loop.step(0)
+    votes = []
+    for step in range(1, 41):
+        main, vote = loop.step(5 * step)
+        votes.append(vote)
+        assert vote.duty == main.duty and not vote.violation and not vote.lock_evt and not vote.held
+        assert 19 <= (main.dstate >> 16) - vote.upper.dstate <= 20
+    assert [vote.case for vote in votes] == ["inside", "reject"] * 20
+    assert all(vote.stale == (vote.case == "reject") for vote in votes)
+    assert max(vote.counts["reject_run"] for vote in votes) == 1
+
+
+COPY_UPSETS = {"err8": ("err", -2 ^ -256), "err7": ("err", -2 ^ 128), "err_kd": ("err_kd", -2 ^ -256),
+               "running": ("running", False), "hold": ("hold", True)}
+
+
+@pytest.mark.parametrize("channel", ("lo", "up"))
+@pytest.mark.parametrize("upset", tuple(COPY_UPSETS))
+def test_copy_check_rejects_the_pair(channel, upset):
+    """One channel's copy of the error code, of the run or of the hold flag
+    set apart for one update: the pair of that update is rejected whatever
+    its bounds, passes m, re-anchors both channels from the main and the
+    majority error, and the channels then hold exactly what an upset-free
+    twin holds."""
+    loop = settled()
+    twin = settled()
+    copy, value = COPY_UPSETS[upset]
+    loop.shadow.upset(channel, copy, value)
+    main, vote = loop.step(-2)
+    twin_main, twin_vote = twin.step(-2)
+    assert vote.copy_reject and vote.case == "reject" and vote.reject and vote.duty == main.duty == twin_main.duty
+    assert vote.reanchor == "both" and not vote.violation and not vote.rollback
+    assert twin_vote.case == "close" and not twin_vote.copy_reject
+    assert loop.shadow.channels == twin.shadow.channels
+    assert loop.shadow.recompute_value == twin.shadow.recompute_value
+    main, vote = loop.step(-2)
+    assert vote.case == "close" and vote.counts["reject_run"] == 0
+
+
+@pytest.mark.parametrize("channel", ("lo", "up"))
+def test_vin_copy_rejects_the_next_pair(channel):
+    """A channel's Vin copy read at edge 1 forms the factor of the next
+    update, so the copy check rejects the pair of the next update, and the
+    update after it agrees again."""
+    loop = settled()
+    loop.shadow.upset(channel, "vin", 600 ^ 512)
+    votes = [loop.step(-2)[1] for _ in range(3)]
+    assert [vote.case for vote in votes] == ["close", "reject", "close"]
+    assert votes[1].copy_reject and votes[1].factor > FF_ONE
+
+
+@pytest.mark.parametrize("channel, rail", (("lo", -256), ("up", 255)))
+def test_guard_mark_copy_rejects_the_pair(channel, rail):
+    """The hand-back flag copy of one channel's windup guard set with the
+    error at a rail: that channel alone marks the update, and the marks
+    differ, so the pair is rejected."""
+    loop = settled()
+    for _ in range(2):
+        loop.step(rail, regulate=True)
+    loop.shadow.upset(channel, "handback", True)
+    main, vote = loop.step(rail, regulate=True)
+    other = "up" if channel == "lo" else "lo"
+    assert loop.shadow.marks == {channel: True, other: False}
+    assert vote.copy_reject and vote.case == "reject" and vote.duty == main.duty and not vote.violation
+
+
+def test_copy_check_in_lock():
+    """In lock a copy-rejected pair holds the previous voted command and
+    re-anchors the channel farther from it from the other channel."""
+    loop = settled()
+    loop.shadow.lock = True
+    held = loop.step(-2)[1].duty
+    loop.shadow.upset("up", "err", -2 ^ -256)
+    vote = loop.step(-2)[1]
+    assert vote.case == "lock_reject" and vote.duty == held and vote.reanchor == "up"
+    assert loop.shadow.channels["up"] == loop.shadow.channels["lo"]
+
+
+@pytest.mark.parametrize("channel", ("lo", "up"))
+def test_majority_error_per_channel(channel):
+    """A channel's majority error ev_x set apart on a close update moves the
+    recompute and re-anchor values of that channel only, each from the
+    proportional terms of its own ev_x."""
+    loop = settled()
+    twin = settled()
+    kp = loop.cfg.kp
+    ev = -2 ^ -256
+    loop.shadow.upset(channel, "err_vote", ev)
+    _, vote = loop.step(-2, recompute=True, next_kp=kp, next_imax=16000, next_imin=0)
+    twin.step(-2, recompute=True, next_kp=kp, next_imax=16000, next_imin=0)
+    other = "up" if channel == "lo" else "lo"
+    assert vote.case == "close" and vote.ev == {channel: ev, other: -2}
+    assert loop.shadow.channels[other] == twin.shadow.channels[other]
+    assert loop.shadow.recompute_value[other] == twin.shadow.recompute_value[other]
+
+    state = loop.shadow.channels[channel]
+    pick_own = ShadowModel.pick(kp, channel, ev)
+    pick_other = ShadowModel.pick(kp, other, ev)
+    crossed = 4 * pick_other * ev + state.integ
+    assert state.saterr == clamp(crossed, 0, 26000) - crossed
+    assert loop.shadow.recompute_value[channel] == clamp(
+        clamp(4 * pick_own * ev + state.integ, 0, 26000) - 4 * pick_other * ev, 0, 16000)
+    assert state.err_prev == -2 and state.integ == twin.shadow.channels[channel].integ
+
+
+def test_rollback_error_is_the_majority():
+    """An error capture of one channel upset on the vote that requests a
+    rollback: the rollback error is the majority of the two channels' ep
+    and the main's capture, so it is the code that the main read."""
+    loop = settled()
+    loop.main.integ ^= 1 << 28
+    loop.step(-2)
+    loop.step(-2)
+    loop.shadow.upset("lo", "err", -2 ^ -256)
+    vote = loop.step(-2)[1]
+    assert vote.case == "reject" and loop.shadow.channels["lo"].err_prev == -2
+
+
+def test_top_model_rejects_a_channel_copy_upset():
+    """The top-level model with a deposit into the lower channel's error
+    capture: the vote of that update is a rejection that passes the main
+    command, and the next vote is close."""
+    model = evr_model.Controller(shadow=True)
+    edge = 0
+    for k in range(60):
+        edge += 16
+        model.update(0 if k < 5 else -2, evr_model.RUN_OFF if k < 5 else evr_model.RUN_REGULATE, edge=edge)
+    assert model.vote.case == "close"
+    model.deposits[edge + 16] = lambda model: model.shadow.upset("lo", "err", -2 ^ -256)
+    cases = []
+    for _ in range(2):
+        edge += 16
+        model.update(-2, evr_model.RUN_REGULATE, edge=edge)
+        cases.append((model.vote.case, model.vote.copy_reject, model.voted == model.duty))
+    assert cases == [("reject", True, True), ("close", False, True)], cases

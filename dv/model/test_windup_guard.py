@@ -589,7 +589,7 @@ def test_lock_reanchor_copies_the_guard():
     shadow.guards["up"].word = 0x5
     result = m.rpr_model.VoteResult(duty=0, lower=None, upper=None, bound_lo=0, bound_up=0, mid=0, inverted=True,
                                     wide=False, case="lock_reject", reanchor="up")
-    shadow._reanchor(result, shadow_cfg(20000), UpdateInputs(main_guard=0x800), 0)
+    shadow._reanchor(result, shadow_cfg(20000), UpdateInputs(main_guard=0x800))
     assert shadow.guards["up"].word == shadow.guards["lo"].word == 0xE03
 
 
@@ -603,20 +603,22 @@ def test_channel_words_take_the_main_word_at_every_update_outside_lock():
         shadow.guards["up"].word = 0x800
         result = m.rpr_model.VoteResult(duty=0, lower=None, upper=None, bound_lo=0, bound_up=0, mid=0,
                                         inverted=False, wide=False, case="inside", reanchor=None)
-        shadow._reanchor(result, shadow_cfg(20000), UpdateInputs(main_guard=0xC00), 0)
+        shadow._reanchor(result, shadow_cfg(20000), UpdateInputs(main_guard=0xC00))
         want = (0x003, 0x800) if lock else (0xC00, 0xC00)
         assert (shadow.guards["lo"].word, shadow.guards["up"].word) == want
 
 
 def test_reanchor_from_the_main_loads_the_main_word():
-    # an upset of a channel's word is gone after the next agreeing vote
+    # an upset of a channel's word is gone after the vote that reads it, which
+    # the copy check of the marks rejects
     loop = OpenLoop()
     loop.update(0, run=False, regulate=False)
     loop.update(3, ramp_up=True)
     # a positive hand-back guard in the lower channel alone
     loop.shadow.guards["lo"].word ^= 1 << 1
     main, vote = loop.update(2)
-    assert not main.marked and loop.shadow.marks == {"lo": True, "up": False} and vote.case == "close"
+    assert not main.marked and loop.shadow.marks == {"lo": True, "up": False}
+    assert vote.case == "reject" and vote.copy_reject and vote.reanchor == "both"
     assert loop.shadow.guards["lo"].word == loop.shadow.guards["up"].word == main.guard
     main, vote = loop.update(2)
     assert not main.marked and loop.shadow.marks == {"lo": False, "up": False}

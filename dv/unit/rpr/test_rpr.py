@@ -1551,6 +1551,26 @@ HELD_DSTATE_PAIR = 10
 
 
 @cocotb.test()
+async def test_dr91_stale_rejections_outside_range(dut):
+    """DR-91: at KD = 131071 both SKD words are 511, so with no filter pole
+    and an error rising 5 codes per update the main's D lies about 20 duty
+    LSB above D_up. Every second vote is a stale rejection that passes m,
+    and the rejection run never reaches REJECT + 1."""
+    bank = Bank(kd=131071, alpha=0)
+    bench = await started(dut, 91, banks=[bank] * BANKS + [derated(bank)])
+    for _ in range(20):
+        await bench.update(0, vin=600)
+    since = len(bench.records)
+    votes = [(await bench.update(5 * step, vin=600)).vote for step in range(1, 21)]
+    await bench.settle()
+    assert [vote.case for vote in votes] == ["inside", "reject"] * 10, bench.describe()
+    assert all(vote.stale == (vote.case == "reject") and vote.duty == record.main.duty
+               for vote, record in zip(votes, bench.records[since:]))
+    counts = bench.counts(since)
+    assert counts["violations"] == 0 and counts["lock_evts"] == 0 and counts["rejections"] == 10, counts
+
+
+@cocotb.test()
 async def test_held_upset_bound(dut):
     """DR-32: every fault-free held update re-anchors, so with the reset bank
     and the error held at -256 in the output clamp the integrator pair stays
