@@ -266,7 +266,9 @@ async def test_guard_upsets_restored(dut):
     state check gives and repaired by the rollback, which loads the majority
     of the three words. An upset of a channel word read at edge 1 is masked,
     because the channel takes the main's word at the next edge 8, and the
-    votes of the two updates that follow it pass the main's command. Three
+    votes of the two updates that follow it pass the main's command. Where
+    the upset word changes the channel's mark, the copy check rejects that
+    one pair, which also passes the main's command. Three
     updates after each upset the three words are equal, and every command is
     that of the model, which takes the same upsets."""
     env = await regulating(dut)
@@ -334,9 +336,11 @@ async def test_guard_upsets_restored(dut):
     extra = [clock for clock in seen if clock not in wanted]
     if extra:
         problems.append(f"pid_state_err in clocks {extra} with no main upset reported there")
-    unmasked = [(path, bit, when, [votes.get(edge) for edge in window])
-                for path, bit, when, *window in channel_windows
-                if any(votes.get(edge) not in ("inside", "close") for edge in window)]
+    unmasked = []
+    for path, bit, when, *window in channel_windows:
+        cases = [votes.get(edge) for edge in window]
+        if any(case not in ("inside", "close", "reject") for case in cases) or cases.count("reject") > 1:
+            unmasked.append((path, bit, when, cases))
     if unmasked:
         problems.append(f"channel guard upsets not masked by the votes after them: {unmasked}")
     if differences:
