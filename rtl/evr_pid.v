@@ -386,7 +386,8 @@ module evr_pid (
   wire signed [INC_W-1:0] kaw_lo_wide = {
     {(INC_W - KS_PIECE_W) {kaw_slo_s1[KS_PIECE_W-1]}}, kaw_slo_s1
   };
-  wire signed [INC_W-1:0] ki_term = ki_slow ? ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT) : ki_wide <<< I_SHIFT;
+  wire signed [INC_W-1:0] ki_cut_term = ki_wide >>> (EVR_GUARD_SHIFT - I_SHIFT);
+  wire signed [INC_W-1:0] ki_full_term = ki_wide <<< I_SHIFT;
   wire signed [INC_W-1:0] kaw_hi_term = kaw_hi_wide <<< (SAT_LO_W + AW_SHIFT);
   wire signed [INC_W-1:0] kaw_lo_term = kaw_lo_wide <<< AW_SHIFT;
   wire signed [INC_W-1:0] ki_round_term = {{(INC_W - 1) {1'b0}}, ki_round};
@@ -425,7 +426,15 @@ module evr_pid (
   wire dhigh_up_fits = (dhigh_fits && dpart_high != DHIGH_MAX) || dpart_high == DHIGH_MIN - 1;
   wire dhigh_down_fits = (dhigh_fits && dpart_high != DHIGH_MIN) || dpart_high == DHIGH_MAX + 1;
 
-  wire signed [INC_W-1:0] integ_inc_next = ki_term + kaw_hi_term + kaw_lo_term + ki_round_term;
+  // both increments are summed and the mark only picks one, so that it stays
+  // off the carry chain and the parity tree behind it
+  wire signed [INC_W-1:0] kaw_term = kaw_hi_term + kaw_lo_term;
+  wire signed [INC_W-1:0] integ_inc_full = ki_full_term + kaw_term;
+  wire signed [INC_W-1:0] integ_inc_cut = ki_cut_term + kaw_term + ki_round_term;
+  wire integ_inc_full_parity = ^integ_inc_full;
+  wire integ_inc_cut_parity = ^integ_inc_cut;
+  wire signed [INC_W-1:0] integ_inc_next = ki_slow ? integ_inc_cut : integ_inc_full;
+  wire integ_inc_parity = ki_slow ? integ_inc_cut_parity : integ_inc_full_parity;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -678,13 +687,8 @@ module evr_pid (
     s1_parity_ff_seen
   };
 
-  wire [S2_W-1:0] s2_next = {
-    integ_inc_next,
-    dpart_hi,
-    alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC],
-    dhigh_fits,
-    dhigh_up_fits,
-    dhigh_down_fits
+  wire [S2_W-INC_W-1:0] s2_rest_next = {
+    dpart_hi, alpha_dlo_sum[AD_HALF_W-1:EVR_ALPHA_FRAC], dhigh_fits, dhigh_up_fits, dhigh_down_fits
   };
   wire [S2_W-1:0] s2_q = {
     integ_inc_s2, dpart_hi_s2, dpart_lo_s2, dfit_s2, dfit_up_s2, dfit_down_s2
@@ -705,7 +709,8 @@ module evr_pid (
 
   assign parity_next[PAR_S0] = run_i ^ s0_parity_ff_next;
   assign parity_next[PAR_ERR] = ^err_prev_next;
-  assign parity_next[PAR_S2] = ^s2_next ^ s2_parity_ff_next ^ s2_parity_out_next;
+  assign parity_next[PAR_S2] = integ_inc_parity ^ (^s2_rest_next) ^ s2_parity_ff_next ^
+      s2_parity_out_next;
   assign parity_next[PAR_S3] = ^integ_next ^ s3_parity_ff_next;
   assign parity_next[PAR_DSTATE] = ^dstate_write;
   assign parity_next[PAR_S4] = s4_parity_next;
