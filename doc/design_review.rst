@@ -39,7 +39,10 @@ error correction (the dither on the DAC code and the ripple canceller), made
 from the requirements and the changed specification text only, before any
 RTL of it was written. Their cases were worked from the specification's
 formulas, and the DVID ramps were also run on the plant with a compensator
-written independently from the changed equations.
+written independently from the changed equations. The error correction is not
+built, and its changes to the other sections of the specification are held
+back until its RTL is written, so a fix of DR-96 to DR-99 that names another
+section than "Error correction" is not in that section yet.
 Rows DR-86 to DR-92 come from a review of the engine's detection on
 the majority of the error captures and of the shadow's copy check, majority
 error and stale pair, made from the requirements and the changed
@@ -1458,7 +1461,8 @@ yet. Those rows are also in the known-issues list of the README.
        majority error in place an upset of the lower channel's ``corr_s0``
        on an announcing update still reached R_up through P'_lo.
      - low
-     - k[n] is stated once with both carries ("Main compensator"). The
+     - Open until the correction is built. In the text held back with it,
+       k[n] is stated once with both carries ("Main compensator"). The
        guard's carry h keeps bit 8 of the remainder by its own rules, and kc
        the bits below it (DR-96). P'_x takes y through yv, the bitwise
        majority of the three captures of y at edge 3, formed without a

@@ -289,8 +289,7 @@ each clamped to its code range and rounded to the nearest code:
 Reference DAC
 -------------
 
-``dac_code_o`` is the reference in 0.5 mV steps, with the dither offset of
-"Dither". The DAC output is taken as
+``dac_code_o`` is the reference in 0.5 mV steps. The DAC output is taken as
 settled in the clock after the code changes. The code changes at most once
 per update, at edge 2 (see the update pipeline).
 
@@ -350,15 +349,6 @@ Numeric formats
    * - reference R
      - 28
      - unsigned, 12 integer bits of DAC code and 16 fraction bits
-   * - dither offset a
-     - 3
-     - signed DAC steps, -2 to +2
-   * - correction word y
-     - 10
-     - signed, error LSB with 8 fraction bits, -461 to 461
-   * - canceller entry T
-     - 16
-     - signed, error LSB with 12 fraction bits
    * - slew step
      - 18
      - unsigned, DAC codes x 2^-16 per update (1 mV/us is 6291, 40 mV/us
@@ -426,12 +416,12 @@ is not reported.
    * - Edge
      - Work
    * - 0
-     - error code and correction word captured; applied registers,
-       reciprocal of Vin and a landing commit loaded; reference stepped
+     - error code captured; applied registers, reciprocal of Vin and a
+       landing commit loaded; reference stepped
    * - 1
      - product pieces of Kp·e, Ki·e, Kd·e, Kd·e[n-1], Kaw·s[n-1] and
-       alpha·D[n-1], and products Kp·y, Ki·y, Kd·y and Kd·y[n-1]; shadow
-       products; integrator room to its limits; rail and range flags
+       alpha·D[n-1]; shadow products; integrator room to its limits; rail
+       and range flags
    * - 2
      - integrator increment, derivative partial sums, output-clamp room;
        feed-forward factor; DAC code loaded
@@ -535,17 +525,11 @@ when lo exceeds hi.
 .. code-block:: text
 
    de[n] = e[n] - e[n-1]
-   dy[n] = y[n] - y[n-1]
-   P[n]  = ((Kp * e[n]) << 10) - ((Kp * y[n]) << 2)
-   D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10)
-                 - ((Kd * dy[n]) << 2))
-   t[n]  = ((Ki * e[n]) << 11) - ((Ki * y[n]) << 3) + (c[n] << 8) + kc[n-1]
-                                                     unmarked update
-   t[n]  = (((Ki * e[n]) + c[n]) << 8) - Ki * y[n] + kc[n-1]
-                                                     marked update
-   k[n]  = t[n] >>> 9
-   h[n]  = t[n][8]
-   kc[n] = t[n][7:0]
+   P[n]  = (Kp * e[n]) << 10
+   D[n]  = sat34(((alpha * D[n-1]) >>> 17) + ((Kd * de[n]) << 10))
+   k[n]  = (Ki * e[n]) << 2                  unmarked update
+   k[n]  = ((Ki * e[n]) + c[n]) >>> 1        marked update
+   h[n]  = ((Ki * e[n]) + c[n]) & 1,  or c[n] on an unmarked update
    I[n]  = clamp(B[n] + k[n] + ((Kaw * w[n]) << 2), IMIN << 16, IMAX << 16)
    u[n]  = P[n] + I[n] + D[n]
    uc[n] = clamp(u[n], UMIN << 16, UMAX << 16)
@@ -554,47 +538,26 @@ when lo exceeds hi.
    uf[n] = uc[n] >>> 14
    duty[n] = clamp((uf[n] * f) >> 16, DMIN, DMAX)
 
-e[n] is the error code and y[n] the correction word of the update (see
-"Error correction"), so the compensator acts on the corrected error
-x[n] = e[n] - y[n] / 256. With y at 0 the equations are those of the error
-code alone. The products Kd·dy[n] are formed as Kd·y[n] and Kd·y[n-1].
-
-The part of t[n] below 2^-16 duty LSB is carried to the next step in two
-parts. h[n], bit 8 of t[n], is the one-bit carry of the cut step, in units
-of 2^-17 duty LSB, and kc[n], bits 7 to 0, carries the lower bits, 0 to 255
-in units of 2^-25 duty LSB. c[n] is h[n-1] on an update that takes the
-accumulate writer and is not held, and 0 on every other update, and h resets
-to 0. A held update (see Transient hold) takes no Ki term, so Ki * e[n] and
-Ki * y[n] count as 0 in t[n], and with c[n] at 0 it gives k[n] = 0 and
-h[n] = 0 and leaves kc unchanged. kc is 0 from reset and after a start-value
-update. Every other writer keeps it, because the step is still added to the
-written base. The sum of the integral steps therefore stays within 2^-16
-duty LSB of the exact sum, less at most 2^-17 duty LSB for each written base
-or held update that drops h, and the integrator does not drift from a
-float64 evaluation, whatever the error and correction words.
-
-With y at 0, kc stays 0 and h[n] is the lowest bit of Ki * e[n] + c[n] on a
-marked update and c[n] on an unmarked one. k[n] is then (Ki * e[n]) << 2 on
-an unmarked update and ((Ki * e[n]) + c[n]) >>> 1 on a marked one, so the
-shift of the cut step drops the lowest bit of Ki * e[n] + c[n] and h keeps
-that bit for the next marked update.
-
 On an ordinary update the integrator base B[n] is I[n-1] and the anti-windup
 input w[n] is s[n-1]. The integrator writers below replace both. The integral
 step k[n] is cut to one eighth on an update that the windup guard marks (see
-Windup guard), and the bits that its shift drops are carried in h and kc
-like those of any other step. The
+Windup guard). The shift of the cut step drops the lowest bit of
+Ki * e[n] + c[n], and the carry h[n] keeps that bit for the next marked
+update. c[n] is h[n-1] on an update that takes the accumulate writer and is
+not held, and 0 on every other update, and h resets to 0. A held update
+takes no Ki term, so Ki * e[n] counts as 0 in k[n] and in h[n] alike, and
+h[n] is 0 after it. The
 anti-windup input is the clamp error of P + I only. A derivative kick that
 drives u into the output clamp, as at the end of a fast DVID ramp or at a load
 step, therefore does not wind the integrator against the error, while an
 integrator that runs into the clamp behind a held error is still pulled back.
 Two fraction
 bits of the clamped sum reach the feed-forward multiply, so the rounding error
-of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] and y[n-1]
-are updated on every update and reset to 0. If UMIN exceeds UMAX the output clamp gives
+of the duty stays below 2 LSB for every factor up to 4.0. e[n-1] is updated on
+every update and resets to 0. If UMIN exceeds UMAX the output clamp gives
 UMAX, and likewise for DMIN and DMAX and for the integrator limits.
 
-Out of saturation the path from x to u is linear. Over a run of unmarked
+Out of saturation the path from e to u is linear. Over a run of unmarked
 updates its transfer function is
 Kp + Ki/(1 - z^-1) + Kd(1 - z^-1)/(1 - alpha z^-1), and over a run of marked
 updates Ki/8 takes the place of Ki. Whenever the compensator is out of
@@ -604,15 +567,15 @@ float64 evaluation of the same difference equation, times f/16384.
 The same difference equation is read as the one given above, with the
 integral step that the windup guard sets on each update, because the guard
 is part of the compensator's equation and not a saturation. The evaluation
-starts from the state held after some update m (I[m], D[m], e[m], y[m] and
-s[m], which are exact binary fractions and integers) and forms every later
-update n without rounding, in duty LSB, with x[n] = e[n] - y[n] / 256:
+starts from the state held after some update m (I[m], D[m], e[m] and s[m],
+which are exact binary fractions and integers) and forms every later update
+n without rounding, in duty LSB:
 
 .. code-block:: text
 
-   P[n] = Kp x[n] / 64
-   k[n] = Ki x[n] / 2^14,  or Ki x[n] / 2^17 on a marked update
-   D[n] = alpha D[n-1] / 2^17 + Kd (x[n] - x[n-1]) / 64
+   P[n] = Kp e[n] / 64
+   k[n] = Ki e[n] / 2^14,  or Ki e[n] / 2^17 on a marked update
+   D[n] = alpha D[n-1] / 2^17 + Kd (e[n] - e[n-1]) / 64
    I[n] = B[n] + k[n] + Kaw w[n] / 2^14
    duty = (P[n] + I[n] + D[n]) f / 16384
 
@@ -628,10 +591,9 @@ of the transfer function above with Ki or Ki/8, its state carried into the
 next run. The bound holds for every update n such that no clamp or
 saturation acted on any update from m + 1 to n: the integrator clamp, the
 saturation of D, the output clamp, a nonzero s[m + 1] to s[n] (the clamp of
-P + I) and the duty clamp. The carries keep the integrator within 2^-16 duty
-LSB of the exact sum of its steps (2^-17 with y at 0) however many updates
-are marked, so neither the marked updates nor the terms of y add a rounding
-error that builds up.
+P + I) and the duty clamp. The carry keeps the integrator within 2^-17 duty
+LSB of the exact sum of its steps however many updates are marked, so the
+marked updates add no rounding error that builds up.
 
 Integrator writers
 ------------------
@@ -651,9 +613,9 @@ clock of ``adc_upd``. The first row that applies decides.
        s[n] = 0, no accumulate
    * - shadow rollback
      - a rollback request is pending
-     - B[n] = the requested integrator, w[n] = 0, and D[n-1], e[n-1],
-       y[n-1] and the guard state replaced by the requested derivative
-       state, error, correction and guard state
+     - B[n] = the requested integrator, w[n] = 0, and D[n-1], e[n-1] and
+       the guard state replaced by the requested derivative state, error and
+       guard state
    * - transient hand-back
      - ``tre_handback`` is high
      - B[n] = ``tre_preset``, w[n] = 0
@@ -666,26 +628,24 @@ clock of ``adc_upd``. The first row that applies decides.
 
 A pulse on ``rpr_rollback`` records a rollback request together with the
 values on ``rpr_rollback_integ``, ``rpr_rollback_dstate``,
-``rpr_rollback_err``, ``rpr_rollback_corr`` and ``rpr_rollback_guard`` in
-the same clock. The request is taken at the next edge 0, which includes the
-edge 0 right after a pulse in the clock of ``adc_upd``, and a later pulse
-before that edge replaces all five values. A request that loses to the start
-value is dropped as a whole. ``rpr_rollback_integ`` and ``tre_preset`` are
-36-bit signed values in the integrator format, ``rpr_rollback_dstate`` is a
-34-bit signed value in the derivative-state format, ``rpr_rollback_err`` is
-an error code, ``rpr_rollback_corr`` a correction word and
-``rpr_rollback_guard`` a guard state word (see Windup guard). Every base
+``rpr_rollback_err`` and ``rpr_rollback_guard`` in the same clock. The
+request is taken at the next edge 0, which includes the edge 0 right after a
+pulse in the clock of ``adc_upd``, and a later pulse before that edge
+replaces all four values. A request that loses to the start value is dropped
+as a whole. ``rpr_rollback_integ`` and ``tre_preset`` are 36-bit signed
+values in the integrator format, ``rpr_rollback_dstate`` is a 34-bit signed
+value in the derivative-state format, ``rpr_rollback_err`` is an error code
+and ``rpr_rollback_guard`` is a guard state word (see Windup guard). Every base
 passes through the integrator clamp, so I[n] stays within the limits whatever
 value a writer supplies. The saturation error s[n-1] belongs to a command that
 was formed from another integrator, so it is not carried into a written base.
 
-A rollback replaces the derivative state and the previous error and
-correction together with the integrator. The derivative state decays only by
-alpha per update, so an upset in it, or in e[n-1] or y[n-1], which the next
-de[n] or dy[n] carries into it, would keep the command outside the shadow
-bounds for many updates after an integrator-only rollback. The replaced
-D[n-1], e[n-1] and y[n-1] are used by update n as on any other update,
-including the transient hold, which keeps the replaced D[n-1].
+A rollback replaces the derivative state and the previous error together with
+the integrator. The derivative state decays only by alpha per update, so an
+upset in it, or in e[n-1], which the next de[n] carries into it, would keep the
+command outside the shadow bounds for many updates after an integrator-only
+rollback. The replaced D[n-1] and e[n-1] are used by update n as on any other
+update, including the transient hold, which keeps the replaced D[n-1].
 
 Windup guard
 ------------
@@ -856,12 +816,12 @@ a guard left by REGULATE.
 
 The guard only scales the Ki term. The writer, the anti-windup term and the
 transient hold are as described above. A held update takes no Ki term, and
-the guard steps on it as on any other update. The mark and the carry h are
+the guard steps on it as on any other update. The mark and the carry are
 loaded at edge 1 together with the Ki product and applied to the integrator
-increment at edge 2, so the latency is unchanged. With y at 0 the lowest bit
-of Ki x e is the AND of the lowest bits of Ki and e, so h needs no product.
-The carries h and kc belong to the main only, because each shadow channel
-rounds its step outward instead (see Channel arithmetic).
+increment at edge 2, so the latency is unchanged. The lowest bit of Ki x e is
+the AND of the lowest bits of Ki and e, so the carry needs no product. The
+carry belongs to the main only, because each shadow channel rounds its cut
+step outward instead (see Channel arithmetic).
 
 The guard state is restored with the loop state. The main's word is
 ``pid_guard``. A rollback loads ``rpr_rollback_guard`` into the word of the
@@ -875,10 +835,9 @@ vote, so a channel word that differs from the main's is restored on the
 update that reads it even where the vote re-anchors no other channel state.
 In lock the main is not trusted, and a re-anchor copies the other channel's
 word. A recompute and a
-hand-back preset leave the word to the rules of edge 1. The carry h is not
+hand-back preset leave the word to the rules of edge 1. The carry is not
 restored: the update that takes a rollback has c = 0 as for every written
-base, and kc is kept (see Main compensator). The mark is loaded at every
-edge 1 and read at edge 2 only.
+base. The mark is loaded at every edge 1 and read at edge 2 only.
 
 Transient hold
 --------------
@@ -887,8 +846,8 @@ While ``tre_active`` is high in the clock of ``adc_upd``, update n holds the
 loop state. The writer is still chosen as above, but the Ki and Kaw terms are
 left out, so I[n] = clamp(B[n], IMIN << 16, IMAX << 16), and the derivative
 state is kept, D[n] = D[n-1]. The start value outranks the hold. The previous
-error e[n-1] and correction y[n-1] are still updated, so the first update
-after the override sees the difference from the last sample taken during it.
+error e[n-1] is still updated, so the first update after the override sees
+the difference from the last sample taken during it.
 
 The command of a held update is formed as usual from P[n], the held I[n] and
 D[n], the output clamp and the feed-forward factor, and s[n] is computed from
@@ -909,8 +868,7 @@ the spare clocks of that frame evr_pid forms
 .. code-block:: text
 
    vc[n] = clamp(v[n], UMIN << 16, UMAX << 16)
-   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10) + ((Kp' * y[n]) << 2),
-                 IMIN' << 16, IMAX' << 16)
+   R[n]  = clamp(vc[n] - ((Kp' * e[n]) << 10), IMIN' << 16, IMAX' << 16)
 
 and update n+1, if no writer above applies, takes B[n+1] = R[n] with
 w[n+1] = 0. The anti-windup input is zero because vc[n] already holds the
@@ -931,8 +889,7 @@ inside the output clamp.
    * - 4 of update n
      - v[n] = P[n] + I[n] beside its room to UMAX and UMIN
    * - 5
-     - vc[n], and Kp' x e[n] and Kp' x y[n] with ``cfg_next_kp`` as held in
-       that clock
+     - vc[n], and Kp' x e[n] with ``cfg_next_kp`` as held in that clock
    * - 6
      - room from vc[n] to IMAX' << 16 and to IMIN' << 16
    * - 7
@@ -975,8 +932,8 @@ Table indexes 60 to 63 are never addressed.
 Outputs
 -------
 
-The previous error and correction load at edge 1, and also at edge 0 of a
-rollback update, which loads the requested ones. The run state, the Vin code and the
+The previous error loads at edge 1, and also at edge 0 of a rollback update,
+which loads the requested error. The run state, the Vin code and the
 writer inputs are sampled at edge 0. Every output below is 0 from reset until
 the first update loads it.
 
@@ -996,10 +953,6 @@ the first update loads it.
      - D[n], signed Q18.16; on a rollback update the requested derivative
        state from edge 0 to edge 3
      - edge 3, and edge 0 of a rollback update
-   * - ``pid_corr_s0``
-     - 10
-     - y[n], the main's capture of ``adc_err_corr``
-     - edge 0
    * - ``pid_saterr``
      - 18
      - s[n], signed duty LSB
@@ -1076,15 +1029,14 @@ writer block ``u_writer``.
      - Registers
    * - edge 0
      - every edge 0
-     - ``run_s0``, ``corr_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
+     - ``run_s0``, ``u_ff.vin_s0``, ``u_ff.u_factor.recip_s0``,
        ``u_ff.u_factor.recip_ok_s0``
    * - previous error
      - edge 1, and edge 0 of a rollback update
-     - ``err_prev``, ``corr_prev``
+     - ``err_prev``
    * - edge 1, each register a group of its own
      - every edge 1
-     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``, ``kp_y_s1``,
-       ``ki_y_s1``, ``kd_y_s1``, ``kd_yprev_s1``,
+     - ``kp_e_s1``, ``ki_e_s1``, ``kd_e_s1``, ``kd_eprev_s1``,
        ``kaw_shi_s1``, ``kaw_slo_s1``, ``alpha_dhh_s1``, ``alpha_dhl_s1``,
        ``alpha_dlh_s1``, ``alpha_dll_s1``, ``iroom_hi_s1``, ``iroom_lo_s1``,
        ``u_ff.u_factor.ffprod_hi_s1``, ``u_ff.u_factor.ffprod_lo_s1``,
@@ -1100,10 +1052,6 @@ writer block ``u_writer``.
      - every edge 3
      - ``integ``, ``u_ff.u_factor.recip_next``,
        ``u_ff.u_factor.recip_next_ok``
-   * - integral carry
-     - edge 2 of every update that takes the Ki term, and of a start-value
-       update
-     - ``integ_carry`` (kc)
    * - derivative state
      - edge 3, and edge 0 of a rollback update
      - ``dstate``
@@ -1135,11 +1083,10 @@ writer block ``u_writer``.
      - a pulse on ``rpr_rollback`` outside the clock of ``adc_upd``, and
        every edge 0, which clears them
      - ``u_writer.rollback_value``, ``u_writer.rollback_dstate``,
-       ``u_writer.rollback_err``, ``u_writer.rollback_corr``,
-       ``u_writer.rollback_guard``
+       ``u_writer.rollback_err``, ``u_writer.rollback_guard``
    * - recompute
      - edges 5, 6 and 7
-     - ``u_writer.diff_s5``, ``u_writer.kpe_s5``, ``u_writer.kpy_s5`` (edge 5),
+     - ``u_writer.diff_s5``, ``u_writer.kpe_s5`` (edge 5),
        ``u_writer.room_hi_s6``, ``u_writer.room_lo_s6`` (edge 6),
        ``u_writer.recompute_o`` (edge 7), one parity bit per edge
    * - guard flags
@@ -1204,19 +1151,18 @@ The reference R moves at edge 0 of every update according to the run state.
 SOFT_START ends when R equals the target, and SOFT_STOP ends when R is zero.
 If R is above the target at the start of SOFT_START it moves down by the same
 step. The droop (Itot x LOADLINE) >>> 12 is registered at edge 1, with Itot as
-loaded at edge 0, and at edge 2 the base code loads
-clamp(R[27:16] - droop, 0, 4095) and the DAC code loads the base code plus
-the dither offset of "Dither". An update taken in OFF, HICCUP or FAULT loads
-base and DAC code 0 at its edge 2, whatever the droop. In SOFT_STOP with R at zero the droop still applies. A
+loaded at edge 0, and at edge 2 the DAC code loads
+clamp(R[27:16] - droop, 0, 4095). An update taken in OFF, HICCUP or FAULT loads DAC code 0 at its edge 2,
+whatever the droop. In SOFT_STOP with R at zero the droop still applies. A
 ``DVID_SLEW`` of 0 holds R, while an ``SS_SLEW`` or ``SD_SLEW`` of 0 acts as 1
 so that the ramp always ends. ``LOADLINE`` values above 256 are used as
 written. ``WARN.TMR`` also records a mismatch in these registers.
-The reference, the droop, the base code, the DAC code, the dither offset and
-the dither state are held in triplicated registers, because an upset in them
-would move the rail in a way that the error, the shadow channels and the ADC
-cross-check would all follow. The distance from the reference to the target,
-which the ramps compare with the slew, is registered in every clock and
-triplicated as well, so ``WARN.TMR`` also records a mismatch in it.
+The reference, the droop and the DAC code are held in triplicated registers,
+because an upset in them would move the rail in a way that the error, the
+shadow channels and the ADC cross-check would all follow. The distance from
+the reference to the target, which the ramps compare with the slew, is
+registered in every clock and triplicated as well, so ``WARN.TMR`` also
+records a mismatch in it.
 
 DVID transitions
 ----------------
@@ -1269,9 +1215,14 @@ an overshoot. The bound of 30 mV leaves 20 mV to the reset ``OV.LIMIT`` of
 Error correction
 ================
 
-The error correction is not built in the RTL yet, so the design behaves as
-if ``PHASE_CFG.DITHER`` and ``PHASE_CFG.CANCEL`` were clear (y is 0 on every
-update) and ``PHASE_CFG`` bits 12 and 13 read as 0.
+The error correction in this section is specified but not built. The RTL
+has none of its registers, nets or fields, ``PHASE_CFG`` bits 12 and 13 are
+reserved and read as 0, and the other sections of this specification
+describe the design without it, which is the design with y = 0 on every
+update. When it is built, ``PHASE_CFG`` bit 12 is DITHER and bit 13 is
+CANCEL, both set at reset, and the changes that it makes to the compensator
+and shadow equations, the rollback words, the state check, the register map
+and the testbench nets are written into those sections with its RTL.
 
 The phases start every P/N clocks and the error converter samples every 16
 clocks. The reset period of 416 clocks is 26 frames, so every sample falls on
@@ -1768,6 +1719,7 @@ three and eight phases with the dither and canceller against these bounds
 (``test_slot_spread.py``). The full table is printed by
 ``python dv/model/slot_spread.py --loop``.
 
+
 ADC checks
 ==========
 
@@ -1789,9 +1741,9 @@ ADC checks
        (0 acts as 1), raise the ADC fault, cause TAG
    * - cross-check
      - in REGULATE, per frame, with e the error code, v the Vout code of the
-       same start and d the DAC code at that start, dither offset included:
-       fail when abs(5e - 2(d - v)) > 5 x ``ADC_CFG.XCHK_TOL``. A frame
-       with e at a rail is skipped and a pass clears the count
+       same start and d the DAC code at that start: fail when
+       abs(5e - 2(d - v)) > 5 x ``ADC_CFG.XCHK_TOL``. A frame with e at a
+       rail is skipped and a pass clears the count
      - ``ADC_CFG.XCHK_COUNT`` consecutive fails (0 acts as 1) raise the ADC
        fault, cause XCHECK
    * - repetition
@@ -2756,7 +2708,7 @@ write of one to their ``FAULT`` bit while enable is low, or by reset. A clear
 written while enable is high is ignored. ``FAULT.RPR`` clears by a write of
 one whatever the enable.
 
-Power good is asserted in REGULATE once abs(Vout - base code) <=
+Power good is asserted in REGULATE once abs(Vout - DAC code) <=
 ``PGOOD.WINDOW`` has held for ``PGOOD.DELAY`` consecutive Vout samples. It
 drops in the clock after a Vout sample leaves the window, after REGULATE is
 left, or after any shutdown fault.
@@ -2778,8 +2730,7 @@ OFF to SOFT_START.
 
 Power good counts only Vout samples taken while the run state is REGULATE
 before and after the sampling edge. A difference equal to the window is
-inside it, a delay of 0 acts as 1, and the comparison uses the base code
-(``ref_dac_base``, the DAC code without its dither offset, see "Dither") in
+inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
 the clock of the sample.
 
 The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
@@ -3748,9 +3699,8 @@ commit. The reset value is that of the shadow set and of both active copies.
      - [17:0] integrator start value, signed duty LSB
    * - 0x15C
      - PHASE_CFG
-     - 0x34FF
-     - [7:0] INSTALLED, [8] MANAGE, [9] ROTATE, [10] BALANCE, [11] DIODE,
-       [12] DITHER, [13] CANCEL (see "Error correction")
+     - 0x4FF
+     - [7:0] INSTALLED, [8] MANAGE, [9] ROTATE, [10] BALANCE, [11] DIODE
    * - 0x160
      - PH_TIMING
      - 0x51610823
@@ -4124,9 +4074,6 @@ bits.
    * - bounds L, U
      - 18
      - signed duty word
-   * - correction word y, previous correction yp
-     - 10
-     - as in the main, error LSB with 8 fraction bits
 
 The shadow coefficients are derived at commit by evr_regs, as given under
 "Coefficient banks", and reach evr_rpr as applied registers at the same edge
@@ -4151,21 +4098,17 @@ infinity in the upper channel:
    rnd_lo(a, k)  = a >>> k
    rnd_up(a, k)  = -((-a) >>> k)
 
-On update n, with e = e[n], y = y[n], ep and yp the previous error and
-correction of the channel, s_x the saturation error held by the channel and
-B_x the integrator base (see "Integrator writers"), and with x' naming the
-other channel:
+On update n, with e = e[n], ep the previous error of the channel, s_x the
+saturation error held by the channel and B_x the integrator base (see
+"Integrator writers"):
 
 .. code-block:: text
 
    de      = e - ep
-   dy      = y - yp
-   P_x     = 4 * pick_x(SKP, e) * e + rnd_x(-4 * pick_x'(SKP, y) * y, 8)
+   P_x     = 4 * pick_x(SKP, e) * e
    D_x[n]  = clamp(rnd_x(pick_x(SALPHA, D_x[n-1]) * D_x[n-1], 9)
-                   + 4 * pick_x(SKD, de) * de
-                   + rnd_x(-4 * pick_x'(SKD, dy) * dy, 8),  -2^17, 2^17)
-   I_x[n]  = clamp(B_x + rnd_x((pick_x(SKI, e) * e << 8)
-                               - pick_x'(SKI, y) * y, g + 8)
+                   + 4 * pick_x(SKD, de) * de,  -2^17, 2^17)
+   I_x[n]  = clamp(B_x + rnd_x(pick_x(SKI, e) * e, g)
                    + rnd_x(pick_x(SKAW, s_x) * s_x, 6),  IMIN, IMAX)
    u_x     = P_x + I_x[n] + D_x[n]
    uc_x    = clamp(u_x, UMIN, UMAX)
@@ -4176,34 +4119,26 @@ other channel:
    s_x     = sat18(clamp(m_x, UMIN, UMAX) - m_x)    held for update n+1
 
 clamp(v, a, b) is min(max(v, a), b), so crossed limits give the upper limit
-as in the main. Each product is formed exactly and rounded once. The terms
-of y are subtracted, so each takes its coefficient word by the rule of the
-other channel. The main forms K·x as K·e - K·y/256 with one K, and the
-channels bound the two terms apart, so the interval of P is wider than that
-of Kp·x by at most 4 abs(y) / 256 duty LSB and one rounding step (about 9),
-that of D by 4 abs(dy) / 256 and one step (about 16), and that of I by about
-one step. The shift g
+as in the main. Each product is formed exactly and rounded once. The shift g
 of the integral step is 6, or 9 on an update that the channel's windup guard
 marks. Each channel runs the windup guard of the main (see "Windup guard"
 of the main compensator) with its own guard state word and mark, from its
 own e and its own copies of the four flags, so in a fault-free run both
 channels hold the main's word and mark exactly the updates that the main
-marks. The channels keep no carry. The main's step k[n], cut or not and
-with its carries, then lies between the two channel steps, because it is
-the exact step plus a carry-in of less than 2^-16 duty LSB, rounded down to a
-multiple of 2^-16, and the channels round the same quotient outward to an
-integer. An integer at or above a value is also at or above that value
-rounded up to a multiple of 2^-16. The
+marks. The channels keep no carry. The cut main step
+((Ki * e) + c) >>> 1 then lies between the two channel steps whatever the
+carry c, because the shift by 9 divides by the same 2^17 and rounds outward
+to an integer in each channel, and an integer at or above a value is also at
+or above that value rounded up to a multiple of 2^-16. The
 saturation error of a channel comes from a mixed sum m_x of its own
 integrator and the other channel's P, because the main's anti-windup takes the
 clamp error of P + I and so subtracts P. f is the feed-forward factor, which
 each channel forms again from its own capture of the Vin code and the ``FF``
 settings by the rule under "Feed-forward", at the same edges as the main, so
 an upset in the main's factor shows as a violation. e is the channel's own
-capture of the error code and y its own capture of the correction word (see
-"Shadow inputs").
+capture of the error code (see "Shadow inputs").
 
-ep and yp are set to e and y at edge 1 of every update. While the run state is not
+ep is set to e at edge 1 of every update. While the run state is not
 SOFT_START, REGULATE or SOFT_STOP at edge 0, the update sets
 I_x[n] = clamp(INTEG_START, IMIN, IMAX) and D_x[n] = 0, and the saturation
 errors it produces are 0. u_x, uc_x and duty_x are still formed from these
@@ -4233,13 +4168,6 @@ fault-free run they hold exactly the values that the main reads.
      - as ``err_s0``, a second copy that halves the load of the code at
        edge 1 (its reset value is all ones)
      - edge 1 (SKD products)
-   * - ``corr_s0`` (10 bits)
-     - from ``adc_err_corr`` at edge 0, with ``err_s0``, or 0 for a code at
-       a rail
-     - edge 1 (products of y, yp) and edge 3 (yv of P'_x in both channels)
-   * - ``corr_prev`` (10 bits)
-     - yp, from ``corr_s0`` at edge 1, and by a re-anchor
-     - edge 1 (SKD product of dy)
    * - ``vin_s0`` (10 bits)
      - from ``adc_vin_code_i`` as registered in the clock of the Vin strobe,
        at the edge after each Vin strobe that evr_adc_if accepts
@@ -4319,12 +4247,8 @@ proportional terms of its own recompute and re-anchor values (see
 for the ep that a re-anchor loads, and at the request for
 ``rpr_rollback_err``. No majority is one register that both channels read,
 so an upset of one reaches one channel only.
-The main's capture of the correction word ``pid_corr_s0`` likewise reaches it
-only through the majority of the two channels' yp and ``pid_corr_s0``, which
-is the yp of a re-anchor and ``rpr_rollback_corr``. All three are e[n], or
-y[n], in a fault-free run, and a single upset in any one of them is
-outvoted. The upsets of ``corr_s0`` and ``corr_prev`` are given under
-"Error correction". The channels' error captures also leave evr_rpr
+All three are e[n] in a fault-free run, and a single upset in any one of them
+is outvoted. The channels' error captures also leave evr_rpr
 (``rpr_err_lo_o`` and ``rpr_err_up_o``) for the transient engine, which
 detects on the bitwise majority of them and ``adc_err_s0`` (see
 "Detection"), so no single error capture can start an override.
@@ -4429,7 +4353,6 @@ term is taken from the other channel:
                 - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
    R_up = clamp(clamp(P_up + I_up[n], UMIN, UMAX)
                 - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
-   yv   = maj(corr_s0 of lower, corr_s0 of upper, pid_corr_s0)
 
 ev_x is the bitwise majority of the two channels' ep and ``adc_err_s0``,
 formed by channel x at edge 2 of update n, which is e[n] in a fault-free run
@@ -4437,13 +4360,8 @@ formed by channel x at edge 2 of update n, which is e[n] in a fault-free run
 channel's word itself, from its own ev_x, so the term is the P' of the other
 channel in a fault-free run. SKP' is ``cfg_next_skp_lo`` and ``cfg_next_skp_up`` taken at edge 3, and
 IMIN' and IMAX' are ``cfg_next_imin`` and ``cfg_next_imax`` taken at edge 5.
-yv is the bitwise majority of the three captures of y as they stand at edge
-3, formed in each channel without a register of its own, so an upset of one
-capture cannot reach the other channel's R_x. With the error correction the
-subtracted term also takes -4 * pick(SKP', yv) * yv, rounded by 2^8 toward
-the channel's own side, and the re-anchor's term takes yp in the same way.
-The main does the same with R[n] of "Continuity recompute", where vc[n] is the
-clamp of P[n] + I[n]. Note that
+The main does the same with R = clamp(vc[n] - ((Kp' * e[n]) << 10),
+IMIN' << 16, IMAX' << 16), where vc[n] is the clamp of P[n] + I[n]. Note that
 the clamped sum is the channel's own P + I, not the mixed sum m_x of the
 anti-windup, because R rises with P while the anti-windup falls with it.
 
@@ -4471,7 +4389,6 @@ channels load at edge 8:
                 - 4 * pick_up(SKP', ev_lo) * ev_lo, IMIN', IMAX')
    R_up = clamp(clamp(Q_up + I_up, UMIN, UMAX)
                 - 4 * pick_lo(SKP', ev_up) * ev_up, IMIN', IMAX')
-   yp   = maj(yp of lower, yp of upper, pid_corr_s0)
    guard word = pid_guard
 
 The anchored values take the loaded I_x, and s_x is 0 while the run state
@@ -4497,8 +4414,8 @@ upset follows the main's marks again from the next update. Lock is taken as
 it stands after the vote of the update.
 
 In lock a re-anchor loads one channel from the other instead: I_x, D_x, s_x,
-ep, yp, R_x and the guard state word are copied as they stand at edge 8. In
-lock no other update writes a channel's word at edge 8.
+ep, R_x and the guard state word are copied as they stand at edge 8. In lock
+no other update writes a channel's word at edge 8.
 
 Bounds and vote
 ---------------
@@ -4704,17 +4621,16 @@ update and hold until the next request:
                          ((R_lo + R_up) >>> 1) << 16    recompute high
    rpr_rollback_dstate = sat34(((D_lo + D_up) >>> 1) << 16)
    rpr_rollback_err    = maj(ep of lower, ep of upper, adc_err_s0)
-   rpr_rollback_corr   = maj(yp of lower, yp of upper, pid_corr_s0)
    rpr_rollback_guard  = maj(guard word of lower, guard word of upper,
                              pid_guard)
 
 The guard words are taken as they stand in the clock of the request. The
-main uses the values as its integrator base, D[n-1], e[n-1], y[n-1] and
-guard state word of the next update, and both channels take the same
-integrator and derivative midpoints and the same guard state word,
+main uses the values as its integrator base, D[n-1], e[n-1] and guard state
+word of the next update, and both channels take the same integrator and
+derivative midpoints and the same guard state word,
 so the main state of the next update is the shadow's midpoint state and the
-main is again inside the bounds. The channels keep their own ep and yp, which
-equal ``rpr_rollback_err`` and ``rpr_rollback_corr`` in a fault-free run. In a fault-free run the saturation
+main is again inside the bounds. The channels keep their own ep, which equals
+``rpr_rollback_err`` in a fault-free run. In a fault-free run the saturation
 of the derivative midpoint matters only at D_lo = D_up = 2^17, where the main holds one step of
 2^-16 below the channels, and the guard covers it.
 
@@ -4845,12 +4761,12 @@ Timing
    * - Edge
      - Work in evr_rpr
    * - 0
-     - error code and correction word captured and run and hold copied in
-       each channel; writer decided; base B_x loaded; reciprocal for f
+     - error code captured and run and hold copied in each channel; writer
+       decided; base B_x loaded; reciprocal for f
    * - 1
-     - products of both channels, those of y and dy beside those of e and
-       de; integrator room to its limits; ep and yp; Vin capture into the
-       reciprocal table of each channel; error and Vin copies compared
+     - products of both channels; integrator room to its limits; ep; Vin
+       capture into the reciprocal table of each channel; error and Vin
+       copies compared
    * - 1 to 6
      - run and hold copies compared
    * - 2
@@ -4924,16 +4840,6 @@ there.
      - 9
      - ``adc_err_s0``, the main's captured error code, read only in the
        majorities of ep
-   * - ``adc_err_corr_i``
-     - in
-     - 10
-     - ``adc_err_corr``, the correction word of the answered start, captured
-       by each channel at edge 0
-   * - ``corr_s0_i``
-     - in
-     - 10
-     - ``pid_corr_s0``, the main's captured correction word, read only in
-       the majorities of yp
    * - ``adc_vin_code_i``
      - in
      - 10
@@ -5023,12 +4929,10 @@ there.
      - out
      - 1, 36
      - rollback request and the integrator it loads
-   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``,
-       ``rpr_rollback_corr_o``
+   * - ``rpr_rollback_dstate_o``, ``rpr_rollback_err_o``
      - out
-     - 34, 9, 10
-     - derivative state, previous error and previous correction that the
-       rollback loads
+     - 34, 9
+     - derivative state and previous error that the rollback loads
    * - ``rpr_rollback_guard_o``
      - out
      - 12
@@ -5125,11 +5029,9 @@ at the nominal Vin, in duty words:
 .. code-block:: text
 
    2 GUARD + 4 abs(e) + 4 abs(de) + abs(D) / 512 + abs(e) / 64 + 4
-           + 4 abs(y) / 256 + 4 abs(dy) / 256 + 3
 
 The reset P and D words differ by one (4 duty LSB per error LSB), and every
-other term adds one rounding step. The terms of y add at most about 26 duty
-LSB (abs(y) up to 461, abs(dy) up to 922). In saturation the anti-windup adds about
+other term adds one rounding step. In saturation the anti-windup adds about
 abs(s) / 64 for the interval of the SKAW words and KAW times the width of the
 mixed sums. Because every fault-free update re-anchors, this is the width of
 every fault-free pair. On the 0 to 150 A step at 1 A/ns the output
@@ -5209,9 +5111,6 @@ both builds:
      - the main derivative state register D, 34 bits, signed Q18.16
    * - ``u_pid.err_prev``
      - the main previous error e[n-1], 9 bits
-   * - ``u_pid.corr_s0``, ``u_pid.corr_prev``
-     - the main correction word y[n] and previous correction y[n-1], 10 bits
-       each
    * - ``u_pid.u_writer.u_guard.ramp_active``, ``ramp_neg``, ``ramp_seen``,
        ``ramp_wait``, ``back_active``, ``back_neg`` (each under
        ``u_pid.u_writer.u_guard``)
@@ -5221,19 +5120,10 @@ both builds:
      - the main's guard flags and mark
    * - ``u_pid.u_writer.ki_carry``, ``u_pid.u_writer.ki_round_s1``
      - the main's carry h and the bit that edge 2 adds to a marked step
-   * - ``g_rpr.u_rpr.u_lower.corr_s0``, ``g_rpr.u_rpr.u_upper.corr_s0``,
-       ``g_rpr.u_rpr.u_lower.corr_prev``, ``g_rpr.u_rpr.u_upper.corr_prev``
-     - channel captures of the correction word and channel yp
    * - ``g_rpr.u_rpr.u_lower.u_step.u_guard``,
        ``g_rpr.u_rpr.u_upper.u_step.u_guard``
      - the same guard registers of each channel, less the carry (see
        "Shadow inputs")
-   * - ``u_adc_if.u_ripple.u_table``, ``u_position``, ``u_pending``,
-       ``u_code``, ``u_held``, ``u_sum``, ``u_mean``, ``u_corr``
-     - the canceller's triplicated registers (see "Ripple canceller"),
-       present in both builds
-   * - ``adc_err_corr``
-     - the correction word of the answered start
 
 A deposit into a channel integrator after edge 2 is carried into the next
 update. ``pid_integ`` and ``pid_dstate`` are nets driven from ``u_pid.integ``
@@ -5622,13 +5512,15 @@ phase resistance R (1.2 A at 0.75 V and 0.3 mOhm for half a step).
 Because the reset period is 26 frames, the error samples fall on the same
 clocks of the period in every period, and each slot is governed by the
 commands of the same frames. A sample taken within about four clocks of a
-phase's rising edge sees the valley of the output ripple, and the command
-formed from it reaches the PWM registers during the pulse of the phase that
-has just risen and sets its trailing edge. The error correction (see "Error
-correction") takes the resulting slot bias out of the command, so the trim
-holds the mismatch of the board and the slot spread of "Slot spread". The
-canceller clears at every add and drop, and for about 40 us after it the
-slots carry the bias of the design without the canceller.
+phase's rising edge sees the valley of the output ripple, where the error code
+is often one code higher than between edges. The command formed from that
+sample reaches the PWM registers at edge 9 of its update, during the pulse of
+the phase that has just risen, and it sets the trailing edge of that pulse
+unless a later load comes before the pulse ends. At eight phases this holds
+for slots 0 and 4 (offset 0 modulo 16) and slots 3 and 7 (offset 12 modulo
+16), so without trim these slots carry more current than slots 2, 5 and 6. The
+trim has to hold this difference, which changes with the load and with the
+error code on which the output settles.
 After an add the added phase starts near 0 A and every trim runs to its limit
 while it catches up, so the difference shows until the trims leave the limit,
 and the integral trim then removes what the proportional trim leaves.
