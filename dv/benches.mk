@@ -1,8 +1,10 @@
 # cocotb benches: NAME_TOP, NAME_FILES (file lists or sources), NAME_TEST (test module
 # under dv/), NAME_PARAMS and NAME_DEFINES (NAME=VALUE each, decimal values), NAME_SEED,
 # NAME_RANDOM_INIT (1: registers of NAME_TOP start from a random state drawn
-# from the seed), and optionally NAME_TIMEOUT in wall-clock seconds and
-# NAME_ENV (NAME=VALUE each) for the environment of the test
+# from the seed), and optionally NAME_TIMEOUT in wall-clock seconds,
+# NAME_ENV (NAME=VALUE each) for the environment of the test and NAME_PARTS,
+# groups of tests (names joined by commas) that run as benches of their own
+# beside one more part with every other test of the module
 
 # python tests of the testbench models, run by pytest
 PYTEST_BENCHES += model
@@ -16,6 +18,7 @@ targets_TEST := dv/top/test_targets.py
 targets_SEED := 3
 targets_RANDOM_INIT := 1
 targets_TIMEOUT := 1500
+targets_PARTS := test_saturation_overload,test_saturation_dvid_step test_load_step,test_soft_start
 
 # the same targets on the minimal build
 BENCHES += targets_min
@@ -26,6 +29,7 @@ targets_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 targets_min_SEED := 4
 targets_min_RANDOM_INIT := 1
 targets_min_TIMEOUT := 1500
+targets_min_PARTS := $(targets_PARTS)
 
 BENCHES += pid
 pid_TOP := evr_pid
@@ -158,6 +162,7 @@ phases_FILES := rtl/evr_default.f
 phases_TEST := dv/top/test_phases.py
 phases_SEED := 41
 phases_TIMEOUT := 1500
+phases_PARTS := test_phase_switch_ramp
 
 BENCHES += phases_min
 phases_min_TOP := evr_top
@@ -166,6 +171,7 @@ phases_min_TEST := dv/top/test_phases.py
 phases_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_min_SEED := 42
 phases_min_TIMEOUT := 1500
+phases_min_PARTS := $(phases_PARTS)
 
 # a rotation waits one PWM counter cycle after a present or swap
 BENCHES += phase_rotation
@@ -183,6 +189,7 @@ phase_events_FILES := rtl/evr_default.f
 phase_events_TEST := dv/top/test_phase_events.py
 phase_events_SEED := 45
 phase_events_TIMEOUT := 1500
+phase_events_PARTS := test_fast_dvid_up_from_one_phase
 
 BENCHES += phase_events_min
 phase_events_min_TOP := evr_top
@@ -325,6 +332,8 @@ transient_loop_FILES := rtl/evr_default.f
 transient_loop_TEST := dv/top/test_transient_loop.py
 transient_loop_SEED := 53
 transient_loop_TIMEOUT := 1500
+transient_loop_PARTS := test_load_step_one_against_model \
+  test_dvid_shed_during_release_override,test_dvid_ramp_alone_starts_no_override
 
 # the end of a DVID ramp at both slew limits, up and down, on the plant
 BENCHES += dvid_end
@@ -333,6 +342,7 @@ dvid_end_FILES := rtl/evr_default.f
 dvid_end_TEST := dv/top/test_dvid_end.py
 dvid_end_SEED := 61
 dvid_end_TIMEOUT := 1800
+dvid_end_PARTS := test_slow_up_ramp_end test_slow_down_ramp_end
 
 # resets in mid-traffic: converter strobes around a core reset, a core reset
 # and a bus reset while a commit is pending

@@ -199,7 +199,7 @@ upset of the carried guard state).
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the minimal build; waivers with reasons are in `rtl/lint_waivers.vlt` |
-| `make test` | every cocotb bench of `dv/benches.mk` on the simulator, with the bound checkers of `rtl/evr_sva.f` compiled in; `make test BENCH=name` runs one |
+| `make test` | every cocotb bench of `dv/benches.mk` on the simulator, with the bound checkers of `rtl/evr_sva.f` compiled in, and the parts of a split bench side by side under `-j`; `make test BENCH=name` runs one |
 | `make elab` | the synthesis tool's lint on both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` (deliberate test bugs, never a switch in the product), each on a copy of the RTL against its bench; a row that survives passes only with its eqy proof in `dv/equiv/` or a waiver |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at two phases; each property is also a concurrent assertion in `rtl/sva/` |
@@ -212,6 +212,17 @@ upset of the carried guard state).
 
 A test that fails and is listed in `dv/known_failures.txt` is reported but
 does not fail the run. The tool-specific commands are in `tools/`.
+
+The longest benches run in parts, so that `make ci` does not wait on one long
+simulation at its end. Where `dv/benches.mk` gives a bench `NAME_PARTS`, each
+group of tests runs as a simulation of its own (`NAME.1`, `NAME.2` and so on),
+and one more part runs every other test of the module, so a test added later
+is never left out. The results of the parts are joined under the bench's own
+name, which the summary, `dv/known_failures.txt`, `make test BENCH=NAME` and
+the mutant runs use as before. Under `make coverage` the parts share the
+model of their bench. `targets`, `targets_min`, `transient_loop` and
+`dvid_end` run in three parts, and `phases`, `phases_min` and `phase_events`
+in two.
 
 The testbench is cocotb 2.1 with cocotbext-apb and cocotb-coverage. The
 transaction-level model `dv/model/evr_model.py` (with the shadow in
