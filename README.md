@@ -85,8 +85,8 @@ otherwise.
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
 | Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (161 masked, 80 masked and flagged, 59 detected, 0 missed) over 5,973 flip-flop bits, on the design as delivered, in 37 min with four of the eight shares at a time | `make upsets` |
-| The same on a second seed | no target | not run to its end on the design as delivered (stopped for the landing); 100% (147 masked, 80 masked and flagged, 73 detected) over 5,399 flip-flop bits, worst 2.91 mV, on the design of an earlier release | `make upsets_second` |
-| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected) | `make upsets` (`upsets_second`) |
+| The same on a second seed | no target | 100% (150 masked, 79 masked and flagged, 71 detected, 0 missed) over 5,973 flip-flop bits, worst 3.92 mV (`u_pid.integ_inc_s2` bit 11, during the phase-move ramp, detected), no return needed, the three extra tables 25 of 25 each, on the design as delivered, in 27 min with four of the eight shares at a time | `make upsets_second` |
+| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected); 3.92 mV on the second seed | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +31.3 ps (met), 149,383 cells, 23,769 flops, 22,453 um2 | `make synth` |
 | Setup slack, minimal build | 0 ps or more | +102.6 ps (met), 107,034 cells, 17,398 flops | `make synth SYNTH_BUILD=minimal` |
@@ -261,7 +261,6 @@ this list holds missed targets and open review rows.
 - Mutant rows M21 and M24 are waived with their reasons, not proved.
 - Layout: `make pnr` was not run on the design as delivered, nor on the two designs before it. It ran as one target on an earlier design (1 h 19 min on a shared machine of 8 cores, two per layout; every unit and the netlist test passed), and the figures in `syn/README.rst` come from that design and from unit runs that followed it. `evr_top` itself is not laid out.
 - `make ci` took 58 min in the fresh-clone run of `.ci/run` on 8 cores, with the upset campaign of the target seed and a synthesis run beside it, against the aim of half an hour. The longest benches now run in parts, but `phases::test_phase_switch_ramp` is one test of about 14 minutes on a loaded machine, and the coverage chain runs it again under Verilator, so neither chain can go below it. No run on a quiet machine was made on this design.
-- The second seed of the upset campaign (`make upsets_second`) was started on the design as delivered but not run to its end before the landing, so its figure comes from an earlier release.
 - Timing margin: synthesis meets the clock in both builds (`make synth`, default +31.3 ps with 18 ps spare in the layout estimate, minimal +102.6 ps), but endpoints of the default build lie within 100 ps of the clock. On the design as delivered the worst is the derivative state of the lower shadow channel (`u_lower.dstate` from `u_step.de_neg_s1`, +31.3 ps). On the design one change before, whose only difference is that the guard mark of `evr_pid` then selected the integral step ahead of its add and parity tree, the worst was that parity (+85.4 ps) and the shadow paths were above 120 ps. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin. The reference of `evr_ref` and the split alpha product of the channels were restructured and no longer come near the clock.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
