@@ -251,7 +251,7 @@ this list holds missed targets and open review rows.
 - The shadow's held-state check passes an upset of up to 192 duty LSB in the main integrator or 74 in its derivative state while a command is held (error at -256, reset bank), and a later re-anchor takes it into both channels (`rpr::test_held_upset_bound`). The parity check of `evr_pid` reports such an upset and the shadow repairs it.
 - A state-error repair that waits across a rejected pair restores a main state that carries the error (DR-48). It needs two upsets.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
-- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (in the second-seed run of the previous release the 25 upsets of the applied words were all masked; the one miss of an earlier design, bit 12 of `DVID_SLEW` during a DVID ramp, came from the seed of the target, whose run has not finished since).
+- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed none).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
 - PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first; the one-clock extension of a pulse that a kill ended uses the fine code of the pulse before it.
 - Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moves the output by 12.3 mV while it settles from soft start (no requirement covers it), while the 1 to 2 to 3 adds and the 3 to 2 to 1 drops move it by 3.6 mV at most (minimal build 12.3 mV and 4.1 mV; `make test BENCH=phases_low`, `phases_low_min`).
