@@ -25,6 +25,7 @@ PNR_KEEP_rpr := evr_tmr_copy evr_rpr_chan
 PNR_KEEP_tre := evr_tmr_copy
 PNR_KEEP_phmgr := evr_tmr_copy
 PNR_KEEP_prot := evr_tmr_copy
+PNR_KEEP_pid := evr_tmr_copy
 PNR_RESETS_regs := rst_n bus_rst_n
 
 .PHONY: pnr check-pnr-tools $(addprefix pnr-,$(PNR_UNITS))
