@@ -2126,12 +2126,14 @@ progress runs to at least MIN_ON and the phase is then tri-stated.
 PWM timing
 ----------
 
-evr_dpwm registers ``phmgr_mask``, ``phmgr_offset``, MIN_ON, MIN_OFF, DMAX
-and IND once before its channels use them, and P once for the estimate of a
-period end in the next counter cycle. In this section the mask, the
-offset input and these fields of a clock are therefore the values presented
-or applied one clock earlier, and a set that the phase manager presents at
-edge 0 reaches the channels at edge 1.
+evr_dpwm registers ``phmgr_mask``, ``phmgr_offset``, ``PWM_PERIOD``,
+MIN_ON, MIN_OFF, DMAX and IND once before its counter and its channels use
+them. In this section the mask, the offset input and these fields of a clock
+are therefore the values presented or applied one clock earlier, and a set
+that the phase manager presents at edge 0 reaches the channels at edge 1.
+The P of a clock is that registered ``PWM_PERIOD``, and at the edge that ends
+count P - 1 of the counter cycle the counter loads 0 and takes the P of that
+clock.
 
 A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
@@ -2171,15 +2173,13 @@ to every low time of ``pwm_o``, across tri-state, kill and fault too.
 
 The period end in these rules is the channel's next period start. While it
 lies in the same counter cycle, the offset is taken against the P that the
-counter holds. While it lies in the next counter cycle, the offset is taken
-against the P that the counter will hold there, estimated as the applied
-``PWM_PERIOD`` of one clock earlier (values below 32 act as 32), so the
-estimate follows a commit of the period one clock after the counter would,
-as MIN_ON and MIN_OFF do. An offset at or above that P acts as P - 1 in the
-estimate. The keep decision at a period start, the keep decision of a
-waiting rise and the period-end limit of a running pulse all use this
-estimate, each with the estimate of its own clock, so a change of
-``PWM_PERIOD`` that comes after a decision does not alter it.
+counter holds. While it lies in the next counter cycle, it is taken against
+the P of the clock, which is the one the counter takes at the wrap unless a
+later commit changes it first, and an offset at or above that P acts as
+P - 1. The keep decision at a period start, the keep decision of a waiting
+rise and the last-high decision of every clock of a pulse each use the period
+end of their own clock, and L of the on-time rule is the length of the period
+to that end.
 
 ``pwm_en_o`` is high while the channel is active for its period, while
 ``pwm_o`` is high, and for one clock after ``pwm_o`` falls, so the delay-cell
