@@ -3588,7 +3588,8 @@ clocks therefore counts once per clock.
    * - ``REJECTIONS``
      - a bound pair was rejected
    * - ``ROLLBACKS``
-     - the main integrator was rolled back
+     - a rollback that raised ``WARN.ROLLBACK`` (the rollback of a lock exit
+       is not counted)
    * - ``LOCKS``
      - the loop entered lock (``rpr_lock_evt`` together with ``rpr_lock``,
        so a persistent rejection outside lock is not counted)
