@@ -5581,7 +5581,10 @@ this order, which the reset values meet:
    * - rated load <= all-on ceiling < ``OCP.LIMIT``
      - 300 A <= 300 A < 400 A
 
-The phase current at the rated load, with its ripple, stays below
-``OCP_PHASE.CBC`` (37.5 A plus about 4 A with eight phases).
+On the matched plant with eight phases, settled at 300 A, the highest phase
+current is 42.8 to 44.0 A, below ``OCP_PHASE.CBC``. On the falling 300 to 5 A
+ramp of the same plant, with eight phases still active, one phase reaches up
+to 47.9 A (42.5 to 47.9 A over runs), so the cycle-by-cycle limit acts in
+normal operation there.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.
