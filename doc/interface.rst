@@ -3340,7 +3340,8 @@ Live registers
      - DUTY
      - RO
      - 0
-     - [15:0] latest main command
+     - [15:0] latest main command, loaded at edge 7 (one clock after
+       ``pid_duty_s6``)
    * - 0x04C
      - REF
      - RO
