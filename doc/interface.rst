@@ -3305,7 +3305,9 @@ Live registers
      - RO
      - 0
      - [0] ERR_TMO, [1] VOUT_TMO, [2] VIN_TMO, [3] IPH_TMO, [4] TEMP_TMO,
-       [5] TAG, [6] XCHECK; cleared when ``FAULT.ADC`` clears
+       [5] TAG, [6] XCHECK. A cause enters at the edge after the clock in
+       which it is raised, together with ``FAULT.ADC``. The register clears
+       at the edge after the one at which ``FAULT.ADC`` clears
    * - 0x030
      - ERR
      - RO
