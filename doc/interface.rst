@@ -3687,7 +3687,8 @@ commit. The reset value is that of the shadow set and of both active copies.
    * - 0x140
      - UVLO
      - 0x21C20190
-     - [9:0] OFF (8.0 V), [25:16] ON (9.0 V), [31:28] COUNT
+     - [9:0] OFF (8.0 V), [25:16] ON (9.0 V), [31:28] COUNT. OFF above ON
+       is not allowed, because both conditions would then hold on one sample
    * - 0x144
      - PGOOD
      - 0x68003C
