@@ -3283,8 +3283,9 @@ Live registers
      - 0
      - [0] ERR_REPEAT, [1] VOUT_REPEAT, [2] VIN_REPEAT, [3] IPH_REPEAT,
        [4] TEMP_REPEAT, [5] ERR_RAIL, [6] RANGE, [7] TAG, [8] OT, [9] UVLO,
-       [10] PHASE, [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK,
-       [15] TMR, [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR
+       [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK, [15] TMR,
+       [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR. Bit 10 is
+       reserved and reads 0
    * - 0x01C
      - IRQ_FAULT_EN
      - RW

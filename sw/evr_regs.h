@@ -58,7 +58,6 @@
 #define EVR_WARN_TAG_LSB 7u
 #define EVR_WARN_OT_LSB 8u
 #define EVR_WARN_UVLO_LSB 9u
-#define EVR_WARN_PHASE_LSB 10u
 #define EVR_WARN_SCRUB_LSB 11u
 #define EVR_WARN_VIOLATION_LSB 12u
 #define EVR_WARN_REJECT_LSB 13u
@@ -406,7 +405,6 @@
 #define EVR_WARN_TAG_W 1u
 #define EVR_WARN_OT_W 1u
 #define EVR_WARN_UVLO_W 1u
-#define EVR_WARN_PHASE_W 1u
 #define EVR_WARN_SCRUB_W 1u
 #define EVR_WARN_VIOLATION_W 1u
 #define EVR_WARN_REJECT_W 1u

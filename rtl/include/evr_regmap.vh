@@ -64,7 +64,7 @@ localparam integer EVR_WARN_RANGE_LSB = 6;
 localparam integer EVR_WARN_TAG_LSB = 7;
 localparam integer EVR_WARN_OT_LSB = 8;
 localparam integer EVR_WARN_UVLO_LSB = 9;
-localparam integer EVR_WARN_PHASE_LSB = 10;
+// bit 10 reserved, reads 0
 localparam integer EVR_WARN_SCRUB_LSB = 11;
 localparam integer EVR_WARN_VIOLATION_LSB = 12;
 localparam integer EVR_WARN_REJECT_LSB = 13;
