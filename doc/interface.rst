@@ -1759,15 +1759,28 @@ ADC checks
      - ``WARN.RANGE``
 
 A check result (a cause or a warning) is raised in the clock after the
-edge that completes it. A timeout is complete at the edge that is
-``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired start is
-dropped, so a late code is ignored. A valid strobe in the same clock as its
+edge that completes it. The capture of a code is the edge that samples its
+valid strobe. The repetition, range and rail checks of a code are complete
+at the edge after its capture, as protection samples are judged, so their
+``WARN`` bit sets two edges after the capture. A timeout is complete at the
+edge that is ``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired
+start is dropped, so a late code is ignored. A start whose age is already
+above a lowered ``ADC_CFG.TIMEOUT`` expires at the next edge that samples no
+valid strobe of its converter, so a strobe sampled at the first edge that
+finds it expired still answers it. A valid strobe in the same clock as its
 start does not answer it.
+
+The cross-check of a frame is complete at the third edge after the later of
+its error and Vout captures. The frame counts only if the run state is
+REGULATE in the first and in the third clock after that capture. The check
+uses ``XCHK_TOL`` as it stands in the second clock and ``XCHK_COUNT`` as it
+stands in the third.
 
 The first sample after reset never counts as a repetition, each run of
 repeats gives one warning, and ``ADC_REPEAT`` = 0 turns the warning off. The
-cross-check count is cleared whenever the run state is not REGULATE, and a
-frame whose error or Vout conversion timed out is not checked. The tag counts
+warning of a run that is in progress when a new ``ADC_REPEAT`` lands is free.
+The cross-check count is cleared whenever the run state is not REGULATE, and
+a frame whose error or Vout conversion timed out is not checked. The tag counts
 (the consecutive count and every phase count) and the cross-check count
 restart after their cause is raised.
 
