@@ -1876,7 +1876,8 @@ codes all come back with the tag of another phase is thereby caught within
 clearing the consecutive count. The starts that a sample answers or
 passes over leave at the edge that samples its valid strobe, and a start is
 charged at that edge too. ``WARN.TAG`` and the cause follow one clock after
-the clock in which the sample is reported, or would be if it were accepted.
+the clock in which the sample is reported, or would be if it were accepted,
+which is the clock after the edge that samples its valid strobe.
 A lost start raises no timeout. An uncharged start that is still
 outstanding when its timeout is complete times out as described above, and a
 charged one leaves at that edge with no cause.
