@@ -925,8 +925,10 @@ interpolation:
 
 The interpolated reciprocal r loads at edge 0 of every update, computed from
 the Vin code that was held at edge 0 of the previous update. The factor f is
-then formed with the ``FF`` settings applied for the present update. f is
-16384 for the first update after reset, when no Vin code has been taken yet.
+then formed with the ``FF`` settings applied for the present update. The
+first update after reset has no previous update, and its f is 16384. From
+the second update on, r comes from the Vin code held at the previous edge 0,
+which is 0 (v acts as 64) if no Vin code had been taken by then.
 Table indexes 60 to 63 are never addressed.
 
 Outputs
