@@ -2693,7 +2693,10 @@ field below its minimum acts as the minimum.
        only when no healthy phase is left
    * - over-temperature
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
-       ``WARN.OT`` above ``OT.WARN``
+       ``WARN.OT`` when a sample is above ``OT.WARN`` and the previous one
+       was not. Each sample is compared once, with ``OT.WARN`` as it stands
+       at that sample, so lowering ``OT.WARN`` below a steady temperature
+       raises ``WARN.OT`` at the next sample
      - always
      - tri-state; latch or hiccup
    * - Vin UVLO
