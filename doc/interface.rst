@@ -2730,8 +2730,11 @@ field below its minimum acts as the minimum.
 
 During an OVP discharge each phase whose latest current sample falls below
 -``OCP_NEG`` is tri-stated, and it is enabled again when its sample rises
-above -``OCP_NEG``/2. Once Vout falls below ``OV_END`` every phase is
-tri-stated until the fault is cleared.
+above -``OCP_NEG``/2. This negative-limit state follows the samples whether
+or not a discharge runs, so a discharge starts with a phase tri-stated if its
+last sample below -``OCP_NEG`` has not yet been followed by one above the
+re-enable level. Once Vout falls below ``OV_END`` every phase is tri-stated
+until the fault is cleared.
 
 A latched shutdown fault holds ``pwm_o`` low: the latch is set at the edge
 that sees the last qualifying sample, and ``pwm_o`` is low after the next
