@@ -2768,7 +2768,9 @@ before and after the sampling edge. A difference equal to the window is
 inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
 the clock of the sample.
 
-The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
+The OVP discharge starts at the latch if Vout is at or above ``OV_END``. A
+shutdown fault other than ``FAULT.RETRY`` that latches at the same edge keeps
+it from starting, and every phase is then tri-stated. It
 ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
 end of a hiccup wait), or when another shutdown fault other than
 ``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
