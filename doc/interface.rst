@@ -5266,8 +5266,10 @@ over. A level condition starts an event only while it is armed (see below).
 The two level conditions exclude each other, and so do the two slope
 conditions. When a level condition and the slope condition of the other
 event hold together, the level condition decides, and it does so whether it
-is armed or not. The previous codes e[n-1] and e[n-2] are kept on every
-update, whatever the run state, and reset to 0.
+is armed or not. A level condition that is not armed therefore starts no
+event and still keeps the slope condition of the other event from starting
+one, so neither event starts. The previous codes e[n-1] and e[n-2] are kept
+on every update, whatever the run state, and reset to 0.
 
 Ramp allowance
 --------------
