@@ -2153,7 +2153,9 @@ A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
 A channel takes a new offset only at its period start while ``pwm_en_o`` is
 high. While ``pwm_en_o`` is low it takes the offset input every clock, so its
-first period after activation starts at its own offset. An offset (held or
+first period after activation starts at its own offset. In such a clock the
+period start compares the counter with the offset input of that clock, and
+the held offset takes that input one clock later. An offset (held or
 input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
 MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
 counter starts at 0 in the next one.
