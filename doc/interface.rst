@@ -2257,7 +2257,10 @@ clock, and V takes its result 16 clocks after the start. V is 0 until the
 first division ends.
 
 o_old is the channel's held offset and o_new its offset input in the clock of
-the drop (each at or above P acting as P - 1), Q = floor(2^16 / P) for the P
+the drop (each at or above P acting as P - 1), also for a kept channel whose
+``pwm_en_o`` is low in that clock. Such a channel takes its offset input every
+clock, so its period is not stretched, but the formula applies to it as
+written. Q = floor(2^16 / P) for the P
 that the counter holds in the clock of the drop, and D2 is the channel's duty
 word in the second clock after the drop. S scales the duty word of a
 stretched period of P + d clocks so that it still carries the phase current,
