@@ -2770,8 +2770,8 @@ OFF to SOFT_START.
 
 Power good counts only Vout samples taken while the run state is REGULATE
 before and after the sampling edge. A difference equal to the window is
-inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
-the clock of the sample.
+inside it, a delay of 0 acts as 1, and the comparison uses the DAC code of
+the clock after the edge that samples the Vout strobe.
 
 The OVP discharge starts at the latch if Vout is at or above ``OV_END``. A
 shutdown fault other than ``FAULT.RETRY`` that latches at the same edge keeps
