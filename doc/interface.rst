@@ -925,8 +925,10 @@ interpolation:
 
 The interpolated reciprocal r loads at edge 0 of every update, computed from
 the Vin code that was held at edge 0 of the previous update. The factor f is
-then formed with the ``FF`` settings applied for the present update. f is
-16384 for the first update after reset, when no Vin code has been taken yet.
+then formed with the ``FF`` settings applied for the present update. The
+first update after reset has no previous update, and its f is 16384. From
+the second update on, r comes from the Vin code held at the previous edge 0,
+which is 0 (v acts as 64) if no Vin code had been taken by then.
 Table indexes 60 to 63 are never addressed.
 
 Outputs
@@ -1759,15 +1761,28 @@ ADC checks
      - ``WARN.RANGE``
 
 A check result (a cause or a warning) is raised in the clock after the
-edge that completes it. A timeout is complete at the edge that is
-``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired start is
-dropped, so a late code is ignored. A valid strobe in the same clock as its
+edge that completes it. The capture of a code is the edge that samples its
+valid strobe. The repetition, range and rail checks of a code are complete
+at the edge after its capture, as protection samples are judged, so their
+``WARN`` bit sets two edges after the capture. A timeout is complete at the
+edge that is ``ADC_CFG.TIMEOUT`` clocks after the start edge, and the expired
+start is dropped, so a late code is ignored. A start whose age is already
+above a lowered ``ADC_CFG.TIMEOUT`` expires at the next edge that samples no
+valid strobe of its converter, so a strobe sampled at the first edge that
+finds it expired still answers it. A valid strobe in the same clock as its
 start does not answer it.
+
+The cross-check of a frame is complete at the third edge after the later of
+its error and Vout captures. The frame counts only if the run state is
+REGULATE in the first and in the third clock after that capture. The check
+uses ``XCHK_TOL`` as it stands in the second clock and ``XCHK_COUNT`` as it
+stands in the third.
 
 The first sample after reset never counts as a repetition, each run of
 repeats gives one warning, and ``ADC_REPEAT`` = 0 turns the warning off. The
-cross-check count is cleared whenever the run state is not REGULATE, and a
-frame whose error or Vout conversion timed out is not checked. The tag counts
+warning of a run that is in progress when a new ``ADC_REPEAT`` lands is free.
+The cross-check count is cleared whenever the run state is not REGULATE, and
+a frame whose error or Vout conversion timed out is not checked. The tag counts
 (the consecutive count and every phase count) and the cross-check count
 restart after their cause is raised.
 
@@ -1863,7 +1878,8 @@ codes all come back with the tag of another phase is thereby caught within
 clearing the consecutive count. The starts that a sample answers or
 passes over leave at the edge that samples its valid strobe, and a start is
 charged at that edge too. ``WARN.TAG`` and the cause follow one clock after
-the clock in which the sample is reported, or would be if it were accepted.
+the clock in which the sample is reported, or would be if it were accepted,
+which is the clock after the edge that samples its valid strobe.
 A lost start raises no timeout. An uncharged start that is still
 outstanding when its timeout is complete times out as described above, and a
 charged one leaves at that edge with no cause.
@@ -2139,7 +2155,9 @@ A channel's period starts in the clock in which the counter equals its held
 offset, and ``pwm_o`` rises and ``pwm_en_o`` changes at the end of that clock.
 A channel takes a new offset only at its period start while ``pwm_en_o`` is
 high. While ``pwm_en_o`` is low it takes the offset input every clock, so its
-first period after activation starts at its own offset. An offset (held or
+first period after activation starts at its own offset. In such a clock the
+period start compares the counter with the offset input of that clock, and
+the held offset takes that input one clock later. An offset (held or
 input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
 MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
 counter starts at 0 in the next one.
@@ -2239,7 +2257,10 @@ clock, and V takes its result 16 clocks after the start. V is 0 until the
 first division ends.
 
 o_old is the channel's held offset and o_new its offset input in the clock of
-the drop (each at or above P acting as P - 1), Q = floor(2^16 / P) for the P
+the drop (each at or above P acting as P - 1), also for a kept channel whose
+``pwm_en_o`` is low in that clock. Such a channel takes its offset input every
+clock, so its period is not stretched, but the formula applies to it as
+written. Q = floor(2^16 / P) for the P
 that the counter holds in the clock of the drop, and D2 is the channel's duty
 word in the second clock after the drop. S scales the duty word of a
 stretched period of P + d clocks so that it still carries the phase current,
@@ -2677,7 +2698,10 @@ field below its minimum acts as the minimum.
        only when no healthy phase is left
    * - over-temperature
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
-       ``WARN.OT`` above ``OT.WARN``
+       ``WARN.OT`` when a sample is above ``OT.WARN`` and the previous one
+       was not. Each sample is compared once, with ``OT.WARN`` as it stands
+       at that sample, so lowering ``OT.WARN`` below a steady temperature
+       raises ``WARN.OT`` at the next sample
      - always
      - tri-state; latch or hiccup
    * - Vin UVLO
@@ -2711,8 +2735,11 @@ field below its minimum acts as the minimum.
 
 During an OVP discharge each phase whose latest current sample falls below
 -``OCP_NEG`` is tri-stated, and it is enabled again when its sample rises
-above -``OCP_NEG``/2. Once Vout falls below ``OV_END`` every phase is
-tri-stated until the fault is cleared.
+above -``OCP_NEG``/2. This negative-limit state follows the samples whether
+or not a discharge runs, so a discharge starts with a phase tri-stated if its
+last sample below -``OCP_NEG`` has not yet been followed by one above the
+re-enable level. Once Vout falls below ``OV_END`` every phase is tri-stated
+until the fault is cleared.
 
 A latched shutdown fault holds ``pwm_o`` low: the latch is set at the edge
 that sees the last qualifying sample, and ``pwm_o`` is low after the next
@@ -2743,10 +2770,12 @@ OFF to SOFT_START.
 
 Power good counts only Vout samples taken while the run state is REGULATE
 before and after the sampling edge. A difference equal to the window is
-inside it, a delay of 0 acts as 1, and the comparison uses the DAC code in
-the clock of the sample.
+inside it, a delay of 0 acts as 1, and the comparison uses the DAC code of
+the clock after the edge that samples the Vout strobe.
 
-The OVP discharge starts at the latch if Vout is at or above ``OV_END``. It
+The OVP discharge starts at the latch if Vout is at or above ``OV_END``. A
+shutdown fault other than ``FAULT.RETRY`` that latches at the same edge keeps
+it from starting, and every phase is then tri-stated. It
 ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
 end of a hiccup wait), or when another shutdown fault other than
 ``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
@@ -3283,8 +3312,9 @@ Live registers
      - 0
      - [0] ERR_REPEAT, [1] VOUT_REPEAT, [2] VIN_REPEAT, [3] IPH_REPEAT,
        [4] TEMP_REPEAT, [5] ERR_RAIL, [6] RANGE, [7] TAG, [8] OT, [9] UVLO,
-       [10] PHASE, [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK,
-       [15] TMR, [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR
+       [11] SCRUB, [12] VIOLATION, [13] REJECT, [14] ROLLBACK, [15] TMR,
+       [16] TRANSIENT, [17] HICCUP, [18] STATE, [19] CFG_ERR. Bit 10 is
+       reserved and reads 0
    * - 0x01C
      - IRQ_FAULT_EN
      - RW
@@ -3305,7 +3335,9 @@ Live registers
      - RO
      - 0
      - [0] ERR_TMO, [1] VOUT_TMO, [2] VIN_TMO, [3] IPH_TMO, [4] TEMP_TMO,
-       [5] TAG, [6] XCHECK; cleared when ``FAULT.ADC`` clears
+       [5] TAG, [6] XCHECK. A cause enters at the edge after the clock in
+       which it is raised, together with ``FAULT.ADC``. The register clears
+       at the edge after the one at which ``FAULT.ADC`` clears
    * - 0x030
      - ERR
      - RO
@@ -3340,7 +3372,8 @@ Live registers
      - DUTY
      - RO
      - 0
-     - [15:0] latest main command
+     - [15:0] latest main command, loaded at edge 7 (one clock after
+       ``pid_duty_s6``)
    * - 0x04C
      - REF
      - RO
@@ -3588,7 +3621,8 @@ clocks therefore counts once per clock.
    * - ``REJECTIONS``
      - a bound pair was rejected
    * - ``ROLLBACKS``
-     - the main integrator was rolled back
+     - a rollback that raised ``WARN.ROLLBACK`` (the rollback of a lock exit
+       is not counted)
    * - ``LOCKS``
      - the loop entered lock (``rpr_lock_evt`` together with ``rpr_lock``,
        so a persistent rejection outside lock is not counted)
@@ -3683,7 +3717,8 @@ commit. The reset value is that of the shadow set and of both active copies.
    * - 0x140
      - UVLO
      - 0x21C20190
-     - [9:0] OFF (8.0 V), [25:16] ON (9.0 V), [31:28] COUNT
+     - [9:0] OFF (8.0 V), [25:16] ON (9.0 V), [31:28] COUNT. OFF above ON
+       is not allowed, because both conditions would then hold on one sample
    * - 0x144
      - PGOOD
      - 0x68003C
@@ -5236,8 +5271,10 @@ over. A level condition starts an event only while it is armed (see below).
 The two level conditions exclude each other, and so do the two slope
 conditions. When a level condition and the slope condition of the other
 event hold together, the level condition decides, and it does so whether it
-is armed or not. The previous codes e[n-1] and e[n-2] are kept on every
-update, whatever the run state, and reset to 0.
+is armed or not. A level condition that is not armed therefore starts no
+event and still keeps the slope condition of the other event from starting
+one, so neither event starts. The previous codes e[n-1] and e[n-2] are kept
+on every update, whatever the run state, and reset to 0.
 
 Ramp allowance
 --------------
@@ -5580,7 +5617,10 @@ this order, which the reset values meet:
    * - rated load <= all-on ceiling < ``OCP.LIMIT``
      - 300 A <= 300 A < 400 A
 
-The phase current at the rated load, with its ripple, stays below
-``OCP_PHASE.CBC`` (37.5 A plus about 4 A with eight phases).
+On the matched plant with eight phases, settled at 300 A, the highest phase
+current is 42.8 to 44.0 A, below ``OCP_PHASE.CBC``. On the falling 300 to 5 A
+ramp of the same plant, with eight phases still active, one phase reaches up
+to 47.9 A (42.5 to 47.9 A over runs), so the cycle-by-cycle limit acts in
+normal operation there.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.
