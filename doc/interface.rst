@@ -2614,7 +2614,10 @@ Protection and sequencing
 
 The run-state sequencer and every fault latch are held in triplicated
 registers voted per bit. Enable is the synchronized ``en_pin_i`` ANDed with
-``CTRL.EN``.
+``CTRL.EN``, and the sequencer and the fault clears use it in the clock in
+which either input reaches it. ``STATUS.ENABLE`` is that enable registered
+once, so it follows a write of ``CTRL.EN`` and a change of the synchronized
+pin one clock after the sequencer does.
 
 Every ``FAULT`` bit except ``RPR`` is a shutdown bit, and while any shutdown
 bit is set the PWM is killed. OVP, UVP, OCP and OT are hiccup bits while their
