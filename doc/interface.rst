@@ -2262,9 +2262,10 @@ the drop (each at or above P acting as P - 1), also for a kept channel whose
 clock, so its period is not stretched, but the formula applies to it as
 written. Q = floor(2^16 / P) for the P
 that the counter holds in the clock of the drop, and D2 is the channel's duty
-word in the second clock after the drop. S scales the duty word of a
-stretched period of P + d clocks so that it still carries the phase current,
-and shrinks it for a shortened one. The share A does not depend on the
+word in the second clock after the drop. For a channel whose ``pwm_en_o`` is high in the
+clock of the drop, S scales the duty word of a stretched period of P + d
+clocks so that it still carries the phase current, and shrinks it for a
+shortened one. The share A does not depend on the
 length of the period, so the stretch multiplies the duty word alone.
 
 From the fourth clock after its period start, the raised period uses the
@@ -2703,8 +2704,9 @@ field below its minimum acts as the minimum.
      - temperature > ``OT.LIMIT`` for ``OT.COUNT`` samples (min 2);
        ``WARN.OT`` when a sample is above ``OT.WARN`` and the previous one
        was not. Each sample is compared once, with ``OT.WARN`` as it stands
-       at that sample, so lowering ``OT.WARN`` below a steady temperature
-       raises ``WARN.OT`` at the next sample
+       in the clock after its capture, so lowering ``OT.WARN`` below a
+       steady temperature raises ``WARN.OT`` at the next sample. The first
+       sample after reset counts as following one that was not above
      - always
      - tri-state; latch or hiccup
    * - Vin UVLO
@@ -2794,7 +2796,9 @@ Hiccup
 ------
 
 A hiccup bit trips by the same detection as in latch mode. Its ``FAULT`` bit
-sets, the PWM is killed and, for OVP, the low-side discharge starts. If
+sets, the PWM is killed and, for OVP, the low-side discharge starts unless
+another shutdown fault other than ``FAULT.RETRY`` latches at the same edge
+(see Detection timing). If
 ``HICCUP_COUNT`` is below ``HICCUP.RETRIES`` at the trip, the rail enters
 HICCUP. Otherwise ``FAULT.RETRY``, a latching bit, sets at the same edge and
 the rail latches in FAULT. A ``HICCUP.RETRIES`` of 0 therefore makes the
@@ -3340,7 +3344,8 @@ Live registers
      - [0] ERR_TMO, [1] VOUT_TMO, [2] VIN_TMO, [3] IPH_TMO, [4] TEMP_TMO,
        [5] TAG, [6] XCHECK. A cause enters at the edge after the clock in
        which it is raised, together with ``FAULT.ADC``. The register clears
-       at the edge after the one at which ``FAULT.ADC`` clears
+       at the edge after the one at which ``FAULT.ADC`` clears, and a cause
+       that enters at that edge is kept
    * - 0x030
      - ERR
      - RO
@@ -3498,7 +3503,7 @@ Telemetry
      - ROLLBACKS
      - RO
      - 0
-     - integrator rollbacks
+     - rollbacks that raised ``WARN.ROLLBACK``
    * - 0x0C8
      - LOCKS
      - RO
@@ -3624,8 +3629,9 @@ clocks therefore counts once per clock.
    * - ``REJECTIONS``
      - a bound pair was rejected
    * - ``ROLLBACKS``
-     - a rollback that raised ``WARN.ROLLBACK`` (the rollback of a lock exit
-       is not counted)
+     - ``rpr_rollback_evt``, a rollback that raised ``WARN.ROLLBACK``. The
+       rollback of a lock exit raises none and is not counted, unless a
+       state-error repair joins it
    * - ``LOCKS``
      - the loop entered lock (``rpr_lock_evt`` together with ``rpr_lock``,
        so a persistent rejection outside lock is not counted)
@@ -3721,7 +3727,9 @@ commit. The reset value is that of the shadow set and of both active copies.
      - UVLO
      - 0x21C20190
      - [9:0] OFF (8.0 V), [25:16] ON (9.0 V), [31:28] COUNT. OFF above ON
-       is not allowed, because both conditions would then hold on one sample
+       is not allowed, because both conditions would then hold on one
+       sample. The commit is not refused, and with Vin between the two the
+       UVLO state then changes after every ``UVLO.COUNT`` samples
    * - 0x144
      - PGOOD
      - 0x68003C
