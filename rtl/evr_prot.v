@@ -243,8 +243,8 @@ module evr_prot #(
   wire uvlo_d;
   wire [2:0] upd_q;
 
-  wire [PG_W:0] pg_q;
-  reg [PG_W:0] pg_d;
+  wire [PG_W+1:0] pg_q;
+  reg [PG_W+1:0] pg_d;
   wire pgood_q;
   wire [PG_W-1:0] pg_count_q;
 
@@ -453,16 +453,24 @@ module evr_prot #(
   );
 
   // power good counts in-window samples taken in regulation
+  localparam integer PG_REGULATE = PG_W + 1;
+
+  wire regulate_prev_q;
+
   assign pgood_q = pg_q[PG_W];
   assign pg_count_q = pg_q[PG_W-1:0];
+  assign regulate_prev_q = pg_q[PG_REGULATE];
 
+  // a sample is judged one edge after it was taken, so the run state of the clock
+  // before its sampling edge comes from a flop
   always @* begin
     pg_d = pg_q;
-    if ((run_q != EVR_RUN_REGULATE) || (run_d != EVR_RUN_REGULATE)) begin
-      pg_d = {(PG_W + 1) {1'b0}};
+    pg_d[PG_REGULATE] = regulating;
+    if (!regulate_prev_q || (run_q != EVR_RUN_REGULATE) || (run_d != EVR_RUN_REGULATE)) begin
+      pg_d[PG_W:0] = {(PG_W + 1) {1'b0}};
     end else if (vout_vld_i) begin
       if (!in_window) begin
-        pg_d = {(PG_W + 1) {1'b0}};
+        pg_d[PG_W:0] = {(PG_W + 1) {1'b0}};
       end else begin
         if (!(&pg_count_q)) begin
           pg_d[PG_W-1:0] = pg_count_q + 1'b1;
@@ -608,8 +616,8 @@ module evr_prot #(
   );
 
   evr_tmr_reg #(
-      .WIDTH(PG_W + 1),
-      .RESET_VALUE({(PG_W + 1) {1'b0}})
+      .WIDTH(PG_W + 2),
+      .RESET_VALUE({(PG_W + 2) {1'b0}})
   ) u_pgood (
       .clk(clk),
       .rst_n(rst_n),
