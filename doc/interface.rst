@@ -17,8 +17,10 @@ Clock and resets
 ================
 
 There is one clock, ``clk``, at 333.33 MHz (3.0 ns). The APB slave runs on it
-too. Every output is driven from a flip-flop, except ``pready``, ``pslverr``
-and ``prdata``, which are decoded in the access phase.
+too. Every output is driven from a flip-flop or from the per-bit majority of
+three flip-flops that load together (``pgood_o``, ``dac_code_o`` and
+``fault_n_o``), except ``pready``, ``pslverr`` and ``prdata``, which are
+decoded in the access phase.
 
 There are two asynchronous active-low resets.
 
@@ -242,7 +244,8 @@ transient engine.
      - out
      - 1
      - 1
-     - low while any bit of ``FAULT`` is set
+     - low while any bit of ``FAULT`` is set, changing at the edge at which
+       ``FAULT`` changes
 
 ADC interfaces
 --------------

@@ -62,6 +62,7 @@ module evr_prot #(
     prot_uvlo_o,
     prot_discharge_o,
     prot_fault_o,
+    prot_fault_n_o,
     prot_phase_fault_o,
     prot_fault_evt_o,
     prot_phase_fault_evt_o,
@@ -85,7 +86,7 @@ module evr_prot #(
   localparam integer STATUS_OT_ABOVE = WARN_W + 1;
   localparam integer STATUS_W = WARN_W + 2;
   localparam integer EVENT_W = EVR_FAULT_W + PHASES;
-  localparam integer TMR_NUM = 12;
+  localparam integer TMR_NUM = 13;
 
   input wire clk;
   input wire rst_n;
@@ -147,6 +148,7 @@ module evr_prot #(
   output wire prot_uvlo_o;
   output wire prot_discharge_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_o;
+  output wire prot_fault_n_o;
   output wire [PHASES-1:0] prot_phase_fault_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_evt_o;
   output wire [PHASES-1:0] prot_phase_fault_evt_o;
@@ -535,6 +537,7 @@ module evr_prot #(
   wire [FAULT_KEPT_W-1:0] fault_kept_d;
   wire [EVENT_KEPT_W-1:0] event_kept_q;
   wire [EVENT_KEPT_W-1:0] event_kept_d;
+  wire fault_n_q;
 
   generate
     if (HAS_RPR != 0) begin : g_rpr_bits
@@ -564,6 +567,19 @@ module evr_prot #(
       .d_i(fault_kept_d),
       .q_o(fault_kept_q),
       .mismatch_o(mismatch[1])
+  );
+
+  // the pin loads from the next fault state, so it changes at the same edge as FAULT
+  evr_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_fault_n (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(~(|fault_kept_d)),
+      .q_o(fault_n_q),
+      .mismatch_o(mismatch[12])
   );
 
   evr_tmr_reg #(
@@ -699,6 +715,7 @@ module evr_prot #(
   assign prot_uvlo_o = uvlo_q;
   assign prot_discharge_o = discharging_q;
   assign prot_fault_o = fault_q;
+  assign prot_fault_n_o = fault_n_q;
   assign prot_phase_fault_o = phase_fault_q;
   assign prot_warn_o = status_q[WARN_W-1:0];
   assign prot_fault_evt_o = event_q[EVR_FAULT_W-1:0];

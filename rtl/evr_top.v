@@ -330,6 +330,7 @@ module evr_top #(
   wire prot_uvlo;
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
+  wire prot_fault_n;
   wire [N-1:0] prot_phase_fault;
   wire [EVR_FAULT_W-1:0] prot_fault_evt;
   wire [N-1:0] prot_phase_fault_evt;
@@ -902,6 +903,7 @@ module evr_top #(
       .prot_uvlo_o(prot_uvlo),
       .prot_discharge_o(prot_discharge),
       .prot_fault_o(prot_fault),
+      .prot_fault_n_o(prot_fault_n),
       .prot_phase_fault_o(prot_phase_fault),
       .prot_fault_evt_o(prot_fault_evt),
       .prot_phase_fault_evt_o(prot_phase_fault_evt),
@@ -968,6 +970,6 @@ module evr_top #(
   );
 
   assign pgood_o = prot_pgood;
-  assign fault_n_o = ~(|prot_fault);
+  assign fault_n_o = prot_fault_n;
 
 endmodule

@@ -16,6 +16,7 @@ module evr_prot_chk #(
     input wire              prot_uvlo_o,
     input wire              prot_discharge_o,
     input wire [      10:0] prot_fault_o,
+    input wire              prot_fault_n_o,
     input wire [PHASES-1:0] prot_phase_fault_o,
     input wire              uvlo_warn,
     input wire              upd_i,
@@ -49,6 +50,10 @@ module evr_prot_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) shutdown |-> prot_kill_o);
   a_kill_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) prot_kill_o |-> shutdown);
+
+  // the fault pin agrees with FAULT in every clock
+  a_fault_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) prot_fault_n_o == !(|prot_fault_o));
 
   // no running state while a shutdown fault is latched
   a_no_run_on_fault :
@@ -204,6 +209,7 @@ bind evr_prot evr_prot_chk #(
     .prot_uvlo_o(prot_uvlo_o),
     .prot_discharge_o(prot_discharge_o),
     .prot_fault_o(prot_fault_o),
+    .prot_fault_n_o(prot_fault_n_o),
     .prot_phase_fault_o(prot_phase_fault_o),
     .uvlo_warn(prot_warn_o[1]),
     .upd_i(upd_i),
