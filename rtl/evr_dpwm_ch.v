@@ -37,6 +37,7 @@ module evr_dpwm_ch (
   `include "evr_formats.vh"
 
   localparam integer HIGH_W = EVR_COARSE_W + 1;
+  localparam [HIGH_W-1:0] HIGH_MAX = {HIGH_W{1'b1}};
   // signed offset bounds reach below zero and up to twice the largest period
   localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
@@ -293,7 +294,8 @@ module evr_dpwm_ch (
 
   // trailing edge, decided one clock ahead so that fine_o is ready in the last high clock
   // a fired pulse ends only on the current limit, and once all-on is over it ends at min-on
-  assign high_next = high_count_q + 1'b1;
+  // the high count saturates, because a fired pulse can outlast it and must still meet min-on
+  assign high_next = (high_count_q == HIGH_MAX) ? HIGH_MAX : high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
   assign end_request = fired ? bal_end_i : (reached | at_limit | cut | fired_pulse_q);
   assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q;

@@ -32,6 +32,7 @@ module evr_dpwm_ch_chk #(
   localparam integer HIGH_W = MINTIME_W + 2;
   localparam integer LOW_W = MINTIME_W + 1;
   localparam logic [LOW_W-1:0] LOW_MAX = '1;
+  localparam logic [HIGH_W-1:0] HIGH_MAX = '1;
 
   logic [HIGH_W-1:0] high_run_q;
   logic [ LOW_W-1:0] low_run_q;
@@ -87,7 +88,7 @@ module evr_dpwm_ch_chk #(
       dmax_prev_q     <= '0;
       fine_prev_q     <= '0;
     end else begin
-      high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
+      high_run_q      <= pwm_o ? ((high_run_q == HIGH_MAX) ? HIGH_MAX : high_run_q + 1'b1) : '0;
       low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
       pwm_prev_q      <= pwm_o;
       stop_seen_q     <= pwm_o & (stop_seen_q | soft_off);
@@ -114,7 +115,7 @@ module evr_dpwm_ch_chk #(
   assign phase_off = (fault_i | ~installed_i) & ~kill_i;
   assign soft_off = ~switch_i | bal_off_i | alloff_i;
   assign cut = soft_off | stop_seen_q | bal_end_i;
-  assign cut_due = cut & pwm_o & (high_run_q + HIGH_W'(2) >= HIGH_W'(min_on_i));
+  assign cut_due = cut & pwm_o & ({1'b0, high_run_q} + (HIGH_W + 1)'(2) >= (HIGH_W + 1)'(min_on_i));
 
   // all-on fires a channel that nothing has stopped since its last period start
   assign hard = kill_i | fault_i | ~installed_i;
