@@ -250,7 +250,7 @@ module evr_dpwm_ch (
   // the trailing-edge path
   // the share is added to the stretch only in the raised word, to keep it out of the product
   assign boost_wait = (boost_i | boost_wait_q) & ~cancel_i;
-  assign boost = boost_q & ~start & ~(|started_q);
+  assign boost = boost_q & ~start & ~(|started_q) & ~cancel_i;
   assign shift = $signed({2'b00, offset_in_live_q}) - $signed({2'b00, offset_live_q});
   assign span = shift_q * $signed({1'b0, recip_i});
   assign product = $signed({1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]}) * fraction_q;

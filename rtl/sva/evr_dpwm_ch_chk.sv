@@ -144,13 +144,13 @@ module evr_dpwm_ch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
 
   // the drop share raises only the first period that starts after a drop, not in its first
-  // four clocks, and not past a rise of the count
+  // four clocks, and not in or past the clock of a rise of the count
   a_share_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boost |-> raised_q && !start && start_prev_q == 3'b000);
+      boost |-> raised_q && !cancel_i && !start && start_prev_q == 3'b000);
   a_share_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raised_q && !start && start_prev_q == 3'b000 |-> boost);
+      raised_q && !cancel_i && !start && start_prev_q == 3'b000 |-> boost);
 
   // a raised on-time stays within the larger of the duty word and DMAX
   assign cap = (duty_i > dmax_prev_q) ? duty_i : dmax_prev_q;
