@@ -187,6 +187,11 @@ Configuration
      - evr_pid, evr_rpr
      - the values that the next edge 0 loads, registered, valid while
        ``regs_recompute`` is high
+   * - ``regs_installed_next``
+     - N
+     - evr_dpwm
+     - the ``PHASE_CFG.INSTALLED`` bits that the applied register holds
+       after the next edge, taken from the D side of its voted copies
    * - ``regs_cfg_fault``
      - 1
      - evr_prot
@@ -337,6 +342,11 @@ Protection and telemetry
      - Width
      - To
      - Meaning
+   * - ``prot_kill_next``, ``prot_phase_fault_next``
+     - 1, N
+     - evr_dpwm
+     - the kill and the ``PHASE_FAULT`` bits as they will be after the next
+       edge, from the D side of the fault and phase-fault registers
    * - ``prot_fault_evt``, ``prot_phase_fault_evt``
      - 11, N
      - evr_tlm
@@ -774,9 +784,11 @@ evr_prot counts consecutive out-of-limit samples for each fault and latches
 the fault in triplicated registers, which in the minimal build leave out the
 two shadow fault bits. A latched shutdown fault drives the kill
 input of the PWM combinationally from the voted latches, so the PWM goes low
-at the next edge. UVP, over-temperature and UVLO need at least two samples,
-so an upset in an applied limit register, which lasts one update, cannot trip
-them. The applied words of OVP, total and phase OCP and the ADC checks are
+at the next edge. The PWM also reads the kill, the phase faults and the
+installed bits that the next edge will latch, so a pulse that one of them
+ends gets fine code 0 at the edge that starts its last high clock. UVP,
+over-temperature and UVLO need at least two samples, so an upset in an
+applied limit register, which lasts one update, cannot trip them. The applied words of OVP, total and phase OCP and the ADC checks are
 voted in ``evr_regs_cfg``. During an OVP discharge the low sides stay on,
 each phase is tri-stated while its current is below the negative limit, and
 the discharge ends at ``OV_END``.

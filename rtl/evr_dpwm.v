@@ -17,8 +17,11 @@ module evr_dpwm #(
     phase_offset_i,
     switch_i,
     kill_i,
+    kill_next_i,
     lowside_i,
     phase_fault_i,
+    phase_fault_next_i,
+    installed_next_i,
     bal_end_i,
     bal_off_i,
     tre_allon_i,
@@ -84,8 +87,11 @@ module evr_dpwm #(
   input wire [PHASES*EVR_COARSE_W-1:0] phase_offset_i;
   input wire switch_i;
   input wire kill_i;
+  input wire kill_next_i;
   input wire [PHASES-1:0] lowside_i;
   input wire [PHASES-1:0] phase_fault_i;
+  input wire [PHASES-1:0] phase_fault_next_i;
+  input wire [PHASES-1:0] installed_next_i;
   input wire [PHASES-1:0] bal_end_i;
   input wire [PHASES-1:0] bal_off_i;
   input wire tre_allon_i;
@@ -434,6 +440,9 @@ module evr_dpwm #(
           .fault_i(phase_fault_i[k]),
           .switch_i(switch_i),
           .kill_i(kill_i),
+          .kill_next_i(kill_next_i),
+          .fault_next_i(phase_fault_next_i[k]),
+          .installed_next_i(installed_next_i[k]),
           .lowside_i(lowside_i[k]),
           .bal_end_i(bal_end_i[k]),
           .bal_off_i(bal_off_i[k]),

@@ -24,6 +24,9 @@ module evr_dpwm_ch (
     fault_i,
     switch_i,
     kill_i,
+    kill_next_i,
+    fault_next_i,
+    installed_next_i,
     lowside_i,
     bal_end_i,
     bal_off_i,
@@ -84,6 +87,9 @@ module evr_dpwm_ch (
   input wire fault_i;
   input wire switch_i;
   input wire kill_i;
+  input wire kill_next_i;
+  input wire fault_next_i;
+  input wire installed_next_i;
   input wire lowside_i;
   input wire bal_end_i;
   input wire bal_off_i;
@@ -178,6 +184,7 @@ module evr_dpwm_ch (
   wire last_next;
   wire [EVR_FINE_W-1:0] end_fine;
   wire stop_hard;
+  wire stop_next;
   wire go;
   wire held_off;
   wire fired;
@@ -298,8 +305,11 @@ module evr_dpwm_ch (
   assign high_next = (high_count_q == HIGH_MAX) ? HIGH_MAX : high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
   assign end_request = fired ? bal_end_i : (reached | at_limit | cut | fired_pulse_q);
-  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
-  assign last_next = min_on_met & end_request;
+  // a kill, phase fault or removed phase that the next edge latches makes the clock that edge
+  // starts the last high clock, with fine code 0
+  assign stop_next = kill_next_i | fault_next_i | ~installed_next_i;
+  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q & ~stop_next;
+  assign last_next = stop_next | (min_on_met & end_request);
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
   // leading edge
@@ -320,8 +330,7 @@ module evr_dpwm_ch (
   // a period start under all-on requests no rise of its own
   assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
-  // a pulse that the kill ends keeps the stage enabled for one clock, so the delay cell can
-  // still stretch its falling edge
+  // a pulse that the kill ends keeps the stage enabled for one clock, as after any falling edge
   assign enable_next = kill_i ? (lowside_i | pwm_q) :
       (~stop_hard & (active_next | pwm_next | pwm_q | fired));
   assign low_count_next = pwm_next ? {LOW_W{1'b0}} :

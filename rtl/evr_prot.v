@@ -56,6 +56,7 @@ module evr_prot #(
     prot_regulate_o,
     prot_switch_o,
     prot_kill_o,
+    prot_kill_next_o,
     prot_lowside_o,
     prot_pgood_o,
     prot_enable_o,
@@ -63,6 +64,7 @@ module evr_prot #(
     prot_discharge_o,
     prot_fault_o,
     prot_phase_fault_o,
+    prot_phase_fault_next_o,
     prot_fault_evt_o,
     prot_phase_fault_evt_o,
     prot_hiccup_count_o,
@@ -141,6 +143,7 @@ module evr_prot #(
   output wire prot_regulate_o;
   output wire prot_switch_o;
   output wire prot_kill_o;
+  output wire prot_kill_next_o;
   output wire [PHASES-1:0] prot_lowside_o;
   output wire prot_pgood_o;
   output wire prot_enable_o;
@@ -148,6 +151,7 @@ module evr_prot #(
   output wire prot_discharge_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_o;
   output wire [PHASES-1:0] prot_phase_fault_o;
+  output wire [PHASES-1:0] prot_phase_fault_next_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_evt_o;
   output wire [PHASES-1:0] prot_phase_fault_evt_o;
   output wire [EVR_COUNT_W-1:0] prot_hiccup_count_o;
@@ -227,6 +231,7 @@ module evr_prot #(
 
   wire [EVR_FAULT_W-1:0] fault_q;
   wire [EVR_FAULT_W-1:0] fault_d;
+  wire [EVR_FAULT_W-1:0] fault_next;
   reg [EVR_FAULT_W-1:0] fault_cause;
   wire [EVR_FAULT_W-1:0] fault_event;
   wire [EVR_FAULT_W-1:0] fault_clr;
@@ -532,12 +537,16 @@ module evr_prot #(
     if (HAS_RPR != 0) begin : g_rpr_bits
       assign fault_kept_d = fault_d;
       assign fault_q = fault_kept_q;
+      assign fault_next = fault_kept_d;
       assign event_kept_d = event_d;
       assign event_q = event_kept_q;
     end else begin : g_no_rpr_bits
       assign fault_kept_d = {fault_d[EVR_FAULT_W-1:RPR_HIGH+1], fault_d[RPR_LOW-1:0]};
       assign fault_q = {
         fault_kept_q[FAULT_KEPT_W-1:RPR_LOW], {RPR_BITS{1'b0}}, fault_kept_q[RPR_LOW-1:0]
+      };
+      assign fault_next = {
+        fault_kept_d[FAULT_KEPT_W-1:RPR_LOW], {RPR_BITS{1'b0}}, fault_kept_d[RPR_LOW-1:0]
       };
       assign event_kept_d = {event_d[EVENT_W-1:RPR_HIGH+1], event_d[RPR_LOW-1:0]};
       assign event_q = {
@@ -685,6 +694,8 @@ module evr_prot #(
   assign prot_switch_o = switching_q;
   assign prot_regulate_o = regulate_q;
   assign prot_kill_o = shutdown_q;
+  // the kill and phase faults that the next edge latches, for the fine code of a pulse they end
+  assign prot_kill_next_o = |(fault_next & SHUTDOWN_MASK);
   assign prot_lowside_o = {N{discharging_q}} & lowside_ok_q & phase_mask_i;
   assign prot_pgood_o = pgood_q;
   assign prot_enable_o = status_q[STATUS_ENABLE];
@@ -692,6 +703,7 @@ module evr_prot #(
   assign prot_discharge_o = discharging_q;
   assign prot_fault_o = fault_q;
   assign prot_phase_fault_o = phase_fault_q;
+  assign prot_phase_fault_next_o = phase_fault_d;
   assign prot_warn_o = status_q[WARN_W-1:0];
   assign prot_fault_evt_o = event_q[EVR_FAULT_W-1:0];
   assign prot_phase_fault_evt_o = event_q[EVENT_W-1:EVR_FAULT_W];

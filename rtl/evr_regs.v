@@ -54,6 +54,7 @@ module evr_regs #(
     regs_en_o,
     regs_fault_clr_o,
     regs_phase_fault_clr_o,
+    regs_installed_next_o,
     regs_commit_o,
     regs_cfg_fault_o,
     regs_scrub_repair_o,
@@ -169,6 +170,7 @@ module evr_regs #(
   `include "evr_sig.vh"
 
   // field widths that the include does not name
+  localparam integer INSTALLED_W = EVR_PHASE_CFG_MANAGE_LSB - EVR_PHASE_CFG_INSTALLED_LSB;
   localparam integer PROT_WARN_W = 3;
   localparam integer HICCUP_COUNT_W = EVR_HICCUP_COUNT_W;
   localparam integer HICCUP_RETRIES_W = EVR_HICCUP_RETRIES_W;
@@ -259,6 +261,7 @@ module evr_regs #(
   output wire regs_en_o;
   output wire [EVR_FAULT_W-1:0] regs_fault_clr_o;
   output wire [PHASES-1:0] regs_phase_fault_clr_o;
+  output wire [PHASES-1:0] regs_installed_next_o;
   output reg regs_commit_o;
   output wire regs_cfg_fault_o;
   output wire regs_scrub_repair_o;
@@ -506,6 +509,7 @@ module evr_regs #(
   wire scrub_jump;
   wire [SET_INDEX_W-1:0] scrub_jump_set;
   wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global;
+  wire [INSTALLED_W-1:0] installed_next;
   wire [SET_BITS-1:0] applied_bank;
   wire [SET_BITS-1:0] next_bank;
 
@@ -540,6 +544,7 @@ module evr_regs #(
       .copy_b_o(copy_b),
       .sig_o(signatures),
       .applied_global_o(applied_global),
+      .installed_next_o(installed_next),
       .applied_bank_o(applied_bank),
       .next_bank_o(next_bank),
       .recompute_o(regs_recompute_o),
@@ -573,6 +578,7 @@ module evr_regs #(
   // a landing at the edge of a rewrite drops it
   assign regs_scrub_repair_o = scrub_repair && !commit_land;
   assign regs_cfg_fault_o = scrub_fault && !commit_land;
+  assign regs_installed_next_o = installed_next[PHASES-1:0];
 
   // status, warnings and interrupt
   evr_regs_status #(

@@ -29,6 +29,7 @@ module evr_regs_cfg #(
     copy_b_o,
     sig_o,
     applied_global_o,
+    installed_next_o,
     applied_bank_o,
     next_bank_o,
     recompute_o,
@@ -117,6 +118,7 @@ module evr_regs_cfg #(
   output wire [PASS_WORDS*EVR_DATA_W-1:0] copy_b_o;
   output wire [EVR_SIG_SETS*EVR_SIG_W-1:0] sig_o;
   output wire [GLOBAL_WORDS*EVR_DATA_W-1:0] applied_global_o;
+  output wire [INSTALLED_W-1:0] installed_next_o;
   output wire [SET_BITS-1:0] applied_bank_o;
   output wire [SET_BITS-1:0] next_bank_o;
   output wire recompute_o;
@@ -303,6 +305,12 @@ module evr_regs_cfg #(
         );
 
         assign applied_q = unpack_bits({{(EVR_DATA_W - STORED) {1'b0}}, voted}, MASK);
+
+        // installed bits at the next edge, for the PWM
+        if (global_addr(g) == EVR_PHASE_CFG_ADDR) begin : g_installed
+          assign installed_next_o = load ? copy_a[EVR_PHASE_CFG_INSTALLED_LSB+:INSTALLED_W] :
+              applied_q[EVR_PHASE_CFG_INSTALLED_LSB+:INSTALLED_W];
+        end
       end else begin : g_single
         reg [EVR_DATA_W-1:0] single_q;
 

@@ -235,6 +235,7 @@ module evr_top #(
   wire regs_en;
   wire [EVR_FAULT_W-1:0] regs_fault_clr;
   wire [N-1:0] regs_phase_fault_clr;
+  wire [N-1:0] regs_installed_next;
   wire regs_commit;
   wire regs_cfg_fault;
   wire regs_scrub_repair;
@@ -324,6 +325,7 @@ module evr_top #(
   wire prot_regulate;
   wire prot_switch;
   wire prot_kill;
+  wire prot_kill_next;
   wire [N-1:0] prot_lowside;
   wire prot_pgood;
   wire prot_enable;
@@ -331,6 +333,7 @@ module evr_top #(
   wire prot_discharge;
   wire [EVR_FAULT_W-1:0] prot_fault;
   wire [N-1:0] prot_phase_fault;
+  wire [N-1:0] prot_phase_fault_next;
   wire [EVR_FAULT_W-1:0] prot_fault_evt;
   wire [N-1:0] prot_phase_fault_evt;
   wire [EVR_HICCUP_COUNT_W-1:0] prot_hiccup_count;
@@ -407,6 +410,7 @@ module evr_top #(
       .regs_en_o(regs_en),
       .regs_fault_clr_o(regs_fault_clr),
       .regs_phase_fault_clr_o(regs_phase_fault_clr),
+      .regs_installed_next_o(regs_installed_next),
       .regs_commit_o(regs_commit),
       .regs_cfg_fault_o(regs_cfg_fault),
       .regs_scrub_repair_o(regs_scrub_repair),
@@ -896,6 +900,7 @@ module evr_top #(
       .prot_regulate_o(prot_regulate),
       .prot_switch_o(prot_switch),
       .prot_kill_o(prot_kill),
+      .prot_kill_next_o(prot_kill_next),
       .prot_lowside_o(prot_lowside),
       .prot_pgood_o(prot_pgood),
       .prot_enable_o(prot_enable),
@@ -903,6 +908,7 @@ module evr_top #(
       .prot_discharge_o(prot_discharge),
       .prot_fault_o(prot_fault),
       .prot_phase_fault_o(prot_phase_fault),
+      .prot_phase_fault_next_o(prot_phase_fault_next),
       .prot_fault_evt_o(prot_fault_evt),
       .prot_phase_fault_evt_o(prot_phase_fault_evt),
       .prot_hiccup_count_o(prot_hiccup_count),
@@ -929,8 +935,11 @@ module evr_top #(
       .phase_offset_i(phmgr_offset),
       .switch_i(prot_switch),
       .kill_i(prot_kill),
+      .kill_next_i(prot_kill_next),
       .lowside_i(prot_lowside),
       .phase_fault_i(prot_phase_fault),
+      .phase_fault_next_i(prot_phase_fault_next),
+      .installed_next_i(regs_installed_next),
       .bal_end_i(bal_end),
       .bal_off_i(bal_off),
       .tre_allon_i(tre_allon),

@@ -10,6 +10,9 @@ module evr_dpwm_ch_chk #(
     input wire                 pwm_o,
     input wire                 pwm_en_o,
     input wire                 kill_i,
+    input wire                 kill_next_i,
+    input wire                 fault_next_i,
+    input wire                 installed_next_i,
     input wire                 lowside_i,
     input wire                 fault_i,
     input wire                 installed_i,
@@ -64,6 +67,8 @@ module evr_dpwm_ch_chk #(
   logic [DUTY_W-1:0] dmax_prev_q;
   logic [       4:0] fine_prev_q;
   logic [DUTY_W-1:0] cap;
+  logic [       2:0] stops;
+  logic [       2:0] stops_next;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -168,6 +173,15 @@ module evr_dpwm_ch_chk #(
   a_kill_enable :
   assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(kill_enable));
 
+  // the next-edge values of the hard stops, and fine code 0 in a pulse's last high clock that
+  // they make
+  assign stops = {kill_i, fault_i, installed_i};
+  assign stops_next = {kill_next_i, fault_next_i, installed_next_i};
+  a_hard_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> stops == $past(stops_next));
+  a_hard_end_fine :
+  assert property (@(posedge clk) disable iff (!rst_n) pwm_o && hard |-> fine_o == '0);
+
   // faulted or missing phase, all-on included
   a_phase_off :
   assert property (@(posedge clk) disable iff (!rst_n) phase_off |=> !pwm_o && !pwm_en_o);
@@ -213,6 +227,9 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .pwm_o(pwm_o),
     .pwm_en_o(pwm_en_o),
     .kill_i(kill_i),
+    .kill_next_i(kill_next_i),
+    .fault_next_i(fault_next_i),
+    .installed_next_i(installed_next_i),
     .lowside_i(lowside_i),
     .fault_i(fault_i),
     .installed_i(installed_i),

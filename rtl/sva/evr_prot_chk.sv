@@ -11,12 +11,14 @@ module evr_prot_chk #(
     input wire              prot_regulate_o,
     input wire              prot_switch_o,
     input wire              prot_kill_o,
+    input wire              prot_kill_next_o,
     input wire [PHASES-1:0] prot_lowside_o,
     input wire              prot_pgood_o,
     input wire              prot_uvlo_o,
     input wire              prot_discharge_o,
     input wire [      10:0] prot_fault_o,
     input wire [PHASES-1:0] prot_phase_fault_o,
+    input wire [PHASES-1:0] prot_phase_fault_next_o,
     input wire              uvlo_warn,
     input wire              upd_i,
     input wire [      10:0] fault_event,
@@ -49,6 +51,16 @@ module evr_prot_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) shutdown |-> prot_kill_o);
   a_kill_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) prot_kill_o |-> shutdown);
+
+  // the values handed to the pwm ahead of the kill and the phase faults
+  a_kill_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> prot_kill_o == $past(
+      prot_kill_next_o
+  ));
+  a_phase_fault_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> prot_phase_fault_o == $past(
+      prot_phase_fault_next_o
+  ));
 
   // no running state while a shutdown fault is latched
   a_no_run_on_fault :
@@ -199,12 +211,14 @@ bind evr_prot evr_prot_chk #(
     .prot_regulate_o(prot_regulate_o),
     .prot_switch_o(prot_switch_o),
     .prot_kill_o(prot_kill_o),
+    .prot_kill_next_o(prot_kill_next_o),
     .prot_lowside_o(prot_lowside_o),
     .prot_pgood_o(prot_pgood_o),
     .prot_uvlo_o(prot_uvlo_o),
     .prot_discharge_o(prot_discharge_o),
     .prot_fault_o(prot_fault_o),
     .prot_phase_fault_o(prot_phase_fault_o),
+    .prot_phase_fault_next_o(prot_phase_fault_next_o),
     .uvlo_warn(prot_warn_o[1]),
     .upd_i(upd_i),
     .fault_event(fault_event),

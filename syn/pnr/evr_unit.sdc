@@ -22,7 +22,10 @@ set pin_groups {
 # wire, and the receiver gets the rest. Every other unit port that is not a
 # pin arrives at half the period. The update strobe and the override flag are
 # passed on combinationally into the configuration fault, the scrub repair
-# and the hand-back, so they arrive early and those three late.
+# and the hand-back, so they arrive early and those three late. The next-edge
+# values of the kill, the phase faults and the installed bits are taken from
+# the D side of their registers and end in a few gates before the fine-code
+# flops of the PWM, so they arrive last.
 set default_share 0.50
 set net_groups {
   0.20 {
@@ -50,6 +53,8 @@ set net_groups {
   }
   0.35 {adc_upd_o upd_i adc_upd_i tre_active_o tre_active_i}
   0.65 {regs_cfg_fault_o regs_cfg_fault_i regs_scrub_repair_o scrub_repair_i tre_handback_o tre_handback_i}
+  0.80 {prot_kill_next_o prot_phase_fault_next_o regs_installed_next_o kill_next_i phase_fault_next_i
+        installed_next_i}
 }
 
 set min_share 0.05

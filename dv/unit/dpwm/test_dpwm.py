@@ -1,3 +1,4 @@
+import dataclasses
 import os
 import random
 
@@ -69,9 +70,16 @@ class MeasuredPulse:
         self.fine = None
 
 
+HARD_FIELDS = ("kill", "lowside", "fault", "installed")
+
+
 class Bench:
     """Drives evr_dpwm on the falling edge, compares every output with the
-    model each clock and keeps the pulses seen at the pins."""
+    model each clock and keeps the pulses seen at the pins.
+
+    The kill, the low-side pattern, the phase faults and the installed bits
+    that a stimulus sets reach the unit and the model one clock later, because
+    the unit also takes the kill, fault and installed values of the next clock."""
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -94,6 +102,7 @@ class Bench:
             bal_end=[False] * PHASES,
             bal_off=[False] * PHASES,
         )
+        self.hard = self.hard_values()
         self.driven = {}
         self.pulses = [[] for _ in range(PHASES)]
         self.open_pulse = [None] * PHASES
@@ -103,8 +112,16 @@ class Bench:
         self.trace = []
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
 
-    def drive(self):
-        inp = self.inputs
+    def hard_values(self):
+        return {name: getattr(self.inputs, name) if name == "kill" else list(getattr(self.inputs, name))
+                for name in HARD_FIELDS}
+
+    def applied(self):
+        """The inputs of this clock, with the hard stops set one clock earlier."""
+        return dataclasses.replace(self.inputs, **self.hard)
+
+    def drive(self, planned):
+        inp = self.applied()
         values = {
             "cmd_duty_i": pack(inp.duty, DUTY_BITS),
             "cmd_vld_i": int(inp.load),
@@ -116,8 +133,11 @@ class Bench:
             "phase_offset_i": pack(inp.offset, COARSE_BITS),
             "switch_i": int(inp.switch),
             "kill_i": int(inp.kill),
+            "kill_next_i": int(planned["kill"]),
             "lowside_i": pack(inp.lowside, 1),
             "phase_fault_i": pack(inp.fault, 1),
+            "phase_fault_next_i": pack(planned["fault"], 1),
+            "installed_next_i": pack(planned["installed"], 1),
             "bal_end_i": pack(inp.bal_end, 1),
             "bal_off_i": pack(inp.bal_off, 1),
             "tre_allon_i": int(inp.allon),
@@ -184,8 +204,10 @@ class Bench:
         self.compare()
         if stimulus is not None:
             stimulus(self)
-        self.drive()
-        self.model.step(self.inputs)
+        planned = self.hard_values()
+        self.drive(planned)
+        self.model.step(self.applied())
+        self.hard = planned
         self.inputs.load = False
         self.time += 1
         await FallingEdge(self.dut.clk)
@@ -200,7 +222,8 @@ class Bench:
         await Timer(1, unit="ps")
         for name in ("pwm_o", "pwm_en_o", "fine_o", "dpwm_load_o"):
             assert read(getattr(self.dut, name)) == 0, f"{name} not cleared by reset"
-        self.drive()
+        self.hard = self.hard_values()
+        self.drive(self.hard)
         for _ in range(clocks):
             await FallingEdge(self.dut.clk)
             for name in ("pwm_o", "pwm_en_o", "fine_o", "dpwm_load_o"):
@@ -215,7 +238,8 @@ class Bench:
 
     async def start(self, clocks=3):
         self.dut.rst_n.value = 0
-        self.drive()
+        self.hard = self.hard_values()
+        self.drive(self.hard)
         await Timer(1, unit="ns")
         await self.reset(clocks)
 
@@ -533,10 +557,16 @@ async def test_kill_enable_after_pulse(dut):
     findings = []
     for into in (1, 2, 20, coarse - 2):
         limit = bench.time + 2 * period
-        while not (bench.open_pulse[0] is not None and bench.open_pulse[0].rise + into == bench.time):
+        # the kill is set a clock ahead of the one into the pulse that it reaches, and the
+        # model tells a rise in the clock about to be compared
+        while True:
+            pulse = bench.open_pulse[0]
+            rise = pulse.rise if pulse is not None else bench.time if bench.model.pwm(0) else None
+            if rise is not None and rise + into == bench.time + 1:
+                break
             assert bench.time < limit, f"no pulse of channel 0 reached {into} clocks"
             await bench.clock()
-        kill = bench.time
+        kill = bench.time + 1
         bench.inputs.kill = True
         await bench.run(3)
         bench.inputs.kill = False
@@ -1181,11 +1211,13 @@ async def test_allon_stopped(dut):
     begin = bench.time
     causes = []
 
+    # the fault and the kill are set a clock ahead, so they reach the unit in clocks 100 to 104
+    # and 700 to 702
     def stimulus(b):
         t = b.time - begin
-        b.inputs.fault[fault_phase] = 100 <= t < 105
+        b.inputs.fault[fault_phase] = 99 <= t < 104
         b.inputs.bal_off[off_phase] = 180 <= t < 186
-        b.inputs.kill = 700 <= t < 703
+        b.inputs.kill = 699 <= t < 702
 
     bench.inputs.allon = True
     await bench.run(3 * period, stimulus)
