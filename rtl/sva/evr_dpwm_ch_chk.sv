@@ -10,6 +10,9 @@ module evr_dpwm_ch_chk #(
     input wire                 pwm_o,
     input wire                 pwm_en_o,
     input wire                 kill_i,
+    input wire                 kill_next_i,
+    input wire                 fault_next_i,
+    input wire                 installed_next_i,
     input wire                 lowside_i,
     input wire                 fault_i,
     input wire                 installed_i,
@@ -32,6 +35,7 @@ module evr_dpwm_ch_chk #(
   localparam integer HIGH_W = MINTIME_W + 2;
   localparam integer LOW_W = MINTIME_W + 1;
   localparam logic [LOW_W-1:0] LOW_MAX = '1;
+  localparam logic [HIGH_W-1:0] HIGH_MAX = '1;
 
   logic [HIGH_W-1:0] high_run_q;
   logic [ LOW_W-1:0] low_run_q;
@@ -63,6 +67,8 @@ module evr_dpwm_ch_chk #(
   logic [DUTY_W-1:0] dmax_prev_q;
   logic [       4:0] fine_prev_q;
   logic [DUTY_W-1:0] cap;
+  logic [       2:0] stops;
+  logic [       2:0] stops_next;
 
   // own run lengths up to the previous clock, and the limits that were applied
   always @(posedge clk or negedge rst_n) begin
@@ -87,7 +93,7 @@ module evr_dpwm_ch_chk #(
       dmax_prev_q     <= '0;
       fine_prev_q     <= '0;
     end else begin
-      high_run_q      <= pwm_o ? high_run_q + 1'b1 : '0;
+      high_run_q      <= pwm_o ? ((high_run_q == HIGH_MAX) ? HIGH_MAX : high_run_q + 1'b1) : '0;
       low_run_q       <= pwm_o ? '0 : (low_run_q == LOW_MAX) ? LOW_MAX : low_run_q + 1'b1;
       pwm_prev_q      <= pwm_o;
       stop_seen_q     <= pwm_o & (stop_seen_q | soft_off);
@@ -114,7 +120,7 @@ module evr_dpwm_ch_chk #(
   assign phase_off = (fault_i | ~installed_i) & ~kill_i;
   assign soft_off = ~switch_i | bal_off_i | alloff_i;
   assign cut = soft_off | stop_seen_q | bal_end_i;
-  assign cut_due = cut & pwm_o & (high_run_q + HIGH_W'(2) >= HIGH_W'(min_on_i));
+  assign cut_due = cut & pwm_o & ({1'b0, high_run_q} + (HIGH_W + 1)'(2) >= (HIGH_W + 1)'(min_on_i));
 
   // all-on fires a channel that nothing has stopped since its last period start
   assign hard = kill_i | fault_i | ~installed_i;
@@ -143,13 +149,13 @@ module evr_dpwm_ch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
 
   // the drop share raises only the first period that starts after a drop, not in its first
-  // four clocks, and not past a rise of the count
+  // four clocks, and not in or past the clock of a rise of the count
   a_share_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boost |-> raised_q && !start && start_prev_q == 3'b000);
+      boost |-> raised_q && !cancel_i && !start && start_prev_q == 3'b000);
   a_share_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raised_q && !start && start_prev_q == 3'b000 |-> boost);
+      raised_q && !cancel_i && !start && start_prev_q == 3'b000 |-> boost);
 
   // a raised on-time stays within the larger of the duty word and DMAX
   assign cap = (duty_i > dmax_prev_q) ? duty_i : dmax_prev_q;
@@ -166,6 +172,15 @@ module evr_dpwm_ch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> !pwm_o);
   a_kill_enable :
   assert property (@(posedge clk) disable iff (!rst_n) kill_i |=> pwm_en_o == $past(kill_enable));
+
+  // the next-edge values of the hard stops, and fine code 0 in a pulse's last high clock that
+  // they make
+  assign stops = {kill_i, fault_i, installed_i};
+  assign stops_next = {kill_next_i, fault_next_i, installed_next_i};
+  a_hard_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> stops == $past(stops_next));
+  a_hard_end_fine :
+  assert property (@(posedge clk) disable iff (!rst_n) pwm_o && hard |-> fine_o == '0);
 
   // faulted or missing phase, all-on included
   a_phase_off :
@@ -212,6 +227,9 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .pwm_o(pwm_o),
     .pwm_en_o(pwm_en_o),
     .kill_i(kill_i),
+    .kill_next_i(kill_next_i),
+    .fault_next_i(fault_next_i),
+    .installed_next_i(installed_next_i),
     .lowside_i(lowside_i),
     .fault_i(fault_i),
     .installed_i(installed_i),
