@@ -2183,9 +2183,9 @@ last high clock no longer extends the pulse.
 ``fine_o`` changes only at the edge that starts a pulse's last high clock. It
 carries the fine code with the dither carry when the pulse ends at its duty
 count, and 0 when the pulse was shortened by the period end, held out to
-MIN_ON, or ended by an override. A kill, a phase fault or a cleared
-``INSTALLED`` bit that latches at the edge that starts a pulse's last high
-clock gives that clock fine code 0, also where the duty count would end the
+MIN_ON, or ended by an override. A kill or a phase fault that latches,
+or an ``INSTALLED`` bit that clears, at the edge that starts a pulse's last
+high clock gives that clock fine code 0, also where the duty count would end the
 pulse in that clock, so the delay cell never stretches a pulse past the stop. The last high clock is at least MIN_OFF
 clocks before the next period start, so in a period of P clocks the longest
 pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low
