@@ -2162,8 +2162,8 @@ first period after activation starts at its own offset. In such a clock the
 period start compares the counter with the offset input of that clock, and
 the held offset takes that input one clock later. An offset (held or
 input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
-MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
-counter starts at 0 in the next one.
+MIN_OFF of 0 acts as 1. After reset release the first clock loads P from the applied
+``PWM_PERIOD`` of that clock, and the counter starts at 0 in the next one.
 
 A period start at which ``pwm_en_o`` is high, or at which the channel becomes
 active, is the only one of the channel in that counter cycle. Until the
