@@ -98,6 +98,7 @@ module evr_dpwm #(
   reg counting_q;
   reg [EVR_COARSE_W-1:0] count_q;
   reg [EVR_COARSE_W-1:0] period_q;
+  reg [EVR_COARSE_W-1:0] period_next_q;
   reg [EVR_COARSE_W-1:0] to_wrap_q;
   reg [EVR_MINTIME_W-1:0] min_on_q;
   reg [EVR_MINTIME_W-1:0] min_off_q;
@@ -164,6 +165,8 @@ module evr_dpwm #(
   wire restart;
   wire wrap;
   wire [EVR_COARSE_W-1:0] period_next;
+  wire [EVR_COARSE_W-1:0] period_next_last;
+  wire [EVR_COARSE_W-1:0] period_taken;
   wire [EVR_COARSE_W-1:0] period_coming;
   wire [EVR_COARSE_W-1:0] period_coming_last;
   wire [EVR_COARSE_W-1:0] count_coming;
@@ -202,24 +205,30 @@ module evr_dpwm #(
   wire [PART_W-1:0] share_low;
 
   // period counter
-  // the first clock after reset only takes the period, so P is the value cfg_period_i holds
-  // at reset release
+  // the period field is registered once, and both the counter at the wrap and the channels'
+  // bounds for a start in the next counter cycle take P from that copy
+  // the first clock after reset only takes the period, from the field itself, so P is the value
+  // cfg_period_i holds at reset release and not the reset value of the copy
   // to_wrap_q holds P minus the count
   assign period_next = (cfg_period_i < PERIOD_FLOOR) ? PERIOD_FLOOR : cfg_period_i;
+  assign period_next_last = period_next - 1'b1;
+  assign period_taken = counting_q ? period_next_q : period_next;
   assign wrap = to_wrap_q == {{(EVR_COARSE_W - 1) {1'b0}}, 1'b1};
   assign restart = ~counting_q | wrap;
-  assign period_coming = restart ? period_next : period_q;
+  assign period_coming = restart ? period_taken : period_q;
   assign period_coming_last = period_coming - 1'b1;
   assign count_coming = restart ? {EVR_COARSE_W{1'b0}} : count_q + 1'b1;
-  assign to_wrap_coming = restart ? period_next : to_wrap_q - 1'b1;
+  assign to_wrap_coming = restart ? period_taken : to_wrap_q - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      period_next_q <= PERIOD_RESET;
       counting_q <= 1'b0;
       count_q <= {EVR_COARSE_W{1'b0}};
       period_q <= PERIOD_RESET;
       to_wrap_q <= PERIOD_RESET;
     end else begin
+      period_next_q <= period_next;
       counting_q <= 1'b1;
       count_q <= count_coming;
       period_q <= period_coming;
@@ -415,6 +424,8 @@ module evr_dpwm #(
           .count_i(count_q),
           .period_coming_i(period_coming),
           .period_coming_last_i(period_coming_last),
+          .period_next_i(period_next),
+          .period_next_last_i(period_next_last),
           .fit_wrap_i(fit_wrap_q),
           .fit_ahead_i(fit_ahead_q),
           .end_wrap_i(end_wrap_q),

@@ -5,6 +5,8 @@ module evr_dpwm_ch (
     count_i,
     period_coming_i,
     period_coming_last_i,
+    period_next_i,
+    period_next_last_i,
     fit_wrap_i,
     fit_ahead_i,
     end_wrap_i,
@@ -64,6 +66,8 @@ module evr_dpwm_ch (
   input wire [EVR_COARSE_W-1:0] count_i;
   input wire [EVR_COARSE_W-1:0] period_coming_i;
   input wire [EVR_COARSE_W-1:0] period_coming_last_i;
+  input wire [EVR_COARSE_W-1:0] period_next_i;
+  input wire [EVR_COARSE_W-1:0] period_next_last_i;
   input wire [BOUND_W-1:0] fit_wrap_i;
   input wire [BOUND_W-1:0] fit_ahead_i;
   input wire [BOUND_W-1:0] end_wrap_i;
@@ -96,6 +100,8 @@ module evr_dpwm_ch (
   reg [EVR_COARSE_W-1:0] offset_in_live_q;
   reg [EVR_COARSE_W-1:0] offset_q;
   reg [EVR_COARSE_W-1:0] offset_live_q;
+  reg [EVR_COARSE_W-1:0] offset_in_wrap_q;
+  reg [EVR_COARSE_W-1:0] offset_wrap_q;
   reg active_q;
   reg pending_q;
   reg pwm_q;
@@ -131,6 +137,7 @@ module evr_dpwm_ch (
 
   wire idle;
   wire [EVR_COARSE_W-1:0] offset_now;
+  wire [EVR_COARSE_W-1:0] offset_wrap_now;
   wire began;
   wire start;
   wire ahead;
@@ -140,6 +147,7 @@ module evr_dpwm_ch (
   wire signed [BOUND_W-1:0] end_ahead;
   wire signed [BOUND_W-1:0] new_wide;
   wire signed [BOUND_W-1:0] now_wide;
+  wire signed [BOUND_W-1:0] wrap_wide;
   wire window_ok;
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
@@ -200,17 +208,23 @@ module evr_dpwm_ch (
   // the period of each clock, formed a clock ahead, so no period compare sits in the start path
   // an offset at or above the period acts as P - 1, so a period that shrinks under a held
   // offset still gives the channel one period of at least the new P
+  // a period that ends in the next counter cycle ends under the P that the counter takes at the
+  // wrap, so its bounds use a second pair, clipped against the registered period field instead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_in_q <= {EVR_COARSE_W{1'b0}};
       offset_in_live_q <= {EVR_COARSE_W{1'b0}};
+      offset_in_wrap_q <= {EVR_COARSE_W{1'b0}};
       offset_q <= {EVR_COARSE_W{1'b0}};
       offset_live_q <= {EVR_COARSE_W{1'b0}};
+      offset_wrap_q <= {EVR_COARSE_W{1'b0}};
     end else begin
       offset_in_q <= offset_i;
       offset_in_live_q <= live(offset_i, period_coming_i, period_coming_last_i);
+      offset_in_wrap_q <= live(offset_i, period_next_i, period_next_last_i);
       offset_q <= offset_next;
       offset_live_q <= live(offset_next, period_coming_i, period_coming_last_i);
+      offset_wrap_q <= live(offset_next, period_next_i, period_next_last_i);
     end
   end
 
@@ -218,6 +232,7 @@ module evr_dpwm_ch (
   // the offset input every clock and its first period after activation starts at that offset
   assign idle = ~enable_q;
   assign offset_now = idle ? offset_in_live_q : offset_live_q;
+  assign offset_wrap_now = idle ? offset_in_wrap_q : offset_wrap_q;
   assign offset_next = (start | idle) ? offset_in_q : offset_q;
 
   // one period start per counter cycle once the channel runs
@@ -228,16 +243,17 @@ module evr_dpwm_ch (
 
   // the start settles late, so it only picks among the bound compares
   assign ahead = (offset_now > count_i) & ~began;
-  assign new_wide = $signed({2'b00, offset_in_live_q});
+  assign new_wide = $signed({2'b00, offset_in_wrap_q});
   assign now_wide = $signed({2'b00, offset_now});
+  assign wrap_wide = $signed({2'b00, offset_wrap_now});
   assign fit_wrap = fit_wrap_i;
   assign fit_ahead = fit_ahead_i;
   assign end_wrap = end_wrap_i;
   assign end_ahead = end_ahead_i;
   assign window_ok = start ? (new_wide >= fit_wrap) :
-      ahead ? (now_wide >= fit_ahead) : (now_wide >= fit_wrap);
+      ahead ? (now_wide >= fit_ahead) : (wrap_wide >= fit_wrap);
   assign at_limit = start ? (new_wide <= end_wrap) :
-      ahead ? (now_wide <= end_ahead) : (now_wide <= end_wrap);
+      ahead ? (now_wide <= end_ahead) : (wrap_wide <= end_wrap);
 
   // dither
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
