@@ -14,6 +14,7 @@ module evr_dpwm_chk #(
     input wire                     counting_q,
     input wire [     COARSE_W-1:0] count_q,
     input wire [     COARSE_W-1:0] period_q,
+    input wire [     COARSE_W-1:0] period_next_q,
     input wire [     COARSE_W-1:0] to_wrap_q,
     input wire [    MINTIME_W-1:0] min_on_q,
     input wire [    MINTIME_W-1:0] min_off_q,
@@ -146,6 +147,16 @@ module evr_dpwm_chk #(
   a_to_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) to_wrap_q == period_q - count_q);
 
+  // P changes only at the wrap, to the registered period field
+  a_period_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q && at_end |=> period_q == $past(
+      period_next_q
+  ));
+  a_period_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q && !at_end |=> $stable(period_q));
+  a_period_next_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) period_next_q >= PERIOD_MIN);
+
 endmodule
 
 bind evr_dpwm evr_dpwm_chk #(
@@ -164,6 +175,7 @@ bind evr_dpwm evr_dpwm_chk #(
     .counting_q(counting_q),
     .count_q(count_q),
     .period_q(period_q),
+    .period_next_q(period_next_q),
     .to_wrap_q(to_wrap_q),
     .min_on_q(min_on_q),
     .min_off_q(min_off_q),
