@@ -2121,14 +2121,14 @@ MIN_ON + MIN_OFF above P. Should a channel see such values, every period is
 shorter than MIN_ON + MIN_OFF and gives no pulse, so ``pwm_o`` stays low and an
 active channel keeps its low side on. A transient all-on still fires the
 channel with at least MIN_ON clocks high and MIN_OFF clocks low. The minimum
-times therefore hold for every pulse with any register values.
+times therefore hold with any register values for every pulse that no kill,
+phase fault or removal of a phase ends.
 
 Overrides apply in this priority:
 
 #. fault kill: ``pwm_o`` low at the next clock edge; ``pwm_en_o`` stays high
    only on phases whose low side is held on for an OVP discharge, and for
-   one clock after a pulse that the kill ended, to drive the delay-cell
-   extension
+   one clock after a pulse that the kill ended, as after every falling edge
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
@@ -2138,8 +2138,8 @@ Overrides apply in this priority:
 #. phase shed: tri-state from the next period start
 #. the normal duty
 
-Only a fault kill and the removal of a faulted phase may end a pulse before
-MIN_ON. When the run state stops switching (soft-stop end, UVLO) a pulse in
+Only a fault kill, the removal of a faulted phase and the clearing of its
+``INSTALLED`` bit may end a pulse before MIN_ON. When the run state stops switching (soft-stop end, UVLO) a pulse in
 progress runs to at least MIN_ON and the phase is then tri-stated.
 
 PWM timing
@@ -2223,8 +2223,9 @@ a pulse, makes clock n + 1 the last high clock if that is at least the
 MIN_ON-th, and the pulse ends with fine code 0. If the flag falls before
 MIN_ON the pulse runs to its normal end. Outside all-on the flag does not
 suppress a rise, so a pulse that starts while it is high lasts exactly
-MIN_ON. A flag or a switch-off that arrives in a pulse's last high clock,
-which is already decided, changes neither that pulse nor its fine code. With
+MIN_ON. A flag, or a switch-off that is not a kill, that arrives in a
+pulse's last high clock, which is already decided, changes neither that
+pulse nor its fine code. With
 both balance flags high the tri-state flag rules. ``dpwm_load`` is the
 command strobe delayed by one clock.
 
@@ -2328,7 +2329,9 @@ a clock in which the channel was fired.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
 stopped), a pulse that was high while it was fired ends at the
-later of the next clock and MIN_ON clocks high, with fine code 0. The channel
+later of the next clock and MIN_ON clocks high, with fine code 0, unless a
+kill, a phase fault or the removal of the phase stops it, which ends it at
+the next edge. The channel
 is then in the state it would have had without the override. A phase that is
 active for its period keeps ``pwm_en_o`` high (low side on) until its next
 period start, and an inactive one is tri-stated one clock after ``pwm_o``
