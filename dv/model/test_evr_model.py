@@ -2090,6 +2090,49 @@ def test_edges_power_good_needs_regulate_before_the_sample():
     assert model.prot.pgood
 
 
+def test_edges_power_good_skips_the_sample_of_the_entry_edge():
+    model = protection_edges({("PGOOD", "DELAY"): 2})
+    assert model.follow(m.RUN_SOFT_STOP, False) and model.follow(m.RUN_OFF, False)
+    assert model.follow(m.RUN_SOFT_START, True)
+    model.edge(enable=True)
+    model.edge(enable=True)
+
+    # sampled at the edge at which SOFT_START becomes REGULATE
+    model.edge(registered={"vout": 1500}, enable=True)
+    assert model.follow(m.RUN_REGULATE, True)
+    model.edge({"vout": (1500, 1500)}, enable=True)
+    assert model.prot.pg_count == 0
+
+    rises = []
+    for sample in range(2):
+        for _ in range(15):
+            model.edge(enable=True)
+        model.edge({"vout": (1530, 1500)}, enable=True)
+        rises.append(model.prot.pgood)
+    assert rises == [False, True]
+
+
+def test_edges_fault_pin_follows_fault_one_edge_later():
+    model = protection_edges({("OT", "COUNT"): 2})
+    ot = 1 << m.FAULT_BITS["OT"]
+    adc = 1 << m.FAULT_BITS["ADC"]
+    pins = []
+
+    def edge(**inputs):
+        model.edge(enable=False, **inputs)
+        pins.append((model.faults, model.fault_n))
+
+    edge(judged={"temp": 700})
+    edge(judged={"temp": 700})
+    edge()
+    # an all-clear at the edge at which another bit latches
+    edge(judged={"adc": True}, clears=[(0x7FF, 0, False)])
+    edge()
+    edge(clears=[(0x7FF, 0, False)])
+    edge()
+    assert pins == [(0, True), (ot, True), (ot, False), (adc, False), (adc, False), (0, False), (0, True)]
+
+
 def test_output_stage_and_selection_helpers():
     assert m.output_duty(100 << 16, 0, 50, 16384, 0, 65535) == 50
     assert m.output_duty(100 << 16, 200, 50, 16384, 0, 65535) == 50

@@ -24,7 +24,8 @@ BASE_CURRENT = 40
 # a timeout cause is raised in the clock after its edge, and FAULT.ADC may
 # latch at that edge or at the next one
 ADC_LATCH_WINDOW = 1
-# registered pins (pgood_o, fault_n_o) and the kill follow their cause within two clocks
+# power good and the kill follow their cause within two clocks, and are
+# checked once the model has held still that long
 PIN_SETTLE = 2
 
 
@@ -518,7 +519,7 @@ class Replay:
         self.history[clock] = snapshot
         self.status[clock] = (model.count, int(model.prot.uvlo))
         settled = all(self.history.get(clock - back) == snapshot for back in range(1, PIN_SETTLE + 1))
-        run, faults, pgood, lowside = snapshot
+        run, _, pgood, lowside = snapshot
 
         evt = rec.fault_evt.get(clock, 0)
         phase_evt = rec.phase_evt.get(clock, 0)
@@ -532,12 +533,14 @@ class Replay:
             self.differ(f"clock {clock}: prot_warn {rec.warn.get(clock, 0):#x}, model {model.warn_pulse:#x}")
         if rec.count.get(clock) != model.count:
             self.differ(f"clock {clock}: prot_hiccup_count {rec.count.get(clock)}, model {model.count}")
+        if rec.fault_n.get(clock) != int(model.fault_n):
+            before = self.history.get(clock - 1, (None, 0))[1]
+            self.differ(f"clock {clock}: fault_n_o {rec.fault_n.get(clock)}, model {int(model.fault_n)} "
+                        f"(FAULT {before:#x} in the clock before)")
         if not settled:
             return
         if rec.pgood.get(clock) != int(pgood):
             self.differ(f"clock {clock}: pgood_o {rec.pgood.get(clock)}, model {int(pgood)}")
-        if rec.fault_n.get(clock) != int(faults == 0):
-            self.differ(f"clock {clock}: fault_n_o {rec.fault_n.get(clock)}, model FAULT {faults:#x}")
         if run not in RUNNING and rec.pwm.get(clock):
             self.differ(f"clock {clock}: pwm_o {rec.pwm.get(clock):#x} in run state {run}")
         if run in (evr_model.RUN_FAULT, evr_model.RUN_HICCUP) and rec.pwm_en.get(clock) != lowside:
