@@ -37,6 +37,22 @@ def fault_fall(env, since):
     return None
 
 
+def latched(env):
+    """True in the clock after a latch edge. fault_n_o falls one edge later,
+    so the latch is taken from prot_fault_evt."""
+    return env.read_net("prot_fault_evt") != 0
+
+
+def record_latches(env):
+    clocks = []
+
+    def hook(env, clock):
+        if latched(env):
+            clocks.append(clock)
+    env.hooks.append(hook)
+    return clocks
+
+
 def last_valid(adc, code_test, before):
     edges = [edge for edge, code, _, asked in adc.valids if asked is not None and edge <= before and code_test(code)]
     return edges[-1] if edges else None
@@ -72,7 +88,7 @@ async def frames(env, count):
 
 
 async def expect_latch(env, since, adc, code_test, what, limit=6):
-    await env.until(lambda: env.fault_n == 0, FRAME * limit, what)
+    await env.until(lambda: latched(env), FRAME * limit, what)
     latch = env.clock
     sample = last_valid(adc, code_test, latch)
     assert sample is not None and sample <= latch <= sample + LATCH_WINDOW, \
@@ -233,12 +249,13 @@ async def test_total_ocp(dut):
     check_no_fault(env, start, "total OCP one update short")
 
     start = env.clock
+    latches = record_latches(env)
     await high_current_updates(env, count)
     await frames(env, 3)
     trip, totals = predict_ocp(env, start)
     dut._log.info(f"total current per update (edge 0, total): {totals}")
     assert trip is not None, "stimulus did not reach the count"
-    latch = fault_fall(env, start)
+    latch = latches[0] if latches else None
     assert latch is not None, f"no total OCP after {count} updates over the limit (model trips at edge {trip})"
     assert trip <= latch <= trip + 3, \
         f"total OCP latched at edge {latch}, model trips on the update with edge 0 at {trip} (Itot from edge 1)"
@@ -413,7 +430,7 @@ async def test_adc_timeouts(dut):
         since = env.clock + 1
         already = len(adc.starts)
         adc.drop_next = 1
-        await env.until(lambda: env.fault_n == 0, FRAME * 4, f"{cause} fault")
+        await env.until(lambda: latched(env), FRAME * 4, f"{cause} fault")
         latch = env.clock
         dropped = adc.starts[already][0]
         predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
@@ -464,7 +481,7 @@ async def test_adc_current_lost(dut):
         since = env.clock + 1
         adc.drop_next = lost
         if faults:
-            await env.until(lambda: env.fault_n == 0, FRAME * 4, f"tag fault after {lost} lost starts")
+            await env.until(lambda: latched(env), FRAME * 4, f"tag fault after {lost} lost starts")
         else:
             await frames(env, 4)
         until = env.clock
@@ -525,9 +542,9 @@ async def test_adc_tag(dut):
     env.iph.tag_errors = limit
     for _ in range(FRAME * 3):
         await env.clocks(1)
-        if env.fault_n == 0:
+        if latched(env):
             break
-    latch = env.clock if env.fault_n == 0 else None
+    latch = env.clock if latched(env) else None
     predicted, causes, _ = replay_adc(env, env.iph, 0, env.clock)
     dut._log.info(f"{limit} wrong tags: fault at edge {latch}, model cause {causes:#x} at edge {predicted}")
     assert predicted is not None, f"the model raises no fault for {limit} consecutive wrong tags"
@@ -556,7 +573,7 @@ async def test_adc_cross_check(dut):
     await frames(env, count + 4)
     check_no_fault(env, start, "cross-check one frame short")
     env.vout_source = lambda env: env.dac_code + inside + 1
-    await env.until(lambda: env.fault_n == 0, FRAME * (count + 4), "cross-check fault")
+    await env.until(lambda: latched(env), FRAME * (count + 4), "cross-check fault")
     latch = env.clock
     # a frame is complete once both its error and its Vout code are in
     # a frame is complete once both its error and its Vout code are in; the
@@ -767,7 +784,7 @@ async def test_timeout_with_upset_copy(dut):
     since = env.clock + 1
     already = len(adc.starts)
     adc.drop_next = 1
-    await env.until(lambda: env.fault_n == 0, FRAME * 4, "ERR timeout")
+    await env.until(lambda: latched(env), FRAME * 4, "ERR timeout")
     latch = env.clock
     predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
     dut._log.info(f"start at edge {adc.starts[already][0]} dropped, fault at edge {latch}, model at edge {predicted}")
