@@ -1,9 +1,11 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import evr_model
 from evr_env import Env, bring_up, commit
 
 FRAME = 16
+FAULT_ALL = (1 << len(evr_model.FAULT_BITS)) - 1
 # a sample counts in the clock of its valid strobe, which leaves open whether
 # the latch is at the edge that samples the strobe or at the next one, so the
 # latch may follow the sample's valid edge by one edge
@@ -831,3 +833,188 @@ async def test_discharge_with_upset_ov_end(dut):
         assert env.pins_at(clock)[2] == 0, f"pwm_en_o {env.pins_at(clock)[2]:#x} after Vout fell below OV_END"
     status = await env.read_ok(m.addr("STATUS"))
     assert m.get("STATUS", "DISCHARGE", status) == 0
+
+
+class PinRecord:
+    """pgood_o, fault_n_o, dac_code_o and prot_fault_evt of every clock."""
+
+    def __init__(self, env):
+        self.pgood = {}
+        self.fault_n = {}
+        self.dac = {}
+        self.fault_evt = {}
+        env.hooks.append(self)
+
+    def __call__(self, env, clock):
+        self.pgood[clock] = env.pgood
+        self.fault_n[clock] = env.fault_n
+        self.dac[clock] = env.dac_code
+        event = env.read_net("prot_fault_evt")
+        if event:
+            self.fault_evt[clock] = event
+
+
+@cocotb.test()
+async def test_power_good_entry_sample(dut):
+    """Converters timed so that a Vout strobe is sampled at the edge at which
+    SOFT_START becomes REGULATE, with PGOOD.DELAY 2 and Vout in the window
+    throughout: the sample of the entry edge does not count, so pgood_o rises
+    in the clock after the third in-window sample and not after the second."""
+    env = Env(dut, latencies={"ERR": 5, "VOUT": 6})
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    delay = 2
+    window = 60
+    record = PinRecord(env)
+    start = env.clock
+    word = m.put("PGOOD", "DELAY", delay, m.put("PGOOD", "WINDOW", window, m.reset("PGOOD")))
+    await bring_up(env, [(m.addr("PGOOD"), word)])
+    entered = [clock for clock, value in env.run_trace if value == evr_model.RUN_REGULATE][-1]
+    await env.clocks(FRAME * (delay + 3))
+    check_known(env, "power good at the entry edge")
+
+    samples = [(edge, code) for edge, code, _, asked in env.vout.valids if asked is not None and start < edge]
+    assert entered in [edge for edge, _ in samples], \
+        f"stimulus: REGULATE entered at edge {entered}, Vout strobes at edges {[e for e, _ in samples][-8:]}"
+
+    # the rule worked from the strobes, the run state and the DAC code in the clock of each strobe
+    count = 0
+    rise = None
+    for edge, code in samples:
+        regulate = env.run_at(edge - 1) == evr_model.RUN_REGULATE and env.run_at(edge) == evr_model.RUN_REGULATE
+        inside = abs(code - record.dac[edge - 1]) <= window
+        count = count + 1 if regulate and inside else 0
+        if count >= delay:
+            rise = edge + 1
+            break
+    assert rise is not None and rise < env.clock, "stimulus: no power good by the rule within the run"
+    assert all(abs(code - record.dac[edge - 1]) <= window for edge, code in samples if edge >= entered), \
+        "stimulus: a Vout sample outside the window in REGULATE"
+    seen = [clock for clock in range(entered, env.clock + 1) if record.pgood[clock]]
+    dut._log.info(f"REGULATE from edge {entered}, pgood_o high from clock {seen[:1]}, by the rule from clock {rise}")
+    wrong = [clock for clock in range(entered, env.clock + 1) if record.pgood[clock] != int(clock >= rise)]
+    assert not wrong, f"pgood_o {record.pgood[wrong[0]]} in clock {wrong[0]}: high from clock {seen[:1]}, " \
+        f"expected from clock {rise} (entry edge {entered}, Vout strobes at {[e for e, _ in samples if e >= entered]})"
+
+
+def deposit_lock_event(env, clock):
+    """rpr_lock_evt high in the given clock, from its triplicated register."""
+    pulses = env.dut.g_rpr.u_rpr.u_vote.u_fault
+    copies = [getattr(pulses, f"u_copy{index}").q for index in range(3)]
+
+    def deposit(env):
+        for handle in copies:
+            handle.value = 1 << 1
+    env.at(clock, deposit)
+
+
+async def next_update_after(env, edge):
+    """Waits for the clock before the first edge 0 after the given edge and returns that edge 0."""
+    await env.until(lambda: env.updates and env.updates[-1] > edge, FRAME * 2, f"edge 0 after edge {edge}")
+    return env.updates[-1]
+
+
+@cocotb.test()
+async def test_fault_pin_follows_fault(dut):
+    """fault_n_o against FAULT clock by clock: low from the edge after the one
+    at which FAULT becomes nonzero, high from the edge after the one at which
+    it becomes zero, and never rising while a bit is set on both sides of an
+    edge. The default build raises FAULT.RPR and clears it by a write that
+    acts at the edge at which total OCP latches with CTRL.EN high, so FAULT
+    goes from {RPR} to {OCP} at one edge. The minimal build has no RPR bit and
+    latches OCP from an empty FAULT. With enable low, a write of ones to every
+    bit then acts at the edge at which OT latches, and a last clear empties
+    FAULT."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    ocp_limit = 400
+    high = 200
+    base = env.iph_codes[0]
+    assert 7 * base + high > ocp_limit >= 8 * base, "no phase code that takes the total over the limit"
+    await bring_up(env, [(m.addr("OCP"), m.put("OCP", "COUNT", 1, m.put("OCP", "LIMIT", ocp_limit, m.reset("OCP"))))])
+    record = PinRecord(env)
+    rises = []
+
+    async def watch_rises():
+        while True:
+            await RisingEdge(dut.fault_n_o)
+            rises.append(env.clock)
+    watcher = cocotb.start_soon(watch_rises())
+    await env.clocks(2)
+    start = env.clock
+    # FAULT after each edge at which it changes, by the clear and latch rules
+    changes = []
+    rpr = bit(env, "FAULT", "RPR")
+    ocp = bit(env, "FAULT", "OCP")
+    ot = bit(env, "FAULT", "OT")
+
+    if env.has_rpr:
+        pulse = env.clock + 2
+        deposit_lock_event(env, pulse)
+        changes.append((pulse + 1, rpr))
+        await env.clocks(FRAME)
+
+    # one phase over the total level from the next start of that phase
+    await next_update_after(env, env.clock)
+    env.iph_codes[0] = high
+    await env.until(lambda: any(tag == 0 and code == high for _, code, tag, _ in env.iph.valids[-8:]),
+                    FRAME * 2, "high current sample")
+    sample = [edge for edge, code, tag, _ in env.iph.valids if tag == 0 and code == high][0]
+    update = await next_update_after(env, sample)
+    latch = update + 3
+    if env.has_rpr:
+        # reaches the protection unit in the clock after its access edge
+        env.apb.submit(True, m.addr("FAULT"), rpr, access_clock=latch - 2)
+    changes.append((latch, ocp))
+    await env.until_clock(latch + 4)
+    env.iph_codes[0] = base
+    assert await env.read_ok(m.addr("FAULT")) == ocp
+
+    # enable low, then a clear of every bit at the edge at which OT latches
+    await env.write_ok(m.addr("CTRL"), 0)
+    await frames(env, 1)
+    limit = field(env, "OT", "LIMIT")
+    normal = env.temp_code
+    codes = iter([limit + 20, limit + 20])
+    env.temp_code = lambda env: next(codes, normal)
+    first = len(env.temp.starts)
+    await env.until(lambda: len(env.temp.starts) >= first + 2, FRAME * 3, "two temperature starts")
+    second = env.temp.starts[first + 1][0] + env.temp.latency
+    latch = second + 1
+    env.apb.submit(True, m.addr("FAULT"), FAULT_ALL, access_clock=latch - 2)
+    changes.append((latch, ot))
+    await env.until_clock(latch + 4)
+    assert [edge for edge, code, _, _ in env.temp.valids if code > limit][-2:] == [second - FRAME, second], \
+        "stimulus: the two temperature samples over the limit are not where the test placed them"
+    assert await env.read_ok(m.addr("FAULT")) == ot
+
+    # a clear that empties FAULT
+    transfer = await env.write_ok(m.addr("FAULT"), FAULT_ALL)
+    changes.append((transfer.edge + 1, 0))
+    await frames(env, 1)
+    end = env.clock
+    watcher.cancel()
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    check_known(env, "fault_n_o timing")
+
+    def fault_in(clock):
+        value = 0
+        for edge, after in changes:
+            if edge <= clock:
+                value = after
+        return value
+
+    previous = {edge: fault_in(edge - 1) for edge, _ in changes}
+    events = {edge: after & ~previous[edge] for edge, after in changes if after & ~previous[edge]}
+    seen_events = {clock: event for clock, event in record.fault_evt.items() if start <= clock <= end}
+    assert seen_events == events, f"prot_fault_evt {seen_events}, expected {events} from FAULT changes {changes}"
+    wrong = [clock for clock in range(start + 1, end + 1) if record.fault_n[clock] != int(fault_in(clock - 1) == 0)]
+    lines = [f"clock {clock}: fault_n_o {record.fault_n[clock]}, FAULT {fault_in(clock - 1):#x} in clock {clock - 1}"
+             for clock in wrong[:6]]
+    assert not wrong, f"FAULT changes {changes}\n" + "\n".join(lines)
+    # a rising edge of the pin at rising clock edge c + 1 is seen while the count is c
+    assert rises == [changes[-1][0]], \
+        f"fault_n_o rose while the count was {rises}, expected only at the edge after edge {changes[-1][0]}"
