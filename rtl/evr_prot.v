@@ -62,6 +62,7 @@ module evr_prot #(
     prot_uvlo_o,
     prot_discharge_o,
     prot_fault_o,
+    prot_fault_n_o,
     prot_phase_fault_o,
     prot_fault_evt_o,
     prot_phase_fault_evt_o,
@@ -85,7 +86,7 @@ module evr_prot #(
   localparam integer STATUS_OT_ABOVE = WARN_W + 1;
   localparam integer STATUS_W = WARN_W + 2;
   localparam integer EVENT_W = EVR_FAULT_W + PHASES;
-  localparam integer TMR_NUM = 12;
+  localparam integer TMR_NUM = 13;
 
   input wire clk;
   input wire rst_n;
@@ -147,6 +148,7 @@ module evr_prot #(
   output wire prot_uvlo_o;
   output wire prot_discharge_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_o;
+  output wire prot_fault_n_o;
   output wire [PHASES-1:0] prot_phase_fault_o;
   output wire [EVR_FAULT_W-1:0] prot_fault_evt_o;
   output wire [PHASES-1:0] prot_phase_fault_evt_o;
@@ -243,8 +245,8 @@ module evr_prot #(
   wire uvlo_d;
   wire [2:0] upd_q;
 
-  wire [PG_W:0] pg_q;
-  reg [PG_W:0] pg_d;
+  wire [PG_W+1:0] pg_q;
+  reg [PG_W+1:0] pg_d;
   wire pgood_q;
   wire [PG_W-1:0] pg_count_q;
 
@@ -453,16 +455,24 @@ module evr_prot #(
   );
 
   // power good counts in-window samples taken in regulation
+  localparam integer PG_REGULATE = PG_W + 1;
+
+  wire regulate_prev_q;
+
   assign pgood_q = pg_q[PG_W];
   assign pg_count_q = pg_q[PG_W-1:0];
+  assign regulate_prev_q = pg_q[PG_REGULATE];
 
+  // a sample is judged one edge after it was taken, so the run state of the clock
+  // before its sampling edge comes from a flop
   always @* begin
     pg_d = pg_q;
-    if ((run_q != EVR_RUN_REGULATE) || (run_d != EVR_RUN_REGULATE)) begin
-      pg_d = {(PG_W + 1) {1'b0}};
+    pg_d[PG_REGULATE] = regulating;
+    if (!regulate_prev_q || (run_q != EVR_RUN_REGULATE) || (run_d != EVR_RUN_REGULATE)) begin
+      pg_d[PG_W:0] = {(PG_W + 1) {1'b0}};
     end else if (vout_vld_i) begin
       if (!in_window) begin
-        pg_d = {(PG_W + 1) {1'b0}};
+        pg_d[PG_W:0] = {(PG_W + 1) {1'b0}};
       end else begin
         if (!(&pg_count_q)) begin
           pg_d[PG_W-1:0] = pg_count_q + 1'b1;
@@ -527,6 +537,7 @@ module evr_prot #(
   wire [FAULT_KEPT_W-1:0] fault_kept_d;
   wire [EVENT_KEPT_W-1:0] event_kept_q;
   wire [EVENT_KEPT_W-1:0] event_kept_d;
+  wire fault_n_q;
 
   generate
     if (HAS_RPR != 0) begin : g_rpr_bits
@@ -556,6 +567,19 @@ module evr_prot #(
       .d_i(fault_kept_d),
       .q_o(fault_kept_q),
       .mismatch_o(mismatch[1])
+  );
+
+  // the pin loads from the next fault state, so it changes at the same edge as FAULT
+  evr_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_fault_n (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en_i(1'b1),
+      .d_i(~(|fault_kept_d)),
+      .q_o(fault_n_q),
+      .mismatch_o(mismatch[12])
   );
 
   evr_tmr_reg #(
@@ -608,8 +632,8 @@ module evr_prot #(
   );
 
   evr_tmr_reg #(
-      .WIDTH(PG_W + 1),
-      .RESET_VALUE({(PG_W + 1) {1'b0}})
+      .WIDTH(PG_W + 2),
+      .RESET_VALUE({(PG_W + 2) {1'b0}})
   ) u_pgood (
       .clk(clk),
       .rst_n(rst_n),
@@ -691,6 +715,7 @@ module evr_prot #(
   assign prot_uvlo_o = uvlo_q;
   assign prot_discharge_o = discharging_q;
   assign prot_fault_o = fault_q;
+  assign prot_fault_n_o = fault_n_q;
   assign prot_phase_fault_o = phase_fault_q;
   assign prot_warn_o = status_q[WARN_W-1:0];
   assign prot_fault_evt_o = event_q[EVR_FAULT_W-1:0];
