@@ -1398,8 +1398,6 @@ class ProtectionEdges:
         self.previous_run = RUN_OFF
         self.temp_above_warn = False
         self.warn_pulse = 0
-        # fault_n_o is registered from the voted FAULT bits
-        self.fault_n = True
 
     def set_config(self, cfg):
         """A new applied set. Counts, bits and the hiccup wait carry over."""
@@ -1431,6 +1429,11 @@ class ProtectionEdges:
         return self.hiccup.count
 
     @property
+    def fault_n(self):
+        """fault_n_o, loaded at the same edge as FAULT."""
+        return self.hiccup.faults == 0
+
+    @property
     def shutdown(self):
         return bool(self.faults & self.prot.kill_mask())
 
@@ -1446,9 +1449,8 @@ class ProtectionEdges:
         from the next clock. clears holds (FAULT bits, PHASE_FAULT bits,
         enable in the clock of the write) for writes that act here. enable
         and strobe are as held in the clock before. Returns the FAULT and
-        PHASE_FAULT bits that went from 0 to 1, leaves the prot_warn pulses
-        of the edge in warn_pulse and fault_n_o after the edge, which FAULT
-        as it stood before the edge gives, in fault_n."""
+        PHASE_FAULT bits that went from 0 to 1, and leaves the prot_warn
+        pulses of the edge in warn_pulse."""
         judged = judged or {}
         registered = registered or {}
         cfg = self.cfg
@@ -1457,7 +1459,6 @@ class ProtectionEdges:
         run_before = hiccup.run
         faults_before = hiccup.faults
         phases_before = prot.phase_faults
-        self.fault_n = faults_before == 0
 
         # counts are held at zero in every clock in which their fault is not armed
         if run_before not in RUNNING:

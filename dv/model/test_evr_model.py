@@ -2112,7 +2112,7 @@ def test_edges_power_good_skips_the_sample_of_the_entry_edge():
     assert rises == [False, True]
 
 
-def test_edges_fault_pin_follows_fault_one_edge_later():
+def test_edges_fault_pin_follows_fault():
     model = protection_edges({("OT", "COUNT"): 2})
     ot = 1 << m.FAULT_BITS["OT"]
     adc = 1 << m.FAULT_BITS["ADC"]
@@ -2130,7 +2130,7 @@ def test_edges_fault_pin_follows_fault_one_edge_later():
     edge()
     edge(clears=[(0x7FF, 0, False)])
     edge()
-    assert pins == [(0, True), (ot, True), (ot, False), (adc, False), (adc, False), (0, False), (0, True)]
+    assert pins == [(0, True), (ot, False), (ot, False), (adc, False), (adc, False), (0, True), (0, True)]
 
 
 def test_output_stage_and_selection_helpers():

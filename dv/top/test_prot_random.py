@@ -519,7 +519,7 @@ class Replay:
         self.history[clock] = snapshot
         self.status[clock] = (model.count, int(model.prot.uvlo))
         settled = all(self.history.get(clock - back) == snapshot for back in range(1, PIN_SETTLE + 1))
-        run, _, pgood, lowside = snapshot
+        run, faults, pgood, lowside = snapshot
 
         evt = rec.fault_evt.get(clock, 0)
         phase_evt = rec.phase_evt.get(clock, 0)
@@ -534,9 +534,8 @@ class Replay:
         if rec.count.get(clock) != model.count:
             self.differ(f"clock {clock}: prot_hiccup_count {rec.count.get(clock)}, model {model.count}")
         if rec.fault_n.get(clock) != int(model.fault_n):
-            before = self.history.get(clock - 1, (None, 0))[1]
             self.differ(f"clock {clock}: fault_n_o {rec.fault_n.get(clock)}, model {int(model.fault_n)} "
-                        f"(FAULT {before:#x} in the clock before)")
+                        f"(FAULT {faults:#x})")
         if not settled:
             return
         if rec.pgood.get(clock) != int(pgood):
