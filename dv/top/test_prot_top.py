@@ -40,8 +40,8 @@ def fault_fall(env, since):
 
 
 def latched(env):
-    """True in the clock after a latch edge. fault_n_o falls one edge later,
-    so the latch is taken from prot_fault_evt."""
+    """True in the clock after a latch edge, also for a bit that latches while
+    FAULT already holds another one."""
     return env.read_net("prot_fault_evt") != 0
 
 
@@ -899,14 +899,22 @@ async def test_power_good_entry_sample(dut):
 
 
 def deposit_lock_event(env, clock):
-    """rpr_lock_evt high in the given clock, from its triplicated register."""
+    """rpr_lock_evt high, from its triplicated register, in the first clock
+    from the given one in which rpr_vld_s7 is high, because the pulses come
+    with the voted strobe. Returns the list that receives that clock."""
     pulses = env.dut.g_rpr.u_rpr.u_vote.u_fault
     copies = [getattr(pulses, f"u_copy{index}").q for index in range(3)]
+    placed = []
 
     def deposit(env):
+        if env.read_net("rpr_vld_s7") != 1:
+            env.at(env.clock + 1, deposit)
+            return
         for handle in copies:
             handle.value = 1 << 1
+        placed.append(env.clock)
     env.at(clock, deposit)
+    return placed
 
 
 async def next_update_after(env, edge):
@@ -917,10 +925,10 @@ async def next_update_after(env, edge):
 
 @cocotb.test()
 async def test_fault_pin_follows_fault(dut):
-    """fault_n_o against FAULT clock by clock: low from the edge after the one
-    at which FAULT becomes nonzero, high from the edge after the one at which
-    it becomes zero, and never rising while a bit is set on both sides of an
-    edge. The default build raises FAULT.RPR and clears it by a write that
+    """fault_n_o against FAULT clock by clock: low in every clock in which
+    FAULT holds a bit, so it falls at the edge at which FAULT becomes nonzero,
+    rises at the edge at which it becomes zero and never rises while a bit is
+    set on both sides of an edge. The default build raises FAULT.RPR and clears it by a write that
     acts at the edge at which total OCP latches with CTRL.EN high, so FAULT
     goes from {RPR} to {OCP} at one edge. The minimal build has no RPR bit and
     latches OCP from an empty FAULT. With enable low, a write of ones to every
@@ -952,10 +960,10 @@ async def test_fault_pin_follows_fault(dut):
     ot = bit(env, "FAULT", "OT")
 
     if env.has_rpr:
-        pulse = env.clock + 2
-        deposit_lock_event(env, pulse)
-        changes.append((pulse + 1, rpr))
-        await env.clocks(FRAME)
+        placed = deposit_lock_event(env, env.clock + 2)
+        await env.clocks(FRAME * 2)
+        assert placed, "stimulus: no rpr_vld_s7 for the lock event"
+        changes.append((placed[0] + 1, rpr))
 
     # one phase over the total level from the next start of that phase
     await next_update_after(env, env.clock)
@@ -1011,10 +1019,10 @@ async def test_fault_pin_follows_fault(dut):
     events = {edge: after & ~previous[edge] for edge, after in changes if after & ~previous[edge]}
     seen_events = {clock: event for clock, event in record.fault_evt.items() if start <= clock <= end}
     assert seen_events == events, f"prot_fault_evt {seen_events}, expected {events} from FAULT changes {changes}"
-    wrong = [clock for clock in range(start + 1, end + 1) if record.fault_n[clock] != int(fault_in(clock - 1) == 0)]
-    lines = [f"clock {clock}: fault_n_o {record.fault_n[clock]}, FAULT {fault_in(clock - 1):#x} in clock {clock - 1}"
-             for clock in wrong[:6]]
+    wrong = [clock for clock in range(start + 1, end + 1) if record.fault_n[clock] != int(fault_in(clock) == 0)]
+    lines = [f"clock {clock}: fault_n_o {record.fault_n[clock]}, FAULT {fault_in(clock):#x}" for clock in wrong[:6]]
     assert not wrong, f"FAULT changes {changes}\n" + "\n".join(lines)
     # a rising edge of the pin at rising clock edge c + 1 is seen while the count is c
-    assert rises == [changes[-1][0]], \
-        f"fault_n_o rose while the count was {rises}, expected only at the edge after edge {changes[-1][0]}"
+    assert rises == [changes[-1][0] - 1], \
+        f"fault_n_o rose while the count was {rises}, expected only at edge {changes[-1][0]}"
+
