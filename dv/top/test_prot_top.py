@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 import evr_model
 from evr_env import Env, bring_up, commit
@@ -1026,3 +1026,77 @@ async def test_fault_pin_follows_fault(dut):
     assert rises == [changes[-1][0] - 1], \
         f"fault_n_o rose while the count was {rises}, expected only at edge {changes[-1][0]}"
 
+
+def voted(copies):
+    first, second, third = (int(handle.value) for handle in copies)
+    return (first & second) | (first & third) | (second & third)
+
+
+async def change_between_edges(dut, copies, value):
+    """Deposits value into the first two copies 0.25 ns after a falling clock
+    edge and puts their old contents back 0.75 ns later, 0.5 ns before the
+    rising edge. Returns fault_n_o before the deposit, and fault_n_o with the
+    voted word 0.5 ns after the deposit and after the next rising edge."""
+    await FallingEdge(dut.clk)
+    before = int(dut.fault_n_o.value)
+    kept = [int(handle.value) for handle in copies[:2]]
+    await Timer(250, "ps")
+    for handle in copies[:2]:
+        handle.value = value
+    await Timer(500, "ps")
+    between = int(dut.fault_n_o.value), voted(copies)
+
+    # the bound checker holds the pin to FAULT at every edge, so the vote
+    # must be back before the edge
+    await Timer(250, "ps")
+    for handle, old in zip(copies[:2], kept):
+        handle.value = old
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    after = int(dut.fault_n_o.value), voted(copies)
+    return before, between, after
+
+
+@cocotb.test()
+async def test_fault_pin_between_edges(dut):
+    """fault_n_o comes from flip-flops, so it moves only at a rising clock
+    edge. With the enable low, the voted FAULT is changed between two edges
+    by a deposit into two of its three copies, first from zero to OT and
+    then, once OT has latched, from OT to zero. The pin holds 0.5 ns after
+    each deposit, follows FAULT after the next rising edge, and rises at the
+    edge at which a clear empties FAULT."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    await env.clocks(FRAME)
+    m = env.map
+    assert await env.read_ok(m.addr("FAULT")) == 0 and env.fault_n == 1
+    fault = dut.u_prot.u_fault
+    copies = [getattr(fault, f"u_copy{index}").q for index in range(3)]
+    ot = bit(env, "FAULT", "OT")
+    steps = []
+    steps.append((0, ot) + await change_between_edges(dut, copies, ot))
+    await env.clocks(4)
+
+    env.temp_code = field(env, "OT", "LIMIT") + 20
+    await env.until(lambda: latched(env), FRAME * 8, "over-temperature latch")
+    env.temp_code = 260
+    await env.clocks(2)
+    steps.append((ot, 0) + await change_between_edges(dut, copies, 0))
+    await env.clocks(4)
+    dut._log.info("FAULT, deposit, fault_n_o before, (fault_n_o, FAULT) 0.5 ns after the deposit and after the edge: "
+                  f"{steps}")
+    for held, value, before, between, after in steps:
+        assert between[1] == value, f"stimulus: voted FAULT {between[1]:#x} after the deposit of {value:#x}"
+        assert before == int(held == 0), f"fault_n_o {before} with FAULT {held:#x}"
+        assert between[0] == before, \
+            f"fault_n_o went from {before} to {between[0]} between edges, with FAULT {value:#x} deposited"
+        assert after == (int(held == 0), held), \
+            f"fault_n_o and FAULT {after} after the edge, FAULT {held:#x} put back before it"
+
+    transfer = await env.write_ok(m.addr("FAULT"), FAULT_ALL)
+    await env.clocks(4)
+    assert env.pins_at(transfer.edge)[3] == 0 and env.pins_at(transfer.edge + 1)[3] == 1, \
+        f"fault_n_o around the clear at edge {transfer.edge + 1}: {env.pin_trace[-4:]}"
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    check_known(env, "fault_n_o between edges")
