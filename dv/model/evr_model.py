@@ -1429,6 +1429,11 @@ class ProtectionEdges:
         return self.hiccup.count
 
     @property
+    def fault_n(self):
+        """fault_n_o, loaded at the same edge as FAULT."""
+        return self.hiccup.faults == 0
+
+    @property
     def shutdown(self):
         return bool(self.faults & self.prot.kill_mask())
 

@@ -1,9 +1,11 @@
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 import evr_model
 from evr_env import Env, bring_up, commit
 
 FRAME = 16
+FAULT_ALL = (1 << len(evr_model.FAULT_BITS)) - 1
 # a sample counts in the clock of its valid strobe, which leaves open whether
 # the latch is at the edge that samples the strobe or at the next one, so the
 # latch may follow the sample's valid edge by one edge
@@ -35,6 +37,22 @@ def fault_fall(env, since):
         if entry[0] >= since and entry[3] == 0:
             return entry[0]
     return None
+
+
+def latched(env):
+    """True in the clock after a latch edge, also for a bit that latches while
+    FAULT already holds another one."""
+    return env.read_net("prot_fault_evt") != 0
+
+
+def record_latches(env):
+    clocks = []
+
+    def hook(env, clock):
+        if latched(env):
+            clocks.append(clock)
+    env.hooks.append(hook)
+    return clocks
 
 
 def last_valid(adc, code_test, before):
@@ -72,7 +90,7 @@ async def frames(env, count):
 
 
 async def expect_latch(env, since, adc, code_test, what, limit=6):
-    await env.until(lambda: env.fault_n == 0, FRAME * limit, what)
+    await env.until(lambda: latched(env), FRAME * limit, what)
     latch = env.clock
     sample = last_valid(adc, code_test, latch)
     assert sample is not None and sample <= latch <= sample + LATCH_WINDOW, \
@@ -233,12 +251,13 @@ async def test_total_ocp(dut):
     check_no_fault(env, start, "total OCP one update short")
 
     start = env.clock
+    latches = record_latches(env)
     await high_current_updates(env, count)
     await frames(env, 3)
     trip, totals = predict_ocp(env, start)
     dut._log.info(f"total current per update (edge 0, total): {totals}")
     assert trip is not None, "stimulus did not reach the count"
-    latch = fault_fall(env, start)
+    latch = latches[0] if latches else None
     assert latch is not None, f"no total OCP after {count} updates over the limit (model trips at edge {trip})"
     assert trip <= latch <= trip + 3, \
         f"total OCP latched at edge {latch}, model trips on the update with edge 0 at {trip} (Itot from edge 1)"
@@ -413,7 +432,7 @@ async def test_adc_timeouts(dut):
         since = env.clock + 1
         already = len(adc.starts)
         adc.drop_next = 1
-        await env.until(lambda: env.fault_n == 0, FRAME * 4, f"{cause} fault")
+        await env.until(lambda: latched(env), FRAME * 4, f"{cause} fault")
         latch = env.clock
         dropped = adc.starts[already][0]
         predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
@@ -464,7 +483,7 @@ async def test_adc_current_lost(dut):
         since = env.clock + 1
         adc.drop_next = lost
         if faults:
-            await env.until(lambda: env.fault_n == 0, FRAME * 4, f"tag fault after {lost} lost starts")
+            await env.until(lambda: latched(env), FRAME * 4, f"tag fault after {lost} lost starts")
         else:
             await frames(env, 4)
         until = env.clock
@@ -525,9 +544,9 @@ async def test_adc_tag(dut):
     env.iph.tag_errors = limit
     for _ in range(FRAME * 3):
         await env.clocks(1)
-        if env.fault_n == 0:
+        if latched(env):
             break
-    latch = env.clock if env.fault_n == 0 else None
+    latch = env.clock if latched(env) else None
     predicted, causes, _ = replay_adc(env, env.iph, 0, env.clock)
     dut._log.info(f"{limit} wrong tags: fault at edge {latch}, model cause {causes:#x} at edge {predicted}")
     assert predicted is not None, f"the model raises no fault for {limit} consecutive wrong tags"
@@ -556,7 +575,7 @@ async def test_adc_cross_check(dut):
     await frames(env, count + 4)
     check_no_fault(env, start, "cross-check one frame short")
     env.vout_source = lambda env: env.dac_code + inside + 1
-    await env.until(lambda: env.fault_n == 0, FRAME * (count + 4), "cross-check fault")
+    await env.until(lambda: latched(env), FRAME * (count + 4), "cross-check fault")
     latch = env.clock
     # a frame is complete once both its error and its Vout code are in
     # a frame is complete once both its error and its Vout code are in; the
@@ -767,7 +786,7 @@ async def test_timeout_with_upset_copy(dut):
     since = env.clock + 1
     already = len(adc.starts)
     adc.drop_next = 1
-    await env.until(lambda: env.fault_n == 0, FRAME * 4, "ERR timeout")
+    await env.until(lambda: latched(env), FRAME * 4, "ERR timeout")
     latch = env.clock
     predicted, causes = predict_adc_fault(env, adc, since - FRAME, latch)
     dut._log.info(f"start at edge {adc.starts[already][0]} dropped, fault at edge {latch}, model at edge {predicted}")
@@ -814,3 +833,270 @@ async def test_discharge_with_upset_ov_end(dut):
         assert env.pins_at(clock)[2] == 0, f"pwm_en_o {env.pins_at(clock)[2]:#x} after Vout fell below OV_END"
     status = await env.read_ok(m.addr("STATUS"))
     assert m.get("STATUS", "DISCHARGE", status) == 0
+
+
+class PinRecord:
+    """pgood_o, fault_n_o, dac_code_o and prot_fault_evt of every clock."""
+
+    def __init__(self, env):
+        self.pgood = {}
+        self.fault_n = {}
+        self.dac = {}
+        self.fault_evt = {}
+        env.hooks.append(self)
+
+    def __call__(self, env, clock):
+        self.pgood[clock] = env.pgood
+        self.fault_n[clock] = env.fault_n
+        self.dac[clock] = env.dac_code
+        event = env.read_net("prot_fault_evt")
+        if event:
+            self.fault_evt[clock] = event
+
+
+@cocotb.test()
+async def test_power_good_entry_sample(dut):
+    """Converters timed so that a Vout strobe is sampled at the edge at which
+    SOFT_START becomes REGULATE, with PGOOD.DELAY 2 and Vout in the window
+    throughout: the sample of the entry edge does not count, so pgood_o rises
+    in the clock after the third in-window sample and not after the second."""
+    env = Env(dut, latencies={"ERR": 5, "VOUT": 6})
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    delay = 2
+    window = 60
+    record = PinRecord(env)
+    start = env.clock
+    word = m.put("PGOOD", "DELAY", delay, m.put("PGOOD", "WINDOW", window, m.reset("PGOOD")))
+    await bring_up(env, [(m.addr("PGOOD"), word)])
+    entered = [clock for clock, value in env.run_trace if value == evr_model.RUN_REGULATE][-1]
+    await env.clocks(FRAME * (delay + 3))
+    check_known(env, "power good at the entry edge")
+
+    samples = [(edge, code) for edge, code, _, asked in env.vout.valids if asked is not None and start < edge]
+    assert entered in [edge for edge, _ in samples], \
+        f"stimulus: REGULATE entered at edge {entered}, Vout strobes at edges {[e for e, _ in samples][-8:]}"
+
+    # the rule worked from the strobes, the run state and the DAC code in the clock of each strobe
+    count = 0
+    rise = None
+    for edge, code in samples:
+        regulate = env.run_at(edge - 1) == evr_model.RUN_REGULATE and env.run_at(edge) == evr_model.RUN_REGULATE
+        inside = abs(code - record.dac[edge - 1]) <= window
+        count = count + 1 if regulate and inside else 0
+        if count >= delay:
+            rise = edge + 1
+            break
+    assert rise is not None and rise < env.clock, "stimulus: no power good by the rule within the run"
+    assert all(abs(code - record.dac[edge - 1]) <= window for edge, code in samples if edge >= entered), \
+        "stimulus: a Vout sample outside the window in REGULATE"
+    seen = [clock for clock in range(entered, env.clock + 1) if record.pgood[clock]]
+    dut._log.info(f"REGULATE from edge {entered}, pgood_o high from clock {seen[:1]}, by the rule from clock {rise}")
+    wrong = [clock for clock in range(entered, env.clock + 1) if record.pgood[clock] != int(clock >= rise)]
+    assert not wrong, f"pgood_o {record.pgood[wrong[0]]} in clock {wrong[0]}: high from clock {seen[:1]}, " \
+        f"expected from clock {rise} (entry edge {entered}, Vout strobes at {[e for e, _ in samples if e >= entered]})"
+
+
+def deposit_lock_event(env, clock):
+    """rpr_lock_evt high, from its triplicated register, in the first clock
+    from the given one in which rpr_vld_s7 is high, because the pulses come
+    with the voted strobe. Returns the list that receives that clock."""
+    pulses = env.dut.g_rpr.u_rpr.u_vote.u_fault
+    copies = [getattr(pulses, f"u_copy{index}").q for index in range(3)]
+    placed = []
+
+    def deposit(env):
+        if env.read_net("rpr_vld_s7") != 1:
+            env.at(env.clock + 1, deposit)
+            return
+        for handle in copies:
+            handle.value = 1 << 1
+        placed.append(env.clock)
+    env.at(clock, deposit)
+    return placed
+
+
+async def next_update_after(env, edge):
+    """Waits for the clock before the first edge 0 after the given edge and returns that edge 0."""
+    await env.until(lambda: env.updates and env.updates[-1] > edge, FRAME * 2, f"edge 0 after edge {edge}")
+    return env.updates[-1]
+
+
+@cocotb.test()
+async def test_fault_pin_follows_fault(dut):
+    """fault_n_o against FAULT clock by clock: low in every clock in which
+    FAULT holds a bit, so it falls at the edge at which FAULT becomes nonzero,
+    rises at the edge at which it becomes zero and never rises while a bit is
+    set on both sides of an edge. The default build raises FAULT.RPR and clears it by a write that
+    acts at the edge at which total OCP latches with CTRL.EN high, so FAULT
+    goes from {RPR} to {OCP} at one edge. The minimal build has no RPR bit and
+    latches OCP from an empty FAULT. With enable low, a write of ones to every
+    bit then acts at the edge at which OT latches, and a last clear empties
+    FAULT."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    m = env.map
+    ocp_limit = 400
+    high = 200
+    base = env.iph_codes[0]
+    assert 7 * base + high > ocp_limit >= 8 * base, "no phase code that takes the total over the limit"
+    await bring_up(env, [(m.addr("OCP"), m.put("OCP", "COUNT", 1, m.put("OCP", "LIMIT", ocp_limit, m.reset("OCP"))))])
+    record = PinRecord(env)
+    rises = []
+
+    async def watch_rises():
+        while True:
+            await RisingEdge(dut.fault_n_o)
+            rises.append(env.clock)
+    watcher = cocotb.start_soon(watch_rises())
+    await env.clocks(2)
+    start = env.clock
+    # FAULT after each edge at which it changes, by the clear and latch rules
+    changes = []
+    rpr = bit(env, "FAULT", "RPR")
+    ocp = bit(env, "FAULT", "OCP")
+    ot = bit(env, "FAULT", "OT")
+
+    if env.has_rpr:
+        placed = deposit_lock_event(env, env.clock + 2)
+        await env.clocks(FRAME * 2)
+        assert placed, "stimulus: no rpr_vld_s7 for the lock event"
+        changes.append((placed[0] + 1, rpr))
+
+    # one phase over the total level from the next start of that phase
+    await next_update_after(env, env.clock)
+    env.iph_codes[0] = high
+    await env.until(lambda: any(tag == 0 and code == high for _, code, tag, _ in env.iph.valids[-8:]),
+                    FRAME * 2, "high current sample")
+    sample = [edge for edge, code, tag, _ in env.iph.valids if tag == 0 and code == high][0]
+    update = await next_update_after(env, sample)
+    latch = update + 3
+    if env.has_rpr:
+        # reaches the protection unit in the clock after its access edge
+        env.apb.submit(True, m.addr("FAULT"), rpr, access_clock=latch - 2)
+    changes.append((latch, ocp))
+    await env.until_clock(latch + 4)
+    env.iph_codes[0] = base
+    assert await env.read_ok(m.addr("FAULT")) == ocp
+
+    # enable low, then a clear of every bit at the edge at which OT latches
+    await env.write_ok(m.addr("CTRL"), 0)
+    await frames(env, 1)
+    limit = field(env, "OT", "LIMIT")
+    normal = env.temp_code
+    codes = iter([limit + 20, limit + 20])
+    env.temp_code = lambda env: next(codes, normal)
+    first = len(env.temp.starts)
+    await env.until(lambda: len(env.temp.starts) >= first + 2, FRAME * 3, "two temperature starts")
+    second = env.temp.starts[first + 1][0] + env.temp.latency
+    latch = second + 1
+    env.apb.submit(True, m.addr("FAULT"), FAULT_ALL, access_clock=latch - 2)
+    changes.append((latch, ot))
+    await env.until_clock(latch + 4)
+    assert [edge for edge, code, _, _ in env.temp.valids if code > limit][-2:] == [second - FRAME, second], \
+        "stimulus: the two temperature samples over the limit are not where the test placed them"
+    assert await env.read_ok(m.addr("FAULT")) == ot
+
+    # a clear that empties FAULT
+    transfer = await env.write_ok(m.addr("FAULT"), FAULT_ALL)
+    changes.append((transfer.edge + 1, 0))
+    await frames(env, 1)
+    end = env.clock
+    watcher.cancel()
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    check_known(env, "fault_n_o timing")
+
+    def fault_in(clock):
+        value = 0
+        for edge, after in changes:
+            if edge <= clock:
+                value = after
+        return value
+
+    previous = {edge: fault_in(edge - 1) for edge, _ in changes}
+    events = {edge: after & ~previous[edge] for edge, after in changes if after & ~previous[edge]}
+    seen_events = {clock: event for clock, event in record.fault_evt.items() if start <= clock <= end}
+    assert seen_events == events, f"prot_fault_evt {seen_events}, expected {events} from FAULT changes {changes}"
+    wrong = [clock for clock in range(start + 1, end + 1) if record.fault_n[clock] != int(fault_in(clock) == 0)]
+    lines = [f"clock {clock}: fault_n_o {record.fault_n[clock]}, FAULT {fault_in(clock):#x}" for clock in wrong[:6]]
+    assert not wrong, f"FAULT changes {changes}\n" + "\n".join(lines)
+    # a rising edge of the pin at rising clock edge c + 1 is seen while the count is c
+    assert rises == [changes[-1][0] - 1], \
+        f"fault_n_o rose while the count was {rises}, expected only at edge {changes[-1][0]}"
+
+
+def voted(copies):
+    first, second, third = (int(handle.value) for handle in copies)
+    return (first & second) | (first & third) | (second & third)
+
+
+async def change_between_edges(dut, copies, value):
+    """Deposits value into the first two copies 0.25 ns after a falling clock
+    edge and puts their old contents back 0.75 ns later, 0.5 ns before the
+    rising edge. Returns fault_n_o before the deposit, and fault_n_o with the
+    voted word 0.5 ns after the deposit and after the next rising edge."""
+    await FallingEdge(dut.clk)
+    before = int(dut.fault_n_o.value)
+    kept = [int(handle.value) for handle in copies[:2]]
+    await Timer(250, "ps")
+    for handle in copies[:2]:
+        handle.value = value
+    await Timer(500, "ps")
+    between = int(dut.fault_n_o.value), voted(copies)
+
+    # the bound checker holds the pin to FAULT at every edge, so the vote
+    # must be back before the edge
+    await Timer(250, "ps")
+    for handle, old in zip(copies[:2], kept):
+        handle.value = old
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    after = int(dut.fault_n_o.value), voted(copies)
+    return before, between, after
+
+
+@cocotb.test()
+async def test_fault_pin_between_edges(dut):
+    """fault_n_o comes from flip-flops, so it moves only at a rising clock
+    edge. With the enable low, the voted FAULT is changed between two edges
+    by a deposit into two of its three copies, first from zero to OT and
+    then, once OT has latched, from OT to zero. The pin holds 0.5 ns after
+    each deposit, follows FAULT after the next rising edge, and rises at the
+    edge at which a clear empties FAULT."""
+    env = Env(dut)
+    await env.start()
+    await env.release_resets()
+    await env.clocks(FRAME)
+    m = env.map
+    assert await env.read_ok(m.addr("FAULT")) == 0 and env.fault_n == 1
+    fault = dut.u_prot.u_fault
+    copies = [getattr(fault, f"u_copy{index}").q for index in range(3)]
+    ot = bit(env, "FAULT", "OT")
+    steps = []
+    steps.append((0, ot) + await change_between_edges(dut, copies, ot))
+    await env.clocks(4)
+
+    env.temp_code = field(env, "OT", "LIMIT") + 20
+    await env.until(lambda: latched(env), FRAME * 8, "over-temperature latch")
+    env.temp_code = 260
+    await env.clocks(2)
+    steps.append((ot, 0) + await change_between_edges(dut, copies, 0))
+    await env.clocks(4)
+    dut._log.info("FAULT, deposit, fault_n_o before, (fault_n_o, FAULT) 0.5 ns after the deposit and after the edge: "
+                  f"{steps}")
+    for held, value, before, between, after in steps:
+        assert between[1] == value, f"stimulus: voted FAULT {between[1]:#x} after the deposit of {value:#x}"
+        assert before == int(held == 0), f"fault_n_o {before} with FAULT {held:#x}"
+        assert between[0] == before, \
+            f"fault_n_o went from {before} to {between[0]} between edges, with FAULT {value:#x} deposited"
+        assert after == (int(held == 0), held), \
+            f"fault_n_o and FAULT {after} after the edge, FAULT {held:#x} put back before it"
+
+    transfer = await env.write_ok(m.addr("FAULT"), FAULT_ALL)
+    await env.clocks(4)
+    assert env.pins_at(transfer.edge)[3] == 0 and env.pins_at(transfer.edge + 1)[3] == 1, \
+        f"fault_n_o around the clear at edge {transfer.edge + 1}: {env.pin_trace[-4:]}"
+    assert await env.read_ok(m.addr("FAULT")) == 0
+    check_known(env, "fault_n_o between edges")
