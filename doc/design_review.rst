@@ -49,7 +49,16 @@ error and stale pair, made from the requirements and the changed
 specification text only. A first RTL of the shadow rules had been drafted
 but was neither committed nor read in that review, and it was changed for
 DR-86 and DR-87. Rows DR-93 and DR-94 come from top-level runs of single
-upsets in a shadow channel. A row whose fix reads
+upsets in a shadow channel. Rows DR-100 to DR-104 come from a review of the
+estimate of a period end in the next counter cycle, made from the
+requirements and the changed "PWM timing" text only, before its RTL was
+written. Rows DR-105 to DR-111 come from a review of rules that were stated
+in the specification without a change of RTL (counters, the compensator's
+``DUTY`` and feed-forward, the PWM while ``pwm_en_o`` is low, drop share,
+the transient engine's detection, ADC checks and protection). Rows DR-112 to
+DR-116 come from a review of the fine code of a pulse that a kill, a phase
+fault or a removal stops, made after its RTL was written, and of the
+registered ``fault_n_o``. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1473,3 +1482,135 @@ yet. Those rows are also in the known-issues list of the README.
        e[n] and yv.
      - no test yet: the tests of the guard, the rollback and the re-anchor
        on the model of the combined specification
+   * - DR-100
+     - The period-end estimate took the applied ``PWM_PERIOD`` of one clock
+       earlier while the counter took the applied value of the wrap clock.
+       With four phases, P 64 committed to 32 in the clock before the wrap,
+       MIN_ON/MIN_OFF 1/31 and a channel at offset 48 pulsing at DMAX, the
+       last high clock came one clock short of MIN_OFF before the next start.
+     - low
+     - The counter takes its P at the wrap from the same registered
+       ``PWM_PERIOD`` that the estimate uses ("PWM timing").
+     - ``model::test_counter_takes_the_registered_period_at_its_wrap``;
+       ``pwm_ends::test_wrap_to_larger_period``
+   * - DR-101
+     - The clock in which the counter takes a committed P was not stated, so
+       a commit landing at count P - 1 could be modelled either way.
+     - low
+     - "PWM timing" states that at the edge that ends count P - 1 the counter
+       loads 0 and takes the P of that clock, the registered field.
+     - ``model::test_counter_takes_the_registered_period_at_its_wrap``, and
+       the ``dpwm`` benches against the model every clock
+   * - DR-102
+     - Whether the limit of a running pulse is decided once or every clock
+       was open. Fixed at the rise, a shrink of P from 416 to 64 committed
+       mid-pulse would hold a pulse across four period starts.
+     - medium
+     - The last-high decision of every clock uses the period end of that
+       clock, and L of the on-time rule is the length to that end.
+     - the ``dpwm`` benches against the model every clock; no directed test
+       of a shrink committed mid-pulse yet
+   * - DR-103
+     - A commit that raises MIN_ON while a pulse of a period shortened by an
+       offset move runs (two phases to one, P 416, a 208-clock period,
+       PWM_MIN 250/150) holds the pulse to the new MIN_ON, across the next
+       period start.
+     - medium
+     - Open. No rule says which MIN_ON a running pulse keeps. Proposed: a
+       pulse keeps the MIN_ON of its rising clock.
+     - no test yet
+   * - DR-104
+     - "These fields" took in P, and the floor at 32 was stated twice.
+     - low
+     - The registered field is named once as the P of a clock, and the floor
+       is given in "PWM" only.
+     - wording only
+   * - DR-105
+     - ``ROLLBACKS`` was stated as counting a rollback with
+       ``WARN.ROLLBACK`` but not the rollback of a lock exit, while a
+       state-error repair that joins a lock exit raises ``WARN.ROLLBACK``.
+     - medium
+     - The counter table names its source, ``rpr_rollback_evt``, and says a
+       lock exit counts only when a repair joins it. The register map reads
+       "rollbacks that raised ``WARN.ROLLBACK``".
+     - no test yet: a lock exit with and without a joined repair
+   * - DR-106
+     - A kept channel whose ``pwm_en_o`` is low at a drop gets the stretch
+       term S although its period is not stretched, so its raised word can
+       fall below D (drop 8 to 7 at 20 A, d = -22 gives R = -15).
+     - medium
+     - Open. The formula applies to such a channel as written, and the
+       purpose of S is stated for channels with ``pwm_en_o`` high only.
+       Proposed: take o_old as o_new for such a channel, so S is 0.
+     - no test yet
+   * - DR-107
+     - The clock of ``OT.WARN`` that a temperature sample is compared with,
+       and whether the first sample after reset can warn, were open.
+     - low
+     - ``OT.WARN`` as it stands in the clock after the capture, and the
+       first sample counts as following one that was not above.
+     - no test yet
+   * - DR-108
+     - A cause raised at the edge at which ``ADC_CAUSE`` clears could be
+       lost, leaving ``FAULT.ADC`` set with no cause.
+     - low
+     - A cause that enters at the clearing edge is kept.
+     - no test yet
+   * - DR-109
+     - ``UVLO.OFF`` above ``UVLO.ON`` is not allowed but not refused, and the
+       outcome with Vin between them was not given.
+     - low
+     - The outcome is stated: the UVLO state changes after every
+       ``UVLO.COUNT`` samples.
+     - no test yet
+   * - DR-110
+     - "Hiccup" started the OVP discharge at every OVP trip, while
+       "Detection timing" keeps it from starting when another shutdown fault
+       latches at the same edge.
+     - low
+     - "Hiccup" refers to the same exception.
+     - no test yet
+   * - DR-111
+     - The phase currents at the rated load in "Cycle-by-cycle limits and
+       diode emulation" are measured figures, not a rule.
+     - low
+     - None. The figures give the margin to ``OCP_PHASE.CBC`` that a reader
+       of the limit needs, and the falling-ramp overshoot past it is in the
+       known-issues list of the README.
+     - ``phases::test_phase_switch_ramp``
+   * - DR-112
+     - A kill or a phase fault that latches, or an ``INSTALLED`` bit that
+       clears, at the edge at which a channel rises lets ``pwm_o`` rise for
+       one clock on a phase that is faulted from that edge.
+     - medium
+     - Open. The channel now knows the stop one clock ahead. Proposed: such
+       a stop keeps ``pwm_o`` low at that edge.
+     - no test yet
+   * - DR-113
+     - "Only a fault kill and the removal of a faulted phase may end a pulse
+       before MIN_ON" left out the clearing of ``INSTALLED``, which the
+       override list and "Applied registers" let cut a pulse.
+     - medium
+     - The sentence names the clearing of ``INSTALLED``, and the minimum
+       times are stated for pulses that no kill, fault or removal ends.
+     - ``pwm_ends::test_killed_pulse_fine_code``
+   * - DR-114
+     - "A switch-off that arrives in a pulse's last high clock changes
+       neither that pulse nor its fine code" contradicted fine code 0 for a
+       kill at that edge.
+     - low
+     - The sentence excludes a kill.
+     - ``pwm_ends::test_killed_pulse_fine_code``
+   * - DR-115
+     - The extra ``pwm_en_o`` clock after a killed pulse was explained by a
+       delay-cell extension that fine code 0 no longer gives.
+     - low
+     - The clock is kept, as after every falling edge, and the reason is
+       dropped.
+     - ``dpwm::test_kill_enable_after_pulse``
+   * - DR-116
+     - A kill during all-on read as ending the fired pulse at MIN_ON.
+     - low
+     - "Transient overrides" states that a kill, a phase fault or a removal
+       ends it at the next edge.
+     - no test yet
