@@ -1577,7 +1577,8 @@ yet. Those rows are also in the known-issues list of the README.
      - None. The figures give the margin to ``OCP_PHASE.CBC`` that a reader
        of the limit needs, and the falling-ramp overshoot past it is in the
        known-issues list of the README.
-     - ``phases::test_phase_switch_ramp``
+     - no test yet: the peak phase current of the falling 300 to 5 A ramp
+       against ``OCP_PHASE.CBC``
    * - DR-112
      - A kill or a phase fault that latches, or an ``INSTALLED`` bit that
        clears, at the edge at which a channel rises lets ``pwm_o`` rise for
