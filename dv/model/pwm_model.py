@@ -163,6 +163,7 @@ class DpwmUnit:
         self.counting = False
         self.count = 0
         self.period = RESET_PERIOD
+        self.period_estimate = RESET_PERIOD
         self.duty = [0] * self.phases
         self.load = False
         self.mask = [False] * self.phases
@@ -258,8 +259,9 @@ class DpwmUnit:
             self.duty = list(inputs.duty)
         self.load = inputs.load
 
-        # period counter
+        # period counter, and the P of the next counter cycle as the channels estimate it
         next_period = effective_period(inputs.period)
+        self.period_estimate = next_period
         if not self.counting:
             self.counting = True
             self.period = next_period
@@ -285,7 +287,7 @@ class DpwmUnit:
         k = ch.index
         t = self.time
         raised = None
-        if ch.share and not start and t >= ch.share_start + 4:
+        if ch.share and not start and not self.rise and t >= ch.share_start + 4:
             raised = ch.raised
 
         # the raised word of the next clock, from its duty word and the raise and DMAX of this one
@@ -386,13 +388,12 @@ class DpwmUnit:
         if began and self.count == self.live_offset(ch.offset):
             self.note("start_held")
 
-        # next period start, counted in clocks from this one
-        if start:
-            target = self.live_offset(self.offset_in[k])
-        else:
-            target = self.live_offset(ch.offset)
+        # next period start, counted in clocks from this one; in the next counter cycle the
+        # offset is taken against the P estimated for that cycle
+        offset = self.offset_in[k] if start else ch.offset
+        target = self.live_offset(offset)
         if start or began or target <= self.count:
-            distance = target - self.count + self.period
+            distance = min(offset, self.period_estimate - 1) - self.count + self.period
         else:
             distance = target - self.count
 

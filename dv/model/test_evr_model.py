@@ -750,6 +750,81 @@ def test_channel_drop_share_equals_the_closed_form(point):
     assert unit.events.get("drop_share") == 1
 
 
+def channel_one_pulses(unit, inputs, clocks, change):
+    """Pulses of channel 1 as (rise clock, high clocks)."""
+    pulses = []
+    rise = None
+    for clock in range(clocks):
+        change(clock, inputs)
+        high = unit.pwm(1)
+        if high and rise is None:
+            rise = clock
+        if not high and rise is not None:
+            pulses.append((rise, clock - rise))
+            rise = None
+        unit.step(inputs)
+        inputs.load = False
+    return pulses
+
+
+def period_commit(clock, period, min_on, min_off, offset):
+    def change(now, inputs):
+        if now == clock:
+            inputs.period, inputs.min_on, inputs.min_off, inputs.offset = period, min_on, min_off, [0, offset]
+    return change
+
+
+def test_waiting_rise_kept_across_a_wrap_to_a_larger_period():
+    """PWM timing: the end of a period in the next counter cycle is estimated
+    with the P applied for that cycle. Channel 1 starts at count 57 of a
+    76-clock cycle (clock 818), takes the offset 142 and waits for MIN_OFF 60
+    after its fall at 774. The counter takes 190 at 837, so the period ends at
+    837 + 142 = 979 and the rise at 834 has 979 - 60 - 834 = 85 clocks."""
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(65535, offset=[0, 57], period=76, min_on=32, min_off=27)
+    pulses = channel_one_pulses(unit, inputs, 1400, period_commit(771, 190, 20, 60, 142))
+    fall = next(rise + clocks for rise, clocks in pulses if rise == 743)
+    assert fall == 774
+    assert (fall + 60, 979 - 60 - (fall + 60) + 1) in pulses
+    assert (980, 190 - 60) in pulses
+
+
+def test_start_kept_for_a_period_that_ends_under_a_larger_period():
+    """The start-side case: channel 1 starts at count 176 of a 247-clock
+    cycle (clock 918) and takes the offset 341, with P 478 applied for the
+    next wrap. Its period lasts 71 + 341 = 412 clocks, which leaves a pulse
+    of 412 - 235 clocks above MIN_ON 100."""
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(65535, offset=[0, 176], period=247, min_on=12, min_off=235)
+    pulses = channel_one_pulses(unit, inputs, 2000, period_commit(1 + 3 * 247 + 20, 478, 100, 235, 341))
+    start = 1 + 3 * 247 + 176
+    assert (start + 1, 412 - 235) in pulses
+    assert (start + 413, 478 - 235) in pulses
+
+
+def test_mask_rise_ends_a_raise_at_once():
+    """Drop share: the clock in which the count of the mask rises ends the
+    raise at once. The add is driven in clock c, the channels see the mask
+    in clock c + 1, whose decision uses the plain word, so the pulse, far past
+    its 40 clocks of duty, has its last high clock at c + 2."""
+    word = 40 << 7
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(word, offset=[0, 208], itot=480)
+    drop_clock = 3 * 416 + 100
+    raised_rise = 4 * 416 + 2
+    add_clock = raised_rise + 59
+
+    def change(clock, inputs):
+        if clock == drop_clock:
+            inputs.mask, inputs.offset = [True, False], [0, 0]
+        if clock == add_clock:
+            inputs.mask, inputs.offset = [True, True], [0, 208]
+
+    pulses = run_channels(unit, inputs, 6 * 416, change)
+    cut = next(pulse for pulse in pulses if pulse[0] == raised_rise)
+    assert cut == (raised_rise, add_clock + 2 - raised_rise + 1, 0)
+
+
 # register file
 
 def test_register_reset_values_follow_the_specification():
