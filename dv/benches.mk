@@ -519,6 +519,22 @@ drop_share_FILES := rtl/evr_default.f
 drop_share_TEST := dv/top/test_drop_share.py
 drop_share_SEED := 67
 
+# pulse ends at the top: the fine code of a pulse that an override ends, an
+# add that ends a drop-share raise, and period ends in a counter cycle that
+# takes a larger period
+BENCHES += pwm_ends
+pwm_ends_TOP := evr_top
+pwm_ends_FILES := rtl/evr_default.f
+pwm_ends_TEST := dv/top/test_pwm_ends.py
+pwm_ends_SEED := 89
+
+BENCHES += pwm_ends_min
+pwm_ends_min_TOP := evr_top
+pwm_ends_min_FILES := rtl/evr_minimal.f
+pwm_ends_min_TEST := dv/top/test_pwm_ends.py
+pwm_ends_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+pwm_ends_min_SEED := 90
+
 # PWM period rules at the top: a shorter period past held offsets, and
 # commits refused for minimum times above the period
 BENCHES += pwm_rules

@@ -4,6 +4,7 @@ import evr_model
 from evr_env import Env, LoopCheck, bring_up
 from plant import BuckPlant, Waveform, load_step
 from plant_rig import MAP, SETPOINT, Rig, clocks_for, microseconds, write_result
+from test_pwm_ends import PinTrace
 
 BENCH = "transient"
 
@@ -291,3 +292,99 @@ async def test_step_to_rated_load(dut):
     assert await rig.read(MAP.addr("PHASE_FAULT")) == 0, report
     assert await rig.read(MAP.addr("FAULT")) == 0, report
     assert rig.clock > step_clock
+
+
+LONG_MIN_ON = 40
+ABOVE_CBC = 400
+
+
+@cocotb.test()
+async def test_long_fired_pulse_ends(dut):
+    """An all-on of up to 4095 clocks with MIN_ON 40 and the error held at
+    200 codes. The samples of phase 1 rise above OCP_PHASE.CBC when its fired
+    pulse has been high for about 300 clocks, and those of phase 0 when its
+    pulse has been high for about 1040 clocks. The end flag is high in the
+    clock after the edge that registers the sample and is seen at the next
+    edge, so the clock after that is the last high clock. The error then
+    returns to 0 and all-on ends when the pulses still running have been
+    high for about 2060 clocks. Each of them ends at the later of the clock
+    after tre_active falls and MIN_ON clocks high."""
+    env = Env(dut)
+    env.vout_source = lambda env: env.dac_code
+    m = env.map
+    trace = PinTrace(env)
+    env.hooks.append(trace)
+    await env.start()
+    await env.release_resets()
+    await bring_up(env, [
+        (m.addr("ADC_CFG"), m.put("ADC_CFG", "XCHK_TOL", 255, m.reset("ADC_CFG"))),
+        (m.addr("TRE_CFG"), tre_enabled()),
+        (m.addr("TRE_TIME"), MAP.put("TRE_TIME", "APPLY", 4095, MAP.reset("TRE_TIME"))),
+        (m.addr("PWM_MIN"), MAP.put("PWM_MIN", "MIN_ON", LONG_MIN_ON, MAP.reset("PWM_MIN"))),
+    ])
+    env.err_default = lambda env: 2
+    await env.clocks(20 * 16)
+    cfg = evr_model.RegisterFile().applied
+    assert evr_model.Balance.end_flag(ABOVE_CBC, cfg), "the model does not limit the stimulus"
+    assert ABOVE_CBC <= cfg.get("OCP_PHASE", "LIMIT"), "the stimulus would trip the phase OCP"
+
+    limited = {}
+    env.iph_source = lambda env, phase: ABOVE_CBC if limited.get(phase, (0, 0))[0] <= env.clock < \
+        limited.get(phase, (0, 0))[1] else 40
+    env.err_default = lambda env: 200
+    await env.until(lambda: env.transient_at(env.clock) == 1, 10 * 16, "tre_active")
+    applied = env.clock
+    await env.clocks(4)
+    rises = {}
+    for phase in range(8):
+        pulse = trace.pulse_at(phase, env.clock)
+        assert pulse is not None, f"phase {phase} not fired by all-on"
+        rises[phase] = pulse[0]
+
+    findings, cases = [], {}
+
+    async def limit(phase, high_clocks):
+        since = rises[phase] + high_clocks
+        await env.until_clock(since)
+        limited[phase] = (since, since + 2 * 16)
+        await env.clocks(3 * 16)
+        registered = next(edge for edge, code, tag, _ in env.iph.valids
+                          if tag == phase and code == ABOVE_CBC and edge > since)
+        last = registered + 2
+        pulse = trace.pulse_at(phase, rises[phase])
+        seen = None if pulse is None or pulse[1] is None else pulse[1] - 1
+        cases[f"cbc_phase{phase}"] = {"rise": rises[phase], "sample_registered": registered,
+                                      "high_clocks": last - rises[phase] + 1, "last_high": seen, "expected": last}
+        if seen != last:
+            findings.append(f"phase {phase}: end flag from a sample registered at {registered}, pulse risen at "
+                            f"{rises[phase]} ends with last high clock {seen}, expected {last}")
+
+    await limit(1, 300)
+    await limit(0, 1040)
+    await env.clocks(2 * 16)
+    for phase in (0, 1):
+        pulse = trace.pulse_at(phase, env.clock)
+        assert pulse is not None, f"phase {phase} did not fire again after its flag fell"
+        rises[phase] = pulse[0]
+
+    await env.until_clock(rises[2] + 2050)
+    env.err_default = lambda env: 0
+    await env.until(lambda: env.transient_at(env.clock) == 0, 4 * 16, "the end of all-on")
+    ended = env.clock
+    await env.clocks(LONG_MIN_ON + 8)
+    for phase in range(8):
+        pulse = trace.pulse_at(phase, ended - 1)
+        if pulse is None:
+            continue
+        last = max(ended + 1, pulse[0] + LONG_MIN_ON - 1)
+        seen = None if pulse[1] is None else pulse[1] - 1
+        cases[f"allon_end_phase{phase}"] = {"rise": pulse[0], "high_clocks": ended + 1 - pulse[0] + 1,
+                                            "last_high": seen, "expected": last}
+        if seen != last:
+            findings.append(f"phase {phase}: all-on ends with tre_active low from {ended}, pulse risen at "
+                            f"{pulse[0]} ends with last high clock {seen}, expected {last}")
+    write_result(BENCH, "long_fired_pulse", {"make_target": f"make test BENCH={BENCH}", "all_on_from": applied,
+                                             "cases": cases})
+    dut._log.info(f"long fired pulses: {cases}")
+    assert any(case["high_clocks"] > 1024 for case in cases.values()), f"no pulse past 1024 clocks: {cases}"
+    assert not findings, "\n".join(findings)
