@@ -1475,8 +1475,9 @@ async def test_dr35_raise_cancelled_by_add(dut):
             late = [pulse for pulse in pulses if pulse[0] + coarse < added + 4]
             for rise, clocks, fine in pulses:
                 if (rise, clocks, fine) in late:
-                    # the raise held the pulse past D, and the add ends it at the next clock
-                    assert clocks == added + 4 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
+                    # the raise held the pulse past D; the channels see the add in the clock after it is
+                    # driven, whose decision uses D, so the clock after that is the last high one
+                    assert clocks == added + 3 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
                 else:
                     assert clocks * FINE_STEPS + fine == normal, f"{where}: pulse at {rise}: {clocks} clocks after the add"
             assert len(late) == (1 if (k == target and delay == 56) else 0), f"{where}: pulses {pulses[:3]}"
