@@ -104,6 +104,9 @@ class DpwmInputs:
     kill: bool
     lowside: list
     fault: list
+    kill_next: bool
+    fault_next: list
+    installed_next: list
     bal_end: list
     bal_off: list
     allon: bool = False
@@ -149,9 +152,11 @@ class DpwmUnit:
     step() takes the inputs as they stand during the present clock, which the
     coming rising edge samples, and moves to the next clock, whose outputs
     pwm(), enable() and fine() then give. time counts clocks from the one in
-    which rst_n is released. The mask, the offsets and the minimum times reach
-    the channels one clock after they are driven. events counts the named
-    cases that the channels have met, for the coverage of a test."""
+    which rst_n is released. The mask, the offsets, PWM_PERIOD and the minimum
+    times reach the channels one clock after they are driven. The kill, phase
+    fault and installed values of the next clock (kill_next and so on) must
+    be those that the next step() gets. events counts the named cases that the
+    channels have met, for the coverage of a test."""
 
     def __init__(self, phases):
         self.phases = phases
@@ -163,7 +168,7 @@ class DpwmUnit:
         self.counting = False
         self.count = 0
         self.period = RESET_PERIOD
-        self.period_estimate = RESET_PERIOD
+        self.registered_period = RESET_PERIOD
         self.duty = [0] * self.phases
         self.load = False
         self.mask = [False] * self.phases
@@ -259,17 +264,16 @@ class DpwmUnit:
             self.duty = list(inputs.duty)
         self.load = inputs.load
 
-        # period counter, and the P of the next counter cycle as the channels estimate it
-        next_period = effective_period(inputs.period)
-        self.period_estimate = next_period
+        # period counter, which takes the registered P at its wrap
         if not self.counting:
             self.counting = True
-            self.period = next_period
+            self.period = self.registered_period
         elif self.count == self.period - 1:
             self.count = 0
-            self.period = next_period
+            self.period = self.registered_period
         else:
             self.count += 1
+        self.registered_period = effective_period(inputs.period)
         self.time += 1
 
     def live_offset(self, offset):
@@ -389,11 +393,11 @@ class DpwmUnit:
             self.note("start_held")
 
         # next period start, counted in clocks from this one; in the next counter cycle the
-        # offset is taken against the P estimated for that cycle
+        # offset is taken against the registered P, which the counter takes at the wrap
         offset = self.offset_in[k] if start else ch.offset
         target = self.live_offset(offset)
         if start or began or target <= self.count:
-            distance = min(offset, self.period_estimate - 1) - self.count + self.period
+            distance = min(offset, self.registered_period - 1) - self.count + self.period
         else:
             distance = target - self.count
 
@@ -487,6 +491,15 @@ class DpwmUnit:
                     self.plan_end(ch, duty, carry, 1, distance, min_on, min_off, cut)
             elif request:
                 self.note("skip_window")
+
+        # a kill, phase fault or removal that latches at the next edge makes the next clock the
+        # last high one, and the delay cell must not stretch the pulse past that stop
+        if ch.high and (inputs.kill_next or inputs.fault_next[k] or not inputs.installed_next[k]):
+            if ch.last and ch.fine:
+                self.note("hard_at_duty_end")
+            ch.last = True
+            ch.fine = 0
+            self.note("hard_last")
 
         ch.fired_pulse = ch.high and (fired or ch.fired_pulse)
         ch.enable = ch.active or ch.high or was_high or fired

@@ -1,3 +1,4 @@
+import copy
 import math
 import random
 
@@ -623,6 +624,19 @@ def test_drop_share_tables_and_raise():
     assert m.raised_word(100, -200, 51968) == 0
 
 
+def step_ahead(unit, inputs, clock, change):
+    """Steps the unit through clock, with the kill, phase fault and installed
+    values that change gives for the clock after it."""
+    upcoming = copy.deepcopy(inputs)
+    if change is not None:
+        change(clock + 1, upcoming)
+    inputs.kill_next = upcoming.kill
+    inputs.fault_next = list(upcoming.fault)
+    inputs.installed_next = list(upcoming.installed)
+    unit.step(inputs)
+    inputs.load = False
+
+
 def run_channels(unit, inputs, clocks, change=None):
     """Steps the unit and returns every pulse of channel 0 as (rise clock,
     high clocks, fine code of its last high clock)."""
@@ -639,8 +653,7 @@ def run_channels(unit, inputs, clocks, change=None):
         if not high and rise is not None:
             pulses.append((rise, clock - rise, fine))
             rise = None
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     return pulses
 
 
@@ -648,7 +661,8 @@ def pwm_inputs(duty, phases=2, offset=None, **values):
     inputs = pwm_model.DpwmInputs(
         duty=[duty] * phases, load=True, period=416, min_on=10, min_off=10, installed=[True] * phases,
         mask=[True] * phases, offset=offset or [0] * phases, switch=True, kill=False, lowside=[False] * phases,
-        fault=[False] * phases, bal_end=[False] * phases, bal_off=[False] * phases)
+        fault=[False] * phases, kill_next=False, fault_next=[False] * phases, installed_next=[True] * phases,
+        bal_end=[False] * phases, bal_off=[False] * phases)
     for name, value in values.items():
         setattr(inputs, name, value)
     return inputs
@@ -670,7 +684,9 @@ def test_channel_on_time_fine_code_and_dither(word):
 
 def test_channel_skips_short_words_and_caps_long_ones():
     assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(10 * 128 - 1), 4 * 416) == []
-    assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(5000, period=32, min_on=20, min_off=20), 10 * 32) == []
+    # the first counter cycle runs with the reset P of 416
+    short = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(5000, period=32, min_on=20, min_off=20), 417 + 10 * 32)
+    assert [pulse for pulse in short if pulse[0] > 417] == []
     pulses = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(65535), 4 * 416)
     assert pulses[1:] and all((clocks, fine) == (406, 0) for _, clocks, fine in pulses[1:])
 
@@ -693,11 +709,14 @@ def test_kill_keeps_the_enable_one_clock_after_the_pulse(into, lowside):
     rise = 2 * 416 + 2
     kill = rise + into
     pins = []
-    for clock in range(kill + 4):
+
+    def change(clock, inputs):
         inputs.kill = kill <= clock <= kill + 2
+
+    for clock in range(kill + 4):
+        change(clock, inputs)
         pins.append((unit.pwm(0), unit.enable(0)))
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     assert pins[rise - 1] == (0, 1) and pins[rise] == (1, 1)
     assert pins[kill] == (1, 1)
     assert pins[kill + 1] == (0, 1)
@@ -709,11 +728,14 @@ def test_kill_outside_a_pulse_keeps_only_the_low_side():
     inputs = pwm_inputs(100 << 7)
     kill = 2 * 416 + 200
     pins = []
-    for clock in range(kill + 3):
+
+    def change(clock, inputs):
         inputs.kill = clock >= kill
+
+    for clock in range(kill + 3):
+        change(clock, inputs)
         pins.append((unit.pwm(0), unit.enable(0)))
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     assert pins[kill] == (0, 1)
     assert pins[kill + 1:] == [(0, 0)] * 2
 
@@ -762,8 +784,7 @@ def channel_one_pulses(unit, inputs, clocks, change):
         if not high and rise is not None:
             pulses.append((rise, clock - rise))
             rise = None
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     return pulses
 
 
@@ -775,31 +796,99 @@ def period_commit(clock, period, min_on, min_off, offset):
 
 
 def test_waiting_rise_kept_across_a_wrap_to_a_larger_period():
-    """PWM timing: the end of a period in the next counter cycle is estimated
-    with the P applied for that cycle. Channel 1 starts at count 57 of a
-    76-clock cycle (clock 818), takes the offset 142 and waits for MIN_OFF 60
-    after its fall at 774. The counter takes 190 at 837, so the period ends at
-    837 + 142 = 979 and the rise at 834 has 979 - 60 - 834 = 85 clocks."""
+    """PWM timing: the end of a period in the next counter cycle is taken
+    with the registered P. The first counter cycle runs with the reset P of
+    416, and 76-clock cycles start at clock 417. Channel 1 starts at count 57
+    (clock 1234), takes the offset 142 and waits for MIN_OFF 60 after its fall
+    at 1190. The counter takes 190 at 1253, so the period ends at
+    1253 + 142 = 1395 and the rise at 1250 has 1395 - 60 - 1250 = 85 clocks."""
     unit = pwm_model.DpwmUnit(2)
     inputs = pwm_inputs(65535, offset=[0, 57], period=76, min_on=32, min_off=27)
-    pulses = channel_one_pulses(unit, inputs, 1400, period_commit(771, 190, 20, 60, 142))
-    fall = next(rise + clocks for rise, clocks in pulses if rise == 743)
-    assert fall == 774
-    assert (fall + 60, 979 - 60 - (fall + 60) + 1) in pulses
-    assert (980, 190 - 60) in pulses
+    pulses = channel_one_pulses(unit, inputs, 1816, period_commit(1187, 190, 20, 60, 142))
+    fall = next(rise + clocks for rise, clocks in pulses if rise == 1159)
+    assert fall == 1190
+    assert (fall + 60, 1395 - 60 - (fall + 60) + 1) in pulses
+    assert (1396, 190 - 60) in pulses
 
 
 def test_start_kept_for_a_period_that_ends_under_a_larger_period():
-    """The start-side case: channel 1 starts at count 176 of a 247-clock
-    cycle (clock 918) and takes the offset 341, with P 478 applied for the
-    next wrap. Its period lasts 71 + 341 = 412 clocks, which leaves a pulse
-    of 412 - 235 clocks above MIN_ON 100."""
+    """The start-side case: after the first counter cycle of 416 clocks,
+    channel 1 starts at count 176 of a 247-clock cycle (clock 1334) and takes
+    the offset 341, with P 478 registered for the next wrap. Its period lasts
+    71 + 341 = 412 clocks, which leaves a pulse of 412 - 235 clocks above
+    MIN_ON 100."""
     unit = pwm_model.DpwmUnit(2)
     inputs = pwm_inputs(65535, offset=[0, 176], period=247, min_on=12, min_off=235)
-    pulses = channel_one_pulses(unit, inputs, 2000, period_commit(1 + 3 * 247 + 20, 478, 100, 235, 341))
-    start = 1 + 3 * 247 + 176
+    pulses = channel_one_pulses(unit, inputs, 2416, period_commit(417 + 3 * 247 + 20, 478, 100, 235, 341))
+    start = 417 + 3 * 247 + 176
+    assert start == 1334
     assert (start + 1, 412 - 235) in pulses
     assert (start + 413, 478 - 235) in pulses
+
+
+@pytest.mark.parametrize("commit, rises", [
+    (None, [2, 418, 518, 618]),
+    (415, [2, 418, 518, 618]),
+    (416, [2, 418, 834, 934, 1034]),
+])
+def test_counter_takes_the_registered_period_at_its_wrap(commit, rises):
+    """PWM timing: the first clock after reset release loads the reset P of
+    416 and the counter is 0 in clock 1, so the first cycle runs 416 clocks
+    even with PWM_PERIOD at 100 from the start. At the wrap the counter takes
+    the registered P, the value driven one clock earlier: 100 driven in clock
+    415 (count 414) is taken at the wrap into clock 417, but driven in clock
+    416 (count 415) it comes one clock late and is taken a cycle later."""
+    inputs = pwm_inputs(40 << 7, period=100 if commit is None else 416)
+
+    def change(clock, inputs):
+        if clock == commit:
+            inputs.period = 100
+
+    pulses = run_channels(pwm_model.DpwmUnit(2), inputs, rises[-1] + 50, change)
+    assert [rise for rise, _, _ in pulses] == rises
+    assert all((clocks, fine) == (40, 0) for _, clocks, fine in pulses)
+
+
+@pytest.mark.parametrize("cause", ["kill", "fault", "installed"])
+@pytest.mark.parametrize("nth", [1, 2, 50, 99, 100, 101])
+def test_hard_stop_gives_fine_code_zero(cause, nth):
+    """PWM timing: a kill, a phase fault or a cleared INSTALLED bit that
+    latches at the edge starting high clock n of a pulse ends it after that
+    clock, and fine_o takes 0 at that edge, also at n = 100, where the duty
+    count of 100 clocks and fine code 13 would end the pulse anyway. At
+    n = 101 the pulse has already ended with its own code."""
+    word = (100 << 7) | (13 << 2)
+    rise = 2 * 416 + 2
+    stop = rise + nth - 1
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(word, offset=[0, 208])
+
+    def change(clock, inputs):
+        held = stop <= clock < stop + 3
+        if cause == "kill":
+            inputs.kill = held
+        elif cause == "fault":
+            inputs.fault = [held, False]
+        else:
+            inputs.installed = [not held, True]
+
+    pins = []
+    for clock in range(3 * 416 + 120):
+        change(clock, inputs)
+        pins.append((unit.pwm(0), unit.fine(0)))
+        step_ahead(unit, inputs, clock, change)
+    high = [clock for clock in range(rise - 2, rise + 110) if pins[clock][0]]
+    clocks = min(nth, 100)
+    assert high == list(range(rise, rise + clocks))
+    fine = 13 if nth > 100 else 0
+    assert pins[rise + clocks - 1][1] == fine
+    # the code moves only at the edge that starts the last high clock
+    assert pins[rise + clocks - 2][1] == 13 and pins[rise + clocks + 5][1] == fine
+    # the next period switches as usual
+    assert [clock for clock in range(rise + 414, rise + 520) if pins[clock][0]] == list(range(rise + 416, rise + 516))
+    assert pins[rise + 515][1] == 13
+    assert unit.events.get("hard_last", 0) == (1 if nth <= 100 else 0)
+    assert unit.events.get("hard_at_duty_end", 0) == (1 if nth == 100 else 0)
 
 
 def test_mask_rise_ends_a_raise_at_once():
