@@ -99,6 +99,9 @@ class Bench:
             kill=False,
             lowside=[False] * PHASES,
             fault=[False] * PHASES,
+            kill_next=False,
+            fault_next=[False] * PHASES,
+            installed_next=list(ALL_ON),
             bal_end=[False] * PHASES,
             bal_off=[False] * PHASES,
         )
@@ -116,12 +119,19 @@ class Bench:
         return {name: getattr(self.inputs, name) if name == "kill" else list(getattr(self.inputs, name))
                 for name in HARD_FIELDS}
 
-    def applied(self):
-        """The inputs of this clock, with the hard stops set one clock earlier."""
-        return dataclasses.replace(self.inputs, **self.hard)
+    def applied(self, planned):
+        """The inputs of this clock, with the hard stops set one clock earlier and those
+        planned for the next clock."""
+        return dataclasses.replace(
+            self.inputs,
+            **self.hard,
+            kill_next=planned["kill"],
+            fault_next=list(planned["fault"]),
+            installed_next=list(planned["installed"]),
+        )
 
     def drive(self, planned):
-        inp = self.applied()
+        inp = self.applied(planned)
         values = {
             "cmd_duty_i": pack(inp.duty, DUTY_BITS),
             "cmd_vld_i": int(inp.load),
@@ -133,11 +143,11 @@ class Bench:
             "phase_offset_i": pack(inp.offset, COARSE_BITS),
             "switch_i": int(inp.switch),
             "kill_i": int(inp.kill),
-            "kill_next_i": int(planned["kill"]),
+            "kill_next_i": int(inp.kill_next),
             "lowside_i": pack(inp.lowside, 1),
             "phase_fault_i": pack(inp.fault, 1),
-            "phase_fault_next_i": pack(planned["fault"], 1),
-            "installed_next_i": pack(planned["installed"], 1),
+            "phase_fault_next_i": pack(inp.fault_next, 1),
+            "installed_next_i": pack(inp.installed_next, 1),
             "bal_end_i": pack(inp.bal_end, 1),
             "bal_off_i": pack(inp.bal_off, 1),
             "tre_allon_i": int(inp.allon),
@@ -206,7 +216,7 @@ class Bench:
             stimulus(self)
         planned = self.hard_values()
         self.drive(planned)
-        self.model.step(self.applied())
+        self.model.step(self.applied(planned))
         self.hard = planned
         self.inputs.load = False
         self.time += 1
@@ -578,6 +588,40 @@ async def test_kill_enable_after_pulse(dut):
             findings.append(f"kill {into} clocks into the pulse: pwm_en_o[0] {enable[1:]} in the two clocks after "
                             f"pwm_o falls, expected [1, 0]")
     bench.require(["kill_end"])
+    assert not findings, "; ".join(findings)
+
+
+@cocotb.test()
+async def test_hard_stop_fine_code(dut):
+    """A kill, a phase fault or a removed phase that reaches the unit in high clock n of a
+    pulse makes that clock the last high one with fine code 0, also when the duty count ends
+    the pulse in that clock. The pins are read against the override rule, apart from the model."""
+    period, coarse, fine = 416, 100, 13
+    bench = Bench(dut, 37)
+    await bench.start()
+    bench.load([(coarse << 7) | (fine << 2)] * PHASES)
+    await bench.run(2 * period)
+    findings = []
+    for cause in ("kill", "fault", "installed"):
+        for nth in (1, 2, 60, coarse - 1, coarse, coarse + 1):
+            rise = first_start(0, period, bench.time + 2) + 1
+            stop = rise + nth - 1
+            # the cause is set a clock ahead of the one it reaches
+            while bench.time < stop - 1:
+                await bench.clock()
+            for held in (True, False):
+                if cause == "kill":
+                    bench.inputs.kill = held
+                elif cause == "fault":
+                    bench.inputs.fault[0] = held
+                else:
+                    bench.inputs.installed[0] = not held
+                await bench.run(3 if held else period + coarse + 4)
+            pulses = [(p.rise, p.clocks, p.fine) for p in bench.pulses[0] if p.rise >= rise][:2]
+            want = [(rise, min(nth, coarse), 0 if nth <= coarse else fine), (rise + period, coarse, fine)]
+            if pulses != want:
+                findings.append(f"{cause} in high clock {nth}: pulses (rise, clocks, fine) {pulses}, expected {want}")
+    bench.require(["hard_last", "hard_at_duty_end", "kill_end", "fault_end"])
     assert not findings, "; ".join(findings)
 
 
