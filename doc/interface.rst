@@ -2121,14 +2121,14 @@ MIN_ON + MIN_OFF above P. Should a channel see such values, every period is
 shorter than MIN_ON + MIN_OFF and gives no pulse, so ``pwm_o`` stays low and an
 active channel keeps its low side on. A transient all-on still fires the
 channel with at least MIN_ON clocks high and MIN_OFF clocks low. The minimum
-times therefore hold for every pulse with any register values.
+times therefore hold with any register values for every pulse that no kill,
+phase fault or removal of a phase ends.
 
 Overrides apply in this priority:
 
 #. fault kill: ``pwm_o`` low at the next clock edge; ``pwm_en_o`` stays high
    only on phases whose low side is held on for an OVP discharge, and for
-   one clock after a pulse that the kill ended, to drive the delay-cell
-   extension
+   one clock after a pulse that the kill ended, as after every falling edge
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
@@ -2138,8 +2138,8 @@ Overrides apply in this priority:
 #. phase shed: tri-state from the next period start
 #. the normal duty
 
-Only a fault kill and the removal of a faulted phase may end a pulse before
-MIN_ON. When the run state stops switching (soft-stop end, UVLO) a pulse in
+Only a fault kill, the removal of a faulted phase and the clearing of its
+``INSTALLED`` bit may end a pulse before MIN_ON. When the run state stops switching (soft-stop end, UVLO) a pulse in
 progress runs to at least MIN_ON and the phase is then tri-stated.
 
 PWM timing
@@ -2162,8 +2162,8 @@ first period after activation starts at its own offset. In such a clock the
 period start compares the counter with the offset input of that clock, and
 the held offset takes that input one clock later. An offset (held or
 input) at or above the P that the counter holds acts as P - 1, and MIN_ON or
-MIN_OFF of 0 acts as 1. After reset release the first clock loads P and the
-counter starts at 0 in the next one.
+MIN_OFF of 0 acts as 1. After reset release the first clock loads P from the applied
+``PWM_PERIOD`` of that clock, and the counter starts at 0 in the next one.
 
 A period start at which ``pwm_en_o`` is high, or at which the channel becomes
 active, is the only one of the channel in that counter cycle. Until the
@@ -2183,9 +2183,9 @@ last high clock no longer extends the pulse.
 ``fine_o`` changes only at the edge that starts a pulse's last high clock. It
 carries the fine code with the dither carry when the pulse ends at its duty
 count, and 0 when the pulse was shortened by the period end, held out to
-MIN_ON, or ended by an override. A kill, a phase fault or a cleared
-``INSTALLED`` bit that latches at the edge that starts a pulse's last high
-clock gives that clock fine code 0, also where the duty count would end the
+MIN_ON, or ended by an override. A kill or a phase fault that latches,
+or an ``INSTALLED`` bit that clears, at the edge that starts a pulse's last
+high clock gives that clock fine code 0, also where the duty count would end the
 pulse in that clock, so the delay cell never stretches a pulse past the stop. The last high clock is at least MIN_OFF
 clocks before the next period start, so in a period of P clocks the longest
 pulse is P - MIN_OFF clocks with fine code 0. A rise needs MIN_OFF low
@@ -2223,8 +2223,9 @@ a pulse, makes clock n + 1 the last high clock if that is at least the
 MIN_ON-th, and the pulse ends with fine code 0. If the flag falls before
 MIN_ON the pulse runs to its normal end. Outside all-on the flag does not
 suppress a rise, so a pulse that starts while it is high lasts exactly
-MIN_ON. A flag or a switch-off that arrives in a pulse's last high clock,
-which is already decided, changes neither that pulse nor its fine code. With
+MIN_ON. A flag, or a switch-off that is not a kill, that arrives in a
+pulse's last high clock, which is already decided, changes neither that
+pulse nor its fine code. With
 both balance flags high the tri-state flag rules. ``dpwm_load`` is the
 command strobe delayed by one clock.
 
@@ -2328,7 +2329,9 @@ a clock in which the channel was fired.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
 stopped), a pulse that was high while it was fired ends at the
-later of the next clock and MIN_ON clocks high, with fine code 0. The channel
+later of the next clock and MIN_ON clocks high, with fine code 0, unless a
+kill, a phase fault or the removal of the phase stops it, which ends it at
+the next edge. The channel
 is then in the state it would have had without the override. A phase that is
 active for its period keeps ``pwm_en_o`` high (low side on) until its next
 period start, and an inactive one is tri-stated one clock after ``pwm_o``
