@@ -264,10 +264,11 @@ class DpwmUnit:
             self.duty = list(inputs.duty)
         self.load = inputs.load
 
-        # period counter, which takes the registered P at its wrap
+        # period counter, which takes the registered P at its wrap; the first clock after reset
+        # release loads the applied P of that clock
         if not self.counting:
             self.counting = True
-            self.period = self.registered_period
+            self.period = effective_period(inputs.period)
         elif self.count == self.period - 1:
             self.count = 0
             self.period = self.registered_period

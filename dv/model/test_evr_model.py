@@ -684,9 +684,7 @@ def test_channel_on_time_fine_code_and_dither(word):
 
 def test_channel_skips_short_words_and_caps_long_ones():
     assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(10 * 128 - 1), 4 * 416) == []
-    # the first counter cycle runs with the reset P of 416
-    short = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(5000, period=32, min_on=20, min_off=20), 417 + 10 * 32)
-    assert [pulse for pulse in short if pulse[0] > 417] == []
+    assert run_channels(pwm_model.DpwmUnit(2), pwm_inputs(5000, period=32, min_on=20, min_off=20), 10 * 32) == []
     pulses = run_channels(pwm_model.DpwmUnit(2), pwm_inputs(65535), 4 * 416)
     assert pulses[1:] and all((clocks, fine) == (406, 0) for _, clocks, fine in pulses[1:])
 
@@ -797,48 +795,47 @@ def period_commit(clock, period, min_on, min_off, offset):
 
 def test_waiting_rise_kept_across_a_wrap_to_a_larger_period():
     """PWM timing: the end of a period in the next counter cycle is taken
-    with the registered P. The first counter cycle runs with the reset P of
-    416, and 76-clock cycles start at clock 417. Channel 1 starts at count 57
-    (clock 1234), takes the offset 142 and waits for MIN_OFF 60 after its fall
-    at 1190. The counter takes 190 at 1253, so the period ends at
-    1253 + 142 = 1395 and the rise at 1250 has 1395 - 60 - 1250 = 85 clocks."""
+    with the registered P. Channel 1 starts at count 57 of a 76-clock cycle
+    (clock 818), takes the offset 142 and waits for MIN_OFF 60 after its fall
+    at 774. The counter takes 190 at 837, so the period ends at
+    837 + 142 = 979 and the rise at 834 has 979 - 60 - 834 = 85 clocks."""
     unit = pwm_model.DpwmUnit(2)
     inputs = pwm_inputs(65535, offset=[0, 57], period=76, min_on=32, min_off=27)
-    pulses = channel_one_pulses(unit, inputs, 1816, period_commit(1187, 190, 20, 60, 142))
-    fall = next(rise + clocks for rise, clocks in pulses if rise == 1159)
-    assert fall == 1190
-    assert (fall + 60, 1395 - 60 - (fall + 60) + 1) in pulses
-    assert (1396, 190 - 60) in pulses
+    pulses = channel_one_pulses(unit, inputs, 1400, period_commit(771, 190, 20, 60, 142))
+    fall = next(rise + clocks for rise, clocks in pulses if rise == 743)
+    assert fall == 774
+    assert (fall + 60, 979 - 60 - (fall + 60) + 1) in pulses
+    assert (980, 190 - 60) in pulses
 
 
 def test_start_kept_for_a_period_that_ends_under_a_larger_period():
-    """The start-side case: after the first counter cycle of 416 clocks,
-    channel 1 starts at count 176 of a 247-clock cycle (clock 1334) and takes
-    the offset 341, with P 478 registered for the next wrap. Its period lasts
-    71 + 341 = 412 clocks, which leaves a pulse of 412 - 235 clocks above
-    MIN_ON 100."""
+    """The start-side case: channel 1 starts at count 176 of a 247-clock
+    cycle (clock 918) and takes the offset 341, with P 478 registered for the
+    next wrap. Its period lasts 71 + 341 = 412 clocks, which leaves a pulse
+    of 412 - 235 clocks above MIN_ON 100."""
     unit = pwm_model.DpwmUnit(2)
     inputs = pwm_inputs(65535, offset=[0, 176], period=247, min_on=12, min_off=235)
-    pulses = channel_one_pulses(unit, inputs, 2416, period_commit(417 + 3 * 247 + 20, 478, 100, 235, 341))
-    start = 417 + 3 * 247 + 176
-    assert start == 1334
+    pulses = channel_one_pulses(unit, inputs, 2000, period_commit(1 + 3 * 247 + 20, 478, 100, 235, 341))
+    start = 1 + 3 * 247 + 176
     assert (start + 1, 412 - 235) in pulses
     assert (start + 413, 478 - 235) in pulses
 
 
 @pytest.mark.parametrize("commit, rises", [
-    (None, [2, 418, 518, 618]),
+    (0, [2, 102, 202, 302]),
+    (1, [2, 418, 518, 618]),
     (415, [2, 418, 518, 618]),
     (416, [2, 418, 834, 934, 1034]),
 ])
 def test_counter_takes_the_registered_period_at_its_wrap(commit, rises):
-    """PWM timing: the first clock after reset release loads the reset P of
-    416 and the counter is 0 in clock 1, so the first cycle runs 416 clocks
-    even with PWM_PERIOD at 100 from the start. At the wrap the counter takes
-    the registered P, the value driven one clock earlier: 100 driven in clock
-    415 (count 414) is taken at the wrap into clock 417, but driven in clock
-    416 (count 415) it comes one clock late and is taken a cycle later."""
-    inputs = pwm_inputs(40 << 7, period=100 if commit is None else 416)
+    """PWM timing: the first clock after reset release (clock 0) loads the
+    applied P of that clock and the counter is 0 in clock 1, so 100 driven
+    from clock 0 gives a first cycle of 100 clocks, and from clock 1 one of
+    416. At the wrap the counter takes the registered P, the value driven one
+    clock earlier: 100 driven in clock 415 (count 414) is taken at the wrap
+    into clock 417, but driven in clock 416 (count 415) it comes one clock
+    late and is taken a cycle later."""
+    inputs = pwm_inputs(40 << 7)
 
     def change(clock, inputs):
         if clock == commit:
