@@ -490,6 +490,32 @@ async def test_period_shrinks_under_offsets(dut):
 
 
 @cocotb.test()
+async def test_period_taken_at_wrap(dut):
+    """The counter takes at its wrap the period driven one clock earlier, so a period driven
+    at count P - 2 starts the next counter cycle, and one driven at count P - 1 only the cycle
+    after it. Channel 0 (offset 0) rises one clock after each count of 0."""
+    old, new, coarse = 416, 200, 40
+    bench = Bench(dut, 38)
+    for lead in (2, 1):
+        bench.inputs.period = old
+        await bench.start()
+        bench.load([coarse << 7] * PHASES)
+        await bench.run(old + 1)
+        while bench.model.count != old - lead:
+            await bench.clock()
+        bench.inputs.period = new
+        wrap = bench.time + lead
+        following = wrap + (new if lead == 2 else old)
+        wanted = [wrap + 1, following + 1, following + new + 1]
+        await bench.run(wanted[-1] + coarse + 2 - bench.time)
+        rises = [rise for rise in bench.rises(0) if rise > wrap - coarse]
+        where = f"period {new} driven {lead} clocks before the wrap in clock {wrap}"
+        assert rises[:3] == wanted, f"{where}: rises {rises[:3]}, expected {wanted}"
+        pulses = [(p.clocks, p.fine) for p in bench.pulses[0] if p.rise in wanted]
+        assert pulses == [(coarse, 0)] * 3, f"{where}: pulses {pulses}"
+
+
+@cocotb.test()
 async def test_mask_and_switch(dut):
     """Phase shedding and switch-off: tri-state at the next period start, no runt."""
     bench = Bench(dut, 5)
