@@ -1,3 +1,4 @@
+import copy
 import math
 import random
 
@@ -623,6 +624,19 @@ def test_drop_share_tables_and_raise():
     assert m.raised_word(100, -200, 51968) == 0
 
 
+def step_ahead(unit, inputs, clock, change):
+    """Steps the unit through clock, with the kill, phase fault and installed
+    values that change gives for the clock after it."""
+    upcoming = copy.deepcopy(inputs)
+    if change is not None:
+        change(clock + 1, upcoming)
+    inputs.kill_next = upcoming.kill
+    inputs.fault_next = list(upcoming.fault)
+    inputs.installed_next = list(upcoming.installed)
+    unit.step(inputs)
+    inputs.load = False
+
+
 def run_channels(unit, inputs, clocks, change=None):
     """Steps the unit and returns every pulse of channel 0 as (rise clock,
     high clocks, fine code of its last high clock)."""
@@ -639,8 +653,7 @@ def run_channels(unit, inputs, clocks, change=None):
         if not high and rise is not None:
             pulses.append((rise, clock - rise, fine))
             rise = None
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     return pulses
 
 
@@ -648,7 +661,8 @@ def pwm_inputs(duty, phases=2, offset=None, **values):
     inputs = pwm_model.DpwmInputs(
         duty=[duty] * phases, load=True, period=416, min_on=10, min_off=10, installed=[True] * phases,
         mask=[True] * phases, offset=offset or [0] * phases, switch=True, kill=False, lowside=[False] * phases,
-        fault=[False] * phases, bal_end=[False] * phases, bal_off=[False] * phases)
+        fault=[False] * phases, kill_next=False, fault_next=[False] * phases, installed_next=[True] * phases,
+        bal_end=[False] * phases, bal_off=[False] * phases)
     for name, value in values.items():
         setattr(inputs, name, value)
     return inputs
@@ -693,11 +707,14 @@ def test_kill_keeps_the_enable_one_clock_after_the_pulse(into, lowside):
     rise = 2 * 416 + 2
     kill = rise + into
     pins = []
-    for clock in range(kill + 4):
+
+    def change(clock, inputs):
         inputs.kill = kill <= clock <= kill + 2
+
+    for clock in range(kill + 4):
+        change(clock, inputs)
         pins.append((unit.pwm(0), unit.enable(0)))
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     assert pins[rise - 1] == (0, 1) and pins[rise] == (1, 1)
     assert pins[kill] == (1, 1)
     assert pins[kill + 1] == (0, 1)
@@ -709,11 +726,14 @@ def test_kill_outside_a_pulse_keeps_only_the_low_side():
     inputs = pwm_inputs(100 << 7)
     kill = 2 * 416 + 200
     pins = []
-    for clock in range(kill + 3):
+
+    def change(clock, inputs):
         inputs.kill = clock >= kill
+
+    for clock in range(kill + 3):
+        change(clock, inputs)
         pins.append((unit.pwm(0), unit.enable(0)))
-        unit.step(inputs)
-        inputs.load = False
+        step_ahead(unit, inputs, clock, change)
     assert pins[kill] == (0, 1)
     assert pins[kill + 1:] == [(0, 0)] * 2
 
@@ -748,6 +768,147 @@ def test_channel_drop_share_equals_the_closed_form(point):
     raised = m.raised_word(word, m.drop_share_raise(2, 1, 480, 600, 100, word, 0, 0, 416), 51968)
     assert after[:3] == [pwm_model.on_time_fine(raised, 0, 406, 10), 40 * 32, 40 * 32]
     assert unit.events.get("drop_share") == 1
+
+
+def channel_one_pulses(unit, inputs, clocks, change):
+    """Pulses of channel 1 as (rise clock, high clocks)."""
+    pulses = []
+    rise = None
+    for clock in range(clocks):
+        change(clock, inputs)
+        high = unit.pwm(1)
+        if high and rise is None:
+            rise = clock
+        if not high and rise is not None:
+            pulses.append((rise, clock - rise))
+            rise = None
+        step_ahead(unit, inputs, clock, change)
+    return pulses
+
+
+def period_commit(clock, period, min_on, min_off, offset):
+    def change(now, inputs):
+        if now == clock:
+            inputs.period, inputs.min_on, inputs.min_off, inputs.offset = period, min_on, min_off, [0, offset]
+    return change
+
+
+def test_waiting_rise_kept_across_a_wrap_to_a_larger_period():
+    """PWM timing: the end of a period in the next counter cycle is taken
+    with the registered P. Channel 1 starts at count 57 of a 76-clock cycle
+    (clock 818), takes the offset 142 and waits for MIN_OFF 60 after its fall
+    at 774. The counter takes 190 at 837, so the period ends at
+    837 + 142 = 979 and the rise at 834 has 979 - 60 - 834 = 85 clocks."""
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(65535, offset=[0, 57], period=76, min_on=32, min_off=27)
+    pulses = channel_one_pulses(unit, inputs, 1400, period_commit(771, 190, 20, 60, 142))
+    fall = next(rise + clocks for rise, clocks in pulses if rise == 743)
+    assert fall == 774
+    assert (fall + 60, 979 - 60 - (fall + 60) + 1) in pulses
+    assert (980, 190 - 60) in pulses
+
+
+def test_start_kept_for_a_period_that_ends_under_a_larger_period():
+    """The start-side case: channel 1 starts at count 176 of a 247-clock
+    cycle (clock 918) and takes the offset 341, with P 478 registered for the
+    next wrap. Its period lasts 71 + 341 = 412 clocks, which leaves a pulse
+    of 412 - 235 clocks above MIN_ON 100."""
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(65535, offset=[0, 176], period=247, min_on=12, min_off=235)
+    pulses = channel_one_pulses(unit, inputs, 2000, period_commit(1 + 3 * 247 + 20, 478, 100, 235, 341))
+    start = 1 + 3 * 247 + 176
+    assert (start + 1, 412 - 235) in pulses
+    assert (start + 413, 478 - 235) in pulses
+
+
+@pytest.mark.parametrize("commit, rises", [
+    (0, [2, 102, 202, 302]),
+    (1, [2, 418, 518, 618]),
+    (415, [2, 418, 518, 618]),
+    (416, [2, 418, 834, 934, 1034]),
+])
+def test_counter_takes_the_registered_period_at_its_wrap(commit, rises):
+    """PWM timing: the first clock after reset release (clock 0) loads the
+    applied P of that clock and the counter is 0 in clock 1, so 100 driven
+    from clock 0 gives a first cycle of 100 clocks, and from clock 1 one of
+    416. At the wrap the counter takes the registered P, the value driven one
+    clock earlier: 100 driven in clock 415 (count 414) is taken at the wrap
+    into clock 417, but driven in clock 416 (count 415) it comes one clock
+    late and is taken a cycle later."""
+    inputs = pwm_inputs(40 << 7)
+
+    def change(clock, inputs):
+        if clock == commit:
+            inputs.period = 100
+
+    pulses = run_channels(pwm_model.DpwmUnit(2), inputs, rises[-1] + 50, change)
+    assert [rise for rise, _, _ in pulses] == rises
+    assert all((clocks, fine) == (40, 0) for _, clocks, fine in pulses)
+
+
+@pytest.mark.parametrize("cause", ["kill", "fault", "installed"])
+@pytest.mark.parametrize("nth", [1, 2, 50, 99, 100, 101])
+def test_hard_stop_gives_fine_code_zero(cause, nth):
+    """PWM timing: a kill, a phase fault or a cleared INSTALLED bit that
+    latches at the edge starting high clock n of a pulse ends it after that
+    clock, and fine_o takes 0 at that edge, also at n = 100, where the duty
+    count of 100 clocks and fine code 13 would end the pulse anyway. At
+    n = 101 the pulse has already ended with its own code."""
+    word = (100 << 7) | (13 << 2)
+    rise = 2 * 416 + 2
+    stop = rise + nth - 1
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(word, offset=[0, 208])
+
+    def change(clock, inputs):
+        held = stop <= clock < stop + 3
+        if cause == "kill":
+            inputs.kill = held
+        elif cause == "fault":
+            inputs.fault = [held, False]
+        else:
+            inputs.installed = [not held, True]
+
+    pins = []
+    for clock in range(3 * 416 + 120):
+        change(clock, inputs)
+        pins.append((unit.pwm(0), unit.fine(0)))
+        step_ahead(unit, inputs, clock, change)
+    high = [clock for clock in range(rise - 2, rise + 110) if pins[clock][0]]
+    clocks = min(nth, 100)
+    assert high == list(range(rise, rise + clocks))
+    fine = 13 if nth > 100 else 0
+    assert pins[rise + clocks - 1][1] == fine
+    # the code moves only at the edge that starts the last high clock
+    assert pins[rise + clocks - 2][1] == 13 and pins[rise + clocks + 5][1] == fine
+    # the next period switches as usual
+    assert [clock for clock in range(rise + 414, rise + 520) if pins[clock][0]] == list(range(rise + 416, rise + 516))
+    assert pins[rise + 515][1] == 13
+    assert unit.events.get("hard_last", 0) == (1 if nth <= 100 else 0)
+    assert unit.events.get("hard_at_duty_end", 0) == (1 if nth == 100 else 0)
+
+
+def test_mask_rise_ends_a_raise_at_once():
+    """Drop share: the clock in which the count of the mask rises ends the
+    raise at once. The add is driven in clock c, the channels see the mask
+    in clock c + 1, whose decision uses the plain word, so the pulse, far past
+    its 40 clocks of duty, has its last high clock at c + 2."""
+    word = 40 << 7
+    unit = pwm_model.DpwmUnit(2)
+    inputs = pwm_inputs(word, offset=[0, 208], itot=480)
+    drop_clock = 3 * 416 + 100
+    raised_rise = 4 * 416 + 2
+    add_clock = raised_rise + 59
+
+    def change(clock, inputs):
+        if clock == drop_clock:
+            inputs.mask, inputs.offset = [True, False], [0, 0]
+        if clock == add_clock:
+            inputs.mask, inputs.offset = [True, True], [0, 208]
+
+    pulses = run_channels(unit, inputs, 6 * 416, change)
+    cut = next(pulse for pulse in pulses if pulse[0] == raised_rise)
+    assert cut == (raised_rise, add_clock + 2 - raised_rise + 1, 0)
 
 
 # register file

@@ -99,6 +99,9 @@ class Bench:
             kill=False,
             lowside=[False] * PHASES,
             fault=[False] * PHASES,
+            kill_next=False,
+            fault_next=[False] * PHASES,
+            installed_next=list(ALL_ON),
             bal_end=[False] * PHASES,
             bal_off=[False] * PHASES,
         )
@@ -116,12 +119,19 @@ class Bench:
         return {name: getattr(self.inputs, name) if name == "kill" else list(getattr(self.inputs, name))
                 for name in HARD_FIELDS}
 
-    def applied(self):
-        """The inputs of this clock, with the hard stops set one clock earlier."""
-        return dataclasses.replace(self.inputs, **self.hard)
+    def applied(self, planned):
+        """The inputs of this clock, with the hard stops set one clock earlier and those
+        planned for the next clock."""
+        return dataclasses.replace(
+            self.inputs,
+            **self.hard,
+            kill_next=planned["kill"],
+            fault_next=list(planned["fault"]),
+            installed_next=list(planned["installed"]),
+        )
 
     def drive(self, planned):
-        inp = self.applied()
+        inp = self.applied(planned)
         values = {
             "cmd_duty_i": pack(inp.duty, DUTY_BITS),
             "cmd_vld_i": int(inp.load),
@@ -133,11 +143,11 @@ class Bench:
             "phase_offset_i": pack(inp.offset, COARSE_BITS),
             "switch_i": int(inp.switch),
             "kill_i": int(inp.kill),
-            "kill_next_i": int(planned["kill"]),
+            "kill_next_i": int(inp.kill_next),
             "lowside_i": pack(inp.lowside, 1),
             "phase_fault_i": pack(inp.fault, 1),
-            "phase_fault_next_i": pack(planned["fault"], 1),
-            "installed_next_i": pack(planned["installed"], 1),
+            "phase_fault_next_i": pack(inp.fault_next, 1),
+            "installed_next_i": pack(inp.installed_next, 1),
             "bal_end_i": pack(inp.bal_end, 1),
             "bal_off_i": pack(inp.bal_off, 1),
             "tre_allon_i": int(inp.allon),
@@ -206,7 +216,7 @@ class Bench:
             stimulus(self)
         planned = self.hard_values()
         self.drive(planned)
-        self.model.step(self.applied())
+        self.model.step(self.applied(planned))
         self.hard = planned
         self.inputs.load = False
         self.time += 1
@@ -480,6 +490,32 @@ async def test_period_shrinks_under_offsets(dut):
 
 
 @cocotb.test()
+async def test_period_taken_at_wrap(dut):
+    """The counter takes at its wrap the period driven one clock earlier, so a period driven
+    at count P - 2 starts the next counter cycle, and one driven at count P - 1 only the cycle
+    after it. Channel 0 (offset 0) rises one clock after each count of 0."""
+    old, new, coarse = 416, 200, 40
+    bench = Bench(dut, 38)
+    for lead in (2, 1):
+        bench.inputs.period = old
+        await bench.start()
+        bench.load([coarse << 7] * PHASES)
+        await bench.run(old + 1)
+        while bench.model.count != old - lead:
+            await bench.clock()
+        bench.inputs.period = new
+        wrap = bench.time + lead
+        following = wrap + (new if lead == 2 else old)
+        wanted = [wrap + 1, following + 1, following + new + 1]
+        await bench.run(wanted[-1] + coarse + 2 - bench.time)
+        rises = [rise for rise in bench.rises(0) if rise > wrap - coarse]
+        where = f"period {new} driven {lead} clocks before the wrap in clock {wrap}"
+        assert rises[:3] == wanted, f"{where}: rises {rises[:3]}, expected {wanted}"
+        pulses = [(p.clocks, p.fine) for p in bench.pulses[0] if p.rise in wanted]
+        assert pulses == [(coarse, 0)] * 3, f"{where}: pulses {pulses}"
+
+
+@cocotb.test()
 async def test_mask_and_switch(dut):
     """Phase shedding and switch-off: tri-state at the next period start, no runt."""
     bench = Bench(dut, 5)
@@ -578,6 +614,40 @@ async def test_kill_enable_after_pulse(dut):
             findings.append(f"kill {into} clocks into the pulse: pwm_en_o[0] {enable[1:]} in the two clocks after "
                             f"pwm_o falls, expected [1, 0]")
     bench.require(["kill_end"])
+    assert not findings, "; ".join(findings)
+
+
+@cocotb.test()
+async def test_hard_stop_fine_code(dut):
+    """A kill, a phase fault or a removed phase that reaches the unit in high clock n of a
+    pulse makes that clock the last high one with fine code 0, also when the duty count ends
+    the pulse in that clock. The pins are read against the override rule, apart from the model."""
+    period, coarse, fine = 416, 100, 13
+    bench = Bench(dut, 37)
+    await bench.start()
+    bench.load([(coarse << 7) | (fine << 2)] * PHASES)
+    await bench.run(2 * period)
+    findings = []
+    for cause in ("kill", "fault", "installed"):
+        for nth in (1, 2, 60, coarse - 1, coarse, coarse + 1):
+            rise = first_start(0, period, bench.time + 2) + 1
+            stop = rise + nth - 1
+            # the cause is set a clock ahead of the one it reaches
+            while bench.time < stop - 1:
+                await bench.clock()
+            for held in (True, False):
+                if cause == "kill":
+                    bench.inputs.kill = held
+                elif cause == "fault":
+                    bench.inputs.fault[0] = held
+                else:
+                    bench.inputs.installed[0] = not held
+                await bench.run(3 if held else period + coarse + 4)
+            pulses = [(p.rise, p.clocks, p.fine) for p in bench.pulses[0] if p.rise >= rise][:2]
+            want = [(rise, min(nth, coarse), 0 if nth <= coarse else fine), (rise + period, coarse, fine)]
+            if pulses != want:
+                findings.append(f"{cause} in high clock {nth}: pulses (rise, clocks, fine) {pulses}, expected {want}")
+    bench.require(["hard_last", "hard_at_duty_end", "kill_end", "fault_end"])
     assert not findings, "; ".join(findings)
 
 
@@ -1507,8 +1577,9 @@ async def test_dr35_raise_cancelled_by_add(dut):
             late = [pulse for pulse in pulses if pulse[0] + coarse < added + 4]
             for rise, clocks, fine in pulses:
                 if (rise, clocks, fine) in late:
-                    # the raise held the pulse past D, and the add ends it at the next clock
-                    assert clocks == added + 4 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
+                    # the raise held the pulse past D; the channels see the add in the clock after it is
+                    # driven, whose decision uses D, so the clock after that is the last high one
+                    assert clocks == added + 3 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
                 else:
                     assert clocks * FINE_STEPS + fine == normal, f"{where}: pulse at {rise}: {clocks} clocks after the add"
             assert len(late) == (1 if (k == target and delay == 56) else 0), f"{where}: pulses {pulses[:3]}"
