@@ -88,10 +88,10 @@ otherwise.
 | The same on a second seed | no target | 100% (150 masked, 79 masked and flagged, 71 detected, 0 missed) over 5,973 flip-flop bits, worst 3.92 mV (`u_pid.integ_inc_s2` bit 11, during the phase-move ramp, detected), no return needed, the three extra tables 25 of 25 each, on the design as delivered, in 27 min with four of the eight shares at a time | `make upsets_second` |
 | Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected); 3.92 mV on the second seed | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +31.3 ps (met), 149,383 cells, 23,769 flops, 22,453 um2 | `make synth` |
-| Setup slack, minimal build | 0 ps or more | +102.6 ps (met), 107,034 cells, 17,398 flops | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds | `make synth` (`SYNTH_BUILD=minimal`) |
-| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +112.5 ps slow (`evr_regs`), worst hold +26.9 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports; one run of `make pnr` on the design before the last changes of four units (1 h 19 min, two cores per layout on a shared machine of 8) and those four units again on the design as delivered; figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +16.6 ps (met), 150,663 cells, 23,928 flops, 22,617 um2, on the RTL as delivered (commit `9f6cef5`, inside the run of `make pnr`) | `make synth` |
+| Setup slack, minimal build | 0 ps or more | +57.9 ps (met), 107,541 cells, 17,557 flops, on the RTL as delivered | `make synth SYNTH_BUILD=minimal` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds, on the RTL as delivered | `make synth` (`SYNTH_BUILD=minimal`) |
+| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +126.1 ps slow (`evr_regs`), worst hold +30.4 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports, and the netlist of `make synth` passed the test from an unknown start; one run of `make pnr` on commit `9f6cef5`, whose RTL is the RTL as delivered (44 min 53 s, three cores per layout on a machine of 8 shared with the fresh-clone run); figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24) | `make mutants` |
 | Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.6% of lines (725 of 735), 99.0% of branches (834 of 842) in the fresh-clone run of `.ci/run` | `make coverage` |
@@ -242,7 +242,7 @@ this list holds missed targets and open review rows.
 - Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1006 passed and 4 failed).
 - Load step of 240 A on eight fixed phases with the reset configuration: peak 53.6 mV against 45 mV (`make test BENCH=banks`, `banks_min`). The loop model finds no eight-phase bank inside the phase and gain margins that brings it under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
-- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant of the phase-switch ramp the highest phase current is 44.3 A, 0.7 A under that level. A study on the loop model with the error quantizer chose a correction, a subtractive dither on the DAC code and a ripple canceller, which leaves a slot spread of at most 69 duty LSB on the loop model against 494 without it (`make test BENCH=model`, `dv/model/slot_spread.py`). It is specified under "Error correction" and reviewed (DR-96 to DR-99, no test yet), but not built, so the sharing tests still fail.
+- Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant the highest phase current is 44.3 A on the rising phase-switch ramp, 0.7 A under that level, and up to 47.9 A (42.5 to 47.9 A over runs) on the falling 300 to 5 A ramp with eight phases still active, so the cycle-by-cycle limit acts in normal operation there (a run outside the project's benches, DR-111). A study on the loop model with the error quantizer chose a correction, a subtractive dither on the DAC code and a ripple canceller, which leaves a slot spread of at most 69 duty LSB on the loop model against 494 without it (`make test BENCH=model`, `dv/model/slot_spread.py`). It is specified under "Error correction" and reviewed (DR-96 to DR-99, no test yet), but not built, so the sharing tests still fail.
 - The error correction of the specification is not built. The RTL has none of its registers or nets, `PHASE_CFG` bits 12 and 13 are reserved and read as 0, and its changes to the compensator, shadow, rollback, state check, register map and testbench nets are held back from those sections of the specification until its RTL is written.
 - Windup guard, review rows DR-65 to DR-84: the rules of DR-65 to DR-77 and DR-79 to DR-82 are fixed in the specification, the RTL of both builds and the model, with the tests named in the design review (separate ramp and hand-back guards, ramp flags only while the reference moves, a ramp guard that ends 128 updates after the ramp without its sign, a seen ramp guard kept across one code of dither, the carry of the cut step, the float bound on marked updates with marks from the model, and the guard word restored by the rollback majority and copied into the channels at every edge 8 outside lock). The float check gives at most 1.000 LSB (feed-forward off) and 1.256 LSB (on) on marked updates. The float bound reads "the same difference equation" as the compensator's equation with the guard's cut step, an lfilter with Ki or Ki/8 per run of equal marks; that reading is the project's and has not been confirmed by the customer (DR-77). Open (DR-78): every update of a DVID ramp is cut, so on a long fast ramp (0.40 V to 1.20 V at 40 mV/us, a plant run outside the project's benches) the lag grows to about 59 codes, above the apply level of the transient engine during a fast upward ramp, and settling to 1% takes about 35 us; marking only after the landing instead gave 30.84 mV of overshoot on the 40 mV/us upward ramp of `make test BENCH=dvid` against 30 mV. An upset of a channel's guard word is restored at the next edge 8, but the integrator offset that one wrong mark leaves stays inside the bounds and outside the fine band for about 11 updates with no re-anchor and no report (model at bank 2 under a hand-back guard, DR-81). Open (DR-83): a ramp guard that has seen its sign has no timeout, so a dither of -1 and 0 after a ramp holds it and marks every -1. Open (DR-84): outside lock the channels copy the main's guard word at edge 8 even on a violation, so one upset of the main's error capture after a ramp can clear the ramp guard in all three words. The down ramp at 40 mV/us swings back 9.76 mV against 10 mV (5.9 mV before the guard). A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
@@ -253,15 +253,17 @@ this list holds missed targets and open review rows.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
 - The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed none).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
-- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first; the one-clock extension of a pulse that a kill ended uses the fine code of the pulse before it.
+- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. A kill or a phase fault that latches, or an `INSTALLED` bit that clears, at the edge at which a channel rises still lets `pwm_o` rise for that one clock (DR-112, open, no test yet); the channel knows the stop one clock ahead, so keeping `pwm_o` low there is a small change, not yet specified or built. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
+- Drop share: a kept channel whose `pwm_en_o` is low at the drop takes the stretch term of its offset move although its period is not stretched, so its raised word can fall below its duty word (DR-106, open, no test yet).
 - Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moves the output by 12.3 mV while it settles from soft start (no requirement covers it), while the 1 to 2 to 3 adds and the 3 to 2 to 1 drops move it by 3.6 mV at most (minimal build 12.3 mV and 4.1 mV; `make test BENCH=phases_low`, `phases_low_min`).
 - `shadow_inputs` (the deposits into the captures and the repair move, about 6 minutes) runs outside `make test` and `make coverage`, because it copies every register between the twins and the coverage build makes only a few lower registers public.
 - Cases of the removed unit benches that no bench makes now: free-timing strobes of `evr_bal` (the top-level pins cannot make them), two-phase parameter sets of `evr_adc_if`, `evr_bal`, `evr_prot` and `evr_tlm` (the top-level bench `units_2ph` makes phase moves and a replaced phase at two phases), a current tag that names the next phase, the hand-back preset sum at the end of its range, and samples dropped after 256.
 - Random protection traffic (`make test BENCH=prot_random`, `prot_random_min`, three seeds of 16 episodes each) draws OVP, UVP, total and per-phase OCP, over-temperature, UVLO and ADC timeouts only. ADC cross-check and tag faults, the configuration, shadow and no-phase faults, phase management and configuration changes while a fault is set are not drawn. The end of soft start, the stop on enable low and the end of soft stop are taken from the design and checked only to be allowed moves of the sequencer, and the latch of `FAULT.ADC` may come one edge late, because the specification does not give the edge at which it takes the timeout cause.
 - Mutant rows M21 and M24 are waived with their reasons, not proved.
-- Layout: `make pnr` was not run on the design as delivered, nor on the two designs before it. It ran as one target on an earlier design (1 h 19 min on a shared machine of 8 cores, two per layout; every unit and the netlist test passed), and the figures in `syn/README.rst` come from that design and from unit runs that followed it. `evr_top` itself is not laid out.
+- Layout: `evr_top` itself is not laid out. `make pnr` lays out the eleven units one by one from one configuration and one constraint file, and the paths between units are timed as one only by `make synth` on the whole netlist.
 - `make ci` took 58 min in the fresh-clone run of `.ci/run` on 8 cores, with the upset campaign of the target seed and a synthesis run beside it, against the aim of half an hour. The longest benches now run in parts, but `phases::test_phase_switch_ramp` is one test of about 14 minutes on a loaded machine, and the coverage chain runs it again under Verilator, so neither chain can go below it. No run on a quiet machine was made on this design.
-- Timing margin: synthesis meets the clock in both builds (`make synth`, default +31.3 ps with 18 ps spare in the layout estimate, minimal +102.6 ps), but endpoints of the default build lie within 100 ps of the clock. On the design as delivered the worst is the derivative state of the lower shadow channel (`u_lower.dstate` from `u_step.de_neg_s1`, +31.3 ps). On the design one change before, whose only difference is that the guard mark of `evr_pid` then selected the integral step ahead of its add and parity tree, the worst was that parity (+85.4 ps) and the shadow paths were above 120 ps. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin. The reference of `evr_ref` and the split alpha product of the channels were restructured and no longer come near the clock.
-- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run.
+- Timing margin: synthesis meets the clock in both builds (`make synth`, default +16.6 ps with 18 ps spare in the layout estimate, minimal +57.9 ps), but endpoints of both builds lie within 100 ps of the clock. On the RTL as delivered the worst endpoints are the integral trim of `evr_bal` (`g_phase[7].integ_s8` from the applied integral gain, +16.6 ps; +57.9 ps in phase 3 of the minimal build). On the design before the PWM and protection changes of this release (commit `716623a`), whose `evr_bal` is the same, the worst was the derivative state of the lower shadow channel (+31.3 ps) and the minimal build gave +102.6 ps. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
+- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104).
+- Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) and DR-116 (a kill during all-on).
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
 - Scripts in `dv/scripts/` and `tools/` hold 1,851 lines against an aim of about half the 2,296 before the last cut.
