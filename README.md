@@ -84,9 +84,9 @@ otherwise.
 | Command move of a state-error repair after an upset that changed no command (`u_pid.kd_eprev_s1` after its last read) | half the pair width plus GUARD | at most 2 duty LSB against a bound of 110.5 over 6 repairs, on an earlier design | `make test BENCH=shadow_inputs` |
 | Current conversions lost, late and wrongly tagged at random, eight and two active phases, 60 each | every accepted sample equal to the model by phase, one warning per lost or wrong conversion | every phase-register read equal to the model, 41 and 46 `WARN.TAG` pulses equal to the model | `make test BENCH=adc_warnings` |
 | Add or drop while the new bank set has a differing copy | count and bank on one update | both on one update, 2 updates late (minimal build 1), a phase fault in the wait not delayed | `make test BENCH="bank_hold bank_hold_min"` |
-| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (161 masked, 80 masked and flagged, 59 detected, 0 missed) over 5,973 flip-flop bits, on the design as delivered, in 37 min with four of the eight shares at a time | `make upsets` |
-| The same on a second seed | no target | 100% (150 masked, 79 masked and flagged, 71 detected, 0 missed) over 5,973 flip-flop bits, worst 3.92 mV (`u_pid.integ_inc_s2` bit 11, during the phase-move ramp, detected), no return needed, the three extra tables 25 of 25 each, on the design as delivered, in 27 min with four of the eight shares at a time | `make upsets_second` |
-| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected); 3.92 mV on the second seed | `make upsets` (`upsets_second`) |
+| Upsets in `evr_pid`, `evr_rpr` and `evr_phmgr` masked or detected within two updates, 300 upsets on the seed of the target | 98% | 100% (161 masked, 80 masked and flagged, 59 detected, 0 missed) over 5,973 flip-flop bits, on the design as delivered (commit `5d2d1d5`), in 35 min with six of the eight shares at a time beside the step sweep | `make upsets` |
+| The same on a second seed | no target | 100% (150 masked, 79 masked and flagged, 71 detected, 0 missed) over 5,973 flip-flop bits, worst 3.92 mV (`u_pid.integ_inc_s2` bit 11, during the phase-move ramp, detected), no return needed, the three extra tables 25 of 25 each, on the design before the PWM and protection changes of this release (commit `716623a`; `evr_pid`, `evr_rpr` and `evr_phmgr` are unchanged since), in 27 min with four of the eight shares at a time | `make upsets_second` |
+| Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected); 3.92 mV on the second seed (commit `716623a`) | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
 | Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +16.6 ps (met), 150,663 cells, 23,928 flops, 22,617 um2, on the RTL as delivered (commit `9f6cef5`, inside the run of `make pnr`) | `make synth` |
 | Setup slack, minimal build | 0 ps or more | +57.9 ps (met), 107,541 cells, 17,557 flops, on the RTL as delivered | `make synth SYNTH_BUILD=minimal` |
@@ -251,7 +251,7 @@ this list holds missed targets and open review rows.
 - The shadow's held-state check passes an upset of up to 192 duty LSB in the main integrator or 74 in its derivative state while a command is held (error at -256, reset bank), and a later re-anchor takes it into both channels (`rpr::test_held_upset_bound`). The parity check of `evr_pid` reports such an upset and the shadow repairs it.
 - A state-error repair that waits across a rejected pair restores a main state that carries the error (DR-48). It needs two upsets.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
-- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed none).
+- The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed, on commit `716623a`, none).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
 - PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. A kill or a phase fault that latches, or an `INSTALLED` bit that clears, at the edge at which a channel rises still lets `pwm_o` rise for that one clock (DR-112, open, no test yet); the channel knows the stop one clock ahead, so keeping `pwm_o` low there is a small change, not yet specified or built. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
 - Drop share: a kept channel whose `pwm_en_o` is low at the drop takes the stretch term of its offset move although its period is not stretched, so its raised word can fall below its duty word (DR-106, open, no test yet).
