@@ -632,3 +632,25 @@ shadow_recovery_FILES := rtl/evr_default.f
 shadow_recovery_TEST := dv/top/test_shadow_recovery.py
 shadow_recovery_SEED := 61
 shadow_recovery_TIMEOUT := 1500
+
+# the 0 to 240 A step of the banks bench and the 0 to 150 A step of the targets
+# bench, each at 16 instants of the PWM counter cycle from an output settled to
+# within 1 mV; a fresh reset and soft start per instant makes it a long run, so
+# it is left out of make test and run as make test BENCH=step_sweep
+SLOW_BENCHES += step_sweep step_sweep_min
+BENCHES += step_sweep
+step_sweep_TOP := evr_top
+step_sweep_FILES := rtl/evr_default.f
+step_sweep_TEST := dv/top/test_step_sweep.py
+step_sweep_SEED := 61
+step_sweep_TIMEOUT := 5400
+step_sweep_PARTS := test_sweep_240a
+
+BENCHES += step_sweep_min
+step_sweep_min_TOP := evr_top
+step_sweep_min_FILES := rtl/evr_minimal.f
+step_sweep_min_TEST := dv/top/test_step_sweep.py
+step_sweep_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+step_sweep_min_SEED := 62
+step_sweep_min_TIMEOUT := 5400
+step_sweep_min_PARTS := $(step_sweep_PARTS)

@@ -1,0 +1,215 @@
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from plant import BuckPlant, load_step
+from plant_rig import FRAME, MAP, MINIMAL, PERIOD_RESET, SETPOINT, Rig, clocks_for, microseconds, phase_cfg, write_result
+
+BENCH = "step_sweep_min" if MINIMAL else "step_sweep"
+MAKE_TARGET = f"make test BENCH={BENCH}"
+
+LOAD_STEP_LIMIT = 45e-3
+SETTLE_TIME = 30e-6
+SETTLE_BAND = 0.01
+STEP_SLEW = 1.0
+AFTER_SETTLE_TIME = 10e-6
+PHASES = 8
+
+# the output must stay within 1 mV of the setpoint for 10 us before a step
+SETTLED_BAND = 1e-3
+SETTLED_WINDOW = 10e-6
+
+# the step waits at least 40 us after power good, so the levels at the step
+# times of the banks and targets benches (20 and 40 us) are on record
+MIN_WAIT = 40e-6
+WAIT_LIMIT = 400e-6
+CHECK_STEP = 1e-6
+
+# Instants in clocks after a rise of phase 0, which is the start of the counter
+# cycle. A spacing of 55 clocks (one slot and 3 clocks, 7 modulo the frame)
+# places the 16 instants twice in every slot, 0 to 45 clocks after its start
+# in steps of 3, and once at each clock of the frame.
+SLOT_CLOCKS = PERIOD_RESET // PHASES
+INSTANTS = tuple(55 * k % PERIOD_RESET for k in range(16))
+
+VALID_PINS = ("adc_err_valid_i", "adc_vout_valid_i", "adc_vin_valid_i", "adc_iph_valid_i", "adc_temp_valid_i")
+
+
+async def fresh_rig(dut, previous):
+    """A new plant at 0 V behind a core and bus reset. After the first run the
+    clock and the bus master are kept, because both run for the whole test."""
+    rig = Rig(dut, BuckPlant(vout=0.0), keep_vout=True)
+    if previous is None:
+        await rig.bring_up()
+        return rig
+
+    previous.board.stop()
+    rig.apb = previous.apb
+    for name in VALID_PINS:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    dut.presetn.value = 0
+    await RisingEdge(dut.clk)
+    rig.board.start()
+    await ClockCycles(dut.clk, 10)
+    dut.rst_n.value = 1
+    dut.presetn.value = 1
+    await ClockCycles(dut.clk, 10)
+    return rig
+
+
+def worst_deviation(recorder, start, end):
+    values = recorder.vout_between(start, end)
+    return max((abs(value - SETPOINT) for value in values), default=None)
+
+
+def mean_level(recorder, start, end):
+    values = recorder.vout_between(start, end)
+    return round((sum(values) / len(values) - SETPOINT) * 1e3, 3)
+
+
+def most_common_residue(clocks, modulus):
+    residues = Counter(clock % modulus for clock in clocks)
+    return residues.most_common(1)[0][0] if residues else None
+
+
+async def step_at(rig, instant, high, writes):
+    """Soft start, wait until settled, then a 0 to high step at the instant."""
+    if writes:
+        await rig.commit(writes)
+    pgood = await rig.soft_start(limit_seconds=400e-6)
+    assert pgood, f"pgood_o never rose; {await rig.status_report()}"
+    recorder = rig.recorder
+    pgood_clock = next(clock for clock, level in recorder.pgood_edges if level)
+
+    # settling
+    window = clocks_for(SETTLED_WINDOW)
+    await rig.run(MIN_WAIT)
+    waited = MIN_WAIT
+    while waited < WAIT_LIMIT:
+        if worst_deviation(recorder, rig.clock - window, rig.clock) <= SETTLED_BAND:
+            break
+        await rig.run(CHECK_STEP)
+        waited += CHECK_STEP
+
+    # counter cycle and frame from the pins
+    since = rig.clock - clocks_for(20e-6)
+    rises = [pulse.rise for pulse in rig.board.monitor.pulses[0] if pulse.rise >= since]
+    cycle_origin = most_common_residue(rises, PERIOD_RESET)
+    frame_origin = most_common_residue([clock for clock, _ in rig.board.dac_samples if clock >= since], FRAME)
+    assert cycle_origin is not None, "phase 0 gave no pulse in the 20 us before the step"
+    earliest = rig.clock + 50
+    step_clock = earliest + (cycle_origin + instant - earliest) % PERIOD_RESET
+
+    rig.plant.load_wave = load_step(step_clock * rig.plant.dt, 0.0, high, STEP_SLEW)
+    recorder.watch_step(step_clock, step_clock + clocks_for(SETTLE_TIME))
+    await rig.run((step_clock - rig.clock) * rig.plant.dt + SETTLE_TIME + AFTER_SETTLE_TIME)
+
+    before = worst_deviation(recorder, step_clock - window, step_clock)
+    outside = [
+        clock for clock in range(pgood_clock, step_clock)
+        if abs(recorder.vout_at(clock) - SETPOINT) > SETTLED_BAND
+    ]
+    period = PERIOD_RESET
+    at_20us = pgood_clock + clocks_for(20e-6)
+    at_40us = pgood_clock + clocks_for(40e-6)
+    status = await rig.read(MAP.addr("STATUS"))
+    figures = {
+        "instant_clocks": instant,
+        "slot": instant // SLOT_CLOCKS,
+        "clocks_after_slot_start": instant % SLOT_CLOCKS,
+        "frame_clock": (step_clock - frame_origin) % FRAME,
+        "step_after_pgood_us": microseconds(step_clock - pgood_clock),
+        "within_1mv_after_pgood_us": microseconds(outside[-1] + 1 - pgood_clock) if outside else 0.0,
+        "deviation_before_step_mv": round(before * 1e3, 3),
+        "level_before_step_mv": mean_level(recorder, step_clock - window, step_clock),
+        "deviation_pgood_20us_mv": round(worst_deviation(recorder, at_20us - period, at_20us) * 1e3, 3),
+        "level_pgood_20us_mv": mean_level(recorder, at_20us - period, at_20us),
+        "deviation_pgood_40us_mv": round(worst_deviation(recorder, at_40us - period, at_40us) * 1e3, 3),
+        "level_pgood_40us_mv": mean_level(recorder, at_40us - period, at_40us),
+        "peak_deviation_mv": round(recorder.window_peak * 1e3, 3),
+        "peak_after_us": microseconds(recorder.window_peak_clock - step_clock),
+        "deviation_after_30us_mv": round(recorder.settle_peak * 1e3, 3),
+        "count_after_step": MAP.get("STATUS", "COUNT", status),
+        "fault_low_clocks": len(recorder.fault_low),
+        "interface_findings": len(rig.check_pulses(pgood_clock)),
+    }
+    figures["target_met"] = (
+        recorder.window_peak <= LOAD_STEP_LIMIT and recorder.settle_peak <= SETTLE_BAND * SETPOINT
+    )
+    return figures
+
+
+def summary(high, runs):
+    worst = max(runs, key=lambda run: run["peak_deviation_mv"])
+    best = min(runs, key=lambda run: run["peak_deviation_mv"])
+    worst_settle = max(runs, key=lambda run: run["deviation_after_30us_mv"])
+    return {
+        "make_target": MAKE_TARGET,
+        "load_step_a": high,
+        "slew_a_per_ns": STEP_SLEW,
+        "phases": PHASES,
+        "period_clocks": PERIOD_RESET,
+        "frame_clocks": FRAME,
+        "instants_clocks": list(INSTANTS),
+        "instants_measured": len(runs),
+        "settled_band_mv": SETTLED_BAND * 1e3,
+        "settled_window_us": SETTLED_WINDOW * 1e6,
+        "limit_mv": LOAD_STEP_LIMIT * 1e3,
+        "settle_band_mv": SETTLE_BAND * SETPOINT * 1e3,
+        "worst_peak_mv": worst["peak_deviation_mv"],
+        "worst_peak_instant_clocks": worst["instant_clocks"],
+        "best_peak_mv": best["peak_deviation_mv"],
+        "best_peak_instant_clocks": best["instant_clocks"],
+        "worst_deviation_after_30us_mv": worst_settle["deviation_after_30us_mv"],
+        "worst_deviation_after_30us_instant_clocks": worst_settle["instant_clocks"],
+        "target_met": all(run["target_met"] for run in runs),
+        "runs": runs,
+    }
+
+
+async def sweep(dut, high, writes, name):
+    runs = []
+    rig = None
+    for instant in INSTANTS:
+        rig = await fresh_rig(dut, rig)
+        figures = await step_at(rig, instant, high, writes)
+        runs.append(figures)
+        write_result(BENCH, name, summary(high, runs))
+        dut._log.info(f"{high:.0f} A at {instant} clocks: {figures}")
+
+    result = summary(high, runs)
+    dut._log.info(
+        f"{high:.0f} A over {len(runs)} instants: peak {result['best_peak_mv']} to {result['worst_peak_mv']} mV, "
+        f"up to {result['worst_deviation_after_30us_mv']} mV after 30 us"
+    )
+    unsettled = [run["instant_clocks"] for run in runs if run["deviation_before_step_mv"] > SETTLED_BAND * 1e3]
+    faulted = [run["instant_clocks"] for run in runs if run["fault_low_clocks"]]
+    findings = [run["instant_clocks"] for run in runs if run["interface_findings"]]
+    counts = [run["instant_clocks"] for run in runs if run["count_after_step"] != PHASES]
+    assert not unsettled, f"output not within 1 mV before the steps at {unsettled}"
+    assert not faulted, f"fault_n_o low after the steps at {faulted}"
+    assert not findings, f"interface or pulse findings in the runs at {findings}"
+    assert not counts, f"phase count changed in the runs at {counts}"
+    missed = [(run["instant_clocks"], run["peak_deviation_mv"], run["deviation_after_30us_mv"])
+              for run in runs if not run["target_met"]]
+    assert not missed, f"{high:.0f} A: limits missed at (instant, peak mV, 30 us mV) {missed}"
+
+
+@cocotb.test()
+async def test_sweep_240a(dut):
+    """0 to 240 A at 1 A/ns on eight fixed phases, as in the banks bench, at 16
+    instants of the counter cycle."""
+    writes = [
+        (MAP.addr("SS_SLEW"), PHASES * MAP.reset("SS_SLEW")),
+        (MAP.addr("PHASE_CFG"), phase_cfg(installed=(1 << PHASES) - 1, manage=0)),
+    ]
+    await sweep(dut, 240.0, writes, "step_240a")
+
+
+@cocotb.test()
+async def test_sweep_150a(dut):
+    """0 to 150 A at 1 A/ns at the reset configuration, as in the targets bench,
+    at 16 instants of the counter cycle."""
+    await sweep(dut, 150.0, [], "step_150a")
