@@ -5,6 +5,8 @@ module evr_dpwm_ch (
     count_i,
     period_coming_i,
     period_coming_last_i,
+    period_next_i,
+    period_next_last_i,
     fit_wrap_i,
     fit_ahead_i,
     end_wrap_i,
@@ -24,6 +26,9 @@ module evr_dpwm_ch (
     fault_i,
     switch_i,
     kill_i,
+    kill_next_i,
+    fault_next_i,
+    installed_next_i,
     lowside_i,
     bal_end_i,
     bal_off_i,
@@ -37,6 +42,7 @@ module evr_dpwm_ch (
   `include "evr_formats.vh"
 
   localparam integer HIGH_W = EVR_COARSE_W + 1;
+  localparam [HIGH_W-1:0] HIGH_MAX = {HIGH_W{1'b1}};
   // signed offset bounds reach below zero and up to twice the largest period
   localparam integer BOUND_W = EVR_COARSE_W + 2;
   localparam integer COARSE_LSB = EVR_FINE_W + EVR_DITHER_W;
@@ -64,6 +70,8 @@ module evr_dpwm_ch (
   input wire [EVR_COARSE_W-1:0] count_i;
   input wire [EVR_COARSE_W-1:0] period_coming_i;
   input wire [EVR_COARSE_W-1:0] period_coming_last_i;
+  input wire [EVR_COARSE_W-1:0] period_next_i;
+  input wire [EVR_COARSE_W-1:0] period_next_last_i;
   input wire [BOUND_W-1:0] fit_wrap_i;
   input wire [BOUND_W-1:0] fit_ahead_i;
   input wire [BOUND_W-1:0] end_wrap_i;
@@ -83,6 +91,9 @@ module evr_dpwm_ch (
   input wire fault_i;
   input wire switch_i;
   input wire kill_i;
+  input wire kill_next_i;
+  input wire fault_next_i;
+  input wire installed_next_i;
   input wire lowside_i;
   input wire bal_end_i;
   input wire bal_off_i;
@@ -96,6 +107,8 @@ module evr_dpwm_ch (
   reg [EVR_COARSE_W-1:0] offset_in_live_q;
   reg [EVR_COARSE_W-1:0] offset_q;
   reg [EVR_COARSE_W-1:0] offset_live_q;
+  reg [EVR_COARSE_W-1:0] offset_in_wrap_q;
+  reg [EVR_COARSE_W-1:0] offset_wrap_q;
   reg active_q;
   reg pending_q;
   reg pwm_q;
@@ -131,6 +144,7 @@ module evr_dpwm_ch (
 
   wire idle;
   wire [EVR_COARSE_W-1:0] offset_now;
+  wire [EVR_COARSE_W-1:0] offset_wrap_now;
   wire began;
   wire start;
   wire ahead;
@@ -140,6 +154,7 @@ module evr_dpwm_ch (
   wire signed [BOUND_W-1:0] end_ahead;
   wire signed [BOUND_W-1:0] new_wide;
   wire signed [BOUND_W-1:0] now_wide;
+  wire signed [BOUND_W-1:0] wrap_wide;
   wire window_ok;
   wire at_limit;
   wire [EVR_DITHER_W:0] dither_sum;
@@ -177,6 +192,7 @@ module evr_dpwm_ch (
   wire last_next;
   wire [EVR_FINE_W-1:0] end_fine;
   wire stop_hard;
+  wire stop_next;
   wire go;
   wire held_off;
   wire fired;
@@ -200,17 +216,23 @@ module evr_dpwm_ch (
   // the period of each clock, formed a clock ahead, so no period compare sits in the start path
   // an offset at or above the period acts as P - 1, so a period that shrinks under a held
   // offset still gives the channel one period of at least the new P
+  // a period that ends in the next counter cycle ends under the P that the counter takes at the
+  // wrap, so its bounds use a second pair, clipped against the registered period field instead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_in_q <= {EVR_COARSE_W{1'b0}};
       offset_in_live_q <= {EVR_COARSE_W{1'b0}};
+      offset_in_wrap_q <= {EVR_COARSE_W{1'b0}};
       offset_q <= {EVR_COARSE_W{1'b0}};
       offset_live_q <= {EVR_COARSE_W{1'b0}};
+      offset_wrap_q <= {EVR_COARSE_W{1'b0}};
     end else begin
       offset_in_q <= offset_i;
       offset_in_live_q <= live(offset_i, period_coming_i, period_coming_last_i);
+      offset_in_wrap_q <= live(offset_i, period_next_i, period_next_last_i);
       offset_q <= offset_next;
       offset_live_q <= live(offset_next, period_coming_i, period_coming_last_i);
+      offset_wrap_q <= live(offset_next, period_next_i, period_next_last_i);
     end
   end
 
@@ -218,6 +240,7 @@ module evr_dpwm_ch (
   // the offset input every clock and its first period after activation starts at that offset
   assign idle = ~enable_q;
   assign offset_now = idle ? offset_in_live_q : offset_live_q;
+  assign offset_wrap_now = idle ? offset_in_wrap_q : offset_wrap_q;
   assign offset_next = (start | idle) ? offset_in_q : offset_q;
 
   // one period start per counter cycle once the channel runs
@@ -228,16 +251,17 @@ module evr_dpwm_ch (
 
   // the start settles late, so it only picks among the bound compares
   assign ahead = (offset_now > count_i) & ~began;
-  assign new_wide = $signed({2'b00, offset_in_live_q});
+  assign new_wide = $signed({2'b00, offset_in_wrap_q});
   assign now_wide = $signed({2'b00, offset_now});
+  assign wrap_wide = $signed({2'b00, offset_wrap_now});
   assign fit_wrap = fit_wrap_i;
   assign fit_ahead = fit_ahead_i;
   assign end_wrap = end_wrap_i;
   assign end_ahead = end_ahead_i;
   assign window_ok = start ? (new_wide >= fit_wrap) :
-      ahead ? (now_wide >= fit_ahead) : (now_wide >= fit_wrap);
+      ahead ? (now_wide >= fit_ahead) : (wrap_wide >= fit_wrap);
   assign at_limit = start ? (new_wide <= end_wrap) :
-      ahead ? (now_wide <= end_ahead) : (now_wide <= end_wrap);
+      ahead ? (now_wide <= end_ahead) : (wrap_wide <= end_wrap);
 
   // dither
   assign dither_sum = {1'b0, dither_acc_q} + {1'b0, duty_i[EVR_DITHER_W-1:0]};
@@ -249,7 +273,7 @@ module evr_dpwm_ch (
   // the trailing-edge path
   // the share is added to the stretch only in the raised word, to keep it out of the product
   assign boost_wait = (boost_i | boost_wait_q) & ~cancel_i;
-  assign boost = boost_q & ~start & ~(|started_q);
+  assign boost = boost_q & ~start & ~(|started_q) & ~cancel_i;
   assign shift = $signed({2'b00, offset_in_live_q}) - $signed({2'b00, offset_live_q});
   assign span = shift_q * $signed({1'b0, recip_i});
   assign product = $signed({1'b0, duty_i[EVR_DUTY_W-1:EVR_DITHER_W]}) * fraction_q;
@@ -293,11 +317,15 @@ module evr_dpwm_ch (
 
   // trailing edge, decided one clock ahead so that fine_o is ready in the last high clock
   // a fired pulse ends only on the current limit, and once all-on is over it ends at min-on
-  assign high_next = high_count_q + 1'b1;
+  // the high count saturates, because a fired pulse can outlast it and must still meet min-on
+  assign high_next = (high_count_q == HIGH_MAX) ? HIGH_MAX : high_count_q + 1'b1;
   assign min_on_met = high_next >= {{(HIGH_W - EVR_MINTIME_W) {1'b0}}, min_on_i};
   assign end_request = fired ? bal_end_i : (reached | at_limit | cut | fired_pulse_q);
-  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q;
-  assign last_next = min_on_met & end_request;
+  // a kill, phase fault or removed phase that the next edge latches makes the clock that edge
+  // starts the last high clock, with fine code 0
+  assign stop_next = kill_next_i | fault_next_i | ~installed_next_i;
+  assign end_exact = exact & ~at_limit & ~cut & ~fired & ~fired_pulse_q & ~stop_next;
+  assign last_next = stop_next | (min_on_met & end_request);
   assign end_fine = end_exact ? fine_on : {EVR_FINE_W{1'b0}};
 
   // leading edge
@@ -318,8 +346,7 @@ module evr_dpwm_ch (
   // a period start under all-on requests no rise of its own
   assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
-  // a pulse that the kill ends keeps the stage enabled for one clock, so the delay cell can
-  // still stretch its falling edge
+  // a pulse that the kill ends keeps the stage enabled for one clock, as after any falling edge
   assign enable_next = kill_i ? (lowside_i | pwm_q) :
       (~stop_hard & (active_next | pwm_next | pwm_q | fired));
   assign low_count_next = pwm_next ? {LOW_W{1'b0}} :

@@ -24,7 +24,8 @@ BASE_CURRENT = 40
 # a timeout cause is raised in the clock after its edge, and FAULT.ADC may
 # latch at that edge or at the next one
 ADC_LATCH_WINDOW = 1
-# registered pins (pgood_o, fault_n_o) and the kill follow their cause within two clocks
+# power good and the kill follow their cause within two clocks, and are
+# checked once the model has held still that long
 PIN_SETTLE = 2
 
 
@@ -532,12 +533,13 @@ class Replay:
             self.differ(f"clock {clock}: prot_warn {rec.warn.get(clock, 0):#x}, model {model.warn_pulse:#x}")
         if rec.count.get(clock) != model.count:
             self.differ(f"clock {clock}: prot_hiccup_count {rec.count.get(clock)}, model {model.count}")
+        if rec.fault_n.get(clock) != int(model.fault_n):
+            self.differ(f"clock {clock}: fault_n_o {rec.fault_n.get(clock)}, model {int(model.fault_n)} "
+                        f"(FAULT {faults:#x})")
         if not settled:
             return
         if rec.pgood.get(clock) != int(pgood):
             self.differ(f"clock {clock}: pgood_o {rec.pgood.get(clock)}, model {int(pgood)}")
-        if rec.fault_n.get(clock) != int(faults == 0):
-            self.differ(f"clock {clock}: fault_n_o {rec.fault_n.get(clock)}, model FAULT {faults:#x}")
         if run not in RUNNING and rec.pwm.get(clock):
             self.differ(f"clock {clock}: pwm_o {rec.pwm.get(clock):#x} in run state {run}")
         if run in (evr_model.RUN_FAULT, evr_model.RUN_HICCUP) and rec.pwm_en.get(clock) != lowside:

@@ -1,3 +1,4 @@
+import dataclasses
 import os
 import random
 
@@ -69,9 +70,16 @@ class MeasuredPulse:
         self.fine = None
 
 
+HARD_FIELDS = ("kill", "lowside", "fault", "installed")
+
+
 class Bench:
     """Drives evr_dpwm on the falling edge, compares every output with the
-    model each clock and keeps the pulses seen at the pins."""
+    model each clock and keeps the pulses seen at the pins.
+
+    The kill, the low-side pattern, the phase faults and the installed bits
+    that a stimulus sets reach the unit and the model one clock later, because
+    the unit also takes the kill, fault and installed values of the next clock."""
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -91,9 +99,13 @@ class Bench:
             kill=False,
             lowside=[False] * PHASES,
             fault=[False] * PHASES,
+            kill_next=False,
+            fault_next=[False] * PHASES,
+            installed_next=list(ALL_ON),
             bal_end=[False] * PHASES,
             bal_off=[False] * PHASES,
         )
+        self.hard = self.hard_values()
         self.driven = {}
         self.pulses = [[] for _ in range(PHASES)]
         self.open_pulse = [None] * PHASES
@@ -103,8 +115,23 @@ class Bench:
         self.trace = []
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
 
-    def drive(self):
-        inp = self.inputs
+    def hard_values(self):
+        return {name: getattr(self.inputs, name) if name == "kill" else list(getattr(self.inputs, name))
+                for name in HARD_FIELDS}
+
+    def applied(self, planned):
+        """The inputs of this clock, with the hard stops set one clock earlier and those
+        planned for the next clock."""
+        return dataclasses.replace(
+            self.inputs,
+            **self.hard,
+            kill_next=planned["kill"],
+            fault_next=list(planned["fault"]),
+            installed_next=list(planned["installed"]),
+        )
+
+    def drive(self, planned):
+        inp = self.applied(planned)
         values = {
             "cmd_duty_i": pack(inp.duty, DUTY_BITS),
             "cmd_vld_i": int(inp.load),
@@ -116,8 +143,11 @@ class Bench:
             "phase_offset_i": pack(inp.offset, COARSE_BITS),
             "switch_i": int(inp.switch),
             "kill_i": int(inp.kill),
+            "kill_next_i": int(inp.kill_next),
             "lowside_i": pack(inp.lowside, 1),
             "phase_fault_i": pack(inp.fault, 1),
+            "phase_fault_next_i": pack(inp.fault_next, 1),
+            "installed_next_i": pack(inp.installed_next, 1),
             "bal_end_i": pack(inp.bal_end, 1),
             "bal_off_i": pack(inp.bal_off, 1),
             "tre_allon_i": int(inp.allon),
@@ -184,8 +214,10 @@ class Bench:
         self.compare()
         if stimulus is not None:
             stimulus(self)
-        self.drive()
-        self.model.step(self.inputs)
+        planned = self.hard_values()
+        self.drive(planned)
+        self.model.step(self.applied(planned))
+        self.hard = planned
         self.inputs.load = False
         self.time += 1
         await FallingEdge(self.dut.clk)
@@ -200,7 +232,8 @@ class Bench:
         await Timer(1, unit="ps")
         for name in ("pwm_o", "pwm_en_o", "fine_o", "dpwm_load_o"):
             assert read(getattr(self.dut, name)) == 0, f"{name} not cleared by reset"
-        self.drive()
+        self.hard = self.hard_values()
+        self.drive(self.hard)
         for _ in range(clocks):
             await FallingEdge(self.dut.clk)
             for name in ("pwm_o", "pwm_en_o", "fine_o", "dpwm_load_o"):
@@ -215,7 +248,8 @@ class Bench:
 
     async def start(self, clocks=3):
         self.dut.rst_n.value = 0
-        self.drive()
+        self.hard = self.hard_values()
+        self.drive(self.hard)
         await Timer(1, unit="ns")
         await self.reset(clocks)
 
@@ -456,6 +490,32 @@ async def test_period_shrinks_under_offsets(dut):
 
 
 @cocotb.test()
+async def test_period_taken_at_wrap(dut):
+    """The counter takes at its wrap the period driven one clock earlier, so a period driven
+    at count P - 2 starts the next counter cycle, and one driven at count P - 1 only the cycle
+    after it. Channel 0 (offset 0) rises one clock after each count of 0."""
+    old, new, coarse = 416, 200, 40
+    bench = Bench(dut, 38)
+    for lead in (2, 1):
+        bench.inputs.period = old
+        await bench.start()
+        bench.load([coarse << 7] * PHASES)
+        await bench.run(old + 1)
+        while bench.model.count != old - lead:
+            await bench.clock()
+        bench.inputs.period = new
+        wrap = bench.time + lead
+        following = wrap + (new if lead == 2 else old)
+        wanted = [wrap + 1, following + 1, following + new + 1]
+        await bench.run(wanted[-1] + coarse + 2 - bench.time)
+        rises = [rise for rise in bench.rises(0) if rise > wrap - coarse]
+        where = f"period {new} driven {lead} clocks before the wrap in clock {wrap}"
+        assert rises[:3] == wanted, f"{where}: rises {rises[:3]}, expected {wanted}"
+        pulses = [(p.clocks, p.fine) for p in bench.pulses[0] if p.rise in wanted]
+        assert pulses == [(coarse, 0)] * 3, f"{where}: pulses {pulses}"
+
+
+@cocotb.test()
 async def test_mask_and_switch(dut):
     """Phase shedding and switch-off: tri-state at the next period start, no runt."""
     bench = Bench(dut, 5)
@@ -533,10 +593,16 @@ async def test_kill_enable_after_pulse(dut):
     findings = []
     for into in (1, 2, 20, coarse - 2):
         limit = bench.time + 2 * period
-        while not (bench.open_pulse[0] is not None and bench.open_pulse[0].rise + into == bench.time):
+        # the kill is set a clock ahead of the one into the pulse that it reaches, and the
+        # model tells a rise in the clock about to be compared
+        while True:
+            pulse = bench.open_pulse[0]
+            rise = pulse.rise if pulse is not None else bench.time if bench.model.pwm(0) else None
+            if rise is not None and rise + into == bench.time + 1:
+                break
             assert bench.time < limit, f"no pulse of channel 0 reached {into} clocks"
             await bench.clock()
-        kill = bench.time
+        kill = bench.time + 1
         bench.inputs.kill = True
         await bench.run(3)
         bench.inputs.kill = False
@@ -548,6 +614,40 @@ async def test_kill_enable_after_pulse(dut):
             findings.append(f"kill {into} clocks into the pulse: pwm_en_o[0] {enable[1:]} in the two clocks after "
                             f"pwm_o falls, expected [1, 0]")
     bench.require(["kill_end"])
+    assert not findings, "; ".join(findings)
+
+
+@cocotb.test()
+async def test_hard_stop_fine_code(dut):
+    """A kill, a phase fault or a removed phase that reaches the unit in high clock n of a
+    pulse makes that clock the last high one with fine code 0, also when the duty count ends
+    the pulse in that clock. The pins are read against the override rule, apart from the model."""
+    period, coarse, fine = 416, 100, 13
+    bench = Bench(dut, 37)
+    await bench.start()
+    bench.load([(coarse << 7) | (fine << 2)] * PHASES)
+    await bench.run(2 * period)
+    findings = []
+    for cause in ("kill", "fault", "installed"):
+        for nth in (1, 2, 60, coarse - 1, coarse, coarse + 1):
+            rise = first_start(0, period, bench.time + 2) + 1
+            stop = rise + nth - 1
+            # the cause is set a clock ahead of the one it reaches
+            while bench.time < stop - 1:
+                await bench.clock()
+            for held in (True, False):
+                if cause == "kill":
+                    bench.inputs.kill = held
+                elif cause == "fault":
+                    bench.inputs.fault[0] = held
+                else:
+                    bench.inputs.installed[0] = not held
+                await bench.run(3 if held else period + coarse + 4)
+            pulses = [(p.rise, p.clocks, p.fine) for p in bench.pulses[0] if p.rise >= rise][:2]
+            want = [(rise, min(nth, coarse), 0 if nth <= coarse else fine), (rise + period, coarse, fine)]
+            if pulses != want:
+                findings.append(f"{cause} in high clock {nth}: pulses (rise, clocks, fine) {pulses}, expected {want}")
+    bench.require(["hard_last", "hard_at_duty_end", "kill_end", "fault_end"])
     assert not findings, "; ".join(findings)
 
 
@@ -1181,11 +1281,13 @@ async def test_allon_stopped(dut):
     begin = bench.time
     causes = []
 
+    # the fault and the kill are set a clock ahead, so they reach the unit in clocks 100 to 104
+    # and 700 to 702
     def stimulus(b):
         t = b.time - begin
-        b.inputs.fault[fault_phase] = 100 <= t < 105
+        b.inputs.fault[fault_phase] = 99 <= t < 104
         b.inputs.bal_off[off_phase] = 180 <= t < 186
-        b.inputs.kill = 700 <= t < 703
+        b.inputs.kill = 699 <= t < 702
 
     bench.inputs.allon = True
     await bench.run(3 * period, stimulus)
@@ -1475,8 +1577,9 @@ async def test_dr35_raise_cancelled_by_add(dut):
             late = [pulse for pulse in pulses if pulse[0] + coarse < added + 4]
             for rise, clocks, fine in pulses:
                 if (rise, clocks, fine) in late:
-                    # the raise held the pulse past D, and the add ends it at the next clock
-                    assert clocks == added + 4 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
+                    # the raise held the pulse past D; the channels see the add in the clock after it is
+                    # driven, whose decision uses D, so the clock after that is the last high one
+                    assert clocks == added + 3 - rise and fine == 0, f"{where}: pulse at {rise}: {clocks} clocks, fine {fine}"
                 else:
                     assert clocks * FINE_STEPS + fine == normal, f"{where}: pulse at {rise}: {clocks} clocks after the add"
             assert len(late) == (1 if (k == target and delay == 56) else 0), f"{where}: pulses {pulses[:3]}"
