@@ -55,6 +55,14 @@ $(foreach v,TOP FILES TEST PARAMS DEFINES SEED RANDOM_INIT TIMEOUT,$(1).$(2)_$(v
 endef
 $(foreach b,$(SPLIT_BENCHES),$(foreach k,$(shell seq $(words $($(b)_PARTS) rest)),$(eval $(call bench_part,$(b),$(k)))))
 
+# NAME_REST_LAST := 1 holds the rest part back until every other part has run
+rest_part = $(1).$(words $($(1)_PARTS) rest)
+define rest_last
+sim-$(call rest_part,$(1)): $(addprefix sim-,$(filter-out $(call rest_part,$(1)),$(call bench_parts,$(1))))
+cov-$(call rest_part,$(1)): $(addprefix cov-,$(filter-out $(call rest_part,$(1)),$(call bench_parts,$(1))))
+endef
+$(foreach b,$(SPLIT_BENCHES),$(if $($(b)_REST_LAST),$(eval $(call rest_last,$(b)))))
+
 define bench_join
 sim-$(1): $(addprefix sim-,$(call bench_parts,$(1)))
 	@rm -rf $$(SIM_DIR)/$(1)

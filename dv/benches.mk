@@ -4,7 +4,8 @@
 # from the seed), and optionally NAME_TIMEOUT in wall-clock seconds,
 # NAME_ENV (NAME=VALUE each) for the environment of the test and NAME_PARTS,
 # groups of tests (names joined by commas) that run as benches of their own
-# beside one more part with every other test of the module
+# beside one more part with every other test of the module. NAME_REST_LAST := 1
+# starts that rest part only after the others, so its tests can read their results
 
 # python tests of the testbench models, run by pytest
 PYTEST_BENCHES += model
@@ -650,17 +651,20 @@ shadow_recovery_SEED := 61
 shadow_recovery_TIMEOUT := 1500
 
 # the 0 to 240 A step of the banks bench and the 0 to 150 A step of the targets
-# bench, each at 16 instants of the PWM counter cycle from an output settled to
-# within 1 mV; a fresh reset and soft start per instant makes it a long run, so
-# it is left out of make test and run as make test BENCH=step_sweep
+# bench, each at 52 instants of the PWM counter cycle (every clock of the slot)
+# from an output settled to within 1 mV. A fresh reset and soft start per
+# instant makes it a long run, so it is left out of make test and run as
+# make test BENCH=step_sweep with -j8. Each step runs in eight parts, and the
+# rest part joins their figures after them
 SLOW_BENCHES += step_sweep step_sweep_min
 BENCHES += step_sweep
 step_sweep_TOP := evr_top
 step_sweep_FILES := rtl/evr_default.f
 step_sweep_TEST := dv/top/test_step_sweep.py
 step_sweep_SEED := 61
-step_sweep_TIMEOUT := 5400
-step_sweep_PARTS := test_sweep_240a
+step_sweep_TIMEOUT := 2700
+step_sweep_PARTS := $(foreach step,240a 150a,$(addprefix test_sweep_$(step)_part,0 1 2 3 4 5 6 7))
+step_sweep_REST_LAST := 1
 
 BENCHES += step_sweep_min
 step_sweep_min_TOP := evr_top
@@ -668,5 +672,6 @@ step_sweep_min_FILES := rtl/evr_minimal.f
 step_sweep_min_TEST := dv/top/test_step_sweep.py
 step_sweep_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 step_sweep_min_SEED := 62
-step_sweep_min_TIMEOUT := 5400
+step_sweep_min_TIMEOUT := 2700
 step_sweep_min_PARTS := $(step_sweep_PARTS)
+step_sweep_min_REST_LAST := 1

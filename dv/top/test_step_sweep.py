@@ -1,10 +1,23 @@
+import json
 from collections import Counter
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from plant import BuckPlant, load_step
-from plant_rig import FRAME, MAP, MINIMAL, PERIOD_RESET, SETPOINT, Rig, clocks_for, microseconds, phase_cfg, write_result
+from plant_rig import (
+    FRAME,
+    MAP,
+    MINIMAL,
+    PERIOD_RESET,
+    RESULTS_ROOT,
+    SETPOINT,
+    Rig,
+    clocks_for,
+    microseconds,
+    phase_cfg,
+    write_result,
+)
 
 BENCH = "step_sweep_min" if MINIMAL else "step_sweep"
 MAKE_TARGET = f"make test BENCH={BENCH}"
@@ -27,11 +40,33 @@ WAIT_LIMIT = 400e-6
 CHECK_STEP = 1e-6
 
 # Instants in clocks after a rise of phase 0, which is the start of the counter
-# cycle. A spacing of 55 clocks (one slot and 3 clocks, 7 modulo the frame)
-# places the 16 instants twice in every slot, 0 to 45 clocks after its start
-# in steps of 3, and once at each clock of the frame.
+# cycle. A spacing of one slot and one clock places instant k at k clocks
+# after the start of slot k mod 8, so every clock of the slot is sampled once.
+# Each step runs in eight parts of six or seven instants, which the bench runs
+# side by side, and the rest part joins their figures once they have run.
 SLOT_CLOCKS = PERIOD_RESET // PHASES
-INSTANTS = tuple(55 * k % PERIOD_RESET for k in range(16))
+INSTANTS = tuple((SLOT_CLOCKS + 1) * k % PERIOD_RESET for k in range(SLOT_CLOCKS))
+PARTS = 8
+
+
+def part_instants(part):
+    count = len(INSTANTS)
+    return INSTANTS[part * count // PARTS:(part + 1) * count // PARTS]
+
+
+def eight_fixed_phases():
+    return [
+        (MAP.addr("SS_SLEW"), PHASES * MAP.reset("SS_SLEW")),
+        (MAP.addr("PHASE_CFG"), phase_cfg(installed=(1 << PHASES) - 1, manage=0)),
+    ]
+
+
+# the 240 A step has eight fixed phases, as in the banks bench, and the 150 A
+# step the reset configuration, as in the targets bench
+STEPS = (
+    ("240a", 240.0, eight_fixed_phases),
+    ("150a", 150.0, list),
+)
 
 VALID_PINS = ("adc_err_valid_i", "adc_vout_valid_i", "adc_vin_valid_i", "adc_iph_valid_i", "adc_temp_valid_i")
 
@@ -141,7 +176,7 @@ async def step_at(rig, instant, high, writes):
     return figures
 
 
-def summary(high, runs):
+def summary(high, instants, runs):
     worst = max(runs, key=lambda run: run["peak_deviation_mv"])
     best = min(runs, key=lambda run: run["peak_deviation_mv"])
     worst_settle = max(runs, key=lambda run: run["deviation_after_30us_mv"])
@@ -152,7 +187,7 @@ def summary(high, runs):
         "phases": PHASES,
         "period_clocks": PERIOD_RESET,
         "frame_clocks": FRAME,
-        "instants_clocks": list(INSTANTS),
+        "instants_clocks": list(instants),
         "instants_measured": len(runs),
         "settled_band_mv": SETTLED_BAND * 1e3,
         "settled_window_us": SETTLED_WINDOW * 1e6,
@@ -169,17 +204,20 @@ def summary(high, runs):
     }
 
 
-async def sweep(dut, high, writes, name):
+async def sweep(dut, high, writes, name, part):
+    instants = part_instants(part)
+    part_name = f"{name}_part{part}"
+    (RESULTS_ROOT / BENCH / f"{part_name}.json").unlink(missing_ok=True)
     runs = []
     rig = None
-    for instant in INSTANTS:
+    for instant in instants:
         rig = await fresh_rig(dut, rig)
         figures = await step_at(rig, instant, high, writes)
         runs.append(figures)
-        write_result(BENCH, name, summary(high, runs))
+        write_result(BENCH, part_name, summary(high, instants, runs))
         dut._log.info(f"{high:.0f} A at {instant} clocks: {figures}")
 
-    result = summary(high, runs)
+    result = summary(high, instants, runs)
     dut._log.info(
         f"{high:.0f} A over {len(runs)} instants: peak {result['best_peak_mv']} to {result['worst_peak_mv']} mV, "
         f"up to {result['worst_deviation_after_30us_mv']} mV after 30 us"
@@ -197,19 +235,57 @@ async def sweep(dut, high, writes, name):
     assert not missed, f"{high:.0f} A: limits missed at (instant, peak mV, 30 us mV) {missed}"
 
 
-@cocotb.test()
-async def test_sweep_240a(dut):
-    """0 to 240 A at 1 A/ns on eight fixed phases, as in the banks bench, at 16
-    instants of the counter cycle."""
-    writes = [
-        (MAP.addr("SS_SLEW"), PHASES * MAP.reset("SS_SLEW")),
-        (MAP.addr("PHASE_CFG"), phase_cfg(installed=(1 << PHASES) - 1, manage=0)),
-    ]
-    await sweep(dut, 240.0, writes, "step_240a")
+def sweep_part(label, high, writes, part):
+    async def run(dut):
+        await sweep(dut, high, writes(), f"step_{label}", part)
+
+    run.__doc__ = f"0 to {high:.0f} A at 1 A/ns at the instants {list(part_instants(part))} of the counter cycle."
+    return cocotb.test(name=f"test_sweep_{label}_part{part}")(run)
+
+
+def add_sweep_tests():
+    for label, high, writes in STEPS:
+        for part in range(PARTS):
+            test = sweep_part(label, high, writes, part)
+            globals()[test.name] = test
+
+
+add_sweep_tests()
 
 
 @cocotb.test()
-async def test_sweep_150a(dut):
-    """0 to 150 A at 1 A/ns at the reset configuration, as in the targets bench,
-    at 16 instants of the counter cycle."""
-    await sweep(dut, 150.0, [], "step_150a")
+async def test_sweep_join(dut):
+    """The figures of every part of both steps, joined over all instants."""
+    folder = RESULTS_ROOT / BENCH
+    problems = []
+    for label, high, _ in STEPS:
+        name = f"step_{label}"
+        (folder / f"{name}.json").unlink(missing_ok=True)
+        runs, complete = [], True
+        for part in range(PARTS):
+            path = folder / f"{name}_part{part}.json"
+            expected = list(part_instants(part))
+            try:
+                figures = json.loads(path.read_text())
+            except (OSError, ValueError) as error:
+                problems.append(f"{path.name}: {error}")
+                complete = False
+                continue
+            measured = [run["instant_clocks"] for run in figures["runs"]]
+            if figures["instants_clocks"] != expected or measured != expected:
+                problems.append(f"{path.name}: measured instants {measured}, expected {expected}")
+                complete = False
+            runs += figures["runs"]
+        if not complete:
+            continue
+
+        result = summary(high, INSTANTS, runs)
+        result["parts"] = PARTS
+        write_result(BENCH, name, result)
+        dut._log.info(
+            f"{high:.0f} A over {len(runs)} instants: peak {result['best_peak_mv']} mV at "
+            f"{result['best_peak_instant_clocks']} to {result['worst_peak_mv']} mV at "
+            f"{result['worst_peak_instant_clocks']} clocks, up to {result['worst_deviation_after_30us_mv']} mV "
+            f"after 30 us, limits {'met' if result['target_met'] else 'missed'}"
+        )
+    assert not problems, f"parts missing or incomplete: {problems}"
