@@ -63,7 +63,7 @@ otherwise.
 | Load step 0 to 150 A at 1 A/ns, eight fixed phases, peak deviation | 45 mV | 36.3 mV (minimal build 36.2 mV) at the step instant of the bench | `make test BENCH=targets` (`targets_min`) |
 | The same step at 52 instants, one at each clock of the 52-clock PWM slot, each from an output settled within 1 mV, worst peak and worst deviation 30 us after the step | 45 mV, 7.5 mV | 37.7 mV (34.4 to 37.7 mV over the instants) and 3.4 mV; minimal build 37.4 mV (34.7 to 37.4 mV) and 3.4 mV | `make test BENCH=step_sweep` (`step_sweep_min`) |
 | Deviation 30 us after that step | 1% (7.5 mV) | 3.3 mV (minimal build 2.1 mV) | `make test BENCH=targets` (`targets_min`) |
-| Load step of 30 A per phase on 1, 2, 4 and 8 fixed phases, each on the reset bank of its count, peak and 30 us figures | 45 mV, 7.5 mV | 1 phase 23.0 mV, 3.4 mV; 2 phases 22.9 mV, 4.8 mV; 4 phases 31.5 mV, 3.6 mV; 8 phases (240 A) 53.6 mV (missed), 4.0 mV; minimal build 21.1/2.7, 23.4/4.6, 32.1/3.4, 53.6/4.3 mV; no violation or rejection of the shadow with any bank | `make test BENCH=banks` (`banks_min`) |
+| Load step of 30 A per phase on 1, 2, 4 and 8 fixed phases, each on the reset bank of its count, peak and 30 us figures | 45 mV, 7.5 mV | 1 phase 23.0 mV, 3.4 mV; 2 phases 22.9 mV, 4.8 mV; 4 phases 31.5 mV, 3.6 mV; 8 phases (240 A) 53.6 mV (missed, at the step instant of the bench, from an output not yet settled), 4.0 mV; minimal build 21.1/2.7, 23.4/4.6, 32.1/3.4, 53.6/4.3 mV; no violation or rejection of the shadow with any bank | `make test BENCH=banks` (`banks_min`) |
 | Load step 0 to 240 A at 1 A/ns, eight fixed phases, reset configuration, at the same 52 instants, each from an output settled within 1 mV | 45 mV, 7.5 mV after 30 us | worst 60.4 mV (missed at every instant, 54.5 to 60.4 mV) and 5.0 mV; minimal build 60.2 mV (54.6 to 60.2 mV) and 4.9 mV | `make test BENCH=step_sweep` (`step_sweep_min`) |
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 32.3 mV, 5.0 mV | `make test BENCH=transient` |
 | Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 29.7 mV, 5.6 mV | `make test BENCH=transient` |
@@ -242,7 +242,7 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1050 passed and 4 failed).
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1050 passed and 4 failed). Outside `make test`, the eight 240 A parts of `step_sweep` and of `step_sweep_min` fail and are listed too.
 - Load step of 240 A on eight fixed phases with the reset configuration: over 52 step instants, one at each clock of the PWM slot, from an output settled within 1 mV, the peak is 54.5 to 60.4 mV (minimal build 54.6 to 60.2 mV) against 45 mV (`make test BENCH=step_sweep`, `step_sweep_min`, whose 240 A parts are listed in `dv/known_failures.txt`). The `banks` bench gives 53.6 mV at its own instant, from an output that has not yet settled (about 3 mV above the setpoint 40 us after power good). The 52 instants take each clock of the slot once, in one slot each, so 60.4 mV is the worst of these instants and not a bound over the 416 instants of the counter cycle; a run outside the project's benches saw up to 61.1 mV (minimal build 60.7 mV). The loop model finds no eight-phase bank inside the phase and gain margins that brings the step under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met at every instant.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant the highest phase current is 44.3 A on the rising phase-switch ramp, 0.7 A under that level, and up to 47.9 A (42.5 to 47.9 A over runs) on the falling 300 to 5 A ramp with eight phases still active, so the cycle-by-cycle limit acts in normal operation there (a run outside the project's benches, DR-111). A study on the loop model with the error quantizer chose a correction, a subtractive dither on the DAC code and a ripple canceller, which leaves a slot spread of at most 69 duty LSB on the loop model against 494 without it (`make test BENCH=model`, `dv/model/slot_spread.py`). It is specified under "Error correction" and reviewed (DR-96 to DR-99, no test yet), but not built, so the sharing tests still fail.
