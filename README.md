@@ -47,8 +47,8 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead, and held with a put-off bank switch so that count and bank land on one update, a waiting change being withdrawn at a phase fault, a transient override or an all-in request; slot offsets from the 1/N table; rotation, which waits one PWM counter cycle after a change; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope, on the majority of the main's and both shadow channels' error captures, with the stored codes, flags and override state triplicated; all-on and all-off overrides with timeout and exit levels, all-on ended at a total-current ceiling below the total OCP level; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%, proportional and integral, with the integral held at the limit and cleared while a phase is inactive; cycle-by-cycle positive and negative limits; diode emulation |
-| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts, glitch-free when the period shrinks under a held offset; drop share, which raises the next on-time of the kept channels at a phase drop by the volt-seconds that carry their share of the total current through the phase inductance (`PWM_PERIOD.IND`), limited to DMAX; all-on and all-off; override priority |
-| `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO, ADC, configuration, shadow and no-phase faults; latch or hiccup per fault with retry count and limit; power good; all state triplicated |
+| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts, glitch-free when the period shrinks under a held offset; the counter and the estimate of a period end in the next counter cycle both take the period from one registered copy; fine code 0 on a pulse that a kill, a phase fault or a removal stops, which the channel sees one clock ahead; drop share, which raises the next on-time of the kept channels at a phase drop by the volt-seconds that carry their share of the total current through the phase inductance (`PWM_PERIOD.IND`), limited to DMAX; all-on and all-off; override priority |
+| `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO, ADC, configuration, shadow and no-phase faults; latch or hiccup per fault with retry count and limit; power good; the fault pin from a triplicated register; all state triplicated |
 | `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log behind a RAM wrapper, eight saturating upset and event counters |
 | `evr_top` | both build options (default, and minimal without `evr_rpr` and `evr_tre`), reset synchronizers, enable-pin synchronizer |
 
