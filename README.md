@@ -190,8 +190,8 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`becee91` (the RTL and tests as delivered), passed in 53 min on 8 cores,
-shared for its first 34 minutes with the run of `make pnr`. Lint
+`a67fb3b` (the RTL, tests and scripts as delivered), passed in 43 min on 8
+cores with no other job running. Lint
 and elab were clean on both builds, `make test` gave 1050 passed and 4
 failed, all listed, the four proofs passed, the mutant report passed (26
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
@@ -264,7 +264,7 @@ this list holds missed targets and open review rows.
 - Random protection traffic (`make test BENCH=prot_random`, `prot_random_min`, three seeds of 16 episodes each) draws OVP, UVP, total and per-phase OCP, over-temperature, UVLO and ADC timeouts only. ADC cross-check and tag faults, the configuration, shadow and no-phase faults, phase management and configuration changes while a fault is set are not drawn. The end of soft start, the stop on enable low and the end of soft stop are taken from the design and checked only to be allowed moves of the sequencer, and the latch of `FAULT.ADC` may come one edge late, because the specification does not give the edge at which it takes the timeout cause.
 - Mutant rows M21 and M24 are waived with their reasons, not proved.
 - Layout: `evr_top` itself is not laid out. `make pnr` lays out the eleven units one by one from one configuration and one constraint file, and the paths between units are timed as one only by `make synth` on the whole netlist.
-- `make ci` took 53 min in the fresh-clone run of `.ci/run` on 8 cores, shared for its first 34 minutes with the run of `make pnr`, against the aim of half an hour. The longest benches run in parts, but `phases::test_phase_switch_ramp` is one long test, and the coverage chain runs it again under Verilator, so neither chain can go below it. No run on a quiet machine was made on this design.
+- `make ci` took 43 min in the fresh-clone run of `.ci/run` on 8 cores with no other job (53 min in an earlier run at `becee91` that shared the cores with `make pnr`), against the aim of half an hour. The longest benches run in parts, but `phases::test_phase_switch_ramp` is one long test, and the coverage chain runs it again under Verilator, so neither chain can go below it.
 - Timing margin: synthesis meets the clock in both builds (`make synth`, default +16.6 ps with 18 ps spare in the layout estimate, minimal +57.9 ps), but endpoints of both builds lie within 100 ps of the clock. On the RTL as delivered the worst endpoints are the integral trim of `evr_bal` (`g_phase[7].integ_s8` from the applied integral gain, +16.6 ps; +57.9 ps in phase 3 of the minimal build). On the design before the PWM and protection changes of this release (commit `716623a`), whose `evr_bal` is the same, the worst was the derivative state of the lower shadow channel (+31.3 ps) and the minimal build gave +102.6 ps. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104).
 - Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) and DR-116 (a kill during all-on).
