@@ -2218,6 +2218,15 @@ its period. A pulse that a kill ends keeps ``pwm_en_o`` high for the clock
 after ``pwm_o`` falls even if the phase is faulted or not installed in the
 same clock, because the kill ranks first.
 
+A kill or a phase fault that latches, or an ``INSTALLED`` bit that clears,
+at an edge at which the channel would rise keeps ``pwm_o`` low at that edge.
+This holds for every rise: at a period start, of a waiting rise and of a
+fired channel. At that edge ``pwm_en_o`` does not rise, and otherwise changes
+as it would without the stop, so an enable that was high stays high for the
+clock after the edge. From the next edge the stop acts as in the override
+list. A period start at that edge still counts as the channel's one period
+start in that counter cycle and steps the dither accumulator.
+
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the
 MIN_ON-th, and the pulse ends with fine code 0. If the flag falls before
