@@ -2126,9 +2126,10 @@ phase fault or removal of a phase ends.
 
 Overrides apply in this priority:
 
-#. fault kill: ``pwm_o`` low at the next clock edge; ``pwm_en_o`` stays high
-   only on phases whose low side is held on for an OVP discharge, and for
-   one clock after a pulse that the kill ended, as after every falling edge
+#. fault kill: ``pwm_o`` low at the next clock edge; from that edge
+   ``pwm_en_o`` is high only on phases whose low side is held on for an OVP
+   discharge, also where it was low before, and for one clock after a pulse
+   that the kill ended, as after every falling edge
 #. phase faulted or not installed: tri-state at the next clock edge
 #. cycle-by-cycle current limits and diode emulation from the balance stage:
    the pulse ends, or the phase is tri-stated until its next period start
@@ -2213,8 +2214,9 @@ the later of the next clock and MIN_ON clocks high with fine code 0, and
 ``pwm_en_o`` falls one clock after ``pwm_o``. The channel stays inactive until
 its next period start, even if the cause goes away sooner, and it is active
 again there if switching is allowed and the tri-state flag is low in that
-clock. A kill or a phase fault leaves the channel inactive for the rest of
-its period. A pulse that a kill ends keeps ``pwm_en_o`` high for the clock
+clock. A kill, a phase fault or a cleared ``INSTALLED`` bit leaves the
+channel inactive for the rest of its period, even if the cause goes away
+sooner. A pulse that a kill ends keeps ``pwm_en_o`` high for the clock
 after ``pwm_o`` falls even if the phase is faulted or not installed in the
 same clock, because the kill ranks first.
 
@@ -2223,9 +2225,10 @@ at an edge at which the channel would rise keeps ``pwm_o`` low at that edge.
 This holds for every rise: at a period start, of a waiting rise and of a
 fired channel. At that edge ``pwm_en_o`` does not rise, and otherwise changes
 as it would without the stop, so an enable that was high stays high for the
-clock after the edge. From the next edge the stop acts as in the override
-list. A period start at that edge still counts as the channel's one period
-start in that counter cycle and steps the dither accumulator.
+clock after the edge, and ``fine_o`` does not change. From the next edge the
+stop acts as in the override list. A period start at that edge counts as one
+at which the channel becomes active, so it is the channel's one period start
+in that counter cycle, and it steps the dither accumulator.
 
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the
@@ -2323,7 +2326,8 @@ balance tri-state is already ending is not fired either. The active mask does
 not matter, so shed phases fire too. A fired channel that is low rises at the
 end of the first clock in which it has been low for at least MIN_OFF clocks
 (MIN_OFF + 1 after a stretched falling edge) and its cycle-by-cycle end flag
-is low, without waiting for its period start.
+is low, without waiting for its period start, unless a stop keeps it low at
+that edge (see PWM timing).
 A pulse that is already high continues unless its last high clock has been
 decided. While the channel is fired, neither its duty word nor the period end
 ends the pulse. The end flag still does, as in normal operation, and the pulse
@@ -2334,7 +2338,9 @@ rises while its end flag is high. A limited phase therefore stays low, with
 when all-on begins rises only after the flag falls. A period start while the
 channel is fired steps the dither accumulator and takes the offset, the mask
 and the run permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
-a clock in which the channel was fired.
+a clock in which the channel was fired, except after an edge at which a kill
+or a phase fault latches or its ``INSTALLED`` bit clears, where it does not
+rise.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
 stopped), a pulse that was high while it was fired ends at the
