@@ -341,14 +341,16 @@ module evr_dpwm_ch (
   assign rise = fired ? (low_ready & ~bal_end_i) : (rise_request & window_ok & low_ready & duty_ok);
 
   // next state
-  assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : rise);
+  // a stop that latches at this edge keeps a rise from starting, whatever its kind
+  assign pwm_next = ~stop_hard & (pwm_q ? ~last_q : (rise & ~stop_next));
   // the low count is zero during a pulse, so a period that starts under it waits as well
   // a period start under all-on requests no rise of its own
   assign pending_next = ~stop_hard & ~fired & rise_request & window_ok & ~low_ready;
   assign active_next = ~stop_hard & (start ? run : (active_q & go));
   // a pulse that the kill ends keeps the stage enabled for one clock, as after any falling edge
+  // and the same stop keeps an enable that was low from rising at this edge
   assign enable_next = kill_i ? (lowside_i | pwm_q) :
-      (~stop_hard & (active_next | pwm_next | pwm_q | fired));
+      (~stop_hard & (active_next | pwm_next | pwm_q | fired) & (enable_q | ~stop_next));
   assign low_count_next = pwm_next ? {LOW_W{1'b0}} :
       pwm_q ? {{(LOW_W - 1) {1'b0}}, 1'b1} :
       (low_count_q == LOW_MAX) ? LOW_MAX : low_count_q + 1'b1;
