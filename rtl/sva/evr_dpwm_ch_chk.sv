@@ -53,6 +53,8 @@ module evr_dpwm_ch_chk #(
   logic              cut;
   logic              cut_due;
   logic              hard;
+  logic              hard_next;
+  logic              enable_prev_q;
   logic              kill_enable;
   logic              held_q;
   logic              held;
@@ -79,6 +81,7 @@ module evr_dpwm_ch_chk #(
       stop_seen_q     <= 1'b0;
       rise_seen_q     <= 1'b0;
       stop_prev_q     <= 1'b0;
+      enable_prev_q   <= 1'b0;
       min_on_prev_q   <= '0;
       min_on_prev2_q  <= '0;
       min_off_prev_q  <= '0;
@@ -99,6 +102,7 @@ module evr_dpwm_ch_chk #(
       stop_seen_q     <= pwm_o & (stop_seen_q | soft_off);
       rise_seen_q     <= start ? 1'b0 : (rise_seen_q | rose);
       stop_prev_q     <= kill_i | fault_i | ~installed_i;
+      enable_prev_q   <= pwm_en_o;
       min_on_prev_q   <= HIGH_W'(min_on_i);
       min_on_prev2_q  <= min_on_prev_q;
       min_off_prev_q  <= LOW_W'(min_off_i);
@@ -182,6 +186,15 @@ module evr_dpwm_ch_chk #(
   a_hard_end_fine :
   assert property (@(posedge clk) disable iff (!rst_n) pwm_o && hard |-> fine_o == '0);
 
+  // a stop that latches at an edge keeps every kind of rise from starting at it, and keeps an
+  // enable that was low from rising at it; from the next edge the override list rules
+  assign hard_next = kill_next_i | fault_next_i | ~installed_next_i;
+  a_hard_no_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) rose |-> !hard);
+  a_hard_no_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwm_en_o && !enable_prev_q && hard |-> stop_prev_q);
+
   // faulted or missing phase, all-on included
   a_phase_off :
   assert property (@(posedge clk) disable iff (!rst_n) phase_off |=> !pwm_o && !pwm_en_o);
@@ -203,7 +216,7 @@ module evr_dpwm_ch_chk #(
   // the stage enabled
   a_allon_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fired && !pwm_o && !bal_end_i &&
+      fired && !pwm_o && !bal_end_i && !hard_next &&
       low_run_q + 1'b1 >= LOW_W'(min_off_i) + LOW_W'(fine_o != '0) |=> pwm_o);
   a_allon_limit_low :
   assert property (@(posedge clk) disable iff (!rst_n) fired && bal_end_i && !pwm_o |=> !pwm_o);
@@ -211,7 +224,7 @@ module evr_dpwm_ch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fired_prev_q && !end_prev_q && fired && pwm_o |=> pwm_o);
   a_allon_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) fired |=> pwm_en_o);
+  assert property (@(posedge clk) disable iff (!rst_n) fired && (pwm_en_o || !hard_next) |=> pwm_en_o);
 
 endmodule
 
