@@ -94,7 +94,7 @@ otherwise.
 | Setup slack, minimal build | 0 ps or more | +57.9 ps (met), 107,541 cells, 17,557 flops, on the RTL as delivered | `make synth SYNTH_BUILD=minimal` |
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds, on the RTL as delivered | `make synth` (`SYNTH_BUILD=minimal`) |
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +126.1 ps slow (`evr_regs`), worst hold +30.4 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports, and the netlist of `make synth` passed the test from an unknown start; one run of `make pnr` on commit `9f6cef5`, whose RTL is the RTL as delivered (44 min 53 s, three cores per layout on a machine of 8 shared with the fresh-clone run); figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
-| Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low, commit atomicity: all four proved by k-induction | `make formal` |
+| Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low with no rise and no new enable at the edge at which a stop latches, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24) | `make mutants` |
 | Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.9% of lines (748 of 756), 99.2% of branches (859 of 866) in the fresh-clone run of `.ci/run` | `make coverage` |
 | Cover points of the five corner cases and the four invariants | every bin hit | every bin of the ten cover points hit | `make coverage` |
