@@ -521,8 +521,8 @@ drop_share_TEST := dv/top/test_drop_share.py
 drop_share_SEED := 67
 
 # pulse ends at the top: the fine code of a pulse that an override ends, an
-# add that ends a drop-share raise, and period ends in a counter cycle that
-# takes a larger period
+# add that ends a drop-share raise, period ends in a counter cycle that
+# takes a larger period, and stops that latch at a period-start rise edge
 BENCHES += pwm_ends
 pwm_ends_TOP := evr_top
 pwm_ends_FILES := rtl/evr_default.f

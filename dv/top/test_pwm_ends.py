@@ -2,7 +2,8 @@ import random
 
 import cocotb
 
-from evr_env import Env, bring_up, commit, fast_reader
+from evr_env import MAX_SLEW, Env, bring_up, commit, fast_reader
+from evr_model import RUN_OFF, RUN_SOFT_START
 from pins import PulseMonitor
 from plant_rig import write_result
 from test_drop_share import net, walk_to_duty
@@ -441,3 +442,407 @@ async def test_wrap_to_larger_period(dut):
     assert starts, f"no period start across the wrap to 478 that only the new P leaves room for: {starting}"
     findings = waiting["findings"] + starting["findings"]
     assert not findings, "\n".join(findings[:8])
+
+
+# stops that latch at a period-start rise edge
+
+STOP_PERIOD = MAP.reset("PWM_PERIOD") & PERIOD_FIELD
+STOP_DUTY = 3428
+STOP_TIMEOUT = 31
+STOP_ADC_CFG = (MAP.addr("ADC_CFG"), MAP.put("ADC_CFG", "TIMEOUT", STOP_TIMEOUT, XCHK_WIDE[1]))
+OV_FULL = 4095
+MIN_ON = MAP.get("PWM_MIN", "MIN_ON", MAP.reset("PWM_MIN"))
+ERR_LATENCY_STEP = 7
+FAULT_OVP = 1 << MAP.lsb("FAULT", "OVP")
+FAULT_OT = 1 << MAP.lsb("FAULT", "OT")
+OT_HOT = MAP.get("OT", "LIMIT", MAP.reset("OT")) + 40
+TEMP_CODE = 260
+
+
+def bench_name(env):
+    return BENCH if env.has_rpr else f"{BENCH}_min"
+
+
+def slot_offset(slot, count, period=STOP_PERIOD):
+    return (slot * period * -(-65536 // count)) >> 16
+
+
+class StopRecord:
+    """prot_fault_evt, prot_phase_fault_evt, the three copies of the applied
+    PHASE_CFG word and the presented offsets, per clock."""
+
+    def __init__(self, env):
+        self.fault_evt = {}
+        self.phase_evt = {}
+        self.applied = {}
+        index = (MAP.addr("PHASE_CFG") - MAP.addr("VID")) // 4
+        applied = env.dut.u_regs.u_cfg.g_global[index].g_voted.u_applied
+        self.copies = [fast_reader(getattr(applied, f"u_copy{copy}").q) for copy in range(3)]
+        self.offsets = OffsetRecord(env.dut)
+
+    def __call__(self, env, clock):
+        fault = env.read_net("prot_fault_evt")
+        phase = env.read_net("prot_phase_fault_evt")
+        if fault:
+            self.fault_evt[clock] = fault
+        if phase:
+            self.phase_evt[clock] = phase
+        self.applied[clock] = tuple(read() for read in self.copies)
+        self.offsets(env, clock)
+
+    def installed(self, phase, clock):
+        return [None if word is None else word >> phase & 1 for word in self.applied.get(clock, (None,))]
+
+
+async def stop_env(dut, writes):
+    env, trace = await scripted_env(dut, [STOP_ADC_CFG] + list(writes))
+    env.temp_code = TEMP_CODE
+    record = StopRecord(env)
+    env.hooks.append(record)
+    await walk_to_duty(env, STOP_DUTY)
+    return env, trace, record
+
+
+def next_rise(env, trace, record, phase, slot, count, lead):
+    """The first period-start rise edge of the phase at least lead clocks
+    ahead: the counter zero from the rises of phase 0 (offset 0), plus the
+    slot offset, plus the clock whose end the rise is."""
+    zeros = zeros_of(trace, env.clock - 4 * STOP_PERIOD, env.clock, STOP_PERIOD)
+    assert len(zeros) >= 2, f"no steady counter cycle of {STOP_PERIOD} clocks from the rises of phase 0"
+    offset = slot_offset(slot, count)
+    presented = record.offsets.presented(env.clock)
+    assert presented[phase] == offset, f"phase {phase}: presented offset {presented[phase]}, slot offset {offset}"
+    rise = zeros[-1] + offset + 1
+    while rise < env.clock + lead:
+        rise += STOP_PERIOD
+    return rise
+
+
+def risen_before(trace, record, phase, rise):
+    """Findings unless the phase rose at the count of edge rise in each of
+    the two counter cycles before, with the presented offsets unchanged."""
+    findings = []
+    seen = {}
+    for back in (1, 2):
+        earlier = rise - back * STOP_PERIOD
+        pulse = trace.pulse_at(phase, earlier)
+        seen[f"pulse_{back}_cycles_before"] = pulse
+        if pulse is None or pulse[0] != earlier or pulse[1] is None or pulse[1] - pulse[0] < MIN_ON:
+            findings.append(f"phase {phase}: no pulse rising at clock {earlier} ({back} counter cycles before "
+                            f"{rise}), seen {pulse}, so the edge is not a rise edge of the phase")
+    offsets = {tuple(record.offsets.presented(clock)) for clock in range(rise - 2 * STOP_PERIOD - 2, rise)}
+    if len(offsets) != 1:
+        findings.append(f"the presented offsets changed in the two counter cycles before {rise}: {offsets}")
+    return seen, findings
+
+
+def stop_findings(env, trace, phase, rise, until, enable_after):
+    """Judges the pins of the phase around a stop that latched at edge rise:
+    it is low in the clock after edge rise and from then on, keeps its fine
+    code and its enable at that edge, and has its enable as
+    enable_after(clock) from the next edge to clock until (None where it is
+    not judged)."""
+    findings = []
+    seen = {"rise": rise}
+    if trace.high(phase, rise - 1):
+        findings.append(f"phase {phase}: high in clock {rise - 1}, before its period start")
+    high = [clock for clock in range(rise, until) if trace.high(phase, clock)]
+    seen["high_from_rise"] = high[:8]
+    if high:
+        pulse = trace.pulse_at(phase, high[0])
+        findings.append(f"phase {phase}: pwm_o high in clocks {high[:8]} after the stop latched at edge {rise} "
+                        f"(pulse {pulse}, fine_o {trace.fine(phase, high[0])}), expected low from that edge")
+    fine = (trace.fine(phase, rise - 1), trace.fine(phase, rise))
+    seen["fine"] = fine
+    if fine[0] != fine[1]:
+        findings.append(f"phase {phase}: fine_o {fine[0]} in clock {rise - 1} and {fine[1]} in clock {rise}, "
+                        f"expected no change at the stop edge")
+    enables = [env.pins_at(clock)[2] >> phase & 1 for clock in range(rise - 1, until)]
+    seen["enable_from"] = enables[:4]
+    if enables[1] != enables[0]:
+        findings.append(f"phase {phase}: pwm_en_o {enables[0]} in clock {rise - 1} and {enables[1]} in clock "
+                        f"{rise}, expected no rise and no other change at the stop edge")
+    wrong = [clock for clock, level in zip(range(rise + 1, until), enables[2:])
+             if enable_after(clock) is not None and level != enable_after(clock)]
+    if wrong:
+        findings.append(f"phase {phase}: pwm_en_o not as the override list gives in clocks {wrong[:8]} "
+                        f"(from clock {rise + 1}: {enables[2:10]})")
+    return seen, findings
+
+
+@cocotb.test()
+async def test_kill_at_rise_edge(dut):
+    """Eight fixed phases at a duty word of about 3428, OV.LIMIT 1800 with
+    COUNT 1 and ADC_CFG.TIMEOUT 31. One Vout conversion returns 4095 with its
+    valid strobe in the clock before edge R - 1, where R is the edge that
+    ends the clock in which the counter holds 364, the offset of phase 7. The
+    code is captured at edge R - 1 and judged at edge R, where FAULT.OVP and
+    the kill latch. pwm_o[7] stays low at edge R and after it, fine_o[7] and
+    pwm_en_o[7] keep their values at edge R, and from edge R + 1 every
+    channel is low with the low side of phase 7 on for the discharge."""
+    phase = 7
+    env, trace, record = await stop_env(dut, [(MAP.addr("OV"), MAP.put("OV", "COUNT", 1, MAP.reset("OV")))])
+    rise = next_rise(env, trace, record, phase, phase, PHASES, 3 * STOP_PERIOD)
+
+    # the conversion whose strobe lands in the clock before edge rise - 1
+    last = env.vout.starts[-1][0] - 1
+    start = rise - 20 + (last - (rise - 20)) % FRAME
+    latency = rise - 2 - start
+    assert start > env.clock + 1 and 3 <= latency <= 18, f"Vout start {start}, latency {latency}"
+    plain_latency = env.vout.latency
+    source = env.vout_source
+    env.vout_source = lambda env: OV_FULL if env.clock == start else source(env)
+    env.at(start, lambda env: setattr(env.vout, "latency", latency))
+    env.at(start + 1, lambda env: setattr(env.vout, "latency", plain_latency))
+    until = rise + 2 * STOP_PERIOD
+    await env.until_clock(until + 2)
+
+    findings = []
+    captures = [edge for edge, code, _, _ in env.vout.valids if code == OV_FULL]
+    if captures != [rise - 1]:
+        findings.append(f"Vout code {OV_FULL} captured at edges {captures}, expected only at {rise - 1}")
+    fault_n = [env.pins_at(clock)[3] for clock in range(rise - 1, rise + 2)]
+    if fault_n != [1, 0, 0]:
+        findings.append(f"fault_n_o {fault_n} in clocks {rise - 1} to {rise + 1}, expected the OVP latch at "
+                        f"edge {rise}")
+    events = {clock: value for clock, value in record.fault_evt.items() if rise - 4 <= clock <= rise + 4}
+    if events != {rise: FAULT_OVP}:
+        findings.append(f"prot_fault_evt {events}, expected {FAULT_OVP:#x} in clock {rise} only")
+    # the discharge holds the low side on at least until the next Vout sample is judged
+    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 1 if clock == rise + 1 else None)
+    findings += more
+    before, more = risen_before(trace, record, phase, rise)
+    seen.update(before)
+    findings += more
+    # every channel low from the next edge
+    late = [(clock, env.pins_at(clock)[1]) for clock in range(rise + 1, until) if env.pins_at(clock)[1]]
+    if late:
+        findings.append(f"pwm_o {late[:4]} after edge {rise + 1}, expected every channel low from the edge after "
+                        f"the kill")
+    fault = await env.read_ok(MAP.addr("FAULT"))
+    if fault != FAULT_OVP:
+        findings.append(f"FAULT {fault:#x}, expected only OVP {FAULT_OVP:#x}")
+    seen.update({"vout_start": start, "vout_latency": latency, "fault_n": fault_n, "fault": fault})
+    write_result(bench_name(env), "kill_at_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
+                                                        "phase": phase, "seen": seen, "findings": findings})
+    dut._log.info(f"kill at the rise edge of phase {phase}: {seen}")
+    assert not findings, "\n".join(findings)
+
+
+@cocotb.test()
+async def test_phase_fault_at_rise_edge(dut):
+    """Eight phases with MANAGE set and a dwell that holds them all, and
+    OCP_PHASE.COUNT 1 with the cycle-by-cycle limit out of reach. The
+    current latency is set so that samples of phase 4 are captured at edge
+    R - 1, where R is the edge that ends the clock in which the counter
+    holds 208, the offset of phase 4, and one of them is over the limit. It
+    is judged at edge R, where PHASE_FAULT[4] latches with no rail fault.
+    pwm_o[4] stays low at edge R and after it, fine_o[4] and pwm_en_o[4] keep
+    their values at edge R, and the phase is tri-stated from edge R + 1."""
+    phase = 4
+    ocp_phase = MAP.put("OCP_PHASE", "COUNT", 1, MAP.reset("OCP_PHASE"))
+    ocp_phase = MAP.put("OCP_PHASE", "CBC", 511, ocp_phase)
+    env, trace, record = await stop_env(dut, [
+        (MAP.addr("OCP_PHASE"), ocp_phase),
+        (MAP.addr("PHASE_CFG"), phase_cfg(manage=1)),
+        (MAP.addr("PH_TIMING"), MAP.put("PH_TIMING", "DWELL", 0xFFFF, MAP.reset("PH_TIMING"))),
+    ])
+    rise = next_rise(env, trace, record, phase, phase, PHASES, 3 * STOP_PERIOD)
+
+    # every sample of the phase captured at an edge R - 1 (mod 16), and one over the limit
+    last = max(edge - 1 for edge, tag in env.iph.starts if tag == phase)
+    latency = 2 + (rise - 4 - last) % FRAME
+    env.iph.latency = latency
+    start = rise - 2 - latency
+    assert (start - last) % FRAME == 0 and start > env.clock + 4 * FRAME, f"current start {start}, last {last}"
+    env.iph_source = lambda env, k: OCP_CODE if k == phase and env.clock == start else env.iph_codes[k]
+    until = rise + 2 * STOP_PERIOD
+    await env.until_clock(until + 2)
+
+    findings = []
+    captures = [(edge, tag) for edge, code, tag, _ in env.iph.valids if code == OCP_CODE]
+    if captures != [(rise - 1, phase)]:
+        findings.append(f"current code {OCP_CODE} captured at (edge, tag) {captures}, expected ({rise - 1}, {phase})")
+    events = {clock: value for clock, value in record.phase_evt.items() if rise - 4 <= clock <= rise + 4}
+    if events != {rise: 1 << phase}:
+        findings.append(f"prot_phase_fault_evt {events}, expected {1 << phase:#x} in clock {rise} only, the "
+                        f"PHASE_FAULT latch at edge {rise}")
+    fault_n = {env.pins_at(clock)[3] for clock in range(rise - 1, until)}
+    if fault_n != {1}:
+        findings.append(f"fault_n_o {fault_n} from clock {rise - 1}, expected high with MANAGE set")
+    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 0)
+    findings += more
+    before, more = risen_before(trace, record, phase, rise)
+    seen.update(before)
+    findings += more
+    phase_fault = await env.read_ok(MAP.addr("PHASE_FAULT"))
+    fault = await env.read_ok(MAP.addr("FAULT"))
+    if (phase_fault, fault) != (1 << phase, 0):
+        findings.append(f"PHASE_FAULT {phase_fault:#x}, FAULT {fault:#x}, expected {1 << phase:#x} and 0")
+    seen.update({"current_start": start, "current_latency": latency, "phase_fault": phase_fault, "fault": fault})
+    write_result(bench_name(env), "phase_fault_at_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
+                                                               "phase": phase, "seen": seen, "findings": findings})
+    dut._log.info(f"phase fault at the rise edge of phase {phase}: {seen}")
+    assert not findings, "\n".join(findings)
+
+
+async def align_updates(env, residue):
+    """Steps the error latency, by at most 7 clocks per conversion, until
+    every edge 0 falls on the given clock modulo 16."""
+    edge = env.updates[-1]
+    target = env.err.latency + (residue - edge) % FRAME
+    assert target <= STOP_TIMEOUT, f"error latency {target} above the timeout"
+    while env.err.latency != target:
+        env.err.latency += min(target - env.err.latency, ERR_LATENCY_STEP)
+        await env.clocks(FRAME)
+    await env.clocks(3 * FRAME)
+    edges = [edge for edge in env.updates if edge > env.clock - 2 * FRAME]
+    assert edges and all((edge - residue) % FRAME == 0 for edge in edges), \
+        f"edges 0 {edges} not at {residue} modulo {FRAME} with an error latency of {target}"
+
+
+@cocotb.test()
+async def test_installed_clear_at_rise_edge(dut):
+    """Eight fixed phases. The error latency is set so that edge 0 falls on
+    R, the edge that ends the clock in which the counter holds 156, the
+    offset of phase 3, and a commit that clears INSTALLED[3] is written in
+    the update two before R. The commit lands at edge 0 of the next update
+    (R - 16), and the applied PHASE_CFG takes it one update later, at R.
+    pwm_o[3] stays low at edge R and after it, fine_o[3] and pwm_en_o[3] keep
+    their values at edge R, and the phase is tri-stated from edge R + 1."""
+    phase = 3
+    env, trace, record = await stop_env(dut, [])
+    rise = next_rise(env, trace, record, phase, phase, PHASES, 0)
+    await align_updates(env, rise % FRAME)
+
+    await env.write_ok(MAP.addr("PHASE_CFG"), phase_cfg(0xFF & ~(1 << phase)))
+    rise = next_rise(env, trace, record, phase, phase, PHASES, 6 * FRAME)
+    assert (rise - env.updates[-1]) % FRAME == 0, f"rise edge {rise}, edges 0 {env.updates[-3:]}"
+    written = await env.apb.write(MAP.addr("COMMIT"), 1, access_clock=rise - 2 * FRAME + 3)
+    until = rise + 2 * STOP_PERIOD
+    await env.until_clock(until + 2)
+
+    findings = []
+    if written.pslverr != 0:
+        findings.append(f"{written} refused")
+    updates = [edge for edge in env.updates if rise - 2 * FRAME <= edge <= rise]
+    if updates != [rise - 2 * FRAME, rise - FRAME, rise]:
+        findings.append(f"edges 0 {updates} from {rise - 2 * FRAME} to {rise}, expected 16 clocks apart up to {rise}")
+    if not rise - 2 * FRAME < written.edge < rise - FRAME:
+        findings.append(f"COMMIT access edge {written.edge} not in the update before the landing edge {rise - FRAME}")
+    installed = [record.installed(phase, clock) for clock in (rise - FRAME, rise - 1, rise, rise + 1)]
+    if installed != [[1] * 3, [1] * 3, [0] * 3, [0] * 3]:
+        findings.append(f"applied INSTALLED[{phase}] (three copies) {installed} in clocks {rise - FRAME}, {rise - 1}, "
+                        f"{rise} and {rise + 1}, expected to clear at edge {rise}")
+    fault_n = {env.pins_at(clock)[3] for clock in range(rise - 1, until)}
+    if fault_n != {1}:
+        findings.append(f"fault_n_o {fault_n} from clock {rise - 1}, expected high")
+    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 0)
+    findings += more
+    before, more = risen_before(trace, record, phase, rise)
+    seen.update(before)
+    findings += more
+    pending = await env.read_ok(MAP.addr("COMMIT"))
+    faults = (await env.read_ok(MAP.addr("PHASE_FAULT")), await env.read_ok(MAP.addr("FAULT")))
+    if pending or faults != (0, 0):
+        findings.append(f"COMMIT {pending}, PHASE_FAULT and FAULT {faults}, expected all 0")
+    seen.update({"commit_edge": written.edge, "error_latency": env.err.latency, "installed": installed})
+    write_result(bench_name(env), "installed_clear_at_rise_edge",
+                 {"make_target": f"make test BENCH={bench_name(env)}", "phase": phase, "seen": seen,
+                  "findings": findings})
+    dut._log.info(f"INSTALLED clear at the rise edge of phase {phase}: {seen}")
+    assert not findings, "\n".join(findings)
+
+
+@cocotb.test()
+async def test_kill_at_first_rise_edge(dut):
+    """Eight fixed phases with INTEG_START at a duty word of 3428, so that
+    the command holds that word while the rail is off. The rail is stopped
+    and enabled again about 30 clocks before a counter zero Z, and every
+    channel becomes active at its first period start after it, where its
+    enable and its pulse rise together. Two temperature samples over
+    OT.LIMIT are captured at edges R - 17 and R - 1, with R = Z + 365 the
+    first period-start rise edge of phase 7, so FAULT.OT and the kill latch
+    at edge R. Phases 0 to 6 rise with their enables at their offsets in that
+    counter cycle. pwm_o[7] stays low at edge R and after it, fine_o[7] does
+    not change, and pwm_en_o[7] does not rise at edge R nor afterwards."""
+    phase = 7
+    env, trace, record = await stop_env(dut, [
+        (MAP.addr("INTEG_START"), STOP_DUTY),
+        (MAP.addr("SD_SLEW"), MAX_SLEW),
+    ])
+    zeros = zeros_of(trace, env.clock - 4 * STOP_PERIOD, env.clock, STOP_PERIOD)
+    assert len(zeros) >= 2, f"no steady counter cycle of {STOP_PERIOD} clocks from the rises of phase 0"
+    offsets = [slot_offset(slot, PHASES) for slot in range(PHASES)]
+    assert record.offsets.presented(env.clock) == offsets, f"presented offsets {record.offsets.presented(env.clock)}"
+
+    # off, with every stage tri-stated
+    await env.write_ok(MAP.addr("CTRL"), 0)
+    await env.until(lambda: env.run_state == RUN_OFF, 4000 * FRAME, "OFF")
+    await env.clocks(FRAME)
+    assert env.pwm == 0 and env.pwm_en == 0, f"pwm_o {env.pwm:#x}, pwm_en_o {env.pwm_en:#x} with the rail off"
+
+    zero = zeros[-1]
+    while zero < env.clock + 4 * FRAME + STOP_PERIOD - offsets[phase]:
+        zero += STOP_PERIOD
+    rise = zero + offsets[phase] + 1
+    last = env.temp.starts[-1][0] - 1
+    latency = 2 + (rise - 4 - last) % FRAME
+    env.temp.latency = latency
+    hot = {rise - 2 - latency - FRAME, rise - 2 - latency}
+    assert all((start - last) % FRAME == 0 and start > env.clock + 1 for start in hot), f"starts {hot}"
+    env.temp_code = lambda env: OT_HOT if env.clock in hot else TEMP_CODE
+    enabled = await env.apb.write(MAP.addr("CTRL"), 1, access_clock=zero - 30)
+    until = rise + STOP_PERIOD
+    await env.until_clock(until + 2)
+
+    findings = []
+    if enabled.pslverr != 0:
+        findings.append(f"{enabled} refused")
+    started = [clock for clock, state in env.run_trace if state == RUN_SOFT_START and clock > enabled.edge - 2]
+    if not started or not rise - STOP_PERIOD < started[0] <= zero:
+        findings.append(f"SOFT_START from clock {started[:1]}, expected after clock {rise - STOP_PERIOD} and by the "
+                        f"counter zero {zero}, so that edge {rise} is the first period start of phase {phase}")
+    if env.run_at(rise - 1) != RUN_SOFT_START:
+        findings.append(f"run state {env.run_at(rise - 1)} in clock {rise - 1}, expected SOFT_START")
+    captures = [edge for edge, code, _, _ in env.temp.valids if code == OT_HOT]
+    if captures != [rise - 1 - FRAME, rise - 1]:
+        findings.append(f"temperature code {OT_HOT} captured at edges {captures}, expected {rise - 1 - FRAME} "
+                        f"and {rise - 1}")
+    fault_n = [env.pins_at(clock)[3] for clock in range(rise - 1, rise + 2)]
+    if fault_n != [1, 0, 0]:
+        findings.append(f"fault_n_o {fault_n} in clocks {rise - 1} to {rise + 1}, expected the OT latch at "
+                        f"edge {rise}")
+    events = {clock: value for clock, value in record.fault_evt.items() if rise - 4 <= clock <= rise + 4}
+    if events != {rise: FAULT_OT}:
+        findings.append(f"prot_fault_evt {events}, expected {FAULT_OT:#x} in clock {rise} only")
+
+    # the other channels rise with their enables at their first period starts
+    firsts = {}
+    for other in range(phase):
+        first = zero + offsets[other] + 1
+        levels = [(trace.high(other, clock), env.pins_at(clock)[2] >> other & 1) for clock in (first - 1, first)]
+        pulse = trace.pulse_at(other, first)
+        firsts[other] = (first, pulse)
+        if levels != [(0, 0), (1, 1)] or pulse is None or pulse[1] is None or pulse[1] - pulse[0] < MIN_ON:
+            findings.append(f"phase {other}: (pwm_o, pwm_en_o) {levels} in clocks {first - 1} and {first}, pulse "
+                            f"{pulse}, expected its first period start to raise both at edge {first}")
+
+    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 0)
+    findings += more
+    if seen["enable_from"][:2] != [0, 0]:
+        findings.append(f"phase {phase}: pwm_en_o {seen['enable_from'][:2]} in clocks {rise - 1} and {rise}, "
+                        f"expected low in both")
+    late = [(clock, env.pins_at(clock)[1]) for clock in range(rise + 1, until) if env.pins_at(clock)[1]]
+    if late:
+        findings.append(f"pwm_o {late[:4]} after edge {rise + 1}, expected every channel low from the edge after "
+                        f"the kill")
+    fault = await env.read_ok(MAP.addr("FAULT"))
+    if fault != FAULT_OT:
+        findings.append(f"FAULT {fault:#x}, expected only OT {FAULT_OT:#x}")
+    seen.update({"enable_edge": enabled.edge, "soft_start": started[:1], "zero": zero, "temp_latency": latency,
+                 "first_rises": firsts, "fault": fault})
+    write_result(bench_name(env), "kill_at_first_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
+                                                              "phase": phase, "seen": seen, "findings": findings})
+    dut._log.info(f"kill at the first rise edge of phase {phase}: {seen}")
+    assert not findings, "\n".join(findings)
