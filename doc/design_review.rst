@@ -1586,7 +1586,10 @@ yet. Those rows are also in the known-issues list of the README.
      - medium
      - Open. The channel now knows the stop one clock ahead. Proposed: such
        a stop keeps ``pwm_o`` low at that edge.
-     - no test yet
+     - ``pwm_ends::test_kill_at_rise_edge``,
+       ``pwm_ends::test_phase_fault_at_rise_edge``,
+       ``pwm_ends::test_installed_clear_at_rise_edge`` and
+       ``pwm_ends::test_kill_at_first_rise_edge``, also on ``pwm_ends_min``
    * - DR-113
      - "Only a fault kill and the removal of a faulted phase may end a pulse
        before MIN_ON" left out the clearing of ``INSTALLED``, which the
