@@ -289,11 +289,11 @@ MUTANT_ROWS := $(shell awk -F'\t' 'NR == FNR { sub(/\#.*/, ""); split($$0, f, " 
   $$1 ~ /^M[0-9]+$$/ && bench[$$2] == $$9 { print $$1, $$9 }' $(MUTANT_UNITS) $(MUTANT_TABLE) 2> /dev/null)
 MUTANT_IDS := $(filter M%,$(MUTANT_ROWS))
 MUTANT_BENCHES := $(sort $(filter-out M%,$(MUTANT_ROWS)))
+EQUIV_DIR := $(BUILD_DIR)/equiv
 mutants_script = $(VENV_BIN)/python dv/scripts/mutants.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR) \
-  --venv $(VENV)
+  --venv $(VENV) --sim $(SIM_DIR) --equiv $(EQUIV_DIR)
 
 # a surviving row with a file in dv/equiv/ is proved equal to the unchanged design from reset
-EQUIV_DIR := $(BUILD_DIR)/equiv
 EQUIV_IDS := $(filter $(MUTANT_IDS),$(basename $(notdir $(wildcard dv/equiv/M*.eqy))))
 
 .PHONY: mutants equiv $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-clean-,$(MUTANT_BENCHES))

@@ -14,8 +14,6 @@ ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "bench", "waiver"]
 KNOWN = ROOT / "dv" / "known_failures.txt"
 PROOFS = ROOT / "dv" / "equiv"
-EQUIV = ROOT / "build" / "equiv"
-SIM = ROOT / "build" / "sim"
 
 
 def read_table(path):
@@ -108,7 +106,7 @@ def run(args):
 def baseline(args):
     folder = args.build / f"clean-{args.bench}"
     folder.mkdir(parents=True, exist_ok=True)
-    verdict, detail = judge(SIM / args.bench, args.bench)
+    verdict, detail = judge(args.sim / args.bench, args.bench)
     verdict = "passed" if verdict == "survived" else verdict
     write_verdict(folder, verdict, detail)
     print(f"clean {args.bench}: {verdict}")
@@ -132,7 +130,7 @@ def report(args):
         if verdict == "survived" and proof.is_file():
             # eqy leaves one empty file named after its result in its work folder
             found = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
-                     if (EQUIV / row["id"] / name).is_file()]
+                     if (args.equiv / row["id"] / name).is_file()]
             status = found[0] if len(found) == 1 else "without a single result" if found else "without a result"
             if status == "PASS":
                 verdict, detail = "equivalent", f"proved equal to the unchanged design from reset by {proof.relative_to(ROOT)}"
@@ -178,6 +176,8 @@ def main():
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants.tsv")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--venv", type=Path, default=ROOT / "build" / "venv")
+    parser.add_argument("--sim", type=Path, default=ROOT / "build" / "sim")
+    parser.add_argument("--equiv", type=Path, default=ROOT / "build" / "equiv")
     commands = parser.add_subparsers(dest="command", required=True)
     command = commands.add_parser("run", help="apply one row to a copy and run its bench")
     command.add_argument("id")
@@ -190,6 +190,7 @@ def main():
         .set_defaults(handler=report)
     args = parser.parse_args()
     args.table, args.build, args.venv = args.table.resolve(), args.build.resolve(), args.venv.resolve()
+    args.sim, args.equiv = args.sim.resolve(), args.equiv.resolve()
     return args.handler(args)
 
 
