@@ -536,6 +536,23 @@ pwm_ends_min_TEST := dv/top/test_pwm_ends.py
 pwm_ends_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 pwm_ends_min_SEED := 90
 
+# a kill, a phase fault and an INSTALLED clear latched at the edge of a
+# waiting rise and of a fired rise under all-on
+BENCHES += stop_edges
+stop_edges_TOP := evr_top
+stop_edges_FILES := rtl/evr_default.f
+stop_edges_TEST := dv/top/test_stop_edges.py
+stop_edges_SEED := 95
+
+# the minimal build has no transient engine, so it runs the waiting rises only
+BENCHES += stop_edges_min
+stop_edges_min_TOP := evr_top
+stop_edges_min_FILES := rtl/evr_minimal.f
+stop_edges_min_TEST := dv/top/test_stop_edges.py
+stop_edges_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
+stop_edges_min_SEED := 96
+stop_edges_min_ENV := COCOTB_TEST_FILTER='^test_stop_edges\.test_waiting_rise_'
+
 # PWM period rules at the top: a shorter period past held offsets, and
 # commits refused for minimum times above the period
 BENCHES += pwm_rules
