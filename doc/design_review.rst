@@ -1589,7 +1589,13 @@ yet. Those rows are also in the known-issues list of the README.
      - ``pwm_ends::test_kill_at_rise_edge``,
        ``pwm_ends::test_phase_fault_at_rise_edge``,
        ``pwm_ends::test_installed_clear_at_rise_edge`` and
-       ``pwm_ends::test_kill_at_first_rise_edge``, also on ``pwm_ends_min``
+       ``pwm_ends::test_kill_at_first_rise_edge``, also on
+       ``pwm_ends_min``. The waiting rise is covered by
+       ``stop_edges::test_waiting_rise_kill``,
+       ``test_waiting_rise_phase_fault`` and ``test_waiting_rise_installed``,
+       also on ``stop_edges_min``, and the fired rise under all-on by
+       ``stop_edges::test_fired_rise_kill``, ``test_fired_rise_phase_fault``,
+       ``test_fired_rise_installed`` and ``test_fired_rise_shed_kill``.
    * - DR-113
      - "Only a fault kill and the removal of a faulted phase may end a pulse
        before MIN_ON" left out the clearing of ``INSTALLED``, which the
