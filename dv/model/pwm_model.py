@@ -358,6 +358,9 @@ class DpwmUnit:
         duty = self.duty[k]
         held = self.live_offset(ch.offset)
         hard = inputs.kill or inputs.fault[k] or not inputs.installed[k]
+        hard_next = inputs.kill_next or inputs.fault_next[k] or not inputs.installed_next[k]
+        enable_before = ch.enable
+        stopped = False
         go = inputs.switch and not inputs.bal_off[k] and not inputs.alloff
         run = go and self.mask[k] and not hard
         # a switch-off or tri-state seen during a pulse holds for the rest of it,
@@ -464,7 +467,10 @@ class DpwmUnit:
             ch.waiting = False
             if fired:
                 # a fired channel rises once MIN_OFF has passed and its end flag is low
-                if low_ok and not inputs.bal_end[k]:
+                if low_ok and not inputs.bal_end[k] and hard_next:
+                    stopped = True
+                    self.note("stop_at_fired_rise")
+                elif low_ok and not inputs.bal_end[k]:
                     ch.high = True
                     ch.last = False
                     ch.rise_time = t + 1
@@ -480,6 +486,9 @@ class DpwmUnit:
                     self.note("rise_waits")
                 elif word < min_on * UNITS_PER_CLOCK:
                     self.note("skip_duty")
+                elif hard_next:
+                    stopped = True
+                    self.note("stop_at_start" if start else "stop_at_waiting_rise")
                 else:
                     ch.high = True
                     ch.last = False
@@ -495,7 +504,7 @@ class DpwmUnit:
 
         # a kill, phase fault or removal that latches at the next edge makes the next clock the
         # last high one, and the delay cell must not stretch the pulse past that stop
-        if ch.high and (inputs.kill_next or inputs.fault_next[k] or not inputs.installed_next[k]):
+        if ch.high and hard_next:
             if ch.last and ch.fine:
                 self.note("hard_at_duty_end")
             ch.last = True
@@ -504,3 +513,8 @@ class DpwmUnit:
 
         ch.fired_pulse = ch.high and (fired or ch.fired_pulse)
         ch.enable = ch.active or ch.high or was_high or fired
+
+        # at the edge at which such a stop latches, a rise that it keeps low or a fired
+        # channel raises no enable, and an enable that was high stays high for one clock
+        if hard_next and (stopped or fired):
+            ch.enable = ch.enable and enable_before

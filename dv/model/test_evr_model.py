@@ -853,7 +853,8 @@ def test_hard_stop_gives_fine_code_zero(cause, nth):
     latches at the edge starting high clock n of a pulse ends it after that
     clock, and fine_o takes 0 at that edge, also at n = 100, where the duty
     count of 100 clocks and fine code 13 would end the pulse anyway. At
-    n = 101 the pulse has already ended with its own code."""
+    n = 101 the pulse has already ended with its own code. At n = 1 the stop
+    latches at the rise edge, so there is no pulse."""
     word = (100 << 7) | (13 << 2)
     rise = 2 * 416 + 2
     stop = rise + nth - 1
@@ -875,17 +876,110 @@ def test_hard_stop_gives_fine_code_zero(cause, nth):
         pins.append((unit.pwm(0), unit.fine(0)))
         step_ahead(unit, inputs, clock, change)
     high = [clock for clock in range(rise - 2, rise + 110) if pins[clock][0]]
-    clocks = min(nth, 100)
-    assert high == list(range(rise, rise + clocks))
-    fine = 13 if nth > 100 else 0
-    assert pins[rise + clocks - 1][1] == fine
-    # the code moves only at the edge that starts the last high clock
-    assert pins[rise + clocks - 2][1] == 13 and pins[rise + clocks + 5][1] == fine
+    if nth == 1:
+        # a stop at the rise edge keeps the channel low and leaves fine_o alone
+        assert high == []
+        assert {pins[clock][1] for clock in range(rise - 2, rise + 110)} == {13}
+    else:
+        clocks = min(nth, 100)
+        assert high == list(range(rise, rise + clocks))
+        fine = 13 if nth > 100 else 0
+        assert pins[rise + clocks - 1][1] == fine
+        # the code moves only at the edge that starts the last high clock
+        assert pins[rise + clocks - 2][1] == 13 and pins[rise + clocks + 5][1] == fine
     # the next period switches as usual
     assert [clock for clock in range(rise + 414, rise + 520) if pins[clock][0]] == list(range(rise + 416, rise + 516))
     assert pins[rise + 515][1] == 13
-    assert unit.events.get("hard_last", 0) == (1 if nth <= 100 else 0)
+    assert unit.events.get("hard_last", 0) == (1 if 1 < nth <= 100 else 0)
+    assert unit.events.get("stop_at_start", 0) == (1 if nth == 1 else 0)
     assert unit.events.get("hard_at_duty_end", 0) == (1 if nth == 100 else 0)
+
+
+def run_pins(unit, inputs, clocks, change):
+    """Steps the unit and returns pwm_o, pwm_en_o, fine_o and the dither
+    accumulator of each channel in every clock."""
+    pins = []
+    for clock in range(clocks):
+        change(clock, inputs)
+        pins.append([(unit.pwm(k), unit.enable(k), unit.fine(k), unit.channels[k].acc) for k in range(2)])
+        step_ahead(unit, inputs, clock, change)
+    return pins
+
+
+def rise_edge_case(kind):
+    """Inputs, a change of the inputs by clock, the channel watched, the clock from which
+    its next rise is the one to stop and the model event of that rise."""
+    word = (100 << 7) | (13 << 2) | 1
+    if kind == "start":
+        return pwm_inputs(word, offset=[0, 208]), lambda clock, inputs: None, 0, 700, "stop_at_start"
+    if kind == "start_idle":
+        def unmask(clock, inputs):
+            inputs.mask = [clock >= 700, True]
+        return pwm_inputs(word, offset=[0, 208]), unmask, 0, 700, "stop_at_start"
+    if kind == "waiting":
+        # a raised MIN_OFF just after the fall at 1240 holds the rise of the start at 1249
+        def off_time(clock, inputs):
+            inputs.min_off = 30 if clock >= 1242 else 10
+        return pwm_inputs(65535, offset=[0, 208]), off_time, 0, 1245, "stop_at_waiting_rise"
+    mask = [True, kind != "fired_shed"]
+
+    def allon(clock, inputs):
+        inputs.allon = 1000 <= clock < 1200
+    return pwm_inputs(word, offset=[0, 208], mask=mask), allon, 1 if kind == "fired_shed" else 0, 990, \
+        "stop_at_fired_rise"
+
+
+@pytest.mark.parametrize("cause", ["kill", "kill_lowside", "fault", "installed"])
+@pytest.mark.parametrize("kind", ["start", "start_idle", "waiting", "fired", "fired_shed"])
+def test_stop_at_a_rise_edge(kind, cause):
+    """PWM timing: a kill, a phase fault or a cleared INSTALLED bit that latches at an
+    edge at which the channel would rise (at its period start, of a waiting rise, or of a
+    fired channel) keeps pwm_o low at that edge. pwm_en_o does not rise there and fine_o
+    holds, from the next edge the override list rules, and the channel stays inactive up
+    to its next period start. The start at that edge is the channel's one start of the
+    counter cycle and steps the dither accumulator. A twin without the stop shows the edge
+    to be a rise."""
+    inputs, base, k, since, event = rise_edge_case(kind)
+    clocks = 2400
+    twin = pwm_model.DpwmUnit(2)
+    plain = run_pins(twin, copy.deepcopy(inputs), clocks, base)
+    rise = next(c for c in range(since, clocks) if plain[c][k][0] and not plain[c - 1][k][0])
+    hold = 3
+
+    def change(clock, inputs):
+        base(clock, inputs)
+        held = rise <= clock < rise + hold
+        inputs.lowside = [cause == "kill_lowside"] * 2
+        if cause.startswith("kill"):
+            inputs.kill = held
+        elif cause == "fault":
+            inputs.fault = [held and j == k for j in range(2)]
+        else:
+            inputs.installed = [not (held and j == k) for j in range(2)]
+        # an idle channel follows its offset input, which now lies ahead in this counter cycle
+        if kind == "start_idle" and clock == rise + 5:
+            inputs.offset = [100, 208]
+
+    unit = pwm_model.DpwmUnit(2)
+    pins = run_pins(unit, inputs, clocks, change)
+    assert pins[:rise] == plain[:rise]
+    before = pins[rise - 1][k]
+    assert pins[rise][k][:3] == (0, before[1], before[2])
+    assert pins[rise][k][3] == plain[rise][k][3]
+    assert unit.events.get(event, 0) >= 1 and twin.events.get(event) is None
+
+    # kill: low side only where the discharge holds it, phase fault and removal: tri-state
+    lowside = int(cause == "kill_lowside")
+    assert [pins[c][k][:2] for c in range(rise + 1, rise + hold + 1)] == [(0, lowside)] * hold
+
+    # inactive up to the next period start, then switching again
+    offset = 100 if kind == "start_idle" else [0, 208][k]
+    start = next(c for c in range(rise + hold, clocks) if (c - 1) % 416 == offset)
+    if kind == "start_idle":
+        # the stopped start was the one of this counter cycle, so the moved offset starts none in it
+        start += 416
+    assert [pins[c][k][:2] for c in range(rise + hold + 1, start + 1)] == [(0, 0)] * (start - rise - hold)
+    assert pins[start + 1][k][0] == 1
 
 
 def test_mask_rise_ends_a_raise_at_once():
