@@ -1,3 +1,4 @@
+import copy
 import dataclasses
 import os
 import random
@@ -191,7 +192,7 @@ class Bench:
                 # the code moves only at the edge that starts a last high clock
                 assert seen == want, f"{where}: fine_o[{k}] {seen} outside a last high clock, expected {want} held"
         self.measure(pwm, fine)
-        self.trace.append((pwm, enable))
+        self.trace.append((pwm, enable, fine))
 
     def measure(self, pwm, fine):
         for k in range(PHASES):
@@ -267,6 +268,30 @@ class Bench:
     def enable_at(self, k, clock):
         return (self.trace[clock][1] >> k) & 1
 
+    def fine_at(self, k, clock):
+        return (self.trace[clock][2] >> (k * FINE_BITS)) & FINE_MASK
+
+    def rises_ahead(self):
+        """Channels that the model raises at the end of this clock if no new stop latches
+        there, each with the kind of its rise: start, waiting or fired."""
+        model = self.model
+        inp = self.inputs
+        candidates = [
+            k for k, ch in enumerate(model.channels)
+            if not ch.high and (ch.waiting or inp.allon
+                                or model.count in (model.live_offset(ch.offset), model.live_offset(model.offset_in[k])))
+        ]
+        if not candidates or not model.counting:
+            return {}
+        probe = copy.deepcopy(model)
+        probe.step(self.applied(self.hard_values()))
+        rises = {}
+        for k in candidates:
+            if probe.channels[k].high:
+                waiting = model.channels[k].waiting and probe.events.get("late_rise", 0) > model.events.get("late_rise", 0)
+                rises[k] = "fired" if probe.channels[k].fired_pulse else "waiting" if waiting else "start"
+        return rises
+
     async def run_until(self, names, limit, stimulus=None):
         """Runs on, a few periods at a time and at most limit clocks, until the
         model has seen every named event, then requires them."""
@@ -281,6 +306,41 @@ class Bench:
         missing = [name for name in names if events.get(name, 0) == 0]
         self.dut._log.info("model events: %s, fine codes checked: %d", dict(sorted(events.items())), self.checked_fine)
         assert not missing, f"stimulus never produced: {missing}"
+
+
+class RiseStops:
+    """Now and then sets a kill, a phase fault or an INSTALLED clear so that it latches at
+    an edge at which the model raises a channel, and lifts it a few clocks later. chance
+    gives the share of rises of each kind that are stopped."""
+
+    def __init__(self, seed, chance, causes=("kill", "fault", "installed")):
+        self.rng = random.Random(seed)
+        self.chance = chance
+        self.causes = causes
+        self.release = []
+        self.stopped = dict.fromkeys(chance, 0)
+
+    def __call__(self, b):
+        inp = b.inputs
+        for item in [item for item in self.release if b.time >= item[0]]:
+            self.release.remove(item)
+            _, cause, k = item
+            set_stop(inp, cause, k, False)
+        for k, kind in b.rises_ahead().items():
+            if self.rng.random() < self.chance[kind]:
+                cause = self.rng.choice(self.causes)
+                set_stop(inp, cause, k, True)
+                self.release.append((b.time + self.rng.randrange(1, 24), cause, k))
+                self.stopped[kind] += 1
+
+
+def set_stop(inputs, cause, k, held):
+    if cause == "kill":
+        inputs.kill = held
+    elif cause == "fault":
+        inputs.fault[k] = held
+    else:
+        inputs.installed[k] = not held
 
 
 def expected_on_time(duty, period, min_on, min_off, carry):
@@ -538,10 +598,12 @@ async def test_mask_and_switch(dut):
 
 @cocotb.test()
 async def test_kill_fault_install(dut):
-    """Fault kill with the low-side pattern, phase faults and removed phases."""
+    """Fault kill with the low-side pattern, phase faults and removed phases, some of them
+    timed to latch at an edge at which a channel would rise."""
     bench = Bench(dut, 6)
     await bench.start()
     bench.load([(200 << 7) | (21 << 2) | 3] * PHASES)
+    stops = RiseStops(60, {"start": 1 / 6, "waiting": 1, "fired": 1})
 
     release = {}
 
@@ -574,9 +636,11 @@ async def test_kill_fault_install(dut):
                 release[("installed", k)] = b.time + rng.randrange(1, 900)
         if rng.random() < 1 / 16:
             b.load([random_duty(rng, 416, 10, 10) for _ in range(PHASES)])
+        stops(b)
 
     await bench.run(STRETCH * 50 * 416, stimulus)
-    bench.require(["kill_end", "fault_end", "duty_end"])
+    dut._log.info("stops timed to rise edges: %s", stops.stopped)
+    bench.require(["kill_end", "fault_end", "duty_end", "stop_at_start"])
 
 
 @cocotb.test()
@@ -621,7 +685,8 @@ async def test_kill_enable_after_pulse(dut):
 async def test_hard_stop_fine_code(dut):
     """A kill, a phase fault or a removed phase that reaches the unit in high clock n of a
     pulse makes that clock the last high one with fine code 0, also when the duty count ends
-    the pulse in that clock. The pins are read against the override rule, apart from the model."""
+    the pulse in that clock. At n = 1 it latches at the rise edge, which gives no pulse. The
+    pins are read against the override rule, apart from the model."""
     period, coarse, fine = 416, 100, 13
     bench = Bench(dut, 37)
     await bench.start()
@@ -645,9 +710,108 @@ async def test_hard_stop_fine_code(dut):
                 await bench.run(3 if held else period + coarse + 4)
             pulses = [(p.rise, p.clocks, p.fine) for p in bench.pulses[0] if p.rise >= rise][:2]
             want = [(rise, min(nth, coarse), 0 if nth <= coarse else fine), (rise + period, coarse, fine)]
+            if nth == 1:
+                want = want[1:]
             if pulses != want:
                 findings.append(f"{cause} in high clock {nth}: pulses (rise, clocks, fine) {pulses}, expected {want}")
-    bench.require(["hard_last", "hard_at_duty_end", "kill_end", "fault_end"])
+    bench.require(["hard_last", "hard_at_duty_end", "kill_end", "fault_end", "stop_at_start"])
+    assert not findings, "; ".join(findings)
+
+
+STOP_EVENTS = {"start": "stop_at_start", "waiting": "stop_at_waiting_rise", "fired": "stop_at_fired_rise"}
+
+
+@cocotb.test()
+async def test_stop_at_rise_edges(dut):
+    """A kill, a phase fault or an INSTALLED clear that latches at an edge at which a channel
+    would rise keeps pwm_o low at that edge: the rise at the period start of an active and of
+    an idle channel, a waiting rise, and the fired rise of an active and of a shed channel.
+    pwm_en_o does not rise at that edge and fine_o holds, from the next edge the override
+    list rules, and the channel stays inactive up to its next period start. The stopped
+    start of the idle channel is its one start of that counter cycle, so an offset input
+    moved ahead starts no period in it. The model without the stop rises at each of these
+    edges, and the pins are read against the rule as well as against the model."""
+    period = 416
+    word = (100 << 7) | (13 << 2) | 1
+    shed = 1
+    bench = Bench(dut, 42)
+    findings = []
+    cases = [(kind, cause) for kind in ("start", "start_idle", "waiting", "fired", "fired_shed")
+             for cause in ("kill", "fault", "installed")]
+    for index, (kind, cause) in enumerate(cases):
+        inp = bench.inputs
+        inp.period, inp.min_on, inp.min_off = period, 10, 10
+        inp.offset = slot_offsets(period)
+        inp.mask = list(ALL_ON)
+        inp.allon = inp.kill = False
+        inp.fault = [False] * PHASES
+        inp.installed = list(ALL_ON)
+        idle = kind in ("start_idle", "fired_shed")
+        k = shed if kind == "fired_shed" else 0
+        inp.lowside = [idle] * PHASES
+        if idle:
+            inp.mask[k] = False
+        await bench.start()
+        bench.load([DUTY_MASK if kind == "waiting" else word] * PHASES)
+        await bench.run(2 * period)
+
+        # bring the channel to the rise that is to be stopped
+        if kind == "start_idle":
+            inp.mask[k] = True
+        elif kind == "waiting":
+            # a longer minimum off-time just after the fall holds the next rise past its start
+            while not (bench.model.pwm(k) == 0 and bench.model.channels[k].fall_time == bench.time):
+                await bench.clock()
+            inp.min_off = 50
+        elif kind.startswith("fired"):
+            while counter_at(bench.time, period) != 300:
+                await bench.clock()
+            inp.allon = True
+        limit = bench.time + 2 * period
+        while True:
+            rises = bench.rises_ahead()
+            if k in rises:
+                break
+            assert bench.time < limit, f"{kind}: channel {k} never rose"
+            await bench.clock()
+        edge = bench.time
+        seen = rises[k]
+        events = dict(bench.model.events)
+        hold = 1 + 2 * (index % 3)
+        set_stop(inp, cause, k, True)
+        await bench.run(hold)
+        set_stop(inp, cause, k, False)
+        if kind == "start_idle":
+            inp.offset[k] = 100
+        offset = inp.offset[k]
+        start = first_start(offset, period, edge + hold + 1)
+        if kind == "start_idle":
+            start = first_start(offset, period, edge + period)
+        await bench.run(start + 3 - bench.time)
+        inp.allon = False
+        await bench.run(period)
+
+        where = f"{cause} latching at the {kind} rise edge after clock {edge}, channel {k}, held {hold}"
+        wanted_kind = "fired" if kind.startswith("fired") else kind.removesuffix("_idle")
+        assert seen == wanted_kind, f"{where}: the edge is a {seen} rise"
+        stop_event = STOP_EVENTS[wanted_kind]
+        assert bench.model.events.get(stop_event, 0) > events.get(stop_event, 0), f"{where}: no {stop_event}"
+        pins = [((bench.trace[c][0] >> k) & 1, bench.enable_at(k, c), bench.fine_at(k, c))
+                for c in range(edge, start + 3)]
+        if pins[1][0] or pins[1][1] != pins[0][1] or pins[1][2] != pins[0][2]:
+            findings.append(f"{where}: pwm_o, pwm_en_o, fine_o {pins[1]} after the edge, {pins[0]} before")
+        # kill: low side only where the discharge holds it, fault and removal: tri-state, and
+        # inactive after the cause up to the period start
+        lowside = int(idle and cause == "kill")
+        after = [pins[c - edge][:2] for c in range(edge + 2, start + 1)]
+        wanted = [(0, lowside if c <= edge + hold + 1 else 0) for c in range(edge + 2, start + 1)]
+        if after != wanted:
+            first = next(n for n, (a, b) in enumerate(zip(after, wanted)) if a != b)
+            findings.append(f"{where}: pwm_o, pwm_en_o {after[first]} in clock {edge + 2 + first}, "
+                            f"expected {wanted[first]}")
+        if not pins[start + 1 - edge][0]:
+            findings.append(f"{where}: no rise after the period start in clock {start}")
+    bench.require(list(STOP_EVENTS.values()))
     assert not findings, "; ".join(findings)
 
 
@@ -681,6 +845,9 @@ async def test_random_traffic(dut):
     # sequence unchanged
     balance_rng = random.Random(80)
     share_rng = random.Random(81)
+    stops = RiseStops(82, {"start": 1 / 12, "waiting": 1, "fired": 1}, ("fault", "installed"))
+    offtime_rng = random.Random(83)
+    restore = []
 
     def stimulus(b):
         inp = b.inputs
@@ -724,6 +891,22 @@ async def test_random_traffic(dut):
             inp.ind = share_rng.choice([0, 1, 100, 470, 1023])
             inp.dmax = share_rng.choice([0, 5000, 20000, 51968, 65535])
 
+        # a longer minimum off-time just after a fall that lies closer to the channel's next
+        # period start holds the rise of that start
+        model = b.model
+        if restore and b.time >= restore[0]:
+            inp.min_off = restore[1]
+            restore.clear()
+        elif not restore:
+            longer = inp.min_off + offtime_rng.choice([10, 20, 40])
+            for ch in model.channels:
+                ahead = (model.live_offset(ch.offset) - model.count) % model.period
+                if ch.fall_time == b.time and ahead + 1 < longer and offtime_rng.random() < 1 / 2:
+                    restore[:] = [b.time + 80, inp.min_off]
+                    inp.min_off = longer
+                    break
+        stops(b)
+
     # the override mix leaves few pulses per channel, so the run goes on, up to four times
     # its length, until every listed case has come up
     await bench.run(STRETCH * 80 * 416, stimulus)
@@ -743,10 +926,13 @@ async def test_random_traffic(dut):
             "off_end",
             "share_pulse",
             "share_cancel",
+            "stop_at_start",
+            "stop_at_waiting_rise",
         ],
         3 * STRETCH * 80 * 416,
         stimulus,
     )
+    dut._log.info("stops timed to rise edges: %s", stops.stopped)
 
 
 @cocotb.test()
@@ -1195,6 +1381,7 @@ async def test_transient_random(dut):
     await bench.start()
     bench.load([(120 << 7) | (5 << 2) | 1] * PHASES)
     override_rng = random.Random(34)
+    stops = RiseStops(35, {"start": 1 / 12, "waiting": 1 / 2, "fired": 1 / 4}, ("fault", "installed"))
 
     def stimulus(b):
         inp = b.inputs
@@ -1245,6 +1432,7 @@ async def test_transient_random(dut):
             inp.min_off = rng.choice([3, 10, 20])
         if rng.random() < 1 / 3000:
             inp.period = rng.choice([416, 352, 256, 120])
+        stops(b)
 
     await bench.run(STRETCH * 60 * 416, stimulus)
     await bench.run_until(
@@ -1261,10 +1449,13 @@ async def test_transient_random(dut):
             "fault_end",
             "off_end",
             "stop_end",
+            "stop_at_start",
+            "stop_at_fired_rise",
         ],
         3 * STRETCH * 60 * 416,
         stimulus,
     )
+    dut._log.info("stops timed to rise edges: %s", stops.stopped)
 
 
 @cocotb.test()
