@@ -58,7 +58,10 @@ in the specification without a change of RTL (counters, the compensator's
 the transient engine's detection, ADC checks and protection). Rows DR-112 to
 DR-116 come from a review of the fine code of a pulse that a kill, a phase
 fault or a removal stops, made after its RTL was written, and of the
-registered ``fault_n_o``. A row whose fix reads
+registered ``fault_n_o``. Rows DR-117 to DR-121 come from a review of the
+rule that a stop latching at a rise edge keeps the channel low, made from
+the requirements and the changed "PWM timing", "PWM" and "Transient
+overrides" text only, before the RTL of the rule was committed. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1584,8 +1587,10 @@ yet. Those rows are also in the known-issues list of the README.
        clears, at the edge at which a channel rises lets ``pwm_o`` rise for
        one clock on a phase that is faulted from that edge.
      - medium
-     - Open. The channel now knows the stop one clock ahead. Proposed: such
-       a stop keeps ``pwm_o`` low at that edge.
+     - "PWM timing" states that such a stop keeps ``pwm_o`` low at that
+       edge for every kind of rise and that an enable that was low does not
+       rise there. The channel gates its rise and its enable with the stops
+       of the next edge.
      - ``pwm_ends::test_kill_at_rise_edge``,
        ``pwm_ends::test_phase_fault_at_rise_edge``,
        ``pwm_ends::test_installed_clear_at_rise_edge`` and
@@ -1624,3 +1629,46 @@ yet. Those rows are also in the known-issues list of the README.
      - "Transient overrides" states that a kill, a phase fault or a removal
        ends it at the next edge.
      - no test yet
+   * - DR-117
+     - The new rule let a period start at the stop's latch edge begin, while
+       "a period start at which the channel is and stays inactive does not
+       count" let an idle channel whose offset moves ahead start a second
+       period in the same counter cycle.
+     - medium
+     - Such a start counts as one at which the channel becomes active, so it
+       is the channel's one period start in that counter cycle and steps the
+       dither accumulator.
+     - ``dpwm::test_stop_at_rise_edges``, also on ``dpwm_2ph``
+   * - DR-118
+     - "Transient overrides" still let a fired channel rise, and its
+       ``pwm_en_o`` rise, at the edge at which a stop latches.
+     - medium
+     - The fired rise and the fired enable name that edge as an exception.
+     - ``stop_edges::test_fired_rise_kill``, ``test_fired_rise_phase_fault``,
+       ``test_fired_rise_installed`` and ``test_fired_rise_shed_kill``;
+       ``dpwm::test_stop_at_rise_edges``
+   * - DR-119
+     - The rule did not say whether a channel stopped by a cleared
+       ``INSTALLED`` bit may start again in the same period once the bit is
+       set again.
+     - medium
+     - A kill, a phase fault or a cleared ``INSTALLED`` bit leaves the
+       channel inactive for the rest of its period, even if the cause goes
+       away sooner.
+     - ``dpwm::test_stop_at_rise_edges`` (causes held for 1, 3 and 5 clocks)
+   * - DR-120
+     - ``fine_o`` at the edge of a rise that the stop suppresses was not
+       stated.
+     - low
+     - ``fine_o`` does not change at that edge.
+     - ``pwm_ends::test_kill_at_rise_edge`` and the other tests of DR-112;
+       ``dpwm::test_stop_at_rise_edges``
+   * - DR-121
+     - After a kill that suppresses a first rise, the override list did not
+       say whether an OVP discharge enables the low side of a phase whose
+       ``pwm_en_o`` was low.
+     - low
+     - From the edge after the kill latches, ``pwm_en_o`` is high on the
+       discharge phases also where it was low before.
+     - ``dpwm::test_stop_at_rise_edges`` (idle and shed channels);
+       ``pwm_ends::test_kill_at_rise_edge``
