@@ -2223,12 +2223,15 @@ same clock, because the kill ranks first.
 A kill or a phase fault that latches, or an ``INSTALLED`` bit that clears,
 at an edge at which the channel would rise keeps ``pwm_o`` low at that edge.
 This holds for every rise: at a period start, of a waiting rise and of a
-fired channel. At that edge ``pwm_en_o`` does not rise, and otherwise changes
-as it would without the stop, so an enable that was high stays high for the
-clock after the edge, and ``fine_o`` does not change. From the next edge the
-stop acts as in the override list. A period start at that edge counts as one
-at which the channel becomes active, so it is the channel's one period start
-in that counter cycle, and it steps the dither accumulator.
+fired channel. At that edge ``fine_o`` does not change. At every edge at
+which such a stop latches, also at a period start at which the channel would
+become active without a pulse, ``pwm_en_o`` does not rise, and otherwise
+changes as it would without the stop, so an enable that was high stays high
+for the clock after an edge at which the channel would rise. From the next
+edge the stop acts as in the override list. A period start at such an edge
+at which the channel would become active counts as one at which it becomes
+active, so it is the channel's one period start in that counter cycle, and it
+steps the dither accumulator.
 
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the
