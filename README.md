@@ -47,7 +47,7 @@ Verilog-2005 for a single 333 MHz clock on ASAP7.
 | `evr_phmgr` | phase count from the filtered total current with per-count hysteresis and dwell; changes staged and announced on the bank select one update ahead, and held with a put-off bank switch so that count and bank land on one update, a waiting change being withdrawn at a phase fault, a transient override or an all-in request; slot offsets from the 1/N table; rotation, which waits one PWM counter cycle after a change; faulted-phase replacement; all-in on a transient event or a fast upward DVID; state triplicated |
 | `evr_tre` | load-step detection from the error level and two-sample slope, on the majority of the main's and both shadow channels' error captures, with the stored codes, flags and override state triplicated; all-on and all-off overrides with timeout and exit levels, all-on ended at a total-current ceiling below the total OCP level; hand-back preset from the charge delivered; blanking |
 | `evr_bal` | per-phase current-sharing trim of up to 6%, proportional and integral, with the integral held at the limit and cleared while a phase is inactive; cycle-by-cycle positive and negative limits; diode emulation |
-| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts, glitch-free when the period shrinks under a held offset; the counter and the estimate of a period end in the next counter cycle both take the period from one registered copy; fine code 0 on a pulse that a kill, a phase fault or a removal stops, which the channel sees one clock ahead; drop share, which raises the next on-time of the kept channels at a phase drop by the volt-seconds that carry their share of the total current through the phase inductance (`PWM_PERIOD.IND`), limited to DMAX; all-on and all-off; override priority |
+| `evr_dpwm` | eight trailing-edge channels with 9-bit coarse count, 5-bit fine code and 2-bit sigma-delta dither; minimum on and off times; period, offset and mask changes at period starts, glitch-free when the period shrinks under a held offset; the counter and the estimate of a period end in the next counter cycle both take the period from one registered copy; fine code 0 on a pulse that a kill, a phase fault or a removal stops, which the channel sees one clock ahead, and no rise and no new enable at the edge at which such a stop latches; drop share, which raises the next on-time of the kept channels at a phase drop by the volt-seconds that carry their share of the total current through the phase inductance (`PWM_PERIOD.IND`), limited to DMAX; all-on and all-off; override priority |
 | `evr_prot` | run-state sequencer, OVP with low-side discharge and negative limit, UVP, total and per-phase OCP, over-temperature, UVLO, ADC, configuration, shadow and no-phase faults; latch or hiccup per fault with retry count and limit; power good; the fault pin from a triplicated register; all state triplicated |
 | `evr_tlm` | block averages of Vout, Iout and Pout over 2^k updates, peaks, 48-bit energy through a 24-bit pre-accumulator, 16-entry timestamped fault log behind a RAM wrapper, eight saturating upset and event counters |
 | `evr_top` | both build options (default, and minimal without `evr_rpr` and `evr_tre`), reset synchronizers, enable-pin synchronizer |
@@ -90,10 +90,10 @@ otherwise.
 | The same on a second seed | no target | 100% (150 masked, 79 masked and flagged, 71 detected, 0 missed) over 5,973 flip-flop bits, worst 3.92 mV (`u_pid.integ_inc_s2` bit 11, during the phase-move ramp, detected), no return needed, the three extra tables 25 of 25 each, on the design before the PWM and protection changes of this release (commit `716623a`; `evr_pid`, `evr_rpr` and `evr_phmgr` are unchanged since), in 27 min with four of the eight shares at a time | `make upsets_second` |
 | Worst Vout deviation from the upset-free run, over the 300 upsets of the target | 20 mV | 2.57 mV (`u_pid.u_ff.u_factor.recip_drop_s2` bit 10, during the phase-move ramp, detected); 3.92 mV on the second seed (commit `716623a`) | `make upsets` (`upsets_second`) |
 | Return within 1% (7.5 mV) of the upset-free run | 10 us | no upset moved Vout by 7.5 mV | `make upsets` |
-| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +16.6 ps (met), 150,663 cells, 23,928 flops, 22,617 um2, on the RTL as delivered (commit `9f6cef5`, inside the run of `make pnr`) | `make synth` |
-| Setup slack, minimal build | 0 ps or more | +57.9 ps (met), 107,541 cells, 17,557 flops, on the RTL as delivered | `make synth SYNTH_BUILD=minimal` |
-| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds, on the RTL as delivered | `make synth` (`SYNTH_BUILD=minimal`) |
-| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +126.1 ps slow (`evr_regs`), worst hold +30.4 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports, and the netlist of `make synth` passed the test from an unknown start; one run of `make pnr` on commit `9f6cef5`, whose RTL is the RTL as delivered (44 min 53 s, three cores per layout on a machine of 8 shared with the fresh-clone run); figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
+| Setup slack at 3.0 ns, slow corner, ideal clock, default build | 0 ps or more | +62.1 ps (met), 150,274 cells, 23,928 flops, 22,605 um2, on commit `df8de4f`, whose RTL is the RTL as delivered | `make synth` |
+| Setup slack, minimal build | 0 ps or more | +24.3 ps (met), 107,861 cells, 17,557 flops, on commit `df8de4f` | `make synth SYNTH_BUILD=minimal` |
+| Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds, on commit `df8de4f` | `make synth` (`SYNTH_BUILD=minimal`) |
+| Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +126.1 ps slow (`evr_regs`), worst hold +27.3 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports, and the netlist of `make synth` passed the test from an unknown start; one run of `make pnr` on commit `df8de4f`, whose RTL is the RTL as delivered (18 min 33 s, three cores per layout on a machine of 8 with no other large job); no ECO or metal change is applied and the tree holds no script of one; figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low with no rise and no new enable at the edge at which a stop latches, commit atomicity: all four proved by k-induction | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24) | `make mutants` |
 | Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.9% of lines (748 of 756), 99.2% of branches (859 of 866) in the fresh-clone run of `.ci/run` | `make coverage` |
@@ -256,7 +256,7 @@ this list holds missed targets and open review rows.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
 - The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed, on commit `716623a`, none).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
-- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. A kill or a phase fault that latches, or an `INSTALLED` bit that clears, at the edge at which a channel rises still lets `pwm_o` rise for that one clock (DR-112, open, no test yet); the channel knows the stop one clock ahead, so keeping `pwm_o` low there is a small change, not yet specified or built. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
+- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
 - Drop share: a kept channel whose `pwm_en_o` is low at the drop takes the stretch term of its offset move although its period is not stretched, so its raised word can fall below its duty word (DR-106, open, no test yet).
 - Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moves the output by 12.3 mV while it settles from soft start (no requirement covers it), while the 1 to 2 to 3 adds and the 3 to 2 to 1 drops move it by 3.6 mV at most (minimal build 12.3 mV and 4.1 mV; `make test BENCH=phases_low`, `phases_low_min`).
 - `shadow_inputs` (the deposits into the captures and the repair move, about 6 minutes) runs outside `make test` and `make coverage`, because it copies every register between the twins and the coverage build makes only a few lower registers public.
@@ -265,8 +265,8 @@ this list holds missed targets and open review rows.
 - Mutant rows M21 and M24 are waived with their reasons, not proved.
 - Layout: `evr_top` itself is not laid out. `make pnr` lays out the eleven units one by one from one configuration and one constraint file, and the paths between units are timed as one only by `make synth` on the whole netlist.
 - `make ci` took 43 min in the fresh-clone run of `.ci/run` on 8 cores with no other job (53 min in an earlier run at `becee91` that shared the cores with `make pnr`), against the aim of half an hour. The longest benches run in parts, but `phases::test_phase_switch_ramp` is one long test, and the coverage chain runs it again under Verilator, so neither chain can go below it.
-- Timing margin: synthesis meets the clock in both builds (`make synth`, default +16.6 ps with 18 ps spare in the layout estimate, minimal +57.9 ps), but endpoints of both builds lie within 100 ps of the clock. On the RTL as delivered the worst endpoints are the integral trim of `evr_bal` (`g_phase[7].integ_s8` from the applied integral gain, +16.6 ps; +57.9 ps in phase 3 of the minimal build). On the design before the PWM and protection changes of this release (commit `716623a`), whose `evr_bal` is the same, the worst was the derivative state of the lower shadow channel (+31.3 ps) and the minimal build gave +102.6 ps. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
-- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104).
+- Timing margin: synthesis meets the clock in both builds (`make synth` on commit `df8de4f`, default +62.1 ps with 5 ps spare in the layout estimate, minimal +24.3 ps with 23 ps spare), but endpoints of both builds lie within 100 ps of the clock: the parity of the edge-2 group of `evr_pid` from the Ki term in the default build, and `paddr` to `prdata` in the minimal build. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
+- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121).
 - Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) and DR-116 (a kill during all-on).
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
 - Scripts in `dv/scripts/` and `tools/` hold 1,906 lines (2,058 with `tools/README.rst`, by `wc -l`), against an aim of about half the 2,296 before the last cut.
