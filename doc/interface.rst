@@ -2220,18 +2220,23 @@ sooner. A pulse that a kill ends keeps ``pwm_en_o`` high for the clock
 after ``pwm_o`` falls even if the phase is faulted or not installed in the
 same clock, because the kill ranks first.
 
-A kill or a phase fault that latches, or an ``INSTALLED`` bit that clears,
-at an edge at which the channel would rise keeps ``pwm_o`` low at that edge.
-This holds for every rise: at a period start, of a waiting rise and of a
-fired channel. At that edge ``fine_o`` does not change. At every edge at
-which such a stop latches, also at a period start at which the channel would
-become active without a pulse, ``pwm_en_o`` does not rise, and otherwise
-changes as it would without the stop, so an enable that was high stays high
-for the clock after an edge at which the channel would rise. From the next
-edge the stop acts as in the override list. A period start at such an edge
-at which the channel would become active counts as one at which it becomes
-active, so it is the channel's one period start in that counter cycle, and it
-steps the dither accumulator.
+A stop of a channel is a kill, a fault of its phase or the clearing of its
+``INSTALLED`` bit. A stop arrives at the edge at which it latches, or the bit
+clears, while no stop of the channel was present in the clock before. A stop
+that arrives at an edge at which the channel would rise keeps ``pwm_o`` low at
+that edge. This holds for every rise: at a period start, of a waiting rise
+and of a fired channel. ``fine_o`` does not change at that edge, because no
+pulse starts. ``pwm_en_o`` does not rise at any edge at which a stop arrives.
+This includes a period start at which the channel would become active without
+a pulse, for example with a duty word below MIN_ON x 128. Otherwise
+``pwm_en_o`` changes as it would without the stop, so an enable that was high
+stays high for the clock after an edge at which the channel would rise. From
+the next edge the stop acts as in the override list. A period start at that
+edge at which the channel would become active without the stop counts as one
+at which it becomes active, so it is the channel's one period start in that
+counter cycle, and like every period start it steps the dither accumulator. A
+period start in a clock in which a stop of the channel is present does not
+make the channel active.
 
 The cycle-by-cycle end flag, seen high at the edge that ends high clock n of
 a pulse, makes clock n + 1 the last high clock if that is at least the
@@ -2329,8 +2334,8 @@ balance tri-state is already ending is not fired either. The active mask does
 not matter, so shed phases fire too. A fired channel that is low rises at the
 end of the first clock in which it has been low for at least MIN_OFF clocks
 (MIN_OFF + 1 after a stretched falling edge) and its cycle-by-cycle end flag
-is low, without waiting for its period start, unless a stop keeps it low at
-that edge (see PWM timing).
+is low, without waiting for its period start, unless a stop of the channel
+arrives at that edge (see PWM timing).
 A pulse that is already high continues unless its last high clock has been
 decided. While the channel is fired, neither its duty word nor the period end
 ends the pulse. The end flag still does, as in normal operation, and the pulse
@@ -2341,8 +2346,8 @@ rises while its end flag is high. A limited phase therefore stays low, with
 when all-on begins rises only after the flag falls. A period start while the
 channel is fired steps the dither accumulator and takes the offset, the mask
 and the run permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
-a clock in which the channel was fired, except after an edge at which a kill
-or a phase fault latches or its ``INSTALLED`` bit clears, where it does not
+a clock in which the channel was fired, except after an edge at which a stop
+of the channel arrives (see PWM timing), where it does not
 rise.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
@@ -2812,7 +2817,9 @@ ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
 end of a hiccup wait), or when another shutdown fault other than
 ``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
 trips again. Only phases in the active mask hold their low side on,
-because only they get fresh current samples. The re-enable level of the
+because only they get fresh current samples. A faulted or uninstalled phase
+that is still in the active mask holds its low side on as well, because the
+kill ranks first in the override list. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
 The voter checks every update whatever the run state, so a lock entered in
