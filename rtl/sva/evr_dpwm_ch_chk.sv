@@ -6,6 +6,7 @@ module evr_dpwm_ch_chk #(
     input wire                 clk,
     input wire                 rst_n,
     input wire                 start,
+    input wire                 run,
     input wire [ COARSE_W-1:0] count_i,
     input wire                 pwm_o,
     input wire                 pwm_en_o,
@@ -110,7 +111,7 @@ module evr_dpwm_ch_chk #(
       fired_prev_q    <= fired;
       end_prev_q      <= bal_end_i;
       allon_prev_q    <= allon_i;
-      enabled_start_q <= (start & pwm_en_o) | (enabled_start_q & (count_i != '0));
+      enabled_start_q <= (start & (pwm_en_o | run)) | (enabled_start_q & (count_i != '0));
       drop_seen_q     <= (drop_seen_q | boost_i) & ~start & ~cancel_i;
       raised_q        <= (start ? (drop_seen_q | boost_i) : raised_q) & ~cancel_i;
       start_prev_q    <= {start_prev_q[1:0], start};
@@ -148,7 +149,8 @@ module evr_dpwm_ch_chk #(
   a_one_rise :
   assert property (@(posedge clk) disable iff (!rst_n) rose && !allon_prev_q |-> !rise_seen_q);
 
-  // an enabled channel starts one period per counter cycle, whatever its offset did
+  // an enabled channel, or one that becomes active, starts one period per counter cycle,
+  // whatever its offset did
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) start && count_i != '0 |-> !enabled_start_q);
 
@@ -194,6 +196,8 @@ module evr_dpwm_ch_chk #(
   a_hard_no_enable :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwm_en_o && !enable_prev_q && hard |-> stop_prev_q);
+  a_hard_enable_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !hard && hard_next && pwm_o |=> pwm_en_o);
 
   // faulted or missing phase, all-on included
   a_phase_off :
@@ -236,6 +240,7 @@ bind evr_dpwm_ch evr_dpwm_ch_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .start(start),
+    .run(run),
     .count_i(count_i),
     .pwm_o(pwm_o),
     .pwm_en_o(pwm_en_o),
