@@ -2171,8 +2171,9 @@ active, is the only one of the channel in that counter cycle. Until the
 counter is next 0, the counter equalling the channel's offset starts no
 period, even if the channel has been tri-stated by a kill or a phase fault in
 the meantime. A period start at which the channel is and stays inactive does
-not count, so an idle channel whose offset input moves ahead still starts at
-the new offset in the same counter cycle.
+not count, unless a stop arrives at its edge (see below), so an idle channel
+whose offset input moves ahead still starts at the new offset in the same
+counter cycle.
 
 A duty word loaded at edge L governs the channel from the following clock.
 The dither accumulator steps at every period start, active or not, and its
@@ -2233,8 +2234,9 @@ a pulse, for example with a duty word below MIN_ON x 128. Otherwise
 stays high for the clock after an edge at which the channel would rise. From
 the next edge the stop acts as in the override list. A period start at that
 edge at which the channel would become active without the stop counts as one
-at which it becomes active, so it is the channel's one period start in that
-counter cycle, and like every period start it steps the dither accumulator. A
+at which it becomes active, although the stop leaves the channel inactive, so
+it is the channel's one period start in that counter cycle, and like every
+period start it steps the dither accumulator. A
 period start in a clock in which a stop of the channel is present does not
 make the channel active.
 
@@ -2334,8 +2336,9 @@ balance tri-state is already ending is not fired either. The active mask does
 not matter, so shed phases fire too. A fired channel that is low rises at the
 end of the first clock in which it has been low for at least MIN_OFF clocks
 (MIN_OFF + 1 after a stretched falling edge) and its cycle-by-cycle end flag
-is low, without waiting for its period start, unless a stop of the channel
-arrives at that edge (see PWM timing).
+is low, without waiting for its period start, unless a kill, a fault of its
+phase or the clearing of its ``INSTALLED`` bit arrives at that edge (a stop,
+see PWM timing).
 A pulse that is already high continues unless its last high clock has been
 decided. While the channel is fired, neither its duty word nor the period end
 ends the pulse. The end flag still does, as in normal operation, and the pulse
@@ -2346,8 +2349,8 @@ rises while its end flag is high. A limited phase therefore stays low, with
 when all-on begins rises only after the flag falls. A period start while the
 channel is fired steps the dither accumulator and takes the offset, the mask
 and the run permission as usual, but it requests no rise of its own. ``pwm_en_o`` is high in every clock that follows
-a clock in which the channel was fired, except after an edge at which a stop
-of the channel arrives (see PWM timing), where it does not
+a clock in which the channel was fired, except after an edge at which such a
+stop arrives, where it does not
 rise.
 
 When a channel stops being fired (``tre_allon`` falls, or the channel is
@@ -2817,9 +2820,13 @@ ends when a Vout sample is below ``OV_END``, when OVP is cleared (also at the
 end of a hiccup wait), or when another shutdown fault other than
 ``FAULT.RETRY`` latches, and it does not restart before OVP is cleared and
 trips again. Only phases in the active mask hold their low side on,
-because only they get fresh current samples. A faulted or uninstalled phase
-that is still in the active mask holds its low side on as well, because the
-kill ranks first in the override list. The re-enable level of the
+because only they get fresh current samples. The mask is ``phmgr_mask`` as
+the phase manager presents it, not the copy that evr_dpwm registers, so
+``pwm_en_o`` of a phase follows the mask of the clock before each edge. A
+faulted or uninstalled phase holds its low side on as well while that mask
+holds it, because the kill ranks first in the override list. A phase's low
+side comes on from the edge after the latch, so a phase whose ``pwm_en_o``
+falls at the latch edge is tri-stated for that one clock. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
 The voter checks every update whatever the run state, so a lock entered in
