@@ -514,7 +514,10 @@ class DpwmUnit:
         ch.fired_pulse = ch.high and (fired or ch.fired_pulse)
         ch.enable = ch.active or ch.high or was_high or fired
 
-        # at the edge at which such a stop latches, a rise that it keeps low or a fired
-        # channel raises no enable, and an enable that was high stays high for one clock
-        if hard_next and (stopped or fired):
+        # the enable never rises at an edge at which such a stop latches, also at a period start
+        # that makes the channel active without a pulse, and an enable that was high stays high
+        # for one clock
+        if hard_next and start and ch.enable and not enable_before and not stopped:
+            self.note("stop_at_start_without_pulse")
+        if hard_next:
             ch.enable = ch.enable and enable_before

@@ -982,6 +982,59 @@ def test_stop_at_a_rise_edge(kind, cause):
     assert pins[start + 1][k][0] == 1
 
 
+@pytest.mark.parametrize("cause", ["kill", "kill_lowside", "fault", "installed"])
+@pytest.mark.parametrize("word", [0, 10 * 128 - 1])
+def test_stop_at_a_start_without_a_pulse(word, cause):
+    """PWM timing: a kill, a phase fault or a cleared INSTALLED bit that latches at the
+    period start at which an idle channel becomes active without a pulse (a duty word of 0
+    or below MIN_ON x 128) keeps pwm_en_o low at that edge. From the next edge the override
+    list rules. The start is the channel's one start of the counter cycle and steps the
+    dither accumulator, so an offset input moved ahead starts no period in that cycle. A
+    twin without the stop raises the enable at that edge."""
+    inputs = pwm_inputs(word, offset=[0, 208], mask=[False, True])
+
+    def unmask(clock, inputs):
+        inputs.mask = [clock >= 700, True]
+
+    clocks = 2400
+    twin = pwm_model.DpwmUnit(2)
+    plain = run_pins(twin, copy.deepcopy(inputs), clocks, unmask)
+    rise = next(c for c in range(700, clocks) if plain[c][0][1] and not plain[c - 1][0][1])
+    assert plain[rise][0][0] == 0 and twin.events.get("stop_at_start_without_pulse") is None
+    hold = 3
+
+    def change(clock, inputs):
+        unmask(clock, inputs)
+        held = rise <= clock < rise + hold
+        inputs.lowside = [cause == "kill_lowside"] * 2
+        if cause.startswith("kill"):
+            inputs.kill = held
+        elif cause == "fault":
+            inputs.fault = [held, False]
+        else:
+            inputs.installed = [not held, True]
+        if clock == rise + 5:
+            inputs.offset = [100, 208]
+
+    unit = pwm_model.DpwmUnit(2)
+    pins = run_pins(unit, inputs, clocks, change)
+    assert pins[:rise] == plain[:rise]
+    assert pins[rise][0][:3] == (0, 0, pins[rise - 1][0][2])
+    assert pins[rise][0][3] == plain[rise][0][3]
+    if word & 3:
+        assert pins[rise][0][3] != pins[rise - 1][0][3]
+    assert unit.events.get("stop_at_start_without_pulse") == 1
+
+    # kill: low side only where the discharge holds it, phase fault and removal: tri-state
+    lowside = int(cause == "kill_lowside")
+    assert [pins[c][0][:2] for c in range(rise + 1, rise + hold + 1)] == [(0, lowside)] * hold
+
+    # the stopped start was the one of this counter cycle, so the moved offset starts none in it
+    start = next(c for c in range(rise + 416, clocks) if (c - 1) % 416 == 100)
+    assert [pins[c][0][:2] for c in range(rise + hold + 1, start + 1)] == [(0, 0)] * (start - rise - hold)
+    assert pins[start + 1][0][:2] == (0, 1)
+
+
 def test_mask_rise_ends_a_raise_at_once():
     """Drop share: the clock in which the count of the mask rises ends the
     raise at once. The add is driven in clock c, the channels see the mask
