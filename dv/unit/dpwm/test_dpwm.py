@@ -816,6 +816,77 @@ async def test_stop_at_rise_edges(dut):
 
 
 @cocotb.test()
+async def test_stop_at_a_start_without_a_pulse(dut):
+    """A kill, with and without the OVP-discharge low side, a phase fault or an INSTALLED
+    clear that latches at the period start at which an idle channel becomes active without
+    a pulse (a duty word of 0 or below MIN_ON x 128) keeps pwm_en_o low at that edge, and
+    from the next edge the override list rules. The start is the channel's one start of the
+    counter cycle, so an offset input moved ahead starts no period in it. A copy of the
+    model without the stop raises the enable at that edge, and the pins are read against
+    the rule as well as against the model."""
+    period = 416
+    word = (100 << 7) | (13 << 2) | 1
+    k = 0
+    bench = Bench(dut, 43)
+    findings = []
+    cases = [(quiet, cause) for quiet in (0, 10 * UNITS_PER_CLOCK - 1)
+             for cause in ("kill", "kill_lowside", "fault", "installed")]
+    for index, (quiet, cause) in enumerate(cases):
+        inp = bench.inputs
+        inp.period, inp.min_on, inp.min_off = period, 10, 10
+        inp.offset = slot_offsets(period)
+        inp.mask = list(ALL_ON)
+        inp.mask[k] = False
+        inp.allon = inp.kill = False
+        inp.fault = [False] * PHASES
+        inp.installed = list(ALL_ON)
+        inp.lowside = [cause == "kill_lowside"] * PHASES
+        await bench.start()
+        bench.load([quiet] + [word] * (PHASES - 1))
+        await bench.run(2 * period)
+
+        # the edge at which the model without the stop raises the enable of the idle channel
+        inp.mask[k] = True
+        limit = bench.time + 2 * period
+        while True:
+            probe = copy.deepcopy(bench.model)
+            probe.step(bench.applied(bench.hard_values()))
+            if probe.enable(k) and not bench.model.enable(k):
+                break
+            assert bench.time < limit, f"{cause}, duty {quiet:#06x}: channel {k} never became active"
+            await bench.clock()
+        edge = bench.time
+        events = bench.model.events.get("stop_at_start_without_pulse", 0)
+        assert not probe.pwm(k) and probe.events.get("stop_at_start_without_pulse", 0) == events
+        hold = 1 + 2 * (index % 3)
+        set_stop(inp, cause.removesuffix("_lowside"), k, True)
+        await bench.run(hold)
+        set_stop(inp, cause.removesuffix("_lowside"), k, False)
+        inp.offset[k] = 100
+        start = first_start(100, period, edge + period)
+        await bench.run(start + 3 - bench.time)
+
+        where = f"{cause} latching at the start without a pulse after clock {edge}, duty {quiet:#06x}, held {hold}"
+        assert bench.model.events.get("stop_at_start_without_pulse", 0) == events + 1, f"{where}: no stop in the model"
+        pins = [((bench.trace[c][0] >> k) & 1, bench.enable_at(k, c), bench.fine_at(k, c))
+                for c in range(edge, start + 3)]
+        if pins[1] != (0, 0, pins[0][2]):
+            findings.append(f"{where}: pwm_o, pwm_en_o, fine_o {pins[1]} after the edge, {pins[0]} before")
+
+        # kill: low side only where the discharge holds it, fault and removal: tri-state, and
+        # inactive after the cause up to the start at the moved offset in the next counter cycle
+        lowside = int(cause == "kill_lowside")
+        after = [pins[c - edge][:2] for c in range(edge + 2, start + 2)]
+        wanted = [(0, lowside if c <= edge + hold + 1 else 0) for c in range(edge + 2, start + 1)] + [(0, 1)]
+        if after != wanted:
+            first = next(n for n, (a, b) in enumerate(zip(after, wanted)) if a != b)
+            findings.append(f"{where}: pwm_o, pwm_en_o {after[first]} in clock {edge + 2 + first}, "
+                            f"expected {wanted[first]}")
+    bench.require(["stop_at_start_without_pulse", "skip_duty"])
+    assert not findings, "; ".join(findings)
+
+
+@cocotb.test()
 async def test_minimum_times(dut):
     """Minimum on and off times across their range, zero included."""
     bench = Bench(dut, 7)
