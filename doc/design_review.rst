@@ -61,7 +61,10 @@ fault or a removal stops, made after its RTL was written, and of the
 registered ``fault_n_o``. Rows DR-117 to DR-121 come from a review of the
 rule that a stop latching at a rise edge keeps the channel low, made from
 the requirements and the changed "PWM timing", "PWM" and "Transient
-overrides" text only, before the RTL of the rule was committed. A row whose fix reads
+overrides" text only, before the RTL of the rule was committed. Row DR-122
+comes from a review of that RTL against the specification after it was
+written, and rows DR-123 to DR-127 from two reviews of the text that
+followed, made from the requirements and the changed text only. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1672,3 +1675,67 @@ yet. Those rows are also in the known-issues list of the README.
        discharge phases also where it was low before.
      - ``dpwm::test_stop_at_rise_edges`` (idle and shed channels);
        ``pwm_ends::test_kill_at_rise_edge``
+   * - DR-122
+     - An idle channel whose period start makes it active without a pulse
+       (duty word below MIN_ON x 128) raised ``pwm_en_o`` for one clock on a
+       phase that a stop arriving at that edge faults, because the rule held
+       the enable low only at an edge at which the channel would rise. The
+       RTL already kept it low there, and the model did not.
+     - medium
+     - ``pwm_en_o`` does not rise at any edge at which a stop arrives, also
+       at such a period start ("PWM timing").
+     - ``dpwm::test_stop_at_a_start_without_a_pulse``, also on ``dpwm_2ph``,
+       and ``model::test_stop_at_a_start_without_a_pulse``
+   * - DR-123
+     - During an OVP discharge it was open whether a phase that is faulted or
+       not installed, and still in the mask, keeps its low side on, and which
+       mask (presented, registered by evr_dpwm, or the channel's own place)
+       ends its low side.
+     - medium
+     - "Protection and sequencing" states that the kill ranks first, so such
+       a phase holds its low side on while ``phmgr_mask`` as presented holds
+       it, and ``pwm_en_o`` follows the mask of the clock before each edge.
+       The README lists the low side on a faulted phase among the known
+       issues.
+     - no test yet
+   * - DR-124
+     - "At every edge at which such a stop latches, also at a period start at
+       which the channel would become active without a pulse" read as two
+       conditions, so the enable would never rise at a start without a
+       pulse.
+     - medium
+     - The sentence states one condition and gives the start without a pulse
+       as an example of it.
+     - ``dpwm::test_stop_at_a_start_without_a_pulse``, also on ``dpwm_2ph``,
+       and ``model::test_stop_at_a_start_without_a_pulse``
+   * - DR-125
+     - A second stop latching while one was present, a start in a clock with
+       a stop present, and a start counted at a stop's arrival while "a
+       period start at which the channel is and stays inactive does not
+       count" were not decided by the text.
+     - low
+     - A stop arrives only where no stop of the channel was present in the
+       clock before, a start in a clock with a stop present makes no channel
+       active, and the one-start rule names the start at a stop's arrival as
+       its exception, at which the channel stays inactive.
+     - ``dpwm::test_stop_at_rise_edges``, also on ``dpwm_2ph``
+   * - DR-126
+     - Wording: the stops were not tied to the channel, the dither clause
+       read as if an inactive start did not step it, the fine code clause
+       gave no reason, and "stopped" in "Transient overrides" names six
+       causes where the stop rule means three.
+     - low
+     - "PWM timing" defines a stop of a channel, the dither clause reads
+       "like every period start", ``fine_o`` holds because no pulse starts,
+       and "Transient overrides" names the three causes. The older sentences
+       that list the stops in their own words give the same outcome and were
+       left as written.
+     - wording only, no behaviour changed
+   * - DR-127
+     - The OVP discharge "starts at the latch", but a phase whose
+       ``pwm_en_o`` falls at the latch edge turns its low side on only at
+       the next edge.
+     - low
+     - "Protection and sequencing" states the one clock of tri-state at the
+       discharge start.
+     - no test yet

@@ -256,7 +256,7 @@ this list holds missed targets and open review rows.
 - The repair move after an upset that changed no command is bounded by half the pair width plus GUARD (DR-45). The test reached pairs of up to 143 duty LSB only, so the bound was not approached.
 - The voted command register and the path after it to the PWM are single copies. Only the applied words that the main and the shadow both read, and OV, OCP, OCP_PHASE, ADC_CFG, OV_END and PHASE_CFG, are voted (on the design as delivered the target seed missed one of its 25 upsets of the applied words, bit 12 of `DVID_SLEW` during a DVID ramp, 0.53 mV, and the second seed, on commit `716623a`, none).
 - Bank hold: a second upset in the put-off set after the restarted scrub pass has read the word waits for a normal pass, up to two passes; each restart can add one pass to the scrub bound of the other sets; a waiting all-in set that loses a phase to a fault is withdrawn and the all-in request is not raised again; a waiting set equal to the full set is not withdrawn by an all-off override.
-- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
+- PWM: a kill and a phase fault in the same clock keep `pwm_en_o` of the faulted phase high for one clock, because the kill ranks first. For the same reason a faulted or uninstalled phase that is still in the active mask holds its low side on during an OVP discharge until the mask drops it. No rule says which MIN_ON a running pulse keeps when a commit raises it, so a raise of MIN_ON during a pulse of a period shortened by an offset move can hold that pulse across the next period start (DR-103, open, no test yet).
 - Drop share: a kept channel whose `pwm_en_o` is low at the drop takes the stretch term of its offset move although its period is not stretched, so its raised word can fall below its duty word (DR-106, open, no test yet).
 - Drop share: a kept phase that is replaced for a fault before its raised period loses its raise. At light load the first shed, 8 to 7 phases 20 us after power good, moves the output by 12.3 mV while it settles from soft start (no requirement covers it), while the 1 to 2 to 3 adds and the 3 to 2 to 1 drops move it by 3.6 mV at most (minimal build 12.3 mV and 4.1 mV; `make test BENCH=phases_low`, `phases_low_min`).
 - `shadow_inputs` (the deposits into the captures and the repair move, about 6 minutes) runs outside `make test` and `make coverage`, because it copies every register between the twins and the coverage build makes only a few lower registers public.
@@ -266,7 +266,7 @@ this list holds missed targets and open review rows.
 - Layout: `evr_top` itself is not laid out. `make pnr` lays out the eleven units one by one from one configuration and one constraint file, and the paths between units are timed as one only by `make synth` on the whole netlist.
 - `make ci` took 43 min in the fresh-clone run of `.ci/run` on 8 cores with no other job (53 min in an earlier run at `becee91` that shared the cores with `make pnr`), against the aim of half an hour. The longest benches run in parts, but `phases::test_phase_switch_ramp` is one long test, and the coverage chain runs it again under Verilator, so neither chain can go below it.
 - Timing margin: synthesis meets the clock in both builds (`make synth` on commit `df8de4f`, default +62.1 ps with 5 ps spare in the layout estimate, minimal +24.3 ps with 23 ps spare), but endpoints of both builds lie within 100 ps of the clock: the parity of the edge-2 group of `evr_pid` from the Ki term in the default build, and `paddr` to `prdata` in the minimal build. Results move by more than 100 ps between runs in which only another unit changed (`syn/README.rst`), and the Kp, Ki and Kp' products on the error capture of a shadow channel would need another copy of the capture for a firm margin.
-- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121).
-- Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) and DR-116 (a kill during all-on).
+- The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121). That `pwm_en_o` does not rise at any edge at which a stop arrives, also at a period start without a pulse, was written into the specification after its RTL, when a review of the RTL found that it already held the enable low there (DR-122). The text that followed was reviewed twice from the requirements (DR-123 to DR-127) while the model and the unit test were being changed to it.
+- Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) DR-116 (a kill during all-on), and DR-123 and DR-127 (the OVP discharge low side of a faulted or uninstalled phase, and the one clock of tri-state at the discharge start).
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
 - Scripts in `dv/scripts/` and `tools/` hold 1,906 lines (2,058 with `tools/README.rst`, by `wc -l`), against an aim of about half the 2,296 before the last cut.
