@@ -467,15 +467,16 @@ class DpwmUnit:
             ch.waiting = False
             if fired:
                 # a fired channel rises once MIN_OFF has passed and its end flag is low
-                if low_ok and not inputs.bal_end[k] and hard_next:
-                    stopped = True
-                    self.note("stop_at_fired_rise")
-                elif low_ok and not inputs.bal_end[k]:
-                    ch.high = True
-                    ch.last = False
-                    ch.rise_time = t + 1
-                    ch.rise_duty = duty
-                    self.note("allon_rise")
+                if low_ok and not inputs.bal_end[k]:
+                    if hard_next:
+                        stopped = True
+                        self.note("stop_at_fired_rise")
+                    else:
+                        ch.high = True
+                        ch.last = False
+                        ch.rise_time = t + 1
+                        ch.rise_duty = duty
+                        self.note("allon_rise")
                 elif low_ok:
                     self.note("allon_limit_waits")
                 else:
