@@ -929,6 +929,18 @@ def rise_edge_case(kind):
         "stop_at_fired_rise"
 
 
+def apply_stop(inputs, cause, k, held):
+    """Holds the cause on channel k of a two-channel unit while held, with the
+    discharge low side for kill_lowside."""
+    inputs.lowside = [cause == "kill_lowside"] * 2
+    if cause.startswith("kill"):
+        inputs.kill = held
+    elif cause == "fault":
+        inputs.fault = [held and j == k for j in range(2)]
+    else:
+        inputs.installed = [not (held and j == k) for j in range(2)]
+
+
 @pytest.mark.parametrize("cause", ["kill", "kill_lowside", "fault", "installed"])
 @pytest.mark.parametrize("kind", ["start", "start_idle", "waiting", "fired", "fired_shed"])
 def test_stop_at_a_rise_edge(kind, cause):
@@ -948,14 +960,7 @@ def test_stop_at_a_rise_edge(kind, cause):
 
     def change(clock, inputs):
         base(clock, inputs)
-        held = rise <= clock < rise + hold
-        inputs.lowside = [cause == "kill_lowside"] * 2
-        if cause.startswith("kill"):
-            inputs.kill = held
-        elif cause == "fault":
-            inputs.fault = [held and j == k for j in range(2)]
-        else:
-            inputs.installed = [not (held and j == k) for j in range(2)]
+        apply_stop(inputs, cause, k, rise <= clock < rise + hold)
         # an idle channel follows its offset input, which now lies ahead in this counter cycle
         if kind == "start_idle" and clock == rise + 5:
             inputs.offset = [100, 208]
@@ -1005,14 +1010,7 @@ def test_stop_at_a_start_without_a_pulse(word, cause):
 
     def change(clock, inputs):
         unmask(clock, inputs)
-        held = rise <= clock < rise + hold
-        inputs.lowside = [cause == "kill_lowside"] * 2
-        if cause.startswith("kill"):
-            inputs.kill = held
-        elif cause == "fault":
-            inputs.fault = [held, False]
-        else:
-            inputs.installed = [not held, True]
+        apply_stop(inputs, cause, 0, rise <= clock < rise + hold)
         if clock == rise + 5:
             inputs.offset = [100, 208]
 
