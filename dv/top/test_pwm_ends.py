@@ -570,6 +570,29 @@ def stop_findings(env, trace, phase, rise, until, enable_after):
     return seen, findings
 
 
+def period_start_findings(env, trace, record, phase, rise, until, enable_after):
+    """stop_findings of a stop at the period-start rise edge rise, with the
+    rises of the phase at that count in the two counter cycles before it."""
+    seen, findings = stop_findings(env, trace, phase, rise, until, enable_after)
+    before, more = risen_before(trace, record, phase, rise)
+    seen.update(before)
+    return seen, findings + more
+
+
+def all_low_findings(env, rise, until):
+    late = [(clock, env.pins_at(clock)[1]) for clock in range(rise + 1, until) if env.pins_at(clock)[1]]
+    if not late:
+        return []
+    return [f"pwm_o {late[:4]} after edge {rise + 1}, expected every channel low from the edge after the kill"]
+
+
+def report_stop(dut, env, name, text, phase, seen, findings):
+    write_result(bench_name(env), name, {"make_target": f"make test BENCH={bench_name(env)}",
+                                         "phase": phase, "seen": seen, "findings": findings})
+    dut._log.info(f"{text} of phase {phase}: {seen}")
+    assert not findings, "\n".join(findings)
+
+
 @cocotb.test()
 async def test_kill_at_rise_edge(dut):
     """Eight fixed phases at a duty word of about 3428, OV.LIMIT 1800 with
@@ -609,24 +632,16 @@ async def test_kill_at_rise_edge(dut):
     if events != {rise: FAULT_OVP}:
         findings.append(f"prot_fault_evt {events}, expected {FAULT_OVP:#x} in clock {rise} only")
     # the discharge holds the low side on at least until the next Vout sample is judged
-    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 1 if clock == rise + 1 else None)
-    findings += more
-    before, more = risen_before(trace, record, phase, rise)
-    seen.update(before)
+    seen, more = period_start_findings(env, trace, record, phase, rise, until,
+                                       lambda clock: 1 if clock == rise + 1 else None)
     findings += more
     # every channel low from the next edge
-    late = [(clock, env.pins_at(clock)[1]) for clock in range(rise + 1, until) if env.pins_at(clock)[1]]
-    if late:
-        findings.append(f"pwm_o {late[:4]} after edge {rise + 1}, expected every channel low from the edge after "
-                        f"the kill")
+    findings += all_low_findings(env, rise, until)
     fault = await env.read_ok(MAP.addr("FAULT"))
     if fault != FAULT_OVP:
         findings.append(f"FAULT {fault:#x}, expected only OVP {FAULT_OVP:#x}")
     seen.update({"vout_start": start, "vout_latency": latency, "fault_n": fault_n, "fault": fault})
-    write_result(bench_name(env), "kill_at_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
-                                                        "phase": phase, "seen": seen, "findings": findings})
-    dut._log.info(f"kill at the rise edge of phase {phase}: {seen}")
-    assert not findings, "\n".join(findings)
+    report_stop(dut, env, "kill_at_rise_edge", "kill at the rise edge", phase, seen, findings)
 
 
 @cocotb.test()
@@ -670,20 +685,14 @@ async def test_phase_fault_at_rise_edge(dut):
     fault_n = {env.pins_at(clock)[3] for clock in range(rise - 1, until)}
     if fault_n != {1}:
         findings.append(f"fault_n_o {fault_n} from clock {rise - 1}, expected high with MANAGE set")
-    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 0)
-    findings += more
-    before, more = risen_before(trace, record, phase, rise)
-    seen.update(before)
+    seen, more = period_start_findings(env, trace, record, phase, rise, until, lambda clock: 0)
     findings += more
     phase_fault = await env.read_ok(MAP.addr("PHASE_FAULT"))
     fault = await env.read_ok(MAP.addr("FAULT"))
     if (phase_fault, fault) != (1 << phase, 0):
         findings.append(f"PHASE_FAULT {phase_fault:#x}, FAULT {fault:#x}, expected {1 << phase:#x} and 0")
     seen.update({"current_start": start, "current_latency": latency, "phase_fault": phase_fault, "fault": fault})
-    write_result(bench_name(env), "phase_fault_at_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
-                                                               "phase": phase, "seen": seen, "findings": findings})
-    dut._log.info(f"phase fault at the rise edge of phase {phase}: {seen}")
-    assert not findings, "\n".join(findings)
+    report_stop(dut, env, "phase_fault_at_rise_edge", "phase fault at the rise edge", phase, seen, findings)
 
 
 async def align_updates(env, residue):
@@ -737,21 +746,14 @@ async def test_installed_clear_at_rise_edge(dut):
     fault_n = {env.pins_at(clock)[3] for clock in range(rise - 1, until)}
     if fault_n != {1}:
         findings.append(f"fault_n_o {fault_n} from clock {rise - 1}, expected high")
-    seen, more = stop_findings(env, trace, phase, rise, until, lambda clock: 0)
-    findings += more
-    before, more = risen_before(trace, record, phase, rise)
-    seen.update(before)
+    seen, more = period_start_findings(env, trace, record, phase, rise, until, lambda clock: 0)
     findings += more
     pending = await env.read_ok(MAP.addr("COMMIT"))
     faults = (await env.read_ok(MAP.addr("PHASE_FAULT")), await env.read_ok(MAP.addr("FAULT")))
     if pending or faults != (0, 0):
         findings.append(f"COMMIT {pending}, PHASE_FAULT and FAULT {faults}, expected all 0")
     seen.update({"commit_edge": written.edge, "error_latency": env.err.latency, "installed": installed})
-    write_result(bench_name(env), "installed_clear_at_rise_edge",
-                 {"make_target": f"make test BENCH={bench_name(env)}", "phase": phase, "seen": seen,
-                  "findings": findings})
-    dut._log.info(f"INSTALLED clear at the rise edge of phase {phase}: {seen}")
-    assert not findings, "\n".join(findings)
+    report_stop(dut, env, "installed_clear_at_rise_edge", "INSTALLED clear at the rise edge", phase, seen, findings)
 
 
 @cocotb.test()
@@ -833,16 +835,10 @@ async def test_kill_at_first_rise_edge(dut):
     if seen["enable_from"][:2] != [0, 0]:
         findings.append(f"phase {phase}: pwm_en_o {seen['enable_from'][:2]} in clocks {rise - 1} and {rise}, "
                         f"expected low in both")
-    late = [(clock, env.pins_at(clock)[1]) for clock in range(rise + 1, until) if env.pins_at(clock)[1]]
-    if late:
-        findings.append(f"pwm_o {late[:4]} after edge {rise + 1}, expected every channel low from the edge after "
-                        f"the kill")
+    findings += all_low_findings(env, rise, until)
     fault = await env.read_ok(MAP.addr("FAULT"))
     if fault != FAULT_OT:
         findings.append(f"FAULT {fault:#x}, expected only OT {FAULT_OT:#x}")
     seen.update({"enable_edge": enabled.edge, "soft_start": started[:1], "zero": zero, "temp_latency": latency,
                  "first_rises": firsts, "fault": fault})
-    write_result(bench_name(env), "kill_at_first_rise_edge", {"make_target": f"make test BENCH={bench_name(env)}",
-                                                              "phase": phase, "seen": seen, "findings": findings})
-    dut._log.info(f"kill at the first rise edge of phase {phase}: {seen}")
-    assert not findings, "\n".join(findings)
+    report_stop(dut, env, "kill_at_first_rise_edge", "kill at the first rise edge", phase, seen, findings)
