@@ -190,9 +190,8 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`4c45cf3` (the RTL, tests and scripts as delivered), passed in 26 min on 8
-cores, of which it shared the first 19 min with a regression run of three
-jobs. Lint and elab were clean on both builds, `make test` gave 1100 passed
+`677eae7` (the RTL, tests and scripts as delivered), passed in 20 min on 8
+cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1100 passed
 and 4 failed, all listed, the four proofs passed, the mutant report passed (27
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
 99.2% of branches with every cover-point bin hit.
