@@ -2827,7 +2827,10 @@ faulted or uninstalled phase holds its low side on as well while that mask
 holds it, because the kill ranks first in the override list. A phase's low
 side comes on from the edge after the latch, so a phase whose ``pwm_en_o``
 falls at the latch edge is tri-stated for that one clock. The re-enable level of the
-negative limit is floor(-``OCP_NEG``/2).
+negative limit is floor(-``OCP_NEG``/2). The negative-limit state of a phase
+changes at the edge that judges its current sample, and ``pwm_en_o`` of a
+phase held on for the discharge follows it at the next edge, so it falls or
+rises in the clock after the second edge after the capture.
 
 The voter checks every update whatever the run state, so a lock entered in
 soft start raises ``rpr_lock_evt`` as well, and the protection unit sets the
