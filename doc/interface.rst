@@ -2827,10 +2827,20 @@ faulted or uninstalled phase holds its low side on as well while that mask
 holds it, because the kill ranks first in the override list. A phase's low
 side comes on from the edge after the latch, so a phase whose ``pwm_en_o``
 falls at the latch edge is tri-stated for that one clock. The re-enable level of the
-negative limit is floor(-``OCP_NEG``/2). The negative-limit state of a phase
-changes at the edge that judges its current sample, and ``pwm_en_o`` of a
-phase held on for the discharge follows it at the next edge, so it falls or
-rises in the clock after the second edge after the capture.
+negative limit is floor(-``OCP_NEG``/2).
+
+The negative-limit state of a phase changes at the edge that judges each
+accepted current sample of that phase (one that answers a start or is a
+repeat), and the sample is compared with ``OCP_NEG`` as applied in the clock
+after its capture, so a new ``OCP_NEG`` acts from the next sample of each
+phase. Reset leaves no phase tri-stated by the negative limit, and a phase
+outside the active mask keeps its state until its next sample. From the edge
+after the latch, ``pwm_en_o`` of a phase whose low side the discharge holds
+on follows the negative-limit state of the clock before each edge, as it
+follows the mask. A sample therefore changes ``pwm_en_o`` at the second edge
+after its capture, and a sample judged at the latch edge acts from the edge
+after it. The clock of high ``pwm_en_o`` after a pulse that the kill ended
+takes precedence.
 
 The voter checks every update whatever the run state, so a lock entered in
 soft start raises ``rpr_lock_evt`` as well, and the protection unit sets the
