@@ -2829,18 +2829,22 @@ side comes on from the edge after the latch, so a phase whose ``pwm_en_o``
 falls at the latch edge is tri-stated for that one clock. The re-enable level of the
 negative limit is floor(-``OCP_NEG``/2).
 
-The negative-limit state of a phase changes at the edge that judges each
+The negative-limit state of a phase is updated at the edge that judges each
 accepted current sample of that phase (one that answers a start or is a
-repeat), and the sample is compared with ``OCP_NEG`` as applied in the clock
-after its capture, so a new ``OCP_NEG`` acts from the next sample of each
-phase. Reset leaves no phase tri-stated by the negative limit, and a phase
-outside the active mask keeps its state until its next sample. From the edge
-after the latch, ``pwm_en_o`` of a phase whose low side the discharge holds
-on follows the negative-limit state of the clock before each edge, as it
-follows the mask. A sample therefore changes ``pwm_en_o`` at the second edge
-after its capture, and a sample judged at the latch edge acts from the edge
-after it. The clock of high ``pwm_en_o`` after a pulse that the kill ended
-takes precedence.
+repeat). A repeat is judged against the state that the sample it replaces
+left. The sample is compared with ``OCP_NEG`` as applied in the clock after
+its capture, so a new ``OCP_NEG`` acts from the first sample of each phase
+captured at or after the edge 0 that applies it, and until then the phase
+keeps its state, unlike the off flag of the balance stage. Reset leaves no
+phase tri-stated by the negative limit, and a phase keeps its state until
+its next accepted sample, in the active mask or not. From the edge after
+the latch, while the discharge runs, ``pwm_en_o`` of a phase in the mask
+follows the negative-limit state of the clock before each edge, as it
+follows the mask. A sample therefore acts on ``pwm_en_o`` at the second edge
+after its capture, or at the edge after the latch if that is later. A phase
+whose pulse the kill ended keeps ``pwm_en_o`` high for the clock after
+``pwm_o`` falls, whatever its negative-limit state, and follows that state
+from the next edge.
 
 The voter checks every update whatever the run state, so a lock entered in
 soft start raises ``rpr_lock_evt`` as well, and the protection unit sets the
