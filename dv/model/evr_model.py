@@ -1219,7 +1219,6 @@ class Protection:
                 self.run = RUN_FAULT
             if name == "OVP":
                 self.discharge = True
-                self.discharge_off = 0
             else:
                 self.discharge = False
         return name
@@ -1300,12 +1299,12 @@ class Protection:
     def on_iph(self, phase, code, cfg):
         """A current sample of one phase; returns 'PHASE_OCP' when it removes the phase."""
         self.latest_iph[phase] = code
-        if self.discharge:
-            negative = cfg.get("OCP_NEG", "OCP_NEG")
-            if code < -negative:
-                self.discharge_off |= 1 << phase
-            elif code > (-negative) // 2:
-                self.discharge_off &= ~(1 << phase)
+        # the negative-limit state follows every sample, also outside a discharge
+        negative = cfg.get("OCP_NEG", "OCP_NEG")
+        if code < -negative:
+            self.discharge_off |= 1 << phase
+        elif code > (-negative) // 2:
+            self.discharge_off &= ~(1 << phase)
         if self.run in RUNNING and not self.phase_faults >> phase & 1:
             if code > cfg.get("OCP_PHASE", "LIMIT"):
                 self.phase_counts[phase] += 1

@@ -1169,6 +1169,43 @@ def test_ovp_one_sample_short_does_not_trip():
     assert not prot.discharge
 
 
+def test_negative_limit_follows_samples_outside_the_discharge():
+    """The negative-limit state follows every current sample from reset,
+    also before the OVP latch, and the latch keeps it. A phase last sampled
+    below -OCP_NEG starts the discharge tri-stated and comes back on a
+    sample above floor(-OCP_NEG/2). A sample at -OCP_NEG is not below it,
+    and with an odd OCP_NEG a sample at floor(-OCP_NEG/2) is not above it."""
+    prot, _ = regulate()
+    words = dict(m.RegisterFile().applied.words)
+    words["OCP_NEG"] = 151
+    cfg = m.Config(words)
+    prot.discharge = True
+    assert prot.pwm_enable_mask(0xFF) == 0xFF
+    prot.discharge = False
+
+    # before the latch
+    prot.on_iph(2, -152, cfg)
+    prot.on_iph(5, -151, cfg)
+    prot.on_iph(4, -300, cfg)
+    prot.on_iph(4, -75, cfg)
+    prot.on_iph(2, -100, cfg)
+    assert prot.on_vout(1801, 1500, cfg) is None
+    assert prot.on_vout(1801, 1500, cfg) == "OVP"
+    assert prot.discharge
+    assert prot.pwm_enable_mask(0xFF) == 0xFF & ~(1 << 2)
+
+    # during the discharge
+    prot.on_iph(2, -76, cfg)
+    assert prot.pwm_enable_mask(0xFF) == 0xFF & ~(1 << 2)
+    prot.on_iph(2, -75, cfg)
+    assert prot.pwm_enable_mask(0xFF) == 0xFF
+    prot.on_iph(6, -151, cfg)
+    assert prot.pwm_enable_mask(0xFF) == 0xFF
+    prot.on_iph(6, -152, cfg)
+    assert prot.pwm_enable_mask(0xFF) == 0xFF & ~(1 << 6)
+    assert prot.pwm_enable_mask(0xFF & ~(1 << 1)) == 0xFF & ~(1 << 1 | 1 << 6)
+
+
 def test_uvp_count_minimum_is_two():
     prot, _ = regulate()
     words = dict(m.RegisterFile().applied.words)
