@@ -5,7 +5,9 @@ import cocotb
 
 import evr_model
 from evr_env import bring_up, commit
-from test_prot_top import FRAME, bit, check_no_fault, expect_latch, field, frames, regulating
+from regmap import RegMap
+from test_prot_random import applied
+from test_prot_top import FRAME, bit, check_known, check_no_fault, expect_latch, field, frames, regulating
 from test_units_ref import tmr_copies
 from twins import resolve
 
@@ -289,3 +291,172 @@ async def test_discharge_negative_limit(dut):
     env.vout_source = lambda env: ov_end - 1
     await frames(env, 3)
     assert env.pwm_en == 0, f"pwm_en_o {env.pwm_en:#x} after Vout fell below OV_END"
+
+
+# an odd limit, so floor(-OCP_NEG/2) differs from the truncated half
+NEGATIVE_LIMIT = 151
+
+
+def negative_limit_writes(dut):
+    return quiet_writes(dut) + [(RegMap().addr("OCP_NEG"), NEGATIVE_LIMIT)]
+
+
+def predicted_enables(env, cfg, first, last):
+    """pwm_en_o per clock from first to last as the model gives it: in the
+    clock after edge c, the state after every Vout and current sample
+    captured up to edge c - 2, in capture order, with all eight phases
+    active. Each clock also holds the last current sample of every phase
+    that the prediction took (capture edge, code)."""
+    for edge, _, tag, asked in env.iph.valids:
+        if edge <= last:
+            assert asked is not None and tag == asked, \
+                f"current sample at edge {edge} with tag {tag}, asked {asked}: not an accepted sample"
+    for edge, _, _, asked in env.vout.valids:
+        if edge <= last:
+            assert asked is not None, f"Vout strobe at edge {edge} with no start behind it"
+    samples = [(edge, "VOUT", code, None) for edge, code, _, _ in env.vout.valids if edge <= last]
+    samples += [(edge, "IPH", evr_model.signed(code, 10), tag) for edge, code, tag, _ in env.iph.valids
+                if edge <= last]
+    samples.sort(key=lambda sample: sample[0])
+    model = evr_model.Protection(env.phases)
+    model.uvlo = False
+    latest = [None] * env.phases
+    predicted = {}
+    index = 0
+    for clock in range(1, last + 1):
+        while index < len(samples) and samples[index][0] <= clock - 2:
+            edge, kind, code, tag = samples[index]
+            # judged at edge + 1, armed by the run state before that edge
+            model.run = env.run_at(edge)
+            if kind == "VOUT":
+                # power good is not predicted, so the DAC code is left out
+                model.on_vout(code, code, cfg)
+            else:
+                model.on_iph(tag, code, cfg)
+                latest[tag] = (edge, code)
+            index += 1
+        if clock >= first:
+            predicted[clock] = (model.pwm_enable_mask(0xFF), tuple(latest))
+    return predicted
+
+
+def check_enables(env, predicted, what):
+    """pwm_o low and pwm_en_o as predicted in every clock; returns the
+    falls and rises of the predicted bits per phase."""
+    check_known(env, what)
+    mismatches = []
+    falls = [0] * env.phases
+    rises = [0] * env.phases
+    before = None
+    for clock in sorted(predicted):
+        expected, latest = predicted[clock]
+        _, pwm, pwm_en, _, _, _ = env.pins_at(clock)
+        if pwm != 0:
+            mismatches.append(f"clock {clock}: pwm_o {pwm:#x} during the discharge")
+        for k in range(env.phases):
+            seen_bit = pwm_en >> k & 1
+            expected_bit = expected >> k & 1
+            if seen_bit != expected_bit:
+                sample = "none" if latest[k] is None else f"captured at edge {latest[k][0]}, code {latest[k][1]}"
+                mismatches.append(f"clock {clock}, phase {k}: pwm_en_o bit {seen_bit}, expected {expected_bit} "
+                                  f"(last sample of the phase {sample})")
+            if before is not None and before >> k & 1 != expected_bit:
+                if expected_bit:
+                    rises[k] += 1
+                else:
+                    falls[k] += 1
+        before = expected
+    assert not mismatches, f"{what}: {len(mismatches)} differences, first:\n" + "\n".join(mismatches[:6])
+    return falls, rises
+
+
+@cocotb.test()
+async def test_discharge_negative_limit_timing(dut):
+    """During an OVP discharge, with a seeded random sequence of current codes
+    on five phases around -OCP_NEG and floor(-OCP_NEG/2), exactly at both and
+    one above the re-enable level, pwm_en_o of every phase in every clock of
+    the window equals the reference model's negative-limit state after the
+    current samples captured up to two edges before, and pwm_o stays low.
+    The window sees at least 20 falls and 20 rises on at least three phases,
+    and after it FAULT holds only OVP and STATUS.DISCHARGE is still set."""
+    env = await regulating(dut, negative_limit_writes(dut))
+    m = env.map
+    cfg = applied(negative_limit_writes(dut))
+    release = (-NEGATIVE_LIMIT) // 2
+    ov_limit = field(env, "OV", "LIMIT")
+    start = env.clock
+    env.vout_source = lambda env: ov_limit + 40
+    latch = await expect_latch(env, start, env.vout, lambda code: code > ov_limit, "OVP")
+    await frames(env, 1)
+    first = env.clock
+
+    # random codes per phase
+    pools = (
+        (-NEGATIVE_LIMIT - 1, -NEGATIVE_LIMIT - 25, -400),
+        (-NEGATIVE_LIMIT, -100, release),
+        (release + 1, 0, 60),
+    )
+    drawn = {k: random.Random(57 + k) for k in (0, 2, 3, 5, 7)}
+
+    def current(env, phase):
+        if phase not in drawn:
+            return 10
+        return drawn[phase].choice(drawn[phase].choice(pools))
+    env.iph_source = current
+    await frames(env, 64)
+    last = env.clock
+    assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OVP")
+    assert m.get("STATUS", "DISCHARGE", await env.read_ok(m.addr("STATUS"))) == 1
+
+    predicted = predicted_enables(env, cfg, first, last)
+    falls, rises = check_enables(env, predicted, "negative limit in the discharge")
+    codes = [evr_model.signed(code, 10) for edge, code, _, _ in env.iph.valids if first - 2 <= edge <= last - 2]
+    for code in (-NEGATIVE_LIMIT, release, release + 1):
+        assert codes.count(code) >= 5, f"only {codes.count(code)} samples at code {code} in the window"
+    flipped = [k for k in range(env.phases) if falls[k] and rises[k]]
+    assert sum(falls) >= 20 and sum(rises) >= 20 and len(flipped) >= 3, \
+        f"window from clock {first} to {last}: falls {falls}, rises {rises}"
+    dut._log.info(f"latch at edge {latch}, clocks {first} to {last}: falls {falls}, rises {rises}")
+
+
+@cocotb.test()
+async def test_discharge_starts_with_negative_limit_state(dut):
+    """A phase whose last current sample before the OVP latch is below
+    -OCP_NEG starts the discharge tri-stated from the edge after the latch,
+    stays so through a sample at floor(-OCP_NEG/2), and is enabled again in
+    the clock after the second edge after the capture of its first sample
+    above it. A phase last sampled at -OCP_NEG, and one that fell below it
+    and came back before the latch, hold their low sides on. Every clock
+    from the edge after the latch matches the reference model."""
+    env = await regulating(dut, negative_limit_writes(dut))
+    cfg = applied(negative_limit_writes(dut))
+    release = (-NEGATIVE_LIMIT) // 2
+    ov_limit = field(env, "OV", "LIMIT")
+    env.iph_codes[3] = -NEGATIVE_LIMIT - 10
+    env.iph_codes[5] = -NEGATIVE_LIMIT
+    env.iph_codes[6] = -300
+    await frames(env, 2)
+    env.iph_codes[6] = release + 1
+    await frames(env, 3)
+    start = env.clock
+    env.vout_source = lambda env: ov_limit + 40
+    latch = await expect_latch(env, start, env.vout, lambda code: code > ov_limit, "OVP")
+    await frames(env, 2)
+    env.iph_codes[3] = release
+    await frames(env, 2)
+    env.iph_codes[3] = release + 1
+    await frames(env, 3)
+    last = env.clock
+
+    phase_3 = [(edge, evr_model.signed(code, 10)) for edge, code, tag, _ in env.iph.valids if tag == 3]
+    before = [code for edge, code in phase_3 if edge < latch]
+    assert before and before[-1] < -NEGATIVE_LIMIT, f"phase 3 samples before the latch: {before[-3:]}"
+    back = [edge for edge, code in phase_3 if edge > latch and code > release][0]
+    assert any(code == release for edge, code in phase_3 if latch < edge < back), \
+        "no sample at the re-enable level before the return"
+    for clock in range(latch + 1, last + 1):
+        expected = int(clock >= back + 2)
+        seen = env.pins_at(clock)[2] >> 3 & 1
+        assert seen == expected, f"clock {clock}: phase 3 pwm_en_o bit {seen}, expected {expected} " \
+                                 f"(latch at edge {latch}, first sample above {release} captured at edge {back})"
+    check_enables(env, predicted_enables(env, cfg, latch + 1, last), "discharge start")
