@@ -301,33 +301,34 @@ def negative_limit_writes(dut):
     return quiet_writes(dut) + [(RegMap().addr("OCP_NEG"), NEGATIVE_LIMIT)]
 
 
-def predicted_enables(env, cfg, first, last):
+def predicted_enables(env, cfg, since, first, last):
     """pwm_en_o per clock from first to last as the model gives it: in the
-    clock after edge c, the state after every Vout and current sample
-    captured up to edge c - 2, in capture order, with all eight phases
-    active. Each clock also holds the last current sample of every phase
-    that the prediction took (capture edge, code)."""
+    clock after edge c, the state after the samples captured up to edge
+    c - 2, in capture order, with all eight phases active. The model runs
+    from REGULATE, which the rail holds at clock since, and takes every
+    current sample from reset and the Vout samples captured after since.
+    Each clock also holds the last current sample of every phase that the
+    prediction took (capture edge, code)."""
     for edge, _, tag, asked in env.iph.valids:
         if edge <= last:
             assert asked is not None and tag == asked, \
                 f"current sample at edge {edge} with tag {tag}, asked {asked}: not an accepted sample"
     for edge, _, _, asked in env.vout.valids:
-        if edge <= last:
+        if since < edge <= last:
             assert asked is not None, f"Vout strobe at edge {edge} with no start behind it"
-    samples = [(edge, "VOUT", code, None) for edge, code, _, _ in env.vout.valids if edge <= last]
+    samples = [(edge, "VOUT", code, None) for edge, code, _, _ in env.vout.valids if since < edge <= last]
     samples += [(edge, "IPH", evr_model.signed(code, 10), tag) for edge, code, tag, _ in env.iph.valids
                 if edge <= last]
     samples.sort(key=lambda sample: sample[0])
     model = evr_model.Protection(env.phases)
     model.uvlo = False
+    model.run = evr_model.RUN_REGULATE
     latest = [None] * env.phases
     predicted = {}
     index = 0
     for clock in range(1, last + 1):
         while index < len(samples) and samples[index][0] <= clock - 2:
             edge, kind, code, tag = samples[index]
-            # judged at edge + 1, armed by the run state before that edge
-            model.run = env.run_at(edge)
             if kind == "VOUT":
                 # power good is not predicted, so the DAC code is left out
                 model.on_vout(code, code, cfg)
@@ -340,9 +341,10 @@ def predicted_enables(env, cfg, first, last):
     return predicted
 
 
-def check_enables(env, predicted, what):
-    """pwm_o low and pwm_en_o as predicted in every clock; returns the
-    falls and rises of the predicted bits per phase."""
+def check_enables(env, predicted, what, latch=None):
+    """pwm_o low and pwm_en_o as predicted in every clock, where a phase whose
+    pulse the kill at edge latch ended keeps pwm_en_o high in the clock after
+    that edge; returns the falls and rises of the predicted bits per phase."""
     check_known(env, what)
     mismatches = []
     falls = [0] * env.phases
@@ -350,6 +352,8 @@ def check_enables(env, predicted, what):
     before = None
     for clock in sorted(predicted):
         expected, latest = predicted[clock]
+        if latch is not None and clock == latch + 1:
+            expected |= env.pins_at(latch)[1]
         _, pwm, pwm_en, _, _, _ = env.pins_at(clock)
         if pwm != 0:
             mismatches.append(f"clock {clock}: pwm_o {pwm:#x} during the discharge")
@@ -408,7 +412,7 @@ async def test_discharge_negative_limit_timing(dut):
     assert await env.read_ok(m.addr("FAULT")) == bit(env, "FAULT", "OVP")
     assert m.get("STATUS", "DISCHARGE", await env.read_ok(m.addr("STATUS"))) == 1
 
-    predicted = predicted_enables(env, cfg, first, last)
+    predicted = predicted_enables(env, cfg, start, first, last)
     falls, rises = check_enables(env, predicted, "negative limit in the discharge")
     codes = [evr_model.signed(code, 10) for edge, code, _, _ in env.iph.valids if first - 2 <= edge <= last - 2]
     for code in (-NEGATIVE_LIMIT, release, release + 1):
@@ -454,9 +458,10 @@ async def test_discharge_starts_with_negative_limit_state(dut):
     back = [edge for edge, code in phase_3 if edge > latch and code > release][0]
     assert any(code == release for edge, code in phase_3 if latch < edge < back), \
         "no sample at the re-enable level before the return"
+    ended = env.pins_at(latch)[1] >> 3 & 1
     for clock in range(latch + 1, last + 1):
-        expected = int(clock >= back + 2)
+        expected = int(clock >= back + 2 or (clock == latch + 1 and ended))
         seen = env.pins_at(clock)[2] >> 3 & 1
         assert seen == expected, f"clock {clock}: phase 3 pwm_en_o bit {seen}, expected {expected} " \
                                  f"(latch at edge {latch}, first sample above {release} captured at edge {back})"
-    check_enables(env, predicted_enables(env, cfg, latch + 1, last), "discharge start")
+    check_enables(env, predicted_enables(env, cfg, start, latch + 1, last), "discharge start", latch)
