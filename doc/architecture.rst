@@ -909,8 +909,9 @@ or, where it names one, a rule of the specification computed in the test:
    * - ``units_prot``
      - evr_prot
      - detection counts with minimum and saturation, per-phase runs,
-       signed limits, arming, UVLO hysteresis, upsets in every triplicated
-       register
+       signed limits, arming, UVLO hysteresis, the negative limit of the
+       OVP discharge and the clock at which ``pwm_en_o`` follows it, upsets
+       in every triplicated register
    * - ``units_phmgr``
      - evr_phmgr
      - hysteresis band and dwell, MANAGE changes, replacement and faults,

@@ -64,7 +64,12 @@ the requirements and the changed "PWM timing", "PWM" and "Transient
 overrides" text only, before the RTL of the rule was committed. Row DR-122
 comes from a review of that RTL against the specification after it was
 written, and rows DR-123 to DR-127 from two reviews of the text that
-followed, made from the requirements and the changed text only. A row whose fix reads
+followed, made from the requirements and the changed text only. Rows
+DR-128 to DR-130 come from the timing of the negative-limit state in the
+OVP discharge, which a late update in a copy of the RTL showed no test
+could see, and from two reviews of the text that states it, made from the
+requirements and the changed "Detection timing" text only. No RTL changed
+for them. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1739,3 +1744,43 @@ yet. Those rows are also in the known-issues list of the README.
      - "Protection and sequencing" states the one clock of tri-state at the
        discharge start.
      - no test yet
+   * - DR-128
+     - The specification did not give the clock at which ``pwm_en_o`` of a
+       phase in the OVP discharge follows its current sample against the
+       negative limit, and the tests checked the level two frames after a
+       change, so an update one clock late passed every test.
+     - medium
+     - "Detection timing" states that the state is updated at the edge that
+       judges each accepted current sample and that ``pwm_en_o`` follows it
+       at the next edge, so a sample acts at the second edge after its
+       capture.
+     - ``units_prot::test_discharge_negative_limit_timing`` and
+       ``units_prot::test_discharge_starts_with_negative_limit_state``
+   * - DR-129
+     - The first wording clashed with the clock of high ``pwm_en_o`` after a
+       pulse that the kill ended, did not decide a sample judged at the
+       latch edge, did not say which samples count, which ``OCP_NEG`` a
+       sample is compared with, the state after reset or that of a phase
+       outside the active mask.
+     - medium
+     - The text names accepted samples and repeats, the ``OCP_NEG`` applied
+       in the clock after the capture, no phase tri-stated after reset, the
+       state kept outside the mask, the edge after the latch as the first at
+       which the state acts, and the kill's extra clock as taking
+       precedence.
+     - a state set before the latch by
+       ``units_prot::test_discharge_starts_with_negative_limit_state``; no
+       test yet of the kill's extra clock (``pwm_o`` never switches in that
+       bench), a change of ``OCP_NEG``, a repeat or a phase outside the mask
+   * - DR-130
+     - The revised text gave the kill's precedence no object, left "the next
+       sample" after a new ``OCP_NEG`` without a reference edge, chose the
+       phases by the state it defines, and stated the second-edge rule also
+       for samples whose second edge is at or before the latch.
+     - low
+     - The kill's extra clock is tied to the clock after ``pwm_o`` falls, a
+       new ``OCP_NEG`` acts from the first sample captured at or after the
+       edge 0 that applies it, the phases are those in the mask while the
+       discharge runs, and a sample acts at the later of its second edge and
+       the edge after the latch.
+     - wording only, no behaviour changed
