@@ -95,7 +95,7 @@ otherwise.
 | Storage kept apart by synthesis | three copies per TMR bit; copy A, copy B, derived pairs, signatures and the two shadow channels with their own captures apart | passed on both builds, on commit `df8de4f` | `make synth` (`SYNTH_BUILD=minimal`) |
 | Place and route of each of the eleven units at 3.0 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack of 0 ps or more at both corners | all eleven passed: 0 unrouted nets, 0 DRC violations, worst setup +126.1 ps slow (`evr_regs`), worst hold +27.3 ps fast (`evr_dpwm`), every routed netlist equivalent at its ports, and the netlist of `make synth` passed the test from an unknown start; one run of `make pnr` on commit `df8de4f`, whose RTL is the RTL as delivered (18 min 33 s, three cores per layout on a machine of 8 with no other large job); no ECO or metal change is applied and the tree holds no script of one; figures by unit in `syn/README.rst` | `make pnr` (`make pnr-UNIT`) |
 | Formal proofs at two phases | proved | TMR masking, shutdown fault to kill, kill to PWM low with no rise and no new enable at the edge at which a stop latches, commit atomicity: all four proved by k-induction | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 27 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24), in the fresh-clone run of `.ci/run` | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 rows: 28 killed, 2 proved equivalent by eqy (M06, M19), 2 waived with their reasons (M21, M24), in the fresh-clone run of `.ci/run` | `make mutants` |
 | Line and branch coverage, both builds and the unit benches merged | 90% of lines and of branches | 98.9% of lines (748 of 756), 99.2% of branches (859 of 866) in the fresh-clone run of `.ci/run` | `make coverage` |
 | Cover points of the five corner cases and the four invariants | every bin hit | every bin of the ten cover points hit | `make coverage` |
 
@@ -190,9 +190,9 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`677eae7` (the RTL, tests and scripts as delivered), passed in 20 min on 8
-cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1100 passed
-and 4 failed, all listed, the four proofs passed, the mutant report passed (27
+`f897c2f` (the RTL, tests and scripts as delivered), passed in 48 min on 8
+cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1103 passed
+and 4 failed, all listed, the four proofs passed, the mutant report passed (28
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
 99.2% of branches with every cover-point bin hit.
 
@@ -241,7 +241,7 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1100 passed and 4 failed). Outside `make test`, the eight 240 A parts of `step_sweep` and of `step_sweep_min` fail and are listed too.
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1103 passed and 4 failed). Outside `make test`, the eight 240 A parts of `step_sweep` and of `step_sweep_min` fail and are listed too.
 - Load step of 240 A on eight fixed phases with the reset configuration: over 52 step instants, one at each clock of the PWM slot, from an output settled within 1 mV, the peak is 54.5 to 60.4 mV (minimal build 54.6 to 60.2 mV) against 45 mV (`make test BENCH=step_sweep`, `step_sweep_min`, whose 240 A parts are listed in `dv/known_failures.txt`). The `banks` bench gives 53.6 mV at its own instant, from an output that has not yet settled (about 3 mV above the setpoint 40 us after power good). The 52 instants take each clock of the slot once, in one slot each, so 60.4 mV is the worst of these instants and not a bound over the 416 instants of the counter cycle; a run outside the project's benches saw up to 61.1 mV (minimal build 60.7 mV). The loop model finds no eight-phase bank inside the phase and gain margins that brings the step under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met at every instant.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant the highest phase current is 44.3 A over both 480 us ramps of `make test BENCH=phases` (minimal build 44.0 A). On the rising phase-switch ramp it is 43.2 to 45.9 A (minimal build 43.8 to 46.6 A) over runs of a 1.2 ms ramp with different seeds outside the project's benches, for example 45.9 A in phase 0 at 149.7 A on five phases, and up to 47.9 A (42.5 to 47.9 A over runs) on the falling 300 to 5 A ramp with eight phases still active, so the cycle-by-cycle limit acts in normal operation on both ramps (runs outside the project's benches, DR-111). Every add and drop of those runs stays within 8 mV. A study on the loop model with the error quantizer chose a correction, a subtractive dither on the DAC code and a ripple canceller, which leaves a slot spread of at most 69 duty LSB on the loop model against 494 without it (`make test BENCH=model`, `dv/model/slot_spread.py`). It is specified under "Error correction" and reviewed (DR-96 to DR-99, no test yet), but not built, so the sharing tests still fail.
@@ -268,4 +268,5 @@ this list holds missed targets and open review rows.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121). That `pwm_en_o` does not rise at any edge at which a stop arrives, also at a period start without a pulse, was written into the specification after its RTL, when a review of the RTL found that it already held the enable low there (DR-122). The text that followed was reviewed twice from the requirements (DR-123 to DR-127) while the model and the unit test were being changed to it.
 - Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) DR-116 (a kill during all-on), DR-123 and DR-127 (the OVP discharge low side of a faulted or uninstalled phase, and the one clock of tri-state at the discharge start), and the parts of DR-129 that name the kill's extra enable clock, a change of `OCP_NEG`, a repeat sample and a phase outside the active mask in the negative-limit timing of the discharge.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
+- CI time: the fresh-clone run of `.ci/run` at `f897c2f` took 48 min on 8 cores against the aim of half an hour. The run at `677eae7`, on an earlier machine, took 20 min. The mutant row and the tests added since take about 4 min of one core, and the rest of the difference was not traced. The suite was not cut to meet the aim.
 - Scripts in `dv/scripts/` and `tools/` hold 1,907 lines (2,059 with `tools/README.rst`, by `wc -l`), against an aim of about half the 2,296 before the last cut.
