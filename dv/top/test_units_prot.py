@@ -317,7 +317,7 @@ def predicted_enables(env, cfg, since, first, last):
         if since < edge <= last:
             assert asked is not None, f"Vout strobe at edge {edge} with no start behind it"
     samples = [(edge, "VOUT", code, None) for edge, code, _, _ in env.vout.valids if since < edge <= last]
-    samples += [(edge, "IPH", evr_model.signed(code, 10), tag) for edge, code, tag, _ in env.iph.valids
+    samples += [(edge, "IPH", evr_model.signed(code, env.iph.width), tag) for edge, code, tag, _ in env.iph.valids
                 if edge <= last]
     samples.sort(key=lambda sample: sample[0])
     model = evr_model.Protection(env.phases)
@@ -414,7 +414,7 @@ async def test_discharge_negative_limit_timing(dut):
 
     predicted = predicted_enables(env, cfg, start, first, last)
     falls, rises = check_enables(env, predicted, "negative limit in the discharge")
-    codes = [evr_model.signed(code, 10) for edge, code, _, _ in env.iph.valids if first - 2 <= edge <= last - 2]
+    codes = [evr_model.signed(code, env.iph.width) for edge, code, _, _ in env.iph.valids if first - 2 <= edge <= last - 2]
     for code in (-NEGATIVE_LIMIT, release, release + 1):
         assert codes.count(code) >= 5, f"only {codes.count(code)} samples at code {code} in the window"
     flipped = [k for k in range(env.phases) if falls[k] and rises[k]]
@@ -452,7 +452,7 @@ async def test_discharge_starts_with_negative_limit_state(dut):
     await frames(env, 3)
     last = env.clock
 
-    phase_3 = [(edge, evr_model.signed(code, 10)) for edge, code, tag, _ in env.iph.valids if tag == 3]
+    phase_3 = [(edge, evr_model.signed(code, env.iph.width)) for edge, code, tag, _ in env.iph.valids if tag == 3]
     before = [code for edge, code in phase_3 if edge < latch]
     assert before and before[-1] < -NEGATIVE_LIMIT, f"phase 3 samples before the latch: {before[-3:]}"
     back = [edge for edge, code in phase_3 if edge > latch and code > release][0]
