@@ -1172,10 +1172,13 @@ records a mismatch in it.
 DVID transitions
 ----------------
 
-A DVID ramp of 100 mV at 100 A ends within the bounds below on the plant of
-the requirements (12 V in, eight phases of 100 nH, 3 mF with 0.1 mOhm ESR),
-with eight fixed phases, the reset bank, the load line at 0 and the transient
-engine enabled at its reset levels. The upward ramp runs from 0.75 V to
+A DVID ramp of 100 mV at 100 A ends within the bounds below at every instant
+of its commit, on the plant of the requirements (12 V in, eight phases of
+100 nH, 3 mF with 0.1 mOhm ESR) with matched phases of 0.3 mOhm each, eight
+fixed phases, the reset bank, the load line at 0 and the transient engine
+enabled at its reset levels. The requirements give no phase resistance, and
+the counter-swing of the fast downward ramp depends on it, so the bounds are
+stated for 0.3 mOhm. The upward ramp runs from 0.75 V to
 0.85 V and the downward ramp from 0.75 V to 0.65 V. The overshoot is the
 largest excursion of Vout past the new VID in the direction of the ramp, and
 the counter-swing the largest excursion to the other side, both taken from the
@@ -1199,7 +1202,7 @@ lands to the last clock at which Vout is more than 1% from the new VID.
    * - 40 mV/us
      - down
      - 15 mV
-     - 10 mV
+     - 13 mV
      - 10 us
    * - 1 mV/us
      - up

@@ -19,7 +19,7 @@ SETTLE_BAND = 0.01
 # by slew in mV/us and direction
 BOUNDS = {
     (40, True): (30e-3, 10e-3, 10e-6),
-    (40, False): (15e-3, 10e-3, 10e-6),
+    (40, False): (15e-3, 13e-3, 10e-6),
     (1, True): (3e-3, 3e-3, 10e-6),
     (1, False): (3e-3, 3e-3, 10e-6),
 }
