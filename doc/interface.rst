@@ -5690,9 +5690,9 @@ this order, which the reset values meet:
      - 300 A <= 300 A < 400 A
 
 On the matched plant with eight phases, settled at 300 A, the highest phase
-current is 42.8 to 44.0 A, below ``OCP_PHASE.CBC``. On the falling 300 to 5 A
-ramp of the same plant, with eight phases still active, one phase reaches up
-to 47.9 A (42.5 to 47.9 A over runs), so the cycle-by-cycle limit acts in
-normal operation there.
+current is 42.8 to 44.0 A, below ``OCP_PHASE.CBC``. On a rising or falling
+ramp between 5 and 300 A with phase management on, one phase of the same
+plant can pass ``OCP_PHASE.CBC``, so the cycle-by-cycle limit acts in normal
+operation there.
 
 Reset clears the trims, the filters, the flags and the trimmed commands.
