@@ -190,7 +190,7 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`f897c2f` (the RTL, tests and scripts as delivered), passed in 48 min on 8
+`9788b9e` (the RTL, tests and scripts as delivered), passed in 16 min on 8
 cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1103 passed
 and 4 failed, all listed, the four proofs passed, the mutant report passed (28
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
@@ -270,5 +270,4 @@ this list holds missed targets and open review rows.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121). That `pwm_en_o` does not rise at any edge at which a stop arrives, also at a period start without a pulse, was written into the specification after its RTL, when a review of the RTL found that it already held the enable low there (DR-122). The text that followed was reviewed twice from the requirements (DR-123 to DR-127) while the model and the unit test were being changed to it.
 - Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) DR-116 (a kill during all-on), DR-123 and DR-127 (the OVP discharge low side of a faulted or uninstalled phase, and the one clock of tri-state at the discharge start), and the parts of DR-129 that name the kill's extra enable clock, a change of `OCP_NEG`, a repeat sample and a phase outside the active mask in the negative-limit timing of the discharge.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
-- CI time: the fresh-clone run of `.ci/run` at `f897c2f` took 48 min on 8 cores against the aim of half an hour. The run at `677eae7`, on an earlier machine, took 20 min. The mutant row and the tests added since take about 4 min of one core, and the rest of the difference was not traced. The suite was not cut to meet the aim.
 - Scripts in `dv/scripts/` and `tools/` hold 1,907 lines (2,059 with `tools/README.rst`, by `wc -l`), against an aim of about half the 2,296 before the last cut.
