@@ -24,10 +24,26 @@ VID_RESET = MAP.reset("VID")
 SETPOINT = VID_RESET * VOUT_LSB
 MAX_SLEW = (1 << 18) - 1
 DWELL_UPDATES = 416
+UPDATE_SECONDS = 48e-9
+
+# bounds of "DVID transitions" in the specification: overshoot past the new
+# VID in the direction of the ramp, counter-swing to the other side, and
+# settling time, by slew in mV/us and direction (True upward)
+DVID_BOUNDS = {
+    (40, True): (30e-3, 10e-3, 10e-6),
+    (40, False): (15e-3, 13e-3, 10e-6),
+    (1, True): (3e-3, 3e-3, 10e-6),
+    (1, False): (3e-3, 3e-3, 10e-6),
+}
 
 
 def clocks_for(seconds):
     return int(round(seconds / CLOCK_PERIOD))
+
+
+def slew_word(mv_per_us):
+    """DVID_SLEW for a slew in mV/us: 0.5 mV codes per update, 16 fraction bits."""
+    return round(mv_per_us * 1e-3 / 1e-6 * UPDATE_SECONDS / VOUT_LSB * 65536)
 
 
 def microseconds(clocks):

@@ -2,7 +2,7 @@ import cocotb
 
 from pins import VOUT_LSB
 from plant import BuckPlant
-from plant_rig import MAP, Rig, clocks_for, microseconds, write_result
+from plant_rig import DVID_BOUNDS, MAP, Rig, clocks_for, microseconds, slew_word, write_result
 
 BENCH = "dvid"
 MAKE_TARGET = f"make test BENCH={BENCH}"
@@ -10,24 +10,9 @@ MAKE_TARGET = f"make test BENCH={BENCH}"
 LOAD = 100.0
 START_VID = 1500
 STEP = 200
-UPDATE_SECONDS = 48e-9
 BEFORE_RAMP = 40e-6
 WINDOW = 40e-6
 SETTLE_BAND = 0.01
-# "DVID transitions" of the reference: overshoot past the new VID in the
-# direction of the ramp, counter-swing to the other side, and settling time,
-# by slew in mV/us and direction
-BOUNDS = {
-    (40, True): (30e-3, 10e-3, 10e-6),
-    (40, False): (15e-3, 13e-3, 10e-6),
-    (1, True): (3e-3, 3e-3, 10e-6),
-    (1, False): (3e-3, 3e-3, 10e-6),
-}
-
-
-def slew_word(mv_per_us):
-    """DVID_SLEW for a slew in mV/us: 0.5 mV codes per update, 16 fraction bits."""
-    return round(mv_per_us * 1e-3 / 1e-6 * UPDATE_SECONDS / VOUT_LSB * 65536)
 
 
 async def ramp_run(dut, mv_per_us, up):
@@ -66,7 +51,7 @@ async def ramp_run(dut, mv_per_us, up):
     outside = [index for index, value in enumerate(trace) if abs(value - target) > SETTLE_BAND * target]
     landed_index = landed - ramp_clock
     settling = max((outside[-1] - landed_index) * 3e-9, 0.0) if outside else 0.0
-    limit_over, limit_counter, limit_settle = BOUNDS[(mv_per_us, up)]
+    limit_over, limit_counter, limit_settle = DVID_BOUNDS[(mv_per_us, up)]
     name = f"{'up' if up else 'down'}_{mv_per_us}"
     figures = {
         "make_target": MAKE_TARGET,

@@ -3,7 +3,7 @@ import cocotb
 from evr_env import Env, bring_up
 from pins import VOUT_LSB
 from plant import BuckPlant
-from plant_rig import clocks_for, microseconds, write_result
+from plant_rig import DVID_BOUNDS, clocks_for, microseconds, slew_word, write_result
 from top_checks import MAP
 
 BENCH = "dvid_end"
@@ -14,25 +14,17 @@ START_VID = 1500
 SETTLE_BAND = 0.01
 WINDOW = 40e-6
 
-# bounds of "DVID transitions" in the specification: overshoot, counter-swing
-# and settling time
-BOUNDS = {
-    (251658, "up"): (30e-3, 10e-3, 10e-6),
-    (251658, "down"): (15e-3, 13e-3, 10e-6),
-    (6291, "up"): (3e-3, 3e-3, 10e-6),
-    (6291, "down"): (3e-3, 3e-3, 10e-6),
-}
-
 
 def quiet():
     return [(MAP.addr("ADC_CFG"), MAP.put("ADC_CFG", "XCHK_TOL", 255, MAP.reset("ADC_CFG")))]
 
 
-async def ramp_end(dut, slew, direction):
+async def ramp_end(dut, mv_per_us, direction):
     """Soft start to 0.75 V at 100 A, settle, then one DVID ramp of 100 mV.
     The shadow vote is turned off (RPR_CFG.EN clear), so the main loop alone
     sets the transition. The state check of the main compensator must stay
     quiet through the whole run."""
+    slew = slew_word(mv_per_us)
     plant = BuckPlant(vout=0.0, load=LOAD)
     env = Env(dut)
     env.attach_plant(plant)
@@ -95,7 +87,7 @@ async def ramp_end(dut, slew, direction):
     write_result(BENCH, f"{direction}_{slew}", figures)
     dut._log.info(f"dvid end {direction} at {slew}: {figures}")
     assert not state_errors, f"state check fired in a fault-free run at clocks {state_errors[:5]}"
-    over_limit, counter_limit, settle_limit = BOUNDS[(slew, direction)]
+    over_limit, counter_limit, settle_limit = DVID_BOUNDS[(mv_per_us, direction == "up")]
     assert overshoot <= over_limit, f"overshoot {overshoot * 1e3:.2f} mV"
     assert counter <= counter_limit, f"counter-swing {counter * 1e3:.2f} mV"
     assert settling <= settle_limit * 1e6, f"settling {settling} us"
@@ -104,22 +96,22 @@ async def ramp_end(dut, slew, direction):
 @cocotb.test()
 async def test_fast_up_ramp_end(dut):
     """40 mV/us from 0.75 V to 0.85 V at 100 A."""
-    await ramp_end(dut, 251658, "up")
+    await ramp_end(dut, 40, "up")
 
 
 @cocotb.test()
 async def test_fast_down_ramp_end(dut):
     """40 mV/us from 0.75 V to 0.65 V at 100 A."""
-    await ramp_end(dut, 251658, "down")
+    await ramp_end(dut, 40, "down")
 
 
 @cocotb.test()
 async def test_slow_up_ramp_end(dut):
     """1 mV/us from 0.75 V to 0.85 V at 100 A."""
-    await ramp_end(dut, 6291, "up")
+    await ramp_end(dut, 1, "up")
 
 
 @cocotb.test()
 async def test_slow_down_ramp_end(dut):
     """1 mV/us from 0.75 V to 0.65 V at 100 A."""
-    await ramp_end(dut, 6291, "down")
+    await ramp_end(dut, 1, "down")
