@@ -190,7 +190,7 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`9788b9e` (the RTL, tests and scripts as delivered), passed in 16 min on 8
+`beba14d` (the RTL, tests and scripts as delivered), passed in 18 min on 8
 cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1103 passed
 and 4 failed, all listed, the four proofs passed, the mutant report passed (28
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
