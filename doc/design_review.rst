@@ -69,7 +69,14 @@ DR-128 to DR-130 come from the timing of the negative-limit state in the
 OVP discharge, which a late update in a copy of the RTL showed no test
 could see, and from two reviews of the text that states it, made from the
 requirements and the changed "Detection timing" text only. No RTL changed
-for them. A row whose fix reads
+for them. Rows DR-131 to DR-135 come from a review of the restart of the
+integral balance trims at a change of the phase count, made from the
+requirements and the changed "Trim" text only. A draft of the RTL of the
+first wording had been written in a copy outside the project and run on the
+plant in part, with no figure kept. Rows DR-136 and DR-137 come from a
+re-check of the revised text, made from the same documents while a draft of
+its RTL was written. The fixes of DR-136 and DR-137 are the re-check's own
+wording and were not reviewed again. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1784,3 +1791,73 @@ yet. Those rows are also in the known-issues list of the README.
        discharge runs, and a sample acts at the later of its second edge and
        the edge after the latch.
      - wording only, no behaviour changed
+   * - DR-131
+     - The first wording set every integral trim to 0 at a count change.
+       Nothing holds the mean of the integral trims at 0 (the sum of the
+       errors is about N times the half step whatever the trims are), and
+       the hold lets it drift, for example to about -13 trim steps after a 7
+       to 8 add at 230 A. Clearing then steps every duty by the command times
+       that mean over 1024 (+1.3%, about 9.5 mV before the loop acts). With
+       GAIN at IGAIN + 1 or more the mean climbs to the limit and the clear
+       steps every trim by L.
+     - high
+     - The kept phases restart at the mean of their integral trims, so only
+       their differences are cleared.
+     - ``model::test_balance_count_change_restarts_every_integral_at_the_mean``,
+       ``model::test_balance_drop_restarts_at_the_mean_of_kept_phases``,
+       ``phases::test_phase_switch_slow_ramp``
+   * - DR-132
+     - A new set that keeps the count also moves phases to other offsets: a
+       phase faults at count 7, the idle phase 7 replaces it in place, then
+       ``MANAGE`` is cleared and the fixed rule presents the healthy mask in
+       index order with count 7. Phases 3 to 7 change offset and no integral
+       trim restarts. Rotation followed by a removal of an idle phase from
+       ``PHASE_CFG.INSTALLED`` gives the same.
+     - medium
+     - Open. The text states that a new set that keeps the count restarts
+       nothing. A restart on a present would need a present strobe from the
+       phase manager.
+     - no test yet
+   * - DR-133
+     - The changed text said "count" without a signal. ``phmgr_bank`` also
+       holds a count and changes at the announce, one update before any
+       offset moves. A drop of the phase in the highest slot keeps the slots
+       of the kept phases and changes only their offsets.
+     - low
+     - The text names ``phmgr_count`` and speaks of offsets.
+     - wording only
+   * - DR-134
+     - The summary of the balance in the architecture said only that the
+       integral trim is cleared for an inactive phase.
+     - low
+     - The architecture states the restart and where the mean is formed.
+     - wording only
+   * - DR-135
+     - The zero of the integral trim was given as 0.6 kHz with GAIN 8 and
+       2.6 kHz with GAIN 6, where the formula of the same paragraph gives
+       2^-10 / 48 ns = 20.3 krad/s (3.2 kHz) and 0.8 kHz. The integral trims
+       rebuild the slot bias after every restart at that rate.
+     - low
+     - The figures are 3.2 kHz and 0.8 kHz.
+     - wording only
+   * - DR-136
+     - The revised text restarted every active phase at the mean over the
+       active phases. At an add the added phase then took the mean, against
+       "starts from 0 when it is added", and the kept phases lost
+       sum / count of their sum: at a 6 to 7 add with six kept phases at
+       q = -5000 the mean trim stepped by +2.57 trim steps.
+     - medium
+     - Only the kept phases (active at this edge 8 and at the one before)
+       restart, at the mean of the kept phases with R[K] for K kept phases,
+       and an added phase stays at 0 at that edge.
+     - ``model::test_balance_count_change_restarts_every_integral_at_the_mean``
+   * - DR-137
+     - "keeps their mean" is exact only to one LSB of q_k, because R[n] is
+       rounded up and the shift rounds down: six kept phases at q = -5120
+       restart at -5121 and every trim moves from -20 to -21.
+     - low
+     - The text says the mean is kept to within one LSB of q_k, so the mean
+       trim moves by less than one trim step while no kept trim is at -L or
+       L.
+     - ``model::test_balance_drop_restarts_at_the_mean_of_kept_phases``
+       (rounding of a negative sum)
