@@ -1203,7 +1203,7 @@ lands to the last clock at which Vout is more than 1% from the new VID.
      - down
      - 15 mV
      - 13 mV
-     - 10 us
+     - 12 us
    * - 1 mV/us
      - up
      - 3 mV

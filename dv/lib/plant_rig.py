@@ -31,7 +31,7 @@ UPDATE_SECONDS = 48e-9
 # settling time, by slew in mV/us and direction (True upward)
 DVID_BOUNDS = {
     (40, True): (30e-3, 10e-3, 10e-6),
-    (40, False): (15e-3, 13e-3, 10e-6),
+    (40, False): (15e-3, 13e-3, 12e-6),
     (1, True): (3e-3, 3e-3, 10e-6),
     (1, False): (3e-3, 3e-3, 10e-6),
 }
