@@ -97,11 +97,6 @@ module evr_bal #(
   localparam integer SLICES = (EVR_INVN_W + SLICE_W - 1) / SLICE_W;
   localparam integer PARTIAL_W = SUM_W + SLICE_W + 1;
 
-  // mean of the integral trims, formed the same way
-  localparam integer ISUM_W = INTEG_W + 3;
-  localparam integer IPARTIAL_W = ISUM_W + SLICE_W + 1;
-  localparam integer IPRODUCT_W = ISUM_W + EVR_INVN_W + 1;
-
   localparam [LIMIT_W-1:0] LIMIT_CAP = TRIM_MAX[LIMIT_W-1:0];
 
   // ceil(65536 / n), 0 with no phase active
@@ -142,23 +137,6 @@ module evr_bal #(
   wire load_error = stage_q[EDGE_ERROR-1];
   wire load_trim = stage_q[EDGE_TRIM-1];
 
-  // count and mask at the last trim edge, 0 and none before the first
-  reg [COUNT_W-1:0] trim_count_q;
-  reg [N-1:0] trim_mask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trim_count_q <= {COUNT_W{1'b0}};
-      trim_mask_q  <= {N{1'b0}};
-    end else if (load_trim) begin
-      trim_count_q <= phase_count_i;
-      trim_mask_q  <= phase_mask_i;
-    end
-  end
-
-  wire count_moved = phase_count_i != trim_count_q;
-  wire [N-1:0] kept = phase_mask_i & trim_mask_q;
-
   // trim limit and rounding of the gain shift
   wire [LIMIT_W-1:0] limit = (cfg_bal_limit_i > LIMIT_CAP) ? LIMIT_CAP : cfg_bal_limit_i;
   wire signed [TRIM_W-1:0] limit_pos = $signed({1'b0, limit});
@@ -175,7 +153,6 @@ module evr_bal #(
 
   wire [GROUPS*GROUP_W-1:0] group_sum;
   wire [N*FILTER_W-1:0] filter_all;
-  wire [N*INTEG_W-1:0] integ_all;
   wire [N*EVR_DUTY_W-1:0] duty_all;
   wire [N-1:0] end_all;
   wire [N-1:0] off_all;
@@ -189,12 +166,6 @@ module evr_bal #(
   reg [EVR_INVN_W-1:0] inverse_s4;
   wire [SLICES*PRODUCT_W-1:0] term_all;
   reg signed [AVERAGE_W-1:0] average_s6;
-  reg signed [ISUM_W-1:0] integ_total_s4;
-  reg [EVR_INVN_W-1:0] kept_inverse_s4;
-  reg [COUNT_W-1:0] kept_count;
-  wire [SLICES*IPRODUCT_W-1:0] integ_term_all;
-  reg signed [ISUM_W-1:0] integ_mean_s6;
-  reg signed [ISUM_W-1:0] integ_total_next;
   reg signed [ERROR_W-1:0] bias;
 
   // average of the active phases, keeping bits [36:16] of the product
@@ -210,35 +181,8 @@ module evr_bal #(
     end
   end
 
-  // bits [16+:ISUM_W] of the product, an arithmetic shift of the sum times R[K]
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [IPRODUCT_W-1:0] integ_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer integ_slice;
-
-  always @(*) begin
-    integ_product = {IPRODUCT_W{1'b0}};
-    for (integ_slice = 0; integ_slice < SLICES; integ_slice = integ_slice + 1) begin
-      integ_product = integ_product + integ_term_all[integ_slice*IPRODUCT_W+:IPRODUCT_W];
-    end
-  end
-
   reg signed [SUM_W-1:0] total_next;
   integer g;
-  integer p;
-
-  // integral trims of the kept phases and their number
-  always @(*) begin
-    integ_total_next = {ISUM_W{1'b0}};
-    kept_count = {COUNT_W{1'b0}};
-    for (p = 0; p < N; p = p + 1) begin
-      if (kept[p]) begin
-        integ_total_next = integ_total_next +
-            {{(ISUM_W - INTEG_W) {integ_all[p*INTEG_W+INTEG_W-1]}}, integ_all[p*INTEG_W+:INTEG_W]};
-        kept_count = kept_count + 1'b1;
-      end
-    end
-  end
 
   always @(*) begin
     total_next = {SUM_W{1'b0}};
@@ -251,22 +195,16 @@ module evr_bal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      total_s4        <= {SUM_W{1'b0}};
-      inverse_s4      <= {EVR_INVN_W{1'b0}};
-      average_s6      <= {AVERAGE_W{1'b0}};
-      integ_total_s4  <= {ISUM_W{1'b0}};
-      kept_inverse_s4 <= {EVR_INVN_W{1'b0}};
-      integ_mean_s6   <= {ISUM_W{1'b0}};
+      total_s4   <= {SUM_W{1'b0}};
+      inverse_s4 <= {EVR_INVN_W{1'b0}};
+      average_s6 <= {AVERAGE_W{1'b0}};
     end else begin
       if (load_sum) begin
-        total_s4        <= total_next;
-        inverse_s4      <= inverse(phase_count_i);
-        integ_total_s4  <= integ_total_next;
-        kept_inverse_s4 <= inverse(kept_count);
+        total_s4   <= total_next;
+        inverse_s4 <= inverse(phase_count_i);
       end
       if (load_average) begin
-        average_s6    <= product[EVR_INVN_FRAC+:AVERAGE_W];
-        integ_mean_s6 <= integ_product[EVR_INVN_FRAC+:ISUM_W];
+        average_s6 <= product[EVR_INVN_FRAC+:AVERAGE_W];
       end
     end
   end
@@ -278,12 +216,6 @@ module evr_bal #(
       localparam integer LSB = k * SLICE_W;
       localparam integer WIDTH = (LSB + SLICE_W > EVR_INVN_W) ? EVR_INVN_W - LSB : SLICE_W;
       reg signed [PARTIAL_W-1:0] partial_s5;
-      reg signed [IPARTIAL_W-1:0] integ_partial_s5;
-      wire signed [IPARTIAL_W-1:0] integ_partial = $signed(
-          {{(IPARTIAL_W - ISUM_W) {integ_total_s4[ISUM_W-1]}}, integ_total_s4}
-      ) * $signed(
-          {{(IPARTIAL_W - WIDTH) {1'b0}}, kept_inverse_s4[LSB+:WIDTH]}
-      );
       wire signed [PARTIAL_W-1:0] partial = $signed(
           {{(PARTIAL_W - SUM_W) {total_s4[SUM_W-1]}}, total_s4}
       ) * $signed(
@@ -292,19 +224,11 @@ module evr_bal #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          partial_s5       <= {PARTIAL_W{1'b0}};
-          integ_partial_s5 <= {IPARTIAL_W{1'b0}};
+          partial_s5 <= {PARTIAL_W{1'b0}};
         end else if (load_partial) begin
-          partial_s5       <= partial;
-          integ_partial_s5 <= integ_partial;
+          partial_s5 <= partial;
         end
       end
-
-      wire signed [IPRODUCT_W-1:0] integ_partial_wide = {
-        {(IPRODUCT_W - IPARTIAL_W) {integ_partial_s5[IPARTIAL_W-1]}}, integ_partial_s5
-      };
-
-      assign integ_term_all[k*IPRODUCT_W+:IPRODUCT_W] = integ_partial_wide <<< LSB;
 
       wire signed [PRODUCT_W-1:0] partial_wide = {
         {(PRODUCT_W - PARTIAL_W) {partial_s5[PARTIAL_W-1]}}, partial_s5
@@ -430,13 +354,6 @@ module evr_bal #(
       wire signed [INTEG_W-1:0] integ_next = (integ_sum > integ_max) ? integ_max[INTEG_W-1:0] :
           (integ_sum < integ_min) ? integ_min[INTEG_W-1:0] : integ_sum[INTEG_W-1:0];
 
-      // kept phases restart at their mean after a count change, inside the present limit
-      wire signed [ERROR_W:0] mean_wide = {
-        {(ERROR_W + 1 - ISUM_W) {integ_mean_s6[ISUM_W-1]}}, integ_mean_s6
-      };
-      wire signed [INTEG_W-1:0] integ_restart = (mean_wide > integ_max) ? integ_max[INTEG_W-1:0] :
-          (mean_wide < integ_min) ? integ_min[INTEG_W-1:0] : mean_wide[INTEG_W-1:0];
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           error_s7 <= {ERROR_W{1'b0}};
@@ -450,16 +367,12 @@ module evr_bal #(
             trim_s8 <= (cfg_balance_i && active) ? trim_next : {TRIM_W{1'b0}};
             if (!integ_on) begin
               integ_s8 <= {INTEG_W{1'b0}};
-            end else if (count_moved) begin
-              integ_s8 <= kept[k] ? integ_restart : {INTEG_W{1'b0}};
             end else if (!integ_hold) begin
               integ_s8 <= integ_next;
             end
           end
         end
       end
-
-      assign integ_all[k*INTEG_W+:INTEG_W] = integ_s8;
 
       // trim in effect, inside the present limit
       wire signed [TRIM_W-1:0] applied = !(cfg_balance_i && active) ? {TRIM_W{1'b0}} :
