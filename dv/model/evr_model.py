@@ -863,8 +863,6 @@ class Balance:
         self.stored = [0] * phases
         self.integral = [0] * phases
         self.sampled = [False] * phases
-        self.count = 0
-        self.mask = 0
 
     def limit(self, cfg):
         return min(cfg.get("BAL", "LIMIT"), BAL_LIMIT_MAX)
@@ -873,8 +871,7 @@ class Balance:
         return bool(cfg.get("PHASE_CFG", "BALANCE"))
 
     def update(self, samples, mask, count, cfg):
-        """Edges 1 to 8 of one update: filters, average, stored trims and
-        integral trims."""
+        """Edges 1 to 7 of one update: filters, average and stored trims."""
         active = [bool(mask >> k & 1) for k in range(self.phases)]
         for k in range(self.phases):
             if not active[k]:
@@ -891,14 +888,6 @@ class Balance:
         integral_gain = cfg.get("BAL", "IGAIN")
         half = 1 << (gain - 1) if gain else 0
         limit = self.limit(cfg)
-        changed = count != self.count
-        kept = [active[k] and bool(self.mask >> k & 1) for k in range(self.phases)]
-        self.count = count
-        self.mask = mask
-        restart = 0
-        if changed:
-            held = sum(self.integral[k] for k in range(self.phases) if kept[k])
-            restart = clamp((held * BAL_RECIPROCAL[sum(kept)]) >> 16, -256 * limit, 256 * limit)
         for k in range(self.phases):
             if not (active[k] and self.enabled(cfg)):
                 self.stored[k] = 0
@@ -909,8 +898,6 @@ class Balance:
             self.stored[k] = clamp(total, -limit, limit)
             if integral_gain == 0:
                 self.integral[k] = 0
-            elif changed:
-                self.integral[k] = restart if kept[k] else 0
             elif not ((total >= limit and error > 0) or (total <= -limit and error < 0)):
                 self.integral[k] = clamp(self.integral[k] + (error >> integral_gain), -256 * limit, 256 * limit)
         return list(self.stored)

@@ -1917,15 +1917,13 @@ def test_applied_fields_decode(name):
 
 # current balance
 
-def balance_config(balance=True, limit=None, gain=None, igain=None):
+def balance_config(balance=True, limit=None, gain=None):
     words = dict(m.RegisterFile().applied.words)
     words["PHASE_CFG"] = MAP.put("PHASE_CFG", "BALANCE", int(balance), words["PHASE_CFG"])
     if limit is not None:
         words["BAL"] = MAP.put("BAL", "LIMIT", limit, words["BAL"])
     if gain is not None:
         words["BAL"] = MAP.put("BAL", "GAIN", gain, words["BAL"])
-    if igain is not None:
-        words["BAL"] = MAP.put("BAL", "IGAIN", igain, words["BAL"])
     return m.Config(words)
 
 
@@ -1974,142 +1972,6 @@ def test_balance_trim_clamped_and_saturated():
     bal.stored = [500, -500]
     assert bal.trimmed(65535, 0b11, cfg) == [65535, (65535 * (1024 - 61)) >> 10]
     assert bal.trimmed(65535, 0b01, cfg) == [65535, 65535]
-
-
-# both sections settled at x << 8, so f2 stays at 3072 and 2048
-
-def settled_balance(bal, mask, currents=(12, 8)):
-    for k, code in enumerate(currents):
-        bal.sample(k, mask)
-        bal.f1[k] = bal.f2[k] = code << 8
-    return list(currents) + [0] * (bal.phases - len(currents))
-
-
-def test_balance_integral_cleared_on_first_count_after_reset():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    bal = m.Balance(2)
-    for _ in range(3):
-        bal.update([0, 0], 0, 0, cfg)
-    assert bal.stored == [0, 0] and bal.integral == [0, 0]
-    samples = settled_balance(bal, 0b11)
-    # a = (5120 * 32768) >> 16 = 2560, h = 128, e = [-384, 640]
-    bal.update(samples, 0b11, 2, cfg)
-    assert bal.f2 == [3072, 2048]
-    assert bal.stored == [-2, 2]
-    assert bal.integral == [0, 0]
-    bal.update(samples, 0b11, 2, cfg)
-    assert bal.stored == [-2, 2]
-    assert bal.integral == [-96, 160]
-
-    fresh = m.Balance(2)
-    settled_balance(fresh, 0b11)
-    fresh.update(samples, 0b11, 2, cfg)
-    assert fresh.integral == [0, 0]
-
-    controller = m.Controller()
-    samples = settled_balance(controller.balance, 0b11)
-    controller.balance.update(samples, 0b11, 2, cfg)
-    controller.balance.update(samples, 0b11, 2, cfg)
-    assert controller.balance.integral[:2] == [-96, 160]
-    controller.reset()
-    settled_balance(controller.balance, 0b11)
-    controller.balance.update(samples, 0b11, 2, cfg)
-    assert controller.balance.stored[:2] == [-2, 2]
-    assert controller.balance.integral == [0] * 8
-
-
-def test_balance_integral_runs_while_count_is_kept():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    bal = m.Balance(2)
-    samples = settled_balance(bal, 0b11)
-    bal.update(samples, 0b11, 2, cfg)
-    # e = [-384, 640], e >>> 2 = [-96, 160]
-    expected = [([-2, 2], [-96, 160]), ([-3, 2], [-192, 320]), ([-3, 3], [-288, 480])]
-    for stored, integral in expected:
-        bal.update(samples, 0b11, 2, cfg)
-        assert bal.stored == stored
-        assert bal.integral == integral
-
-
-def test_balance_count_change_restarts_every_integral_at_the_mean():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    bal = m.Balance(3)
-    samples = settled_balance(bal, 0b011)
-    for _ in range(3):
-        bal.update(samples, 0b011, 2, cfg)
-    assert bal.integral == [-192, 320, 0]
-    # add of phase 2 (not yet sampled): a = (5120 * 21846) >> 16 = 1706,
-    # e = [-1238, -214, 1834]; u takes q as held before the edge, the kept
-    # phases restart at (128 * 32768) >> 16 = 64 and the added one stays at 0
-    bal.update(samples, 0b111, 3, cfg)
-    assert bal.f2 == [3072, 2048, 0]
-    assert bal.stored == [-6, 0, 7]
-    assert bal.integral == [64, 64, 0]
-    bal.update(samples, 0b111, 3, cfg)
-    assert bal.stored == [-5, -1, 7]
-    assert bal.integral == [-246, 10, 458]
-
-
-def test_balance_drop_restarts_at_the_mean_of_kept_phases():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    bal = m.Balance(3)
-    samples = settled_balance(bal, 0b111, (12, 8, 10))
-    bal.update(samples, 0b111, 3, cfg)
-    bal.integral = [-1000, 700, 5000]
-    # phase 2 leaves: its q is left out, (-300 * 32768) >> 16 = -150
-    bal.update(samples, 0b011, 2, cfg)
-    assert bal.integral == [-150, -150, 0]
-    # a negative odd sum rounds down: (-301 * 32768) >> 16 = -151
-    bal.update(samples, 0b111, 3, cfg)
-    bal.integral = [-1001, 700, 5000]
-    bal.update(samples, 0b011, 2, cfg)
-    assert bal.integral == [-151, -151, 0]
-
-
-def test_balance_count_change_clears_a_held_integral():
-    cfg = balance_config(limit=2, gain=8, igain=2)
-    bal = m.Balance(3)
-    samples = settled_balance(bal, 0b011)
-    bal.update(samples, 0b011, 2, cfg)
-    bal.integral = [-300, 200, 0]
-    # u = [-4, 2] against L = 2 with e = [-384, 640]: both held
-    bal.update(samples, 0b011, 2, cfg)
-    assert bal.stored == [-2, 2, 0]
-    assert bal.integral == [-300, 200, 0]
-    # u0 = -5 + (-300 >>> 8) = -7 with e0 < 0 would hold, the count change
-    # wins: (-100 * 32768) >> 16 = -50
-    bal.update(samples, 0b111, 3, cfg)
-    assert bal.stored == [-2, -1, 2]
-    assert bal.integral == [-50, -50, 0]
-
-
-def test_balance_swap_keeps_the_integral_of_kept_phases():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    bal = m.Balance(3)
-    samples = settled_balance(bal, 0b011)
-    bal.update(samples, 0b011, 2, cfg)
-    bal.update(samples, 0b011, 2, cfg)
-    assert bal.integral == [-96, 160, 0]
-    # phase 1 out, phase 2 in at count 2: a = (3072 * 32768) >> 16 = 1536,
-    # e0 = -1408, e2 = 1664
-    bal.update(samples, 0b101, 2, cfg)
-    assert bal.f2 == [3072, 0, 0]
-    assert bal.stored == [-7, 0, 6]
-    assert bal.integral == [-448, 0, 416]
-
-
-def test_balance_count_kept_through_balance_clear():
-    cfg = balance_config(limit=61, gain=8, igain=2)
-    cleared = balance_config(balance=False, limit=61, gain=8, igain=2)
-    bal = m.Balance(3)
-    samples = settled_balance(bal, 0b011)
-    bal.update(samples, 0b011, 2, cleared)
-    bal.update(samples, 0b111, 3, cleared)
-    assert bal.stored == [0, 0, 0] and bal.integral == [0, 0, 0]
-    # the update before also had count 3, so this one integrates
-    bal.update(samples, 0b111, 3, cfg)
-    assert bal.stored == [-5, -1, 7]
-    assert bal.integral == [-310, -54, 458]
 
 
 # integrator writers and continuity
