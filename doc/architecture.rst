@@ -666,10 +666,7 @@ The integral trim accumulates the filtered difference between the phase
 current and the mean, shifted by ``BAL.IGAIN`` (0 turns it off). It is held
 while the sum of the two terms is at the trim limit in the direction of the
 difference and is cleared for an inactive phase, so it removes what the
-proportional trim leaves without winding up. At a change of the phase count
-the kept phases move to other slots, so every integral trim restarts at the
-mean of those of the active phases. The mean is formed beside the current
-average, with the same sliced multiply by R[count], at edges 4 to 6.
+proportional trim leaves without winding up.
 
 Telemetry
 =========

@@ -76,7 +76,10 @@ first wording had been written in a copy outside the project and run on the
 plant in part, with no figure kept. Rows DR-136 and DR-137 come from a
 re-check of the revised text, made from the same documents while a draft of
 its RTL was written. The fixes of DR-136 and DR-137 are the re-check's own
-wording and were not reviewed again. A row whose fix reads
+wording and were not reviewed again. Row DR-138 comes from the top-level
+benches run on the RTL of the revised rule, after which the restart was
+withdrawn, so the fixes of DR-131 to DR-137 other than that of DR-135 are
+not in the specification. A row whose fix reads
 "none yet" or begins with "Open" is open.
 Each row below is a failing case against the plan as it then stood, the fix
 that the architecture now carries, and the test or run that covers it. "Not
@@ -1861,3 +1864,16 @@ yet. Those rows are also in the known-issues list of the README.
        L.
      - ``model::test_balance_drop_restarts_at_the_mean_of_kept_phases``
        (rounding of a negative sum)
+   * - DR-138
+     - With the restart built, the 480 us ramp of ``phases_min`` took phase 0
+       to 48.6 A against the 45 A cycle-by-cycle level. Phase 0 keeps offset
+       0 at every count, so the integral trim that held the bias of its slot
+       was restarted at the mean at every add and could not rebuild within
+       the 20 us dwell. Over 24 starts of the 1.2 ms falling ramp the restart
+       lowered the worst 2 to 1 drop only from 5.67 mV to 5.42 mV.
+     - high
+     - Open. The restart is withdrawn and the integral trims carry over a
+       count change as before. The slot bias that they hold is the cause
+       that the error correction of the specification ("Error correction")
+       is meant to remove.
+     - ``phases_min::test_phase_switch_ramp`` (passes without the restart)

@@ -5597,29 +5597,6 @@ the limit. It is 0 while IGAIN is 0, while the phase is inactive and while
 ``PHASE_CFG.BALANCE`` is clear, so the integral state of a phase is cleared
 when it is dropped and starts from 0 when it is added. Reset clears it.
 
-At edge 8 of an update whose ``phmgr_count`` differs from the one at edge 8 of
-the update before, the integral trims restart. A kept phase is one that is
-active at this edge and was active at edge 8 of the update before. The q_k of
-every kept phase that the rules above do not hold at 0 is set to the mean of
-the kept phases' integral trims, and an added phase keeps q_k at 0 at that
-edge:
-
-.. code-block:: text
-
-   qm = clamp(((sum of q_k over the kept phases) * R[K]) >>> 16, -256 L, 256 L)
-
-Each q_k in the sum is the one held before that edge, and K is the number of
-kept phases. The restart takes precedence over the hold, and u_k and s_k of
-that edge still use q_k as held before it. A change of the count builds the
-set anew and gives the kept phases other offsets, and their integral trims,
-which held the slot bias of the old offsets (see below), would drive the
-currents apart at the new count. The restart clears their differences and
-keeps their mean to within one LSB of q_k, so while no trim of a kept phase is
-at -L or L the mean trim of the kept phases moves by less than one trim step.
-A new set that keeps the count and a swap in place restart nothing. Before the
-first edge 8 after reset, the count and the active phases at edge 8 are taken
-as 0 and none.
-
 Each section averages over about 16 updates, so the pair spans about one
 switching period at the default period and passes about 7% of the 800 kHz
 ripple.
@@ -5668,9 +5645,7 @@ trim has to hold this difference, which changes with the load and with the
 error code on which the output settles.
 After an add the added phase starts near 0 A and every trim runs to its limit
 while it catches up, so the difference shows until the trims leave the limit,
-and the integral trim then removes what the proportional trim leaves. After
-every add and drop the integral trims start again from their mean and build up
-the slot bias of the new count.
+and the integral trim then removes what the proportional trim leaves.
 
 Cycle-by-cycle limits and diode emulation
 -----------------------------------------
