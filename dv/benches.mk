@@ -177,8 +177,8 @@ phases_TOP := evr_top
 phases_FILES := rtl/evr_default.f
 phases_TEST := dv/top/test_phases.py
 phases_SEED := 41
-phases_TIMEOUT := 1500
-phases_PARTS := test_phase_switch_ramp
+phases_TIMEOUT := 3600
+phases_PARTS := test_phase_switch_ramp test_phase_switch_slow_ramp
 
 BENCHES += phases_min
 phases_min_TOP := evr_top
@@ -186,7 +186,7 @@ phases_min_FILES := rtl/evr_minimal.f
 phases_min_TEST := dv/top/test_phases.py
 phases_min_PARAMS := EVR_HAS_RPR=0 EVR_HAS_TRE=0
 phases_min_SEED := 42
-phases_min_TIMEOUT := 1500
+phases_min_TIMEOUT := 3600
 phases_min_PARTS := $(phases_PARTS)
 
 # a rotation waits one PWM counter cycle after a present or swap

@@ -38,6 +38,12 @@ ROTATE_UPDATES = 200
 BEFORE_MOVE = 5e-6
 AFTER_MOVE = 15e-6
 
+# the slow ramp runs with the reset dwell and balance gains; of 26 ramp
+# starts one update apart, this one gave the largest 2 to 1 drop
+SLOW_RAMP_TIME = 1.2e-3
+SLOW_RAMP_DELAY = 176e-6
+RAMP_START_OFFSET = 384
+
 # a lower top (EVR_RAMP_HIGH in amps) keeps the slope and runs only the low
 # counts, as a quicker look at their moves; the target run uses 300 A
 RAMP_TOP = float(os.environ.get("EVR_RAMP_HIGH", RAMP_HIGH))
@@ -161,6 +167,92 @@ async def test_phase_switch_ramp(dut):
     assert not findings, "\n".join(findings[:10])
     # every bank switch of a fault-free run keeps the main command inside the shadow's bounds
     assert violations == 0 and rejections == 0, f"{violations} violations, {rejections} rejections; {report}"
+
+
+@cocotb.test()
+async def test_phase_switch_slow_ramp(dut):
+    """5 to 300 A over 1.2 ms and back with the reset dwell and balance gains:
+    every add and drop moves the output by no more than 8 mV."""
+    plant = BuckPlant(vout=0.0, load=RAMP_LOW)
+    rig = Rig(dut, plant, keep_vout=True)
+    peaks = [0.0] * plant.phases
+
+    def watch(board):
+        for phase, current in enumerate(plant.current):
+            if current > peaks[phase]:
+                peaks[phase] = current
+    rig.board.observers.append(watch)
+    await rig.bring_up()
+    await rig.commit([
+        (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
+        (MAP.addr("PHASE_CFG"), phase_cfg()),
+    ])
+    assert await rig.soft_start(), f"pgood_o never rose; {await rig.status_report()}"
+    pg = rig.clock
+    status = await rig.read(MAP.addr("STATUS"))
+
+    # the ramp start depends on power good, so the load is scripted only now
+    ramp_clock = pg + clocks_for(SLOW_RAMP_DELAY) + RAMP_START_OFFSET
+    start = ramp_clock * 3e-9
+    top_end = start + SLOW_RAMP_TIME + 20e-6
+    end = top_end + SLOW_RAMP_TIME
+    plant.load_wave = Waveform([
+        (0.0, RAMP_LOW), (start, RAMP_LOW), (start + SLOW_RAMP_TIME, RAMP_HIGH),
+        (top_end, RAMP_HIGH), (end, RAMP_LOW),
+    ])
+    await rig.run(end + 60e-6 - rig.clock * 3e-9)
+    end_status = await rig.read(MAP.addr("STATUS"))
+    report = await rig.status_report()
+
+    changes = count_changes(rig.recorder, pg, PERIOD_RESET)
+    ramp_changes = [change for change in changes if change[0] >= ramp_clock]
+    moves = move_figures(rig, ramp_changes)
+    adds = [move for move in moves if move["to"] > move["from"]]
+    drops = [move for move in moves if move["to"] < move["from"]]
+    rising = [move for move in moves if move["clock"] < clocks_for(top_end)]
+    falling = [move for move in moves if move["clock"] >= clocks_for(top_end)]
+    worst = max(moves, key=lambda move: move["move_mv"]) if moves else None
+    worst_rising = max(rising, key=lambda move: move["move_mv"]) if rising else None
+    worst_falling = max(falling, key=lambda move: move["move_mv"]) if falling else None
+    over = [(move["from"], move["to"], move["load_a"], move["move_mv"])
+            for move in moves if move["move_mv"] > MOVE_LIMIT * 1e3]
+    findings = rig.check_pulses(pg) + second_pulses(rig.board.monitor, pg)
+    figures = {
+        "make_target": MAKE_TARGET,
+        "limit_mv": MOVE_LIMIT * 1e3,
+        "ramp_time_us": SLOW_RAMP_TIME * 1e6,
+        "ramp_start_clock": ramp_clock,
+        "ramp_start_offset": RAMP_START_OFFSET,
+        "pg_clock": pg,
+        "moves": len(moves),
+        "adds": len(adds),
+        "drops": len(drops),
+        "worst": worst,
+        "worst_rising": worst_rising,
+        "worst_falling": worst_falling,
+        "every_move": moves,
+        "count_at_regulate": MAP.get("STATUS", "COUNT", status),
+        "count_at_end": MAP.get("STATUS", "COUNT", end_status),
+        "rule_findings": len(findings),
+        "peak_phase_a": [round(value, 2) for value in peaks],
+        "cbc_a": CBC_AMPS,
+        "target_met": bool(moves) and not over,
+    }
+    write_result(BENCH, "phase_switch_slow", figures)
+    dut._log.info(f"slow phase switch: {len(moves)} moves ({len(adds)} adds, {len(drops)} drops), worst {worst}")
+    dut._log.info(f"every move: {moves}")
+
+    assert not rig.recorder.fault_low, f"fault_n_o low from clock {rig.recorder.fault_low[0]}; {report}"
+    # the reset dwell has shed only part of the soft-start set when the ramp
+    # starts, so the rising ramp adds from its lowest count and the falling
+    # ramp drops through every count
+    falling_drops = {(move["from"], move["to"]) for move in falling if move["to"] < move["from"]}
+    every_drop = {(count + 1, count) for count in range(1, plant.phases)}
+    assert any(move["to"] == plant.phases for move in rising) and falling_drops >= every_drop, \
+        f"not every count passed: {changes}; {report}"
+    assert MAP.get("STATUS", "COUNT", end_status) == 1, f"count at 5 A: {report}"
+    assert not over, f"moves above {MOVE_LIMIT * 1e3} mV (from, to, load A, mV): {over}"
+    assert not findings, "\n".join(findings[:10])
 
 
 @cocotb.test()
