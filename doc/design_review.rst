@@ -1817,10 +1817,9 @@ yet. Those rows are also in the known-issues list of the README.
        trim restarts. Rotation followed by a removal of an idle phase from
        ``PHASE_CFG.INSTALLED`` gives the same.
      - medium
-     - Open. The text states that a new set that keeps the count restarts
-       nothing. A restart on a present would need a present strobe from the
-       phase manager.
-     - no test yet
+     - None, because the restart is withdrawn (DR-138). A restart on a
+       present would have needed a present strobe from the phase manager.
+     - not applicable
    * - DR-133
      - The changed text said "count" without a signal. ``phmgr_bank`` also
        holds a count and changes at the announce, one update before any

@@ -68,13 +68,13 @@ says otherwise.
 | Load step with the transient engine on, from eight phases | 45 mV, 7.5 mV after 30 us | 32.3 mV, 5.0 mV | `make test BENCH=transient` |
 | Load step with the transient engine on, from one phase | 45 mV, 7.5 mV after 30 us | 29.7 mV, 5.6 mV | `make test BENCH=transient` |
 | Step from 150 A to the rated 300 A with the transient engine on | no fault | no fault | `make test BENCH=transient` |
-| Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 4.29 mV at the 1 to 2 add at 28.2 A (minimal build 4.66 mV at the 7 to 6 drop at 168.8 A) and highest phase current 44.3 A (minimal build 44.0 A) in the bench, whose ramps take 480 us each with a dwell of 20 us; over 26 runs per build of 1.2 ms ramps with the reset `PH_TIMING` and `BAL`, the ramp starts one update apart over the 416-clock counter period, outside the project's benches: worst 9.18 mV at the 2 to 1 drop at 20.2 A of the falling ramp in one run (missed, see known issues), 6.0 mV in the other runs and 7.29 mV in the minimal build, and highest phase current 47.2 A on the rising and 46.5 A on the falling ramp (minimal build 45.9 A and 48.3 A). Each phase current is the highest of the stated runs and not a bound, so the 45 A cycle-by-cycle limit acts on both ramps | `make test BENCH=phases` (`phases_min`); the 1.2 ms ramps outside the project's benches |
+| Phase add or drop during a 5 to 300 A ramp | 8 mV each | worst 4.29 mV at the 1 to 2 add at 28.2 A (minimal build 4.66 mV at the 7 to 6 drop at 168.8 A) and highest phase current 44.3 A (minimal build 44.0 A) in the bench, whose ramps take 480 us each with a dwell of 20 us. The 1.2 ms ramps with the reset `PH_TIMING` and `BAL`, from the ramp start of `test_phase_switch_slow_ramp`: worst 5.67 mV at the 2 to 1 drop at 20.0 A (minimal build 5.20 mV at the 3 to 2 drop at 50.3 A), highest phase current 47.2 A (minimal build 46.2 A). Over 26 starts of those ramps one update apart over the 416-clock counter period, run outside the project's benches on the RTL as delivered: worst 5.67 mV, at the 2 to 1 drop of the falling ramp (default build only). An earlier sweep of the same starts on the design at `f516791`, whose RTL is the same, gave 9.18 mV at the 2 to 1 drop at 20.2 A in one run, which the rerun did not reproduce (see known issues), 6.0 mV in the others and 7.29 mV in the minimal build, and highest phase currents of 47.2 A on the rising and 46.5 A on the falling ramp (minimal build 45.9 A and 48.3 A). Each phase current is the highest of the stated runs and not a bound, so the 45 A cycle-by-cycle limit acts on both ramps | `make test BENCH=phases` (`phases_min`); the sweeps outside the project's benches |
 | Rotation over a long run at 40 A, two phases active | every installed phase takes a share, no double or short pulse | 46 to 62 pulses per phase, no count change, 0 pulse-rule findings | `make test BENCH=phases` |
 | ADC-to-PWM latency, every update of a run | 10 clocks | 9 clocks on 1687 of 1687 updates (minimal build 8) | `make test BENCH=targets` (`targets_min`) |
 | Soft start 0 to 0.75 V at 5 mV/us | no overshoot past the OV limit (0.9 V) | peak 0.7501 V, power good 4.96 us after the target | `make test BENCH=targets` |
 | Minimum on and off times, one pulse per period, fixed phases | no finding | 0 findings in 660 pulses | `make test BENCH=targets` |
 | Integrator inside its clamp through overload and a large DVID step | always | 0 updates outside in 9962 | `make test BENCH=targets` |
-| End of a DVID ramp at 100 A, 40 mV/us, with the shadow on | overshoot 30 mV, counter-swing 10 mV, settled in 10 us (upward); 15 mV, 13 mV, 12 us (downward) | worst over the commit instants of the sweep: upward 28.8 mV, 8.4 mV, 3.7 us; downward 10.9 mV, 11.5 mV, 11.3 us. The sweep has a commit at every update of eight successive 416-clock counter periods from 40 us after a soft start at 100 A, as in the bench (every clock of the first period on the downward ramp), and at every update of one period 90 us, 400 us and 1 ms after a step from 0 to 100 A at 1 A/ns. It ran on the design at `f516791`, whose RTL differs from the RTL as delivered only in the restart of the integral balance trims at a change of the phase count, which eight fixed phases never make | `make test BENCH=dvid` at one instant; the sweep in runs of a copy of the bench with the commit delayed, outside the project's benches |
+| End of a DVID ramp at 100 A, 40 mV/us, with the shadow on | overshoot 30 mV, counter-swing 10 mV, settled in 10 us (upward); 15 mV, 13 mV, 12 us (downward) | worst over the commit instants of the sweep: upward 28.8 mV, 8.4 mV, 3.7 us; downward 10.9 mV, 11.5 mV, 11.3 us. The sweep has a commit at every update of eight successive 416-clock counter periods from 40 us after a soft start at 100 A, as in the bench (every clock of the first period on the downward ramp), and at every update of one period 90 us, 400 us and 1 ms after a step from 0 to 100 A at 1 A/ns. It ran on the design at `f516791`, whose RTL is the same as delivered. A rerun of the 78 downward commits after the step, on the RTL as delivered with the step 76 us after power good, gave at most 9.1 mV, 11.5 mV and 11.2 us, 17 of them above 10 us | `make test BENCH=dvid` at one instant; the sweep in runs of a copy of the bench with the commit delayed, outside the project's benches |
 | End of a DVID ramp at 100 A, 1 mV/us | 3 mV, 3 mV, 10 us | worst over a commit at every update of one counter period after the soft start and 90 us after the step: upward 2.5 mV, 0.5 mV, 0 us; downward 2.3 mV, 0.4 mV, 0 us, on the design at `f516791` as in the row above | `make test BENCH=dvid` at one instant; the sweep outside the project's benches |
 | DVID ramp from 0.75 V to 0.65 V crossing a shed level during a 100 to 10 A load release (required corner case) | settles on one phase within 6.5 mV of 0.65 V, commands equal to the model | one all-off override, the count ends at 1, the output ends 1.1 mV from 0.65 V, 2669 updates equal to the model | `make test BENCH=transient_loop` |
 | Fixed-point PID against a float64 lfilter of the same difference equation, out of saturation, the guard's cut step on marked updates included | 2 LSB | worst 1.000 LSB (feed-forward off) and 1.256 LSB (on) through DVID ramps, overrides and hand-backs, 2,208 and 2,168 updates of which 1,400 and 1,448 marked, with the marks from the model; 1.000 and 1.256 LSB with the reference held | `make test BENCH=pid` |
@@ -190,8 +190,8 @@ The test command is `make ci`, which runs `make lint test elab coverage formal
 mutants`. `.ci/run` installs what the flow needs (Debian packages and a Python
 virtual environment under `build/venv` from `dv/requirements.txt`) and calls
 `make ci`. A run of `.ci/run` on a fresh clone with an empty HOME, at commit
-`beba14d` (the RTL, tests and scripts as delivered), passed in 18 min on 8
-cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1103 passed
+`551dbaa` (the RTL, tests and scripts as delivered), passed in 36 min on 8
+cores with no other job running. Lint and elab were clean on both builds, `make test` gave 1105 passed
 and 4 failed, all listed, the four proofs passed, the mutant report passed (28
 killed, 2 proved equivalent, 2 waived) and coverage reached 98.9% of lines and
 99.2% of branches with every cover-point bin hit.
@@ -241,11 +241,11 @@ Each line is a feature not yet built, a missed target or check, a failing
 test, or a weakness found, with its reason. The block is not released while
 this list holds missed targets and open review rows.
 
-- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1103 passed and 4 failed). Outside `make test`, the eight 240 A parts of `step_sweep` and of `step_sweep_min` fail and are listed too.
+- Failing tests, each listed in `dv/known_failures.txt` with its reason: `banks::test_step_eight_phases`, `banks_min::test_step_eight_phases`, `sharing::test_shares_after_load_step` and `sharing::test_ramp_phase_peaks` (`make test` in the fresh-clone run of `.ci/run`: 1105 passed and 4 failed). Outside `make test`, the eight 240 A parts of `step_sweep` and of `step_sweep_min` fail and are listed too.
 - Load step of 240 A on eight fixed phases with the reset configuration: over 52 step instants, one at each clock of the PWM slot, from an output settled within 1 mV, the peak is 54.5 to 60.4 mV (minimal build 54.6 to 60.2 mV) against 45 mV (`make test BENCH=step_sweep`, `step_sweep_min`, whose 240 A parts are listed in `dv/known_failures.txt`). The `banks` bench gives 53.6 mV at its own instant, from an output that has not yet settled (about 3 mV above the setpoint 40 us after power good). The 52 instants take each clock of the slot once, in one slot each, so 60.4 mV is the worst of these instants and not a bound over the 416 instants of the counter cycle; a run outside the project's benches saw up to 61.1 mV (minimal build 60.7 mV). The loop model finds no eight-phase bank inside the phase and gain margins that brings the step under 45 mV without phase currents past the OCP levels. The 0 to 150 A target from eight phases is met at every instant.
 - The one-phase bank (bank 0) holds a KD of 1.2 times the eight-phase KD because the derivative state it builds before a step from one phase is carried through the all-on override to eight phases. A step with the transient engine on from one phase gives 29.7 mV and 5.6 mV after 30 us (`make test BENCH=transient`), within its bounds but closer to them than with the earlier bank.
 - Current sharing on the mismatched board of the plant (DR-52): 500 us after power good at 60 A a phase is up to 3.4 A from the mean, and on the 5 to 300 A ramp a phase peaks at 45.2 A against the 45 A cycle-by-cycle level (`make test BENCH=sharing`). On the reset period of 26 frames an error sample taken within about four clocks of a phase's rising edge sees the valley of the output ripple, and the command formed from it reaches the PWM registers inside that phase's pulse and sets its trailing edge. At eight phases this favours slots 0, 3, 4 and 7, whose trims sit at -24 to -54 on average (slot 4 at the -61 limit part of the time) against the -4 to +4 that the board's mismatch needs. Holding the duty word from the rising edge made it worse; offsets rounded to the frame plus 8 clocks passed the ramp but not the load step and depart from the 360/N interleave. On the matched plant a phase passes the 45 A cycle-by-cycle level on both 1.2 ms phase-switch ramps, rising and falling, in both builds, so the limit acts in normal operation there (figures under the phase add or drop row of the measured results, DR-111). A study on the loop model with the error quantizer chose a correction, a subtractive dither on the DAC code and a ripple canceller, which leaves a slot spread of at most 69 duty LSB on the loop model against 494 without it (`make test BENCH=model`, `dv/model/slot_spread.py`). It is specified under "Error correction" and reviewed (DR-96 to DR-99, no test yet), but not built, so the sharing tests still fail.
-- Phase drop on a slow falling ramp: in one of 26 runs of a 1.2 ms falling 300 to 5 A ramp (default build, reset `PH_TIMING` and `BAL`, runs outside the project's benches), the 2 to 1 drop at 20.2 A took the output 9.18 mV below its level before the drop, 4.4 us after it, against the required 8 mV. Over the 5 us before the drop the dropped phase carried 18.9 A on average and the phase that stays 2.4 A, so the remaining phase had to take up about 18 A alone. That split is likely the slot bias of the current-sharing entry above; it was not traced further. The other 25 runs gave at most 6.0 mV, the minimal build at most 7.29 mV, and `make test BENCH=phases` 4.29 mV.
+- Phase drop on a slow falling ramp: an earlier sweep of 26 ramp starts on the design at `f516791` (1.2 ms falling 300 to 5 A ramp, default build, reset `PH_TIMING` and `BAL`, runs outside the project's benches) gave one run in which the 2 to 1 drop at 20.2 A took the output 9.18 mV below its level before the drop, against the required 8 mV, with the dropped phase at 18.9 A and the kept one at 2.4 A before it. A rerun of the same 26 starts on the same RTL gave at most 5.67 mV (the start that `phases::test_phase_switch_slow_ramp` runs) and splits of at most 8.0 A to 13.1 A before the drop, so that run was not reproduced and its cause was not found. The trace of the rerun shows the mechanism of the split: the integral balance trims carried from three phases (phase 0 at the -61 limit with an integral of -42.8 trim steps, phase 1 at +19.5) were still unwinding at the 2 to 1 drop about 120 us later, because they held the slot bias of the offsets at three phases. A restart of the integral trims at their mean at every count change was specified, reviewed (DR-131 to DR-137) and built, but it lowered the worst drop over 24 starts only to 5.42 mV and took phase 0 of `phases_min` to 48.6 A against the 45 A cycle-by-cycle level, so it was withdrawn (DR-138, open). The slot bias itself is what the unbuilt error correction is meant to remove.
 - The error correction of the specification is not built. The RTL has none of its registers or nets, `PHASE_CFG` bits 12 and 13 are reserved and read as 0, and its changes to the compensator, shadow, rollback, state check, register map and testbench nets are held back from those sections of the specification until its RTL is written.
 - Windup guard, review rows DR-65 to DR-84: the rules of DR-65 to DR-77 and DR-79 to DR-82 are fixed in the specification, the RTL of both builds and the model, with the tests named in the design review (separate ramp and hand-back guards, ramp flags only while the reference moves, a ramp guard that ends 128 updates after the ramp without its sign, a seen ramp guard kept across one code of dither, the carry of the cut step, the float bound on marked updates with marks from the model, and the guard word restored by the rollback majority and copied into the channels at every edge 8 outside lock). The float check gives at most 1.000 LSB (feed-forward off) and 1.256 LSB (on) on marked updates. The float bound reads "the same difference equation" as the compensator's equation with the guard's cut step, an lfilter with Ki or Ki/8 per run of equal marks; that reading is the project's and has not been confirmed by the customer (DR-77). Open (DR-78): every update of a DVID ramp is cut, so on a long fast ramp (0.40 V to 1.20 V at 40 mV/us, a plant run outside the project's benches) the lag grows to about 59 codes, above the apply level of the transient engine during a fast upward ramp, and settling to 1% takes about 35 us; marking only after the landing instead gave 30.84 mV of overshoot on the 40 mV/us upward ramp of `make test BENCH=dvid` against 30 mV. An upset of a channel's guard word is restored at the next edge 8, but the integrator offset that one wrong mark leaves stays inside the bounds and outside the fine band for about 11 updates with no re-anchor and no report (model at bank 2 under a hand-back guard, DR-81). Open (DR-83): a ramp guard that has seen its sign has no timeout, so a dither of -1 and 0 after a ramp holds it and marks every -1. Open (DR-84): outside lock the channels copy the main's guard word at edge 8 even on a violation, so one upset of the main's error capture after a ramp can clear the ramp guard in all three words. The guard raises the counter-swing of the 40 mV/us downward DVID ramp, whose worst over commit instants is in the measured results. A load release during a downward ramp in the minimal build left the guard set (DR-75, fixed by ending the guard on an unmatched error past 32 codes).
 - Current ADC, cases the match cannot tell apart (stated under "Current-tag match" of the specification): with one active phase a rise of the converter latency by 2m clocks is counted as m lost conversions, so a rise of 2 x `ADC_CFG.TAG_LIMIT` clocks or more raises cause TAG; m lost conversions in a row, m a multiple of the number of active phases, are taken as one late conversion, and the match stays m starts behind; a lost conversion followed by a sample tagged with the lost phase gives one warning, and that phase holds the wrongly tagged code until its next sample. With one phase a single loss is warned one sample later than before. Review row DR-61 is open: one lost conversion together with a latency step at one active phase moves the learnt latency with no warning, and later adds by current can raise cause TAG.
@@ -269,4 +269,5 @@ this list holds missed targets and open review rows.
 - The review of the changed rules (DR-44 to DR-64) was made while the first RTL of the same rules was being written, not before it, and that of the first windup guard (DR-65 to DR-74) after its RTL. The changed guard rules (DR-76 to DR-84) were reviewed from the specification before their RTL, but the rule that a held update leaves the carry of the cut step at 0 was added after that review, to settle a case between the model and the RTL, and was not reviewed. The review of the shadow's copy check, majority error and stale pair (DR-86 to DR-92) was made from the specification before the RTL was committed, but a first draft of that RTL had already been written. The restructure of the integral step of `evr_pid` (both increments summed, the mark picking one) was written at the top with no separate review, as a change of structure only, and ran against the pid bench, synthesis and the fresh-clone run. The rule that a kill, a phase fault or a removal gives the stopped pulse fine code 0 even where the duty count would end it at that edge was written with its RTL and reviewed after it (DR-112 to DR-116), and so was the registered `fault_n_o`. The estimate of a period end in the next counter cycle was reviewed before its RTL (DR-100 to DR-104), and so was the rule that a stop latching at a rise edge keeps the channel low (DR-117 to DR-121). That `pwm_en_o` does not rise at any edge at which a stop arrives, also at a period start without a pulse, was written into the specification after its RTL, when a review of the RTL found that it already held the enable low there (DR-122). The text that followed was reviewed twice from the requirements (DR-123 to DR-127) while the model and the unit test were being changed to it.
 - Review rows with no covering test yet: DR-102 (a shrink of P committed during a pulse, covered only by the unit benches' comparison with the model), DR-105 (the rollback counter at a lock exit with a joined repair), DR-107 to DR-111 (the `OT.WARN` clock, the `ADC_CAUSE` clear, UVLO with OFF above ON, the discharge in hiccup, the falling-ramp phase current) DR-116 (a kill during all-on), DR-123 and DR-127 (the OVP discharge low side of a faulted or uninstalled phase, and the one clock of tri-state at the discharge start), and the parts of DR-129 that name the kill's extra enable clock, a change of `OCP_NEG`, a repeat sample and a phase outside the active mask in the negative-limit timing of the discharge.
 - `sharing_moves` (shares at every phase count of the ramp, about an hour) has not finished a run.
+- CI time: the fresh-clone run of `.ci/run` at `551dbaa` took 36 min on 8 cores against the aim of half an hour. The two 1.2 ms ramp parts of `phases` and `phases_min` (about 2.8 ms of simulated time each, in `make test` and again in `make coverage`) are the longest simulations; the run before they were added took 18 min.
 - Scripts in `dv/scripts/` and `tools/` hold 1,907 lines (2,059 with `tools/README.rst`, by `wc -l`), against an aim of about half the 2,296 before the last cut.
