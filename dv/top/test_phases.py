@@ -61,6 +61,19 @@ def counts_passed(top):
     return count
 
 
+def watch_peaks(rig):
+    """Highest current of each phase, kept up to date every clock."""
+    plant = rig.plant
+    peaks = [0.0] * plant.phases
+
+    def watch(board):
+        for phase, current in enumerate(plant.current):
+            if current > peaks[phase]:
+                peaks[phase] = current
+    rig.board.observers.append(watch)
+    return peaks
+
+
 def move_figures(rig, changes):
     """Output move at each add or drop: the largest distance from the mean of
     the 5 us before it, within 15 us after it or until the next change, with
@@ -98,13 +111,7 @@ async def test_phase_switch_ramp(dut):
         (start + ramp_time + 20e-6, RAMP_TOP), (start + 2 * ramp_time + 20e-6, RAMP_LOW),
     ]))
     rig = Rig(dut, plant, keep_vout=True)
-    peaks = [0.0] * plant.phases
-
-    def watch(board):
-        for phase, current in enumerate(plant.current):
-            if current > peaks[phase]:
-                peaks[phase] = current
-    rig.board.observers.append(watch)
+    peaks = watch_peaks(rig)
     await rig.bring_up()
     await rig.commit([
         (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
@@ -175,13 +182,7 @@ async def test_phase_switch_slow_ramp(dut):
     every add and drop moves the output by no more than 8 mV."""
     plant = BuckPlant(vout=0.0, load=RAMP_LOW)
     rig = Rig(dut, plant, keep_vout=True)
-    peaks = [0.0] * plant.phases
-
-    def watch(board):
-        for phase, current in enumerate(plant.current):
-            if current > peaks[phase]:
-                peaks[phase] = current
-    rig.board.observers.append(watch)
+    peaks = watch_peaks(rig)
     await rig.bring_up()
     await rig.commit([
         (MAP.addr("SS_SLEW"), 8 * MAP.reset("SS_SLEW")),
